@@ -1,0 +1,70 @@
+"""Verilator build and run helpers shared by the tests."""
+
+import hashlib
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD = ROOT / "build"
+
+
+def file_list(build="large"):
+    """Return (defines, sources) of an RTL file list, paths relative to the repository."""
+    defines = []
+    sources = []
+    for line in (ROOT / "rtl" / f"hd_{build}.f").read_text().split():
+        if line.startswith("+define+"):
+            defines.append(line[len("+define+"):])
+        elif line.startswith("+incdir+"):
+            continue
+        else:
+            sources.append(line)
+    return defines, sources
+
+
+def build(name, top, sources, defines=(), extra_args=(), threads=None):
+    """Build a Verilator binary for `top` in build/<name>, skipping the build when nothing changed."""
+    out = BUILD / name
+    out.mkdir(parents=True, exist_ok=True)
+    paths = [ROOT / s for s in sources]
+    digest = hashlib.sha256()
+    for p in paths:
+        digest.update(str(p).encode())
+        digest.update(p.read_bytes())
+    digest.update(repr((top, tuple(defines), tuple(extra_args))).encode())
+    stamp = out / "stamp"
+    binary = out / "obj" / f"V{top}"
+    if stamp.exists() and binary.exists() and stamp.read_text() == digest.hexdigest():
+        return binary
+    jobs = threads or os.cpu_count() or 2
+    cmd = [
+        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        "-x-assign", "unique", "-x-initial", "unique",
+        "--top-module", top, "-Mdir", str(out / "obj"), "-j", str(jobs),
+        "-CFLAGS", "-O2", "-I" + str(ROOT / "rtl"),
+    ]
+    cmd += [f"+define+{d}" for d in defines]
+    cmd += list(extra_args)
+    cmd += [str(p) for p in paths]
+    print(f"[build] {name}: verilator {top}", flush=True)
+    log = out / "build.log"
+    with open(log, "w") as fh:
+        result = subprocess.run(cmd, stdout=fh, stderr=subprocess.STDOUT, cwd=ROOT)
+    if result.returncode != 0:
+        sys.stdout.write(log.read_text()[-4000:])
+        raise RuntimeError(f"verilator build of {name} failed, see {log}")
+    stamp.write_text(digest.hexdigest())
+    return binary
+
+
+def run(binary, plusargs=(), seed=1, timeout=1800, cwd=None):
+    """Run a built simulation with random initial state; return its stdout. Fails on a non-zero exit."""
+    cmd = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + list(plusargs)
+    result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            timeout=timeout, cwd=cwd or binary.parent.parent)
+    if result.returncode != 0 or "%Error" in result.stdout or "ASSERTION FAILED" in result.stdout.upper():
+        sys.stdout.write(result.stdout[-6000:])
+        raise AssertionError(f"simulation {binary.name} failed (exit {result.returncode})")
+    return result.stdout

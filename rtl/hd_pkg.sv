@@ -1,0 +1,401 @@
+// Hoima-DEMOD package
+
+package hd_pkg;
+
+  // Build selection
+`ifdef HD_SMALL
+`ifdef HD_LARGE
+  $error("define exactly one of HD_LARGE and HD_SMALL");
+`endif
+  localparam bit BUILD_SMALL = 1'b1;
+`elsif HD_LARGE
+  localparam bit BUILD_SMALL = 1'b0;
+`else
+  $error("define exactly one of HD_LARGE and HD_SMALL");
+  localparam bit BUILD_SMALL = 1'b0;
+`endif
+
+  // Sizes
+  localparam int NPOL = BUILD_SMALL ? 1 : 2;
+  localparam int NPATH = NPOL * NPOL;
+  localparam int NTAPS = BUILD_SMALL ? 32 : 64;
+  localparam int FOLD = 4;
+  localparam int NBANK = NTAPS / FOLD;
+  localparam int NLANE = NPATH * NBANK;
+  localparam int MAX_ORDER_CODE = BUILD_SMALL ? 4 : 5;
+  localparam int NLLR = 12;
+  localparam int POL_H = 0;
+  localparam int POL_V = 1;
+
+  // Symbol-domain loop delays, in symbols
+  localparam int D_ADAPT = 10;
+  localparam int D_CAR = 6;
+
+  // Widths
+  localparam int IN_W = 14;
+  localparam int SMP_W = 16;
+  localparam int TAP_W = 18;
+  localparam int TAP_FRAC = 15;
+  localparam int TAP_ACC_W = 30;
+  localparam int LLR_W = 6;
+  localparam int LLR_MAX = 31;
+  localparam int CNT_W = 32;
+  localparam int ORDER_W = 3;
+  localparam int TAP_IDX_W = $clog2(NTAPS);
+  localparam int PATH_IDX_W = 2;
+  localparam int BANK_IDX_W = $clog2(NBANK);
+
+  // Stream formats
+  localparam int S_TDATA_W = 32;
+  localparam int M_TDATA_W = NLLR * LLR_W;
+  localparam int M_TUSER_W = 40;
+  localparam int TUSER_COUNT_LSB = 0;
+  localparam int TUSER_ORDER_LSB = 32;
+  localparam int TUSER_LOCK_BIT = 35;
+  localparam int TUSER_GAP_BIT = 36;
+
+  // Elastic buffer
+  localparam int OUT_DEPTH = 2048;
+  localparam int OUT_ADDR_W = $clog2(OUT_DEPTH);
+  localparam int OUT_WORD_W = M_TDATA_W + CNT_W + ORDER_W + 2;
+
+  // Capture RAM
+  localparam int CAP_DEPTH = 4096;
+  localparam int CAP_ADDR_W = $clog2(CAP_DEPTH);
+  localparam int CAP_WORD_W = 36;
+
+  // RAM macro mapping threshold, in bits
+  localparam int RAM_MACRO_MIN_BITS = 4096;
+
+  // Sample and symbol types
+  typedef logic signed [IN_W-1:0] in_t;
+  typedef logic signed [SMP_W-1:0] smp_t;
+  typedef struct packed {
+    smp_t re;
+    smp_t im;
+  } cplx_t;
+
+  typedef logic signed [TAP_W-1:0] tap_t;
+  typedef struct packed {
+    tap_t re;
+    tap_t im;
+  } ctap_t;
+
+  typedef logic signed [LLR_W-1:0] llr_t;
+  typedef logic [CNT_W-1:0] symcnt_t;
+  typedef logic [ORDER_W-1:0] order_t;
+
+  // Per-symbol side information that travels with every symbol
+  typedef struct packed {
+    symcnt_t count;
+    logic tag;
+  } meta_t;
+
+  // Step and gain: value = mant * 2^-shift, mant 0 means zero
+  typedef struct packed {
+    logic [4:0] shift;
+    logic [3:0] mant;
+  } step_t;
+
+  // Order codes
+  localparam order_t ORDER_QPSK = 3'd0;
+  localparam order_t ORDER_16 = 3'd1;
+  localparam order_t ORDER_64 = 3'd2;
+  localparam order_t ORDER_256 = 3'd3;
+  localparam order_t ORDER_1024 = 3'd4;
+  localparam order_t ORDER_4096 = 3'd5;
+
+  // Half level spacing per order, mean symbol energy about 2^22
+  localparam int LEVEL_A[6] = '{1448, 648, 316, 157, 78, 39};
+
+  // Equalizer modes
+  typedef enum logic [2:0] {
+    EQ_HOLD   = 3'd0,
+    EQ_WHITEN = 3'd1,
+    EQ_CMA    = 3'd2,
+    EQ_SAG    = 3'd3,
+    EQ_DD     = 3'd4
+  } eq_mode_e;
+
+  // Restart initialization of the taps
+  typedef enum logic [1:0] {
+    INIT_CENTER = 2'd0,
+    INIT_KEEP_H = 2'd1,
+    INIT_KEEP_V = 2'd2,
+    INIT_AUTO   = 2'd3
+  } init_mode_e;
+
+  // Committed configuration, one sub-structure per unit
+  typedef struct packed {
+    logic dc_en;
+    logic [3:0] dc_shift;
+    logic iq_en;
+    logic iq_ovr;
+    logic [3:0] iq_step;
+    logic signed [15:0] iq_gain_ovr;
+    logic signed [15:0] iq_phase_ovr;
+    logic agc_en;
+    logic agc_freeze;
+    logic [3:0] agc_win;
+    logic [3:0] agc_step;
+    logic [25:0] agc_target;
+  } cfg_front_t;
+
+  typedef struct packed {
+    logic [31:0] inc;
+    logic loop_en;
+    logic freeze;
+    step_t kp;
+    step_t ki;
+  } cfg_timing_t;
+
+  typedef struct packed {
+    eq_mode_e mode;
+    logic [TAP_IDX_W-1:0] center;
+    logic [5:0] decim_m1;
+    logic [3:0] leak_shift;
+    logic [3:0] freeze;
+    init_mode_e init_mode;
+    step_t step_whiten;
+    step_t step_cma;
+    step_t step_sag;
+    step_t step_dd;
+    step_t step_track;
+  } cfg_adapt_t;
+
+  typedef struct packed {
+    logic loop_en;
+    logic freeze;
+    logic fd_en;
+    step_t kp;
+    step_t ki;
+    step_t kf;
+    logic [7:0] fd_span;
+    logic [7:0] fd_ring_tol;
+    logic signed [23:0] freq_init;
+  } cfg_carrier_t;
+
+  typedef struct packed {
+    order_t order;
+    logic [5:0][15:0] llr_scale;
+  } cfg_slicer_t;
+
+  typedef struct packed {
+    logic auto_retry;
+    logic seq_en;
+    logic [3:0] max_restarts;
+    logic [3:0] metric_win;
+    logic [3:0] lock_windows;
+    logic [3:0] loss_windows;
+    logic [23:0] t_settle;
+    logic [23:0] t_whiten;
+    logic [23:0] t_cma;
+    logic [23:0] t_sag;
+    logic [23:0] t_dd;
+    logic [23:0] t_holdoff;
+    logic [23:0] mse_lock;
+    logic [23:0] mse_loss;
+    logic [23:0] disp_open;
+    logic [15:0] kurt_frac;
+    logic [15:0] line_frac;
+    logic [15:0] det_frac;
+    logic [7:0][TAP_IDX_W-1:0] center_list;
+  } cfg_acq_t;
+
+  typedef struct packed {
+    logic [3:0] mer_win;
+    logic cap_pol;
+    logic [1:0] cap_point;
+  } cfg_mon_t;
+
+  typedef struct packed {
+    logic trim_en;
+    logic agc_freeze_locked;
+    logic [23:0] trim_thresh;
+    logic [23:0] release_mse;
+    logic [23:0] probe_interval;
+    logic [3:0] retrim_windows;
+  } cfg_pwr_t;
+
+  typedef struct packed {
+    cfg_front_t front;
+    cfg_timing_t timing;
+    cfg_adapt_t adapt;
+    cfg_carrier_t carrier;
+    cfg_slicer_t slicer;
+    cfg_acq_t acq;
+    cfg_mon_t mon;
+    cfg_pwr_t pwr;
+  } cfg_t;
+
+  // Status read by hd_regs, two polarizations in every build
+  typedef struct packed {
+    logic [1:0][15:0] agc_gain;
+    logic [1:0][15:0] iq_gain;
+    logic [1:0][15:0] iq_phase;
+    logic [1:0][25:0] in_power;
+    logic [31:0] tim_integ;
+    logic [1:0][23:0] car_freq;
+    logic [1:0][15:0] car_phase;
+    logic [1:0][OUT_ADDR_W:0] out_level;
+    logic [1:0] lock;
+  } status_t;
+
+  // Saturation and overflow points, one counter each
+  localparam int SAT_IN_GAP_H = 0;
+  localparam int SAT_IN_GAP_V = 1;
+  localparam int SAT_FRONT_DC_H = 2;
+  localparam int SAT_FRONT_DC_V = 3;
+  localparam int SAT_FRONT_IQ_H = 4;
+  localparam int SAT_FRONT_IQ_V = 5;
+  localparam int SAT_FRONT_AGC_H = 6;
+  localparam int SAT_FRONT_AGC_V = 7;
+  localparam int SAT_TIM_NCO = 8;
+  localparam int SAT_TIM_LOOP = 9;
+  localparam int SAT_FARROW_H = 10;
+  localparam int SAT_FARROW_V = 11;
+  localparam int SAT_FEQ_H = 12;
+  localparam int SAT_FEQ_V = 13;
+  localparam int SAT_TAP_HH = 14;
+  localparam int SAT_TAP_HV = 15;
+  localparam int SAT_TAP_VH = 16;
+  localparam int SAT_TAP_VV = 17;
+  localparam int SAT_ERR_H = 18;
+  localparam int SAT_ERR_V = 19;
+  localparam int SAT_CAR_ROT_H = 20;
+  localparam int SAT_CAR_ROT_V = 21;
+  localparam int SAT_CAR_LOOP_H = 22;
+  localparam int SAT_CAR_LOOP_V = 23;
+  localparam int SAT_LLR_H = 24;
+  localparam int SAT_LLR_V = 25;
+  localparam int SAT_ACQ_METRIC_H = 26;
+  localparam int SAT_ACQ_METRIC_V = 27;
+  localparam int SAT_MER_H = 28;
+  localparam int SAT_MER_V = 29;
+  localparam int OVF_OUT_H = 30;
+  localparam int OVF_OUT_V = 31;
+
+  localparam int NSAT = 32;
+
+  // Register map, byte offsets
+  localparam int APB_ADDR_W = 12;
+
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_BUILD = 12'h004;
+  localparam logic [11:0] REG_CTRL = 12'h008;
+  localparam logic [11:0] REG_STATUS = 12'h00C;
+  localparam logic [11:0] REG_COMMIT = 12'h010;
+  localparam logic [11:0] REG_COMMIT_COUNT = 12'h014;
+  localparam logic [11:0] REG_COMMIT_DONE = 12'h018;
+  localparam logic [11:0] REG_ACTION_COUNT = 12'h01C;
+  localparam logic [11:0] REG_SYMBOL_COUNT = 12'h020;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h024;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h028;
+  localparam logic [11:0] REG_SAT_SUMMARY = 12'h02C;
+
+  localparam logic [11:0] REG_FRONT_CTRL = 12'h040;
+  localparam logic [11:0] REG_AGC_TARGET = 12'h044;
+  localparam logic [11:0] REG_IQ_GAIN_OVR = 12'h048;
+  localparam logic [11:0] REG_IQ_PHASE_OVR = 12'h04C;
+  localparam logic [11:0] REG_AGC_GAIN = 12'h050;
+  localparam logic [11:0] REG_IQ_GAIN = 12'h058;
+  localparam logic [11:0] REG_IQ_PHASE = 12'h060;
+  localparam logic [11:0] REG_IN_POWER = 12'h068;
+
+  localparam logic [11:0] REG_TIM_CTRL = 12'h080;
+  localparam logic [11:0] REG_TIM_INC = 12'h084;
+  localparam logic [11:0] REG_TIM_INTEG = 12'h088;
+
+  localparam logic [11:0] REG_EQ_CTRL = 12'h100;
+  localparam logic [11:0] REG_EQ_FREEZE = 12'h104;
+  localparam logic [11:0] REG_STEP_WHITEN = 12'h108;
+  localparam logic [11:0] REG_STEP_CMA = 12'h10C;
+  localparam logic [11:0] REG_STEP_SAG = 12'h110;
+  localparam logic [11:0] REG_STEP_DD = 12'h114;
+  localparam logic [11:0] REG_STEP_TRACK = 12'h118;
+  localparam logic [11:0] REG_TAP_ADDR = 12'h120;
+  localparam logic [11:0] REG_TAP_DATA_I = 12'h124;
+  localparam logic [11:0] REG_TAP_DATA_Q = 12'h128;
+  localparam logic [11:0] REG_BANK_ENERGY = 12'h12C;
+
+  localparam logic [11:0] REG_CAR_CTRL = 12'h180;
+  localparam logic [11:0] REG_CAR_GAIN = 12'h184;
+  localparam logic [11:0] REG_CAR_FD = 12'h188;
+  localparam logic [11:0] REG_CAR_FREQ_INIT = 12'h18C;
+  localparam logic [11:0] REG_CAR_FREQ = 12'h190;
+  localparam logic [11:0] REG_CAR_PHASE = 12'h198;
+
+  localparam logic [11:0] REG_ORDER = 12'h1C0;
+  localparam logic [11:0] REG_LLR_SCALE = 12'h1C4;
+
+  localparam logic [11:0] REG_ACQ_CTRL = 12'h200;
+  localparam logic [11:0] REG_ACQ_T_SETTLE = 12'h204;
+  localparam logic [11:0] REG_ACQ_T_WHITEN = 12'h208;
+  localparam logic [11:0] REG_ACQ_T_CMA = 12'h20C;
+  localparam logic [11:0] REG_ACQ_T_SAG = 12'h210;
+  localparam logic [11:0] REG_ACQ_T_DD = 12'h214;
+  localparam logic [11:0] REG_ACQ_T_HOLDOFF = 12'h218;
+  localparam logic [11:0] REG_ACQ_MSE_LOCK = 12'h21C;
+  localparam logic [11:0] REG_ACQ_MSE_LOSS = 12'h220;
+  localparam logic [11:0] REG_ACQ_DISP_OPEN = 12'h224;
+  localparam logic [11:0] REG_ACQ_KURT_FRAC = 12'h228;
+  localparam logic [11:0] REG_ACQ_LINE_FRAC = 12'h22C;
+  localparam logic [11:0] REG_ACQ_DET_FRAC = 12'h230;
+  localparam logic [11:0] REG_ACQ_CENTER0 = 12'h234;
+  localparam logic [11:0] REG_ACQ_CENTER1 = 12'h238;
+  localparam logic [11:0] REG_ACQ_STATUS = 12'h240;
+  localparam logic [11:0] REG_ACQ_MSE = 12'h244;
+  localparam logic [11:0] REG_ACQ_DISP = 12'h24C;
+
+  localparam logic [11:0] REG_MON_CTRL = 12'h280;
+  localparam logic [11:0] REG_MER = 12'h284;
+  localparam logic [11:0] REG_MER_ERR = 12'h28C;
+  localparam logic [11:0] REG_MER_SIG = 12'h294;
+  localparam logic [11:0] REG_CAP_ADDR = 12'h2A0;
+  localparam logic [11:0] REG_CAP_DATA_LO = 12'h2A4;
+  localparam logic [11:0] REG_CAP_DATA_HI = 12'h2A8;
+  localparam logic [11:0] REG_CAP_STATUS = 12'h2AC;
+
+  localparam logic [11:0] REG_PWR_CTRL = 12'h2C0;
+  localparam logic [11:0] REG_TRIM_THRESH = 12'h2C4;
+  localparam logic [11:0] REG_RELEASE_MSE = 12'h2C8;
+  localparam logic [11:0] REG_PROBE_INTERVAL = 12'h2CC;
+  localparam logic [11:0] REG_TRIM_MASK = 12'h2E0;
+
+  localparam logic [11:0] REG_OUT_LEVEL = 12'h300;
+
+  localparam logic [11:0] REG_SAT_COUNT = 12'h400;
+
+  localparam logic [31:0] ID_VALUE = 32'h4844_0001;
+
+  // Control register bits, all but IDLE act once and read as zero
+  localparam int CTRL_START = 0;
+  localparam int CTRL_STOP = 1;
+  localparam int CTRL_SRST = 2;
+  localparam int CTRL_IDLE = 3;
+  localparam int CTRL_CAPTURE = 4;
+  localparam int CTRL_SNAPSHOT = 5;
+  localparam int CTRL_RESTART = 6;
+
+  // Interrupt bits
+  localparam int IRQ_OVF_H = 0;
+  localparam int IRQ_OVF_V = 1;
+  localparam int IRQ_COMMIT_DONE = 2;
+  localparam int IRQ_COMMIT_LATE = 3;
+  localparam int IRQ_LOCK = 4;
+  localparam int IRQ_LOSS = 5;
+  localparam int IRQ_ACQ_FAIL = 6;
+  localparam int IRQ_CAPTURE_DONE = 7;
+  localparam int IRQ_SNAPSHOT_DONE = 8;
+  localparam int IRQ_SAT = 9;
+  localparam int NIRQ = 10;
+
+  // Software reset length, long enough for every gate to open and every unit to reload
+  localparam int SRST_CYCLES = 8;
+
+  // Helpers
+  function automatic int bits_per_axis(input order_t order);
+    return int'(order) + 1;
+  endfunction
+
+endpackage

@@ -1,0 +1,363 @@
+// Hoima-DEMOD top level
+
+module hd_top
+  import hd_pkg::*;
+(
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_test_en,
+
+    input  logic [NPOL-1:0]                     i_s_axis_tvalid,
+    input  logic [NPOL-1:0][S_TDATA_W-1:0]      i_s_axis_tdata,
+
+    output logic [NPOL-1:0]                     o_m_axis_tvalid,
+    input  logic [NPOL-1:0]                     i_m_axis_tready,
+    output logic [NPOL-1:0][M_TDATA_W-1:0]      o_m_axis_tdata,
+    output logic [NPOL-1:0][M_TUSER_W-1:0]      o_m_axis_tuser,
+
+    input  logic                                i_psel,
+    input  logic                                i_penable,
+    input  logic                                i_pwrite,
+    input  logic [APB_ADDR_W-1:0]               i_paddr,
+    input  logic [31:0]                         i_pwdata,
+    input  logic [3:0]                          i_pstrb,
+    input  logic [2:0]                          i_pprot,
+    output logic                                o_pready,
+    output logic [31:0]                         o_prdata,
+    output logic                                o_pslverr,
+
+    output logic                                o_irq
+);
+
+  // Control and configuration
+  logic dp_rst_n;
+  logic srst;
+  logic idle;
+  cfg_t cfg;
+  status_t status;
+  logic [NSAT-1:0] sat;
+  logic commit_arm;
+  logic tag_done;
+  logic restart;
+
+  // Host tap access
+  logic tap_we;
+  logic [PATH_IDX_W-1:0] tap_path;
+  logic [TAP_IDX_W-1:0] tap_idx;
+  ctap_t tap_wdata;
+  ctap_t tap_rdata;
+
+  // Clock enables
+  logic en_timing;
+  logic en_feq;
+  logic en_adapt;
+  logic en_carrier;
+  logic en_slicer;
+  logic en_out;
+  logic [NPATH-1:0][NBANK-1:0] bank_en;
+
+  // Sample-rate datapath
+  logic [NPOL-1:0] front_valid;
+  cplx_t [NPOL-1:0] front_data;
+  logic [NPOL-1:0][15:0] agc_gain;
+  logic [NPOL-1:0][15:0] iq_gain;
+  logic [NPOL-1:0][15:0] iq_phase;
+  logic [NPOL-1:0][25:0] in_power;
+  logic [NPOL-1:0] sat_dc;
+  logic [NPOL-1:0] sat_iq;
+  logic [NPOL-1:0] sat_agc;
+  logic [NPOL-1:0] in_gap;
+
+  logic hs_strobe;
+  logic hs_last;
+  cplx_t [NPOL-1:0] hs_data;
+  logic [31:0] tim_integ;
+  logic sat_nco;
+  logic sat_tim_loop;
+  logic [NPOL-1:0] sat_farrow;
+
+  // Symbol-rate datapath
+  ctap_t [NPATH-1:0][NTAPS-1:0] taps;
+  logic slot_start;
+  logic slot_valid;
+  logic [1:0] slot_phase;
+  symcnt_t slot_count;
+  cplx_t [NPOL-1:0][NBANK-1:0] reg_x;
+  logic eq_valid;
+  cplx_t [NPOL-1:0] eq_y;
+  meta_t eq_meta;
+  logic [NPOL-1:0] sat_feq;
+  logic [NPATH-1:0] sat_tap;
+
+  logic rot_valid;
+  cplx_t [NPOL-1:0] rot_z;
+  meta_t rot_meta;
+  logic err_valid;
+  cplx_t [NPOL-1:0] err;
+  meta_t err_meta;
+  logic [1:0][23:0] car_freq;
+  logic [1:0][15:0] car_phase;
+  logic [NPOL-1:0] sat_rot;
+  logic [NPOL-1:0] sat_car_loop;
+
+  logic dec_valid;
+  cplx_t [NPOL-1:0] dec;
+  cplx_t [NPOL-1:0] dec_err;
+  meta_t dec_meta;
+  logic llr_valid;
+  llr_t [NPOL-1:0][NLLR-1:0] llr;
+  order_t llr_order;
+  meta_t llr_meta;
+  logic [NPOL-1:0] sat_llr;
+
+  logic [NPOL-1:0] overflow;
+  logic [NPOL-1:0] out_tag_done;
+  logic [NPOL-1:0][OUT_ADDR_W:0] out_level;
+
+  // Register block
+  hd_regs u_regs (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_psel      (i_psel),
+      .i_penable   (i_penable),
+      .i_pwrite    (i_pwrite),
+      .i_paddr     (i_paddr),
+      .i_pwdata    (i_pwdata),
+      .i_pstrb     (i_pstrb),
+      .i_pprot     (i_pprot),
+      .o_pready    (o_pready),
+      .o_prdata    (o_prdata),
+      .o_pslverr   (o_pslverr),
+      .o_irq       (o_irq),
+      .o_dp_rst_n  (dp_rst_n),
+      .o_srst      (srst),
+      .o_idle      (idle),
+      .o_cfg       (cfg),
+      .i_slot_start(slot_start),
+      .i_slot_count(slot_count),
+      .o_commit_arm(commit_arm),
+      .i_tag_done  (tag_done),
+      .o_restart   (restart),
+      .i_status    (status),
+      .i_sat       (sat),
+      .o_tap_we    (tap_we),
+      .o_tap_path  (tap_path),
+      .o_tap_idx   (tap_idx),
+      .o_tap_wdata (tap_wdata),
+      .i_tap_rdata (tap_rdata)
+  );
+
+  // Clock enables
+  hd_pwr u_pwr (
+      .i_clk       (i_clk),
+      .i_rst_n     (dp_rst_n),
+      .i_cfg       (cfg.pwr),
+      .i_idle      (idle),
+      .o_en_timing (en_timing),
+      .o_en_feq    (en_feq),
+      .o_en_adapt  (en_adapt),
+      .o_en_carrier(en_carrier),
+      .o_en_slicer (en_slicer),
+      .o_en_out    (en_out),
+      .o_bank_en   (bank_en)
+  );
+
+  // Front end, one per polarization
+  for (genvar p = 0; p < NPOL; p++) begin : g_front
+    hd_front u_front (
+        .i_clk     (i_clk),
+        .i_rst_n   (dp_rst_n),
+        .i_cfg     (cfg.front),
+        .i_valid   (i_s_axis_tvalid[p]),
+        .i_re      (i_s_axis_tdata[p][IN_W-1:0]),
+        .i_im      (i_s_axis_tdata[p][16+IN_W-1:16]),
+        .o_valid   (front_valid[p]),
+        .o_data    (front_data[p]),
+        .o_agc_gain(agc_gain[p]),
+        .o_iq_gain (iq_gain[p]),
+        .o_iq_phase(iq_phase[p]),
+        .o_power   (in_power[p]),
+        .o_sat_dc  (sat_dc[p]),
+        .o_sat_iq  (sat_iq[p]),
+        .o_sat_agc (sat_agc[p]),
+        .o_in_gap  (in_gap[p])
+    );
+  end
+
+  // Timing recovery
+  hd_timing u_timing (
+      .i_clk       (i_clk),
+      .i_rst_n     (dp_rst_n),
+      .i_test_en   (i_test_en),
+      .i_en        (en_timing),
+      .i_cfg       (cfg.timing),
+      .i_valid     (front_valid[0]),
+      .i_data      (front_data),
+      .o_strobe    (hs_strobe),
+      .o_last      (hs_last),
+      .o_data      (hs_data),
+      .o_integ     (tim_integ),
+      .o_sat_nco   (sat_nco),
+      .o_sat_loop  (sat_tim_loop),
+      .o_sat_farrow(sat_farrow)
+  );
+
+  // Equalizer filter
+  hd_feq u_feq (
+      .i_clk       (i_clk),
+      .i_rst_n     (dp_rst_n),
+      .i_test_en   (i_test_en),
+      .i_en        (en_feq),
+      .i_bank_en   (bank_en),
+      .i_hs_strobe (hs_strobe),
+      .i_hs_last   (hs_last),
+      .i_hs_data   (hs_data),
+      .i_taps      (taps),
+      .i_commit_arm(commit_arm),
+      .o_slot_start(slot_start),
+      .o_slot_valid(slot_valid),
+      .o_slot_phase(slot_phase),
+      .o_slot_count(slot_count),
+      .o_reg_x     (reg_x),
+      .o_valid     (eq_valid),
+      .o_y         (eq_y),
+      .o_meta      (eq_meta),
+      .o_sat       (sat_feq)
+  );
+
+  // Tap store and adaptation
+  hd_adapt u_adapt (
+      .i_clk       (i_clk),
+      .i_rst_n     (dp_rst_n),
+      .i_test_en   (i_test_en),
+      .i_en        (en_adapt),
+      .i_bank_en   (bank_en),
+      .i_cfg       (cfg.adapt),
+      .i_slot_start(slot_start),
+      .i_slot_valid(slot_valid),
+      .i_slot_phase(slot_phase),
+      .i_reg_x     (reg_x),
+      .i_err_valid (err_valid),
+      .i_err       (err),
+      .i_err_meta  (err_meta),
+      .i_restart   (restart),
+      .i_tap_we    (tap_we),
+      .i_tap_path  (tap_path),
+      .i_tap_idx   (tap_idx),
+      .i_tap_wdata (tap_wdata),
+      .o_tap_rdata (tap_rdata),
+      .o_taps      (taps),
+      .o_sat       (sat_tap)
+  );
+
+  // Carrier recovery
+  hd_carrier u_carrier (
+      .i_clk      (i_clk),
+      .i_rst_n    (dp_rst_n),
+      .i_test_en  (i_test_en),
+      .i_en       (en_carrier),
+      .i_cfg      (cfg.carrier),
+      .i_valid    (eq_valid),
+      .i_y        (eq_y),
+      .i_meta     (eq_meta),
+      .o_valid    (rot_valid),
+      .o_z        (rot_z),
+      .o_meta     (rot_meta),
+      .i_dec_valid(dec_valid),
+      .i_dec      (dec),
+      .i_dec_err  (dec_err),
+      .i_dec_meta (dec_meta),
+      .o_err_valid(err_valid),
+      .o_err      (err),
+      .o_err_meta (err_meta),
+      .o_freq     (car_freq),
+      .o_phase    (car_phase),
+      .o_sat_rot  (sat_rot),
+      .o_sat_loop (sat_car_loop)
+  );
+
+  // Slicer and soft demapper
+  hd_slicer u_slicer (
+      .i_clk      (i_clk),
+      .i_rst_n    (dp_rst_n),
+      .i_test_en  (i_test_en),
+      .i_en       (en_slicer),
+      .i_cfg      (cfg.slicer),
+      .i_valid    (rot_valid),
+      .i_z        (rot_z),
+      .i_meta     (rot_meta),
+      .o_dec_valid(dec_valid),
+      .o_dec      (dec),
+      .o_dec_err  (dec_err),
+      .o_dec_meta (dec_meta),
+      .o_valid    (llr_valid),
+      .o_llr      (llr),
+      .o_order    (llr_order),
+      .o_meta     (llr_meta),
+      .o_sat      (sat_llr)
+  );
+
+  // Output buffers, one per polarization
+  for (genvar p = 0; p < NPOL; p++) begin : g_out
+    hd_out u_out (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_srst    (srst),
+        .i_test_en (i_test_en),
+        .i_en      (en_out),
+        .i_valid   (llr_valid),
+        .i_llr     (llr[p]),
+        .i_order   (llr_order),
+        .i_lock    (status.lock[p]),
+        .i_meta    (llr_meta),
+        .o_tvalid  (o_m_axis_tvalid[p]),
+        .i_tready  (i_m_axis_tready[p]),
+        .o_tdata   (o_m_axis_tdata[p]),
+        .o_tuser   (o_m_axis_tuser[p]),
+        .o_overflow(overflow[p]),
+        .o_tag_done(out_tag_done[p]),
+        .o_level   (out_level[p])
+    );
+  end
+
+  // Tagged symbol leaves the pipeline
+  assign tag_done = out_tag_done[0];
+
+  // Status collection
+  always_comb begin
+    status = '0;
+    for (int p = 0; p < NPOL; p++) begin
+      status.agc_gain[p] = agc_gain[p];
+      status.iq_gain[p] = iq_gain[p];
+      status.iq_phase[p] = iq_phase[p];
+      status.in_power[p] = in_power[p];
+      status.out_level[p] = out_level[p];
+    end
+    status.tim_integ = tim_integ;
+    status.car_freq = car_freq;
+    status.car_phase = car_phase;
+  end
+
+  // Saturation and overflow events
+  always_comb begin
+    sat = '0;
+    for (int p = 0; p < NPOL; p++) begin
+      sat[SAT_IN_GAP_H+p] = in_gap[p];
+      sat[SAT_FRONT_DC_H+p] = sat_dc[p];
+      sat[SAT_FRONT_IQ_H+p] = sat_iq[p];
+      sat[SAT_FRONT_AGC_H+p] = sat_agc[p];
+      sat[SAT_FARROW_H+p] = sat_farrow[p];
+      sat[SAT_FEQ_H+p] = sat_feq[p];
+      sat[SAT_CAR_ROT_H+p] = sat_rot[p];
+      sat[SAT_CAR_LOOP_H+p] = sat_car_loop[p];
+      sat[SAT_LLR_H+p] = sat_llr[p];
+      sat[OVF_OUT_H+p] = overflow[p];
+    end
+    for (int path = 0; path < NPATH; path++) begin
+      sat[SAT_TAP_HH+path] = sat_tap[path];
+    end
+    sat[SAT_TIM_NCO] = sat_nco;
+    sat[SAT_TIM_LOOP] = sat_tim_loop;
+  end
+
+endmodule
