@@ -1,0 +1,355 @@
+Front end
+=========
+
+The front end (``hd_front``) conditions the received samples of one polarization before timing
+recovery. One instance is placed per polarization. It runs on every clock cycle at the sample rate,
+so sample *n* is the input of cycle *n* after the datapath reset is released (the first cycle is 0),
+whether or not the input stream carried data in that cycle. Three stages are placed in series:
+
+1. DC removal on I and Q.
+2. IQ gain and phase imbalance correction with a blind estimator.
+3. Digital AGC with a power detector at its output.
+
+Every estimator runs in a closed loop with a fixed delay in samples, given below. All arithmetic is
+integer two's complement. In this section ``a >> k`` is an arithmetic shift right (floor division by
+``2^k``), ``a << k`` is a multiplication by ``2^k``, and ``clamp(a, lo, hi)`` limits ``a`` to the
+closed range. No intermediate value wraps for any input, including -8192 on both axes.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_valid``
+     - 1
+     - Input TVALID. A cycle with ``i_valid`` low is processed as a zero sample on both axes.
+   * - ``i_re``, ``i_im``
+     - 14
+     - Input I and Q, two's complement.
+   * - ``o_valid``
+     - 1
+     - Low during reset and the pipeline fill, then high every cycle.
+   * - ``o_data``
+     - 2 x 16
+     - Output sample ``y`` (``re`` = I, ``im`` = Q), two's complement.
+   * - ``o_agc_gain``
+     - 16
+     - AGC gain code ``gq``, log2 of the gain, signed with 11 fractional bits.
+   * - ``o_iq_gain``, ``o_iq_phase``
+     - 16
+     - IQ estimates ``eg``, ``ep``, signed with 15 fractional bits.
+   * - ``o_power``
+     - 26
+     - Mean power at the AGC output, unsigned, saturated at 2^26 - 1.
+   * - ``o_sat_dc``, ``o_sat_iq``, ``o_sat_agc``
+     - 1
+     - Saturation flags of the three stages, one per output sample.
+   * - ``o_in_gap``
+     - 1
+     - The output sample came from an input cycle with ``i_valid`` low.
+
+Configuration
+-------------
+
+The front end registers the committed configuration ``cfg.front`` once before use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 72
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``dc_en``
+     - 1
+     - Enables DC removal. While low the DC estimate is held at zero.
+   * - ``dc_shift``
+     - 4
+     - DC time constant, ``2^dc_shift`` samples.
+   * - ``iq_en``
+     - 1
+     - Enables IQ correction. While low the estimates are held at zero and the stage passes
+       the sample unchanged.
+   * - ``iq_ovr``
+     - 1
+     - Freezes the estimates and applies ``iq_gain_ovr`` and ``iq_phase_ovr`` instead.
+   * - ``iq_step``
+     - 4
+     - IQ estimator step, ``2^-iq_step``.
+   * - ``iq_gain_ovr``, ``iq_phase_ovr``
+     - 16
+     - Override coefficients, same format as ``o_iq_gain`` and ``o_iq_phase``.
+   * - ``agc_en``
+     - 1
+     - Enables the AGC. While low the gain code is held at zero (gain 1.0).
+   * - ``agc_freeze``
+     - 1
+     - Holds the gain code. The power detector keeps running.
+   * - ``agc_win``
+     - 4
+     - Power detector window, ``2^agc_win`` samples.
+   * - ``agc_step``
+     - 4
+     - AGC loop step, ``2^-agc_step``.
+   * - ``agc_target``
+     - 26
+     - Target mean power of the output, ``|y|^2`` in output LSB squared (2^22 gives an RMS of
+       2048 LSB for the complex sample).
+
+The configuration is assumed constant while a sample stream is processed. A change reaches the
+stages at slightly different samples, so the samples in flight during a change have no bit-exact
+definition. The estimators keep their state across a change.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 12 58
+
+   * - Signal
+     - Width
+     - Fraction bits
+     - Range
+   * - ``x`` (input)
+     - 14 signed
+     - 0
+     - -8192 .. 8191
+   * - ``dc`` (DC estimate)
+     - 30 signed
+     - 16
+     - stays within the input range, never clamped
+   * - ``d`` (after DC removal)
+     - 16 signed
+     - 2
+     - clamped to -32768 .. 32767
+   * - ``u`` (after IQ correction)
+     - 16 signed
+     - 2
+     - clamped to -32768 .. 32767
+   * - ``acc_g``, ``acc_p`` (IQ accumulators)
+     - 31 signed
+     - 30
+     - clamped to -2^30 .. 2^30 - 1
+   * - ``y`` (output)
+     - 16 signed
+     - 0
+     - clamped to -32768 .. 32767
+   * - ``pacc`` (power accumulator)
+     - 40 unsigned
+     - 8
+     - never exceeds 2^39
+   * - ``lg`` (AGC log gain)
+     - 31 signed
+     - 27
+     - clamped to -4 * 2^27 .. 8 * 2^27 - 1
+
+With every stage disabled the output equals the input, sign-extended to 16 bits.
+
+DC removal
+----------
+
+The DC estimate of each axis is a first-order low-pass filter of the input. Sample *n* is corrected
+with the estimate ``dc[n]``, which contains the samples 0 to *n* - 1, so the DC loop has no extra
+delay. With ``s = dc_shift``::
+
+   dc[0]   = 0
+   dc[n+1] = dc[n] - (dc[n] >> s) + ((x[n] << 16) >> s)      if dc_en, else 0
+   r[n]    = (dc[n] + 2^13) >> 14
+   d[n]    = clamp(4 * x[n] - r[n], -32768, 32767)
+
+The shifts floor both terms separately, which keeps ``dc`` inside the input range without a clamp.
+``r`` is the estimate rounded half up to 2 fractional bits. ``o_sat_dc`` is set when ``d`` of either
+axis was clamped. With ``dc_en`` low, ``d[n] = 4 * x[n]``.
+
+IQ imbalance correction
+-----------------------
+
+The I axis passes unchanged. The Q axis receives a gain correction and a share of I that cancels the
+phase error::
+
+   u_i[n] = d_i[n]
+   t[n]   = cg[n] * d_q[n] + cp[n] * d_i[n] + 2^14
+   u_q[n] = clamp(d_q[n] + (t[n] >> 15), -32768, 32767)
+
+The coefficients ``cg`` and ``cp`` (signed, 15 fractional bits) are chosen per sample:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Mode
+     - ``cg[n]``, ``cp[n]``
+   * - ``iq_en`` = 0
+     - 0, 0 (so ``u = d``)
+   * - ``iq_en`` = 1, ``iq_ovr`` = 1
+     - ``iq_gain_ovr``, ``iq_phase_ovr``
+   * - ``iq_en`` = 1, ``iq_ovr`` = 0
+     - ``acc_g[n-8] >> 15``, ``acc_p[n-8] >> 15``
+
+The estimator drives the output to equal power on both axes and to zero correlation. With
+``k = iq_step``::
+
+   acc_g[0] = acc_p[0] = 0
+   e_g[n] = u_i[n]^2 - u_q[n]^2
+   e_p[n] = u_i[n] * u_q[n]
+   acc_g[n+1] = clamp(acc_g[n] + (e_g[n] >> k), -2^30, 2^30 - 1)
+   acc_p[n+1] = clamp(acc_p[n] - (e_p[n] >> k), -2^30, 2^30 - 1)
+
+The subtraction in ``acc_p`` is applied after the shift. While ``iq_en`` is low both accumulators are
+set to zero (``acc[n+1] = 0``), and while ``iq_ovr`` is high they hold (``acc[n+1] = acc[n]``).
+Any index below 0 reads the reset value 0. ``o_sat_iq`` is set when ``u_q`` was clamped or when either
+accumulator was clamped in its update by the same sample.
+
+The correction of sample *n* uses the accumulators that contain the updates of samples 0 to *n* - 9,
+so the IQ loop delay is 8 samples beyond the immediate update. The loop gain scales with the input
+power. For a per-axis input RMS of 1448 LSB (complex RMS 2048) the gain estimate settles with a time
+constant of about ``2^(iq_step + 4)`` samples and the phase estimate with ``2^(iq_step + 5)``. On a
+noise-like signal at that level the gain estimate fluctuates by about ``2^-((iq_step + 5) / 2)`` RMS,
+so a slower step gives a cleaner correction. You should keep ``iq_step`` at 4 or above at this level,
+and raise it by one for every 6 dB of extra input power.
+
+AGC
+---
+
+Gain application
+~~~~~~~~~~~~~~~~
+
+The gain code ``gq = lg >> 16`` is a log2 gain with 11 fractional bits. It is split into an integer
+part ``gi = gq >> 11`` (-4 .. 7) and a fraction ``f = gq & 2047``, and the applied linear gain is
+``(2048 + f) / 2048 * 2^gi``. For each axis::
+
+   g[n]   = lg[n-12] >> 16
+   m      = 2048 + (g[n] & 2047)
+   s      = 13 - (g[n] >> 11)                  (6 .. 17)
+   q      = u[n] * m
+   y[n]   = clamp(((q >> (s - 1)) + 1) >> 1, -32768, 32767)
+
+The result equals ``round(u * m / 2^s)`` with ties rounded up. ``o_sat_agc`` is set when ``y`` of
+either axis was clamped, and also in the two cases given under Saturation flags. With the AGC
+disabled, ``y = (u + 2) >> 2``.
+
+Power detector
+~~~~~~~~~~~~~~
+
+The detector measures the output sample. With ``w = agc_win``::
+
+   pw[n]     = y_i[n]^2 + y_q[n]^2
+   pacc[0]   = 0
+   pacc[n+1] = pacc[n] - (pacc[n] >> w) + ((pw[n] << 8) >> w)
+   pm[n]     = min(pacc[n] >> 8, 2^26 - 1)
+
+``pm`` is the reported mean power. The detector runs whether the AGC is enabled, frozen or disabled.
+
+Log conversion
+~~~~~~~~~~~~~~
+
+Power and target are converted to log2 with a piecewise-linear approximation, so no divider or
+table is needed. For a 26-bit unsigned value ``v``::
+
+   L(0) = 0
+   L(v) = 4096 * k + (((v << (25 - k)) >> 13) & 4095)      with k = floor(log2 v), for v > 0
+
+``L`` is unsigned with 12 fractional bits (17 bits). The same function is applied to both sides, so
+the loop settles where the measured power equals the target.
+
+Gain update
+~~~~~~~~~~~
+
+With ``k = agc_step``::
+
+   lg[0]    = 0
+   err[n]   = L(agc_target) - L(pm[n+1])                    (18 bits signed)
+   lg[n+1]  = clamp(lg[n] + (err[n] << (15 - k)), -4 * 2^27, 8 * 2^27 - 1)
+
+While ``agc_en`` is low ``lg[n+1] = 0``, and while ``agc_freeze`` is high (and ``agc_en`` high)
+``lg[n+1] = lg[n]``. Note that ``err[n]`` uses ``pm[n+1]``, the mean that already contains sample *n*.
+Sample *n* is scaled with ``lg[n-12]``, which contains the updates of samples 0 to *n* - 13, so the AGC
+loop delay is 12 samples beyond the immediate update.
+
+The log gain moves by ``err * 2^-agc_step`` (in log2 units) per sample, and the output power twice as
+fast, so the loop time constant is about ``2^(agc_step - 1)`` samples. To keep the loop stable you
+should set ``agc_step`` to at least ``agc_win + 3`` and at least 6.
+
+Timing
+------
+
+Loop delays
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Loop
+     - Sample *n* is processed with
+     - Which contains the samples
+   * - DC
+     - ``dc[n]``
+     - 0 .. *n* - 1
+   * - IQ
+     - ``acc_g[n-8]``, ``acc_p[n-8]``
+     - 0 .. *n* - 9
+   * - AGC
+     - ``lg[n-12]``
+     - 0 .. *n* - 13
+
+Latency and reset
+~~~~~~~~~~~~~~~~~
+
+Sample *n* presented at the input in cycle *c* appears on ``o_data`` in cycle *c* + 11. After the
+reset is released, ``o_valid`` goes high in the 12th cycle (with sample 0) and stays high. The
+estimators ``dc``, ``acc_g``, ``acc_p``, ``pacc`` and ``lg`` are reset to zero. Pipeline data is not
+reset, and every flag is low while ``o_valid`` is low.
+
+Status outputs
+~~~~~~~~~~~~~~
+
+In the cycle that ``o_data`` carries sample *n*, the status outputs show:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Output
+     - Value
+   * - ``o_in_gap``
+     - ``i_valid`` was low for sample *n*
+   * - ``o_iq_gain``
+     - ``acc_g[n+1] >> 15``
+   * - ``o_iq_phase``
+     - ``acc_p[n+1] >> 15``
+   * - ``o_agc_gain``
+     - ``lg[n-7] >> 16``
+   * - ``o_power``
+     - ``pm[n-4]``
+
+Indices below 0 read the reset value 0.
+
+Saturation flags
+~~~~~~~~~~~~~~~~
+
+Each flag is high for an output sample in which one or more of its events occurred.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Flag
+     - Events for output sample *n*
+   * - ``o_sat_dc``
+     - ``d_i[n]`` or ``d_q[n]`` clamped
+   * - ``o_sat_iq``
+     - ``u_q[n]`` clamped, or ``acc_g[n+1]`` or ``acc_p[n+1]`` clamped
+   * - ``o_sat_agc``
+     - ``y_i[n]`` or ``y_q[n]`` clamped, ``lg[n-7]`` clamped, or ``pm[n-4]`` limited at 2^26 - 1
+
+An accumulator counts as clamped only when its update computed a value outside the range. With the
+AGC disabled or frozen, or the IQ estimator disabled or overridden, the accumulators do not clamp.
+A long run of ``o_sat_agc`` with the gain code at -8192 or 16383 means that the input is outside the
+AGC range.

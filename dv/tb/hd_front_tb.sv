@@ -1,0 +1,182 @@
+// Front end unit testbench
+
+`timescale 1ns / 1ps
+
+module hd_front_tb;
+  import hd_pkg::*;
+
+  localparam int RESET_CYCLES = 4;
+  localparam int LAT = 11;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  cfg_front_t cfg;
+  logic in_valid;
+  logic [IN_W-1:0] in_re;
+  logic [IN_W-1:0] in_im;
+  logic out_valid;
+  cplx_t out_data;
+  logic [15:0] agc_gain;
+  logic [15:0] iq_gain;
+  logic [15:0] iq_phase;
+  logic [25:0] power;
+  logic sat_dc;
+  logic sat_iq;
+  logic sat_agc;
+  logic in_gap;
+
+  string stim_path;
+  string dump_path;
+  int stim_fd;
+  int dump_fd;
+  int num_in;
+  int num_out;
+  int cycle;
+  int max_cycles;
+
+  always #1 clk = ~clk;
+
+  hd_front u_dut (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_cfg     (cfg),
+      .i_valid   (in_valid),
+      .i_re      (in_re),
+      .i_im      (in_im),
+      .o_valid   (out_valid),
+      .o_data    (out_data),
+      .o_agc_gain(agc_gain),
+      .o_iq_gain (iq_gain),
+      .o_iq_phase(iq_phase),
+      .o_power   (power),
+      .o_sat_dc  (sat_dc),
+      .o_sat_iq  (sat_iq),
+      .o_sat_agc (sat_agc),
+      .o_in_gap  (in_gap)
+  );
+
+  // Read one integer plusarg with a default
+  function automatic int arg_int(input string name, input int fallback);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  // Load the configuration
+  task automatic load_cfg();
+    cfg = '0;
+    cfg.dc_en = 1'(arg_int("dc_en", 1));
+    cfg.dc_shift = 4'(arg_int("dc_shift", 8));
+    cfg.iq_en = 1'(arg_int("iq_en", 1));
+    cfg.iq_ovr = 1'(arg_int("iq_ovr", 0));
+    cfg.iq_step = 4'(arg_int("iq_step", 6));
+    cfg.iq_gain_ovr = 16'(arg_int("iq_gain_ovr", 0));
+    cfg.iq_phase_ovr = 16'(arg_int("iq_phase_ovr", 0));
+    cfg.agc_en = 1'(arg_int("agc_en", 1));
+    cfg.agc_freeze = 1'(arg_int("agc_freeze", 0));
+    cfg.agc_win = 4'(arg_int("agc_win", 4));
+    cfg.agc_step = 4'(arg_int("agc_step", 8));
+    cfg.agc_target = 26'(arg_int("agc_target", 1 << 22));
+    $display(
+        "[tb] cfg dc_en=%0d dc_shift=%0d iq_en=%0d iq_ovr=%0d iq_step=%0d agc_en=%0d win=%0d step=%0d",
+        cfg.dc_en, cfg.dc_shift, cfg.iq_en, cfg.iq_ovr, cfg.iq_step, cfg.agc_en, cfg.agc_win,
+        cfg.agc_step);
+  endtask
+
+  // Drive the next stimulus line, or a gap cycle once the file is exhausted
+  task automatic drive_next(output bit exhausted);
+    int valid;
+    int re;
+    int im;
+    exhausted = 1'b1;
+    in_valid <= 1'b0;
+    in_re    <= '0;
+    in_im    <= '0;
+    if (!$feof(stim_fd) && $fscanf(stim_fd, "%d %d %d\n", valid, re, im) == 3) begin
+      exhausted = 1'b0;
+      in_valid <= 1'(valid);
+      in_re    <= IN_W'(re);
+      in_im    <= IN_W'(im);
+      num_in++;
+    end
+  endtask
+
+  // Drive a gap cycle without consuming stimulus
+  task automatic drive_gap();
+    in_valid <= 1'b0;
+    in_re    <= '0;
+    in_im    <= '0;
+  endtask
+
+  // Record the outputs of one cycle
+  task automatic dump_cycle();
+    $fdisplay(dump_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, out_valid,
+              $signed(out_data.re), $signed(out_data.im), sat_dc, sat_iq, sat_agc, in_gap,
+              $signed(agc_gain), $signed(iq_gain), $signed(iq_phase), power);
+  endtask
+
+  initial begin
+    int total;
+    int reset_at;
+    int reset_len;
+    int drain;
+    bit exhausted;
+    if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "[tb] missing +stim=<file>");
+    if (!$value$plusargs("dump=%s", dump_path)) $fatal(1, "[tb] missing +dump=<file>");
+    total = arg_int("nsamp", 0);
+    if (total <= 0) $fatal(1, "[tb] missing +nsamp=<samples>");
+    reset_at   = arg_int("reset_at", -1);
+    reset_len  = arg_int("reset_len", 8);
+    max_cycles = arg_int("max_cycles", total + reset_len + 200);
+    load_cfg();
+    stim_fd = $fopen(stim_path, "r");
+    if (stim_fd == 0) $fatal(1, "[tb] cannot open %s", stim_path);
+    dump_fd = $fopen(dump_path, "w");
+    if (dump_fd == 0) $fatal(1, "[tb] cannot open %s", dump_path);
+    num_in = 0;
+    num_out = 0;
+    cycle = 0;
+    drain = -1;
+    in_valid = 1'b0;
+    in_re = '0;
+    in_im = '0;
+
+    // Hold reset
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n <= 1'b1;
+
+    // Sample and drive on the falling edge, until the last sample has left the pipeline
+    forever begin
+      dump_cycle();
+      if (out_valid) num_out++;
+      if (drain == 0) break;
+      if (cycle == reset_at) begin
+        rst_n <= 1'b0;
+        $display("[tb] reset at cycle %0d for %0d cycles", cycle, reset_len);
+      end
+      if (cycle == reset_at + reset_len) rst_n <= 1'b1;
+      if (reset_at >= 0 && cycle >= reset_at && cycle < reset_at + reset_len) begin
+        drive_gap();
+      end else begin
+        drive_next(exhausted);
+        if (exhausted && drain < 0) drain = LAT - 1;
+      end
+      @(negedge clk);
+      cycle++;
+      if (drain > 0) drain--;
+      if (cycle % 20000 == 0) $display("[tb] cycle %0d, %0d samples out", cycle, num_out);
+    end
+
+    $fclose(dump_fd);
+    $display("[tb] done: %0d samples in, %0d out, %0d cycles", num_in, num_out, cycle);
+    $finish;
+  end
+
+  // Stop a run that hangs
+  always @(posedge clk) begin
+    if (cycle > max_cycles) begin
+      $fatal(1, "[tb] watchdog: no end after %0d cycles", cycle);
+    end
+  end
+
+endmodule
