@@ -1,0 +1,60 @@
+# Hoima-DEMOD build and test
+
+PYTHON ?= python3
+BUILDS := large small
+BUILD_DIR := build
+JOBS ?= $(shell nproc)
+TOP := hd_top
+
+.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth clean
+
+all: check
+
+# CI entry point
+check: lint test elab mutants
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for b in $(BUILDS); do \
+	  echo "[lint] verilator -Wall, $$b build"; \
+	  verilator --lint-only -Wall lint/waivers.vlt -f rtl/hd_$$b.f --top-module $(TOP) || exit 1; \
+	done
+
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "[lint] slang, $$b build"; \
+	  slang -f rtl/hd_$$b.f --top $(TOP) -Weverything --error-limit=50 || exit 1; \
+	done
+
+test:
+	$(PYTHON) -m pytest -v -n $(JOBS) -m "not slow" dv/tests
+
+test-slow:
+	$(PYTHON) -m pytest -v -n $(JOBS) -m slow dv/tests
+
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@for b in $(BUILDS); do \
+	  echo "[elab] yosys read_slang, $$b build"; \
+	  TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/elab/$$b.log \
+	    -p "read_slang --keep-hierarchy -f rtl/hd_$$b.f --top $(TOP); script scripts/elab.ys; \
+	        write_rtlil $(BUILD_DIR)/elab/$$b.il" || exit 1; \
+	  awk -f scripts/undriven.awk $(BUILD_DIR)/elab/$$b.il || exit 1; \
+	done
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS)
+
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	@for f in formal/*.sby; do \
+	  echo "[formal] $$f"; \
+	  sby -f -d $(BUILD_DIR)/formal/$$(basename $$f .sby) $$f || exit 1; \
+	done
+
+synth:
+	$(MAKE) -C syn synth UNIT=$(UNIT)
+
+clean:
+	rm -rf $(BUILD_DIR)

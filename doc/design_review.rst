@@ -1,0 +1,121 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it. They worked
+concrete cases through it and reported only faults that they could show. A second reading of the
+architecture and the requirements added the cases marked S. Every case is kept here with its
+severity, the change it led to and the test or run that covers it. A case without a test says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 37 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Covered by
+   * - R1
+     - high
+     - 256-QAM at 30 dB SNR with a two-ray echo of -1 dB at 10 symbols. A linear equalizer spanning
+       32 symbols reaches about 8.6 dB SINR, and no linear equalizer of any length reaches more than
+       about 23 dB, so part of the acquisition target's channel set cannot lock correctly.
+     - None in the first release. The target stands and is measured as stated, with a table by echo
+       delay and level. The decision-feedback section of the later work is the remedy.
+     - No test yet. The adaptation modes and the acquisition sequencer are not built.
+   * - R2
+     - high
+     - Locked at 4096-QAM with the cross-path banks trimmed, a rain fade lowers the cross-polar
+       discrimination. A trimmed bank reports zero energy, so it never comes back.
+     - All banks are restored when the MSE rises above a release threshold, on restart and at a
+       probe interval, and trimming is evaluated again later.
+     - No test yet. Trimming is not built.
+   * - R3
+     - high
+     - An order change must name a symbol count, but under backpressure up to 2,048 symbols sit in the
+       buffer, so a count taken from the host's own clock lands up to 2,048 symbols off.
+     - Every beat carries its symbol count in TUSER, stored in the buffer word.
+     - ``test_top.py`` order change from 4096-QAM to QPSK at a count taken from TUSER.
+   * - R4
+     - high
+     - Idle mode entered while a beat is offered with TREADY high. Gated output flops repeat the
+       beat in every cycle of idle.
+     - The read side of hd_out is clocked only on a handshake or a load and is never stopped by idle
+       or slot gating.
+     - ``test_out.py`` idle window with TREADY high, low and random.
+   * - R5
+     - high
+     - A software reset lands while a commit tag is between two units. The later unit stays on the old
+       values, for example 4096-QAM decisions on a QPSK signal.
+     - hd_regs keeps the last committed set, and every unit reloads its active copy from it during a
+       software reset.
+     - ``test_top.py`` software reset in each cycle of a tag's flight.
+   * - R6
+     - high
+     - Restart for both outputs on one polarization reversed the H row end to end, moving the
+       reference tap by an odd number of half symbols, so the V output sampled between symbols.
+     - The V row is reflected about the reference tap, W_VV[k] = conj(W_HH[2c-k]) and
+       W_VH[k] = -conj(W_HV[2c-k]), computed from the H row before anything is written.
+     - ``test_adapt.py`` initialization against the model. The top-level detection and restart wait
+       for the sequencer.
+   * - R7
+     - medium
+     - A tap snapshot held updates for a number of cycles started from an APB write, so the taps
+       depended on the symbol rate and the APB timing and bit-true comparison failed.
+     - Every control action that reaches the symbol datapath acts at a symbol boundary whose count is
+       latched. A snapshot holds updates for exactly 64 slots (32 in the small build).
+     - No test yet. The snapshot is not built. The latched count is tested with RESTART in
+       ``test_regs.py``.
+   * - R8
+     - medium
+     - With the buffer full, the gap flag went on the next beat sent, which was written about 2,050
+       symbols before the drop, so the real gap went unflagged.
+     - A gap-pending bit is set at the drop and stored with the next symbol written.
+     - ``test_out.py`` scoreboard, ``test_top.py`` overflow case.
+   * - R9
+     - medium
+     - The toggle budget from the plan's own structure put tracking at 36 to 60 percent of
+       acquisition, above the 35 percent target, and the flop count was low.
+     - Filter registers are placed for toggles as well as timing, a per-unit toggle budget is kept in
+       the specification, the measurement channels are stated and the flop budget is about 110,000.
+     - No test yet. The power measurement needs the adaptation modes.
+   * - R10
+     - medium
+     - Nested absolute values are not max-log LLRs. For the sign bit of 8-PAM the max-log values are
+       1, 4, 9, 16 where the nested form gives 1, 3, 5, 7.
+     - LLR = (c - c_b)(2y - c - c_b), with c_b found by index arithmetic on the decided level.
+     - ``test_slicer.py`` against a brute-force max-log over every point of every order.
+   * - S1
+     - high
+     - A singular butterfly with both outputs on transmitted V. Keeping the H row always and
+       reflecting it into the V row swaps the two polarizations, and nothing detects it.
+     - The restart compares the direct and cross energy of the H row and keeps the V row when the
+       cross path is larger (initialization mode AUTO).
+     - ``test_adapt.py`` butterfly converged on V, and the top-level restart through the tap window.
+   * - S2
+     - high
+     - Synchronous resets do not reach flops behind closed clock gates, for example a software reset
+       in idle mode or between two slots at a low symbol rate.
+     - Every clock-gate enable is forced on while the unit's reset is asserted, and the software
+       reset is held for eight cycles.
+     - ``test_top.py`` software reset between slots at 6 Mbaud.
+   * - S3
+     - medium
+     - Whitening over half-symbol-spaced taps predicts the reference sample from its neighbours and
+       cancels most of the wanted signal before CMA starts.
+     - In whitening only taps at an even distance from the reference tap adapt. The others are held
+       at zero and released on entry to CMA.
+     - No test yet. Whitening is not built. The case is in the test plan.
+   * - S4
+     - medium
+     - A 16-bit symbol count in TUSER is ambiguous after an output stall longer than 65,536 symbols,
+       so an order change placed from it can land 65,536 symbols off.
+     - TUSER carries the full 32-bit count. The buffer word is 109 bits, within three 39-bit macros.
+     - ``test_top.py`` long stall.
+   * - S5
+     - medium
+     - A flush delayed until an offered beat completes discards the symbols that arrive after a
+       software reset, with no count and no gap flag.
+     - The buffer pointers and the prefetch FIFO are flushed during the reset. Only the offered beat
+       is kept, and new symbols are accepted behind it when the reset ends.
+     - ``test_out.py`` software reset with a beat offered and TREADY low.

@@ -1,0 +1,207 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants.
+
+Every mutant is a deliberate test bug. It is applied to a copy of the repository under
+build/mutants/ and never to the product sources.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+WORK = ROOT / "build" / "mutants"
+FIELDS = ["id", "kind", "file", "line", "old", "new", "test"]
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    (" == ", " != "),
+    (" != ", " == "),
+    (" && ", " || "),
+    (" || ", " && "),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " & "),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    (" >= ", " > "),
+    (">>>", ">>"),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("'1", "'0"),
+    ("~", ""),
+    ("!", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|state|count|ptr|rst|_en\b|en_|tag|full|empty|phase|strobe|last|pending|commit|"
+    r"ready|level|gap|start|done|busy|arm|we\b|wr_|rd_|sel")
+
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|localparam|parameter|typedef|input|output|"
+                  r"logic|genvar|function|endfunction|assert|assume|cover|property|endproperty|"
+                  r"\$error|\$fatal|else\s*\$)")
+
+
+def candidate_lines(path):
+    lines = path.read_text().splitlines()
+    in_props = False
+    for number, text in enumerate(lines, start=1):
+        if re.search(r"\bproperty\b|assert property|\|->|\|=>", text):
+            in_props = True if "property" in text and "endproperty" not in text else in_props
+            continue
+        if "endproperty" in text:
+            in_props = False
+            continue
+        if in_props or SKIP.match(text) or "=" not in text and "if (" not in text:
+            continue
+        if any(old in text for old, _ in OPERATORS):
+            yield number, text
+
+
+def shuf(items, count, seed):
+    """Pick `count` items with the shuf command, seeded for repeatability."""
+    source = WORK / f"seed_{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((str(seed) * 4096).encode())
+    text = "\n".join(items) + "\n"
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input=text, capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table(path):
+    if not path.exists():
+        return []
+    with open(path, newline="") as fh:
+        return list(csv.DictReader((line for line in fh if not line.startswith("#")),
+                                   delimiter="\t"))
+
+
+def draw(args):
+    table = Path(args.table)
+    rows = read_table(table)
+    taken = {(r["file"], r["line"]) for r in rows}
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
+    pool = []
+    for name in args.files:
+        for number, text in candidate_lines(ROOT / name):
+            kind = "control" if CONTROL_WORDS.search(text) else "datapath"
+            if kind == args.kind and (name, str(number)) not in taken:
+                pool.append(f"{name}:{number}")
+    new_rows = []
+    for pick in shuf(pool, args.count, args.seed):
+        name, number = pick.rsplit(":", 1)
+        text = (ROOT / name).read_text().splitlines()[int(number) - 1]
+        ops = [op for op in OPERATORS if op[0] in text]
+        old, new = ops[int(shuf([str(i) for i in range(len(ops))], 1, args.seed + int(number))[0])]
+        mutated = text.replace(old, new, 1)
+        new_rows.append({"id": f"M{next_id:02d}", "kind": args.kind, "file": name, "line": number,
+                         "old": text.strip(), "new": mutated.strip(), "test": args.test})
+        next_id += 1
+    header = not table.exists()
+    with open(table, "a", newline="") as fh:
+        if header:
+            fh.write("# One-line RTL mutants. These are deliberate test bugs, applied only to a copy\n")
+            fh.write("# of the repository by scripts/mutants.py run, never to the product sources.\n")
+        writer = csv.DictWriter(fh, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        if header:
+            writer.writeheader()
+        writer.writerows(new_rows)
+    for row in new_rows:
+        print(f"[draw] {row['id']} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}")
+
+
+def copy_tree(dest):
+    if dest.exists():
+        shutil.rmtree(dest)
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.split()
+    for name in files:
+        if name.startswith("build/"):
+            continue
+        target = dest / name
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(ROOT / name, target)
+
+
+def run_one(row, timeout):
+    dest = WORK / row["id"]
+    copy_tree(dest)
+    path = dest / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "line-gone", ""
+    original = lines[number - 1]
+    indent = original[:len(original) - len(original.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", row["test"]]
+    try:
+        result = subprocess.run(cmd, cwd=dest, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", ""
+    output = result.stdout + result.stderr
+    if "verilator build of" in output and "failed" in output:
+        return row, "build-error", output[-2000:]
+    if result.returncode == 0:
+        return row, "survived", output[-2000:]
+    if result.returncode == 1:
+        return row, "killed", ""
+    return row, "error", output[-2000:]
+
+
+def run(args):
+    rows = read_table(Path(args.table))
+    if not rows:
+        print("[mutants] no mutants in the table")
+        return 1
+    waived = set(args.waive or [])
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(run_one, row, args.timeout) for row in rows]
+        for job in concurrent.futures.as_completed(jobs):
+            row, verdict, detail = job.result()
+            print(f"[mutants] {row['id']} {row['file']}:{row['line']} {verdict}", flush=True)
+            if verdict != "killed" and row["id"] not in waived:
+                failures += 1
+                if detail:
+                    print(detail)
+    killed = len(rows) - failures
+    print(f"{killed} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw", help="draw new mutants and append them to the table")
+    p_draw.add_argument("--table", required=True)
+    p_draw.add_argument("--files", nargs="+", required=True)
+    p_draw.add_argument("--kind", choices=["control", "datapath"], required=True)
+    p_draw.add_argument("--count", type=int, required=True)
+    p_draw.add_argument("--seed", type=int, required=True)
+    p_draw.add_argument("--test", required=True)
+    p_run = sub.add_parser("run", help="apply every mutant to a copy and run its test")
+    p_run.add_argument("--table", required=True)
+    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    p_run.add_argument("--timeout", type=int, default=900)
+    p_run.add_argument("--waive", nargs="*")
+    args = parser.parse_args()
+    WORK.mkdir(parents=True, exist_ok=True)
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,38 @@
+# OpenROAD flow configuration, one unit or the whole block
+
+export PLATFORM = asap7
+export UNIT ?= hd_top
+export BUILD_DEFINE ?= HD_LARGE
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)_$(BUILD_DEFINE)
+
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+
+# Sources: the package first, the two wrappers replaced by their cell versions
+RTL_SOURCES := $(filter-out %/hd_clock_gate.sv %/hd_ram_sp.sv %/hd_pkg.sv, \
+  $(shell sed -n 's|^rtl/|$(RTL_DIR)/|p' $(RTL_DIR)/hd_large.f))
+export VERILOG_FILES = $(RTL_DIR)/hd_pkg.sv $(SYN_DIR)/hd_clock_gate_asap7.sv \
+  $(SYN_DIR)/hd_ram_sp_asap7.sv $(RTL_SOURCES)
+export VERILOG_DEFINES = -D $(BUILD_DEFINE)
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE :=
+
+# RAM macros for the elastic buffer and the capture RAM
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow corner for setup, fast for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.5
