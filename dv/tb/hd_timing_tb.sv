@@ -1,0 +1,185 @@
+// Timing recovery testbench
+
+`timescale 1ns / 1ps
+
+module hd_timing_tb;
+  import hd_pkg::*;
+
+  localparam int RESET_CYCLES = 10;
+  localparam int DRAIN_CYCLES = 64;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic valid = 1'b0;
+  cfg_timing_t cfg;
+  cfg_timing_t cfg_next;
+  cplx_t [NPOL-1:0] data_in;
+  logic strobe;
+  logic last;
+  cplx_t [NPOL-1:0] data_out;
+  logic [31:0] integ;
+  logic sat_nco;
+  logic sat_loop;
+  logic [NPOL-1:0] sat_farrow;
+
+  int in_fd;
+  int out_fd;
+  int cycle;
+  int max_cycles;
+  int change_at;
+  int reset_at;
+  int reset_len;
+  int valid_at;
+  int strobes;
+  int sat_nco_count;
+  int sat_loop_count;
+  logic [31:0] integ_prev;
+
+  always #1 clk = ~clk;
+
+  hd_timing u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_test_en   (1'b0),
+      .i_en        (1'b1),
+      .i_cfg       (cfg),
+      .i_valid     (valid),
+      .i_data      (data_in),
+      .o_strobe    (strobe),
+      .o_last      (last),
+      .o_data      (data_out),
+      .o_integ     (integ),
+      .o_sat_nco   (sat_nco),
+      .o_sat_loop  (sat_loop),
+      .o_sat_farrow(sat_farrow)
+  );
+
+  // Read one configuration set, fields named with a suffix
+  task automatic read_fields(input string suffix, inout cfg_timing_t fields);
+    longint value;
+    if ($value$plusargs({"inc", suffix, "=%d"}, value)) fields.inc = 32'(value);
+    if ($value$plusargs({"loop_en", suffix, "=%d"}, value)) fields.loop_en = value[0];
+    if ($value$plusargs({"freeze", suffix, "=%d"}, value)) fields.freeze = value[0];
+    if ($value$plusargs({"kp_mant", suffix, "=%d"}, value)) fields.kp.mant = 4'(value);
+    if ($value$plusargs({"kp_shift", suffix, "=%d"}, value)) fields.kp.shift = 5'(value);
+    if ($value$plusargs({"ki_mant", suffix, "=%d"}, value)) fields.ki.mant = 4'(value);
+    if ($value$plusargs({"ki_shift", suffix, "=%d"}, value)) fields.ki.shift = 5'(value);
+  endtask
+
+  // Read the configuration, an optional change and an optional reset
+  task automatic read_config();
+    cfg = '0;
+    if (!$test$plusargs("inc=")) $fatal(1, "hd_timing_tb: +inc missing");
+    read_fields("", cfg);
+    cfg_next = cfg;
+    read_fields("2", cfg_next);
+    change_at = -1;
+    reset_at  = -1;
+    reset_len = 8;
+    valid_at  = 0;
+    void'($value$plusargs("valid_at=%d", valid_at));
+    max_cycles = 2_000_000;
+    void'($value$plusargs("change_at=%d", change_at));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("reset_len=%d", reset_len));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+  endtask
+
+  // Open the input and output files
+  task automatic open_files();
+    string in_name;
+    string out_name;
+    if (!$value$plusargs("in=%s", in_name)) $fatal(1, "hd_timing_tb: +in missing");
+    if (!$value$plusargs("out=%s", out_name)) $fatal(1, "hd_timing_tb: +out missing");
+    in_fd = $fopen(in_name, "r");
+    if (in_fd == 0) $fatal(1, "hd_timing_tb: cannot open %s", in_name);
+    out_fd = $fopen(out_name, "w");
+    if (out_fd == 0) $fatal(1, "hd_timing_tb: cannot open %s", out_name);
+  endtask
+
+  // Fetch one input sample, false at the end of the file
+  task automatic next_sample(output bit ok);
+    int values[4];
+    int count;
+    count = $fscanf(in_fd, "%d %d %d %d\n", values[0], values[1], values[2], values[3]);
+    ok = (count == 4);
+    if (!ok) begin
+      data_in = '0;
+      return;
+    end
+    for (int p = 0; p < NPOL; p++) begin
+      data_in[p].re = smp_t'(values[2*p]);
+      data_in[p].im = smp_t'(values[2*p+1]);
+    end
+  endtask
+
+  // Record the outputs of the current cycle
+  task automatic record_cycle();
+    if (strobe) begin
+      $fwrite(out_fd, "S %0d %0d", cycle, last);
+      for (int p = 0; p < 2; p++) begin
+        int re;
+        int im;
+        re = 0;
+        im = 0;
+        if (p < NPOL) begin
+          re = int'(data_out[p].re);
+          im = int'(data_out[p].im);
+        end
+        $fwrite(out_fd, " %0d %0d", re, im);
+      end
+      $fwrite(out_fd, " %0d %0d\n", int'(signed'(integ)), sat_farrow);
+      strobes++;
+    end
+    if (integ != integ_prev) begin
+      $fwrite(out_fd, "I %0d %0d\n", cycle, int'(signed'(integ)));
+      integ_prev = integ;
+    end
+    if (sat_nco) sat_nco_count++;
+    if (sat_loop) sat_loop_count++;
+  endtask
+
+  // Stop a run that does not end
+  initial begin
+    #1;
+    wait (max_cycles > 0);
+    repeat (max_cycles) @(posedge clk);
+    $display("hd_timing_tb: watchdog expired after %0d cycles", max_cycles);
+    $fatal(1, "hd_timing_tb: watchdog");
+  end
+
+  initial begin
+    bit ok;
+    int drain;
+    read_config();
+    open_files();
+    data_in = '0;
+    integ_prev = '0;
+
+    // Hold reset
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    cycle = 0;
+
+    // Drive every sample, then drain the pipeline
+    drain = 0;
+    while (drain < DRAIN_CYCLES) begin
+      if (cycle == change_at) cfg = cfg_next;
+      if (cycle == reset_at) rst_n = 1'b0;
+      if (cycle == reset_at + reset_len) rst_n = 1'b1;
+      valid = (cycle >= valid_at);
+      next_sample(ok);
+      if (!ok) drain++;
+      record_cycle();
+      @(negedge clk);
+      cycle++;
+      if (cycle % 100_000 == 0) $display("hd_timing_tb: cycle %0d, %0d strobes", cycle, strobes);
+    end
+
+    $fwrite(out_fd, "C %0d %0d %0d %0d\n", cycle, strobes, sat_nco_count, sat_loop_count);
+    $fclose(out_fd);
+    $display("hd_timing_tb: %0d cycles, %0d strobes", cycle, strobes);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,434 @@
+"""Timing recovery unit test"""
+
+import fcntl
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+import simrun  # noqa: E402
+from hd_model import timing  # noqa: E402
+
+SOURCES = [
+    "rtl/hd_pkg.sv",
+    "rtl/hd_clock_gate.sv",
+    "rtl/hd_timing_recip.sv",
+    "rtl/hd_timing_farrow.sv",
+    "rtl/hd_timing_loop.sv",
+    "rtl/hd_timing.sv",
+    "dv/tb/hd_timing_tb.sv",
+]
+DRAIN_CYCLES = 64
+MODEL_MARGIN = 48
+FS = 480e6
+WORK = simrun.BUILD / "timing_cases"
+
+
+def log(message):
+    print(f"[timing] {message}", flush=True)
+
+
+def increment(baud):
+    return round(2**32 * 2 * baud / FS)
+
+
+def rrc(t, beta):
+    """Root-raised-cosine pulse, t in symbols."""
+    t = np.asarray(t, float)
+    out = np.empty_like(t)
+    zero = np.abs(t) < 1e-9
+    edge = np.abs(np.abs(4 * beta * t) - 1) < 1e-6
+    rest = ~(zero | edge)
+    out[zero] = 1 - beta + 4 * beta / np.pi
+    out[edge] = beta / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * beta))
+                                     + (1 - 2 / np.pi) * np.cos(np.pi / (4 * beta)))
+    tr = t[rest]
+    out[rest] = (np.sin(np.pi * tr * (1 - beta)) + 4 * beta * tr * np.cos(np.pi * tr * (1 + beta))) \
+        / (np.pi * tr * (1 - (4 * beta * tr) ** 2))
+    return out
+
+
+def qpsk(count, baud, ppm, seed, beta=0.25, amp=3000, span=8, offset=0.3):
+    """RRC-shaped QPSK on both polarizations, sampled at 480 MHz * (1 + ppm)."""
+    rng = np.random.default_rng(seed)
+    t = np.arange(count) * baud / (FS * (1 + ppm * 1e-6)) + offset
+    nsym = int(t[-1]) + 2 * span + 2
+    nearest = np.floor(t).astype(int)
+    x = np.zeros((2, 2, count), np.int64)
+    for pol in range(2):
+        symbols = rng.choice([-1.0, 1.0], size=(nsym, 2))
+        acc = np.zeros((count, 2))
+        for shift in range(-span, span + 1):
+            k = nearest + shift
+            acc += rrc(t - k, beta)[:, None] * symbols[np.clip(k + span, 0, nsym - 1)]
+        x[pol] = np.clip(np.round(acc * amp), -32768, 32767).T.astype(np.int64)
+    return x
+
+
+def noise(count, seed, scale=32767):
+    rng = np.random.default_rng(seed)
+    return np.clip(np.round(rng.uniform(-1, 1, (2, 2, count)) * scale), -32768, 32767).astype(np.int64)
+
+
+class Binaries(dict):
+    """Testbench binaries built on first use, one build at a time across parallel workers."""
+
+    def __missing__(self, build):
+        define = "HD_LARGE" if build == "large" else "HD_SMALL"
+        simrun.BUILD.mkdir(parents=True, exist_ok=True)
+        with open(simrun.BUILD / f"timing_{build}.lock", "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            self[build] = simrun.build(f"timing_{build}", "hd_timing_tb", SOURCES, defines=[define])
+        return self[build]
+
+
+@pytest.fixture(scope="module")
+def binaries():
+    return Binaries()
+
+
+def config_args(cfg, suffix=""):
+    kp = cfg.get("kp", (0, 0))
+    ki = cfg.get("ki", (0, 0))
+    return [f"+inc{suffix}={cfg['inc']}", f"+loop_en{suffix}={cfg.get('loop_en', 0)}",
+            f"+freeze{suffix}={cfg.get('freeze', 0)}", f"+kp_mant{suffix}={kp[0]}", f"+kp_shift{suffix}={kp[1]}",
+            f"+ki_mant{suffix}={ki[0]}", f"+ki_shift{suffix}={ki[1]}"]
+
+
+def simulate(binaries, name, x, cfg, build="large", extra=()):
+    """Run the testbench on x (pol, re/im, sample) and parse its dump."""
+    folder = WORK / name
+    folder.mkdir(parents=True, exist_ok=True)
+    np.savetxt(folder / "in.txt", x.transpose(2, 0, 1).reshape(x.shape[2], 4), fmt="%d")
+    args = [f"+in={folder / 'in.txt'}", f"+out={folder / 'out.txt'}", f"+max_cycles={x.shape[2] + 1000}"]
+    args += config_args(cfg) + list(extra)
+    simrun.run(binaries[build], args)
+    strobes, integ_changes, counts = [], [], None
+    for line in (folder / "out.txt").read_text().splitlines():
+        fields = line.split()
+        if fields[0] == "S":
+            strobes.append([int(v) for v in fields[1:]])
+        elif fields[0] == "I":
+            integ_changes.append((int(fields[1]), int(fields[2])))
+        elif fields[0] == "C":
+            counts = [int(v) for v in fields[1:]]
+    assert counts is not None, "testbench dump has no closing record"
+    cycles = counts[0]
+    integ = np.zeros(cycles, np.int64)
+    for cycle, value in integ_changes:
+        integ[cycle:] = value
+    return {"strobes": np.array(strobes, np.int64).reshape(-1, 8), "integ": integ, "cycles": cycles,
+            "sat_nco": counts[2], "sat_loop": counts[3]}
+
+
+def reference(x, cfg, cycles, build="large"):
+    """Model output over the same cycles, in the testbench dump layout."""
+    npol = 2 if build == "large" else 1
+    pad = np.zeros((2, 2, cycles - x.shape[2] + MODEL_MARGIN), np.int64)
+    full = np.concatenate([x, pad], axis=2)
+    model = timing.run(full[:npol, 0], full[:npol, 1], cfg, build=build)
+    keep = model["strobe_cycle"] < cycles
+    count = int(keep.sum())
+    rows = np.zeros((count, 8), np.int64)
+    rows[:, 0] = model["strobe_cycle"][keep]
+    rows[:, 1] = model["last"][keep]
+    for pol in range(npol):
+        rows[:, 2 + 2 * pol] = model["z_re"][pol][keep]
+        rows[:, 3 + 2 * pol] = model["z_im"][pol][keep]
+        rows[:, 7] |= model["sat_farrow"][pol][keep].astype(np.int64) << pol
+    rows[:, 6] = model["integ"][rows[:, 0]]
+    return {"strobes": rows, "integ": model["integ"][:cycles], "sat_nco": int(model["sat_nco"][:cycles].sum()),
+            "sat_loop": int(model["sat_loop"][:cycles].sum()), "error": model["error"]}
+
+
+def window(rtl, first, end):
+    """Part of a dump between two cycles, with cycles counted from the first."""
+    rows = rtl["strobes"]
+    rows = rows[(rows[:, 0] >= first) & (rows[:, 0] < end)].copy()
+    rows[:, 0] -= first
+    return {"strobes": rows, "integ": rtl["integ"][first:end], "cycles": end - first}
+
+
+def compare(rtl, ref, counts=True):
+    """Bit-exact comparison of every strobe, the integrator trace and the saturation counts."""
+    got, want = rtl["strobes"], ref["strobes"]
+    names = ["cycle", "last", "h_re", "h_im", "v_re", "v_im", "integ", "sat_farrow"]
+    for index in range(min(len(got), len(want))):
+        if not np.array_equal(got[index], want[index]):
+            diff = [n for n, a, b in zip(names, got[index], want[index]) if a != b]
+            raise AssertionError(f"strobe {index} differs in {diff}: rtl {got[index].tolist()} "
+                                 f"model {want[index].tolist()}")
+    assert len(got) == len(want), f"rtl has {len(got)} strobes, model {len(want)}"
+    bad = np.nonzero(rtl["integ"] != ref["integ"])[0]
+    assert bad.size == 0, f"o_integ differs first in cycle {bad[0]}: rtl {rtl['integ'][bad[0]]} " \
+                          f"model {ref['integ'][bad[0]]}"
+    if counts:
+        assert rtl["sat_nco"] == ref["sat_nco"], f"o_sat_nco count rtl {rtl['sat_nco']} model {ref['sat_nco']}"
+        assert rtl["sat_loop"] == ref["sat_loop"], \
+            f"o_sat_loop count rtl {rtl['sat_loop']} model {ref['sat_loop']}"
+    log(f"  {len(got)} strobes and {len(rtl['integ'])} integrator cycles match the model")
+
+
+def check_protocol(rtl):
+    """Strobe spacing and pair order, independent of the model."""
+    rows = rtl["strobes"]
+    assert len(rows) > 4, "too few strobes"
+    assert np.all(np.diff(rows[:, 0]) >= 2), "strobes less than two cycles apart"
+    assert np.array_equal(rows[:, 1], np.arange(len(rows)) % 2), "o_last does not alternate from 0"
+
+
+def gardner(rows, npol):
+    """Detector outputs recomputed from the dumped strobes."""
+    data = rows[:, 2:2 + 2 * npol]
+    mids, ons = data[0::2], data[1::2]
+    count = min(len(mids), len(ons))
+    mids, ons = mids[:count], ons[:count]
+    return np.sum((ons[:-1] - ons[1:]) * mids[1:], axis=1).astype(float), rows[1::2][1:count, 0]
+
+
+def check_lock(rtl, baud, ppm, cfg, npol=2):
+    """Rate, integrator and detector in the last quarter, independent of the model."""
+    rows = rtl["strobes"]
+    cycles = rtl["cycles"]
+    settled = rows[rows[:, 0] > cycles * 3 // 4]
+    slope = np.polyfit(np.arange(len(settled)), settled[:, 0], 1)[0]
+    nominal = 2**32 / cfg["inc"]
+    offset_ppm = (slope / nominal - 1) * 1e6
+    log(f"  strobe spacing {slope:.6f} samples, offset {offset_ppm:+.1f} ppm (signal {ppm:+.0f} ppm)")
+    assert abs(offset_ppm - ppm) < 20, "mean strobe rate does not follow the sample clock offset"
+
+    integ = rtl["integ"][cycles * 3 // 4:-DRAIN_CYCLES] / 256.0
+    expected = cfg["inc"] - 2**32 * 2 * baud / (FS * (1 + ppm * 1e-6))
+    log(f"  integrator {integ.mean():.0f} +- {integ.std():.0f}, expected {expected:.0f}")
+    assert abs(integ.mean() - expected) < 0.15 * abs(expected) + 2e-5 * cfg["inc"], "integrator off"
+    assert integ.std() < 0.25 * abs(expected) + 2e-5 * cfg["inc"], "integrator does not settle"
+
+    error, at = gardner(rows, npol)
+    late = error[at > cycles * 3 // 4]
+    log(f"  detector mean {late.mean():.3g}, mean magnitude {np.abs(late).mean():.3g}")
+    assert abs(late.mean()) < 0.05 * np.abs(late).mean(), "detector mean not near zero"
+
+
+BASE_28M = {"inc": increment(28e6), "loop_en": 1, "freeze": 0, "kp": (1, 3), "ki": (1, 12)}
+
+
+LOCK_CASES = [
+    # name, baud, ppm, kp, ki, samples, seed
+    ("qpsk_6m_minus", 6e6, -200, (7, 7), (13, 16), 160000, 11),
+    ("qpsk_28m_plus", 28e6, 200, (1, 3), (1, 12), 60000, 12),
+    ("qpsk_28m_minus", 28e6, -200, (1, 3), (1, 12), 60000, 13),
+    ("qpsk_110m_plus", 110e6, 200, (1, 3), (1, 14), 60000, 14),
+]
+
+
+@pytest.mark.parametrize("name,baud,ppm,kp,ki,count,seed", LOCK_CASES, ids=[c[0] for c in LOCK_CASES])
+def test_lock(binaries, name, baud, ppm, kp, ki, count, seed):
+    log(f"{name}: {baud / 1e6:.0f} Mbaud, {ppm:+d} ppm, {count} samples")
+    x = qpsk(count, baud, ppm, seed)
+    cfg = {"inc": increment(baud), "loop_en": 1, "freeze": 0, "kp": kp, "ki": ki}
+    rtl = simulate(binaries, name, x, cfg)
+    check_protocol(rtl)
+    compare(rtl, reference(x, cfg, rtl["cycles"]))
+    check_lock(rtl, baud, ppm, cfg)
+
+
+def test_lock_small(binaries):
+    log("small build: 28 Mbaud, +200 ppm")
+    x = qpsk(60000, 28e6, 200, 21)
+    cfg = {"inc": increment(28e6), "loop_en": 1, "freeze": 0, "kp": (1, 2), "ki": (1, 11)}
+    rtl = simulate(binaries, "small_28m", x, cfg, build="small")
+    check_protocol(rtl)
+    compare(rtl, reference(x, cfg, rtl["cycles"], build="small"))
+    check_lock(rtl, 28e6, 200, cfg, npol=1)
+
+
+def test_integer_ratio_open(binaries):
+    log("60 Mbaud, ratio 4, loop open: every output is an input sample")
+    x = qpsk(8000, 60e6, 0, 31)
+    cfg = {"inc": 1 << 30, "loop_en": 0}
+    rtl = simulate(binaries, "ratio4_open", x, cfg)
+    check_protocol(rtl)
+    rows = rtl["strobes"]
+    assert np.all(np.diff(rows[:, 0]) == 4), "strobes not every 4 cycles"
+    # First wrap in sample 35, output x(36) in cycle 53
+    assert rows[0, 0] == 53
+    base = rows[:, 0] - 17
+    valid = base < x.shape[2]
+    for pol in range(2):
+        assert np.array_equal(rows[valid, 2 + 2 * pol], x[pol, 0, base[valid]]), "real part is not x(n+1)"
+        assert np.array_equal(rows[valid, 3 + 2 * pol], x[pol, 1, base[valid]]), "imaginary part is not x(n+1)"
+    assert np.all(rtl["integ"] == 0)
+    compare(rtl, reference(x, cfg, rtl["cycles"]))
+
+
+def test_integer_ratio_closed(binaries):
+    log("60 Mbaud, ratio 4, loop closed")
+    x = qpsk(40000, 60e6, 0, 32, offset=0.1)
+    cfg = {"inc": 1 << 30, "loop_en": 1, "kp": (1, 2), "ki": (1, 13)}
+    rtl = simulate(binaries, "ratio4_closed", x, cfg)
+    check_protocol(rtl)
+    compare(rtl, reference(x, cfg, rtl["cycles"]))
+    check_lock(rtl, 60e6, 0, cfg)
+
+
+def test_late_valid(binaries):
+    log("i_valid rising in cycle 11 as behind the front end")
+    x = qpsk(20000, 28e6, 200, 33)
+    x[:, :, :11] = 0
+    cfg = dict(BASE_28M)
+    rtl = simulate(binaries, "late_valid", x, cfg, extra=["+valid_at=11"])
+    check_protocol(rtl)
+    compare(rtl, reference(x, cfg, rtl["cycles"]))
+
+
+def lagrange(x, position):
+    """Floating-point cubic Lagrange interpolation of x at a real sample position."""
+    base = int(np.floor(position))
+    frac = position - base
+    points = x[base - 1:base + 3].astype(float)
+    weights = np.array([-frac * (frac - 1) * (frac - 2) / 6, (frac + 1) * (frac - 1) * (frac - 2) / 2,
+                        -(frac + 1) * frac * (frac - 2) / 2, (frac + 1) * frac * (frac - 1) / 6])
+    return float(points @ weights)
+
+
+@pytest.mark.parametrize("baud,inc", [(28e6, 0x1DDD_DDDD), (110e6, 0x7531_2468)])
+def test_farrow_accuracy(binaries, baud, inc):
+    log(f"loop open, inc {inc:#x}: outputs against a floating-point interpolator")
+    x = qpsk(6000, baud, 0, 34)
+    cfg = {"inc": inc, "loop_en": 0}
+    rtl = simulate(binaries, f"farrow_accuracy_{inc:x}", x, cfg)
+    check_protocol(rtl)
+    rows = rtl["strobes"]
+    # Exact output instants of the open-loop NCO
+    instants = []
+    phase = 0
+    for n in range(timing.NCO_START, x.shape[2] - 3):
+        phase += inc
+        if phase >= 1 << 32:
+            phase -= 1 << 32
+            instants.append(n + 1 - phase / inc)
+    count = min(len(instants), len(rows))
+    assert count > 500, "too few outputs to check"
+    worst = 0.0
+    for index in range(count):
+        for pol in range(2):
+            for part in range(2):
+                want = lagrange(x[pol, part], instants[index])
+                worst = max(worst, abs(rows[index, 2 + 2 * pol + part] - want))
+    log(f"  {count} outputs, largest error {worst:.2f} LSB")
+    assert worst <= 2.0, "interpolator error above 2 LSB"
+
+
+def test_farrow_saturation(binaries):
+    log("full-scale noise, loop open: Farrow saturation")
+    x = noise(6000, 41)
+    cfg = {"inc": 0x2345_6789, "loop_en": 0}
+    rtl = simulate(binaries, "farrow_sat", x, cfg)
+    check_protocol(rtl)
+    assert np.any(rtl["strobes"][:, 7] != 0), "stimulus did not saturate the Farrow"
+    compare(rtl, reference(x, cfg, rtl["cycles"]))
+
+
+def test_nco_clamp(binaries):
+    log("increment above 2^31: NCO clamp")
+    x = noise(3000, 42, scale=4000)
+    cfg = {"inc": 0xC000_0000, "loop_en": 0}
+    rtl = simulate(binaries, "nco_clamp", x, cfg)
+    check_protocol(rtl)
+    assert np.all(np.diff(rtl["strobes"][:, 0]) == 2), "clamped NCO does not strobe every 2 cycles"
+    assert rtl["sat_nco"] == rtl["cycles"] - timing.NCO_START
+    compare(rtl, reference(x, cfg, rtl["cycles"]))
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_loop_saturation(binaries, build):
+    log(f"{build}: full-scale noise with large gains: loop and NCO clamps")
+    x = noise(8000, 43)
+    cfg = {"inc": 0x3000_0000, "loop_en": 1, "kp": (15, 0), "ki": (15, 0)}
+    rtl = simulate(binaries, f"loop_sat_{build}", x, cfg, build=build)
+    check_protocol(rtl)
+    assert rtl["sat_loop"] > 0 and rtl["sat_nco"] > 0, "stimulus did not saturate the loop"
+    compare(rtl, reference(x, cfg, rtl["cycles"], build=build))
+
+
+def test_freeze(binaries):
+    log("integrator frozen, proportional path active")
+    x = qpsk(20000, 28e6, 200, 44)
+    cfg = {"inc": increment(28e6), "loop_en": 1, "freeze": 1, "kp": (1, 3), "ki": (1, 12)}
+    rtl = simulate(binaries, "freeze", x, cfg)
+    check_protocol(rtl)
+    assert np.all(rtl["integ"] == 0)
+    compare(rtl, reference(x, cfg, rtl["cycles"]))
+
+
+CHANGE_CASES = [
+    # name, second configuration, cycles after an on-time strobe (None: a fixed cycle)
+    ("rate_and_gains", {"inc": increment(28e6) + 40000, "loop_en": 1, "freeze": 0, "kp": (3, 4), "ki": (5, 14)}, None),
+    ("freeze", dict(BASE_28M, freeze=1), None),
+    ("loop_off", dict(BASE_28M, loop_en=0), None),
+    ("gains_inside_update", dict(BASE_28M, kp=(3, 4), ki=(5, 14)), 6),
+]
+
+
+@pytest.mark.parametrize("name,second,after", CHANGE_CASES, ids=[c[0] for c in CHANGE_CASES])
+def test_config_change(binaries, name, second, after):
+    x = qpsk(30000, 28e6, 200, 45)
+    change_at = 15001
+    if after is not None:
+        # Place the change between the gain read (c + 5) and the integrator write (c + 8)
+        plain = timing.run(x[:, 0], x[:, 1], BASE_28M)
+        on_time = plain["strobe_cycle"][plain["last"] == 1]
+        change_at = int(on_time[on_time >= 15000][0]) + after
+    log(f"configuration change {name} in cycle {change_at}")
+    extra = [f"+change_at={change_at}"] + config_args(second, "2")
+    rtl = simulate(binaries, f"change_{name}", x, BASE_28M, extra=extra)
+    check_protocol(rtl)
+    compare(rtl, reference(x, [(0, BASE_28M), (change_at, second)], rtl["cycles"]))
+
+
+def test_reset_while_running(binaries):
+    log("datapath reset in the middle of a locked run")
+    x = qpsk(40000, 28e6, -200, 46)
+    cfg = {"inc": increment(28e6), "loop_en": 1, "freeze": 0, "kp": (1, 3), "ki": (1, 12)}
+    reset_at, reset_len = 20011, 8
+    rtl = simulate(binaries, "reset_mid", x, cfg, extra=[f"+reset_at={reset_at}", f"+reset_len={reset_len}"])
+    check_protocol(window(rtl, 0, reset_at))
+    check_protocol(window(rtl, reset_at + reset_len, rtl["cycles"]))
+    before = window(rtl, 0, reset_at)
+    compare(before, reference(x[:, :, :reset_at], cfg, reset_at), counts=False)
+    restart = reset_at + reset_len
+    after = window(rtl, restart, rtl["cycles"])
+    compare(after, reference(x[:, :, restart:], cfg, rtl["cycles"] - restart), counts=False)
+    assert rtl["integ"][reset_at + 1:restart + 1].max() == 0, "integrator not cleared by the reset"
+
+
+@pytest.mark.parametrize("seed", [51, 52, 53])
+def test_random(binaries, seed):
+    rng = np.random.default_rng(seed)
+    cfg = {"inc": int(rng.integers(1 << 26, 1 << 31)), "loop_en": 1,
+           "kp": (int(rng.integers(0, 16)), int(rng.integers(0, 12))),
+           "ki": (int(rng.integers(0, 16)), int(rng.integers(4, 20)))}
+    log(f"random seed {seed}: {cfg}")
+    x = noise(10000, seed, scale=float(rng.uniform(1000, 20000)))
+    rtl = simulate(binaries, f"random_{seed}", x, cfg)
+    check_protocol(rtl)
+    compare(rtl, reference(x, cfg, rtl["cycles"]))
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("baud,ppm", [(6e6, 200), (110e6, -200)])
+def test_lock_long(request, binaries, baud, ppm):
+    if "slow" not in (request.config.option.markexpr or ""):
+        pytest.skip("long case, select it with -m slow")
+    log(f"long run: {baud / 1e6:.0f} Mbaud, {ppm:+d} ppm")
+    gains = {6e6: ((7, 7), (13, 16)), 110e6: ((1, 3), (1, 14))}[baud]
+    x = qpsk(400000, baud, ppm, 61)
+    cfg = {"inc": increment(baud), "loop_en": 1, "kp": gains[0], "ki": gains[1]}
+    rtl = simulate(binaries, f"long_{int(baud / 1e6)}m", x, cfg)
+    check_protocol(rtl)
+    compare(rtl, reference(x, cfg, rtl["cycles"]))
+    check_lock(rtl, baud, ppm, cfg)
