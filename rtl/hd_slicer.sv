@@ -3,23 +3,297 @@
 module hd_slicer
   import hd_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_test_en,
-    input  logic                          i_en,
-    input  cfg_slicer_t                   i_cfg,
-    input  logic                          i_valid,
-    input  cplx_t [NPOL-1:0]              i_z,
-    input  meta_t                         i_meta,
-    output logic                          o_dec_valid,
-    output cplx_t [NPOL-1:0]              o_dec,
-    output cplx_t [NPOL-1:0]              o_dec_err,
-    output meta_t                         o_dec_meta,
-    output logic                          o_valid,
-    output llr_t [NPOL-1:0][NLLR-1:0]     o_llr,
-    output order_t                        o_order,
-    output meta_t                         o_meta,
-    output logic [NPOL-1:0]               o_sat
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_test_en,
+    input  logic                             i_en,
+    input  cfg_slicer_t                      i_cfg,
+    input  logic                             i_valid,
+    input  cplx_t       [NPOL-1:0]           i_z,
+    input  meta_t                            i_meta,
+    output logic                             o_dec_valid,
+    output cplx_t       [NPOL-1:0]           o_dec,
+    output cplx_t       [NPOL-1:0]           o_dec_err,
+    output meta_t                            o_dec_meta,
+    output logic                             o_valid,
+    output llr_t        [NPOL-1:0][NLLR-1:0] o_llr,
+    output order_t                           o_order,
+    output meta_t                            o_meta,
+    output logic        [NPOL-1:0]           o_sat,
+    output logic        [NPOL-1:0]           o_sat_err
 );
+
+  localparam int STAGES = 10;
+  localparam int AXIS_STAGES = STAGES - 1;
+  localparam int DEC_STAGE = 5;
+  localparam int SCALE_STAGE = 7;
+  localparam int AXIS_BITS = NLLR / 2;
+  localparam int SCALE_W = 16;
+
+  function automatic order_t limit_order(input order_t order);
+    return (order > order_t'(MAX_ORDER_CODE)) ? order_t'(MAX_ORDER_CODE) : order;
+  endfunction
+
+  // Active configuration
+  logic load_cfg;
+  order_t order_cfg;
+  order_t order_act_r;
+  logic [5:0][SCALE_W-1:0] scale_act_r;
+  order_t order_sel;
+  logic [SCALE_W-1:0] scale_sel;
+  logic clk_cfg;
+
+  assign load_cfg  = i_valid & i_meta.tag;
+  assign order_cfg = limit_order(i_cfg.order);
+  assign order_sel = load_cfg ? order_cfg : order_act_r;
+  assign scale_sel = load_cfg ? i_cfg.llr_scale[order_cfg] : scale_act_r[order_act_r];
+
+  hd_clock_gate u_gate_cfg (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & load_cfg) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_cfg)
+  );
+
+  always_ff @(posedge clk_cfg) begin
+    if (!i_rst_n || load_cfg) begin
+      order_act_r <= order_cfg;
+      scale_act_r <= i_cfg.llr_scale;
+    end
+  end
+
+  // Stage valids and clock gates
+  logic [  STAGES:1] valid_r;
+  logic [STAGES-1:0] valid;
+  logic [  STAGES:1] clk_stage;
+
+  assign valid = {valid_r[STAGES-1:1], i_valid};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= valid;
+    end
+  end
+
+  for (genvar s = 1; s <= STAGES; s++) begin : g_gate
+    hd_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     ((i_en & valid[s-1]) | ~i_rst_n),
+        .i_test_en(i_test_en),
+        .o_clk    (clk_stage[s])
+    );
+  end
+
+  // Order, scale and meta travel with the symbol
+  order_t [STAGES:0] order_all;
+  meta_t [STAGES:1] meta_all;
+  logic [SCALE_STAGE:1][SCALE_W-1:0] scale_all;
+
+  assign order_all[0] = order_sel;
+
+  for (genvar s = 1; s <= STAGES; s++) begin : g_carry
+    order_t order_q;
+    meta_t  meta_q;
+    if (s == 1) begin : g_first
+      always_ff @(posedge clk_stage[s]) begin
+        order_q <= order_sel;
+        meta_q  <= i_meta;
+      end
+    end else begin : g_next
+      always_ff @(posedge clk_stage[s]) begin
+        order_q <= g_carry[s-1].order_q;
+        meta_q  <= g_carry[s-1].meta_q;
+      end
+    end
+    assign order_all[s] = order_q;
+    assign meta_all[s]  = meta_q;
+  end
+
+  for (genvar s = 1; s <= SCALE_STAGE; s++) begin : g_scale
+    logic [SCALE_W-1:0] scale_q;
+    if (s == 1) begin : g_first
+      always_ff @(posedge clk_stage[s]) begin
+        scale_q <= scale_sel;
+      end
+    end else begin : g_next
+      always_ff @(posedge clk_stage[s]) begin
+        scale_q <= g_scale[s-1].scale_q;
+      end
+    end
+    assign scale_all[s] = scale_q;
+  end
+
+  // Axis datapaths
+  logic [NPOL-1:0][1:0][AXIS_BITS-1:0] index_9;
+  logic [NPOL-1:0][1:0][AXIS_BITS-1:0] weight_neg_5;
+  llr_t [NPOL-1:0][1:0][AXIS_BITS-1:0] llr_9;
+  logic [NPOL-1:0][1:0][AXIS_BITS-1:0] sat_9;
+  logic [NPOL-1:0][1:0] sat_err_5;
+
+  for (genvar p = 0; p < NPOL; p++) begin : g_pol
+    hd_slicer_axis #(
+        .STAGES   (AXIS_STAGES),
+        .AXIS_BITS(AXIS_BITS)
+    ) u_axis_re (
+        .i_clk_stage (clk_stage[AXIS_STAGES:1]),
+        .i_order     (order_all[AXIS_STAGES:0]),
+        .i_y         (i_z[p].re),
+        .i_scale     (scale_all[SCALE_STAGE]),
+        .o_dec       (o_dec[p].re),
+        .o_err       (o_dec_err[p].re),
+        .o_sat_err   (sat_err_5[p][0]),
+        .o_index     (index_9[p][0]),
+        .o_weight_neg(weight_neg_5[p][0]),
+        .o_llr       (llr_9[p][0]),
+        .o_sat       (sat_9[p][0])
+    );
+
+    hd_slicer_axis #(
+        .STAGES   (AXIS_STAGES),
+        .AXIS_BITS(AXIS_BITS)
+    ) u_axis_im (
+        .i_clk_stage (clk_stage[AXIS_STAGES:1]),
+        .i_order     (order_all[AXIS_STAGES:0]),
+        .i_y         (i_z[p].im),
+        .i_scale     (scale_all[SCALE_STAGE]),
+        .o_dec       (o_dec[p].im),
+        .o_err       (o_dec_err[p].im),
+        .o_sat_err   (sat_err_5[p][1]),
+        .o_index     (index_9[p][1]),
+        .o_weight_neg(weight_neg_5[p][1]),
+        .o_llr       (llr_9[p][1]),
+        .o_sat       (sat_9[p][1])
+    );
+  end
+
+  // Map label bits to LLR positions, MSB first, I before Q
+  llr_t [NPOL-1:0][NLLR-1:0] llr_map_9;
+  logic [NPOL-1:0] sat_map_9;
+
+  always_comb begin
+    int bits;
+    bits = int'(order_all[AXIS_STAGES]) + 1;
+    llr_map_9 = '0;
+    sat_map_9 = '0;
+    for (int p = 0; p < NPOL; p++) begin
+      for (int k = 0; k < NLLR; k++) begin
+        if (k < bits) begin
+          llr_map_9[p][k] = llr_9[p][0][bits-1-k];
+          sat_map_9[p] = sat_map_9[p] | sat_9[p][0][bits-1-k];
+        end else if (k < 2 * bits) begin
+          llr_map_9[p][k] = llr_9[p][1][2*bits-1-k];
+          sat_map_9[p] = sat_map_9[p] | sat_9[p][1][2*bits-1-k];
+        end
+      end
+    end
+  end
+
+  // Output stage
+  logic [NPOL-1:0] sat_r;
+  logic [NPOL-1:0][1:0][AXIS_BITS-1:0] index_r;
+
+  always_ff @(posedge clk_stage[STAGES]) begin
+    o_llr   <= llr_map_9;
+    sat_r   <= sat_map_9;
+    index_r <= index_9;
+  end
+
+  assign o_dec_valid = valid_r[DEC_STAGE];
+  assign o_dec_meta = meta_all[DEC_STAGE];
+  assign o_valid = valid_r[STAGES];
+  assign o_order = order_all[STAGES];
+  assign o_meta = meta_all[STAGES];
+  assign o_sat = sat_r & {NPOL{valid_r[STAGES]}};
+
+  // Flag error clamps with the decision
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      o_sat_err[p] = (sat_err_5[p][0] | sat_err_5[p][1]) & valid_r[DEC_STAGE];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertion helpers
+  logic [CNT_W-1:0] dec_count_r;
+  logic [CNT_W-1:0] out_count_r;
+  logic dec_seen_r;
+  logic out_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_seen_r <= 1'b0;
+      out_seen_r <= 1'b0;
+    end else begin
+      if (o_dec_valid) begin
+        dec_seen_r  <= 1'b1;
+        dec_count_r <= o_dec_meta.count;
+      end
+      if (o_valid) begin
+        out_seen_r  <= 1'b1;
+        out_count_r <= o_meta.count;
+      end
+    end
+  end
+
+  function automatic logic llr_ok(input llr_t llr, input logic bit_one);
+    return bit_one ? (llr < 0 && llr >= -llr_t'(LLR_MAX)) : (llr > 0 && llr <= llr_t'(LLR_MAX));
+  endfunction
+
+  // Take the LLRs flattened because the simulator mis-reads a whole packed array of llr_t
+  function automatic logic symbol_ok(input logic [NLLR*LLR_W-1:0] llr_bits, input order_t order,
+                                     input logic [2*AXIS_BITS-1:0] index);
+    int bits;
+    logic ok;
+    logic [AXIS_BITS:0] label_re;
+    logic [AXIS_BITS:0] label_im;
+    bits = int'(order) + 1;
+    label_re = {1'b0, index[AXIS_BITS-1:0]} ^ ({1'b0, index[AXIS_BITS-1:0]} >> 1);
+    label_im = {1'b0, index[2*AXIS_BITS-1:AXIS_BITS]} ^ ({1'b0, index[2*AXIS_BITS-1:AXIS_BITS]} >> 1);
+    ok = 1'b1;
+    for (int k = 0; k < NLLR; k++) begin
+      llr_t llr;
+      llr = llr_t'(llr_bits[k*LLR_W+:LLR_W]);
+      if (k < bits) begin
+        ok &= llr_ok(llr, label_re[bits-1-k]);
+      end else if (k < 2 * bits) begin
+        ok &= llr_ok(llr, label_im[2*bits-1-k]);
+      end else begin
+        ok &= (llr == '0);
+      end
+    end
+    return ok;
+  endfunction
+
+  logic [AXIS_BITS-1:0] used_5;
+
+  always_comb begin
+    for (int j = 0; j < AXIS_BITS; j++) begin
+      used_5[j] = j <= int'(order_all[DEC_STAGE]);
+    end
+  end
+
+  // LLR signs follow the decisions, magnitudes stay within range
+  for (genvar p = 0; p < NPOL; p++) begin : g_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> symbol_ok(
+        o_llr[p], o_order, index_r[p]
+    ))
+    else $error("hd_slicer: LLR sign or range wrong, pol %0d", p);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[DEC_STAGE] |-> (weight_neg_5[p][0] & used_5) == '0 && (weight_neg_5[p][1] & used_5) == '0)
+    else $error("hd_slicer: negative metric weight, pol %0d", p);
+  end
+
+  // Symbols leave in arrival order
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_dec_valid && dec_seen_r) |-> o_dec_meta.count == dec_count_r + 1'b1)
+  else $error("hd_slicer: decision order broken");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_valid && out_seen_r) |-> o_meta.count == out_count_r + 1'b1)
+  else $error("hd_slicer: output order broken");
+`endif
 
 endmodule

@@ -99,6 +99,7 @@ module hd_top
   logic [1:0][15:0] car_phase;
   logic [NPOL-1:0] sat_rot;
   logic [NPOL-1:0] sat_car_loop;
+  logic [NPOL-1:0] sat_car_err;
 
   logic dec_valid;
   cplx_t [NPOL-1:0] dec;
@@ -109,6 +110,7 @@ module hd_top
   order_t llr_order;
   meta_t llr_meta;
   logic [NPOL-1:0] sat_llr;
+  logic [NPOL-1:0] sat_dec_err;
 
   logic [NPOL-1:0] overflow;
   logic [NPOL-1:0] out_tag_done;
@@ -273,7 +275,8 @@ module hd_top
       .o_freq     (car_freq),
       .o_phase    (car_phase),
       .o_sat_rot  (sat_rot),
-      .o_sat_loop (sat_car_loop)
+      .o_sat_loop (sat_car_loop),
+      .o_sat_err  (sat_car_err)
   );
 
   // Slicer and soft demapper
@@ -294,7 +297,8 @@ module hd_top
       .o_llr      (llr),
       .o_order    (llr_order),
       .o_meta     (llr_meta),
-      .o_sat      (sat_llr)
+      .o_sat      (sat_llr),
+      .o_sat_err  (sat_dec_err)
   );
 
   // Output buffers, one per polarization
@@ -351,6 +355,7 @@ module hd_top
       sat[SAT_CAR_ROT_H+p] = sat_rot[p];
       sat[SAT_CAR_LOOP_H+p] = sat_car_loop[p];
       sat[SAT_LLR_H+p] = sat_llr[p];
+      sat[SAT_ERR_H+p] = sat_car_err[p] | sat_dec_err[p];
       sat[OVF_OUT_H+p] = overflow[p];
     end
     for (int path = 0; path < NPATH; path++) begin

@@ -1,0 +1,313 @@
+// Carrier loop unit testbench
+
+`timescale 1ns / 1ps
+
+module hd_carrier_tb;
+  import hd_pkg::*;
+
+  localparam int RESET_CYCLES = 4;
+  localparam int DRAIN_CYCLES = 60;
+  localparam int STATE_DELAY = 5;
+  localparam int CFG_FIELDS = 14;
+  localparam int MAX_INJECT = 8192;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  cfg_carrier_t cfg_carrier;
+  cfg_slicer_t cfg_slicer;
+  logic in_valid;
+  cplx_t [NPOL-1:0] in_y;
+  meta_t in_meta;
+
+  logic rot_valid;
+  cplx_t [NPOL-1:0] rot_z;
+  meta_t rot_meta;
+  logic err_valid;
+  cplx_t [NPOL-1:0] err;
+  meta_t err_meta;
+  logic [1:0][23:0] freq;
+  logic [1:0][15:0] phase;
+  logic [NPOL-1:0] sat_rot;
+  logic [NPOL-1:0] sat_loop;
+  logic [NPOL-1:0] sat_err;
+
+  logic dec_valid;
+  cplx_t [NPOL-1:0] dec;
+  cplx_t [NPOL-1:0] dec_err;
+  cplx_t [NPOL-1:0] car_dec_err;
+  meta_t dec_meta;
+  logic llr_valid;
+  llr_t [NPOL-1:0][NLLR-1:0] llr;
+  order_t llr_order;
+  meta_t llr_meta;
+  logic [NPOL-1:0] sat_llr;
+  logic [NPOL-1:0] sat_dec_err;
+
+  string stim_path;
+  string dump_path;
+  string inject_path;
+  int stim_fd;
+  int dump_fd;
+  int num_in;
+  int num_z;
+  int num_err;
+  int num_llr;
+  int cycle;
+  int max_cycles;
+  logic [STATE_DELAY:0] in_history;
+  int state_count;
+  int sat_loop_total[NPOL];
+  logic inject_on;
+  int inject_count;
+  cplx_t [NPOL-1:0] inject_err[MAX_INJECT];
+
+  always #1 clk = ~clk;
+
+  hd_carrier u_carrier (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_test_en  (1'b0),
+      .i_en       (1'b1),
+      .i_cfg      (cfg_carrier),
+      .i_valid    (in_valid),
+      .i_y        (in_y),
+      .i_meta     (in_meta),
+      .o_valid    (rot_valid),
+      .o_z        (rot_z),
+      .o_meta     (rot_meta),
+      .i_dec_valid(dec_valid),
+      .i_dec      (dec),
+      .i_dec_err  (car_dec_err),
+      .i_dec_meta (dec_meta),
+      .o_err_valid(err_valid),
+      .o_err      (err),
+      .o_err_meta (err_meta),
+      .o_freq     (freq),
+      .o_phase    (phase),
+      .o_sat_rot  (sat_rot),
+      .o_sat_loop (sat_loop),
+      .o_sat_err  (sat_err)
+  );
+
+  hd_slicer u_slicer (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_test_en  (1'b0),
+      .i_en       (1'b1),
+      .i_cfg      (cfg_slicer),
+      .i_valid    (rot_valid),
+      .i_z        (rot_z),
+      .i_meta     (rot_meta),
+      .o_dec_valid(dec_valid),
+      .o_dec      (dec),
+      .o_dec_err  (dec_err),
+      .o_dec_meta (dec_meta),
+      .o_valid    (llr_valid),
+      .o_llr      (llr),
+      .o_order    (llr_order),
+      .o_meta     (llr_meta),
+      .o_sat      (sat_llr),
+      .o_sat_err  (sat_dec_err)
+  );
+
+  // Take the carrier error from the slicer or from the injection file
+  always_comb begin
+    car_dec_err = dec_err;
+    if (inject_on && dec_valid && dec_meta.count < symcnt_t'(inject_count)) begin
+      car_dec_err = inject_err[dec_meta.count[$clog2(MAX_INJECT)-1:0]];
+    end
+  end
+
+  // Read the injected errors, one symbol per line
+  task automatic read_inject();
+    int fd;
+    int value;
+    int count;
+    cplx_t [NPOL-1:0] entry;
+    fd = $fopen(inject_path, "r");
+    if (fd == 0) $fatal(1, "hd_carrier_tb: cannot open %s", inject_path);
+    inject_count = 0;
+    forever begin
+      count = 0;
+      for (int f = 0; f < 2 * NPOL; f++) begin
+        count += $fscanf(fd, "%d", value);
+        if (f % 2 == 0) entry[f/2].re = smp_t'(value);
+        else entry[f/2].im = smp_t'(value);
+      end
+      if (count != 2 * NPOL) break;
+      if (inject_count == MAX_INJECT)
+        $fatal(1, "hd_carrier_tb: more than %0d injected errors", MAX_INJECT);
+      inject_err[inject_count] = entry;
+      inject_count++;
+    end
+    $fclose(fd);
+    $display("hd_carrier_tb: %0d injected errors", inject_count);
+  endtask
+
+  // Read one record: gap, tag, carrier and slicer fields, then y per polarization
+  task automatic read_record(output int ok, output int gap, output logic tag,
+                             output cfg_carrier_t record_carrier, output cfg_slicer_t record_slicer,
+                             output cplx_t [NPOL-1:0] record_y);
+    int fields[2+CFG_FIELDS+2*NPOL];
+    ok = 1;
+    for (int f = 0; f < 2 + CFG_FIELDS + 2 * NPOL; f++) begin
+      if ($fscanf(stim_fd, "%d", fields[f]) != 1) begin
+        ok = 0;
+        return;
+      end
+    end
+    gap = fields[0];
+    tag = fields[1][0];
+    record_carrier = '0;
+    record_carrier.loop_en = fields[2][0];
+    record_carrier.freeze = fields[3][0];
+    record_carrier.kp.mant = 4'(fields[4]);
+    record_carrier.kp.shift = 5'(fields[5]);
+    record_carrier.ki.mant = 4'(fields[6]);
+    record_carrier.ki.shift = 5'(fields[7]);
+    record_carrier.freq_init = 24'(fields[8]);
+    record_slicer.order = order_t'(fields[9]);
+    for (int s = 0; s < 6; s++) begin
+      record_slicer.llr_scale[s] = 16'(fields[10+s]);
+    end
+    for (int p = 0; p < NPOL; p++) begin
+      record_y[p].re = smp_t'(fields[2+CFG_FIELDS+2*p]);
+      record_y[p].im = smp_t'(fields[3+CFG_FIELDS+2*p]);
+    end
+  endtask
+
+  // Drive one symbol after its idle gap
+  task automatic send_symbol(input int gap, input logic tag, input cfg_carrier_t symbol_carrier,
+                             input cfg_slicer_t symbol_slicer, input cplx_t [NPOL-1:0] symbol_y);
+    repeat (gap) @(negedge clk);
+    cfg_carrier = symbol_carrier;
+    cfg_slicer = symbol_slicer;
+    in_valid = 1'b1;
+    in_y = symbol_y;
+    in_meta.count = symcnt_t'(num_in);
+    in_meta.tag = tag;
+    @(negedge clk);
+    in_valid = 1'b0;
+    in_y = 'x;
+    in_meta.tag = 1'b0;
+    num_in++;
+  endtask
+
+  // Input history for the loop state samples
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_history <= '0;
+    end else begin
+      in_history <= {in_history[STATE_DELAY-1:0], in_valid};
+    end
+  end
+
+  // Record rotator output, errors, loop state and slicer results
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NPOL; p++) begin
+        sat_loop_total[p] += int'(sat_loop[p]);
+      end
+      if (!err_valid && sat_err != '0) begin
+        $fatal(1, "hd_carrier_tb: o_sat_err without o_err_valid");
+      end
+      if (rot_valid) begin
+        for (int p = 0; p < NPOL; p++) begin
+          $fdisplay(dump_fd, "Z %0d %0d %0d %0d %0d", rot_meta.count, p, int'(rot_z[p].re),
+                    int'(rot_z[p].im), sat_rot[p]);
+        end
+        num_z++;
+      end
+      if (err_valid) begin
+        for (int p = 0; p < NPOL; p++) begin
+          $fdisplay(dump_fd, "E %0d %0d %0d %0d %0d", err_meta.count, p, int'(err[p].re),
+                    int'(err[p].im), sat_err[p]);
+        end
+        num_err++;
+      end
+      if (in_history[STATE_DELAY]) begin
+        for (int p = 0; p < 2; p++) begin
+          $fdisplay(dump_fd, "F %0d %0d %0d %0d %0d", state_count, p, freq[p], phase[p],
+                    (p < NPOL) ? sat_loop_total[p%NPOL] : 0);
+        end
+        state_count++;
+      end
+      if (llr_valid) begin
+        for (int p = 0; p < NPOL; p++) begin
+          $fwrite(dump_fd, "L %0d %0d %0d %0d", llr_meta.count, llr_order, p, sat_llr[p]);
+          for (int k = 0; k < NLLR; k++) begin
+            $fwrite(dump_fd, " %0d", int'(llr[p][k]));
+          end
+          $fwrite(dump_fd, "\n");
+        end
+        num_llr++;
+      end
+    end
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      $fatal(1, "hd_carrier_tb: watchdog expired after %0d cycles", cycle);
+    end
+  end
+
+  initial begin
+    int ok;
+    int gap;
+    logic tag;
+    cfg_carrier_t record_carrier;
+    cfg_slicer_t record_slicer;
+    cplx_t [NPOL-1:0] record_y;
+
+    cycle = 0;
+    num_in = 0;
+    num_z = 0;
+    num_err = 0;
+    num_llr = 0;
+    state_count = 0;
+    for (int p = 0; p < NPOL; p++) sat_loop_total[p] = 0;
+    in_valid = 1'b0;
+    in_y = '0;
+    in_meta = '0;
+    if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "hd_carrier_tb: +stim missing");
+    if (!$value$plusargs("dump=%s", dump_path)) $fatal(1, "hd_carrier_tb: +dump missing");
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 1000000;
+    inject_on = 1'b0;
+    inject_count = 0;
+    if ($value$plusargs("inject=%s", inject_path)) begin
+      read_inject();
+      inject_on = 1'b1;
+    end
+    stim_fd = $fopen(stim_path, "r");
+    dump_fd = $fopen(dump_path, "w");
+    if (stim_fd == 0 || dump_fd == 0) $fatal(1, "hd_carrier_tb: cannot open files");
+
+    // Reset with the configuration of the first record
+    read_record(ok, gap, tag, record_carrier, record_slicer, record_y);
+    if (ok == 0) $fatal(1, "hd_carrier_tb: empty stimulus");
+    cfg_carrier = record_carrier;
+    cfg_slicer  = record_slicer;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // Symbols
+    forever begin
+      read_record(ok, gap, tag, record_carrier, record_slicer, record_y);
+      if (ok == 0) break;
+      send_symbol(gap, tag, record_carrier, record_slicer, record_y);
+    end
+
+    repeat (DRAIN_CYCLES) @(negedge clk);
+    $display("hd_carrier_tb: %0d symbols in, %0d rotated, %0d errors, %0d LLR records", num_in,
+             num_z, num_err, num_llr);
+    if (num_z != num_in || num_err != num_in || num_llr != num_in || state_count != num_in) begin
+      $fatal(1, "hd_carrier_tb: symbol count mismatch");
+    end
+    $fclose(dump_fd);
+    $finish;
+  end
+
+endmodule

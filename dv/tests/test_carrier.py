@@ -1,0 +1,397 @@
+"""Carrier loop unit test against the bit-true model, with the slicer in the loop"""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import simrun  # noqa: E402
+
+sys.path.insert(0, str(simrun.ROOT / "dv" / "model"))
+
+from hd_model import carrier as carrier_model  # noqa: E402
+from hd_model import qam  # noqa: E402
+from hd_model.params import NLLR, get_build  # noqa: E402
+
+SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_clock_gate.sv", "rtl/hd_sincos_rom.sv", "rtl/hd_carrier_mul.sv",
+           "rtl/hd_carrier_loop.sv", "rtl/hd_carrier.sv", "rtl/hd_slicer_mul.sv",
+           "rtl/hd_slicer_axis.sv", "rtl/hd_slicer.sv", "dv/tb/hd_carrier_tb.sv"]
+PHASE_TURN = 1 << 24
+SCALES = [4096] * 6
+# kp = 10/4, ki = 10/256
+TRACK = {"loop_en": 1, "freeze": 0, "kp": (10, 2), "ki": (10, 8), "freq_init": 0}
+
+
+def report(text):
+    print(text, flush=True)
+
+
+# ---------------------------------------------------------------------------
+# Stimulus
+
+def symbols(order, count, rng):
+    _, re, im = qam.random_symbols(count, order, rng)
+    return re + 1j * im
+
+
+def impair(tx, phase, noise_rms, rng):
+    """Rotate by a phase per symbol, add noise, quantize to 16 bits."""
+    rx = tx * np.exp(1j * phase)
+    rx = rx + noise_rms * (rng.normal(size=tx.shape) + 1j * rng.normal(size=tx.shape))
+    re = np.clip(np.round(rx.real), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(rx.imag), -32768, 32767).astype(np.int64)
+    return re, im
+
+
+def cfg_fields(carrier, slicer):
+    mant_p, shift_p = carrier["kp"]
+    mant_i, shift_i = carrier["ki"]
+    return [carrier["loop_en"], carrier["freeze"], mant_p, shift_p, mant_i, shift_i,
+            carrier["freq_init"] & 0xFFFFFF, slicer["order"]] + list(slicer["llr_scale"])
+
+
+def make_records(y_re, y_im, reset_cfg, commits, rng):
+    """Stimulus records with random idle gaps.
+
+    i_cfg holds the committed set, which changes only at a tagged symbol, because the slicer
+    loads its copy when the tag reaches it several cycles later.
+    """
+    npol, count = y_re.shape
+    committed = cfg_fields(reset_cfg["carrier"], reset_cfg["slicer"])
+    records = [[0, 0] + committed + [0] * (2 * npol)]
+    for n in range(count):
+        gap = int(rng.choice([3, 3, 3, 4, 7]))
+        tag = 0
+        if n in commits:
+            committed = cfg_fields(commits[n]["carrier"], commits[n]["slicer"])
+            tag = 1
+        data = []
+        for p in range(npol):
+            data += [int(y_re[p, n]), int(y_im[p, n])]
+        records.append([gap, tag] + committed + data)
+    return records
+
+
+# ---------------------------------------------------------------------------
+# Simulation
+
+def simulate(build, case, records, inject=None):
+    name = f"carrier2_{build}"
+    defines, _ = simrun.file_list(build)
+    binary = simrun.build(name, "hd_carrier_tb", SOURCES, defines=defines)
+    out_dir = simrun.BUILD / name / "cases"
+    out_dir.mkdir(parents=True, exist_ok=True)
+    stim = out_dir / f"{case}.stim"
+    dump = out_dir / f"{case}.dump"
+    stim.write_text("\n".join(" ".join(str(x) for x in rec) for rec in records) + "\n")
+    max_cycles = 100 + sum(rec[0] + 1 for rec in records) * 2
+    plusargs = [f"+stim={stim}", f"+dump={dump}", f"+max_cycles={max_cycles}"]
+    if inject is not None:
+        errors = out_dir / f"{case}.inject"
+        errors.write_text("\n".join(" ".join(str(int(x)) for x in row.ravel()) for row in inject) + "\n")
+        plusargs.append(f"+inject={errors}")
+    report(f"[carrier] {build} {case}: running {len(records) - 1} symbols")
+    simrun.run(binary, plusargs)
+    npol = get_build(build).npol
+    count = len(records) - 1
+    seen = {key: np.zeros((npol, count), np.int64)
+            for key in ("z_re", "z_im", "sat_rot", "err_re", "err_im", "sat_err", "freq", "phase",
+                        "sat_loop", "sat_llr")}
+    seen["llr"] = np.zeros((npol, count, NLLR), np.int64)
+    seen["order"] = np.zeros(count, np.int64)
+    unused_state = []
+    for line in dump.read_text().splitlines():
+        f = line.split()
+        n, p = int(f[1]), int(f[2]) if f[0] != "L" else int(f[3])
+        if f[0] == "Z":
+            seen["z_re"][p, n], seen["z_im"][p, n], seen["sat_rot"][p, n] = map(int, f[3:6])
+        elif f[0] == "E":
+            seen["err_re"][p, n], seen["err_im"][p, n], seen["sat_err"][p, n] = map(int, f[3:6])
+        elif f[0] == "F":
+            if p >= npol:
+                unused_state.append((int(f[3]), int(f[4])))
+                continue
+            freq = int(f[3])
+            seen["freq"][p, n] = freq - (1 << 24) if freq & 0x800000 else freq
+            seen["phase"][p, n] = int(f[4])
+            seen["sat_loop"][p, n] = int(f[5])
+        elif f[0] == "L":
+            seen["order"][n] = int(f[2])
+            seen["sat_llr"][p, n] = int(f[4])
+            seen["llr"][p, n] = [int(x) for x in f[5:5 + NLLR]]
+    # Loop clamp events are dumped as running totals
+    seen["sat_loop"] = np.diff(np.concatenate([np.zeros((npol, 1), np.int64), seen["sat_loop"]], axis=1),
+                               axis=1)
+    if unused_state:
+        assert all(v == (0, 0) for v in unused_state), "o_freq[1] or o_phase[1] not zero in the small build"
+        report(f"[carrier] {build} {case}: unused polarization state reads zero")
+    return seen
+
+
+def derotate(e_re, e_im, phi):
+    """Derotated error and its clamp flag, from the slicer error and the phase of each symbol."""
+    shape = np.shape(phi)
+    err_re, err_im, flag = (np.zeros(shape, np.int64) for _ in range(3))
+    for idx in np.ndindex(shape):
+        c, s = carrier_model.cos_sin(int(phi[idx]))
+        er, ei = int(e_re[idx]), int(e_im[idx])
+        raw_re = (er * c + ei * s + (1 << 15)) >> 16
+        raw_im = (ei * c - er * s + (1 << 15)) >> 16
+        err_re[idx] = min(max(raw_re, -32768), 32767)
+        err_im[idx] = min(max(raw_im, -32768), 32767)
+        flag[idx] = int(err_re[idx] != raw_re or err_im[idx] != raw_im)
+    return err_re, err_im, flag
+
+
+def expected(build, records, reset_cfg, commits):
+    npol = get_build(build).npol
+    count = len(records) - 1
+    data = np.array([rec[16:] for rec in records[1:]], np.int64).reshape(count, npol, 2)
+    want = carrier_model.run(data[:, :, 0].T, data[:, :, 1].T, reset_cfg, commits=commits, build=build)
+    _, _, want["sat_err"] = derotate(want["e_re"], want["e_im"], want["phi"])
+    return want
+
+
+def compare(tag, seen, want, records):
+    failures = 0
+    for key in ("z_re", "z_im", "sat_rot", "err_re", "err_im", "sat_err", "freq", "phase",
+                "sat_loop", "llr", "sat_llr", "order"):
+        expect = np.asarray(want[key]).astype(np.int64)
+        bad = np.argwhere(seen[key] != expect)
+        if bad.size:
+            failures += 1
+            idx = tuple(bad[0])
+            n = idx[1] if expect.ndim >= 2 else idx[0]
+            report(f"[carrier] {tag}: {key} differs in {len(bad)} places, first at {idx}: "
+                   f"input {records[n + 1]}, expected {expect[idx]}, seen {seen[key][idx]}")
+        else:
+            report(f"[carrier] {tag}: {key} matches ({expect.size} values)")
+    return failures
+
+
+def phase_error(seen, tx, pol):
+    """Angle of the rotated symbol against the transmitted one, in radians."""
+    z = seen["z_re"][pol] + 1j * seen["z_im"][pol]
+    return np.angle(z * np.conj(tx))
+
+
+# ---------------------------------------------------------------------------
+# Tests
+
+def test_carrier_phase_step():
+    """A phase step on a locked 16-QAM loop is taken out, bit-exact with the model."""
+    build = "large"
+    rng = np.random.default_rng(5)
+    count, step_at = 1600, 500
+    order = 1
+    tx = np.stack([symbols(order, count, rng) for _ in range(2)])
+    offset = np.array([[0.05], [-0.08]])
+    phase = offset + np.where(np.arange(count) >= step_at, 0.15, 0.0)[None, :] * np.array([[1], [-1]])
+    y_re, y_im = np.zeros((2, count), np.int64), np.zeros((2, count), np.int64)
+    for p in range(2):
+        y_re[p], y_im[p] = impair(tx[p], phase[p], 40.0, rng)
+    reset_cfg = {"carrier": TRACK, "slicer": {"order": order, "llr_scale": SCALES}}
+    records = make_records(y_re, y_im, reset_cfg, {}, rng)
+    seen = simulate(build, "phase_step", records)
+    want = expected(build, records, reset_cfg, {})
+    failures = compare("phase step", seen, want, records)
+
+    for p in range(2):
+        err = phase_error(seen, tx[p], p)
+        before = err[step_at - 200:step_at]
+        after = err[step_at + 300:]
+        report(f"[carrier] phase step pol {p}: mean error before {before.mean():+.4f} rad, "
+               f"after {after.mean():+.4f} rad, rms after {after.std():.4f} rad")
+        assert abs(before.mean()) < 0.01 and abs(after.mean()) < 0.01
+        assert after.std() < 0.03
+        decided = qam.decide_index(seen["z_re"][p], order), qam.decide_index(seen["z_im"][p], order)
+        sent = qam.decide_index(tx[p].real, order), qam.decide_index(tx[p].imag, order)
+        wrong = np.sum((decided[0] != sent[0]) | (decided[1] != sent[1]))
+        settled = np.sum(((decided[0] != sent[0]) | (decided[1] != sent[1]))[step_at + 300:])
+        report(f"[carrier] phase step pol {p}: {wrong} symbol errors in total, {settled} after settling")
+        assert settled == 0
+    assert failures == 0
+
+
+def test_carrier_frequency_offset():
+    """A small frequency offset is tracked by the integrator, bit-exact with the model."""
+    build = "large"
+    rng = np.random.default_rng(9)
+    count = 2500
+    order = 0
+    freq = np.array([2.0e-4, -1.5e-4])
+    tx = np.stack([symbols(order, count, rng) for _ in range(2)])
+    y_re, y_im = np.zeros((2, count), np.int64), np.zeros((2, count), np.int64)
+    for p in range(2):
+        y_re[p], y_im[p] = impair(tx[p], 0.2 + 2 * np.pi * freq[p] * np.arange(count), 60.0, rng)
+    reset_cfg = {"carrier": TRACK, "slicer": {"order": order, "llr_scale": SCALES}}
+    # Commit at 1200: 16-QAM is not sent, so only the gains and the integrator reload matter
+    commits = {1200: {"carrier": dict(TRACK, kp=(12, 2), ki=(9, 8), freq_init=-3000),
+                      "slicer": {"order": order, "llr_scale": SCALES}}}
+    records = make_records(y_re, y_im, reset_cfg, commits, rng)
+    seen = simulate(build, "frequency", records)
+    want = expected(build, records, reset_cfg, commits)
+    failures = compare("frequency offset", seen, want, records)
+
+    for p in range(2):
+        target = -freq[p] * PHASE_TURN
+        for start, stop in ((800, 1200), (2000, count)):
+            held = seen["freq"][p, start:stop].mean()
+            report(f"[carrier] frequency pol {p}, symbols {start}..{stop}: integrator {held:.1f}, "
+                   f"expected {target:.1f}")
+            assert abs(held - target) < 0.05 * abs(target)
+        err = phase_error(seen, tx[p], p)[2000:]
+        # The residual angle is the pi/2 ambiguity of QPSK plus the tracking error
+        err = np.angle(np.exp(4j * err)) / 4
+        report(f"[carrier] frequency pol {p}: residual phase rms {err.std():.4f} rad")
+        assert err.std() < 0.05
+    assert failures == 0
+
+
+def test_carrier_freeze_and_open_loop():
+    """Freeze holds the integrator and an open loop rotates by freq_init only."""
+    build = "large"
+    rng = np.random.default_rng(13)
+    count = 900
+    order = 2
+    tx = np.stack([symbols(order, count, rng) for _ in range(2)])
+    y_re, y_im = np.zeros((2, count), np.int64), np.zeros((2, count), np.int64)
+    for p in range(2):
+        y_re[p], y_im[p] = impair(tx[p], 0.02 + 2 * np.pi * 5e-5 * np.arange(count), 20.0, rng)
+    reset_cfg = {"carrier": TRACK, "slicer": {"order": order, "llr_scale": SCALES}}
+    commits = {
+        300: {"carrier": dict(TRACK, freeze=1, freq_init=-838), "slicer": reset_cfg["slicer"]},
+        600: {"carrier": dict(TRACK, loop_en=0, freq_init=1000), "slicer": {"order": 3, "llr_scale": SCALES}},
+    }
+    records = make_records(y_re, y_im, reset_cfg, commits, rng)
+    seen = simulate(build, "freeze", records)
+    want = expected(build, records, reset_cfg, commits)
+    failures = compare("freeze and open loop", seen, want, records)
+    for p in range(2):
+        frozen = np.unique(seen["freq"][p, 300:600])
+        opened = np.unique(seen["freq"][p, 600:])
+        report(f"[carrier] freeze pol {p}: integrator during freeze {frozen.tolist()}, "
+               f"open loop {opened.tolist()}")
+        assert frozen.tolist() == [-838] and opened.tolist() == [1000]
+        steps = np.diff(seen["phase"][p, 601:].astype(np.int64) * 256) % PHASE_TURN
+        assert np.all(np.abs(steps - 1000) <= 256)
+    assert failures == 0
+
+
+def test_carrier_saturation_small_build():
+    """Full-scale input saturates the rotator, the small build has one loop."""
+    build = "small"
+    rng = np.random.default_rng(17)
+    count = 400
+    order = 4
+    tx = symbols(order, count, rng)[None, :]
+    y_re, y_im = impair(tx[0], np.full(count, 0.7), 10.0, rng)
+    y_re = y_re[None, :].copy()
+    y_im = y_im[None, :].copy()
+    y_re[0, 100:110] = 32767
+    y_im[0, 100:110] = 32767
+    y_re[0, 200:205] = -32768
+    y_im[0, 200:205] = 32767
+    reset_cfg = {"carrier": dict(TRACK, kp=(15, 0), ki=(15, 0), freq_init=(1 << 23) - 1),
+                 "slicer": {"order": 5, "llr_scale": SCALES}}
+    records = make_records(y_re, y_im, reset_cfg, {}, rng)
+    seen = simulate(build, "saturation", records)
+    want = expected(build, records, reset_cfg, {})
+    report(f"[carrier] saturation: {int(seen['sat_rot'].sum())} rotator and "
+           f"{int(seen['sat_loop'].sum())} loop clamp events")
+    assert seen["sat_rot"].sum() > 0
+    assert compare("small build saturation", seen, want, records) == 0
+
+
+def test_carrier_commit_keeps_frequency():
+    """Commits that leave freq_init alone keep the tracked frequency, a new freq_init reloads it."""
+    build = "large"
+    rng = np.random.default_rng(21)
+    count = 3400
+    freq = np.array([2.0e-4, -1.5e-4])
+    # 4096-QAM from 1000 to 1600, QPSK elsewhere
+    orders = np.where((np.arange(count) >= 1000) & (np.arange(count) < 1600), 5, 0)
+    tx = np.zeros((2, count), complex)
+    for p in range(2):
+        for order in (0, 5):
+            tx[p][orders == order] = symbols(order, count, rng)[orders == order]
+    y_re, y_im = np.zeros((2, count), np.int64), np.zeros((2, count), np.int64)
+    for p in range(2):
+        y_re[p], y_im[p] = impair(tx[p], 0.2 + 2 * np.pi * freq[p] * np.arange(count), 4.0, rng)
+
+    def slicer_cfg(order):
+        return {"order": order, "llr_scale": SCALES}
+
+    retuned = dict(TRACK, kp=(12, 2))
+    reload_value = -2500
+    reset_cfg = {"carrier": TRACK, "slicer": slicer_cfg(0)}
+    commits = {
+        1000: {"carrier": TRACK, "slicer": slicer_cfg(5)},
+        1600: {"carrier": TRACK, "slicer": slicer_cfg(0)},
+        2200: {"carrier": retuned, "slicer": slicer_cfg(0)},
+        2800: {"carrier": dict(retuned, freq_init=reload_value), "slicer": slicer_cfg(0)},
+        3300: {"carrier": dict(retuned, freq_init=reload_value), "slicer": slicer_cfg(0)},
+    }
+    records = make_records(y_re, y_im, reset_cfg, commits, rng)
+    seen = simulate(build, "commit_reload", records)
+
+    for p in range(2):
+        target = -freq[p] * PHASE_TURN
+        trace = seen["freq"][p]
+        for at, what in ((1000, "order to 4096-QAM"), (1600, "order to QPSK"), (2200, "kp only")):
+            report(f"[carrier] commit pol {p} at {at} ({what}): integrator {trace[at - 1]} -> {trace[at]}, "
+                   f"tracking {target:.1f}")
+            assert abs(trace[at] - trace[at - 1]) < 64 and abs(trace[at] - target) < 0.05 * abs(target)
+        report(f"[carrier] commit pol {p} at 2800 (freq_init {reload_value}): integrator "
+               f"{trace[2799]} -> {trace[2800]}")
+        assert abs(trace[2800] - reload_value) < 64
+        settled = trace[3200:].mean()
+        report(f"[carrier] commit pol {p}: integrator after the reload settles at {settled:.1f}")
+        assert abs(settled - target) < 0.05 * abs(target)
+        report(f"[carrier] commit pol {p} at 3300 (nothing changed): integrator "
+               f"{trace[3299]} -> {trace[3300]}")
+        assert abs(trace[3300] - trace[3299]) < 64 and abs(trace[3300] - target) < 0.05 * abs(target)
+        z = seen["z_re"][p] + 1j * seen["z_im"][p]
+        for start, stop in ((1100, 1600), (1700, 2800), (3100, count)):
+            order = int(orders[start])
+            wrong = np.sum((qam.decide_index(z.real[start:stop], order)
+                            != qam.decide_index(tx[p].real[start:stop], order))
+                           | (qam.decide_index(z.imag[start:stop], order)
+                              != qam.decide_index(tx[p].imag[start:stop], order)))
+            report(f"[carrier] commit pol {p}, symbols {start}..{stop}: {wrong} symbol errors")
+            assert wrong == 0
+
+    want = expected(build, records, reset_cfg, commits)
+    assert compare("commit reload", seen, want, records) == 0
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_carrier_error_clamp(build):
+    """Full-scale errors injected on an open loop clamp the derotated error and are flagged."""
+    rng = np.random.default_rng(29)
+    npol = get_build(build).npol
+    count = 600
+    order = 2
+    tx = np.stack([symbols(order, count, rng) for _ in range(npol)])
+    y_re, y_im = np.zeros((npol, count), np.int64), np.zeros((npol, count), np.int64)
+    for p in range(npol):
+        y_re[p], y_im[p] = impair(tx[p], np.full(count, 0.3), 20.0, rng)
+    # Open loop turning 1/256 of a circle per symbol, so every angle is seen
+    reset_cfg = {"carrier": dict(TRACK, loop_en=0, freq_init=1 << 16),
+                 "slicer": {"order": order, "llr_scale": SCALES}}
+    extremes = np.array([-32768, -32767, 32767, 32766, 30000, -30000, 0, 100])
+    inject = rng.choice(extremes, size=(count, npol, 2))
+    inject[::7] = rng.integers(-32768, 32768, size=inject[::7].shape)
+    records = make_records(y_re, y_im, reset_cfg, {}, rng)
+    seen = simulate(build, "error_clamp", records, inject=inject)
+
+    # The injected errors replace the slicer errors on the derotation path only
+    want = expected(build, records, reset_cfg, {})
+    want["err_re"], want["err_im"], want["sat_err"] = derotate(inject[:, :, 0].T, inject[:, :, 1].T,
+                                                               want["phi"])
+    flagged = int(want["sat_err"].sum())
+    report(f"[carrier] error clamp {build}: {flagged} of {want['sat_err'].size} errors clamp")
+    assert 0 < flagged < want["sat_err"].size
+    assert compare(f"{build} error clamp", seen, want, records) == 0
