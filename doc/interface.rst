@@ -1,0 +1,1040 @@
+Host and stream interface
+=========================
+
+The demodulator takes complex samples at 480 Msps on one AXI4-Stream slave per polarization and
+delivers soft bits on one AXI4-Stream master per polarization. You control it through a 32-bit APB4
+register block (``hd_regs``) with a 12-bit byte address. The large build has two polarizations (H
+and V) and four equalizer paths (HH, HV, VH, VV). The small build has polarization H and path HH only.
+Everything runs on the single clock ``i_clk``.
+
+Ports
+-----
+
+``NPOL`` is 2 in the large build and 1 in the small build. Index ``p`` of a vector port is the
+polarization (H = 0, V = 1).
+
+================================  =========  ============  ==================================================
+Port                              Direction  Width         Description
+================================  =========  ============  ==================================================
+``i_clk``                         in         1             Clock, 480 MHz, equal to the input sample rate
+``i_rst_n``                       in         1             Synchronous hard reset, active low
+``i_test_en``                     in         1             Scan test enable, opens every clock gate
+``i_s_axis_tvalid``               in         NPOL          Input sample valid, expected high in every cycle
+``i_s_axis_tdata``                in         NPOL x 32     Input sample, I and Q
+``o_m_axis_tvalid``               out        NPOL          Output beat valid
+``i_m_axis_tready``               in         NPOL          Output beat accepted
+``o_m_axis_tdata``                out        NPOL x 72     Twelve 6-bit LLRs
+``o_m_axis_tuser``                out        NPOL x 40     Symbol count, order, lock and gap flags
+``i_psel``                        in         1             APB select
+``i_penable``                     in         1             APB enable
+``i_pwrite``                      in         1             APB write
+``i_paddr``                       in         12            APB byte address
+``i_pwdata``                      in         32            APB write data
+``i_pstrb``                       in         4             APB write byte strobes
+``i_pprot``                       in         3             APB protection type, ignored
+``o_pready``                      out        1             APB ready
+``o_prdata``                      out        32            APB read data
+``o_pslverr``                     out        1             APB error response
+``o_irq``                         out        1             Interrupt, active high level
+================================  =========  ============  ==================================================
+
+Sample input
+------------
+
+Each polarization has its own AXI4-Stream slave without TREADY. The block takes one sample per
+polarization in every cycle.
+
+=========  ======================================================================================
+Bits       Content
+=========  ======================================================================================
+13:0       I, two's complement
+15:14      Ignored (normally the sign extension of I)
+29:16      Q, two's complement
+31:30      Ignored (normally the sign extension of Q)
+=========  ======================================================================================
+
+You should keep TVALID high in every cycle. The block does not stall when it is low. Instead the cycle
+is processed as a zero sample (I = Q = 0) and counted in ``SAT_COUNT[SAT_IN_GAP_H]`` or
+``SAT_COUNT[SAT_IN_GAP_V]``, so the sample timing of the datapath never depends on TVALID.
+Samples that arrive while the datapath is in reset (hard or software) are discarded.
+
+Symbol output
+-------------
+
+Each polarization has an AXI4-Stream master that sends one beat per demodulated symbol. A beat can be
+sent in every cycle while TREADY is high. Symbols wait in a 2048-entry elastic buffer. When the buffer
+is full, new symbols are dropped, and every dropped symbol is counted in ``SAT_COUNT[OVF_OUT_H]`` or
+``SAT_COUNT[OVF_OUT_V]`` and sets ``IRQ_STATUS.OVF_H`` or ``IRQ_STATUS.OVF_V``. The fill level is
+readable in ``OUT_LEVEL``.
+
+TDATA carries the log-likelihood ratios of the symbol bits. LLR ``k`` (``k`` = 0 to 11) is placed in
+bits ``6k+5`` to ``6k``. Each LLR is a two's complement value in -31 to +31, and a positive value
+means that the bit is 0. A symbol of order code ``c`` has ``2(c+1)`` bits, and the LLRs above them
+are zero. Bit and level ordering, and the scaling by ``LLR_SCALE``, are given in the slicer section of
+the datapath description.
+
+=========  ===========  ===========================================================================
+TUSER      Field        Content
+=========  ===========  ===========================================================================
+31:0       COUNT        Symbol count, all 32 bits. The first symbol after either reset has count 0.
+34:32      ORDER        Order code of the symbol (0 = QPSK to 5 = 4096-QAM)
+35         LOCK         Lock flag of the polarization when the symbol was written to the buffer
+36         GAP          Set on the first beat after one or more dropped symbols
+39:37      --           Zero
+=========  ===========  ===========================================================================
+
+Because the count is carried in full, you can detect dropped symbols and realign the two
+polarizations even after a long stall of TREADY.
+
+Register bus
+------------
+
+The register block is an APB4 slave with zero wait states. A transfer takes two cycles (setup and
+access phase), and back-to-back transfers are accepted.
+
+* PREADY is low while ``i_rst_n`` is low and in the first cycle after ``i_rst_n`` rises. A transfer
+  whose access phase falls in that time is extended until PREADY is high. After that PREADY is
+  always high.
+* Read data and the error response are decided in the setup phase and are registered, so PRDATA
+  shows the value that the register held in the setup phase. A read never changes a register, with
+  the exceptions of ``TAP_DATA_I`` and ``TAP_DATA_Q`` described under `Tap access`_.
+* A write takes effect at the end of the access phase, so the new value is visible to a read whose
+  setup phase is in the next cycle. The tap write started by ``TAP_DATA_Q`` is the exception and is
+  issued in the setup phase.
+* PSTRB enables the write of each byte. Bytes whose strobe is low keep their value. Action bits and
+  W1C bits act only when their byte is strobed. A write with every strobe low changes nothing.
+* PPROT is accepted and ignored. Every access is allowed.
+* PSLVERR is asserted in the access phase, together with PREADY, for the cases in the table below.
+  A write that answers PSLVERR changes nothing, and a read that answers PSLVERR returns zero.
+
+=======================================================  =====================================
+Access                                                   Response
+=======================================================  =====================================
+Read or write of an offset not in the register map       PSLVERR
+Read or write of a register marked NI                    PSLVERR
+Write to a register marked RO                            PSLVERR
+Write to ``COMMIT`` or ``COMMIT_COUNT`` while a commit   PSLVERR
+is pending
+Write to ``TAP_DATA_Q`` that the tap store refuses       PSLVERR
+Any other access                                         OKAY
+=======================================================  =====================================
+
+Every register is a 32-bit word at a word-aligned offset. ``i_paddr[1:0]`` is ignored, so every
+address of a word selects that word. Bits that are not listed in a field table read as zero and
+ignore writes. A field narrower than 32 bits is zero-extended on read, even when it holds a signed
+value, except for the tap data registers.
+
+In the small build every implemented entry of polarization V (and of paths HV, VH and VV) reads as
+zero and ignores writes without an error. This covers the second entry of every per-polarization
+register, the counters of V events, ``EQ_FREEZE`` bits 3 to 1, ``TAP_ADDR.PATH``,
+``MON_CTRL.CAP_POL`` and ``STATUS.LOCK_V``. The most significant bit of ``EQ_CTRL.CENTER``,
+``TAP_ADDR.INDEX`` and each ``ACQ_CENTER`` entry also reads as zero there, because the small build
+has 32 taps per path. The ten interrupt bits are kept in both builds, and registers marked NI answer
+PSLVERR in both builds.
+
+Configuration and commit
+------------------------
+
+Every configuration register marked *shadowed* in the register map has two copies: the shadow that
+you write and read, and the committed copy that the datapath uses. A write only changes the shadow.
+You move all shadows into the committed set at once with a commit, and the change reaches the
+datapath on an exact symbol.
+
+To commit, you write ``COMMIT`` with ``GO`` = 1. With ``AT`` = 0 the commit is due at the next
+symbol. With ``AT`` = 1 it is due at the symbol whose count you wrote into ``COMMIT_COUNT`` before.
+The commit is pending from the cycle after the access phase. At every slot start of the equalizer
+(one per symbol) the block checks whether the pending commit is due for the symbol of that slot,
+whose count is ``n``:
+
+* ``AT`` = 0: due at the first slot start.
+* ``AT`` = 1: due when ``(n - COMMIT_COUNT) mod 2^32 < 2^31``.
+
+At the slot start where it is due, the commit is applied. The committed set is loaded from the
+shadows, symbol ``n`` is tagged, ``COMMIT_DONE`` is loaded with ``n`` and ``COMMIT.TAGGED`` is set.
+If ``AT`` = 1 and ``n`` differs from ``COMMIT_COUNT``, the target was already in the past, so
+``COMMIT.LATE`` and ``IRQ_STATUS.COMMIT_LATE`` are set. The sample-rate units (front end and timing
+recovery) use the new values from the cycle after the commit is applied. The symbol-rate units
+(adaptation, carrier recovery, slicer) switch when the tagged symbol reaches them, so symbol ``n`` and
+every later symbol are processed with the new values and every earlier symbol with the old ones.
+
+The commit stays pending until the tagged symbol has been written to the output buffer or dropped
+there. Then ``COMMIT.PENDING`` and ``COMMIT.TAGGED`` clear and ``IRQ_STATUS.COMMIT_DONE`` is set.
+Only one commit can be in flight. You should wait for ``COMMIT.PENDING`` = 0 (or the interrupt)
+before you write ``COMMIT`` or ``COMMIT_COUNT`` again, because such a write answers PSLVERR while a
+commit is pending. You can keep writing shadows while a commit is pending. Writes completed before
+the slot start that applies the commit are part of it, and later writes wait for the next commit.
+
+Registers marked *immediate* act at the end of the access phase without a commit. Read-only status
+registers show the live value.
+
+Control actions
+---------------
+
+Actions that reach the symbol datapath are issued at a slot start, and the block records in
+``ACTION_COUNT`` the count of the first symbol that sees the action. In this release ``CTRL.RESTART``
+is the only such action. Writing ``RESTART`` = 1 makes a restart pending (``STATUS.RESTART_PENDING``).
+At the next slot start, which is at the earliest in the cycle after the access phase, the restart is
+issued to the tap store and ``ACTION_COUNT`` is loaded with ``n + 1``, where ``n`` is the count of
+that slot. The filter has already read its taps for symbol ``n`` when they are rewritten, so symbol
+``n + 1`` is the first one filtered with the restarted taps. The tap store initializes the taps as set
+by ``EQ_CTRL.INIT_MODE`` and ``EQ_CTRL.CENTER`` as committed for symbol ``n``, so a commit applied
+at the same slot start is included.
+
+``CTRL.START`` and ``CTRL.STOP`` set and clear the sequencer running flag (``STATUS.RUNNING``). The
+flag decides whether the tap store accepts host writes (see `Tap access`_). In this release it has no
+other effect and does not load ``ACTION_COUNT``. ``CTRL.IDLE`` is a level that is passed to the clock
+enable unit. ``CTRL.CAPTURE`` and ``CTRL.SNAPSHOT`` belong to the monitor, which is not built yet,
+and have no effect.
+
+Tap access
+----------
+
+You reach the equalizer taps through a window of three registers. ``TAP_ADDR`` selects the path and
+the tap index. Taps are complex Q2.15 values with 18 bits per part (1.0 = 32768).
+
+To read a tap, you read ``TAP_DATA_I`` and then ``TAP_DATA_Q``. The read of ``TAP_DATA_I`` returns
+the real part of the addressed tap, sign-extended to 32 bits, and at the same time stores the
+imaginary part of the same tap. The next read of ``TAP_DATA_Q`` returns that stored imaginary part,
+so the two halves always belong together even while the taps adapt.
+
+To write a tap, you write the real part to ``TAP_DATA_I`` and then the imaginary part to
+``TAP_DATA_Q``. The ``TAP_DATA_I`` write only loads a staging register. The ``TAP_DATA_Q`` write loads
+a second staging register and writes both staged parts into the addressed tap. Bits 17 to 0 of the
+written data are used in both registers.
+
+The tap store refuses the write, and ``TAP_DATA_Q`` answers PSLVERR, while the sequencer is running
+(``STATUS.RUNNING`` = 1) and the addressed path is not frozen in the committed ``EQ_FREEZE``. The
+check uses the state in the setup phase. A refused write changes neither the tap nor the staging
+registers nor the address.
+
+When ``TAP_ADDR.AUTO_INC`` is 1, the address advances after every ``TAP_DATA_Q`` read and after every
+accepted ``TAP_DATA_Q`` write that has at least one strobe set. The index counts up to ``NTAPS - 1``
+and then wraps to 0, and at the wrap the path advances to the next path (after VV back to HH). In the
+small build the path stays HH. A full path is read with one ``TAP_ADDR`` write followed by ``NTAPS``
+pairs of ``TAP_DATA_I`` and ``TAP_DATA_Q`` reads.
+
+The addressed tap is presented to the register block one cycle after the address changes. The address
+is updated at the end of the access phase, so a tap read whose setup phase follows in the next cycle
+already sees the new tap. The tap write is issued in the setup phase of the ``TAP_DATA_Q`` write, so a
+read of the same tap that follows immediately returns the written value.
+
+Interrupts
+----------
+
+``o_irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. A status bit is set
+by its event, independent of the enable, and stays set until you clear it by writing 1 to it.
+
+==============  ===  ===========================================================================
+Bit             Pos  Set by
+==============  ===  ===========================================================================
+OVF_H           0    A symbol of polarization H was dropped at the output buffer
+OVF_V           1    A symbol of polarization V was dropped at the output buffer
+COMMIT_DONE     2    A commit completed (tagged symbol at the output buffer, or software reset)
+COMMIT_LATE     3    A commit in ``AT`` mode was applied after its target count
+LOCK            4    A lock flag of either polarization went from 0 to 1
+LOSS            5    A lock flag of either polarization went from 1 to 0
+ACQ_FAIL        6    Acquisition gave up. Not set in this release
+CAPTURE_DONE    7    Capture complete. Not set in this release
+SNAPSHOT_DONE   8    Snapshot complete. Not set in this release
+SAT             9    Any of the 32 saturation and overflow events of ``SAT_COUNT``
+==============  ===  ===========================================================================
+
+Saturation counters
+-------------------
+
+Every saturation and overflow point of the datapath has a 32-bit counter ``SAT_COUNT[i]`` at offset
+``0x400 + 4i``. The counter advances by one in every cycle in which its event occurs (at most once
+per sample or symbol of the unit) and stops at ``2^32 - 1``. A write of any value with at least one
+strobe set clears it. ``SAT_SUMMARY`` bit ``i`` is 1 while ``SAT_COUNT[i]`` is not zero.
+
+=====  ==================  ============================================
+Index  Name                Event
+=====  ==================  ============================================
+0      SAT_IN_GAP_H        Input cycle with TVALID low, H
+1      SAT_IN_GAP_V        Input cycle with TVALID low, V
+2      SAT_FRONT_DC_H      DC removal saturated, H
+3      SAT_FRONT_DC_V      DC removal saturated, V
+4      SAT_FRONT_IQ_H      IQ correction saturated, H
+5      SAT_FRONT_IQ_V      IQ correction saturated, V
+6      SAT_FRONT_AGC_H     AGC output saturated, H
+7      SAT_FRONT_AGC_V     AGC output saturated, V
+8      SAT_TIM_NCO         NCO increment clamped
+9      SAT_TIM_LOOP        Timing loop filter saturated
+10     SAT_FARROW_H        Interpolator output saturated, H
+11     SAT_FARROW_V        Interpolator output saturated, V
+12     SAT_FEQ_H           Equalizer output saturated, H
+13     SAT_FEQ_V           Equalizer output saturated, V
+14     SAT_TAP_HH          Tap update or restart saturated, path HH
+15     SAT_TAP_HV          Tap update or restart saturated, path HV
+16     SAT_TAP_VH          Tap update or restart saturated, path VH
+17     SAT_TAP_VV          Tap update or restart saturated, path VV
+18     SAT_ERR_H           Error signal saturated, H
+19     SAT_ERR_V           Error signal saturated, V
+20     SAT_CAR_ROT_H       Rotator output saturated, H
+21     SAT_CAR_ROT_V       Rotator output saturated, V
+22     SAT_CAR_LOOP_H      Carrier loop saturated, H
+23     SAT_CAR_LOOP_V      Carrier loop saturated, V
+24     SAT_LLR_H           LLR clipped at +-31, H
+25     SAT_LLR_V           LLR clipped at +-31, V
+26     SAT_ACQ_METRIC_H    Acquisition metric saturated, H
+27     SAT_ACQ_METRIC_V    Acquisition metric saturated, V
+28     SAT_MER_H           MER accumulator saturated, H
+29     SAT_MER_V           MER accumulator saturated, V
+30     OVF_OUT_H           Symbol dropped at the output buffer, H
+31     OVF_OUT_V           Symbol dropped at the output buffer, V
+=====  ==================  ============================================
+
+Resets
+------
+
+The hard reset ``i_rst_n`` is synchronous and active low. It resets every register of the block to
+the reset value in the register map, both shadow and committed copies, clears every counter and
+interrupt bit, ends any commit or restart request, and resets the whole datapath. The first transfer
+after a hard reset reads the reset values, and the first symbol out of the equalizer has count 0.
+
+The software reset is started by writing ``CTRL.SRST`` = 1. It holds the datapath reset low for
+exactly 8 cycles, starting in the cycle after the access phase, and ``STATUS.SRST_BUSY`` is 1 for
+these cycles. Another ``SRST`` write during the software reset starts the 8 cycles again. The software
+reset resets the front end, timing recovery, equalizer, adaptation, carrier recovery and slicer, and
+flushes the output buffers. It does not reset the register block, so every register keeps its value,
+with these exceptions:
+
+* ``STATUS.RUNNING`` is cleared, also when the same write sets ``START``.
+* A commit that has been applied (``COMMIT.TAGGED`` = 1) is complete. ``COMMIT.PENDING`` clears and
+  ``IRQ_STATUS.COMMIT_DONE`` is set. This also holds for a commit applied in the cycle of the
+  ``SRST`` access phase.
+* A commit that has not been applied stays pending and is applied at the first due slot start after
+  the reset. A pending restart likewise stays pending.
+
+During the software reset every symbol-rate unit loads its active settings from the committed set,
+so the datapath restarts with the last committed configuration. The symbol count restarts at 0. The
+taps are not reset, so you should request a restart if you need defined taps.
+
+===================  =========================================  =========================================
+Port                 While ``i_rst_n`` is low                   During a software reset
+===================  =========================================  =========================================
+PREADY               Low, and low for one more cycle after the  High, transfers complete with zero wait
+                     release                                    states
+PRDATA, PSLVERR      Zero from the cycle after the reset is     Normal
+                     applied
+Input TDATA, TVALID  Samples discarded                          Samples discarded, not counted as gaps
+Output TVALID        Low from the first reset cycle, and an     An offered beat stays unchanged until it
+                     offered beat is lost                       is accepted. New symbols follow it when
+                                                                the reset ends
+Output TDATA, TUSER  Not valid                                  Unchanged while the offered beat waits
+``o_irq``            Low from the first cycle after the reset   Follows ``IRQ_STATUS`` and ``IRQ_ENABLE``
+                     is applied
+===================  =========================================  =========================================
+
+Concurrent host and hardware events
+-----------------------------------
+
+These rules apply when a host access and a hardware event meet on the same register, counter or tap.
+"In one cycle" means the access phase of the write and the event are in the same clock cycle.
+
+============================================================  ===================================================
+Case                                                          Outcome
+============================================================  ===================================================
+Counter event and counter clear in one cycle                  The clear wins and the event is counted, so the
+                                                              counter reads 1
+Counter at ``2^32 - 1`` and an event                          The counter stays at ``2^32 - 1``
+Interrupt event and W1C of the same bit in one cycle          The event wins and the bit stays 1
+``COMMIT`` written while a commit is pending                  PSLVERR, nothing changes
+``COMMIT_COUNT`` written while a commit is pending            PSLVERR, nothing changes
+``COMMIT`` write and a slot start in one cycle                The commit is applied at a later slot start
+Shadow write in the cycle in which a commit is applied        The shadow takes the value, the commit does not
+                                                              include it
+Shadow write while a commit is pending, before it is applied  The commit includes it
+``SRST`` write after the commit was applied, or in the cycle  The commit completes (``IRQ_STATUS.COMMIT_DONE``)
+in which it is applied
+``SRST`` write while the commit waits for its slot            The commit stays pending
+``RESTART`` written while a restart is pending                One restart is issued
+``SRST`` write while a software reset runs                    The 8 reset cycles start again
+``START`` and ``STOP`` in one write                           The sequencer is stopped
+``TAP_DATA_Q`` write while the path adapts (running, not      PSLVERR, tap, staging and address unchanged
+frozen)
+Host tap write and a filter read of that tap in one cycle     The filter uses the old value
+Host tap write and an adaptation update of that tap           Defined by the tap store. Freeze the path first to
+                                                              write a predictable value
+``TAP_DATA_I`` read while the taps adapt                      Real and imaginary parts are taken in the same
+                                                              cycle
+Commit applied between the setup and the access phase of a    The check uses the committed ``EQ_FREEZE`` of the
+``TAP_DATA_Q`` write                                          setup phase
+============================================================  ===================================================
+
+The capture RAM of the monitor follows one rule when it is built: a ``CAP_DATA_LO`` or ``CAP_DATA_HI``
+read while a capture runs answers PSLVERR. Until then every capture register answers PSLVERR.
+
+Registers not implemented yet
+-----------------------------
+
+The acquisition status and metrics, the monitor (MER and capture), the trimming status and the bank
+energy readout belong to units that come in a later release. Their registers are in the map below
+and marked NI, and every read or write of them answers PSLVERR. Their configuration fields
+(``ACQ_*`` shadows, ``MON_CTRL``, ``PWR_CTRL`` and the trimming thresholds) are implemented, so you
+can already write, read and commit them.
+
+Register block connections
+--------------------------
+
+Inside the top level the register block (``hd_regs``) drives the configuration and control of the
+datapath. You only need this section if you connect or test the block on its own. Every signal is
+synchronous to ``i_clk``, and "combinational" means that the output follows its inputs in the same
+cycle.
+
+===================  =========  ==========================================================================
+Signal               Direction  Behaviour
+===================  =========  ==========================================================================
+``o_dp_rst_n``       out        Datapath reset, active low. Low while ``i_rst_n`` is low (combinational)
+                                and in the 8 cycles after the access phase of a ``CTRL.SRST`` write.
+``o_srst``           out        High in those 8 cycles only (registered).
+``o_idle``           out        ``CTRL.IDLE`` (registered).
+``o_cfg``            out        Committed set (``cfg_t``, registered). It changes in the cycle after a
+                                commit is applied.
+``i_slot_start``     in         First cycle of an equalizer slot.
+``i_slot_count``     in         Count of the symbol of the slot.
+``o_commit_arm``     out        Combinational. High while a commit is pending, not yet applied, due for
+                                ``i_slot_count`` and no software reset is in progress. The commit is
+                                applied in a cycle with ``i_slot_start`` and ``o_commit_arm`` both high.
+``i_tag_done``       in         The tagged symbol reached the output buffer. It completes an applied
+                                commit and is ignored otherwise.
+``o_restart``        out        Combinational. High in the cycle with ``i_slot_start`` in which a pending
+                                restart is issued (never during a software reset).
+``i_status``         in         Live status for the read-only registers. ``lock`` also sets the LOCK
+                                and LOSS interrupts one cycle after it changes.
+``i_sat``            in         One bit per counter, counted in every cycle in which it is high.
+``o_tap_path``,      out        Combinational. The tap address that ``TAP_ADDR`` holds from the next
+``o_tap_idx``                   cycle on, so the tap store can register the addressed tap in time.
+``i_tap_rdata``      in         The tap at the address presented in the previous cycle (registered in
+                                the tap store).
+``o_tap_we``,        out        Combinational. One-cycle write pulse in the setup phase of an accepted
+``o_tap_wdata``                 ``TAP_DATA_Q`` write with at least one strobe set. ``re`` is the staged
+                                real part, ``im`` the written imaginary part merged by strobes into the
+                                staged one. ``o_tap_path`` and ``o_tap_idx`` give the addressed tap.
+===================  =========  ==========================================================================
+
+The register fields map to the members of ``cfg_t`` by name: field ``FIELD`` of a register of unit
+``u`` drives ``cfg.u.field`` (lower case). A ``*_MANT`` and ``*_SHIFT`` pair drives the ``mant`` and
+``shift`` of one ``step_t``. The table lists the registers of each unit and the members that are
+named differently.
+
+=============  ==========================================  ===========================================
+``cfg`` part   Registers                                   Members named differently
+=============  ==========================================  ===========================================
+``front``      FRONT_CTRL, AGC_TARGET, IQ_GAIN_OVR,        ``agc_target`` (TARGET), ``iq_gain_ovr``
+               IQ_PHASE_OVR                                (GAIN), ``iq_phase_ovr`` (PHASE)
+``timing``     TIM_CTRL, TIM_INC                           ``kp``, ``ki`` (KP_*, KI_*)
+``adapt``      EQ_CTRL, EQ_FREEZE, STEP_WHITEN, STEP_CMA,  ``step_whiten`` to ``step_track`` (MANT and
+               STEP_SAG, STEP_DD, STEP_TRACK               SHIFT of the step registers)
+``carrier``    CAR_CTRL, CAR_GAIN, CAR_FD, CAR_FREQ_INIT   ``kp``, ``ki``, ``kf``, ``freq_init`` (FREQ)
+``slicer``     ORDER, LLR_SCALE[0] to LLR_SCALE[5]         ``llr_scale[k]`` (SCALE of LLR_SCALE[k])
+``acq``        ACQ_CTRL, ACQ_T_SETTLE to ACQ_DET_FRAC,     ``t_settle`` to ``det_frac`` (VALUE of the
+               ACQ_CENTER0, ACQ_CENTER1                    register of that name), ``center_list[k]``
+                                                           (entry ``k``)
+``mon``        MON_CTRL                                    None
+``pwr``        PWR_CTRL, TRIM_THRESH, RELEASE_MSE,         ``trim_thresh``, ``release_mse``,
+               PROBE_INTERVAL                              ``probe_interval`` (VALUE)
+=============  ==========================================  ===========================================
+
+Register map
+------------
+
+Access codes: RO is read-only, RW is read and write, W1C is write 1 to clear, WO is an action bit that
+acts when written with 1 and reads as zero, NI is not implemented. ``[p]`` is a polarization at
+``base + 4p``, ``[q]`` a path at ``base + 4q`` and ``[i]`` a counter at ``base + 4i``. The reset
+column gives the large build. The small build differs in ``BUILD``, ``EQ_CTRL``, ``ACQ_CENTER0`` and
+``ACQ_CENTER1``, as given in their field tables.
+
+======  ==================  ======  =========  ==========  ========================================
+Offset  Register            Access  Update     Reset       Content
+======  ==================  ======  =========  ==========  ========================================
+0x000   ID                  RO      --         0x48440001  Block identifier
+0x004   BUILD               RO      --         0x00541040  Build sizes
+0x008   CTRL                RW      immediate  0x00000000  Actions and idle request
+0x00C   STATUS              RO      --         0x00000000  Running, reset and lock state
+0x010   COMMIT              RW      immediate  0x00000000  Commit request and state
+0x014   COMMIT_COUNT        RW      immediate  0x00000000  Target count of a commit in AT mode
+0x018   COMMIT_DONE         RO      --         0x00000000  Count of the last tagged symbol
+0x01C   ACTION_COUNT        RO      --         0x00000000  Count of the last control action
+0x020   SYMBOL_COUNT        RO      --         --          Count of the current equalizer slot
+0x024   IRQ_STATUS          W1C     immediate  0x00000000  Interrupt status
+0x028   IRQ_ENABLE          RW      immediate  0x00000000  Interrupt enable
+0x02C   SAT_SUMMARY         RO      --         0x00000000  Non-zero saturation counters
+0x040   FRONT_CTRL          RW      shadowed   0x0A61A1C1  Front end control
+0x044   AGC_TARGET          RW      shadowed   0x00400000  AGC target power
+0x048   IQ_GAIN_OVR         RW      shadowed   0x00000000  IQ gain override
+0x04C   IQ_PHASE_OVR        RW      shadowed   0x00000000  IQ phase override
+0x050   AGC_GAIN[p]         RO      --         --          AGC gain
+0x058   IQ_GAIN[p]          RO      --         --          IQ gain estimate
+0x060   IQ_PHASE[p]         RO      --         --          IQ phase estimate
+0x068   IN_POWER[p]         RO      --         --          Input power
+0x080   TIM_CTRL            RW      shadowed   0x0A102101  Timing loop control and gains
+0x084   TIM_INC             RW      shadowed   0x75555555  Nominal NCO increment
+0x088   TIM_INTEG           RO      --         --          Timing loop integrator
+0x100   EQ_CTRL             RW      shadowed   0x00002000  Equalizer mode and restart settings
+0x104   EQ_FREEZE           RW      shadowed   0x00000000  Per-path freeze
+0x108   STEP_WHITEN         RW      shadowed   0x000000C1  Whitening step
+0x10C   STEP_CMA            RW      shadowed   0x000000E1  CMA step
+0x110   STEP_SAG            RW      shadowed   0x000000E1  SAG step
+0x114   STEP_DD             RW      shadowed   0x00000101  Decision-directed step
+0x118   STEP_TRACK          RW      shadowed   0x00000121  Tracking step
+0x120   TAP_ADDR            RW      immediate  0x00000000  Tap window address
+0x124   TAP_DATA_I          RW      immediate  0x00000000  Tap real part
+0x128   TAP_DATA_Q          RW      immediate  0x00000000  Tap imaginary part
+0x12C   BANK_ENERGY         NI      --         --          Bank energy readout
+0x180   CAR_CTRL            RW      shadowed   0x00000001  Carrier loop control
+0x184   CAR_GAIN            RW      shadowed   0x00710001  Carrier loop gains
+0x188   CAR_FD              RW      shadowed   0x00A10840  Frequency detector settings
+0x18C   CAR_FREQ_INIT       RW      shadowed   0x00000000  Initial carrier frequency
+0x190   CAR_FREQ[p]         RO      --         --          Carrier frequency
+0x198   CAR_PHASE[p]        RO      --         --          Carrier phase
+0x1C0   ORDER               RW      shadowed   0x00000000  Constellation order code
+0x1C4   LLR_SCALE[0]        RW      shadowed   0x00001000  LLR scale, QPSK
+0x1C8   LLR_SCALE[1]        RW      shadowed   0x00001000  LLR scale, 16-QAM
+0x1CC   LLR_SCALE[2]        RW      shadowed   0x00001000  LLR scale, 64-QAM
+0x1D0   LLR_SCALE[3]        RW      shadowed   0x00001000  LLR scale, 256-QAM
+0x1D4   LLR_SCALE[4]        RW      shadowed   0x00001000  LLR scale, 1024-QAM
+0x1D8   LLR_SCALE[5]        RW      shadowed   0x00001000  LLR scale, 4096-QAM
+0x200   ACQ_CTRL            RW      shadowed   0x00033A82  Acquisition control
+0x204   ACQ_T_SETTLE        RW      shadowed   0x00001000  Settle time
+0x208   ACQ_T_WHITEN        RW      shadowed   0x00004000  Whitening time
+0x20C   ACQ_T_CMA           RW      shadowed   0x00010000  CMA time
+0x210   ACQ_T_SAG           RW      shadowed   0x00010000  SAG time
+0x214   ACQ_T_DD            RW      shadowed   0x00008000  Decision-directed time
+0x218   ACQ_T_HOLDOFF       RW      shadowed   0x00000400  Holdoff time
+0x21C   ACQ_MSE_LOCK        RW      shadowed   0x0000A3D7  Lock threshold
+0x220   ACQ_MSE_LOSS        RW      shadowed   0x000147AE  Loss threshold
+0x224   ACQ_DISP_OPEN       RW      shadowed   0x00100000  Eye opening threshold
+0x228   ACQ_KURT_FRAC       RW      shadowed   0x00004000  Kurtosis fraction
+0x22C   ACQ_LINE_FRAC       RW      shadowed   0x00002000  Line fraction
+0x230   ACQ_DET_FRAC        RW      shadowed   0x00008000  Detection fraction
+0x234   ACQ_CENTER0         RW      shadowed   0x18241C20  Restart centers 0 to 3
+0x238   ACQ_CENTER1         RW      shadowed   0x102C1428  Restart centers 4 to 7
+0x240   ACQ_STATUS          NI      --         --          Acquisition state
+0x244   ACQ_MSE[p]          NI      --         --          Acquisition MSE
+0x24C   ACQ_DISP[p]         NI      --         --          Acquisition dispersion
+0x280   MON_CTRL            RW      shadowed   0x0000000A  Monitor control
+0x284   MER[p]              NI      --         --          MER
+0x28C   MER_ERR[p]          NI      --         --          MER error power
+0x294   MER_SIG[p]          NI      --         --          MER signal power
+0x2A0   CAP_ADDR            NI      --         --          Capture read address
+0x2A4   CAP_DATA_LO         NI      --         --          Capture data, low word
+0x2A8   CAP_DATA_HI         NI      --         --          Capture data, high word
+0x2AC   CAP_STATUS          NI      --         --          Capture state
+0x2C0   PWR_CTRL            RW      shadowed   0x00000400  Power control
+0x2C4   TRIM_THRESH         RW      shadowed   0x00000100  Bank trimming threshold
+0x2C8   RELEASE_MSE         RW      shadowed   0x000147AE  Trimming release threshold
+0x2CC   PROBE_INTERVAL      RW      shadowed   0x00010000  Trimming probe interval
+0x2E0   TRIM_MASK[q]        NI      --         --          Trimmed banks of a path
+0x300   OUT_LEVEL[p]        RO      --         --          Output buffer fill level
+0x400   SAT_COUNT[i]        RW      immediate  0x00000000  Saturation and overflow counters
+======  ==================  ======  =========  ==========  ========================================
+
+Every other offset answers PSLVERR. ``SAT_COUNT`` covers ``0x400`` to ``0x47C``.
+
+Fields
+------
+
+The meaning of the datapath settings (units, loop equations, time constants) is given in the unit
+sections of the datapath description. A step or gain field of type ``step_t`` has a 4-bit mantissa
+``MANT`` and a 5-bit ``SHIFT``, and its value is ``MANT * 2^-SHIFT`` (``MANT`` = 0 gives zero).
+
+ID (0x000)
+~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+31:0   VALUE       RO      0x48440001  Block identifier
+=====  ==========  ======  ==========  ================================================
+
+BUILD (0x004)
+~~~~~~~~~~~~~
+
+The value is 0x00541040 in the large build and 0x01410820 in the small build.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+7:0    NTAPS       RO      64          Taps per path (32 in the small build)
+15:8   NBANK       RO      16          Banks per path (8)
+19:16  NPATH       RO      4           Equalizer paths (1)
+22:20  MAX_ORDER   RO      5           Highest order code (4)
+24     SMALL       RO      0           1 in the small build
+=====  ==========  ======  ==========  ================================================
+
+CTRL (0x008)
+~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+0      START       WO      0           Set the sequencer running flag
+1      STOP        WO      0           Clear the sequencer running flag
+2      SRST        WO      0           Start a software reset of the datapath
+3      IDLE        RW      0           Idle request to the clock enable unit
+4      CAPTURE     WO      0           Start a capture (no effect in this release)
+5      SNAPSHOT    WO      0           Take a snapshot (no effect in this release)
+6      RESTART     WO      0           Request a tap restart at the next slot
+=====  ==========  ======  ==========  ================================================
+
+``IDLE`` shares byte 0 with the action bits, so every write that strobes byte 0 also writes
+``IDLE``. To keep the idle request while you issue an action, you write the action together with
+``IDLE`` = 1.
+
+STATUS (0x00C)
+~~~~~~~~~~~~~~
+
+=====  ===============  ======  ==========  ================================================
+Bits   Field            Access  Reset       Description
+=====  ===============  ======  ==========  ================================================
+0      RUNNING          RO      0           Sequencer running flag
+1      IDLE             RO      0           Copy of ``CTRL.IDLE``
+2      SRST_BUSY        RO      0           Software reset in progress
+3      RESTART_PENDING  RO      0           A restart waits for its slot
+8      LOCK_H           RO      0           Lock flag of polarization H
+9      LOCK_V           RO      0           Lock flag of polarization V
+=====  ===============  ======  ==========  ================================================
+
+COMMIT (0x010)
+~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+0      GO          WO      0           Request a commit
+1      AT          RW      0           0 commits at the next symbol, 1 at ``COMMIT_COUNT``
+8      PENDING     RO      0           A commit is in flight
+9      TAGGED      RO      0           The commit in flight has been applied
+10     LATE        RO      0           The last applied commit missed its target count
+=====  ==========  ======  ==========  ================================================
+
+``AT`` is written together with ``GO``, so one write with 0x3 requests a commit at the count in
+``COMMIT_COUNT``. ``LATE`` clears when the next commit is requested.
+
+COMMIT_COUNT (0x014)
+~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+31:0   COUNT       RW      0           Target symbol count of a commit in ``AT`` mode
+=====  ==========  ======  ==========  ================================================
+
+COMMIT_DONE (0x018)
+~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+31:0   COUNT       RO      0           Count of the symbol tagged by the last commit
+=====  ==========  ======  ==========  ================================================
+
+ACTION_COUNT (0x01C)
+~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+31:0   COUNT       RO      0           First symbol that saw the last control action
+=====  ==========  ======  ==========  ================================================
+
+SYMBOL_COUNT (0x020)
+~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+31:0   COUNT       RO      --          Symbol count shown by the equalizer. During a
+                                       slot it is the count of that slot's symbol,
+                                       between slots the count of the next symbol.
+=====  ==========  ======  ==========  ================================================
+
+IRQ_STATUS (0x024) and IRQ_ENABLE (0x028)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both registers have the bit layout of the interrupt table under `Interrupts`_. ``IRQ_STATUS`` is
+W1C and ``IRQ_ENABLE`` is RW, and both reset to 0.
+
+=====  ==============  ======  ==========  ================================================
+Bits   Field           Access  Reset       Description
+=====  ==============  ======  ==========  ================================================
+0      OVF_H           W1C     0           See `Interrupts`_
+1      OVF_V           W1C     0
+2      COMMIT_DONE     W1C     0
+3      COMMIT_LATE     W1C     0
+4      LOCK            W1C     0
+5      LOSS            W1C     0
+6      ACQ_FAIL        W1C     0
+7      CAPTURE_DONE    W1C     0
+8      SNAPSHOT_DONE   W1C     0
+9      SAT             W1C     0
+=====  ==============  ======  ==========  ================================================
+
+SAT_SUMMARY (0x02C)
+~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+31:0   NONZERO     RO      0           Bit ``i`` is 1 while ``SAT_COUNT[i]`` is not zero
+=====  ==========  ======  ==========  ================================================
+
+FRONT_CTRL (0x040)
+~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+0      DC_EN       RW      1           DC removal enable
+7:4    DC_SHIFT    RW      12          DC time constant, ``2^DC_SHIFT`` samples
+8      IQ_EN       RW      1           IQ imbalance correction enable
+9      IQ_OVR      RW      0           Use the IQ override values
+15:12  IQ_STEP     RW      10          IQ estimator step, ``2^-IQ_STEP``
+16     AGC_EN      RW      1           AGC enable
+17     AGC_FREEZE  RW      0           Hold the AGC gain
+23:20  AGC_WIN     RW      6           Power window, ``2^AGC_WIN`` samples
+27:24  AGC_STEP    RW      10          AGC loop step, ``2^-AGC_STEP``
+=====  ==========  ======  ==========  ================================================
+
+AGC_TARGET (0x044)
+~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+25:0   TARGET      RW      0x400000    Target output power in LSB squared (RMS 2048)
+=====  ==========  ======  ==========  ================================================
+
+IQ_GAIN_OVR (0x048)
+~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+15:0   GAIN        RW      0           IQ gain override, signed, both polarizations
+=====  ==========  ======  ==========  ================================================
+
+IQ_PHASE_OVR (0x04C)
+~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+15:0   PHASE       RW      0           IQ phase override, signed, both polarizations
+=====  ==========  ======  ==========  ================================================
+
+AGC_GAIN (0x050 + 4p)
+~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+15:0   GAIN        RO      --          AGC gain of polarization ``p``
+=====  ==========  ======  ==========  ================================================
+
+IQ_GAIN (0x058 + 4p)
+~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+15:0   GAIN        RO      --          IQ gain in use for polarization ``p``
+=====  ==========  ======  ==========  ================================================
+
+IQ_PHASE (0x060 + 4p)
+~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+15:0   PHASE       RO      --          IQ phase in use for polarization ``p``
+=====  ==========  ======  ==========  ================================================
+
+IN_POWER (0x068 + 4p)
+~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+25:0   POWER       RO      --          Measured power of polarization ``p``
+=====  ==========  ======  ==========  ================================================
+
+TIM_CTRL (0x080)
+~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+0      LOOP_EN     RW      1           Close the timing loop
+1      FREEZE      RW      0           Hold the integrator
+11:8   KP_MANT     RW      1           Proportional gain mantissa
+16:12  KP_SHIFT    RW      2           Proportional gain shift
+23:20  KI_MANT     RW      1           Integral gain mantissa
+28:24  KI_SHIFT    RW      10          Integral gain shift
+=====  ==========  ======  ==========  ================================================
+
+TIM_INC (0x084)
+~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+31:0   INC         RW      0x75555555  Nominal NCO increment, ``round(2^32 f_hs / 480 MHz)``
+                                       for the half-symbol rate ``f_hs`` (reset value
+                                       for 110 Mbaud)
+=====  ==========  ======  ==========  ================================================
+
+TIM_INTEG (0x088)
+~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+31:0   INTEG       RO      --          Timing loop integrator
+=====  ==========  ======  ==========  ================================================
+
+EQ_CTRL (0x100)
+~~~~~~~~~~~~~~~
+
+The reset value is 0x00002000 in the large build and 0x00001000 in the small build.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+2:0    MODE        RW      0           0 hold, 1 whiten, 2 CMA, 3 SAG, 4 decision-directed
+5:4    INIT_MODE   RW      0           Restart mode: 0 center, 1 keep H, 2 keep V, 3 auto
+13:8   CENTER      RW      32          Center tap of a restart (16 in the small build)
+21:16  DECIM_M1    RW      0           Update decimation minus one
+27:24  LEAK_SHIFT  RW      0           Tap leakage shift
+=====  ==========  ======  ==========  ================================================
+
+EQ_FREEZE (0x104)
+~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    FREEZE      RW      0           Bit ``q`` freezes path ``q`` (HH, HV, VH, VV)
+=====  ==========  ======  ==========  ================================================
+
+STEP_WHITEN, STEP_CMA, STEP_SAG, STEP_DD, STEP_TRACK (0x108 to 0x118)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The five step registers share one layout. Their reset shifts are 12, 14, 14, 16 and 18.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    MANT        RW      1           Step mantissa
+8:4    SHIFT       RW      --          Step shift
+=====  ==========  ======  ==========  ================================================
+
+TAP_ADDR (0x120)
+~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+5:0    INDEX       RW      0           Tap index, 0 to ``NTAPS - 1``
+9:8    PATH        RW      0           Path, 0 = HH, 1 = HV, 2 = VH, 3 = VV
+16     AUTO_INC    RW      0           Advance the address after each ``TAP_DATA_Q`` access
+=====  ==========  ======  ==========  ================================================
+
+TAP_DATA_I (0x124)
+~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+17:0   DATA        RW      0           Write: staged real part. Read: real part of the
+                                       addressed tap, bits 31:18 copy bit 17.
+=====  ==========  ======  ==========  ================================================
+
+TAP_DATA_Q (0x128)
+~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+17:0   DATA        RW      0           Write: imaginary part, writes the tap. Read: the
+                                       imaginary part stored by the last ``TAP_DATA_I``
+                                       read, bits 31:18 copy bit 17.
+=====  ==========  ======  ==========  ================================================
+
+The staging registers are not readable. The reset value applies to the staging registers and to the
+stored imaginary part.
+
+CAR_CTRL (0x180)
+~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+0      LOOP_EN     RW      1           Close the carrier loop
+1      FREEZE      RW      0           Hold the loop integrator
+2      FD_EN       RW      0           Frequency detector enable
+=====  ==========  ======  ==========  ================================================
+
+CAR_GAIN (0x184)
+~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    KP_MANT     RW      1           Proportional gain mantissa
+8:4    KP_SHIFT    RW      0           Proportional gain shift
+19:16  KI_MANT     RW      1           Integral gain mantissa
+24:20  KI_SHIFT    RW      7           Integral gain shift
+=====  ==========  ======  ==========  ================================================
+
+CAR_FD (0x188)
+~~~~~~~~~~~~~~
+
+=====  ===========  ======  ==========  ================================================
+Bits   Field        Access  Reset       Description
+=====  ===========  ======  ==========  ================================================
+7:0    FD_SPAN      RW      64          Frequency detector span
+15:8   FD_RING_TOL  RW      8           Frequency detector ring tolerance
+19:16  KF_MANT      RW      1           Frequency gain mantissa
+24:20  KF_SHIFT     RW      10          Frequency gain shift
+=====  ===========  ======  ==========  ================================================
+
+CAR_FREQ_INIT (0x18C)
+~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+23:0   FREQ        RW      0           Carrier frequency loaded at reset, signed
+=====  ==========  ======  ==========  ================================================
+
+CAR_FREQ (0x190 + 4p)
+~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+23:0   FREQ        RO      --          Carrier frequency of polarization ``p``
+=====  ==========  ======  ==========  ================================================
+
+CAR_PHASE (0x198 + 4p)
+~~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+15:0   PHASE       RO      --          Carrier phase of polarization ``p``
+=====  ==========  ======  ==========  ================================================
+
+ORDER (0x1C0)
+~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+2:0    ORDER       RW      0           Order code, 0 = QPSK to 5 = 4096-QAM
+=====  ==========  ======  ==========  ================================================
+
+Codes 6 and 7 are stored as written, and you must not use them. The small build treats code 5 as 4.
+
+LLR_SCALE (0x1C4 + 4k)
+~~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+15:0   SCALE       RW      --          LLR scale of order code ``k``
+=====  ==========  ======  ==========  ================================================
+
+Every scale resets to 4096, which puts a symbol that lies on its level at an LLR of 8 (QPSK) or 6
+(the other orders) on the least reliable bits.
+
+ACQ_CTRL (0x200)
+~~~~~~~~~~~~~~~~
+
+=====  ============  ======  ==========  ================================================
+Bits   Field         Access  Reset       Description
+=====  ============  ======  ==========  ================================================
+0      SEQ_EN        RW      0           Acquisition sequencer enable
+1      AUTO_RETRY    RW      1           Restart automatically after a failure
+7:4    MAX_RESTARTS  RW      8           Restarts before the sequencer gives up
+11:8   METRIC_WIN    RW      10          Metric window, ``2^METRIC_WIN`` symbols
+15:12  LOCK_WINDOWS  RW      3           Good windows needed for lock
+19:16  LOSS_WINDOWS  RW      3           Bad windows needed for loss
+=====  ============  ======  ==========  ================================================
+
+ACQ_T_SETTLE to ACQ_DISP_OPEN (0x204 to 0x224)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the nine registers ``ACQ_T_SETTLE``, ``ACQ_T_WHITEN``, ``ACQ_T_CMA``, ``ACQ_T_SAG``,
+``ACQ_T_DD``, ``ACQ_T_HOLDOFF``, ``ACQ_MSE_LOCK``, ``ACQ_MSE_LOSS`` and ``ACQ_DISP_OPEN`` holds one
+24-bit unsigned field ``VALUE`` in bits 23:0. Times are in symbols and thresholds in the units of the
+acquisition metrics. The reset values are in the register map.
+
+ACQ_KURT_FRAC, ACQ_LINE_FRAC, ACQ_DET_FRAC (0x228 to 0x230)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each holds one 16-bit unsigned fraction ``VALUE`` in bits 15:0 (1.0 = 65536).
+
+ACQ_CENTER0 (0x234) and ACQ_CENTER1 (0x238)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two registers hold the list of eight center taps that the sequencer tries in turn, entries 0 to 3
+in ``ACQ_CENTER0`` and 4 to 7 in ``ACQ_CENTER1``. The large build resets the list to 32, 28, 36, 24,
+40, 20, 44, 16 (0x18241C20 and 0x102C1428). The small build resets it to 16, 14, 18, 12, 20, 10, 22,
+8 (0x0C120E10 and 0x08160A14).
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+5:0    ENTRY0      RW      --          Entry 0 (or 4)
+13:8   ENTRY1      RW      --          Entry 1 (or 5)
+21:16  ENTRY2      RW      --          Entry 2 (or 6)
+29:24  ENTRY3      RW      --          Entry 3 (or 7)
+=====  ==========  ======  ==========  ================================================
+
+MON_CTRL (0x280)
+~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    MER_WIN     RW      10          MER window, ``2^MER_WIN`` symbols
+4      CAP_POL     RW      0           Polarization to capture
+9:8    CAP_POINT   RW      0           Datapath point to capture
+=====  ==========  ======  ==========  ================================================
+
+PWR_CTRL (0x2C0)
+~~~~~~~~~~~~~~~~
+
+=====  =================  ======  ==========  ================================================
+Bits   Field              Access  Reset       Description
+=====  =================  ======  ==========  ================================================
+0      TRIM_EN            RW      0           Bank trimming enable
+1      AGC_FREEZE_LOCKED  RW      0           Hold the AGC gain while locked
+11:8   RETRIM_WINDOWS     RW      4           Windows between trimming passes
+=====  =================  ======  ==========  ================================================
+
+TRIM_THRESH, RELEASE_MSE, PROBE_INTERVAL (0x2C4 to 0x2CC)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each holds one 24-bit unsigned field ``VALUE`` in bits 23:0.
+
+OUT_LEVEL (0x300 + 4p)
+~~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+11:0   LEVEL       RO      0           Symbols in the output buffer of polarization ``p``
+=====  ==========  ======  ==========  ================================================
+
+SAT_COUNT (0x400 + 4i)
+~~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+31:0   COUNT       RW      0           Events of counter ``i``. A write clears it.
+=====  ==========  ======  ==========  ================================================
