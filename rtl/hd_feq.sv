@@ -3,25 +3,383 @@
 module hd_feq
   import hd_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_test_en,
-    input  logic                                  i_en,
-    input  logic [NPATH-1:0][NBANK-1:0]           i_bank_en,
-    input  logic                                  i_hs_strobe,
-    input  logic                                  i_hs_last,
-    input  cplx_t [NPOL-1:0]                      i_hs_data,
-    input  ctap_t [NPATH-1:0][NTAPS-1:0]          i_taps,
-    input  logic                                  i_commit_arm,
-    output logic                                  o_slot_start,
-    output logic                                  o_slot_valid,
-    output logic [1:0]                            o_slot_phase,
-    output symcnt_t                               o_slot_count,
-    output cplx_t [NPOL-1:0][NBANK-1:0]           o_reg_x,
-    output logic                                  o_valid,
-    output cplx_t [NPOL-1:0]                      o_y,
-    output meta_t                                 o_meta,
-    output logic [NPOL-1:0]                       o_sat
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_test_en,
+    input  logic                           i_en,
+    input  logic    [NPATH-1:0][NBANK-1:0] i_bank_en,
+    input  logic                           i_hs_strobe,
+    input  logic                           i_hs_last,
+    input  cplx_t   [ NPOL-1:0]            i_hs_data,
+    input  ctap_t   [NPATH-1:0][NTAPS-1:0] i_taps,
+    input  logic                           i_commit_arm,
+    output logic                           o_slot_start,
+    output logic                           o_slot_valid,
+    output logic    [      1:0]            o_slot_phase,
+    output symcnt_t                        o_slot_count,
+    output cplx_t   [ NPOL-1:0][NBANK-1:0] o_reg_x,
+    output logic                           o_valid,
+    output cplx_t   [ NPOL-1:0]            o_y,
+    output meta_t                          o_meta,
+    output logic    [ NPOL-1:0]            o_sat
 );
+
+  localparam int LINE_LEN = NTAPS + 2 * D_ADAPT;
+  localparam int PATHS_PER_OUT = NPATH / NPOL;
+  localparam int N_LEAF = PATHS_PER_OUT * NBANK;
+  localparam int N_LEVEL = $clog2(N_LEAF);
+  localparam int LANE_W = SMP_W + TAP_W + 1;
+  localparam int TREE_W = LANE_W + N_LEVEL;
+  localparam int ACC_W = 44;
+  localparam int LANE_STAGES = 4;
+  localparam int CTL_DEPTH = LANE_STAGES + N_LEVEL;
+  localparam int LATENCY = CTL_DEPTH + 5;
+  localparam int META_DEPTH = 4;
+  localparam int META_PTR_W = $clog2(META_DEPTH);
+  localparam logic signed [ACC_W-1:0] ROUND_BIAS = ACC_W'(1) <<< (TAP_FRAC - 1);
+  localparam logic signed [ACC_W-TAP_FRAC-1:0] Y_MAX = (ACC_W - TAP_FRAC)'(2 ** (SMP_W - 1) - 1);
+  localparam logic signed [ACC_W-TAP_FRAC-1:0] Y_MIN = -(ACC_W - TAP_FRAC)'(2 ** (SMP_W - 1));
+
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [ACC_W-TAP_FRAC-1:0] scaled_t;
+
+  // Slot control
+  logic pair_r;
+  logic slot_valid_r;
+  logic [1:0] phase_r;
+  symcnt_t count_r;
+
+  // Sample path
+  logic clk_mid;
+  logic clk_ontime;
+  logic clk_line;
+  cplx_t [NPOL-1:0] stage_mid_r;
+  cplx_t [NPOL-1:0] stage_ontime_r;
+  cplx_t [NPOL-1:0][LINE_LEN-1:0] line_r;
+
+  // MAC lanes and trees
+  logic [NLANE-1:0][LANE_W-1:0] lane_re;
+  logic [NLANE-1:0][LANE_W-1:0] lane_im;
+  logic [CTL_DEPTH-1:0] ctl_vld_r;
+  logic [CTL_DEPTH-1:0] ctl_first_r;
+  logic [CTL_DEPTH-1:0] ctl_last_r;
+  logic [NPOL-1:0] tree_vld;
+  logic [NPOL-1:0][TREE_W-1:0] tree_re;
+  logic [NPOL-1:0][TREE_W-1:0] tree_im;
+
+  // Accumulator and output
+  logic clk_acc;
+  logic clk_out;
+  logic clk_meta;
+  acc_t [NPOL-1:0] acc_re_r;
+  acc_t [NPOL-1:0] acc_im_r;
+  logic acc_done_r;
+  logic valid_r;
+  cplx_t [NPOL-1:0] y_r;
+  logic [NPOL-1:0] sat_r;
+  meta_t meta_r;
+  meta_t [META_DEPTH-1:0] meta_queue_r;
+  logic [META_PTR_W-1:0] meta_wr_r;
+  logic [META_PTR_W-1:0] meta_rd_r;
+
+  // Pair complete, slot starts two cycles later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_r <= 1'b0;
+    end else begin
+      pair_r <= i_hs_strobe & i_hs_last;
+    end
+  end
+
+  // Slot phase and count
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= 1'b0;
+      phase_r      <= 2'd0;
+      count_r      <= '0;
+    end else begin
+      if (pair_r) begin
+        slot_valid_r <= 1'b1;
+        phase_r      <= 2'd0;
+      end else if (slot_valid_r) begin
+        phase_r <= phase_r + 2'd1;
+        if (phase_r == 2'd3) begin
+          slot_valid_r <= 1'b0;
+        end
+      end
+      if (slot_valid_r && phase_r == 2'd3) begin
+        count_r <= count_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_slot_start = slot_valid_r & (phase_r == 2'd0);
+  assign o_slot_valid = slot_valid_r;
+  assign o_slot_phase = phase_r;
+  assign o_slot_count = count_r;
+
+  // Staging clock gates
+  hd_clock_gate u_gate_mid (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & i_hs_strobe & ~i_hs_last) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_mid)
+  );
+
+  hd_clock_gate u_gate_ontime (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & i_hs_strobe & i_hs_last) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_ontime)
+  );
+
+  hd_clock_gate u_gate_line (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & pair_r) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_line)
+  );
+
+  // Stage the pair
+  always_ff @(posedge clk_mid) begin
+    stage_mid_r <= i_hs_data;
+  end
+
+  always_ff @(posedge clk_ontime) begin
+    stage_ontime_r <= i_hs_data;
+  end
+
+  // Shift the delay line by one pair
+  always_ff @(posedge clk_line) begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      line_r[pol][0] <= stage_ontime_r[pol];
+      line_r[pol][1] <= stage_mid_r[pol];
+      for (int k = 2; k < LINE_LEN; k++) begin
+        line_r[pol][k] <= line_r[pol][k-2];
+      end
+    end
+  end
+
+  // Present the delayed regressor
+  always_comb begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      for (int bank = 0; bank < NBANK; bank++) begin
+        o_reg_x[pol][bank] = line_r[pol][2*D_ADAPT+FOLD*bank+int'(phase_r)];
+      end
+    end
+  end
+
+  // MAC lanes, one per path and bank
+  for (genvar path = 0; path < NPATH; path++) begin : g_path
+    for (genvar bank = 0; bank < NBANK; bank++) begin : g_bank
+      hd_feq_lane #(
+          .LANE_W(LANE_W)
+      ) u_lane (
+          .i_clk    (i_clk),
+          .i_rst_n  (i_rst_n),
+          .i_test_en(i_test_en),
+          .i_en     (i_en),
+          .i_valid  (slot_valid_r & i_bank_en[path][bank]),
+          .i_x      (line_r[path%NPOL][FOLD*bank+int'(phase_r)]),
+          .i_w      (i_taps[path][FOLD*bank+int'(phase_r)]),
+          .o_re     (lane_re[NBANK*path+bank]),
+          .o_im     (lane_im[NBANK*path+bank])
+      );
+    end
+  end
+
+  // Control pipeline alongside the lanes and trees
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctl_vld_r   <= '0;
+      ctl_first_r <= '0;
+      ctl_last_r  <= '0;
+    end else begin
+      ctl_vld_r   <= {ctl_vld_r[CTL_DEPTH-2:0], slot_valid_r};
+      ctl_first_r <= {ctl_first_r[CTL_DEPTH-2:0], slot_valid_r & (phase_r == 2'd0)};
+      ctl_last_r  <= {ctl_last_r[CTL_DEPTH-2:0], slot_valid_r & (phase_r == 2'd3)};
+    end
+  end
+
+  // Adder tree per output, its two paths side by side
+  for (genvar pol = 0; pol < NPOL; pol++) begin : g_tree
+    hd_feq_tree #(
+        .N_LEAF(N_LEAF),
+        .IN_W  (LANE_W),
+        .OUT_W (TREE_W)
+    ) u_tree (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_test_en(i_test_en),
+        .i_en     (i_en),
+        .i_valid  (ctl_vld_r[LANE_STAGES-1]),
+        .i_re     (lane_re[N_LEAF*pol+:N_LEAF]),
+        .i_im     (lane_im[N_LEAF*pol+:N_LEAF]),
+        .o_valid  (tree_vld[pol]),
+        .o_re     (tree_re[pol]),
+        .o_im     (tree_im[pol])
+    );
+  end
+
+  // Accumulate the four phases
+  hd_clock_gate u_gate_acc (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & ctl_vld_r[CTL_DEPTH-1]) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_acc)
+  );
+
+  always_ff @(posedge clk_acc) begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      acc_re_r[pol] <= (ctl_first_r[CTL_DEPTH-1] ? ROUND_BIAS : acc_re_r[pol]) + ACC_W'($signed(
+          tree_re[pol]
+      ));
+      acc_im_r[pol] <= (ctl_first_r[CTL_DEPTH-1] ? ROUND_BIAS : acc_im_r[pol]) + ACC_W'($signed(
+          tree_im[pol]
+      ));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_done_r <= 1'b0;
+      valid_r    <= 1'b0;
+    end else begin
+      acc_done_r <= ctl_vld_r[CTL_DEPTH-1] & ctl_last_r[CTL_DEPTH-1];
+      valid_r    <= acc_done_r;
+    end
+  end
+
+  // Scale, round and saturate
+  function automatic smp_t saturate(acc_t value);
+    scaled_t scaled;
+    scaled = scaled_t'(value >>> TAP_FRAC);
+    if (scaled > Y_MAX) begin
+      return smp_t'(Y_MAX);
+    end else if (scaled < Y_MIN) begin
+      return smp_t'(Y_MIN);
+    end
+    return smp_t'(scaled);
+  endfunction
+
+  function automatic logic clipped(acc_t value);
+    scaled_t scaled;
+    scaled = scaled_t'(value >>> TAP_FRAC);
+    return (scaled > Y_MAX) || (scaled < Y_MIN);
+  endfunction
+
+  hd_clock_gate u_gate_out (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & acc_done_r) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_out)
+  );
+
+  always_ff @(posedge clk_out) begin
+    for (int pol = 0; pol < NPOL; pol++) begin
+      y_r[pol].re <= saturate(acc_re_r[pol]);
+      y_r[pol].im <= saturate(acc_im_r[pol]);
+      sat_r[pol]  <= clipped(acc_re_r[pol]) | clipped(acc_im_r[pol]);
+    end
+    meta_r <= meta_queue_r[meta_rd_r];
+  end
+
+  // Metadata queue from slot start to output
+  hd_clock_gate u_gate_meta (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & o_slot_start) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_meta)
+  );
+
+  always_ff @(posedge clk_meta) begin
+    meta_queue_r[meta_wr_r] <= '{count: count_r, tag: i_commit_arm};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meta_wr_r <= '0;
+      meta_rd_r <= '0;
+    end else begin
+      if (o_slot_start) begin
+        meta_wr_r <= meta_wr_r + 1'b1;
+      end
+      if (acc_done_r) begin
+        meta_rd_r <= meta_rd_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_valid = valid_r;
+  assign o_y     = y_r;
+  assign o_sat   = valid_r ? sat_r : '0;
+  assign o_meta  = meta_r;
+
+`ifndef SYNTHESIS
+  // Assertions
+  logic [META_PTR_W:0] meta_level_r;
+  logic count_check_r;
+  symcnt_t count_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    count_check_r <= i_rst_n;
+    count_seen_r  <= o_slot_count;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meta_level_r <= '0;
+    end else begin
+      meta_level_r <= meta_level_r + (META_PTR_W + 1)'(o_slot_start) -
+          (META_PTR_W + 1)'(acc_done_r);
+    end
+  end
+
+  a_slot_four_cycles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_slot_start |-> o_slot_valid && o_slot_phase == 2'd0
+      ##1 o_slot_valid && o_slot_phase == 2'd1
+      ##1 o_slot_valid && o_slot_phase == 2'd2
+      ##1 o_slot_valid && o_slot_phase == 2'd3);
+
+  a_slot_no_overlap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pair_r |-> !(slot_valid_r && phase_r != 2'd3));
+
+  a_staging_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hs_strobe && i_hs_last |-> !pair_r && !(slot_valid_r && phase_r < 2'd2));
+
+  a_valid_per_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_start |-> ##LATENCY o_valid);
+
+  // The checks below reach back over the whole filter latency
+  // verilator lint_off TICKCOUNT
+  a_valid_from_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(
+      o_slot_start, LATENCY
+  ));
+
+  a_meta_follows_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_meta.count == $past(
+      o_slot_count, LATENCY
+  ) && o_meta.tag == $past(
+      i_commit_arm, LATENCY
+  ));
+
+  // verilator lint_on TICKCOUNT
+
+  a_count_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_check_r && o_slot_count != count_seen_r |-> o_slot_count == count_seen_r + 1'b1);
+
+  a_meta_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      meta_level_r <= (META_PTR_W + 1)'(unsigned'(META_DEPTH)));
+
+  a_tree_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tree_vld == {NPOL{ctl_vld_r[CTL_DEPTH-1]}});
+`endif
 
 endmodule

@@ -1,0 +1,370 @@
+"""Tap store tests: host access and restart initialization"""
+
+import fcntl
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+import simrun  # noqa: E402
+
+BUILDS = {
+    "large": {"define": "HD_LARGE", "npath": 4, "ntaps": 64},
+    "small": {"define": "HD_SMALL", "npath": 1, "ntaps": 32},
+}
+SOURCES = [
+    "rtl/hd_pkg.sv",
+    "rtl/hd_clock_gate.sv",
+    "rtl/hd_adapt_csa.sv",
+    "rtl/hd_adapt_reflect.sv",
+    "rtl/hd_adapt_energy.sv",
+    "rtl/hd_adapt.sv",
+    "dv/tb/hd_adapt_tb.sv",
+]
+MODES = {"center": 0, "keep_h": 1, "keep_v": 2, "auto": 3}
+HH, HV, VH, VV = 0, 1, 2, 3
+ONE = 1 << 15
+TAP_MIN, TAP_MAX = -(1 << 17), (1 << 17) - 1
+
+
+def locked_build(name, top, sources, defines):
+    """Build once even when several test workers ask for the same binary."""
+    folder = simrun.BUILD / name
+    folder.mkdir(parents=True, exist_ok=True)
+    with open(folder / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        return simrun.build(name, top, sources, defines=defines)
+
+
+class Build:
+    def __init__(self, name):
+        self.name = name
+        self.npath = BUILDS[name]["npath"]
+        self.ntaps = BUILDS[name]["ntaps"]
+        self.small = name == "small"
+
+
+def make_sim(name):
+    print(f"\n[adapt] building the {name} testbench", flush=True)
+    binary = locked_build(f"adapt_{name}", "hd_adapt_tb", SOURCES, [BUILDS[name]["define"]])
+    return Build(name), binary
+
+
+@pytest.fixture(scope="module", params=["large", "small"])
+def sim(request):
+    return make_sim(request.param)
+
+
+@pytest.fixture(scope="module")
+def large_sim():
+    return make_sim("large")
+
+
+@pytest.fixture(scope="module")
+def small_sim():
+    return make_sim("small")
+
+
+# Stimulus, run and dump
+
+def run_stim(sim, name, lines, seed=1):
+    build, binary = sim
+    folder = simrun.BUILD / f"adapt_{build.name}" / "cases"
+    folder.mkdir(parents=True, exist_ok=True)
+    stim = folder / f"{name}.stim"
+    dump = folder / f"{name}.dump"
+    stim.write_text("\n".join(lines) + "\n")
+    print(f"[adapt] {build.name} {name}: {len(lines)} stimulus records", flush=True)
+    simrun.run(binary, [f"+stim={stim}", f"+dump={dump}"], seed=seed)
+    return parse_dump(dump, build)
+
+
+def tap_pair(text):
+    """Split a hex ctap_t word into signed (re, im)."""
+    word = int(text, 16)
+    re, im = word >> 18, word & 0x3FFFF
+    return tuple(v - (1 << 18) if v >> 17 else v for v in (re, im))
+
+
+def parse_dump(path, build):
+    out = {"I": [], "U": [], "O": [], "D": [], "M": [], "T": []}
+    snapshot = None
+    for line in path.read_text().split("\n"):
+        f = line.split()
+        if not f:
+            continue
+        code = f[0]
+        if code == "T":
+            p, k = int(f[1]), int(f[2])
+            if snapshot is None or (p == 0 and k == 0):
+                snapshot = {"re": np.zeros((build.npath, build.ntaps), np.int64),
+                            "im": np.zeros((build.npath, build.ntaps), np.int64),
+                            "extra": np.zeros((build.npath, build.ntaps, 2), np.int64)}
+                out["T"].append(snapshot)
+            snapshot["re"][p, k], snapshot["im"][p, k] = tap_pair(f[3])
+            extra = int(f[4], 16)
+            snapshot["extra"][p, k] = (extra >> 12, extra & 0xFFF)
+        elif code == "O":
+            out["O"].append((int(f[1]), [f[2][::-1][p] == "1" for p in range(build.npath)]))
+        elif code == "D":
+            out["D"].append((int(f[1]), int(f[2])) + tap_pair(f[3]))
+        elif code in out:
+            out[code].append(tuple(int(v) for v in f[1:]))
+        else:
+            raise AssertionError(f"unknown dump record {line}")
+    return out
+
+
+def write_lines(taps_re, taps_im, unwritten=()):
+    lines = []
+    npath, ntaps = taps_re.shape
+    for p in range(npath):
+        for k in range(ntaps):
+            if (p, k) not in unwritten:
+                lines.append(f"W {p} {k} {taps_re[p, k]} {taps_im[p, k]}")
+    return lines
+
+
+def model_init(build, before, mode, center):
+    from hd_model import adapt  # noqa: PLC0415
+
+    taps = before["re"].astype(np.float64) + 1j * before["im"].astype(np.float64)
+    result = adapt.init_taps(taps, mode, center, build=build.name)
+    new = np.asarray(result["taps"])
+    return new.real.astype(np.int64), new.imag.astype(np.int64), np.asarray(result["sat"], bool)
+
+
+def written_rows(build, before, mode):
+    """Rows an initialization rewrites, from the document's mode table."""
+    if build.small or mode == "center":
+        return set(range(build.npath))
+    if mode == "auto":
+        e_direct = int(np.sum(before["re"][HH] ** 2 + before["im"][HH] ** 2))
+        e_cross = int(np.sum(before["re"][HV] ** 2 + before["im"][HV] ** 2))
+        mode = "keep_v" if e_cross > e_direct else "keep_h"
+    return {HH, HV} if mode == "keep_v" else {VH, VV}
+
+
+def check_restart_timing(dump, restarts):
+    """Every restart changes the taps at the edge that ends phase 3 of its own slot."""
+    assert len(dump["I"]) == restarts, f"{len(dump['I'])} restarts seen"
+    for (start,) in dump["I"]:
+        changes = [u for u in dump["U"] if start <= u[0] <= start + 8]
+        for cycle, prev_valid, prev_phase in changes:
+            assert cycle == start + 4 and prev_valid == 1 and prev_phase == 3, \
+                f"taps changed in cycle {cycle}, restart in {start}"
+        for cycle, _ in [o for o in dump["O"] if start <= o[0] <= start + 8]:
+            assert cycle == start + 4, f"saturation flag in cycle {cycle}, restart in {start}"
+
+
+def sat_after(dump, start, npath):
+    flags = [o[1] for o in dump["O"] if o[0] == start + 4]
+    return np.array(flags[0] if flags else [False] * npath, bool)
+
+
+def random_taps(rng, build, scale=TAP_MAX):
+    shape = (build.npath, build.ntaps)
+    return rng.integers(-scale - 1, scale + 1, shape), rng.integers(-scale - 1, scale + 1, shape)
+
+
+def init_case(sim, name, mode, center, taps, unwritten=(), gap_max=0, seed=1):
+    """Write taps, restart once, and compare with the model."""
+    build, _ = sim
+    lines = [f"C {MODES[mode]} {center} 15", f"P {gap_max}"]
+    lines += write_lines(taps[0], taps[1], unwritten)
+    lines += ["Q 3", "Z", "I", "Z"]
+    dump = run_stim(sim, name, lines, seed)
+    assert len(dump["T"]) == 2
+    before, after = dump["T"]
+    check_restart_timing(dump, 1)
+
+    want_re, want_im, want_sat = model_init(build, before, mode, center)
+    bad = np.argwhere((after["re"] != want_re) | (after["im"] != want_im))
+    for p, k in bad[:5]:
+        print(f"  path {p} tap {k}: expected ({want_re[p, k]}, {want_im[p, k]}), "
+              f"seen ({after['re'][p, k]}, {after['im'][p, k]})")
+    assert bad.size == 0, f"{len(bad)} taps differ from hd_model.adapt"
+    seen_sat = sat_after(dump, dump["I"][0][0], build.npath)
+    assert np.array_equal(seen_sat, want_sat), f"o_sat {seen_sat}, expected {want_sat}"
+
+    # Written rows lose their extra bits, kept rows keep them
+    rows = written_rows(build, before, mode)
+    for p in range(build.npath):
+        if p in rows:
+            assert not after["extra"][p].any(), f"extra bits left in written path {p}"
+        else:
+            assert np.array_equal(after["extra"][p], before["extra"][p]), f"kept path {p} changed"
+    return before, after, seen_sat
+
+
+# Tests
+
+def test_host_write_read(sim):
+    build, _ = sim
+    rng = np.random.default_rng(5)
+    lines = ["C 0 0 15", "P 3"]
+    expected = {}
+    for _ in range(200):
+        p, k = int(rng.integers(build.npath)), int(rng.integers(build.ntaps))
+        re, im = (int(v) for v in rng.integers(TAP_MIN, TAP_MAX + 1, 2))
+        lines.append(f"W {p} {k} {re} {im}")
+        expected[(p, k)] = (re, im)
+        if rng.integers(3) == 0:
+            lines.append(f"R {p} {k}")
+    for p, k in expected:
+        lines.append(f"R {p} {k}")
+    lines.append("Z")
+    dump = run_stim(sim, "host", lines)
+    assert len(dump["D"]) >= len(expected)
+    last = {}
+    for p, k, re, im in dump["D"]:
+        last[(p, k)] = (re, im)
+    for key, value in expected.items():
+        assert last[key] == value, f"read of path {key[0]} tap {key[1]}"
+    snap = dump["T"][-1]
+    for (p, k), (re, im) in expected.items():
+        assert (snap["re"][p, k], snap["im"][p, k]) == (re, im)
+        assert not snap["extra"][p, k].any(), "host write left extra bits"
+    assert not dump["I"] and not dump["O"]
+
+
+def test_host_read_is_registered(sim):
+    build, _ = sim
+    lines = ["C 0 0 15", "W 0 3 1234 -77", "R 0 3", "K 0 3 -5 6", "R 0 3"]
+    dump = run_stim(sim, "host_timing", lines)
+    # The read register follows the write one cycle later
+    assert [d[2:] for d in dump["D"]] == [(1234, -77), (1234, -77), (-5, 6), (-5, 6)]
+
+
+@pytest.mark.parametrize("mode", ["center", "keep_h", "keep_v", "auto"])
+def test_init_mode(sim, mode):
+    build, _ = sim
+    rng = np.random.default_rng(100 + MODES[mode])
+    for case in range(3):
+        center = int(rng.integers(build.ntaps))
+        taps = random_taps(rng, build)
+        # Put -2^17 where the reflection reads it, to exercise the saturation
+        if case != 2 and not build.small:
+            for p in (HH, HV, VH, VV):
+                taps[0][p, center] = TAP_MIN
+                taps[1][p, center] = TAP_MIN
+        unwritten = {(HH, k) for k in range(6)}
+        if not build.small:
+            unwritten |= {(VV, k) for k in range(4)}
+        _, _, seen_sat = init_case(sim, f"init_{mode}_{case}", mode, center, taps, unwritten,
+                                   gap_max=2 * case, seed=case + 1)
+        if case != 2 and mode != "center" and not build.small:
+            assert seen_sat.any(), "the saturation of a negated -2^17 was not exercised"
+
+
+def test_center_explicit(sim):
+    build, _ = sim
+    rng = np.random.default_rng(7)
+    center = 13
+    _, after, seen_sat = init_case(sim, "center_explicit", "center", center, random_taps(rng, build))
+    want = np.zeros((build.npath, build.ntaps), np.int64)
+    want[HH, center] = ONE
+    if not build.small:
+        want[VV, center] = ONE
+    assert np.array_equal(after["re"], want) and not after["im"].any()
+    assert not seen_sat.any()
+
+
+def test_small_modes_act_as_center(small_sim):
+    sim = small_sim
+    build, _ = sim
+    rng = np.random.default_rng(9)
+    for mode in ("keep_h", "keep_v", "auto"):
+        _, after, _ = init_case(sim, f"small_{mode}", mode, 5, random_taps(rng, build))
+        want = np.zeros((1, build.ntaps), np.int64)
+        want[HH, 5] = ONE
+        assert np.array_equal(after["re"], want) and not after["im"].any()
+
+
+def test_reflect_spike(large_sim):
+    sim = large_sim
+    build, _ = sim
+    center, j, m = 20, 17, 35
+    shape = (build.npath, build.ntaps)
+    taps = (np.zeros(shape, np.int64), np.zeros(shape, np.int64))
+    taps[0][HH, j], taps[1][HH, j] = 1000, 300
+    taps[0][HV, m], taps[1][HV, m] = -400, TAP_MIN
+    taps[0][HV, 2], taps[1][HV, 2] = TAP_MIN, 9
+    taps[0][VV, 7], taps[1][VV, 7] = 55, 66
+    _, after, seen_sat = init_case(sim, "reflect_spike", "keep_h", center, taps)
+    want_re = np.zeros(shape, np.int64)
+    want_im = np.zeros(shape, np.int64)
+    want_re[HH, j], want_im[HH, j] = 1000, 300
+    want_re[HV, m], want_im[HV, m] = -400, TAP_MIN
+    want_re[HV, 2], want_im[HV, 2] = TAP_MIN, 9
+    want_re[VV, 2 * center - j], want_im[VV, 2 * center - j] = 1000, -300
+    want_re[VH, 2 * center - m], want_im[VH, 2 * center - m] = 400, TAP_MIN
+    want_re[VH, 2 * center - 2], want_im[VH, 2 * center - 2] = TAP_MAX, 9
+    assert np.array_equal(after["re"], want_re) and np.array_equal(after["im"], want_im)
+    assert list(seen_sat) == [False, False, True, False]
+
+
+def test_auto_converged_on_v(large_sim):
+    sim = large_sim
+    build, _ = sim
+    # Both outputs locked to the V input, the H row's energy sits on its cross path
+    center = 31
+    shape = (build.npath, build.ntaps)
+    taps = (np.zeros(shape, np.int64), np.zeros(shape, np.int64))
+    taps[0][HV, center], taps[1][HV, center] = 20000, -9000
+    taps[0][VV, center], taps[1][VV, center] = 21000, 8000
+    taps[0][VV, center + 1], taps[1][VV, center + 1] = 3000, -1000
+    taps[0][HH, center - 1] = 100
+    _, after, _ = init_case(sim, "auto_on_v", "auto", center, taps, gap_max=3)
+    # The V row is kept and the H row is rebuilt from it
+    assert after["re"][VV, center] == 21000 and after["im"][VV, center] == 8000
+    assert after["re"][HH, center] == 21000 and after["im"][HH, center] == -8000
+    assert after["re"][HH, center - 1] == 3000 and after["im"][HH, center - 1] == 1000
+    assert not after["re"][HV].any() and not after["im"][HV].any()
+
+
+def test_auto_equal_energy_keeps_h(large_sim):
+    sim = large_sim
+    build, _ = sim
+    center = 10
+    shape = (build.npath, build.ntaps)
+    taps = (np.zeros(shape, np.int64), np.zeros(shape, np.int64))
+    taps[0][HH, 3], taps[1][HH, 3] = 300, 400
+    taps[0][HV, 9], taps[1][HV, 9] = -500, 0
+    taps[0][VV, 4] = 777
+    _, after, _ = init_case(sim, "auto_equal", "auto", center, taps)
+    assert after["re"][VV, 17] == 300 and after["im"][VV, 17] == -400
+    assert after["re"][VH, 11] == 500 and after["im"][VH, 11] == 0
+    assert after["re"][VV, 4] == 0
+
+
+def test_repeated_restarts_with_gaps(sim):
+    build, _ = sim
+    rng = np.random.default_rng(23)
+    taps = random_taps(rng, build, 60000)
+    lines = ["C 1 30 15", "P 4"] + write_lines(taps[0], taps[1]) + ["Q 3"]
+    for mode, center in (("keep_h", 30), ("keep_v", 12), ("auto", 40), ("center", 3)):
+        lines += [f"C {MODES[mode]} {center % build.ntaps} 15", "Q 3", "Z", "I", "Z"]
+    dump = run_stim(sim, "repeated", lines, seed=5)
+    check_restart_timing(dump, 4)
+    snaps = dump["T"]
+    assert len(snaps) == 8
+    for i, (mode, center) in enumerate((("keep_h", 30), ("keep_v", 12), ("auto", 40), ("center", 3))):
+        want_re, want_im, _ = model_init(build, snaps[2 * i], mode, center % build.ntaps)
+        assert np.array_equal(snaps[2 * i + 1]["re"], want_re), f"restart {i} ({mode})"
+        assert np.array_equal(snaps[2 * i + 1]["im"], want_im), f"restart {i} ({mode})"
+
+
+def test_taps_survive_reset(sim):
+    build, _ = sim
+    rng = np.random.default_rng(29)
+    taps = random_taps(rng, build)
+    lines = ["C 0 7 15", "P 1"] + write_lines(taps[0], taps[1]) + ["Q 2", "Z", "X 8", "Q 2", "Z"]
+    dump = run_stim(sim, "reset", lines)
+    before, after = dump["T"]
+    assert np.array_equal(before["re"], taps[0]) and np.array_equal(before["im"], taps[1])
+    assert np.array_equal(after["re"], taps[0]) and np.array_equal(after["im"], taps[1])
