@@ -89,7 +89,7 @@ module hd_adapt
   // Rows written by the restart
   if (BUILD_SMALL) begin : g_small_init
     logic unused_small;
-    assign unused_small = ^{mode_r, cross_larger, keep_v};
+    assign unused_small = ^{i_en, mode_r, cross_larger, keep_v};
     assign cross_larger = 1'b0;
     assign keep_v = 1'b0;
     assign row_we = {NPATH{init_fire}};
@@ -191,6 +191,7 @@ module hd_adapt
   end
 
   // Tap registers, one clock gate per path
+  // Writes open the gate without i_en because a host write or restart must never be lost.
   for (genvar path = 0; path < NPATH; path++) begin : g_store
     tap_acc_t [NTAPS-1:0] re_r;
     tap_acc_t [NTAPS-1:0] im_r;
@@ -198,7 +199,7 @@ module hd_adapt
 
     hd_clock_gate u_gate (
         .i_clk    (i_clk),
-        .i_en     ((i_en & (row_we[path] | host_we[path])) | ~i_rst_n),
+        .i_en     (row_we[path] | host_we[path] | ~i_rst_n),
         .i_test_en(i_test_en),
         .o_clk    (clk_path)
     );

@@ -25,6 +25,7 @@ module hd_feq
 );
 
   localparam int LINE_LEN = NTAPS + 2 * D_ADAPT;
+  localparam int LINE_PAIRS = LINE_LEN / 2;
   localparam int PATHS_PER_OUT = NPATH / NPOL;
   localparam int N_LEAF = PATHS_PER_OUT * NBANK;
   localparam int N_LEVEL = $clog2(N_LEAF);
@@ -56,6 +57,7 @@ module hd_feq
   cplx_t [NPOL-1:0] stage_mid_r;
   cplx_t [NPOL-1:0] stage_ontime_r;
   cplx_t [NPOL-1:0][LINE_LEN-1:0] line_r;
+  logic [LINE_PAIRS-1:0] filled_r;
 
   // MAC lanes and trees
   logic [NLANE-1:0][LANE_W-1:0] lane_re;
@@ -160,11 +162,26 @@ module hd_feq
     end
   end
 
+  // Mark filled pair positions
+  // The samples themselves are not reset. A position whose bit is low reads as zero,
+  // so the output after either reset does not depend on what the line held before.
+  always_ff @(posedge clk_line) begin
+    if (!i_rst_n) begin
+      filled_r <= '0;
+    end else begin
+      filled_r <= {filled_r[LINE_PAIRS-2:0], 1'b1};
+    end
+  end
+
   // Present the delayed regressor
   always_comb begin
     for (int pol = 0; pol < NPOL; pol++) begin
       for (int bank = 0; bank < NBANK; bank++) begin
-        o_reg_x[pol][bank] = line_r[pol][2*D_ADAPT+FOLD*bank+int'(phase_r)];
+        if (filled_r[D_ADAPT+FOLD/2*bank+int'(phase_r[1])]) begin
+          o_reg_x[pol][bank] = line_r[pol][2*D_ADAPT+FOLD*bank+int'(phase_r)];
+        end else begin
+          o_reg_x[pol][bank] = '0;
+        end
       end
     end
   end
@@ -179,7 +196,7 @@ module hd_feq
           .i_rst_n  (i_rst_n),
           .i_test_en(i_test_en),
           .i_en     (i_en),
-          .i_valid  (slot_valid_r & i_bank_en[path][bank]),
+          .i_valid  (slot_valid_r & i_bank_en[path][bank] & filled_r[FOLD/2*bank+int'(phase_r[1])]),
           .i_x      (line_r[path%NPOL][FOLD*bank+int'(phase_r)]),
           .i_w      (i_taps[path][FOLD*bank+int'(phase_r)]),
           .o_re     (lane_re[NBANK*path+bank]),
@@ -376,6 +393,9 @@ module hd_feq
   a_meta_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       meta_level_r <= (META_PTR_W + 1)'(unsigned'(META_DEPTH)));
+
+  a_filled_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (filled_r & (filled_r + 1'b1)) == '0);
 
   a_tree_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

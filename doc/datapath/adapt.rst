@@ -110,8 +110,10 @@ The restart request, the copied mode and centre, the comparison result and
 ``o_sat`` are reset by ``i_rst_n``.
 
 Each path has its own clock gate, opened only in a cycle that writes the path
-(and during reset). Because the gate enable includes ``i_en``, a host write
-is lost while the unit clock enable is low.
+(and during reset). A host write or an initialization opens the gate whatever
+the state of ``i_en``, so no write is lost while the unit clock enable is low.
+Note that the energy comparison for ``INIT_AUTO`` runs only while ``i_en`` is
+high.
 
 The inputs for the adaptation (``i_err_valid``, ``i_err``, ``i_err_meta``,
 ``i_reg_x``, ``i_bank_en``) are not used yet.

@@ -88,15 +88,23 @@ Delay line
 Position k of the delay line of a polarization holds x(n - k/2) during the
 slot of symbol n, for k = 0 to ``NTAPS + 2*D_ADAPT - 1`` (83 in the large
 build, 51 in the small build). Position 0 holds the on-time sample x(n) and
-position 1 the mid-symbol sample x(n-1/2). The line is not reset. After a
-reset its contents are undefined until ``NTAPS/2`` pairs have been shifted in,
-so the first ``NTAPS/2 - 1`` outputs after a reset depend on old data and
-you should not compare them against a model that starts from zeros.
+position 1 the mid-symbol sample x(n-1/2).
+
+The delay line reads as zero until filled after either reset. Every pair
+position (k = 2j and 2j+1) has a fill bit that is cleared by ``i_rst_n`` and
+shifted in with each pair. Position k is therefore filled from the slot of
+symbol floor(k/2) onwards, counting symbols from 0 after the reset, and reads
+as zero before that, both for the filter and for ``o_reg_x``. The sample
+registers themselves are not reset. The filter behaves exactly as if the line
+had been filled with zeros at the reset, so you can compare every symbol from
+count 0 with a model that starts from zeros. In the formulas below, x(t) is
+zero for t < -1/2 (x(-1/2) is the first sample after the reset).
 
 In phase f (cycle S+f) of a slot, ``o_reg_x[pol][b]`` shows position
 ``2*D_ADAPT + 4*b + f`` of that polarization's line, that is
-x(n - D_ADAPT - (4b+f)/2). The output is a multiplexer on the delay line, so
-you must sample it inside the cycle it belongs to.
+x(n - D_ADAPT - (4b+f)/2), or zero while that position is not yet filled.
+The output is a multiplexer on the delay line, so you must sample it inside
+the cycle it belongs to.
 
 Arithmetic
 ----------
@@ -105,7 +113,8 @@ In phase f, the MAC lane of path q and bank b multiplies tap k = 4b+f of path
 q with delay line position k of the path's input polarization. The tap and
 the bank enable are both sampled in cycle S+f. A tap of phase f that is
 written at the clock edge ending cycle S+f is therefore first used in the
-next slot.
+next slot. A lane whose bank is disabled or whose position is not yet filled
+is not clocked in that phase and adds zero.
 
 All arithmetic is exact up to the final rounding. With x and w the complex
 sample and tap in integer units, the output of polarization p for symbol n is
@@ -168,10 +177,11 @@ number of idle cycles between slots.
 Reset and clock gating
 ----------------------
 
-The valid bits, the slot phase, the staging status, the symbol count and the
-metadata queue are reset by ``i_rst_n``, so symbols still in the pipeline when
-a reset starts produce no output. Sample, tap and pipeline registers
-are not reset. Every pipeline stage sits behind its own clock gate, opened by
-``(i_en & stage valid) | ~i_rst_n``. The MAC lane gates are per path and
+The valid bits, the fill bits of the delay line, the slot phase, the staging
+status, the symbol count and the metadata queue are reset by ``i_rst_n``, so
+symbols still in the pipeline when a reset starts produce no output. Sample,
+tap and pipeline registers are not reset, and the fill bits hide the old
+contents of the line. Every pipeline stage sits behind its own clock gate,
+opened by ``(i_en & stage valid) | ~i_rst_n``. The MAC lane gates are per path and
 bank. ``i_en`` must only change between slots, because a stage that is not
 clocked inside a slot loses its data.

@@ -8,6 +8,7 @@ module hd_adapt_tb;
 
   logic clk = 1'b0;
   logic rst_n;
+  logic en;
   cfg_adapt_t cfg;
   logic slot_start;
   logic slot_valid;
@@ -38,7 +39,7 @@ module hd_adapt_tb;
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_test_en   (1'b0),
-      .i_en        (1'b1),
+      .i_en        (en),
       .i_bank_en   ('1),
       .i_cfg       (cfg),
       .i_slot_start(slot_start),
@@ -193,6 +194,7 @@ module hd_adapt_tb;
     int mode;
     int center;
     int freeze;
+    int enable;
     int count;
     while ($fscanf(
         stim_fd, "%s", code
@@ -206,6 +208,10 @@ module hd_adapt_tb;
         end
         "P": begin
           void'($fscanf(stim_fd, "%d", gap_max));
+        end
+        "E": begin
+          void'($fscanf(stim_fd, "%d", enable));
+          en = enable[0];
         end
         "W": begin
           void'($fscanf(stim_fd, "%d %d %d %d", path, index, re, im));
@@ -262,6 +268,7 @@ module hd_adapt_tb;
 
     // Reset
     cfg = '0;
+    en = 1'b1;
     rst_n = 1'b0;
     tap_we = 1'b0;
     tap_path = '0;

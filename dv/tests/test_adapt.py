@@ -50,7 +50,7 @@ class Build:
 
 def make_sim(name):
     print(f"\n[adapt] building the {name} testbench", flush=True)
-    binary = locked_build(f"adapt_{name}", "hd_adapt_tb", SOURCES, [BUILDS[name]["define"]])
+    binary = locked_build(f"adapt2_{name}", "hd_adapt_tb", SOURCES, [BUILDS[name]["define"]])
     return Build(name), binary
 
 
@@ -73,7 +73,7 @@ def small_sim():
 
 def run_stim(sim, name, lines, seed=1):
     build, binary = sim
-    folder = simrun.BUILD / f"adapt_{build.name}" / "cases"
+    folder = simrun.BUILD / f"adapt2_{build.name}" / "cases"
     folder.mkdir(parents=True, exist_ok=True)
     stim = folder / f"{name}.stim"
     dump = folder / f"{name}.dump"
@@ -368,3 +368,38 @@ def test_taps_survive_reset(sim):
     before, after = dump["T"]
     assert np.array_equal(before["re"], taps[0]) and np.array_equal(before["im"], taps[1])
     assert np.array_equal(after["re"], taps[0]) and np.array_equal(after["im"], taps[1])
+
+
+def test_writes_while_disabled(sim):
+    build, _ = sim
+    rng = np.random.default_rng(31)
+    taps = random_taps(rng, build)
+    center = 9
+
+    # Host writes and reads with the unit clock enable low
+    lines = ["C 0 0 15", "P 2", "E 0"] + write_lines(taps[0], taps[1])
+    lines += [f"R {p} {k}" for p in range(build.npath) for k in (0, center, build.ntaps - 1)]
+    lines += ["K 0 3 -4321 765", "Z"]
+
+    # Restarts with the enable still low
+    lines += [f"C {MODES['keep_h']} {center} 15", "Q 2", "Z", "I", "Z"]
+    lines += [f"C {MODES['center']} {center + 2} 15", "Q 2", "Z", "I", "Z"]
+    dump = run_stim(sim, "disabled", lines, seed=7)
+    old = (taps[0][0, 3], taps[1][0, 3])
+    taps[0][0, 3], taps[1][0, 3] = -4321, 765
+
+    print("[adapt] disabled: checking host writes", flush=True)
+    written = dump["T"][0]
+    assert np.array_equal(written["re"], taps[0]) and np.array_equal(written["im"], taps[1]), \
+        "host writes lost while i_en is low"
+    for p, k, re, im in dump["D"][:-2]:
+        assert (re, im) == (taps[0][p, k], taps[1][p, k]), f"read of path {p} tap {k}"
+    assert [d[2:] for d in dump["D"][-2:]] == [old, (-4321, 765)], "read after a disabled write"
+
+    print("[adapt] disabled: checking both restarts against hd_model.adapt", flush=True)
+    check_restart_timing(dump, 2)
+    for (before, after), (mode, c) in zip((dump["T"][1:3], dump["T"][3:5]),
+                                          (("keep_h", center), ("center", center + 2))):
+        want_re, want_im, _ = model_init(build, before, mode, c)
+        assert np.array_equal(after["re"], want_re) and np.array_equal(after["im"], want_im), \
+            f"{mode} restart while i_en is low"

@@ -55,7 +55,7 @@ class Build:
 def sim(request):
     name = request.param
     print(f"\n[feq] building the {name} testbench", flush=True)
-    binary = locked_build(f"feq_{name}", "hd_feq_tb", SOURCES, [BUILDS[name]["define"]])
+    binary = locked_build(f"feq2_{name}", "hd_feq_tb", SOURCES, [BUILDS[name]["define"]])
     return Build(name), binary
 
 
@@ -154,7 +154,7 @@ def parse_dump(path, build):
 
 def run_case(sim, tmp_name, taps_re, taps_im, bank_en, samples, gaps, seed=1, inserts=None):
     build, binary = sim
-    folder = simrun.BUILD / f"feq_{build.name}" / "cases"
+    folder = simrun.BUILD / f"feq2_{build.name}" / "cases"
     folder.mkdir(parents=True, exist_ok=True)
     stim = folder / f"{tmp_name}.stim"
     dump = folder / f"{tmp_name}.dump"
@@ -202,16 +202,13 @@ def check_regressor(build, regs, samples):
     s_re, s_im = samples
     nsym = s_re.shape[1] // 2
     model = [feq.regressor(s_re[pol], s_im[pol], nsym, build=build.name) for pol in range(build.npol)]
-    first = build.line // 2
     checked = 0
     for _, count, phase, word in regs:
-        if count < first:
-            continue
         for pol in range(build.npol):
             for bank in range(build.nbank):
                 c = (word >> (32 * (pol * build.nbank + bank))) & 0xFFFFFFFF
                 idx = 2 * count + 1 - 2 * D_ADAPT - FOLD * bank - phase
-                want = (int(s_re[pol, idx]), int(s_im[pol, idx]))
+                want = (int(s_re[pol, idx]), int(s_im[pol, idx])) if idx >= 0 else (0, 0)
                 seen = (to_signed(c >> 16, 16), to_signed(c & 0xFFFF, 16))
                 assert want == seen, f"o_reg_x symbol {count} phase {phase} pol {pol} bank {bank}"
                 m_re, m_im, _ = model[pol]
@@ -244,11 +241,10 @@ def compare_all(sim, name, taps, bank_en, samples, gaps, seed=1):
     assert not errors, errors[:3]
     check_timing(build, starts, regs, outs, nsym)
     expected = reference(build, taps[0], taps[1], bank_en, samples)
-    first = build.ntaps // 2 - 1
-    print(f"[feq] {name}: checking {nsym - first} outputs against the reference", flush=True)
-    check_values(build, outs, expected, first)
-    print(f"[feq] {name}: checking {nsym - first} outputs against hd_model.feq", flush=True)
-    check_values(build, outs, model_run(build, taps[0], taps[1], bank_en, samples), first)
+    print(f"[feq] {name}: checking {nsym} outputs against the reference", flush=True)
+    check_values(build, outs, expected, 0)
+    print(f"[feq] {name}: checking {nsym} outputs against hd_model.feq", flush=True)
+    check_values(build, outs, model_run(build, taps[0], taps[1], bank_en, samples), 0)
     check_regressor(build, regs, samples)
     return outs, expected
 
@@ -269,7 +265,7 @@ def test_center_tap_passes_data(sim):
                                           samples, gaps)
     assert not errors
     check_timing(build, starts, regs, outs, nsym)
-    for n in range(build.ntaps // 2 - 1, nsym):
+    for n in range(nsym):
         for pol in range(build.npol):
             want = (int(samples[0][pol, 2 * n + 1]), int(samples[1][pol, 2 * n + 1]))
             assert outs[n][4][pol] == want, f"symbol {n} pol {pol}"
@@ -294,8 +290,7 @@ def test_gaps_do_not_change_output(sim):
     outs_gap, _ = compare_all(sim, "random_gaps", taps, all_banks(build), samples, gaps, seed=3)
     outs_b2b, _ = compare_all(sim, "random_nogaps", taps, all_banks(build), samples,
                               [1] * (2 * nsym), seed=4)
-    first = build.ntaps // 2 - 1
-    assert [o[3:] for o in outs_gap[first:]] == [o[3:] for o in outs_b2b[first:]]
+    assert [o[3:] for o in outs_gap] == [o[3:] for o in outs_b2b]
 
 
 def test_full_scale_saturation(sim):
@@ -307,7 +302,7 @@ def test_full_scale_saturation(sim):
     outs, expected = compare_all(sim, "full_scale", taps, all_banks(build),
                                  random_samples(rng, build, nsym, full_scale=True),
                                  list(rng.integers(1, 4, 2 * nsym)))
-    assert expected[2][build.ntaps // 2:].any(), "full-scale case did not saturate"
+    assert expected[2].any(), "full-scale case did not saturate"
 
 
 def test_full_scale_worst_case(sim):
@@ -349,9 +344,8 @@ def test_settings_change_between_symbols(sim):
     ref_a = reference(build, taps_a[0], taps_a[1], banks_a, samples)
     ref_b = reference(build, taps_b[0], taps_b[1], banks_b, samples)
     expected = tuple(np.concatenate([a[:change], b[change:]]) for a, b in zip(ref_a, ref_b))
-    first = build.ntaps // 2 - 1
-    print(f"[feq] change: checking {nsym - first} outputs against the reference", flush=True)
-    check_values(build, outs, expected, first)
+    print(f"[feq] change: checking {nsym} outputs against the reference", flush=True)
+    check_values(build, outs, expected, 0)
 
     from hd_model import feq  # noqa: PLC0415
 
@@ -360,39 +354,88 @@ def test_settings_change_between_symbols(sim):
                      [(0, as_complex(taps_a)), (change, as_complex(taps_b))],
                      bank_en=[(0, np.asarray(banks_a, bool)), (change, np.asarray(banks_b, bool))],
                      build=build.name)
-    print(f"[feq] change: checking {nsym - first} outputs against hd_model.feq", flush=True)
-    check_values(build, outs, (result["y_re"].T, result["y_im"].T, result["sat"].T), first)
+    print(f"[feq] change: checking {nsym} outputs against hd_model.feq", flush=True)
+    check_values(build, outs, (result["y_re"].T, result["y_im"].T, result["sat"].T), 0)
+
+
+def data_lines(build, samples):
+    s_re, s_im = samples
+    lines = []
+    for i in range(s_re.shape[1]):
+        data = " ".join(f"{s_re[pol, i]} {s_im[pol, i]}" for pol in range(build.npol))
+        lines.append(f"X 1 {i % 2} {data}")
+    return lines
+
+
+def run_lines(sim, name, lines, seed=1):
+    build, binary = sim
+    folder = simrun.BUILD / f"feq2_{build.name}" / "cases"
+    folder.mkdir(parents=True, exist_ok=True)
+    stim, dump = folder / f"{name}.stim", folder / f"{name}.dump"
+    stim.write_text("\n".join(lines) + "\n")
+    simrun.run(binary, [f"+stim={stim}", f"+dump={dump}"], seed=seed)
+    return parse_dump(dump, build)
+
+
+def test_random_initial_state(sim):
+    build, _ = sim
+    rng = np.random.default_rng(61)
+    nsym = build.ntaps // 2 + 10
+    taps = random_taps(rng, build, 30000)
+    samples = random_samples(rng, build, nsym)
+    lines = ["A 0"] + setting_lines(build, taps[0], taps[1], all_banks(build))
+    lines += data_lines(build, samples)
+    expected = reference(build, taps[0], taps[1], all_banks(build), samples)
+
+    # Seeds give different random content of the line and staging before the first pair
+    runs = []
+    for seed in (1, 2, 3):
+        print(f"[feq] {build.name} initial state: seed {seed}", flush=True)
+        starts, regs, outs, errors = run_lines(sim, f"initial_{seed}", lines, seed)
+        assert not errors, errors[:3]
+        check_timing(build, starts, regs, outs, nsym)
+        check_values(build, outs, expected, 0)
+        check_regressor(build, regs, samples)
+        runs.append((regs, [o[:2] + o[3:] for o in outs]))
+    assert runs[0] == runs[1] == runs[2], "outputs depend on the initial state"
 
 
 def test_reset_restarts_count(sim):
-    build, binary = sim
+    build, _ = sim
     rng = np.random.default_rng(81)
-    nsym = 50
     taps = random_taps(rng, build)
-    samples = [random_samples(rng, build, nsym) for _ in range(2)]
-    folder = simrun.BUILD / f"feq_{build.name}" / "cases"
-    folder.mkdir(parents=True, exist_ok=True)
-    stim, dump = folder / "reset.stim", folder / "reset.dump"
+    lengths = (50, 7, 50)
+    samples = [random_samples(rng, build, n) for n in lengths]
     lines = ["A 25"] + setting_lines(build, taps[0], taps[1], all_banks(build))
-    for segment, (s_re, s_im) in enumerate(samples):
-        for i in range(2 * nsym):
-            data = " ".join(f"{s_re[pol, i]} {s_im[pol, i]}" for pol in range(build.npol))
-            lines.append(f"X 1 {i % 2} {data}")
-        if segment == 0:
+    for segment, part in enumerate(samples):
+        lines += data_lines(build, part)
+        if segment < len(samples) - 1:
             # Reset while the last slots are still in the pipeline
             lines += ["G 3", "Z 4", "G 2"]
-    stim.write_text("\n".join(lines) + "\n")
-    print(f"[feq] {build.name} reset: two runs of {nsym} symbols", flush=True)
-    simrun.run(binary, [f"+stim={stim}", f"+dump={dump}"])
-    starts, _, outs, errors = parse_dump(dump, build)
+    print(f"[feq] {build.name} reset: segments of {lengths} symbols", flush=True)
+    starts, _, outs, errors = run_lines(sim, "reset", lines, seed=5)
     assert not errors
 
     # Counts restart at zero and symbols cut by the reset never appear
     counts = [s[1] for s in starts]
-    restart = counts.index(0, 1)
-    assert counts[restart:] == list(range(nsym)), "counts after reset"
-    assert counts[:restart] == list(range(restart)), "counts before reset"
-    second = [o for o in outs if o[0] > starts[restart][0]]
-    assert [o[1] for o in second] == list(range(nsym))
-    expected = reference(build, taps[0], taps[1], all_banks(build), samples[1])
-    check_values(build, second, expected, build.ntaps // 2 - 1)
+    assert counts == [n for length in lengths for n in range(length)], "counts around the resets"
+    bounds = [0] + [i for i in range(1, len(starts)) if counts[i] == 0] + [len(starts)]
+    for segment, part in enumerate(samples):
+        first_cycle = starts[bounds[segment]][0]
+        end_cycle = starts[bounds[segment + 1]][0] if segment + 1 < len(samples) else None
+        seen = [o for o in outs if o[0] > first_cycle and (end_cycle is None or o[0] < end_cycle)]
+        if end_cycle is None:
+            assert [o[1] for o in seen] == list(range(lengths[segment])), "outputs of the last segment"
+        else:
+            assert seen and [o[1] for o in seen] == list(range(len(seen))), f"outputs of segment {segment}"
+        print(f"[feq] reset: segment {segment} against a line of zeros", flush=True)
+        check_values(build, seen, reference(build, taps[0], taps[1], all_banks(build), part), 0)
+
+    # The last segment matches a fresh start fed the same samples
+    print("[feq] reset: comparing the last segment with a fresh start", flush=True)
+    fresh_lines = ["A 25"] + setting_lines(build, taps[0], taps[1], all_banks(build))
+    _, _, fresh, errors = run_lines(sim, "reset_fresh", fresh_lines + data_lines(build, samples[-1]),
+                                    seed=6)
+    assert not errors
+    last = [o for o in outs if o[0] > starts[bounds[-2]][0]]
+    assert [o[1:2] + o[3:] for o in last] == [o[1:2] + o[3:] for o in fresh]
