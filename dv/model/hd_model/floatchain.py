@@ -1,0 +1,322 @@
+"""Floating-point chain
+
+Every unit follows the structure of the bit-true chain with real arithmetic: no rounding, no
+saturation and no table quantization. The NCOs keep their wrap rules, so both chains place
+their strobes and symbols on the same samples while the loops agree.
+"""
+
+import math
+
+import numpy as np
+
+from . import chain, front, qam, timing
+from .fixed import split_complex, step_value
+from .params import D_CAR, LEVEL_A, get_build, path_output, path_source
+from .schedule import Schedule
+
+
+def _front_fields(cfg):
+    fields = dict(front.DEFAULT_CFG)
+    fields.update(cfg)
+    fields["iq_gain_ovr"] = front._signed16(fields["iq_gain_ovr"])
+    fields["iq_phase_ovr"] = front._signed16(fields["iq_phase_ovr"])
+    return fields
+
+
+def log2_linear(value):
+    """Piecewise-linear log2 of the bit-true front end, with 12 fraction bits, without truncation."""
+    if value < 1:
+        return 0.0 if value <= 0 else 4096.0 * (value - 1)
+    k = math.floor(math.log2(value))
+    return 4096.0 * (k + value / 2.0 ** k - 1)
+
+
+def run_front(re, im, valid, cfg):
+    """Float front end of one polarization, same indexing and units as front.run."""
+    count = len(re)
+    changes = [(start, _front_fields(value)) for start, value in Schedule(cfg).changes()]
+    schedule = Schedule(changes)
+    y = np.zeros(count, complex)
+    dc_re = dc_im = 0.0
+    acc_g = acc_p = 0.0
+    pacc = 0.0
+    acc_g_hist = [0.0] * (count + 1)
+    acc_p_hist = [0.0] * (count + 1)
+    lg_hist = [0.0] * (count + 1)
+    for n in range(count):
+        fields = schedule.at(n)
+        x_re = float(re[n]) if valid[n] else 0.0
+        x_im = float(im[n]) if valid[n] else 0.0
+
+        # Remove DC
+        d_re = 4 * x_re - dc_re / 2 ** 14
+        d_im = 4 * x_im - dc_im / 2 ** 14
+        if fields["dc_en"]:
+            scale = 2.0 ** -fields["dc_shift"]
+            dc_re += (x_re * 2 ** 16 - dc_re) * scale
+            dc_im += (x_im * 2 ** 16 - dc_im) * scale
+        else:
+            dc_re = dc_im = 0.0
+
+        # Correct IQ and update the estimator
+        if not fields["iq_en"]:
+            cg = cp = 0.0
+        elif fields["iq_ovr"]:
+            cg, cp = float(fields["iq_gain_ovr"]), float(fields["iq_phase_ovr"])
+        else:
+            cg = acc_g_hist[n - 8] / 2 ** 15 if n >= 8 else 0.0
+            cp = acc_p_hist[n - 8] / 2 ** 15 if n >= 8 else 0.0
+        u_re = d_re
+        u_im = d_im + (cg * d_im + cp * d_re) / 2 ** 15
+        if not fields["iq_en"]:
+            acc_g = acc_p = 0.0
+        elif not fields["iq_ovr"]:
+            acc_g += (u_re * u_re - u_im * u_im) / 2 ** fields["iq_step"]
+            acc_p -= (u_re * u_im) / 2 ** fields["iq_step"]
+        acc_g_hist[n + 1] = acc_g
+        acc_p_hist[n + 1] = acc_p
+
+        # Apply and update the AGC
+        code = lg_hist[n - 12] / 2 ** 16 if n >= 12 else 0.0
+        whole = math.floor(code / 2048)
+        gain = (2048 + code - 2048 * whole) / 2048 * 2.0 ** whole
+        y_re = u_re * gain / 4
+        y_im = u_im * gain / 4
+        win = fields["agc_win"]
+        pacc += ((y_re * y_re + y_im * y_im) * 2 ** 8 - pacc) / 2 ** win
+        lg = lg_hist[n]
+        if not fields["agc_en"]:
+            lg = 0.0
+        elif not fields["agc_freeze"]:
+            err = log2_linear(fields["agc_target"]) - log2_linear(pacc / 2 ** 8)
+            lg += err * 2.0 ** (15 - fields["agc_step"])
+        lg_hist[n + 1] = lg
+        y[n] = y_re + 1j * y_im
+    return y
+
+
+def _lagrange(vm1, v0, v1, v2, mu):
+    c1 = -2 * vm1 - 3 * v0 + 6 * v1 - v2
+    c2 = 3 * vm1 - 6 * v0 + 3 * v1
+    c3 = -vm1 + 3 * v0 - 3 * v1 + v2
+    return v0 + mu * (c1 + mu * (c2 + mu * c3)) / 6
+
+
+def run_timing(x, cfg, build="large"):
+    """Float timing recovery on complex arrays (NPOL, nsamples), same indexing as timing.run."""
+    x = np.atleast_2d(np.asarray(x, complex))
+    npol, count = x.shape
+    spec = get_build(build)
+    ted_pols = 1 if spec.small else npol
+    changes = [(start, timing._fields(value)) for start, value in Schedule(cfg).changes()]
+    schedule = Schedule(changes)
+    phase = 0.0
+    integ = 0.0
+    loop_u = 0.0
+    u_hist = [0.0] * (count + 1)
+    events = {}
+    strobes = []
+    last_next = 0
+    previous = None
+    mid = None
+    for n in range(count):
+        fields = schedule.at(n)
+        u_hist[n] = loop_u
+
+        # Run the loop filter steps
+        integ_next, u_next = integ, loop_u
+        for kind, update in events.pop(n, []):
+            if kind == "gains":
+                update["kp"], update["ki"], update["freeze"] = fields["kp"], fields["ki"], fields["freeze"]
+            elif kind == "integ" and fields["loop_en"] and not update["freeze"]:
+                mant, shift = update["ki"]
+                integ_next = integ + mant * update["error"] * 256 / 2 ** shift
+            elif kind == "u" and fields["loop_en"]:
+                mant, shift = update["kp"]
+                u_next = mant * update["error"] / 2 ** shift + integ / 256
+        if not fields["loop_en"]:
+            integ_next = u_next = 0.0
+        integ, loop_u = integ_next, u_next
+
+        if n < timing.NCO_START:
+            continue
+        increment = min(max(schedule.at(n - 1)["inc"] - u_hist[n - 1], 0.0), 2.0 ** 31)
+        total = phase + increment
+        phase = total % 2 ** 32
+        if total < 2 ** 32:
+            continue
+        if n + 2 >= count:
+            break
+
+        # Interpolate at the exact fraction of the programmed increment
+        inc_c = min(max(schedule.at(n - timing.RECIP_DELAY)["inc"], 2 ** 26), 2 ** 31)
+        mu = phase / inc_c
+        base = n + 1
+        z = _lagrange(x[:, base + 1], x[:, base], x[:, base - 1], x[:, base - 2], mu)
+        cycle = n + timing.STROBE_DELAY
+        strobes.append((cycle, last_next, z))
+        if last_next:
+            if previous is not None:
+                error = 0.0
+                for pol in range(ted_pols):
+                    error += (previous[pol].real - z[pol].real) * mid[pol].real
+                    error += (previous[pol].imag - z[pol].imag) * mid[pol].imag
+                update = {"error": error}
+                for offset, kind in ((timing.GAIN_READ, "gains"), (timing.INTEG_WRITE, "integ"),
+                                     (timing.U_WRITE, "u")):
+                    events.setdefault(cycle + offset, []).append((kind, update))
+            previous = z
+        else:
+            mid = z
+        last_next ^= 1
+    return {
+        "strobe_cycle": np.array([s[0] for s in strobes], np.int64),
+        "last": np.array([s[1] for s in strobes], np.int64),
+        "z": np.array([s[2] for s in strobes], complex).T.reshape(npol, len(strobes)),
+    }
+
+
+def run_feq(z, last, segments, build="large"):
+    """Float butterfly filter on complex half-symbol samples (NPOL, nstrobes)."""
+    spec = get_build(build)
+    z = np.atleast_2d(z)
+    nsym = len(last) // 2
+    index = 2 * np.arange(nsym)[:, None] + 1 - np.arange(spec.ntaps)[None, :]
+    inside = index >= 0
+    windows = [np.where(inside, z[pol][np.maximum(index, 0)], 0) for pol in range(spec.npol)]
+    schedule = Schedule(segments)
+    bounds = sorted({0, nsym} | {s for s, _ in schedule.changes() if 0 < s < nsym})
+    y = np.zeros((spec.npol, nsym), complex)
+    for start, stop in zip(bounds[:-1], bounds[1:]):
+        re, im = split_complex(schedule.at(start))
+        taps = (re + 1j * im) / 2 ** 15
+        for path in range(spec.npath):
+            y[path_output(path), start:stop] += windows[path_source(path)][start:stop] @ taps[path]
+    return y
+
+
+def decide(value, order):
+    """Nearest level of float values, ties up, clamped."""
+    a = LEVEL_A[order]
+    levels = 2 << order
+    index = np.clip(np.floor((np.asarray(value) + levels * a) / (2 * a)), 0, levels - 1)
+    return (2 * index + 1 - levels) * a
+
+
+def run_carrier(y, cfg, commits=None, build="large"):
+    """Float carrier loop and decisions, same structure as carrier.run."""
+    y = np.atleast_2d(y)
+    npol, nsym = y.shape
+    commits = dict(commits or {})
+    spec = get_build(build)
+
+    def fields_of(full):
+        car = dict(chain.carrier.DEFAULT_CFG)
+        car.update(full.get("carrier", {}))
+        sl = dict(chain.carrier.DEFAULT_SLICER)
+        sl.update(full.get("slicer", {}))
+        return (step_value(car["kp"]), step_value(car["ki"]), bool(car["loop_en"] and not car["freeze"]),
+                chain.carrier._signed24(car["freq_init"]), min(int(sl["order"]), spec.max_order),
+                [float(v) for v in sl["llr_scale"]])
+
+    kp, ki, closed, freq_init, order, scale = fields_of(cfg)
+    integ = [freq_init * 256.0] * npol
+    phi = [0.0] * npol
+    queue = [[0.0] * D_CAR for _ in range(npol)]
+    z = np.zeros((npol, nsym), complex)
+    d = np.zeros((npol, nsym), complex)
+    orders = np.zeros(nsym, np.int64)
+    scales = np.zeros(nsym)
+    for n in range(nsym):
+        reload = False
+        if n in commits:
+            previous_freq = freq_init
+            kp, ki, closed, freq_init, order, scale = fields_of(commits[n])
+            reload = freq_init != previous_freq
+        orders[n] = order
+        scales[n] = scale[order]
+        for pol in range(npol):
+            g = queue[pol].pop(0) if closed else (queue[pol].pop(0) * 0.0)
+            prop = g * kp[0] / 2 ** kp[1]
+            inc = g * ki[0] * 256 / 2 ** ki[1]
+            base = freq_init * 256.0 if (n == 0 or reload) else integ[pol]
+            integ[pol] = base + inc
+            phi[pol] = (phi[pol] + integ[pol] / 256 + prop) % 2 ** 24
+            zn = y[pol, n] * np.exp(2j * np.pi * phi[pol] / 2 ** 24)
+            dn = decide(zn.real, order) + 1j * decide(zn.imag, order)
+            e = zn - dn
+            queue[pol].append((e.real * dn.imag - e.imag * dn.real) / 64)
+            z[pol, n] = zn
+            d[pol, n] = dn
+    return {"z": z, "d": d, "order": orders, "scale": scales}
+
+
+def soft_llr(z, order, scale):
+    """Unrounded, unclipped LLRs (metric * scale / 2^S) per symbol, shape (nsym, 12)."""
+    out = np.zeros((z.size, 12))
+    for code in np.unique(order):
+        rows = np.flatnonzero(order == code)
+        m = int(code) + 1
+        levels = qam.level_values(int(code)).astype(float)
+        labels = qam.axis_bits(qam.gray(np.arange(levels.size)), int(code))
+        for axis, values in enumerate((z.real[rows], z.imag[rows])):
+            dist = (values[:, None] - levels[None, :]) ** 2
+            for k in range(m):
+                one = np.where(labels[:, k] == 1, dist, np.inf).min(axis=1)
+                zero = np.where(labels[:, k] == 0, dist, np.inf).min(axis=1)
+                out[rows, axis * m + k] = (one - zero) * scale[rows] / 2.0 ** (32 - 2 * int(code))
+    return out
+
+
+def run(re, im, valid, cfg, taps, actions=None, build="large", switch_cycle=None):
+    """Float chain with the arguments of chain.run.
+
+    switch_cycle: optional {commit symbol: first sample-rate cycle with the new set}, for example
+    the 'switch_cycle' of a bit-true run, else computed from this chain's own slots.
+    Returns a dict: 'front' (NPOL, nsamples), 'timing', 'y' (equalizer output), 'z', 'd', 'llr'
+    (NPOL, nsym, 12) and 'mer_db' per polarization over every symbol.
+    """
+    spec = get_build(build)
+    re = np.atleast_2d(re)[: spec.npol]
+    im = np.atleast_2d(im)[: spec.npol]
+    valid = np.atleast_2d(np.asarray(valid, bool))[: spec.npol]
+    commits, restarts, tap_writes = chain._normalize_actions(actions)
+    cfg_sets = chain.committed_sets(cfg, commits)
+    base = cfg_sets[0][1]
+
+    switch = dict(switch_cycle or {})
+    for _ in range(chain.MAX_PASSES):
+        front_cfg = [(0, base["front"])] + [(switch[s] + chain.FRONT_REGISTER, full["front"])
+                                             for s, full in cfg_sets[1:] if s in switch]
+        timing_cfg = [(0, base["timing"])] + [(switch[s], full["timing"]) for s, full in cfg_sets[1:]
+                                              if s in switch]
+        fronts = np.array([run_front(re[pol], im[pol], valid[pol], front_cfg) for pol in range(spec.npol)])
+        x = np.concatenate([np.zeros((spec.npol, timing.FRONT_TO_TIMING), complex), fronts], axis=1)
+        tim = run_timing(x, timing_cfg, spec)
+        slot_start = tim["strobe_cycle"][1::2] + chain.feq.SLOT_DELAY
+        if switch_cycle is not None:
+            break
+        new_switch = {s: int(slot_start[s]) + 1 for s, _ in cfg_sets[1:] if s < slot_start.size}
+        if new_switch == switch:
+            break
+        switch = new_switch
+
+    nsym = slot_start.size
+    segments, _ = chain.tap_schedule(taps, cfg_sets, restarts, tap_writes, nsym, spec)
+    y = run_feq(tim["z"], tim["last"][: 2 * nsym], segments, spec)
+    start_cfg = {"carrier": base["carrier"], "slicer": base["slicer"]}
+    commit_cfg = {s: {"carrier": full["carrier"], "slicer": full["slicer"]} for s, full in cfg_sets[1:]}
+    loop = run_carrier(y, start_cfg, commit_cfg, spec)
+    llr = np.array([soft_llr(loop["z"][pol], loop["order"], loop["scale"]) for pol in range(spec.npol)])
+    error = np.mean(np.abs(loop["z"] - loop["d"]) ** 2, axis=1)
+    signal = np.mean(np.abs(loop["d"]) ** 2, axis=1)
+    return {
+        "front": fronts,
+        "timing": tim,
+        "y": y,
+        "z": loop["z"],
+        "d": loop["d"],
+        "order": loop["order"],
+        "llr": llr,
+        "mer_db": 10 * np.log10(signal / np.maximum(error, 1e-30)),
+    }

@@ -1,0 +1,191 @@
+"""Front end: DC removal, IQ correction, AGC
+
+A configuration change is applied to every stage from the same input sample on. The front-end
+section leaves the samples in flight during a change undefined, so compare only away from a change.
+"""
+
+import numpy as np
+
+from .fixed import as_int
+from .schedule import Schedule
+
+LATENCY = 11
+
+DEFAULT_CFG = {
+    "dc_en": 0, "dc_shift": 0, "iq_en": 0, "iq_ovr": 0, "iq_step": 0,
+    "iq_gain_ovr": 0, "iq_phase_ovr": 0, "agc_en": 0, "agc_freeze": 0,
+    "agc_win": 0, "agc_step": 0, "agc_target": 1 << 22,
+}
+
+S16_MIN, S16_MAX = -32768, 32767
+ACC_MIN, ACC_MAX = -(1 << 30), (1 << 30) - 1
+LG_MIN, LG_MAX = -4 * (1 << 27), 8 * (1 << 27) - 1
+PM_MAX = (1 << 26) - 1
+
+
+def log2_approx(value):
+    """Piecewise-linear log2 with 12 fraction bits of a 26-bit unsigned value."""
+    value = int(value)
+    if value <= 0:
+        return 0
+    k = value.bit_length() - 1
+    return 4096 * k + (((value << (25 - k)) >> 13) & 4095)
+
+
+def _clamp(value, low, high):
+    if value < low:
+        return low, True
+    if value > high:
+        return high, True
+    return value, False
+
+
+def _signed16(value):
+    value = int(value) & 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def _fields(cfg):
+    merged = dict(DEFAULT_CFG)
+    merged.update(cfg)
+    merged["iq_gain_ovr"] = _signed16(merged["iq_gain_ovr"])
+    merged["iq_phase_ovr"] = _signed16(merged["iq_phase_ovr"])
+    return merged
+
+
+def run(re, im, valid, cfg):
+    """Front end of one polarization, indexed by input sample (cycle after reset).
+
+    re, im: 14-bit input integers per sample; valid: TVALID per sample (low gives a zero sample).
+    cfg: dict of cfg_front_t fields, or a list of (first_sample, dict) for a changing configuration.
+    Returns a dict of per-sample arrays, index n = sample n, which leaves the unit in cycle n + 11:
+    'y_re', 'y_im' (16-bit output), 'sat_dc', 'sat_iq', 'sat_agc', 'in_gap' (flags),
+    'iq_gain', 'iq_phase', 'agc_gain', 'power' (status outputs in that cycle),
+    'd_re', 'd_im', 'u_re', 'u_im' (stage outputs, 2 fraction bits).
+    """
+    re = as_int(re)
+    im = as_int(im)
+    valid = np.asarray(valid, bool)
+    count = re.size
+    schedule = Schedule(cfg)
+
+    out = {name: np.zeros(count, np.int64) for name in (
+        "y_re", "y_im", "d_re", "d_im", "u_re", "u_im", "iq_gain", "iq_phase", "agc_gain", "power")}
+    for name in ("sat_dc", "sat_iq", "sat_agc", "in_gap"):
+        out[name] = np.zeros(count, bool)
+
+    # Clear the estimator state
+    dc_re = dc_im = 0
+    acc_g = acc_p = 0
+    pacc = 0
+    acc_g_hist = [0] * (count + 1)
+    acc_p_hist = [0] * (count + 1)
+    lg_hist = [0] * (count + 1)
+    lg_clamped = [False] * (count + 1)
+    pm_hist = [0] * (count + 1)
+    pm_limited = [False] * (count + 1)
+
+    fields = None
+    next_change = 0
+    changes = schedule.changes()
+    for n in range(count):
+        # Select the configuration
+        while next_change < len(changes) and changes[next_change][0] <= n:
+            fields = _fields(changes[next_change][1])
+            next_change += 1
+        if fields is None:
+            fields = _fields(changes[0][1])
+
+        gap = not valid[n]
+        x_re = 0 if gap else int(re[n])
+        x_im = 0 if gap else int(im[n])
+
+        # Remove DC
+        r_re = (dc_re + (1 << 13)) >> 14
+        r_im = (dc_im + (1 << 13)) >> 14
+        d_re, clamp_re = _clamp(4 * x_re - r_re, S16_MIN, S16_MAX)
+        d_im, clamp_im = _clamp(4 * x_im - r_im, S16_MIN, S16_MAX)
+        sat_dc = clamp_re or clamp_im
+        if fields["dc_en"]:
+            shift = fields["dc_shift"]
+            dc_re = dc_re - (dc_re >> shift) + ((x_re << 16) >> shift)
+            dc_im = dc_im - (dc_im >> shift) + ((x_im << 16) >> shift)
+        else:
+            dc_re = dc_im = 0
+
+        # Choose the IQ coefficients
+        if not fields["iq_en"]:
+            cg = cp = 0
+        elif fields["iq_ovr"]:
+            cg, cp = fields["iq_gain_ovr"], fields["iq_phase_ovr"]
+        else:
+            cg = acc_g_hist[n - 8] >> 15 if n >= 8 else 0
+            cp = acc_p_hist[n - 8] >> 15 if n >= 8 else 0
+
+        # Correct IQ
+        u_re = d_re
+        t = cg * d_im + cp * d_re + (1 << 14)
+        u_im, clamp_q = _clamp(d_im + (t >> 15), S16_MIN, S16_MAX)
+        sat_iq = clamp_q
+
+        # Update the IQ estimator
+        if not fields["iq_en"]:
+            acc_g = acc_p = 0
+        elif not fields["iq_ovr"]:
+            step = fields["iq_step"]
+            e_g = u_re * u_re - u_im * u_im
+            e_p = u_re * u_im
+            acc_g, clamp_g = _clamp(acc_g + (e_g >> step), ACC_MIN, ACC_MAX)
+            acc_p, clamp_p = _clamp(acc_p - (e_p >> step), ACC_MIN, ACC_MAX)
+            sat_iq = sat_iq or clamp_g or clamp_p
+        acc_g_hist[n + 1] = acc_g
+        acc_p_hist[n + 1] = acc_p
+
+        # Apply the gain
+        g = lg_hist[n - 12] >> 16 if n >= 12 else 0
+        mant = 2048 + (g & 2047)
+        shift = 13 - (g >> 11)
+        y_re, clamp_yr = _clamp((((u_re * mant) >> (shift - 1)) + 1) >> 1, S16_MIN, S16_MAX)
+        y_im, clamp_yi = _clamp((((u_im * mant) >> (shift - 1)) + 1) >> 1, S16_MIN, S16_MAX)
+
+        # Measure the power
+        win = fields["agc_win"]
+        power = y_re * y_re + y_im * y_im
+        pacc = pacc - (pacc >> win) + ((power << 8) >> win)
+        pm_raw = pacc >> 8
+        pm_hist[n + 1] = min(pm_raw, PM_MAX)
+        pm_limited[n + 1] = pm_raw > PM_MAX
+
+        # Update the gain
+        lg = lg_hist[n]
+        if not fields["agc_en"]:
+            lg = 0
+        elif not fields["agc_freeze"]:
+            err = log2_approx(fields["agc_target"]) - log2_approx(pm_hist[n + 1])
+            lg, lg_clamped[n + 1] = _clamp(lg + (err << (15 - fields["agc_step"])), LG_MIN, LG_MAX)
+        lg_hist[n + 1] = lg
+
+        # Record status and flags
+        lg_seen = n - 7 >= 0
+        pm_seen = n - 4 >= 0
+        out["sat_agc"][n] = clamp_yr or clamp_yi or (lg_seen and lg_clamped[n - 7]) or \
+            (pm_seen and pm_limited[n - 4])
+        out["sat_dc"][n] = sat_dc
+        out["sat_iq"][n] = sat_iq
+        out["in_gap"][n] = gap
+        out["iq_gain"][n] = acc_g >> 15
+        out["iq_phase"][n] = acc_p >> 15
+        out["agc_gain"][n] = (lg_hist[n - 7] >> 16) if lg_seen else 0
+        out["power"][n] = pm_hist[n - 4] if pm_seen else 0
+        out["y_re"][n], out["y_im"][n] = y_re, y_im
+        out["d_re"][n], out["d_im"][n] = d_re, d_im
+        out["u_re"][n], out["u_im"][n] = u_re, u_im
+    return out
+
+
+def parse_tdata(words):
+    """Input TDATA words to 14-bit (I, Q)."""
+    words = np.asarray(words, np.int64)
+    i_field = words & 0x3FFF
+    q_field = (words >> 16) & 0x3FFF
+    return np.where(i_field >= 8192, i_field - 16384, i_field), np.where(q_field >= 8192, q_field - 16384, q_field)

@@ -1,0 +1,82 @@
+"""Register fields to committed configuration"""
+
+from .params import get_build
+
+# Register offset, cfg part, then (field, lsb, width) per member
+LAYOUT = {
+    0x040: ("front", [("dc_en", 0, 1), ("dc_shift", 4, 4), ("iq_en", 8, 1), ("iq_ovr", 9, 1),
+                      ("iq_step", 12, 4), ("agc_en", 16, 1), ("agc_freeze", 17, 1), ("agc_win", 20, 4),
+                      ("agc_step", 24, 4)]),
+    0x044: ("front", [("agc_target", 0, 26)]),
+    0x048: ("front", [("iq_gain_ovr", 0, 16)]),
+    0x04C: ("front", [("iq_phase_ovr", 0, 16)]),
+    0x080: ("timing", [("loop_en", 0, 1), ("freeze", 1, 1), ("kp.mant", 8, 4), ("kp.shift", 12, 5),
+                       ("ki.mant", 20, 4), ("ki.shift", 24, 5)]),
+    0x084: ("timing", [("inc", 0, 32)]),
+    0x100: ("adapt", [("mode", 0, 3), ("init_mode", 4, 2), ("center", 8, 6), ("decim_m1", 16, 6),
+                      ("leak_shift", 24, 4)]),
+    0x104: ("adapt", [("freeze", 0, 4)]),
+    0x180: ("carrier", [("loop_en", 0, 1), ("freeze", 1, 1), ("fd_en", 2, 1)]),
+    0x184: ("carrier", [("kp.mant", 0, 4), ("kp.shift", 4, 5), ("ki.mant", 16, 4), ("ki.shift", 20, 5)]),
+    0x188: ("carrier", [("fd_span", 0, 8), ("fd_ring_tol", 8, 8), ("kf.mant", 16, 4), ("kf.shift", 20, 5)]),
+    0x18C: ("carrier", [("freq_init", 0, 24)]),
+    0x1C0: ("slicer", [("order", 0, 3)]),
+}
+for _index, _name in enumerate(("step_whiten", "step_cma", "step_sag", "step_dd", "step_track")):
+    LAYOUT[0x108 + 4 * _index] = ("adapt", [(f"{_name}.mant", 0, 4), (f"{_name}.shift", 4, 5)])
+for _order in range(6):
+    LAYOUT[0x1C4 + 4 * _order] = ("slicer", [(f"llr_scale.{_order}", 0, 16)])
+
+RESET = {
+    0x040: 0x0A61A1C1, 0x044: 0x00400000, 0x048: 0, 0x04C: 0, 0x080: 0x0A102101, 0x084: 0x75555555,
+    0x100: 0x00002000, 0x104: 0, 0x108: 0x000000C1, 0x10C: 0x000000E1, 0x110: 0x000000E1,
+    0x114: 0x00000101, 0x118: 0x00000121, 0x180: 0x00000001, 0x184: 0x00710001, 0x188: 0x00A10840,
+    0x18C: 0, 0x1C0: 0, 0x1C4: 0x1000, 0x1C8: 0x1000, 0x1CC: 0x1000, 0x1D0: 0x1000, 0x1D4: 0x1000,
+    0x1D8: 0x1000,
+}
+SMALL_RESET = {0x100: 0x00001000}
+
+
+def reset_registers(build="large"):
+    values = dict(RESET)
+    if get_build(build).small:
+        values.update(SMALL_RESET)
+    return values
+
+
+def cfg_from_registers(values, build="large"):
+    """Committed configuration from shadow register values {offset: value}.
+
+    Registers that are missing take their reset value. Steps come out as (mant, shift) and
+    llr_scale as a list of six scales, the form every run function accepts.
+    """
+    registers = reset_registers(build)
+    registers.update({int(offset): int(value) for offset, value in values.items()})
+    cfg = {part: {} for part in ("front", "timing", "adapt", "carrier", "slicer")}
+    steps = {}
+    scales = [0] * 6
+
+    # Extract every field
+    for offset, (part, fields) in LAYOUT.items():
+        word = registers[offset]
+        for name, lsb, width in fields:
+            value = (word >> lsb) & ((1 << width) - 1)
+            if name.startswith("llr_scale."):
+                scales[int(name.split(".")[1])] = value
+            elif "." in name:
+                member, half = name.split(".")
+                steps.setdefault((part, member), {})[half] = value
+            else:
+                cfg[part][name] = value
+
+    # Collect steps and scales
+    for (part, member), halves in steps.items():
+        cfg[part][member] = (halves["mant"], halves["shift"])
+    cfg["slicer"]["llr_scale"] = scales
+    if get_build(build).small:
+        cfg["adapt"]["center"] &= 0x1F
+    return cfg
+
+
+def reset_cfg(build="large"):
+    return cfg_from_registers({}, build)

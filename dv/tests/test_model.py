@@ -1,0 +1,855 @@
+"""Model self-checks"""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from hd_model import adapt, carrier, chain, feq, floatchain, front, maxlog, out, qam, signal, slicer, timing  # noqa: E402,E501
+from hd_model.params import LEVEL_A, TAP_FRAC  # noqa: E402
+
+ORDERS = range(6)
+
+
+def report(text):
+    print(text, flush=True)
+
+
+# Gray map
+
+@pytest.mark.parametrize("order", ORDERS)
+def test_gray_round_trip(order):
+    rng = np.random.default_rng(100 + order)
+    bits, re, im = qam.random_symbols(4000, order, rng)
+    back = qam.demap(re, im, order)
+    report(f"order {order}: {len(bits)} symbols mapped and demapped")
+    assert np.array_equal(back, bits)
+
+
+@pytest.mark.parametrize("order", ORDERS)
+def test_gray_adjacent_levels_differ_in_one_bit(order):
+    count = qam.num_levels(order)
+    labels = qam.gray(np.arange(count))
+    diff = labels[1:] ^ labels[:-1]
+    popcount = np.array([bin(int(d)).count("1") for d in diff])
+    report(f"order {order}: {count} levels, popcounts {set(popcount.tolist())}")
+    assert np.all(popcount == 1)
+    assert len(set(labels.tolist())) == count
+    assert np.array_equal(qam.gray_inverse(labels), np.arange(count))
+
+
+@pytest.mark.parametrize("order", ORDERS)
+def test_level_values(order):
+    values = qam.level_values(order)
+    count = qam.num_levels(order)
+    assert values[0] == -(count - 1) * LEVEL_A[order]
+    assert np.all(np.diff(values) == 2 * LEVEL_A[order])
+    energy = qam.mean_energy(order)
+    report(f"order {order}: mean energy {energy:.0f}")
+    assert abs(np.log2(energy) - 22) < 0.1
+
+
+def test_bit_order_msb_first():
+    # I index 1 of QPSK is the positive level, label 1, so b0 = 1
+    bits = qam.indices_to_bits(np.array([1]), np.array([0]), 0)
+    assert bits.tolist() == [[1, 0]]
+    # 16-QAM I index 2 has label 3, b0 b1 = 1 1; Q index 1 has label 1, b2 b3 = 0 1
+    bits = qam.indices_to_bits(np.array([2]), np.array([1]), 1)
+    assert bits.tolist() == [[1, 1, 0, 1]]
+
+
+@pytest.mark.parametrize("order", ORDERS)
+def test_decision_ties_and_clamp(order):
+    a = LEVEL_A[order]
+    count = qam.num_levels(order)
+    values = qam.level_values(order)
+    midpoints = values[:-1] + a
+    assert np.array_equal(qam.decide_index(midpoints, order), np.arange(1, count))
+    assert np.array_equal(qam.decide_index(midpoints - 1, order), np.arange(0, count - 1))
+    assert qam.decide_index(-40000, order) == 0
+    assert qam.decide_index(40000, order) == count - 1
+
+
+# Max-log brute force
+
+@pytest.mark.parametrize("order", ORDERS)
+def test_maxlog_axis_equals_2d(order):
+    rng = np.random.default_rng(200 + order)
+    count = 300 if order < 5 else 60
+    re = rng.integers(-32768, 32768, count)
+    im = rng.integers(-32768, 32768, count)
+    per_axis = maxlog.metric(re, im, order)
+    full = maxlog.metric_2d(re, im, order)
+    report(f"order {order}: {count} points, per-axis and 2-D search compared")
+    assert np.array_equal(per_axis, full)
+
+
+@pytest.mark.parametrize("order", ORDERS)
+def test_maxlog_sign_is_hard_decision(order):
+    rng = np.random.default_rng(300 + order)
+    re = rng.integers(-32768, 32768, 2000)
+    im = rng.integers(-32768, 32768, 2000)
+    raw = maxlog.metric(re, im, order)
+    bits = qam.demap(re, im, order)
+    nonzero = raw != 0
+    assert np.all((raw[nonzero] > 0) == (bits[nonzero] == 0))
+
+
+# Restart initialization
+
+def random_taps(rng, npath=4, ntaps=64, scale=1 << 14):
+    re = rng.integers(-scale, scale, (npath, ntaps))
+    im = rng.integers(-scale, scale, (npath, ntaps))
+    return re + 1j * im
+
+
+def test_init_center():
+    rng = np.random.default_rng(1)
+    taps = random_taps(rng)
+    out = adapt.init_taps(taps, "center", 20)
+    expected = np.zeros((4, 64), complex)
+    expected[0, 20] = expected[3, 20] = 1 << TAP_FRAC
+    report(f"INIT_CENTER applied mode {out['mode']}")
+    assert np.array_equal(out["taps"], expected)
+    assert not out["sat"].any()
+
+
+def test_init_small_build_is_center():
+    rng = np.random.default_rng(2)
+    taps = random_taps(rng, 1, 32)
+    for mode in range(4):
+        out = adapt.init_taps(taps, mode, 7, "small")
+        expected = np.zeros((1, 32), complex)
+        expected[0, 7] = 1 << TAP_FRAC
+        assert out["mode"] == adapt.INIT_CENTER
+        assert np.array_equal(out["taps"], expected)
+
+
+@pytest.mark.parametrize("mode", ["keep_h", "keep_v"])
+def test_init_keep_reflection(mode):
+    rng = np.random.default_rng(3)
+    taps = random_taps(rng)
+    center = 25
+    out = adapt.init_taps(taps, mode, center)["taps"]
+    if mode == "keep_h":
+        kept, direct, cross, direct_src, cross_src = (0, 1), 3, 2, 0, 1
+    else:
+        kept, direct, cross, direct_src, cross_src = (2, 3), 0, 1, 3, 2
+    for path in kept:
+        assert np.array_equal(out[path], taps[path])
+    for k in range(64):
+        source = 2 * center - k
+        if 0 <= source < 64:
+            assert out[direct, k] == np.conj(taps[direct_src, source])
+            assert out[cross, k] == -np.conj(taps[cross_src, source])
+        else:
+            assert out[direct, k] == 0 and out[cross, k] == 0
+    report(f"{mode}: reflection about {center} checked tap by tap")
+
+
+def test_init_saturation():
+    taps = np.zeros((4, 64), complex)
+    taps[0, 10] = 5 - 1j * (1 << 17)
+    taps[1, 12] = -(1 << 17) + 3j
+    out = adapt.init_taps(taps, "keep_h", 10)
+    assert out["taps"][3, 10] == 5 + 1j * ((1 << 17) - 1)
+    assert out["taps"][2, 8] == ((1 << 17) - 1) + 3j
+    assert out["sat"].tolist() == [False, False, True, True]
+
+
+def test_init_auto_picks_larger_row():
+    rng = np.random.default_rng(4)
+    taps = random_taps(rng, scale=1 << 8)
+    taps[1, 30] = 30000
+    assert adapt.init_taps(taps, "auto", 30)["mode"] == adapt.INIT_KEEP_V
+    taps[0, 30] = 31000
+    assert adapt.init_taps(taps, "auto", 30)["mode"] == adapt.INIT_KEEP_H
+
+
+def unitary_section(rng):
+    a = rng.normal(size=2) @ [1, 1j]
+    b = rng.normal(size=2) @ [1, 1j]
+    norm = np.sqrt(abs(a) ** 2 + abs(b) ** 2)
+    a, b = a / norm, b / norm
+    return np.array([[a, b], [-np.conj(b), np.conj(a)]])
+
+
+def paraunitary_channel(rng, sections):
+    """Jones matrix polynomial J[k] (2x2 per lag, lags -sections..sections) of a lossless channel."""
+    lags = 2 * sections + 1
+    channel = np.zeros((lags, 2, 2), complex)
+    channel[sections] = unitary_section(rng)
+    for _ in range(sections):
+        # Delay diag(z, z^-1) then a rotation keeps the [[A, B], [-B~, A~]] form
+        shifted = np.zeros_like(channel)
+        shifted[:-1, 0, :] = channel[1:, 0, :]
+        shifted[1:, 1, :] = channel[:-1, 1, :]
+        rotation = unitary_section(rng)
+        channel = np.einsum("ij,kjl->kil", rotation, shifted)
+    return channel
+
+
+def butterfly_response(taps, channel, center):
+    """Combined response W(z) J(z) as lags x 2 x 2, lag 0 at index center + offset."""
+    ntaps = taps.shape[1]
+    offset = (channel.shape[0] - 1) // 2
+    w = np.zeros((ntaps, 2, 2), complex)
+    w[:, 0, 0], w[:, 0, 1], w[:, 1, 0], w[:, 1, 1] = taps[0], taps[1], taps[2], taps[3]
+    total = np.zeros((ntaps + channel.shape[0] - 1, 2, 2), complex)
+    for k in range(ntaps):
+        for m in range(channel.shape[0]):
+            total[k + m] += w[k] @ channel[m]
+    return total, center + offset
+
+
+@pytest.mark.parametrize("seed", range(5))
+def test_init_keep_v_on_converged_v_row(seed):
+    rng = np.random.default_rng(50 + seed)
+    center = 31
+    sections = 3
+    channel = paraunitary_channel(rng, sections)
+    lags = channel.shape[0]
+
+    # Ideal equalizer is the para-conjugate W[c + j] = J[-j]^H, integer taps
+    ideal = np.zeros((64, 2, 2), complex)
+    for m in range(lags):
+        lag = m - sections
+        ideal[center - lag] = channel[m].conj().T
+    scale = 1 << TAP_FRAC
+    taps = np.zeros((4, 64), complex)
+    taps[2] = np.round(ideal[:, 1, 0].real * scale) + 1j * np.round(ideal[:, 1, 0].imag * scale)
+    taps[3] = np.round(ideal[:, 1, 1].real * scale) + 1j * np.round(ideal[:, 1, 1].imag * scale)
+    taps[0] = random_taps(rng, 1)[0]
+    taps[1] = random_taps(rng, 1)[0]
+
+    out = adapt.init_taps(taps, "keep_v", center)["taps"] / scale
+    response, zero = butterfly_response(out, channel, center)
+    target = np.zeros_like(response)
+    target[zero] = np.eye(2)
+    error = np.max(np.abs(response - target))
+    report(f"seed {seed}: KEEP_V response error from identity {error:.2e}")
+    assert error < 4 * lags / scale
+
+
+def test_init_auto_tie_keeps_h():
+    taps = np.zeros((4, 64), complex)
+    taps[0, 5] = 100
+    taps[1, 9] = 100j
+    assert adapt.init_taps(taps, "auto", 5)["mode"] == adapt.INIT_KEEP_H
+
+
+# Slicer against the brute-force max-log
+
+
+def edge_inputs(order):
+    values = qam.level_values(order)
+    a = LEVEL_A[order]
+    points = [values, values + a, values + a - 1, values - a, values - a + 1, values + 1, values - 1]
+    extremes = np.array([-32768, -32767, -10000, -1, 0, 1, 10000, 32766, 32767])
+    return np.unique(np.clip(np.concatenate(points + [extremes]), -32768, 32767))
+
+
+@pytest.mark.parametrize("order", ORDERS)
+def test_slicer_decision_exhaustive(order):
+    y = np.arange(-32768, 32768)
+    index, level, err = slicer.decide_axis(y, np.full(y.size, order))
+    expected = qam.decide_index(y, order)
+    report(f"order {order}: reciprocal decision checked on every 16-bit input")
+    assert np.array_equal(index, expected)
+    assert np.array_equal(level, qam.index_to_value(expected, order))
+    assert np.array_equal(err, y - level)
+
+
+@pytest.mark.parametrize("order", ORDERS)
+def test_slicer_llr_equals_brute_force(order):
+    rng = np.random.default_rng(400 + order)
+    edges = edge_inputs(order)
+    grid_re, grid_im = np.meshgrid(edges, edges[::3])
+    count = 3000
+    re = np.concatenate([grid_re.ravel(), rng.integers(-32768, 32768, count),
+                         np.rint(rng.normal(0, 1500, count)).astype(np.int64)])
+    im = np.concatenate([grid_im.ravel(), rng.integers(-32768, 32768, count),
+                         np.rint(rng.normal(0, 1500, count)).astype(np.int64)])
+    re = np.clip(re, -32768, 32767)
+    im = np.clip(im, -32768, 32767)
+    mismatches = 0
+    for scale in (0, 1, 4096, 9000, 65535):
+        scales = [0] * 6
+        scales[order] = scale
+        result = slicer.run(re, im, order, scales)
+        expected, expected_sat = maxlog.llr(re, im, order, scale)
+        mismatches += int(np.sum(np.any(result["llr"] != expected, axis=1)))
+        mismatches += int(np.sum(result["sat"] != expected_sat))
+        raw = maxlog.metric(re, im, order)
+        m = 2 * (order + 1)
+        assert np.array_equal(result["metric"][:, :m], np.abs(raw))
+        assert np.all(result["metric"] >= 0) and np.all(result["metric"] < (1 << 28))
+    report(f"order {order}: {re.size} symbols x 5 scales, {mismatches} mismatches")
+    assert mismatches == 0
+
+
+@pytest.mark.parametrize("order", ORDERS)
+def test_slicer_llr_sign_and_unused(order):
+    rng = np.random.default_rng(500 + order)
+    re = rng.integers(-32768, 32768, 5000)
+    im = rng.integers(-32768, 32768, 5000)
+    result = slicer.run(re, im, order, [3000] * 6)
+    bits = qam.demap(re, im, order)
+    m = 2 * (order + 1)
+    llr = result["llr"]
+    assert np.all(llr[:, m:] == 0)
+    assert np.all(np.abs(llr[:, :m]) >= 1) and np.all(np.abs(llr[:, :m]) <= 31)
+    assert np.array_equal(llr[:, :m] > 0, bits == 0)
+
+
+def test_slicer_effective_order():
+    result = slicer.run([100], [200], 7, [4096] * 6, "large")
+    assert result["order"][0] == 5
+    result = slicer.run([100], [200], 5, [4096] * 6, "small")
+    assert result["order"][0] == 4
+    assert np.all(result["llr"][0, 10:] == 0)
+
+
+def test_slicer_default_scale_on_level():
+    # 4096 gives 8 for QPSK and 6 on the least reliable bits of the other orders
+    for order in ORDERS:
+        values = qam.level_values(order)
+        result = slicer.run(values, values, order, [4096] * 6)
+        m = order + 1
+        least = np.abs(result["llr"][:, m - 1]).min()
+        report(f"order {order}: smallest |LLR| on a level {least}")
+        assert least == (8 if order == 0 else 6)
+
+
+def test_tdata_tuser_packing():
+    rng = np.random.default_rng(7)
+    llr = rng.integers(-31, 32, (50, 12))
+    words = out.pack_tdata(llr)
+    assert all(out.unpack_tdata(w) == list(row) for w, row in zip(words, llr))
+    tuser = out.pack_tuser([0xFFFFFFFF, 5], [5, 2], [1, 0], [0, 1])
+    assert tuser[0] == (0xFFFFFFFF | (5 << 32) | (1 << 35))
+    assert out.unpack_tuser(tuser[1]) == {"count": 5, "order": 2, "lock": 0, "gap": 1}
+    assert max(tuser) < (1 << 37)
+
+
+# Equalizer filter
+
+def random_stream(rng, count, scale=3000):
+    return rng.integers(-scale, scale, (2, count)), rng.integers(-scale, scale, (2, count))
+
+
+@pytest.mark.parametrize("position", [0, 1, 32, 63])
+def test_feq_single_tap(position):
+    rng = np.random.default_rng(8)
+    count = 400
+    hs_re, hs_im = random_stream(rng, count)
+    last = np.arange(count) % 2
+    taps = np.zeros((4, 64), complex)
+    taps[0, position] = taps[3, position] = 1 << TAP_FRAC
+    result = feq.run(hs_re, hs_im, last, taps)
+    nsym = count // 2
+    for pol in range(2):
+        stream = hs_re[pol] + 1j * hs_im[pol]
+        index = 2 * np.arange(nsym) + 1 - position
+        ok = index >= 0
+        assert np.array_equal(result["y"][pol][ok], stream[index[ok]])
+    report(f"tap at {position}: output equals x(n - {position}/2)")
+
+
+def test_feq_against_direct_sum():
+    rng = np.random.default_rng(9)
+    count = 300
+    hs_re, hs_im = random_stream(rng, count, 32768)
+    last = np.arange(count) % 2
+    taps = rng.integers(-(1 << 17), 1 << 17, (4, 64)) + 1j * rng.integers(-(1 << 17), 1 << 17, (4, 64))
+    bank = rng.random((4, 16)) < 0.8
+    result = feq.run(hs_re, hs_im, last, taps, bank)
+    stream = hs_re + 1j * hs_im
+    saturated = 0
+    for n in range(count // 2):
+        for pol in range(2):
+            total_re = 1 << 14
+            total_im = 1 << 14
+            for path in (2 * pol, 2 * pol + 1):
+                source = path % 2
+                for k in range(64):
+                    if not bank[path, k // 4]:
+                        continue
+                    x = stream[source, 2 * n + 1 - k] if 2 * n + 1 - k >= 0 else 0
+                    w = taps[path, k]
+                    total_re += int(w.real) * int(x.real) - int(w.imag) * int(x.imag)
+                    total_im += int(w.real) * int(x.imag) + int(w.imag) * int(x.real)
+            y_re = min(max(total_re >> 15, -32768), 32767)
+            y_im = min(max(total_im >> 15, -32768), 32767)
+            saturated += (y_re != total_re >> 15) or (y_im != total_im >> 15)
+            assert result["y_re"][pol, n] == y_re and result["y_im"][pol, n] == y_im
+            assert result["sat"][pol, n] == ((y_re != total_re >> 15) or (y_im != total_im >> 15))
+    report(f"direct sum agrees, {saturated} saturated outputs among them")
+    assert saturated > 0
+
+
+def test_feq_rounding_ties_up():
+    hs_re = np.array([[0, 1, 0, -1, 0, 3]])
+    hs_im = np.zeros((1, 6), np.int64)
+    taps = np.zeros((1, 32), complex)
+    taps[0, 0] = 1 << 14
+    result = feq.run(hs_re, hs_im, [0, 1, 0, 1, 0, 1], taps, None, "small")
+    # 0.5 -> 1, -0.5 -> 0, 1.5 -> 2
+    assert result["y_re"][0].tolist() == [1, 0, 2]
+
+
+def test_feq_slot_timing():
+    hs = np.zeros((2, 6), np.int64)
+    taps = np.zeros((4, 64), complex)
+    result = feq.run(hs, hs, [0, 1, 0, 1, 0, 1], taps, strobe_cycle=[40, 44, 48, 52, 57, 61])
+    assert result["slot_start"].tolist() == [46, 54, 63]
+    assert result["valid_cycle"].tolist() == [60, 68, 77]
+
+
+# Front end
+
+def test_front_pass_through():
+    rng = np.random.default_rng(10)
+    # Keep |x|^2 below the 26-bit power limit so no flag is expected
+    re = rng.integers(-5000, 5000, 500)
+    im = rng.integers(-5000, 5000, 500)
+    valid = rng.random(500) < 0.9
+    result = front.run(re, im, valid, {})
+    assert np.array_equal(result["y_re"], np.where(valid, re, 0))
+    assert np.array_equal(result["y_im"], np.where(valid, im, 0))
+    assert np.array_equal(result["in_gap"], ~valid)
+    assert not result["sat_dc"].any() and not result["sat_agc"].any()
+
+
+def test_front_log2_approx():
+    values = np.unique(np.logspace(0, np.log2((1 << 26) - 1), 400, base=2).astype(np.int64))
+    approx = np.array([front.log2_approx(v) for v in values]) / 4096
+    error = np.abs(approx - np.log2(values)).max()
+    report(f"piecewise-linear log2 error {error:.4f}")
+    assert error < 0.09
+    assert front.log2_approx(1 << 22) == 22 * 4096
+    assert front.log2_approx(3 << 20) == 21 * 4096 + 2048
+
+
+def test_front_loops_converge():
+    rng = np.random.default_rng(11)
+    count = 40000
+    noise = rng.normal(size=count) + 1j * rng.normal(size=count)
+    # IQ imbalance: Q gain 1.1 and 0.05 rad skew, plus DC, at about half the target power
+    i_axis = noise.real * 700 + 300
+    q_axis = 1.1 * (noise.imag * np.cos(0.05) + noise.real * np.sin(0.05)) * 700 - 200
+    cfg = {"dc_en": 1, "dc_shift": 10, "iq_en": 1, "iq_step": 8, "agc_en": 1, "agc_win": 8,
+           "agc_step": 12, "agc_target": 1 << 22}
+    result = front.run(np.rint(i_axis), np.rint(q_axis), np.ones(count, bool), cfg)
+    tail = slice(count - 10000, count)
+    y = result["y_re"][tail] + 1j * result["y_im"][tail]
+    power = np.mean(np.abs(y) ** 2)
+    ratio = np.mean(y.real ** 2) / np.mean(y.imag ** 2)
+    corr = np.mean(y.real * y.imag) / np.sqrt(np.mean(y.real ** 2) * np.mean(y.imag ** 2))
+    dc = abs(np.mean(y))
+    report(f"front loops: power {power / 2**22:.3f} x target, axis ratio {ratio:.3f}, corr {corr:.3f}, "
+           f"dc {dc:.1f}, gain code {result['agc_gain'][-1]}")
+    assert abs(10 * np.log10(power / 2 ** 22)) < 0.5
+    assert abs(ratio - 1) < 0.05 and abs(corr) < 0.03 and dc < 60
+
+
+# Timing recovery
+
+def test_farrow_properties():
+    rng = np.random.default_rng(12)
+    for _ in range(2000):
+        v = [int(x) for x in rng.integers(-8000, 8000, 4)]
+        assert timing.farrow(*v, 0) == (v[1], False)
+    # A cubic is reproduced to within rounding
+    coeff = rng.normal(size=4) * [1000, 800, 300, 100]
+    worst = 0.0
+    for mu in range(0, 65536, 997):
+        t = np.array([-1, 0, 1, 2], float)
+        values = [int(round(np.polyval(coeff, x))) for x in t]
+        got, _ = timing.farrow(*values, mu)
+        exact = np.polyval(coeff, mu / 65536)
+        worst = max(worst, abs(got - exact))
+    report(f"Farrow on a cubic: worst error {worst:.2f} LSB")
+    assert worst < 3
+
+    # Full-range samples stay within the guard-bit rounding of the exact Lagrange value
+    worst = 0.0
+    for _ in range(5000):
+        vm1, v0, v1, v2 = (int(x) for x in rng.integers(-32768, 32768, 4))
+        mu = int(rng.integers(0, 65536))
+        got, saturated = timing.farrow(vm1, v0, v1, v2, mu)
+        if saturated:
+            continue
+        m = mu / 65536
+        c1 = -2 * vm1 - 3 * v0 + 6 * v1 - v2
+        c2 = 3 * vm1 - 6 * v0 + 3 * v1
+        c3 = -vm1 + 3 * v0 - 3 * v1 + v2
+        worst = max(worst, abs(got - (v0 + m * (c1 + m * (c2 + m * c3)) / 6)))
+    report(f"Farrow on full-range samples: worst error {worst:.2f} LSB")
+    assert worst < 0.75
+
+
+def test_timing_open_loop_grid():
+    rng = np.random.default_rng(13)
+    count = 600
+    x_re = rng.integers(-3000, 3000, (2, count))
+    x_im = rng.integers(-3000, 3000, (2, count))
+    result = timing.run(x_re, x_im, {"inc": 1 << 30})
+    assert result["wrap_sample"][0] == 35
+    assert np.all(np.diff(result["wrap_sample"]) == 4) and np.all(result["mu"] == 0)
+    base = result["wrap_sample"] + 1
+    assert np.array_equal(result["z_re"], x_re[:, base])
+    assert np.array_equal(result["strobe_cycle"], result["wrap_sample"] + 18)
+    assert result["last"][:4].tolist() == [0, 1, 0, 1]
+
+
+def test_timing_fraction_matches_residue():
+    rng = np.random.default_rng(14)
+    count = 3000
+    x = rng.integers(-3000, 3000, (1, count))
+    inc = 1234567891
+    result = timing.run(x, x, {"inc": inc}, "small")
+    residues = []
+    accumulator = 0
+    for n in range(32, count):
+        total = accumulator + inc
+        accumulator = total % (1 << 32)
+        if total >= (1 << 32):
+            residues.append(accumulator)
+    residues = np.array(residues[: result["mu"].size], float)
+    exact = residues / inc * 65536
+    worst = np.abs(result["mu"] - exact).max()
+    report(f"{result['mu'].size} wraps, mu error at most {worst:.2f} / 65536")
+    assert worst < 4
+
+
+def test_timing_loop_delays():
+    rng = np.random.default_rng(15)
+    count = 2000
+    x_re = rng.integers(-3000, 3000, (2, count))
+    x_im = rng.integers(-3000, 3000, (2, count))
+    cfg = {"inc": 1 << 30, "loop_en": 1, "kp": (3, 10), "ki": (5, 12)}
+    result = timing.run(x_re, x_im, cfg)
+    cycles = [c for c, _ in result["error"]]
+    integ_changes = np.flatnonzero(np.diff(result["integ"])) + 1
+    u_changes = np.flatnonzero(np.diff(result["u"])) + 1
+    assert set(integ_changes.tolist()) <= {c + 8 for c in cycles}
+    assert set(u_changes.tolist()) <= {c + 9 for c in cycles}
+    assert len(integ_changes) > len(cycles) // 2
+    assert result["integ"][-1] == result["integ"][integ_changes[-1]] != 0
+    first = cycles[0]
+    expected = ((5 * result["error"][0][1] * 256) >> 12)
+    assert result["integ"][first + 8] == expected and result["integ"][first + 7] == 0
+    report(f"{len(cycles)} loop updates, integ at strobe + 8 and u at strobe + 9")
+
+
+# Carrier recovery
+
+def test_sine_table():
+    table = np.array(carrier.TABLE)
+    assert table.size == 1024 and table[0] == 50 and table[-1] == 65535
+    for phi in range(0, 1 << 24, 4099):
+        c, s = carrier.cos_sin(phi)
+        angle = 2 * np.pi * ((phi >> 12) + 0.5) / 4096
+        assert abs(c - 65535 * np.cos(angle)) <= 0.5 and abs(s - 65535 * np.sin(angle)) <= 0.5
+
+
+def test_carrier_open_loop_rotation():
+    rng = np.random.default_rng(16)
+    y = rng.integers(-3000, 3000, (2, 300)) + 1j * rng.integers(-3000, 3000, (2, 300))
+    freq = 12345
+    result = carrier.run(y.real, y.imag, {"carrier": {"freq_init": freq}, "slicer": {"order": 3}})
+    phi = (freq * (np.arange(300) + 1)) % (1 << 24)
+    assert np.array_equal(result["phi"][0], phi)
+    angle = 2 * np.pi * ((phi >> 12) + 0.5) / 4096
+    expected = y * np.exp(1j * angle) * 65535 / 65536
+    worst = np.abs(result["z_re"] + 1j * result["z_im"] - expected).max()
+    report(f"open-loop rotator error {worst:.2f} LSB")
+    assert worst < 1.2
+
+
+def test_carrier_delay_is_six_symbols():
+    rng = np.random.default_rng(17)
+    bits, symbols = signal.random_qam(200, 0, rng)
+    y = np.rint(symbols * 2048)
+    cfg = {"carrier": {"loop_en": 1, "kp": (1, 2), "ki": (0, 0)}, "slicer": {"order": 0}}
+    base = carrier.run(y.real[None], y.imag[None], cfg, build="small")
+    bumped = y.copy()
+    bumped[50] *= np.exp(0.3j)
+    moved = carrier.run(np.rint(bumped.real)[None], np.rint(bumped.imag)[None], cfg, build="small")
+    differ = np.flatnonzero(base["phi"][0] != moved["phi"][0])
+    report(f"phase first differs at symbol {differ[0]}")
+    assert differ[0] == 50 + 6
+
+
+def test_carrier_tag_reloads_integrator():
+    y = np.full((1, 40), 1448.0) + 1448j
+    cfg = {"carrier": {"freq_init": 100}, "slicer": {"order": 0}}
+    result = carrier.run(y.real, y.imag, cfg, commits={20: {"carrier": {"freq_init": -300}, "slicer": {"order": 1}}},
+                         build="small")
+    assert np.all(result["freq"][0, :20] == 100) and np.all(result["freq"][0, 20:] == -300)
+    assert np.all(result["order"][:20] == 0) and np.all(result["order"][20:] == 1)
+
+
+def test_carrier_commit_keeps_tracked_frequency():
+    rng = np.random.default_rng(19)
+    _, symbols = signal.random_qam(600, 0, rng)
+    y = symbols * 2048 * np.exp(2j * np.pi * 0.001 * np.arange(600))
+    cfg = {"carrier": {"loop_en": 1, "kp": (1, 0), "ki": (1, 8), "freq_init": 0}, "slicer": {"order": 0}}
+    same = {"carrier": {"loop_en": 1, "kp": (1, 0), "ki": (1, 8), "freq_init": 0}, "slicer": {"order": 1}}
+    moved = {"carrier": {"loop_en": 1, "kp": (1, 0), "ki": (1, 8), "freq_init": 77}, "slicer": {"order": 0}}
+    kept = carrier.run(np.rint(y.real)[None], np.rint(y.imag)[None], cfg, commits={400: same}, build="small")
+    reloaded = carrier.run(np.rint(y.real)[None], np.rint(y.imag)[None], cfg, commits={400: moved}, build="small")
+    report(f"frequency before the commit {kept['freq'][0, 399]}, after {kept['freq'][0, 400]}, "
+           f"reloaded {reloaded['freq'][0, 400]}")
+    assert abs(kept["freq"][0, 399]) > 1000
+    assert abs(kept["freq"][0, 400] - kept["freq"][0, 399]) < 100
+    # The reload starts from freq_init and adds the integral step of the detector output six symbols back
+    step = (int(reloaded["pd"][0, 394]) * 256) >> 8
+    assert reloaded["freq"][0, 400] == (77 * 256 + step) >> 8
+
+
+def test_carrier_loop_locks_static_phase():
+    rng = np.random.default_rng(18)
+    bits, symbols = signal.random_qam(3000, 0, rng)
+    y = symbols * 2048 * np.exp(0.3j)
+    cfg = {"carrier": {"loop_en": 1, "kp": (1, 0), "ki": (1, 8)}, "slicer": {"order": 0}}
+    result = carrier.run(np.rint(y.real)[None], np.rint(y.imag)[None], cfg, build="small")
+    z = result["z_re"][0, 2000:] + 1j * result["z_im"][0, 2000:]
+    d = result["d_re"][0, 2000:] + 1j * result["d_im"][0, 2000:]
+    mer = 10 * np.log10(np.mean(np.abs(d) ** 2) / max(np.mean(np.abs(z - d) ** 2), 1e-9))
+    report(f"QPSK with 0.3 rad offset, MER after 2000 symbols {mer:.1f} dB")
+    assert mer > 30
+
+
+# Whole chain
+
+RATE = 60e6
+
+
+def clean_input(order, nsym, delay, seed, freq=0.0):
+    rng = np.random.default_rng(seed)
+    count = nsym * 8 - 200
+    re, im = [], []
+    for _ in range(2):
+        _, symbols = signal.random_qam(nsym, order, rng)
+        wave = signal.qam_waveform(symbols, RATE, count, delay=delay, freq=freq)
+        part_re, part_im = signal.quantize(wave)
+        re.append(part_re)
+        im.append(part_im)
+    return np.array(re), np.array(im), np.ones((2, count), bool)
+
+
+def centre_taps(center=32, ntaps=64, npath=4):
+    taps = np.zeros((npath, ntaps), complex)
+    taps[0, center] = 1 << TAP_FRAC
+    taps[npath - 1, center] = 1 << TAP_FRAC
+    return taps
+
+
+def base_cfg(order, loop=0):
+    return {
+        "timing": {"inc": signal.timing_increment(RATE), "loop_en": loop, "kp": (1, 0), "ki": (1, 8)},
+        "slicer": {"order": order, "llr_scale": [4096] * 6},
+        "carrier": {"loop_en": 0, "freq_init": 0},
+    }
+
+
+def mer_db(z, d):
+    return 10 * np.log10(np.mean(np.abs(d) ** 2) / max(np.mean(np.abs(z - d) ** 2), 1e-9))
+
+
+@pytest.fixture(scope="module")
+def aligned_input():
+    # Front delay 11 plus the first wrap at sample 35 puts every strobe on a symbol instant at 5/8
+    return clean_input(2, 800, 0.625, 20)
+
+
+def test_chain_clean_signal(aligned_input):
+    re, im, valid = aligned_input
+    result = chain.run(re, im, valid, base_cfg(2), centre_taps())
+    loop = result["carrier"]
+    # Skip the symbols filtered while the line still fills with zeros
+    ok = np.arange(loop["z_re"].shape[1]) >= 32
+    for pol in range(2):
+        z = loop["z_re"][pol][ok] + 1j * loop["z_im"][pol][ok]
+        d = loop["d_re"][pol][ok] + 1j * loop["d_im"][pol][ok]
+        mer = mer_db(z, d)
+        report(f"pol {pol}: {ok.sum()} symbols, MER {mer:.1f} dB")
+        assert mer > 45
+    user = [out.unpack_tuser(w) for w in result["tuser"][0]]
+    assert [u["count"] for u in user] == list(range(len(user)))
+    assert all(u["order"] == 2 and u["gap"] == 0 for u in user)
+    assert len(result["tdata"][1]) == len(user)
+
+
+def test_chain_commit_switches_at_symbol(aligned_input):
+    re, im, valid = aligned_input
+    actions = [("commit", 300, {"slicer": {"order": 0}, "timing": {"inc": (1 << 30) + 5000},
+                                "front": {"iq_en": 1, "iq_ovr": 1, "iq_gain_ovr": 3000}})]
+    result = chain.run(re, im, valid, base_cfg(2), centre_taps(), actions)
+    orders = [out.unpack_tuser(w)["order"] for w in result["tuser"][0]]
+    assert orders[:300] == [2] * 300 and set(orders[300:]) == {0}
+    fields = [out.unpack_tdata(w) for w in result["tdata"][0][295:305]]
+    assert all(all(v != 0 for v in row[:6]) and all(v == 0 for v in row[6:]) for row in fields[:5])
+    assert all(all(v != 0 for v in row[:2]) and all(v == 0 for v in row[2:]) for row in fields[5:])
+    switch = result["switch_cycle"][300]
+    assert switch == result["slot_start"][300] + 1
+    inc_total = result["timing"]["inc_total"]
+    assert inc_total[switch] == 1 << 30 and inc_total[switch + 1] == (1 << 30) + 5000
+    plain = front.run(re[0], im[0], valid[0], {})
+    changed = np.flatnonzero(plain["y_im"] != result["front"][0]["y_im"])
+    assert changed[0] == switch + 1
+    report(f"commit at symbol 300: slicer switched there, timing increment in cycle {switch + 1}, "
+           f"front end from sample {changed[0]}")
+
+
+def test_chain_restart_center(aligned_input):
+    re, im, valid = aligned_input
+    rng = np.random.default_rng(21)
+    start = rng.integers(-2000, 2000, (4, 64)) + 1j * rng.integers(-2000, 2000, (4, 64))
+    cfg = base_cfg(2)
+    cfg["adapt"] = {"init_mode": 0, "center": 30}
+    result = chain.run(re, im, valid, cfg, start, [("restart", 200)])
+    tim = result["timing"]
+    before = feq.run(tim["z_re"], tim["z_im"], tim["last"], start)
+    after = feq.run(tim["z_re"], tim["z_im"], tim["last"], centre_taps(30))
+    y = result["feq"]["y"]
+    assert np.array_equal(y[:, :200], before["y"][:, :200])
+    assert np.array_equal(y[:, 200:], after["y"][:, 200:])
+    assert result["restarts"][0][1] == adapt.INIT_CENTER
+    report("restart with ACTION_COUNT 200: new taps from symbol 200 on")
+
+
+def test_chain_restart_auto_needs_a_full_slot(aligned_input):
+    re, im, valid = aligned_input
+    start = centre_taps(30)
+    start[0, 30] = 1000
+    start[1, 30] = 30000
+    cfg = base_cfg(2)
+    cfg["adapt"] = {"init_mode": 0, "center": 30}
+    auto = {"adapt": {"init_mode": adapt.INIT_AUTO, "center": 30}}
+    early = chain.run(re, im, valid, cfg, start, [("commit", 100, auto), ("restart", 102)])
+    late = chain.run(re, im, valid, cfg, start, [("commit", 100, auto), ("restart", 103)])
+    report(f"restart one slot after the commit: {early['restarts'][0][1]}, two slots: {late['restarts'][0][1]}")
+    assert early["restarts"][0][1] == adapt.INIT_KEEP_H
+    assert late["restarts"][0][1] == adapt.INIT_KEEP_V
+
+
+@pytest.mark.parametrize("freq_init", [0, 23456])
+def test_float_and_bit_true_agree(aligned_input, freq_init):
+    re, im, valid = aligned_input
+    cfg = base_cfg(2)
+    # Target the input power so the AGC settles near unit gain
+    target = int(np.mean(re[0].astype(float) ** 2 + im[0].astype(float) ** 2))
+    cfg["front"] = {"dc_en": 1, "dc_shift": 15, "agc_en": 1, "agc_win": 6, "agc_step": 11,
+                    "agc_target": target}
+    cfg["carrier"] = {"loop_en": 0, "freq_init": freq_init}
+    taps = centre_taps()
+    taps[1, 34] = 90 - 40j
+    taps[2, 28] = -30 + 70j
+    bit = chain.run(re, im, valid, cfg, taps)
+    ref = floatchain.run(re, im, valid, cfg, taps)
+    assert np.array_equal(bit["timing"]["strobe_cycle"], ref["timing"]["strobe_cycle"])
+    front_bit = bit["front"][0]["y_re"] + 1j * bit["front"][0]["y_im"]
+    front_error = np.abs(front_bit - ref["front"][0]).max()
+    ok = np.ones(bit["carrier"]["z_re"].shape[1], bool)
+    z_bit = bit["carrier"]["z_re"] + 1j * bit["carrier"]["z_im"]
+    z_error = np.abs(z_bit[:, ok] - ref["z"][:, ok]).max()
+    report(f"freq_init {freq_init}: front error {front_error:.2f} LSB, symbol error {z_error:.2f} LSB")
+
+    # Bound the front end by the gain-code step (2^-11 of a sample up to 8192) plus rounding, and the
+    # symbol path by that plus the equalizer and rotator rounding, 8 LSB of an RMS of 2048
+    assert front_error < 4.5
+    assert z_error < 8
+    if freq_init:
+        return
+
+    # A stationary constellation also gives the same MER and LLRs once the AGC has settled
+    ok[:100] = False
+    mer_bit = [mer_db(z_bit[p, ok], bit["carrier"]["d_re"][p, ok] + 1j * bit["carrier"]["d_im"][p, ok])
+               for p in range(2)]
+    mer_float = [mer_db(ref["z"][p, ok], ref["d"][p, ok]) for p in range(2)]
+    report(f"MER bit-true {mer_bit[0]:.1f}/{mer_bit[1]:.1f} dB, float {mer_float[0]:.1f}/{mer_float[1]:.1f} dB")
+    assert min(mer_float) > 25
+    assert all(abs(b - f) < 1.5 for b, f in zip(mer_bit, mer_float))
+    llr_bit = bit["carrier"]["llr"][:, ok]
+    llr_ref = np.clip(ref["llr"][:, ok], -31, 31)
+    assert np.abs(llr_bit - llr_ref).max() <= 2
+
+
+def test_float_and_bit_true_agree_closed_timing_loop():
+    re, im, valid = clean_input(2, 800, 0.3, 22)
+    cfg = base_cfg(2, loop=1)
+    bit = chain.run(re, im, valid, cfg, centre_taps())
+    ref = floatchain.run(re, im, valid, cfg, centre_taps())
+    count = min(bit["carrier"]["z_re"].shape[1], ref["z"].shape[1])
+    ok = np.ones(count, bool)
+    z_bit = (bit["carrier"]["z_re"] + 1j * bit["carrier"]["z_im"])[:, :count]
+    z_error = np.abs(z_bit[:, ok] - ref["z"][:, :count][:, ok]).max()
+    same = np.mean(bit["timing"]["strobe_cycle"][: 2 * count] == ref["timing"]["strobe_cycle"][: 2 * count])
+    report(f"closed timing loop: {same:.3f} of strobes on the same cycle, symbol error {z_error:.2f} LSB")
+    assert same > 0.99
+    assert z_error < 10
+
+
+def test_chain_small_build(aligned_input):
+    re, im, valid = aligned_input
+    cfg = base_cfg(5)
+    result = chain.run(re[:1], im[:1], valid[:1], cfg, centre_taps(16, 32, 1), build="small")
+    user = [out.unpack_tuser(w) for w in result["tuser"][0]]
+    assert len(result["tdata"]) == 1
+    assert {u["order"] for u in user} == {4}
+    fields = np.array([out.unpack_tdata(w) for w in result["tdata"][0]])
+    assert np.all(fields[:, 10:] == 0) and np.all(fields[:, :10] != 0)
+    report(f"small build: {len(user)} beats, order code 5 sent as 4")
+
+
+def test_loop_decision_matches_slicer():
+    y = np.arange(-32768, 32768, 7)
+    for order in ORDERS:
+        _, level, err = slicer.decide_axis(y, np.full(y.size, order))
+        scalar = np.array([slicer.decide_scalar(int(v), order) for v in y])
+        assert np.array_equal(scalar[:, 0], level) and np.array_equal(scalar[:, 1], err)
+
+
+def test_feq_regressor_positions():
+    rng = np.random.default_rng(23)
+    stream_re = rng.integers(-3000, 3000, 400)
+    stream_im = rng.integers(-3000, 3000, 400)
+    reg_re, reg_im = feq.regressor(stream_re, stream_im, 200)
+    for n in (0, 3, 60, 123, 199):
+        for bank in (0, 7, 15):
+            for phase in range(4):
+                index = 2 * n + 1 - 20 - (4 * bank + phase)
+                assert reg_re[n, bank, phase] == (stream_re[index] if index >= 0 else 0)
+                assert reg_im[n, bank, phase] == (stream_im[index] if index >= 0 else 0)
+
+
+def test_register_reset_fields():
+    from hd_model import registers  # noqa: PLC0415
+
+    cfg = registers.reset_cfg()
+    assert cfg["front"] == {"dc_en": 1, "dc_shift": 12, "iq_en": 1, "iq_ovr": 0, "iq_step": 10, "agc_en": 1,
+                            "agc_freeze": 0, "agc_win": 6, "agc_step": 10, "agc_target": 0x400000,
+                            "iq_gain_ovr": 0, "iq_phase_ovr": 0}
+    assert cfg["timing"] == {"loop_en": 1, "freeze": 0, "kp": (1, 2), "ki": (1, 10), "inc": 0x75555555}
+    assert cfg["adapt"]["center"] == 32 and cfg["adapt"]["init_mode"] == 0
+    assert [cfg["adapt"][f"step_{n}"][1] for n in ("whiten", "cma", "sag", "dd", "track")] == [12, 14, 14, 16, 18]
+    assert cfg["carrier"]["kp"] == (1, 0) and cfg["carrier"]["ki"] == (1, 7) and cfg["carrier"]["loop_en"] == 1
+    assert cfg["carrier"]["fd_span"] == 64 and cfg["carrier"]["fd_ring_tol"] == 8 and cfg["carrier"]["kf"] == (1, 10)
+    assert cfg["slicer"]["llr_scale"] == [4096] * 6
+    assert registers.reset_cfg("small")["adapt"]["center"] == 16
+    changed = registers.cfg_from_registers({0x18C: 0xFFFF00, 0x1C0: 4})
+    assert changed["carrier"]["freq_init"] == 0xFFFF00 and changed["slicer"]["order"] == 4
+
+
+def test_slicer_error_never_clamps():
+    y = np.arange(-32768, 32768, 3)
+    for order in ORDERS:
+        result = slicer.run(y, y[::-1], order, [4096] * 6)
+        assert not result["sat_err"].any()
+        assert np.array_equal(result["err_re"], y - result["d_re"])
