@@ -211,7 +211,7 @@ def check_regressor(build, regs, samples):
                 want = (int(s_re[pol, idx]), int(s_im[pol, idx])) if idx >= 0 else (0, 0)
                 seen = (to_signed(c >> 16, 16), to_signed(c & 0xFFFF, 16))
                 assert want == seen, f"o_reg_x symbol {count} phase {phase} pol {pol} bank {bank}"
-                m_re, m_im, _ = model[pol]
+                m_re, m_im = model[pol][:2]
                 assert (int(m_re[count, bank, phase]), int(m_im[count, bank, phase])) == seen, \
                     f"o_reg_x against hd_model.feq.regressor, symbol {count}"
                 checked += 1
