@@ -125,7 +125,8 @@ ignore writes. A field narrower than 32 bits is zero-extended on read, even when
 value, except for the tap data registers.
 
 In the small build every implemented entry of polarization V (and of paths HV, VH and VV) reads as
-zero and ignores writes without an error. This covers the second entry of every per-polarization
+zero and ignores writes. Such a write answers as it would in the large build, so a write to a
+read-only entry answers PSLVERR. This covers the second entry of every per-polarization
 register, the counters of V events, ``EQ_FREEZE`` bits 3 to 1, ``TAP_ADDR.PATH``,
 ``MON_CTRL.CAP_POL`` and ``STATUS.LOCK_V``. The most significant bit of ``EQ_CTRL.CENTER``,
 ``TAP_ADDR.INDEX`` and each ``ACQ_CENTER`` entry also reads as zero there, because the small build

@@ -1,0 +1,249 @@
+Verification plan
+=================
+
+The demodulator is verified at two levels. Each unit has its own testbench that is compared bit for
+bit with the Python model ``hd_model``, and the whole block is exercised by the top-level testbench
+``hd_tb`` with real signals, host traffic and a backpressured output. This document covers the
+top-level testbench, the register block test and the review cases. Every testbench is module-based
+SystemVerilog with tasks and bus-functional models, and every test is driven by pytest through the
+Verilator helper ``simrun``, which builds into ``build/<name>/`` and runs with random initial state
+(``+verilator+rand+reset+2``) and assertions enabled.
+
+Top-level testbench
+-------------------
+
+``hd_tb`` instantiates ``hd_top`` with the models below. The test itself is a host script written by
+the pytest test and read by the testbench at run time (``+script=``), so the register encodings live
+in one place and the testbench stays the same for every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Model
+     - Function
+   * - ``hd_apb_bfm``
+     - APB4 master with ``write(addr, data, strb, expect_err)`` and ``read(addr, data, expect_err)``.
+       Inputs change one time step after the clock edge. Assertions check the setup and access
+       phases, stable signals in the access phase and a known response.
+   * - ``hd_tx_bfm``
+     - One per polarization. Gray-mapped square QAM of every order from a PN randomizer (lengths 7,
+       9, 15, 23 and 31, reset every ``pn_period`` symbols, for example 63, 255 or 256), idle
+       (constant point) and missing (zero) tributaries. The waveform is a root-raised-cosine pulse
+       (roll-off 0.2) or a pulse file written by ``hd_model.channel``. With a composite pulse file the
+       transmitter sends a symbol-spaced impulse train that is filtered by the full channel response.
+   * - ``hd_chan_bfm``
+     - Sample clock offset by fractional resampling of the transmitter waveform, cross-polar
+       coupling, a sample-spaced echo line read from a channel file, carrier offset, Wiener phase
+       noise, tones, AWGN at a given Es/N0 (optionally shaped by a noise filter file), and
+       quantization to 14-bit I/Q. A mute switch gives exact zeros.
+   * - ``hd_axis_sink_bfm``
+     - One per polarization. TREADY at random with a given probability, random stall bursts and a
+       hold-low switch. It records every beat and asserts the AXI4-Stream rules.
+
+The testbench records every input sample with the reset state (``input.txt``), every beat
+(``beats_h.txt``, ``beats_v.txt``), every host read marked for the record (``apb.txt``) and the
+script events (``events.txt``) in the run folder. With ``+dump_stages`` it also records the stage
+outputs on the top-level nets, which places a mismatch in a unit.
+
+Invariants checked in every run:
+
+* No symbol is lost or repeated. Consecutive beats have consecutive counts, a count step greater than
+  one carries the gap flag, and after a reset the count restarts at 0 (or at a count with the gap
+  flag).
+* Every used LLR is non-zero and within +-31, and the LLRs above ``2(c+1)`` for the order code ``c``
+  in TUSER are zero. TUSER bits 39 to 37 are zero.
+* TVALID is never withdrawn, and TDATA and TUSER hold while TVALID is high and TREADY is low.
+* PREADY is low while the hard reset is asserted.
+* A cycle watchdog ends a run that hangs.
+
+Comparison with the model
+-------------------------
+
+A test starts with the input muted. The host configures the block, loads the taps through the tap
+window and commits, and then the testbench unmutes the input and writes ``CTRL.SRST``. The zeros fill
+every delay line, so the model ``hd_model.chain.run`` can start from empty lines at the first cycle
+after the software reset. The model receives the recorded input samples, the committed set, the taps
+and the commits and restarts with their counts as read back over the bus. Beats are compared by
+their TUSER count, all 72 TDATA bits and TUSER without the gap flag, which is checked separately.
+
+After a reset in mid-traffic the datapath description leaves the equalizer line content undefined.
+The block restarts from an empty line, and the tests compare every symbol after a reset against a
+model that starts from empty lines, so the first symbols and the carrier loop that they feed are
+covered too. If the line is ever kept across a reset, these tests fail on the first symbols after
+it, and the comparison must then be limited to the symbols that the model marks as defined.
+
+Below 50 Mbaud the noise is limited to 1.5 times the symbol rate by a filter file, as the tuner
+filter in front of the converter does. The timing unit has no decimation filter, so white noise over
+the whole 480 MHz band would fold into the half-symbol samples and lower the MER by about
+``10 log10(240 MHz / symbol rate)``.
+
+MER is reported from the bit-true decisions (second half of the run) and from the floating-point
+chain ``hd_model.floatchain`` on the same samples.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 10 10
+
+   * - Test
+     - Stimulus and checks
+     - Build
+     - Where
+   * - ``test_qpsk_rates``
+     - QPSK at 110, 28 and 6 Mbaud, +200, -200 and +200 ppm, 2 kHz carrier offset, Es/N0 25 dB, flat
+       channel, matched-filter taps loaded over APB, timing and carrier loops closed. Beats bit-exact,
+       MER above 12 dB. The small build runs the 110 Mbaud case.
+     - both
+     - CI
+   * - ``test_every_order``
+     - Order codes 0 to 5 at 110 Mbaud, flat channel, fixed taps. Beats bit-exact, TUSER order is the
+       effective code (code 5 gives 4 in the small build).
+     - both
+     - CI
+   * - ``test_backpressure_order_change``
+     - Random TREADY with stalls of up to 6,000 cycles, overflow on both polarizations, then an order
+       change from 4096-QAM to QPSK at a count taken from TUSER plus 2,600 under backpressure. Beats
+       bit-exact, first QPSK beat has exactly the target count, dropped symbols in TUSER equal the
+       overflow counters.
+     - large
+     - CI
+   * - ``test_resets_mid_traffic``
+     - Random taps, random TREADY. Software reset and later hard reset in mid-traffic, each followed by
+       an APB access in the first cycle after it. Taps read back unchanged after both resets. Beats
+       bit-exact in all three stretches, the last one on the reset values of the register map.
+     - large
+     - CI
+   * - ``test_srst_in_commit_flight``
+     - Measures the flight of a commit tag, then repeats a commit with a software reset started 0 to
+       59 cycles after the tagged slot. Every stretch must run on the committed set (order, LLR scale,
+       carrier gain and start frequency), bit-exact, and ``COMMIT.PENDING`` must clear.
+     - large
+     - CI
+   * - ``test_srst_between_slots_6mbaud``
+     - Software reset 20 cycles after a slot start at 6 Mbaud, between two slots. Output restarts at
+       count 0 with the committed configuration, bit-exact.
+     - large
+     - CI
+   * - ``test_long_stall_reduced``, ``test_long_stall_full``
+     - TREADY low for 6,000 (CI) or 70,000 (slow) symbol times at 110 Mbaud. Exactly 2,048 kept
+       symbols from the oldest one, then the gap beat with its full 32-bit count, which equals the
+       oldest kept count plus 2,048 plus the counted drops. Beats bit-exact.
+     - large
+     - CI, slow
+   * - ``test_srst_with_offered_beat``
+     - Software reset with a beat offered, TREADY low and about 500 symbols buffered. The offered beat
+       completes unchanged, the next beat has count 0 without gap, the new stretch is bit-exact.
+     - large
+     - CI
+   * - ``test_singular_restart_auto``
+     - Taps with both outputs on V loaded over APB, ``INIT_AUTO`` committed, ``CTRL.RESTART``. The taps
+       read back over APB must equal ``adapt.init_taps`` (``INIT_KEEP_V``, including a saturated
+       negation), and the beats across the restart are bit-exact with ``ACTION_COUNT``.
+     - large
+     - CI
+   * - ``test_regs``
+     - Register block alone (``hd_regs_tb``): reset values and access types of every register, NI and
+       unmapped offsets, PSTRB, every PSLVERR case, W1C against a simultaneous event, counter clear
+       against a simultaneous event, long counter runs, commit at the next symbol, at a count, late,
+       across the count wrap, refused while pending, shadow writes around the commit slot, software
+       reset before and after the tag, ``RESTART`` and its ``ACTION_COUNT``, software reset length and
+       restart, tap window with auto increment and refused writes, PREADY and the first access after
+       a hard reset.
+     - both
+     - CI
+   * - ``test_counter_saturation``
+     - One counter event held for 2^32 + 3 cycles; the counter must read 2^32 - 1.
+     - large
+     - slow
+
+CI runs ``make test``, which leaves out the tests marked slow, and ``make test-slow`` runs them. You
+can run one file with ``pytest -s dv/tests/test_top.py`` to see the progress of every run.
+
+Register block test
+-------------------
+
+``hd_regs_tb`` drives the non-APB inputs of ``hd_regs`` as a small environment: slot starts with
+their counts, the tag-done pulse, the status inputs and the saturation events. A small tap store
+answers the tap window one cycle after the address, as ``hd_adapt`` does. The expected values come
+from the register map and the commit, reset and conflict rules of the host interface description. A
+script step can be placed in a given cycle of the next transfer, so a hardware event can meet the
+access phase exactly. The test also checks every software reset length, the slot counts at which
+restarts are issued and the wait states of every transfer.
+
+The counter saturation at 2^32 - 1 cannot be reached by a write, because a write clears the counter.
+The default selection checks exact counting over 100,000 events and the clear rules, and the slow
+test holds one event for 2^32 + 3 cycles.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point
+     - Covered by
+   * - Every order code, both builds
+     - ``test_every_order``
+   * - Symbol rates 6, 28, 110 Mbaud and +-200 ppm
+     - ``test_qpsk_rates``
+   * - Overflow with gap flag, TREADY random and bursty
+     - ``test_backpressure_order_change``, ``test_long_stall_*``
+   * - Commit at a count, late commit, commit across the count wrap
+     - ``test_backpressure_order_change``, ``test_regs``
+   * - Software reset in every cycle of a tag's flight
+     - ``test_srst_in_commit_flight``
+   * - Software reset between slots, with an offered beat, in mid-traffic
+     - ``test_srst_between_slots_6mbaud``, ``test_srst_with_offered_beat``, ``test_resets_mid_traffic``
+   * - Hard reset in mid-traffic, access in the first cycle after each reset
+     - ``test_resets_mid_traffic``, ``test_regs``
+   * - Restart modes through the tap window
+     - ``test_singular_restart_auto``
+
+Review cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Case
+     - Test
+     - Status
+   * - R3
+     - Order change at a count taken from TUSER under backpressure
+     - ``test_backpressure_order_change``
+   * - R5
+     - Software reset in each cycle of a commit tag's flight
+     - ``test_srst_in_commit_flight``
+   * - R8
+     - Gap flag on the first beat after each run of drops
+     - ``test_backpressure_order_change``, ``test_long_stall_*``
+   * - S1
+     - Singular butterfly with both outputs on V restarted with ``INIT_AUTO``
+     - ``test_singular_restart_auto``
+   * - S2
+     - Software reset between slots at 6 Mbaud reaches every flop
+     - ``test_srst_between_slots_6mbaud``
+   * - S3
+     - In whitening only taps at an even distance from the reference tap adapt, the others stay at
+       zero and are released on entry to CMA
+     - No test. Whitening is not built.
+   * - S4
+     - 70,000-symbol stall at 110 Mbaud, full 32-bit count on the gap beat
+     - ``test_long_stall_reduced`` in CI, ``test_long_stall_full`` slow
+   * - S5
+     - Software reset while a beat is offered with TREADY low and symbols are buffered
+     - ``test_srst_with_offered_beat``
+
+Limits
+------
+
+The adaptation modes, the acquisition sequencer, the monitor and trimming are not built, so the
+top-level tests hold the taps (``EQ_CTRL.MODE`` = hold) and do not cover lock detection, whitening,
+CMA or decision-directed tracking. The lock flag in TUSER is compared with the model value 0. Echo
+profiles, phase noise, tones and cross-polar coupling are available in the models but are not used
+by the tests in CI, because a fixed equalizer cannot open the eye on such channels.

@@ -1,0 +1,724 @@
+"""Register block tests against the host interface description"""
+
+import fcntl
+import subprocess
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import simrun  # noqa: E402
+
+TB_SOURCES = ["dv/tb/hd_apb_bfm.sv", "dv/tb/hd_regs_tb.sv"]
+
+# Register map offsets
+ID, BUILD, CTRL, STATUS = 0x000, 0x004, 0x008, 0x00C
+COMMIT, COMMIT_COUNT, COMMIT_DONE, ACTION_COUNT = 0x010, 0x014, 0x018, 0x01C
+SYMBOL_COUNT, IRQ_STATUS, IRQ_ENABLE, SAT_SUMMARY = 0x020, 0x024, 0x028, 0x02C
+FRONT_CTRL, AGC_TARGET, TIM_CTRL, TIM_INC = 0x040, 0x044, 0x080, 0x084
+EQ_CTRL, EQ_FREEZE = 0x100, 0x104
+TAP_ADDR, TAP_DATA_I, TAP_DATA_Q = 0x120, 0x124, 0x128
+CAR_CTRL, CAR_FREQ_INIT, ORDER, LLR_SCALE = 0x180, 0x18C, 0x1C0, 0x1C4
+OUT_LEVEL, SAT_COUNT = 0x300, 0x400
+
+CTRL_START, CTRL_STOP, CTRL_SRST, CTRL_IDLE, CTRL_RESTART = 1, 2, 4, 8, 64
+COMMIT_GO, COMMIT_AT = 1, 2
+PENDING, TAGGED, LATE = 1 << 8, 1 << 9, 1 << 10
+IRQ_OVF_H, IRQ_OVF_V, IRQ_COMMIT_DONE, IRQ_COMMIT_LATE, IRQ_SAT = 1, 2, 4, 8, 1 << 9
+OVF_OUT_H = 30
+SRST_CYCLES = 8
+V_EVENTS = {1, 3, 5, 7, 11, 13, 15, 16, 17, 19, 21, 23, 25, 27, 29, 31}
+
+
+def register_map(build):
+    """Configuration and status registers as (offset, access, reset, field mask) from the register map."""
+    small = build == "small"
+    regs = [
+        (ID, "RO", 0x48440001, 0xFFFFFFFF),
+        (BUILD, "RO", 0x01410820 if small else 0x00541040, 0xFFFFFFFF),
+        (STATUS, "RO", 0, 0x30F),
+        (COMMIT_DONE, "RO", 0, 0xFFFFFFFF),
+        (ACTION_COUNT, "RO", 0, 0xFFFFFFFF),
+        (SAT_SUMMARY, "RO", 0, 0xFFFFFFFF),
+        (COMMIT_COUNT, "RW", 0, 0xFFFFFFFF),
+        (IRQ_ENABLE, "RW", 0, 0x3FF),
+        (FRONT_CTRL, "RW", 0x0A61A1C1, 0x0FF3F3F1),
+        (AGC_TARGET, "RW", 0x00400000, 0x03FFFFFF),
+        (0x048, "RW", 0, 0xFFFF),
+        (0x04C, "RW", 0, 0xFFFF),
+        (TIM_CTRL, "RW", 0x0A102101, 0x1FF1FF03),
+        (TIM_INC, "RW", 0x75555555, 0xFFFFFFFF),
+        (EQ_CTRL, "RW", 0x1000 if small else 0x2000, 0x0F3F1F37 if small else 0x0F3F3F37),
+        (EQ_FREEZE, "RW", 0, 0x1 if small else 0xF),
+        (0x108, "RW", 0xC1, 0x1FF),
+        (0x10C, "RW", 0xE1, 0x1FF),
+        (0x110, "RW", 0xE1, 0x1FF),
+        (0x114, "RW", 0x101, 0x1FF),
+        (0x118, "RW", 0x121, 0x1FF),
+        (TAP_ADDR, "RW", 0, 0x1001F if small else 0x1033F),
+        (CAR_CTRL, "RW", 0x1, 0x7),
+        (0x184, "RW", 0x00710001, 0x01FF01FF),
+        (0x188, "RW", 0x00A10840, 0x01FFFFFF),
+        (CAR_FREQ_INIT, "RW", 0, 0xFFFFFF),
+        (ORDER, "RW", 0, 0x7),
+    ]
+    for k, value in enumerate((0x1000,) * 6):
+        regs.append((LLR_SCALE + 4 * k, "RW", value, 0xFFFF))
+    regs.append((0x200, "RW", 0x00033A82, 0xFFFF3))
+    acq_24 = (0x1000, 0x4000, 0x10000, 0x10000, 0x8000, 0x400, 0xA3D7, 0x147AE, 0x100000)
+    for k, value in enumerate(acq_24):
+        regs.append((0x204 + 4 * k, "RW", value, 0xFFFFFF))
+    for k, value in enumerate((0x4000, 0x2000, 0x8000)):
+        regs.append((0x228 + 4 * k, "RW", value, 0xFFFF))
+    if small:
+        regs += [(0x234, "RW", 0x0C120E10, 0x1F1F1F1F), (0x238, "RW", 0x08160A14, 0x1F1F1F1F)]
+    else:
+        regs += [(0x234, "RW", 0x18241C20, 0x3F3F3F3F), (0x238, "RW", 0x102C1428, 0x3F3F3F3F)]
+    regs += [
+        (0x280, "RW", 0xA, 0x30F if small else 0x31F),
+        (0x2C0, "RW", 0x400, 0xF03),
+        (0x2C4, "RW", 0x100, 0xFFFFFF),
+        (0x2C8, "RW", 0x147AE, 0xFFFFFF),
+        (0x2CC, "RW", 0x10000, 0xFFFFFF),
+    ]
+    for p in range(2):
+        mask_v = 0 if (small and p == 1) else 1
+        access = "ROV" if (small and p == 1) else "RO"
+        regs += [
+            (0x050 + 4 * p, access, 0, 0xFFFF * mask_v),
+            (0x058 + 4 * p, access, 0, 0xFFFF * mask_v),
+            (0x060 + 4 * p, access, 0, 0xFFFF * mask_v),
+            (0x068 + 4 * p, access, 0, 0x3FFFFFF * mask_v),
+            (0x190 + 4 * p, access, 0, 0xFFFFFF * mask_v),
+            (0x198 + 4 * p, access, 0, 0xFFFF * mask_v),
+            (OUT_LEVEL + 4 * p, access, 0, 0xFFF * mask_v),
+        ]
+    regs.append((0x088, "RO", 0, 0xFFFFFFFF))
+    return regs
+
+
+NOT_IMPLEMENTED = [0x12C, 0x240, 0x244, 0x248, 0x24C, 0x250, 0x284, 0x288, 0x28C, 0x290, 0x294,
+                   0x298, 0x2A0, 0x2A4, 0x2A8, 0x2AC, 0x2E0, 0x2E4, 0x2E8, 0x2EC]
+UNMAPPED = [0x030, 0x03C, 0x070, 0x07C, 0x08C, 0x0FC, 0x11C, 0x130, 0x17C, 0x1A0, 0x1BC, 0x1DC,
+            0x1FC, 0x23C, 0x254, 0x27C, 0x29C, 0x2B0, 0x2D0, 0x2DC, 0x2F0, 0x308, 0x3FC, 0x480,
+            0x800, 0xFFC]
+
+
+class Script:
+    """Register test steps with the values the interface description predicts."""
+
+    def __init__(self, build):
+        self.build = build
+        self.small = build == "small"
+        self.ntaps = 32 if self.small else 64
+        self.npath = 1 if self.small else 4
+        self.lines = []
+        self.srst_pulses = []
+        self.wait_lines = {}
+
+    def mark(self, text):
+        self.lines.append(f"MARK {text}")
+
+    def w(self, addr, data, strb=0xF, err=0):
+        self.lines.append(f"W {addr:03x} {data & 0xFFFFFFFF:08x} {strb:x} {err:x}")
+
+    def r(self, addr, expect=0, mask=0xFFFFFFFF, err=0):
+        self.lines.append(f"R {addr:03x} {expect & 0xFFFFFFFF:08x} {mask & 0xFFFFFFFF:08x} {err:x}")
+
+    def at(self, offset, op, a=0, b=0):
+        self.lines.append(f"AT {offset} {op} {a:x} {b:x}")
+
+    def step(self, op, a=0, b=0):
+        self.lines.append(f"{op} {a:x} {b:x}")
+
+    def expect(self, pin, value):
+        self.lines.append(f"EXPECT {pin} {value:x}")
+
+    def status(self, field, index, value):
+        self.lines.append(f"STATUS {field} {index} {value:x}")
+
+    def text(self):
+        return "\n".join(self.lines) + "\n"
+
+
+def sext18(value):
+    value &= 0x3FFFF
+    return value | 0xFFFC0000 if value & 0x20000 else value
+
+
+def case_reset_and_access(s):
+    regs = register_map(s.build)
+
+    # Read every reset value, NI and unmapped offset
+    s.mark("reset values")
+    for offset, _, reset, mask in regs:
+        s.r(offset, reset & mask)
+    for offset in NOT_IMPLEMENTED + UNMAPPED:
+        s.r(offset, 0, err=1)
+    for offset in NOT_IMPLEMENTED + UNMAPPED:
+        s.w(offset, 0xFFFFFFFF, err=1)
+    s.r(SYMBOL_COUNT, 0)
+    s.r(0x001, 0x48440001)
+    s.r(0x003, 0x48440001)
+
+    # Write ones, zeros and a pattern into every RW register and back to the reset value
+    s.mark("access types")
+    for offset, access, reset, mask in regs:
+        if access == "RW":
+            for pattern in (0xFFFFFFFF, 0x00000000, 0xA5A5A5A5, 0x5A5A5A5A):
+                s.w(offset, pattern)
+                s.r(offset, pattern & mask)
+            s.w(offset, reset)
+            s.r(offset, reset & mask)
+        else:
+            s.w(offset, 0xFFFFFFFF, err=1)
+            s.r(offset, reset & mask)
+
+    # Byte strobes
+    s.mark("byte strobes")
+    for offset in (COMMIT_COUNT, TIM_INC):
+        s.w(offset, 0)
+        s.w(offset, 0x11223344, strb=0x1)
+        s.r(offset, 0x00000044)
+        s.w(offset, 0x55667788, strb=0x6)
+        s.r(offset, 0x00667744)
+        s.w(offset, 0x99AABBCC, strb=0x8)
+        s.r(offset, 0x99667744)
+        s.w(offset, 0xFFFFFFFF, strb=0x0)
+        s.r(offset, 0x99667744)
+    s.w(TIM_INC, 0x75555555)
+    s.w(COMMIT_COUNT, 0)
+    s.w(FRONT_CTRL, 0xFFFFFFFF, strb=0x4)
+    s.r(FRONT_CTRL, (0x0A61A1C1 & ~0x00FF0000) | (0x00FF0000 & 0x0FF3F3F1))
+    s.w(FRONT_CTRL, 0x0A61A1C1)
+
+    # Action bits need their byte strobe
+    s.w(CTRL, CTRL_SRST, strb=0xE)
+    s.r(STATUS, 0, mask=0x4)
+    s.expect("dp_rst_n", 1)
+    s.w(CTRL, CTRL_START, strb=0x0)
+    s.r(STATUS, 0, mask=0x1)
+
+    # Status inputs reach their registers
+    s.mark("status registers")
+    values = {"agc_gain": (0x050, 0x1234, 0xFFFF), "iq_gain": (0x058, 0x8765, 0xFFFF),
+              "iq_phase": (0x060, 0x0F0F, 0xFFFF), "in_power": (0x068, 0x2ABCDEF, 0x3FFFFFF),
+              "car_freq": (0x190, 0x876543, 0xFFFFFF), "car_phase": (0x198, 0xFEDC, 0xFFFF),
+              "out_level": (OUT_LEVEL, 0x800, 0xFFF)}
+    for field, (base, value, mask) in values.items():
+        for p in range(2):
+            data = (value + p) & mask
+            s.status(field, p, data)
+            s.r(base + 4 * p, 0 if (s.small and p == 1) else data)
+            s.status(field, p, 0)
+    s.status("tim_integ", 0, 0x89ABCDEF)
+    s.r(0x088, 0x89ABCDEF)
+    s.status("tim_integ", 0, 0)
+    s.status("lock", 0, 3)
+    s.step("WAIT", 4)
+    s.r(STATUS, 0x100 if s.small else 0x300, mask=0x300)
+    s.status("lock", 0, 0)
+    s.step("WAIT", 4)
+    s.r(IRQ_STATUS, 0x30, mask=0x3FF)
+    s.w(IRQ_STATUS, 0x3FF)
+    s.step("COUNT", 0x12345678)
+    s.r(SYMBOL_COUNT, 0x12345678)
+    s.step("COUNT", 0)
+
+
+def case_irq_and_counters(s):
+    s.mark("counters and interrupts")
+
+    # Every counter counts its event and the summary follows
+    for index in range(32):
+        s.step("SAT", index, index + 1)
+    summary = 0
+    for index in range(32):
+        expected = 0 if (s.small and index in V_EVENTS) else index + 1
+        s.r(SAT_COUNT + 4 * index, expected)
+        if expected:
+            summary |= 1 << index
+    s.r(SAT_SUMMARY, summary)
+    s.r(IRQ_STATUS, IRQ_SAT | IRQ_OVF_H | (0 if s.small else IRQ_OVF_V), mask=0x3FF)
+
+    # Clear needs a strobe, and a clear meeting an event reads 1
+    s.w(SAT_COUNT + 4 * 8, 0, strb=0)
+    s.r(SAT_COUNT + 4 * 8, 9)
+    s.w(SAT_COUNT + 4 * 8, 0, strb=0x2)
+    s.r(SAT_COUNT + 4 * 8, 0)
+    s.at(1, "SAT", 8, 1)
+    s.w(SAT_COUNT + 4 * 8, 0xFFFFFFFF)
+    s.r(SAT_COUNT + 4 * 8, 1)
+    s.at(0, "SAT", 8, 1)
+    s.w(SAT_COUNT + 4 * 8, 0)
+    s.r(SAT_COUNT + 4 * 8, 0)
+    s.at(2, "SAT", 8, 1)
+    s.w(SAT_COUNT + 4 * 8, 0)
+    s.step("WAIT", 2)
+    s.r(SAT_COUNT + 4 * 8, 1)
+
+    # A long run of events counts exactly
+    s.w(SAT_COUNT + 4 * 9, 0)
+    s.step("SAT", 9, 100000)
+    s.r(SAT_COUNT + 4 * 9, 100000)
+    for index in range(32):
+        s.w(SAT_COUNT + 4 * index, 0)
+    s.r(SAT_SUMMARY, 0)
+
+    # W1C with and without a meeting event
+    s.w(IRQ_STATUS, 0x3FF)
+    s.r(IRQ_STATUS, 0)
+    s.step("SAT", OVF_OUT_H, 1)
+    s.r(IRQ_STATUS, IRQ_OVF_H | IRQ_SAT)
+    s.w(IRQ_STATUS, IRQ_OVF_H, strb=0x2)
+    s.r(IRQ_STATUS, IRQ_OVF_H | IRQ_SAT)
+    s.at(1, "SAT", OVF_OUT_H, 1)
+    s.w(IRQ_STATUS, IRQ_OVF_H)
+    s.r(IRQ_STATUS, IRQ_OVF_H | IRQ_SAT)
+    s.w(IRQ_STATUS, IRQ_OVF_H)
+    s.r(IRQ_STATUS, IRQ_SAT)
+    s.w(IRQ_STATUS, IRQ_SAT, strb=0x2)
+    s.r(IRQ_STATUS, 0)
+    s.w(SAT_COUNT + 4 * OVF_OUT_H, 0)
+
+    # Interrupt output follows status and enable
+    s.expect("irq", 0)
+    s.w(IRQ_ENABLE, IRQ_OVF_H)
+    s.expect("irq", 0)
+    s.step("SAT", OVF_OUT_H, 1)
+    s.step("WAIT", 2)
+    s.expect("irq", 1)
+    s.w(IRQ_ENABLE, 0)
+    s.step("WAIT", 2)
+    s.expect("irq", 0)
+    s.w(IRQ_STATUS, 0x3FF)
+    s.w(SAT_COUNT + 4 * OVF_OUT_H, 0)
+
+
+def case_commit(s):
+    s.mark("commit at the next symbol")
+    s.w(IRQ_STATUS, 0x3FF)
+    s.w(ORDER, 3)
+    s.expect("order", 0)
+    s.w(COMMIT, COMMIT_GO)
+    s.r(COMMIT, PENDING)
+    s.step("SLOT", 100)
+    s.expect("order", 3)
+    s.r(COMMIT, PENDING | TAGGED)
+    s.r(COMMIT_DONE, 100)
+    s.w(COMMIT, COMMIT_GO, err=1)
+    s.w(COMMIT_COUNT, 7, err=1)
+    s.r(COMMIT_COUNT, 0)
+    s.step("SLOT", 101)
+    s.r(COMMIT, PENDING | TAGGED)
+    s.step("TAGDONE")
+    s.r(COMMIT, 0)
+    s.r(IRQ_STATUS, IRQ_COMMIT_DONE)
+    s.w(IRQ_STATUS, IRQ_COMMIT_DONE)
+
+    s.mark("commit write meeting a slot start")
+    s.w(ORDER, 1)
+    s.at(1, "SLOTSTART", 102)
+    s.w(COMMIT, COMMIT_GO)
+    s.expect("order", 3)
+    s.step("WAIT", 3)
+    s.step("SLOT", 103)
+    s.expect("order", 1)
+    s.r(COMMIT_DONE, 103)
+    s.step("TAGDONE")
+    s.r(COMMIT, 0)
+
+    s.mark("commit at a count")
+    s.w(ORDER, 5)
+    s.w(COMMIT_COUNT, 200)
+    s.w(COMMIT, COMMIT_GO | COMMIT_AT)
+    for count in (197, 198, 199):
+        s.step("SLOT", count)
+        s.expect("order", 1)
+    s.r(COMMIT, PENDING | COMMIT_AT)
+    s.step("SLOT", 200)
+    s.expect("order", 5)
+    s.r(COMMIT, PENDING | TAGGED | COMMIT_AT)
+    s.r(COMMIT_DONE, 200)
+    s.step("TAGDONE")
+    s.r(COMMIT, COMMIT_AT)
+    s.r(IRQ_STATUS, IRQ_COMMIT_DONE)
+    s.w(IRQ_STATUS, 0x3FF)
+
+    s.mark("late commit")
+    s.w(ORDER, 2)
+    s.w(COMMIT_COUNT, 300)
+    s.w(COMMIT, COMMIT_GO | COMMIT_AT)
+    s.step("SLOT", 305)
+    s.expect("order", 2)
+    s.r(COMMIT, PENDING | TAGGED | LATE | COMMIT_AT)
+    s.r(COMMIT_DONE, 305)
+    s.r(IRQ_STATUS, IRQ_COMMIT_LATE)
+    s.step("TAGDONE")
+    s.r(COMMIT, LATE | COMMIT_AT)
+    s.r(IRQ_STATUS, IRQ_COMMIT_LATE | IRQ_COMMIT_DONE)
+    s.w(IRQ_STATUS, 0x3FF)
+
+    s.mark("commit across the count wrap")
+    s.w(ORDER, 4)
+    s.w(COMMIT_COUNT, 0xFFFFFFFE)
+    s.w(COMMIT, COMMIT_GO | COMMIT_AT)
+    s.r(COMMIT, PENDING | COMMIT_AT)
+    s.step("SLOT", 0x7FFFFFFE)
+    s.expect("order", 2)
+    s.step("SLOT", 0xFFFFFFFD)
+    s.expect("order", 2)
+    s.step("SLOT", 0x00000001)
+    s.expect("order", 4)
+    s.r(COMMIT, PENDING | TAGGED | LATE | COMMIT_AT)
+    s.r(COMMIT_DONE, 1)
+    s.step("TAGDONE")
+    s.w(IRQ_STATUS, 0x3FF)
+
+    s.mark("shadow writes around the commit slot")
+    s.w(COMMIT_COUNT, 400)
+    s.w(ORDER, 1)
+    s.w(COMMIT, COMMIT_GO | COMMIT_AT)
+    s.r(COMMIT, PENDING | COMMIT_AT)
+    s.w(ORDER, 3)
+    s.at(1, "SLOTSTART", 400)
+    s.w(ORDER, 0)
+    s.step("WAIT", 2)
+    s.expect("order", 3)
+    s.r(ORDER, 0)
+    s.step("TAGDONE")
+    s.w(COMMIT, COMMIT_GO)
+    s.r(COMMIT, PENDING)
+    s.step("SLOT", 401)
+    s.expect("order", 0)
+    s.r(COMMIT, PENDING | TAGGED)
+    s.step("TAGDONE")
+    s.r(COMMIT, 0)
+    s.w(IRQ_STATUS, 0x3FF)
+
+    s.mark("software reset ends a tagged commit, keeps an untagged one")
+    s.w(ORDER, 2)
+    s.w(COMMIT, COMMIT_GO)
+    s.step("SLOT", 500)
+    s.r(COMMIT, PENDING | TAGGED)
+    s.w(CTRL, CTRL_SRST)
+    s.srst_pulses.append(SRST_CYCLES)
+    s.r(COMMIT, 0)
+    s.r(IRQ_STATUS, IRQ_COMMIT_DONE)
+    s.w(IRQ_STATUS, 0x3FF)
+    s.step("WAIT", 10)
+    s.w(ORDER, 1)
+    s.w(COMMIT_COUNT, 600)
+    s.w(COMMIT, COMMIT_GO | COMMIT_AT)
+    s.w(CTRL, CTRL_SRST)
+    s.srst_pulses.append(SRST_CYCLES)
+    s.r(COMMIT, PENDING | COMMIT_AT)
+    s.r(IRQ_STATUS, 0)
+    s.step("WAIT", 10)
+    s.step("SLOT", 600)
+    s.expect("order", 1)
+    s.r(COMMIT, PENDING | TAGGED | COMMIT_AT)
+    s.step("TAGDONE")
+    s.r(COMMIT, COMMIT_AT)
+    s.w(IRQ_STATUS, 0x3FF)
+
+    s.mark("software reset in the cycle of the commit slot")
+    s.w(ORDER, 3)
+    s.w(COMMIT, COMMIT_GO)
+    s.at(1, "SLOTSTART", 700)
+    s.w(CTRL, CTRL_SRST)
+    s.srst_pulses.append(SRST_CYCLES)
+    s.r(COMMIT, 0)
+    s.expect("order", 3)
+    s.r(IRQ_STATUS, IRQ_COMMIT_DONE)
+    s.w(IRQ_STATUS, 0x3FF)
+    s.step("WAIT", 10)
+
+
+def case_restart(s):
+    s.mark("restart action count")
+    s.w(CTRL, CTRL_RESTART)
+    s.r(STATUS, 0x8, mask=0xF)
+    s.w(CTRL, CTRL_RESTART)
+    s.step("SLOT", 1000)
+    s.r(ACTION_COUNT, 1001)
+    s.r(STATUS, 0, mask=0xF)
+    s.step("SLOT", 1001)
+    s.r(ACTION_COUNT, 1001)
+    s.at(1, "SLOTSTART", 1100)
+    s.w(CTRL, CTRL_RESTART)
+    s.r(STATUS, 0x8, mask=0xF)
+    s.r(ACTION_COUNT, 1001)
+    s.step("WAIT", 3)
+    s.step("SLOT", 1101)
+    s.r(ACTION_COUNT, 1102)
+    s.w(CTRL, CTRL_RESTART)
+    s.w(CTRL, CTRL_SRST)
+    s.srst_pulses.append(SRST_CYCLES)
+    s.r(STATUS, 0xC, mask=0xF)
+    s.step("WAIT", 10)
+    s.step("SLOT", 0)
+    s.r(ACTION_COUNT, 1)
+    s.r(STATUS, 0, mask=0xF)
+
+
+def case_software_reset(s):
+    s.mark("software reset timing")
+    s.w(CTRL, CTRL_START | CTRL_IDLE)
+    s.r(STATUS, 0x3, mask=0xF)
+    s.r(CTRL, CTRL_IDLE)
+    s.expect("idle", 1)
+    s.w(CTRL, CTRL_SRST | CTRL_IDLE)
+    s.srst_pulses.append(SRST_CYCLES)
+    for _ in range(SRST_CYCLES // 2):
+        s.r(STATUS, 0x6, mask=0xF)
+    s.expect("dp_rst_n", 1)
+    s.r(STATUS, 0x2, mask=0xF)
+    s.r(ID, 0x48440001)
+    s.r(CTRL, CTRL_IDLE)
+    s.w(CTRL, 0)
+    s.expect("idle", 0)
+
+    s.mark("software reset restarted by a second write")
+    s.w(CTRL, CTRL_SRST)
+    s.step("WAIT", 4)
+    s.w(CTRL, CTRL_SRST)
+    s.srst_pulses.append(14)
+    s.step("WAIT", SRST_CYCLES - 2)
+    s.expect("dp_rst_n", 0)
+    s.step("WAIT", 2)
+    s.expect("dp_rst_n", 1)
+
+    s.mark("start and stop in one write")
+    s.w(CTRL, CTRL_START | CTRL_STOP)
+    s.r(STATUS, 0, mask=0x1)
+    s.w(CTRL, CTRL_START | CTRL_SRST)
+    s.srst_pulses.append(SRST_CYCLES)
+    s.r(STATUS, 0, mask=0x1)
+    s.step("WAIT", 10)
+
+
+def case_taps(s):
+    s.mark("tap window")
+    ntaps, npath = s.ntaps, s.npath
+    last_path = npath - 1
+
+    # Write every tap of every path with auto increment
+    s.w(TAP_ADDR, 1 << 16)
+    expect = {}
+    for q in range(npath):
+        for k in range(ntaps):
+            re_part = ((q * 977 + k * 131) * 37) & 0x3FFFF
+            im_part = ((q * 613 + k * 71) * 53 + 0x20000) & 0x3FFFF
+            expect[(q, k)] = (re_part, im_part)
+            s.w(TAP_DATA_I, re_part | 0xFFF00000)
+            s.w(TAP_DATA_Q, im_part)
+    s.r(TAP_ADDR, 1 << 16)
+    for q in range(npath):
+        for k in range(ntaps):
+            s.lines.append(f"TAPCHECK {q:x} {k:x} {expect[(q, k)][0]:x} {expect[(q, k)][1]:x}")
+
+    # Read them back through the window
+    for q in range(npath):
+        for k in range(ntaps):
+            s.r(TAP_DATA_I, sext18(expect[(q, k)][0]))
+            s.r(TAP_DATA_Q, sext18(expect[(q, k)][1]))
+
+    # The stored imaginary part belongs to the read real part
+    s.w(TAP_ADDR, (last_path << 8) | 5)
+    s.r(TAP_DATA_I, sext18(expect[(last_path, 5)][0]))
+    s.lines.append(f"TAPSET {last_path:x} 5 1234 4321")
+    s.r(TAP_DATA_Q, sext18(expect[(last_path, 5)][1]))
+    s.r(TAP_DATA_I, 0x1234)
+    s.r(TAP_DATA_Q, 0x4321)
+    s.r(TAP_ADDR, (last_path << 8) | 5)
+
+    # Wrap of the index moves to the next path
+    s.w(TAP_ADDR, (1 << 16) | (last_path << 8) | (ntaps - 1))
+    s.r(TAP_DATA_I, sext18(expect[(last_path, ntaps - 1)][0]))
+    s.r(TAP_DATA_Q, sext18(expect[(last_path, ntaps - 1)][1]))
+    s.r(TAP_ADDR, 1 << 16)
+
+    # A write with no strobes does not advance the address
+    s.w(TAP_ADDR, (1 << 16) | 3)
+    s.w(TAP_DATA_Q, 0, strb=0)
+    s.r(TAP_ADDR, (1 << 16) | 3)
+    s.lines.append(f"TAPCHECK 0 3 {expect[(0, 3)][0]:x} {expect[(0, 3)][1]:x}")
+
+    # Refused writes while running and not frozen
+    s.mark("refused tap write")
+    s.w(TAP_ADDR, 7)
+    s.w(TAP_DATA_I, 0x11111)
+    s.w(CTRL, CTRL_START)
+    s.w(TAP_DATA_I, 0x22222)
+    s.w(TAP_DATA_Q, 0x33333, err=1)
+    s.lines.append(f"TAPCHECK 0 7 {expect[(0, 7)][0]:x} {expect[(0, 7)][1]:x}")
+    s.r(TAP_ADDR, 7)
+    s.w(EQ_FREEZE, 1)
+    s.w(TAP_DATA_Q, 0x33333, err=1)
+    s.w(COMMIT, COMMIT_GO)
+    s.step("SLOT", 2000)
+    s.step("TAGDONE")
+    s.w(TAP_DATA_Q, 0x33333)
+    s.lines.append("TAPCHECK 0 7 22222 33333")
+    if not s.small:
+        s.w(TAP_ADDR, (1 << 8) | 7)
+        s.w(TAP_DATA_I, 0x01010)
+        s.w(TAP_DATA_Q, 0x02020, err=1)
+        s.lines.append(f"TAPCHECK 1 7 {expect[(1, 7)][0]:x} {expect[(1, 7)][1]:x}")
+    s.w(CTRL, CTRL_STOP)
+    s.w(TAP_DATA_Q, 0x02020)
+    if not s.small:
+        s.lines.append("TAPCHECK 1 7 1010 2020")
+    s.w(EQ_FREEZE, 0)
+    s.w(COMMIT, COMMIT_GO)
+    s.step("SLOT", 2001)
+    s.step("TAGDONE")
+    s.w(IRQ_STATUS, 0x3FF)
+
+
+def case_hard_reset(s):
+    s.mark("hard reset with an access in the first cycle after")
+    s.w(ORDER, 5)
+    s.w(IRQ_ENABLE, 0x3FF)
+    s.step("SAT", OVF_OUT_H, 3)
+    s.step("HRST", 6)
+    s.r(ORDER, 0)
+    s.r(IRQ_ENABLE, 0)
+    s.r(SAT_COUNT + 4 * OVF_OUT_H, 0)
+    s.expect("irq", 0)
+    s.expect("order", 0)
+
+    s.mark("access phase in the first cycle after the reset")
+    s.w(ORDER, 2)
+    s.at(0, "HRST", 1)
+    s.r(ORDER, 0)
+    s.wait_lines[len(s.lines)] = 1
+    s.r(ORDER, 0)
+
+
+CASES = [case_reset_and_access, case_commit, case_restart, case_software_reset, case_taps,
+         case_hard_reset, case_irq_and_counters]
+
+
+def build_regs(build):
+    defines, sources = simrun.file_list(build)
+    extra = sorted(p.relative_to(simrun.ROOT).as_posix() for p in (simrun.ROOT / "rtl").glob("hd_regs_*.sv"))
+    extra = [e for e in extra if e not in sources]
+    srcs = ["rtl/hd_pkg.sv"] + extra + ["rtl/hd_regs.sv"] + TB_SOURCES
+
+    # Serialize the build, because parallel test workers share the build folder
+    simrun.BUILD.mkdir(parents=True, exist_ok=True)
+    with open(simrun.BUILD / f"tb_regs_{build}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        return simrun.build(f"tb_regs_{build}", "hd_regs_tb", srcs, defines)
+
+
+def check_log(script, log_text):
+    """Checks on the output record that the script steps cannot express."""
+    problems = []
+    hard_release = []
+    pulses = []
+    restarts = []
+    low_at = None
+    for line in log_text.splitlines():
+        words = line.split()
+        cycle = int(words[0])
+        if words[1] == "HRST_RELEASE":
+            hard_release.append(cycle)
+        elif words[1] == "DPRST":
+            if words[2] == "0":
+                low_at = cycle
+            elif low_at is not None:
+                pulses.append((low_at, cycle))
+                low_at = None
+        elif words[1] == "SLOT" and words[6] == "1":
+            restarts.append(int(words[2]))
+        elif words[1] == "RESTART":
+            problems.append(f"cycle {cycle}: restart pulse outside a slot start")
+        elif words[1] in ("R", "W"):
+            waits = int(words[words.index("waits") + 1])
+            line_no = int(words[words.index("line") + 1])
+            expected = script.wait_lines.get(line_no, 0)
+            if waits != expected:
+                problems.append(f"script line {line_no}: {waits} wait states, expected {expected}")
+
+    # Software reset pulses, leaving out those of a hard reset
+    soft = [end - start for start, end in pulses
+            if not any(start <= release + 2 and end >= release for release in hard_release)
+            and start > hard_release[0]]
+    if soft != script.srst_pulses:
+        problems.append(f"software reset lengths {soft}, expected {script.srst_pulses}")
+    if restarts != [1000, 1101, 0]:
+        problems.append(f"restarts issued at slot counts {restarts}, expected [1000, 1101, 0]")
+    return problems
+
+
+def run_logged(binary, plusargs, run_dir, seed=1, timeout=1800):
+    """Run like simrun.run, past failed assertions, keeping the whole log and printing a digest."""
+    cmd = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+           "+verilator+error+limit+10000000"] + list(plusargs)
+    result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            timeout=timeout, cwd=run_dir)
+    (run_dir / "sim.log").write_text(result.stdout)
+    seen = {}
+    for line in result.stdout.splitlines():
+        if "Assertion failed" in line:
+            key = line.split("Assertion failed in ")[-1]
+            seen[key] = seen.get(key, 0) + 1
+            if seen[key] > 3:
+                continue
+        print(line, flush=True)
+    for key, count in seen.items():
+        print(f"[sim] {count} failures of {key}", flush=True)
+    failed = result.returncode != 0 or "%Error" in result.stdout or seen
+    if failed:
+        raise AssertionError(f"simulation {binary.name} failed (exit {result.returncode}), log {run_dir / 'sim.log'}")
+    return result.stdout
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_regs(build):
+    print(f"[regs] building {build}", flush=True)
+    binary = build_regs(build)
+    script = Script(build)
+    for case in CASES:
+        case(script)
+    run_dir = simrun.BUILD / f"tb_regs_{build}" / "run"
+    run_dir.mkdir(parents=True, exist_ok=True)
+    (run_dir / "script.txt").write_text(script.text())
+    print(f"[regs] running {len(script.lines)} steps", flush=True)
+    failure = None
+    try:
+        out = run_logged(binary, [f"+script={run_dir / 'script.txt'}", f"+outdir={run_dir}"], run_dir)
+        if "REGS TB PASSED" not in out:
+            failure = "no pass line"
+    except AssertionError as error:
+        failure = str(error)
+    problems = check_log(script, (run_dir / "regs_log.txt").read_text())
+    for problem in problems:
+        print(f"[regs] {problem}", flush=True)
+    assert failure is None, failure
+    assert not problems
+
+
+@pytest.mark.slow
+def test_counter_saturation():
+    """One event held for 2^32 + 3 cycles leaves the counter at 2^32 - 1."""
+    binary = build_regs("large")
+    script = Script("large")
+    script.mark("counter saturation")
+    script.w(SAT_COUNT + 4 * 9, 0)
+    script.step("SAT", 9, (1 << 32) + 3)
+    script.r(SAT_COUNT + 4 * 9, 0xFFFFFFFF)
+    script.r(SAT_SUMMARY, 1 << 9, mask=1 << 9)
+    script.step("SAT", 9, 5)
+    script.r(SAT_COUNT + 4 * 9, 0xFFFFFFFF)
+    run_dir = simrun.BUILD / "tb_regs_large" / "saturation"
+    run_dir.mkdir(parents=True, exist_ok=True)
+    (run_dir / "script.txt").write_text(script.text())
+    print("[regs] holding one event for 2^32 + 3 cycles", flush=True)
+    out = simrun.run(binary, [f"+script={run_dir / 'script.txt'}", f"+outdir={run_dir}",
+                              f"+max_kcycles={((1 << 32) >> 10) + 1000}"], timeout=7200, cwd=run_dir)
+    assert "REGS TB PASSED" in out

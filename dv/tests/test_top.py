@@ -1,0 +1,800 @@
+"""Top-level tests of the whole demodulator against the bit-true chain model"""
+
+import copy
+import fcntl
+import os
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+import simrun  # noqa: E402
+from hd_model import adapt, chain, channel, floatchain, out  # noqa: E402
+
+TB_SOURCES = ["dv/tb/hd_apb_bfm.sv", "dv/tb/hd_tx_bfm.sv", "dv/tb/hd_chan_bfm.sv",
+              "dv/tb/hd_axis_sink_bfm.sv", "dv/tb/hd_tb.sv"]
+SAMPLE_RATE = 480e6
+
+# Register offsets and fields
+CTRL, STATUS, COMMIT, COMMIT_COUNT, COMMIT_DONE, ACTION_COUNT = 0x008, 0x00C, 0x010, 0x014, 0x018, 0x01C
+IRQ_STATUS = 0x024
+FRONT_CTRL, AGC_TARGET, TIM_CTRL, TIM_INC = 0x040, 0x044, 0x080, 0x084
+EQ_CTRL, EQ_FREEZE, TAP_ADDR, TAP_DATA_I, TAP_DATA_Q = 0x100, 0x104, 0x120, 0x124, 0x128
+CAR_CTRL, CAR_GAIN, CAR_FREQ_INIT, ORDER, LLR_SCALE = 0x180, 0x184, 0x18C, 0x1C0, 0x1C4
+SAT_COUNT = 0x400
+OVF_OUT = (30, 31)
+CTRL_SRST, CTRL_RESTART = 1 << 2, 1 << 6
+PENDING = 1 << 8
+ID_VALUE = 0x48440001
+
+
+class Build:
+    def __init__(self, name):
+        self.name = name
+        self.small = name == "small"
+        self.npol = 1 if self.small else 2
+        self.npath = self.npol * self.npol
+        self.ntaps = 32 if self.small else 64
+        self.max_order = 4 if self.small else 5
+        self.undefined = self.ntaps // 2 - 1
+
+
+def reset_cfg(build):
+    """Committed set after a hard reset, from the reset values of the register map."""
+    return {
+        "front": {"dc_en": 1, "dc_shift": 12, "iq_en": 1, "iq_ovr": 0, "iq_step": 10, "iq_gain_ovr": 0,
+                  "iq_phase_ovr": 0, "agc_en": 1, "agc_freeze": 0, "agc_win": 6, "agc_step": 10,
+                  "agc_target": 0x400000},
+        "timing": {"inc": 0x75555555, "loop_en": 1, "freeze": 0, "kp": (1, 2), "ki": (1, 10)},
+        "adapt": {"init_mode": 0, "center": 16 if build.small else 32},
+        "carrier": {"loop_en": 1, "freeze": 0, "kp": (1, 0), "ki": (1, 7), "freq_init": 0},
+        "slicer": {"order": 0, "llr_scale": [4096] * 6},
+    }
+
+
+def increment(baud):
+    return int(round(2 ** 32 * 2 * baud / SAMPLE_RATE))
+
+
+def run_cfg(build, baud, order=0, carrier_loop=1, freq_init=0):
+    """Committed set used by the tests: loops tuned for the symbol rate, LLR scale 4096."""
+    cfg = reset_cfg(build)
+
+    # Scale the timing gains with the increment to keep the loop bandwidth in symbols
+    octaves = int(round(np.log2(110e6 / baud)))
+    cfg["timing"].update({"inc": increment(baud), "kp": (1, octaves), "ki": (1, 10 + octaves)})
+    cfg["carrier"].update({"loop_en": carrier_loop, "kp": (4, 1), "ki": (13, 9), "freq_init": freq_init})
+    cfg["slicer"].update({"order": order, "llr_scale": [4096] * 6})
+    return cfg
+
+
+def register_writes(cfg):
+    """Shadow register writes that hold a committed set."""
+    front, timing, carrier = cfg["front"], cfg["timing"], cfg["carrier"]
+    slicer, eq = cfg["slicer"], cfg["adapt"]
+    writes = [
+        (FRONT_CTRL, front["dc_en"] | front["dc_shift"] << 4 | front["iq_en"] << 8 | front["iq_ovr"] << 9
+         | front["iq_step"] << 12 | front["agc_en"] << 16 | front["agc_freeze"] << 17
+         | front["agc_win"] << 20 | front["agc_step"] << 24),
+        (AGC_TARGET, front["agc_target"]),
+        (0x048, front["iq_gain_ovr"] & 0xFFFF),
+        (0x04C, front["iq_phase_ovr"] & 0xFFFF),
+        (TIM_CTRL, timing["loop_en"] | timing["freeze"] << 1 | timing["kp"][0] << 8 | timing["kp"][1] << 12
+         | timing["ki"][0] << 20 | timing["ki"][1] << 24),
+        (TIM_INC, timing["inc"]),
+        (EQ_CTRL, eq["init_mode"] << 4 | eq["center"] << 8),
+        (CAR_CTRL, carrier["loop_en"] | carrier["freeze"] << 1),
+        (CAR_GAIN, carrier["kp"][0] | carrier["kp"][1] << 4 | carrier["ki"][0] << 16 | carrier["ki"][1] << 20),
+        (CAR_FREQ_INIT, carrier["freq_init"] & 0xFFFFFF),
+        (ORDER, slicer["order"]),
+    ]
+    writes += [(LLR_SCALE + 4 * k, value) for k, value in enumerate(slicer["llr_scale"])]
+    return writes
+
+
+class TopRun:
+    """One simulation: plusargs, the host script, and the records it leaves."""
+
+    def __init__(self, name, build, baud, ppm=0.0, order=0, esn0=30.0, cfo=0.0, seed=1):
+        self.name = name
+        self.build = build
+        self.baud = baud
+        self.lines = []
+        self.plusargs = {"baud": baud, "ppm": ppm, "order": order, "esn0": esn0, "cfo": cfo,
+                         "amplitude": 1500.0, "pn_length": 23}
+        self.flags = ["mute"]
+        if os.environ.get("HD_DUMP_STAGES"):
+            self.flags.append("dump_stages")
+        self.seed = seed
+        self.max_cycles = 2_000_000
+
+    # Script steps
+    def add(self, *words):
+        """One script line; the testbench reads every number as hexadecimal."""
+        self.lines.append(" ".join(f"{word:x}" if isinstance(word, int) else str(word) for word in words))
+
+    def w(self, addr, data, strb=0xF, err=0):
+        self.add("W", f"{addr:03x}", f"{data & 0xFFFFFFFF:08x}", f"{strb:x}", err)
+
+    def r(self, addr, expect, mask=0xFFFFFFFF):
+        self.add("R", f"{addr:03x}", f"{expect & 0xFFFFFFFF:08x}", f"{mask:08x}")
+
+    def d(self, addr):
+        self.add("D", f"{addr:03x}")
+
+    def mark(self, text):
+        self.add("MARK", text)
+
+    def program(self, cfg):
+        for addr, value in register_writes(cfg):
+            self.w(addr, value)
+
+    def load_taps(self, taps):
+        self.w(TAP_ADDR, 1 << 16)
+        for path in range(self.build.npath):
+            for k in range(self.build.ntaps):
+                value = taps[path, k]
+                self.w(TAP_DATA_I, int(value.real) & 0x3FFFF)
+                self.w(TAP_DATA_Q, int(value.imag) & 0x3FFFF)
+
+    def read_taps(self):
+        self.w(TAP_ADDR, 1 << 16)
+        for _ in range(self.build.npath * self.build.ntaps):
+            self.d(TAP_DATA_I)
+            self.d(TAP_DATA_Q)
+
+    def commit_wait(self, at=None):
+        if at is None:
+            self.w(COMMIT, 1)
+        else:
+            self.w(COMMIT_COUNT, at)
+            self.w(COMMIT, 3)
+        self.add("POLL", f"{COMMIT:03x}", f"{PENDING:08x}", "00000000")
+        self.d(COMMIT_DONE)
+
+    def preamble(self, cfg, taps, zero_cycles=None):
+        """Configure while the input is muted, then start the stream with a software reset.
+
+        The muted input fills every delay line with zeros, so the first symbols after the reset
+        match a model that starts from empty lines.
+        """
+        self.mark("configure")
+        self.r(0x000, ID_VALUE)
+        self.program(cfg)
+        self.load_taps(taps)
+        self.commit_wait()
+        if zero_cycles is None:
+            zero_cycles = int(2 * (self.build.ntaps + 24) * SAMPLE_RATE / self.baud) + 400
+        self.add("WAIT", zero_cycles)
+        self.mark("start")
+        self.add("MUTE", 0)
+        self.add("SRST")
+        self.add("DPWAIT")
+        self.r(0x000, ID_VALUE)
+
+    def wait_symbols(self, count):
+        self.add("WAIT", int(count * SAMPLE_RATE / self.baud) + 1)
+
+    def finish(self):
+        for pol in range(self.build.npol):
+            self.d(SAT_COUNT + 4 * OVF_OUT[pol])
+        self.d(COMMIT)
+
+    # Simulation
+    def band_limit_noise(self, run_dir):
+        """Limit the noise to the channel band, as the tuner filter in front of the converter does."""
+        path = run_dir / "noise_filter.txt"
+        channel.write_noise_filter(path, channel.noise_filter(1.5 * self.baud))
+        self.plusargs["noise_filter"] = path
+
+    def run(self):
+        binary = build_top(self.build.name)
+        run_dir = simrun.BUILD / f"tb_top_{self.build.name}" / self.name
+        run_dir.mkdir(parents=True, exist_ok=True)
+        if self.baud < 50e6:
+            self.band_limit_noise(run_dir)
+        (run_dir / "script.txt").write_text("\n".join(self.lines) + "\n")
+        args = [f"+{key}={value}" for key, value in self.plusargs.items()]
+        args += [f"+{flag}" for flag in self.flags]
+        args += [f"+script={run_dir / 'script.txt'}", f"+outdir={run_dir}", f"+max_cycles={self.max_cycles}"]
+        print(f"[top] {self.name}: simulating {self.build.name} build at {self.baud / 1e6:g} Mbaud", flush=True)
+        start = time.time()
+        cmd = [str(binary), f"+verilator+seed+{self.seed}", "+verilator+rand+reset+2",
+               "+verilator+error+limit+1000"] + args
+        result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                timeout=1800, cwd=run_dir)
+        (run_dir / "sim.log").write_text(result.stdout)
+        lines = result.stdout.splitlines()
+        for line in lines:
+            if line.startswith("TB") or "Error" in line or "ERROR" in line:
+                print(f"[top]   {line}", flush=True)
+        print(f"[top] {self.name}: {time.time() - start:.1f} s, exit {result.returncode}", flush=True)
+        if result.returncode != 0 and "TB:" not in result.stdout:
+            print(result.stdout[-3000:], flush=True)
+            raise AssertionError(f"{self.name}: simulation did not start (exit {result.returncode})")
+        return Records(run_dir, self.build, result)
+
+
+class Records:
+    """Parsed records of one run."""
+
+    def __init__(self, run_dir, build, result):
+        self.dir = run_dir
+        self.build = build
+        self.stdout = result.stdout
+        self.passed = result.returncode == 0 and "TB PASSED" in result.stdout and "%Error" not in result.stdout
+        converters = {3 + 2 * p + 1: (lambda text: int(text, 16)) for p in range(build.npol)}
+        table = np.loadtxt(run_dir / "input.txt", dtype=np.int64, ndmin=2, converters=converters)
+        self.cycle = table[:, 0]
+        self.rst = table[:, 1]
+        self.dp = table[:, 2]
+        self.valid = np.stack([table[:, 3 + 2 * p] for p in range(build.npol)])
+        words = np.stack([table[:, 4 + 2 * p] for p in range(build.npol)])
+        self.re = ((words & 0x3FFF) ^ 0x2000) - 0x2000
+        self.im = (((words >> 16) & 0x3FFF) ^ 0x2000) - 0x2000
+        self.beats = [self._beats(run_dir / f"beats_{'hv'[p]}.txt") for p in range(build.npol)]
+        self.events = [line.split(" ", 1) for line in (run_dir / "events.txt").read_text().splitlines()]
+        self.apb = [line.split() for line in (run_dir / "apb.txt").read_text().splitlines()]
+
+    @staticmethod
+    def _beats(path):
+        beats = []
+        for line in path.read_text().splitlines():
+            if line.startswith("#"):
+                continue
+            cycle, tdata, tuser = line.split()
+            beats.append((int(cycle), int(tdata, 16), int(tuser, 16)))
+        return beats
+
+    def segments(self):
+        """(start row, end row) of every stretch with the datapath out of reset."""
+        spans = []
+        start = None
+        for row in range(self.dp.size):
+            if self.dp[row] and start is None and row > 0 and not self.dp[row - 1]:
+                start = row
+            elif not self.dp[row] and start is not None:
+                spans.append((start, row))
+                start = None
+        if start is not None:
+            spans.append((start, self.dp.size))
+        return spans
+
+    def reads(self, addr):
+        return [int(words[2], 16) for words in self.apb if int(words[1], 16) == addr]
+
+    def event_values(self, name):
+        return [(int(cycle), text) for cycle, text in self.events if text.startswith(name)]
+
+
+def beat_segments(beats):
+    """Split a beat list where the count sequence restarts after a reset."""
+    groups = [[]]
+    last = None
+    for beat in beats:
+        count = beat[2] & 0xFFFFFFFF
+        if last is not None and count <= last and count < 0x80000000 and last - count < 0x80000000:
+            groups.append([])
+        groups[-1].append(beat)
+        last = count
+    return groups
+
+
+def model_segment(records, span, cfg, taps, actions=None):
+    """Bit-true model of one stretch between resets.
+
+    Every stretch starts from empty equalizer lines. After the muted start this follows from the
+    zeros in the lines. After a reset in mid-traffic the datapath description leaves the line
+    content undefined, and the block was seen to restart from an empty line, so the comparison also
+    covers the first symbols after each reset and the carrier loop that they feed.
+    """
+    start, end = span
+    re = records.re[:, start:end]
+    im = records.im[:, start:end]
+    valid = records.valid[:, start:end].astype(bool)
+    t0 = time.time()
+    result = chain.run(re, im, valid, cfg, taps, actions=actions, build=records.build.name)
+    print(f"[top]   model: {end - start} samples, {len(result['tuser'][0])} symbols, {time.time() - t0:.1f} s",
+          flush=True)
+    return result
+
+
+def compare(result, beats, label, skip_below=0, require=100):
+    """Compare beats with the model by count; returns the number compared."""
+    compared = 0
+    mismatches = []
+    tdata = result["tdata"]
+    tuser = result["tuser"]
+    for pol, pol_beats in enumerate(beats):
+        for cycle, data, user in pol_beats:
+            count = user & 0xFFFFFFFF
+            if count < skip_below:
+                continue
+            if count >= len(tdata[pol]):
+                mismatches.append(f"pol {pol} count {count} beyond the model's {len(tdata[pol])} symbols")
+                continue
+            want_user = tuser[pol][count]
+            if data != tdata[pol][count] or (user & ~(1 << 36)) != want_user:
+                mismatches.append(
+                    f"pol {pol} count {count} cycle {cycle}: tdata {data:018x} tuser {user:010x}, "
+                    f"model tdata {tdata[pol][count]:018x} tuser {want_user:010x}")
+            compared += 1
+    print(f"[top]   {label}: {compared} beats compared, {len(mismatches)} mismatches", flush=True)
+    for text in mismatches[:8]:
+        print(f"[top]     {text}", flush=True)
+    assert compared >= require, f"{label}: only {compared} beats compared"
+    assert not mismatches, f"{label}: {len(mismatches)} beats differ from the model"
+    return compared
+
+
+def mer_report(result, label, records=None, span=None, cfg=None, taps=None, actions=None):
+    """MER of the bit-true decisions over the second half, and of the float chain."""
+    loop = result["carrier"]
+    values = []
+    for pol in range(len(loop["z_re"])):
+        z = loop["z_re"][pol] + 1j * loop["z_im"][pol]
+        d = loop["d_re"][pol] + 1j * loop["d_im"][pol]
+        half = z.size // 2
+        error = np.mean(np.abs(z[half:] - d[half:]) ** 2)
+        values.append(10 * np.log10(np.mean(np.abs(d[half:]) ** 2) / max(error, 1e-9)))
+    text = ", ".join(f"{v:.1f} dB" for v in values)
+    if records is not None:
+        start, end = span
+        flt = floatchain.run(records.re[:, start:end], records.im[:, start:end],
+                             records.valid[:, start:end].astype(bool), cfg, taps, actions=actions,
+                             build=records.build.name, switch_cycle=result["switch_cycle"])
+        text += "; float chain " + ", ".join(f"{v:.1f} dB" for v in flt["mer_db"])
+    print(f"[top]   {label}: MER from decisions {text}", flush=True)
+    return values
+
+
+_BUILT = {}
+
+
+def build_top(name):
+    if name not in _BUILT:
+        defines, sources = simrun.file_list(name)
+        listed = set(sources)
+        extra = sorted(p.relative_to(simrun.ROOT).as_posix() for p in (simrun.ROOT / "rtl").glob("hd_*_*.sv"))
+        extra = [e for e in extra if e not in listed]
+        if extra:
+            print(f"[top] adding unit parts missing from the file list: {' '.join(extra)}", flush=True)
+        srcs = sources[:-1] + extra + [sources[-1]] + TB_SOURCES
+        print(f"[top] building the {name} testbench", flush=True)
+
+        # Serialize the build, because parallel test workers share the build folder
+        simrun.BUILD.mkdir(parents=True, exist_ok=True)
+        with open(simrun.BUILD / f"tb_top_{name}.lock", "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            _BUILT[name] = simrun.build(f"tb_top_{name}", "hd_tb", srcs, defines)
+    return _BUILT[name]
+
+
+def centre_taps(build, scale=1.0):
+    taps = np.zeros((build.npath, build.ntaps), complex)
+    centre = build.ntaps // 2
+    matched = channel.matched_taps(build.ntaps, centre, gain=scale)
+    taps[0] = matched
+    if build.npath > 1:
+        taps[3] = matched
+    return taps
+
+
+def random_taps(build, rng, scale=3000):
+    values = rng.integers(-scale, scale + 1, size=(build.npath, build.ntaps, 2))
+    taps = values[..., 0] + 1j * values[..., 1]
+    centre = build.ntaps // 2
+    taps[0, centre] += 1 << 14
+    if build.npath > 1:
+        taps[3, centre] += 1 << 14
+    return taps
+
+
+def check_invariants(records):
+    assert records.passed, f"testbench reported a failure, see {records.dir / 'sim.log'}"
+
+
+def drops_from_beats(beats):
+    total = 0
+    for group in beat_segments(beats):
+        last = None
+        for _, _, user in group:
+            count = user & 0xFFFFFFFF
+            if user >> 36 & 1:
+                total += count - (last + 1 if last is not None else 0)
+            last = count
+    return total
+
+
+def the_build(name):
+    return Build(name)
+
+
+# QPSK at three symbol rates with clock and carrier offsets
+
+QPSK_CASES = [("large", 110e6, 200.0), ("large", 28e6, -200.0), ("large", 6e6, 200.0),
+              ("small", 110e6, 200.0)]
+
+
+@pytest.mark.parametrize("build_name,baud,ppm", QPSK_CASES, ids=["110M", "28M", "6M", "small_110M"])
+def test_qpsk_rates(build_name, baud, ppm):
+    build = Build(build_name)
+    nsym = 3000 if baud > 10e6 else 1500
+    sim = TopRun(f"qpsk_{int(baud / 1e6)}M", build, baud, ppm=ppm, order=0, esn0=25.0, cfo=2000.0)
+    cfg = run_cfg(build, baud, order=0)
+    taps = centre_taps(build)
+    sim.preamble(cfg, taps)
+    sim.wait_symbols(nsym)
+    sim.finish()
+    records = sim.run()
+    spans = records.segments()
+    print(f"[top]   segments {spans}", flush=True)
+    result = model_segment(records, spans[-1], cfg, taps)
+    groups = beat_segments(records.beats[0])
+    beats = [beat_segments(b)[-1] for b in records.beats]
+    compare(result, beats, "QPSK beats", require=nsym // 2)
+    mer = mer_report(result, "QPSK", records, spans[-1], cfg, taps)
+    check_invariants(records)
+    assert len(groups) >= 1
+    assert min(mer) > 12.0, f"MER {mer} too low for QPSK at Es/N0 25 dB"
+
+
+# Every order on a flat channel
+
+@pytest.mark.parametrize("build_name", ["large", "small"])
+def test_every_order(build_name):
+    build = Build(build_name)
+    for order in range(6):
+        tx_order = min(order, build.max_order)
+        sim = TopRun(f"order_{order}", build, 110e6, order=tx_order, esn0=40.0)
+        cfg = run_cfg(build, 110e6, order=order)
+        taps = centre_taps(build)
+        sim.preamble(cfg, taps)
+        sim.wait_symbols(1200)
+        sim.finish()
+        records = sim.run()
+        spans = records.segments()
+        result = model_segment(records, spans[-1], cfg, taps)
+        beats = [beat_segments(b)[-1] for b in records.beats]
+        compare(result, beats, f"order code {order}", require=600)
+        expected = min(order, build.max_order)
+        orders = {beat[2] >> 32 & 7 for pol in beats for beat in pol}
+        assert orders == {expected}, f"TUSER order {orders}, expected {expected}"
+        mer_report(result, f"order code {order}")
+        check_invariants(records)
+
+
+# Backpressure, overflow and an order change at a count taken from TUSER
+
+def test_backpressure_order_change():
+    build = Build("large")
+    baud = 110e6
+    sim = TopRun("backpressure", build, baud, order=5, esn0=40.0)
+    cfg = run_cfg(build, baud, order=5)
+    taps = centre_taps(build)
+    sim.preamble(cfg, taps)
+    sim.mark("random ready with long stalls")
+    sim.add("READY", 0, 600, 2, 200, 4000)
+    sim.add("READY", 1, 500, 1, 100, 6000)
+    sim.wait_symbols(6000)
+    sim.mark("moderate ready, order change at a count from TUSER")
+    sim.add("READY", 0, 700, 0, 1, 1)
+    sim.add("READY", 1, 700, 0, 1, 1)
+    sim.wait_symbols(3000)
+    sim.w(ORDER, 0)
+    sim.add("WCOUNT", f"{COMMIT_COUNT:03x}", 2600)
+    sim.w(COMMIT, 3)
+    sim.add("POLL", f"{COMMIT:03x}", f"{PENDING:08x}", "00000000")
+    sim.d(COMMIT_DONE)
+    sim.d(COMMIT)
+    sim.wait_symbols(2000)
+    sim.add("READY", 0, 1000, 0, 1, 1)
+    sim.add("READY", 1, 1000, 0, 1, 1)
+    sim.wait_symbols(3000)
+    sim.finish()
+    sim.max_cycles = 4_000_000
+    records = sim.run()
+    spans = records.segments()
+
+    # Commit target from the count seen in TUSER
+    base = [text for _, text in records.event_values("WCOUNT")]
+    assert base, "no WCOUNT event"
+    target = int(base[0].split()[2]) + 2600
+    done = records.reads(COMMIT_DONE)[-1]
+    commit_state = records.reads(COMMIT)[0]
+    print(f"[top]   commit target {target}, COMMIT_DONE {done}, COMMIT 0x{commit_state:08x}", flush=True)
+    actions = [("commit", target, {"slicer": {"order": 0}})]
+    result = model_segment(records, spans[-1], cfg, taps, actions=actions)
+    beats = [beat_segments(b)[-1] for b in records.beats]
+    compare(result, beats, "backpressure beats", require=4000)
+
+    # Order switches exactly at the target
+    for pol, pol_beats in enumerate(beats):
+        first_qpsk = next((b for b in pol_beats if (b[2] >> 32 & 7) == 0), None)
+        assert first_qpsk is not None, f"pol {pol}: no QPSK beat"
+        assert first_qpsk[2] & 0xFFFFFFFF == target, \
+            f"pol {pol}: first QPSK beat has count {first_qpsk[2] & 0xFFFFFFFF}, expected {target}"
+        assert all((b[2] >> 32 & 7) == 5 for b in pol_beats if (b[2] & 0xFFFFFFFF) < target)
+
+    # Drops seen in TUSER equal the overflow counters, and some drops happened
+    for pol in range(build.npol):
+        counted = records.reads(SAT_COUNT + 4 * OVF_OUT[pol])[-1]
+        seen = drops_from_beats(records.beats[pol])
+        gaps = sum(1 for b in records.beats[pol] if b[2] >> 36 & 1)
+        print(f"[top]   pol {pol}: {seen} drops in {gaps} gaps, counter {counted}", flush=True)
+        assert seen == counted
+        assert gaps > 0, "the stalls caused no overflow"
+    assert done == target
+    check_invariants(records)
+
+
+# Resets in mid-traffic
+
+def test_resets_mid_traffic():
+    build = Build("large")
+    baud = 110e6
+    rng = np.random.default_rng(7)
+    sim = TopRun("resets", build, baud, order=0, esn0=30.0)
+    cfg = run_cfg(build, baud, order=0)
+    taps = random_taps(build, rng)
+    sim.preamble(cfg, taps)
+    sim.add("READY", 0, 800, 0, 1, 1)
+    sim.wait_symbols(1500)
+
+    sim.mark("software reset in mid-traffic")
+    sim.add("SRST")
+    sim.add("DPWAIT")
+    sim.r(0x000, ID_VALUE)
+    sim.r(ORDER, 0)
+    sim.wait_symbols(1500)
+
+    sim.mark("hard reset in mid-traffic")
+    sim.add("HRST", 20)
+    sim.r(0x000, ID_VALUE)
+    sim.r(TIM_INC, 0x75555555)
+    sim.r(TIM_CTRL, 0x0A102101)
+    sim.r(STATUS, 0, 0xF)
+    sim.wait_symbols(800)
+    sim.read_taps()
+    sim.wait_symbols(800)
+    sim.finish()
+    records = sim.run()
+    spans = records.segments()[1:]
+    print(f"[top]   segments {spans}", flush=True)
+    assert len(spans) == 3, f"expected three datapath segments after the start, found {len(spans)}"
+    groups = [beat_segments(b)[-3:] for b in records.beats]
+
+    # Taps survive both resets
+    words = records.reads(TAP_DATA_I), records.reads(TAP_DATA_Q)
+    read = np.array([((i ^ 0x80000000) - 0x80000000) + 1j * ((q ^ 0x80000000) - 0x80000000)
+                     for i, q in zip(*words)]).reshape(build.npath, build.ntaps)
+    assert np.array_equal(read, taps), "taps read back after the resets differ from the taps loaded"
+
+    # First segment from zero lines, then each reset continues from the line left behind
+    first = model_segment(records, spans[0], cfg, taps)
+    compare(first, [g[0] for g in groups], "before the software reset", require=1000)
+    second = model_segment(records, spans[1], cfg, taps)
+    compare(second, [g[1] for g in groups], "after the software reset", require=1000)
+    third = model_segment(records, spans[2], reset_cfg(build), taps)
+    compare(third, [g[-1] for g in groups], "after the hard reset", require=1000)
+    for pol in range(build.npol):
+        assert groups[pol][1][0][2] & 0xFFFFFFFF in (0,) or groups[pol][1][0][2] >> 36 & 1
+    check_invariants(records)
+
+
+def test_srst_in_commit_flight():
+    build = Build("large")
+    baud = 110e6
+    sim = TopRun("commit_flight", build, baud, order=1, esn0=35.0)
+    set_a = run_cfg(build, baud, order=1)
+    set_b = copy.deepcopy(set_a)
+    set_b["slicer"].update({"order": 2, "llr_scale": [4096, 3000, 5000, 4096, 4096, 4096]})
+    set_b["carrier"].update({"kp": (3, 1), "freq_init": 300})
+    taps = centre_taps(build)
+    sim.preamble(set_a, taps)
+    sim.wait_symbols(400)
+    sim.program(set_b)
+    sim.w(COMMIT, 1)
+    sim.add("FLIGHT")
+    sim.add("POLL", f"{COMMIT:03x}", f"{PENDING:08x}", "00000000")
+    sim.d(COMMIT_DONE)
+    sim.wait_symbols(300)
+    flight_guess = 60
+    sets = []
+    for delay in range(flight_guess):
+        new = set_b if delay % 2 == 0 else set_a
+        sim.program(new)
+        sim.w(COMMIT, 1)
+        sim.add("TAGSRST", delay)
+        sim.add("DPWAIT")
+        sim.r(COMMIT, 0, PENDING)
+        sim.d(COMMIT_DONE)
+        sim.wait_symbols(200)
+        sets.append(new)
+    sim.finish()
+    sim.max_cycles = 4_000_000
+    records = sim.run()
+    flights = [int(text.split()[1]) for _, text in records.event_values("TAG_FLIGHT")]
+    print(f"[top]   tag flight {flights} cycles, reset delays 0 to {flight_guess - 1}", flush=True)
+    assert flights and flights[0] + 3 <= flight_guess, "the delay sweep does not cover the tag flight"
+    spans = records.segments()[1:]
+    assert len(spans) == flight_guess + 1, f"{len(spans)} segments"
+    groups = [beat_segments(b)[-len(spans):] for b in records.beats]
+
+    # Each stretch starts on the committed set and ends with the tag of the next commit
+    done = records.reads(COMMIT_DONE)
+    actions = [("commit", done[1], set_b), ("commit", done[2], sets[0])]
+    result = model_segment(records, spans[0], set_a, taps, actions=actions)
+    compare(result, [g[0] for g in groups], "segment 0", require=300)
+    for index, new in enumerate(sets):
+        following = [("commit", done[3 + index], sets[index + 1])] if index + 1 < len(sets) else None
+        result = model_segment(records, spans[index + 1], new, taps, actions=following)
+        compare(result, [g[index + 1] for g in groups], f"reset {index} cycles after the tag", require=150)
+        limit = done[3 + index] if following else 1 << 32
+        orders = {b[2] >> 32 & 7 for g in groups for b in g[index + 1] if b[2] & 0xFFFFFFFF < limit}
+        assert orders == {new["slicer"]["order"]}, f"delay {index}: orders {orders}"
+    check_invariants(records)
+
+
+def test_srst_between_slots_6mbaud():
+    build = Build("large")
+    baud = 6e6
+    sim = TopRun("srst_between_slots", build, baud, order=0, esn0=30.0)
+    cfg = run_cfg(build, baud, order=0)
+    taps = centre_taps(build)
+    sim.preamble(cfg, taps)
+    sim.wait_symbols(400)
+    sim.add("SLOTSRST", 500, 20)
+    sim.add("DPWAIT")
+    sim.r(0x000, ID_VALUE)
+    sim.wait_symbols(600)
+    sim.finish()
+    records = sim.run()
+    spans = records.segments()[1:]
+    groups = [beat_segments(b)[-2:] for b in records.beats]
+    assert len(spans) == 2
+    first = model_segment(records, spans[0], cfg, taps)
+    compare(first, [g[0] for g in groups], "before the reset", require=300)
+    second = model_segment(records, spans[1], cfg, taps)
+    for pol in range(build.npol):
+        assert groups[pol][1][0][2] & 0xFFFFFFFF == 0, "output did not restart at count 0"
+    compare(second, [g[1] for g in groups], "after the reset between slots", require=400)
+    check_invariants(records)
+
+
+def long_stall(symbols, name):
+    build = Build("large")
+    baud = 110e6
+    sim = TopRun(name, build, baud, order=0, esn0=30.0)
+    cfg = run_cfg(build, baud, order=0)
+    taps = centre_taps(build)
+    sim.preamble(cfg, taps)
+    sim.wait_symbols(300)
+    sim.add("HOLD", 0, 1)
+    sim.add("HOLD", 1, 1)
+    sim.add("SNAPBEAT")
+    sim.wait_symbols(symbols)
+    sim.add("HOLD", 0, 0)
+    sim.add("HOLD", 1, 0)
+    sim.wait_symbols(3000)
+    sim.finish()
+    sim.max_cycles = int(symbols * SAMPLE_RATE / baud) + 2_000_000
+    records = sim.run()
+    spans = records.segments()
+    result = model_segment(records, spans[-1], cfg, taps)
+    beats = [beat_segments(b)[-1] for b in records.beats]
+    compare(result, beats, "stall beats", require=2000)
+    release = [cycle for cycle, text in records.event_values("HOLD") if text.split()[2] == "0"][0]
+    for pol in range(build.npol):
+        after = [b for b in beats[pol] if b[0] >= release]
+        gap_index = next(i for i, b in enumerate(after) if b[2] >> 36 & 1)
+        kept = after[:gap_index]
+        first = kept[0][2] & 0xFFFFFFFF
+        gap_count = after[gap_index][2] & 0xFFFFFFFF
+        drops = records.reads(SAT_COUNT + 4 * OVF_OUT[pol])[-1]
+        print(f"[top]   pol {pol}: kept {len(kept)} from count {first}, gap beat count {gap_count}, "
+              f"{drops} drops counted", flush=True)
+        assert len(kept) == 2048, "buffer did not keep exactly 2048 symbols"
+        assert [b[2] & 0xFFFFFFFF for b in kept] == list(range(first, first + 2048))
+        assert gap_count == first + 2048 + drops
+    check_invariants(records)
+
+
+def test_long_stall_reduced():
+    long_stall(6000, "stall_short")
+
+
+@pytest.mark.slow
+def test_long_stall_full():
+    long_stall(70000, "stall_full")
+
+
+def test_srst_with_offered_beat():
+    build = Build("large")
+    baud = 110e6
+    sim = TopRun("srst_offered", build, baud, order=0, esn0=30.0)
+    cfg = run_cfg(build, baud, order=0)
+    taps = centre_taps(build)
+    sim.preamble(cfg, taps)
+    sim.wait_symbols(300)
+    sim.add("HOLD", 0, 1)
+    sim.add("HOLD", 1, 1)
+    sim.wait_symbols(500)
+    sim.add("SNAPBEAT")
+    sim.add("SRST")
+    sim.add("DPWAIT")
+    sim.wait_symbols(300)
+    sim.add("HOLD", 0, 0)
+    sim.add("HOLD", 1, 0)
+    sim.wait_symbols(1000)
+    sim.finish()
+    records = sim.run()
+    spans = records.segments()
+    offers = [text.split() for _, text in records.event_values("OFFER")]
+    srst_cycle = records.event_values("SRST")[-1][0]
+    for pol in range(build.npol):
+        _, _, valid, tdata, tuser = offers[pol]
+        assert valid == "1", "no beat offered when the reset was written"
+        after = [b for b in records.beats[pol] if b[0] > srst_cycle]
+        assert after[0][1] == int(tdata, 16) and after[0][2] == int(tuser, 16), \
+            "the offered beat changed across the software reset"
+        assert after[1][2] & 0xFFFFFFFF == 0 and not after[1][2] >> 36 & 1, \
+            f"first new beat has count {after[1][2] & 0xFFFFFFFF}, expected 0 without gap"
+    spans = spans[1:]
+    first = model_segment(records, spans[0], cfg, taps)
+    second = model_segment(records, spans[1], cfg, taps)
+    groups = [beat_segments(b) for b in records.beats]
+    compare(second, [g[-1] for g in groups], "after the reset", require=1000)
+    check_invariants(records)
+
+
+def test_singular_restart_auto():
+    build = Build("large")
+    baud = 110e6
+    rng = np.random.default_rng(11)
+    sim = TopRun("singular_restart", build, baud, order=0, esn0=30.0)
+    cfg = run_cfg(build, baud, order=0)
+    centre = build.ntaps // 2
+    taps = np.zeros((4, build.ntaps), complex)
+    taps[0] = rng.integers(-300, 300, build.ntaps) + 1j * rng.integers(-300, 300, build.ntaps)
+    taps[1] = channel.matched_taps(build.ntaps, centre - 3) + 1j * rng.integers(-900, 900, build.ntaps)
+    taps[2] = rng.integers(-2000, 2000, build.ntaps) + 1j * rng.integers(-2000, 2000, build.ntaps)
+    taps[3] = channel.matched_taps(build.ntaps, centre + 1) + 1j * rng.integers(-900, 900, build.ntaps)
+    taps[3, 5] = -(1 << 17) + 1j * 7
+    taps[2, 9] = -(1 << 17) + 1j * 5
+    sim.preamble(cfg, taps)
+    sim.wait_symbols(200)
+    restart_cfg = copy.deepcopy(cfg)
+    restart_cfg["adapt"].update({"init_mode": 3, "center": centre - 2})
+    sim.w(EQ_CTRL, 3 << 4 | (centre - 2) << 8)
+    sim.commit_wait()
+    sim.wait_symbols(10)
+    sim.w(CTRL, CTRL_RESTART)
+    sim.add("POLL", f"{STATUS:03x}", "00000008", "00000000")
+    sim.d(ACTION_COUNT)
+    sim.read_taps()
+    sim.wait_symbols(500)
+    sim.finish()
+    records = sim.run()
+    expected = adapt.init_taps(taps, "auto", centre - 2, "large")
+    assert expected["mode"] == adapt.INIT_KEEP_V
+    words = records.reads(TAP_DATA_I), records.reads(TAP_DATA_Q)
+    read = np.array([((i ^ 0x80000000) - 0x80000000) + 1j * ((q ^ 0x80000000) - 0x80000000)
+                     for i, q in zip(*words)]).reshape(4, build.ntaps)
+    bad = np.argwhere(read != expected["taps"])
+    for path, k in bad[:8]:
+        print(f"[top]   tap {path}/{k}: read {read[path, k]}, model {expected['taps'][path, k]}", flush=True)
+    assert bad.size == 0, "taps after the INIT_AUTO restart differ from the model"
+    action = records.reads(ACTION_COUNT)[-1]
+    done = records.reads(COMMIT_DONE)
+    spans = records.segments()
+    actions = [("commit", done[-1], {"adapt": restart_cfg["adapt"]}), ("restart", action)]
+    result = model_segment(records, spans[-1], cfg, taps, actions=actions)
+    beats = [beat_segments(b)[-1] for b in records.beats]
+    compare(result, beats, "beats across the restart", require=500)
+    check_invariants(records)
