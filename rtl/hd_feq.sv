@@ -394,8 +394,13 @@ module hd_feq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       meta_level_r <= (META_PTR_W + 1)'(unsigned'(META_DEPTH)));
 
+  logic [LINE_PAIRS-1:0] filled_next;
+  logic filled_contiguous;
+  assign filled_next = filled_r + 1'b1;
+  assign filled_contiguous = (filled_r & filled_next) == '0;
+
   a_filled_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (filled_r & (filled_r + 1'b1)) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) filled_contiguous);
 
   a_tree_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
