@@ -2,7 +2,6 @@
 
 import hashlib
 import os
-import resource
 import subprocess
 import sys
 from pathlib import Path
@@ -60,17 +59,11 @@ def build(name, top, sources, defines=(), extra_args=(), threads=None):
     return binary
 
 
-def raise_stack():
-    """Lift the stack limit of a simulation child, whose evaluation of the full block is deep."""
-    _, hard = resource.getrlimit(resource.RLIMIT_STACK)
-    resource.setrlimit(resource.RLIMIT_STACK, (hard, hard))
-
-
 def run(binary, plusargs=(), seed=1, timeout=1800, cwd=None):
     """Run a built simulation with random initial state; return its stdout. Fails on a non-zero exit."""
     cmd = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + list(plusargs)
     result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                            timeout=timeout, cwd=cwd or binary.parent.parent, preexec_fn=raise_stack)
+                            timeout=timeout, cwd=cwd or binary.parent.parent)
     if result.returncode != 0 or "%Error" in result.stdout or "ASSERTION FAILED" in result.stdout.upper():
         sys.stdout.write(result.stdout[-6000:])
         raise AssertionError(f"simulation {binary.name} failed (exit {result.returncode})")

@@ -207,7 +207,7 @@ class TopRun:
         cmd = [str(binary), f"+verilator+seed+{self.seed}", "+verilator+rand+reset+2",
                "+verilator+error+limit+1000"] + args
         result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                timeout=1800, cwd=run_dir, preexec_fn=simrun.raise_stack)
+                                timeout=1800, cwd=run_dir)
         (run_dir / "sim.log").write_text(result.stdout)
         lines = result.stdout.splitlines()
         for line in lines:
