@@ -8,8 +8,21 @@ module hd_ram_sp #(
     input  logic                     i_ce,
     input  logic                     i_we,
     input  logic [$clog2(DEPTH)-1:0] i_addr,
-    input  logic [WIDTH-1:0]         i_wdata,
-    output logic [WIDTH-1:0]         o_rdata
+    input  logic [        WIDTH-1:0] i_wdata,
+    output logic [        WIDTH-1:0] o_rdata
 );
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  // Write, or read with one cycle latency
+  always_ff @(posedge i_clk) begin
+    if (i_ce) begin
+      if (i_we) begin
+        mem[i_addr] <= i_wdata;
+      end else begin
+        o_rdata <= mem[i_addr];
+      end
+    end
+  end
 
 endmodule
