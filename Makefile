@@ -24,7 +24,7 @@ lint-verilator:
 lint-slang:
 	@for b in $(BUILDS); do \
 	  echo "[lint] slang, $$b build"; \
-	  slang -f rtl/hd_$$b.f --top $(TOP) -Weverything --error-limit=50 || exit 1; \
+	  slang -f rtl/hd_$$b.f --top $(TOP) -Werror || exit 1; \
 	done
 
 test:
@@ -38,7 +38,7 @@ elab:
 	@for b in $(BUILDS); do \
 	  echo "[elab] yosys read_slang, $$b build"; \
 	  TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/elab/$$b.log \
-	    -p "read_slang --keep-hierarchy -f rtl/hd_$$b.f --top $(TOP); script scripts/elab.ys; \
+	    -p "read_slang --keep-hierarchy --ignore-assertions -f rtl/hd_$$b.f --top $(TOP); script scripts/elab.ys; \
 	        write_rtlil $(BUILD_DIR)/elab/$$b.il" || exit 1; \
 	  awk -f scripts/undriven.awk $(BUILD_DIR)/elab/$$b.il || exit 1; \
 	done

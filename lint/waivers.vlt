@@ -1,3 +1,14 @@
 `verilator_config
 
-// Lint waivers, each with its reason
+// Register offsets and build constants are used by software, the tests and units not built yet
+lint_off -rule UNUSEDPARAM -file "*hd_pkg.sv"
+
+// Acquisition and monitor configuration has no consumer until those units are built
+lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'cfg'*"
+
+// Both polarizations share one sample valid and one tag, so the V copies are not read
+lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'front_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'out_tag_done'*"
+
+// Trimming configuration has no consumer until trimming is built
+lint_off -rule UNUSEDSIGNAL -file "*hd_pwr.sv" -match "*'i_cfg'*"

@@ -3,13 +3,29 @@
 rtl/hd_pkg.sv
 rtl/hd_clock_gate.sv
 rtl/hd_ram_sp.sv
+rtl/hd_regs_shadow.sv
+rtl/hd_regs_sat.sv
 rtl/hd_regs.sv
 rtl/hd_pwr.sv
+rtl/hd_front_mul.sv
 rtl/hd_front.sv
+rtl/hd_timing_recip.sv
+rtl/hd_timing_farrow.sv
+rtl/hd_timing_loop.sv
 rtl/hd_timing.sv
+rtl/hd_feq_lane.sv
+rtl/hd_feq_tree.sv
 rtl/hd_feq.sv
+rtl/hd_adapt_csa.sv
+rtl/hd_adapt_energy.sv
+rtl/hd_adapt_reflect.sv
 rtl/hd_adapt.sv
+rtl/hd_sincos_rom.sv
+rtl/hd_carrier_mul.sv
+rtl/hd_carrier_loop.sv
 rtl/hd_carrier.sv
+rtl/hd_slicer_mul.sv
+rtl/hd_slicer_axis.sv
 rtl/hd_slicer.sv
 rtl/hd_out.sv
 rtl/hd_top.sv
