@@ -42,8 +42,8 @@ OPERATORS = [
 ]
 
 CONTROL_WORDS = re.compile(
-    r"valid|state|count|ptr|rst|_en\b|en_|tag|full|empty|phase|strobe|last|pending|commit|"
-    r"ready|level|gap|start|done|busy|arm|we\b|wr_|rd_|sel")
+    r"valid|vld|state|count|cnt|ptr|rst_n|_en\b|\ben_|tag|full|empty|phase|strobe|last|pending|"
+    r"commit|ready|level|gap|start|done|busy|arm|\bwe\b|_we\b|wr_|rd_|sel\b|restart|tvalid")
 
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|localparam|parameter|typedef|input|output|"
                   r"logic|genvar|function|endfunction|assert|assume|cover|property|endproperty|"
