@@ -165,18 +165,22 @@ def run(args):
         print("[mutants] no mutants in the table")
         return 1
     waived = set(args.waive or [])
-    failures = 0
+    killed = failures = skipped = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(run_one, row, args.timeout) for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, verdict, detail = job.result()
-            print(f"[mutants] {row['id']} {row['file']}:{row['line']} {verdict}", flush=True)
-            if verdict != "killed" and row["id"] not in waived:
+            if verdict == "survived" and row["id"] in waived:
+                verdict = "survived, waived as equivalent"
+                skipped += 1
+            elif verdict == "killed":
+                killed += 1
+            else:
                 failures += 1
                 if detail:
                     print(detail)
-    killed = len(rows) - failures
-    print(f"{killed} passed, {failures} failed")
+            print(f"[mutants] {row['id']} {row['file']}:{row['line']} {verdict}", flush=True)
+    print(f"{killed} passed, {failures} failed, {skipped} skipped")
     return 1 if failures else 0
 
 

@@ -117,3 +117,20 @@ high.
 
 The inputs for the adaptation (``i_err_valid``, ``i_err``, ``i_err_meta``,
 ``i_reg_x``, ``i_bank_en``) are not used yet.
+
+Adaptation rules for the modes not built yet
+--------------------------------------------
+
+The update lanes, the error terms and the mode sequence are not built in this release, and
+``EQ_CTRL.MODE`` values other than hold have no effect. The following rules are fixed for them
+now, because the rest of the chain and the test plan depend on them:
+
+* The error of symbol n updates the taps in the slot of symbol n + ``D_ADAPT`` with the regressor
+  ``o_reg_x`` of symbol n, and the filter reads the old value of a tap in the cycle it is updated.
+* In whitening the reference tap (the centre tap ``c`` of each direct path) never changes. Only
+  taps at an even distance from it (``k - c`` even, whole-symbol spacing) adapt. The taps at an odd
+  distance are held at zero and released on entry to CMA. Half-symbol-spaced neighbours of the
+  reference would otherwise predict it from the band-limited input and cancel most of the wanted
+  signal before CMA starts.
+* A restart for a singular butterfly uses ``INIT_AUTO``, so the row that carries its own
+  polarization is kept.
