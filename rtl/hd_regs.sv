@@ -512,9 +512,16 @@ module hd_regs
   assign o_irq = |(irq_status_r & irq_enable_r);
 
   // Tap window
-  logic tap_q_read;
-  logic tap_q_write;
+  logic tap_addr_hit;
+  logic tap_q_hit;
   logic [31:0] tap_addr_written;
+  logic [TAP_IDX_W-1:0] tap_index_step;
+  logic [PATH_IDX_W-1:0] tap_path_step;
+  logic tap_we_r;
+  logic tap_move_r;
+  logic [TAP_IDX_W-1:0] tap_index_move_r;
+  logic [PATH_IDX_W-1:0] tap_path_move_r;
+  logic tap_auto_move_r;
 
   // Issue the tap write in the setup phase, so the address can move on in the access phase
   // and the next tap read already sees the new tap
@@ -522,23 +529,49 @@ module hd_regs
   assign o_tap_we = decide & i_pwrite & (offset == REG_TAP_DATA_Q) & ~tap_refused & (i_pstrb != '0);
   assign o_tap_wdata = '{re: tap_stage_re_r, im: tap_write_im};
 
+  // Prepare the next tap address in the setup phase. The APB signals are stable into the access
+  // phase, which then only selects it, so the combinational address outputs stay short.
+  assign tap_addr_hit = i_pwrite & ~error & (offset == REG_TAP_ADDR);
+  assign tap_q_hit = (offset == REG_TAP_DATA_Q) & (~i_pwrite | (~error & (i_pstrb != '0)));
   assign tap_addr_written = (tap_addr_word & ~wmask) | wbits;
-  assign tap_q_read = access & ~i_pwrite & (offset == REG_TAP_DATA_Q);
-  assign tap_q_write = write & (offset == REG_TAP_DATA_Q) & (i_pstrb != '0);
+  assign tap_index_step = tap_index_r + 1'b1;
 
+  always_comb begin
+    tap_path_step = tap_path_r;
+    if (tap_index_r == TAP_IDX_W'(NTAPS - 1)) begin
+      tap_path_step = (tap_path_r == PATH_IDX_W'(NPATH - 1)) ? '0 : tap_path_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_move_r <= 1'b0;
+      tap_index_move_r <= '0;
+      tap_path_move_r <= '0;
+      tap_auto_move_r <= 1'b0;
+    end else if (decide) begin
+      tap_move_r <= tap_addr_hit | (tap_auto_r & tap_q_hit);
+      if (tap_addr_hit) begin
+        tap_index_move_r <= tap_addr_written[TAP_ADDR_INDEX_LSB+:TAP_IDX_W];
+        tap_path_move_r  <= (NPATH > 1) ? tap_addr_written[TAP_ADDR_PATH_LSB+:PATH_IDX_W] : '0;
+        tap_auto_move_r  <= tap_addr_written[TAP_ADDR_AUTO_INC_LSB];
+      end else begin
+        tap_index_move_r <= tap_index_step;
+        tap_path_move_r  <= tap_path_step;
+        tap_auto_move_r  <= tap_auto_r;
+      end
+    end
+  end
+
+  // Move the address when the access phase completes
   always_comb begin
     tap_index_nxt = tap_index_r;
     tap_path_nxt  = tap_path_r;
     tap_auto_nxt  = tap_auto_r;
-    if (write && offset == REG_TAP_ADDR) begin
-      tap_index_nxt = tap_addr_written[TAP_ADDR_INDEX_LSB+:TAP_IDX_W];
-      tap_path_nxt  = (NPATH > 1) ? tap_addr_written[TAP_ADDR_PATH_LSB+:PATH_IDX_W] : '0;
-      tap_auto_nxt  = tap_addr_written[TAP_ADDR_AUTO_INC_LSB];
-    end else if (tap_auto_r && (tap_q_read || tap_q_write)) begin
-      tap_index_nxt = tap_index_r + 1'b1;
-      if (tap_index_r == TAP_IDX_W'(NTAPS - 1)) begin
-        tap_path_nxt = (tap_path_r == PATH_IDX_W'(NPATH - 1)) ? '0 : tap_path_r + 1'b1;
-      end
+    if (access && tap_move_r) begin
+      tap_index_nxt = tap_index_move_r;
+      tap_path_nxt  = tap_path_move_r;
+      tap_auto_nxt  = tap_auto_move_r;
     end
   end
 
@@ -552,6 +585,7 @@ module hd_regs
       tap_auto_r <= 1'b0;
       tap_stage_re_r <= '0;
       tap_stage_im_r <= '0;
+      tap_we_r <= 1'b0;
       tap_hold_im_r <= '0;
     end else begin
       tap_index_r <= tap_index_nxt;
@@ -562,7 +596,10 @@ module hd_regs
         tap_stage_re_r <= (tap_stage_re_r & ~wmask[TAP_W-1:0]) | wbits[TAP_W-1:0];
       end
 
-      if (o_tap_we) begin
+      // Stage the written imaginary part in the access phase, where the APB data are still
+      // stable, so that no flop enable hangs on the combinational o_tap_we port
+      tap_we_r <= o_tap_we;
+      if (tap_we_r) begin
         tap_stage_im_r <= tap_write_im;
       end
 
@@ -642,6 +679,15 @@ module hd_regs
 
   a_tap_write_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap_we |-> decide && i_pwrite);
+
+  a_tap_stage_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_we_r |-> access && i_pwrite);
+
+  a_tap_move_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    access |-> tap_move_r == ((i_pwrite && !error_r && offset == REG_TAP_ADDR)
+                          || (tap_auto_r && offset == REG_TAP_DATA_Q
+                              && (!i_pwrite || (!error_r && i_pstrb != '0)))));
 
   a_irq_set_wins :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

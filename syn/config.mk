@@ -20,6 +20,9 @@ export SDC_FILE = $(SYN_DIR)/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+
+# Admit the 16 kbit sine table, which Yosys infers as a ROM and maps to cells
+export SYNTH_MEMORY_MAX_BITS = 16384
 export ADDER_MAP_FILE :=
 
 # RAM macros for the elastic buffer and the capture RAM

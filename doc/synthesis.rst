@@ -1,0 +1,140 @@
+Synthesis
+=========
+
+The block is synthesized unit by unit with the OpenROAD flow scripts on the ASAP7 PDK. Yosys reads
+the RTL through the slang front end, keeps the unit hierarchy and maps to the ASAP7 RVT standard
+cells. The two wrappers are replaced by their cell versions in ``syn/``. ``hd_clock_gate`` becomes
+the ASAP7 integrated clock gate, and ``hd_ram_sp`` places ``fakeram7_2048x39`` macros above its
+size threshold. OpenSTA then times the synthesized netlist. Every figure in this section is from
+the large build (``HD_LARGE``).
+
+Running a unit
+--------------
+
+You synthesize and time one unit from the repository root:
+
+.. code-block:: sh
+
+   make synth UNIT=hd_slicer
+
+The target calls ``syn/Makefile``, which writes everything to ``build/syn/<unit>_HD_LARGE``. It
+prints the area, the cell count, the worst setup slack and the total negative slack. The full
+timing report is ``logs/asap7/<unit>_HD_LARGE/base/timing.log`` in that folder, with the three
+worst paths.
+
+Yosys infers the quarter-wave sine table of the carrier recovery (``hd_sincos_rom``, 1,024 words
+of 16 bits) as a ROM, and the flow refuses an inferred memory above 4,096 bits. ``syn/config.mk``
+therefore raises the limit to 16,384 bits. The limit only admits the table, which is mapped to
+cells like any other logic. The elastic buffer and the capture RAM stay on macros, because they
+sit behind the RAM wrapper.
+
+Constraints
+-----------
+
+=====================  ==================================================================
+Item                   Setting
+=====================  ==================================================================
+Clock                  ``i_clk``, 2,083 ps (480 MHz), ideal
+Input delay            833 ps (40 percent of the period) on every data input
+Output delay           833 ps on every output
+Setup corner           WC (ASAP7 RVT SS libraries)
+Wire load              None, the netlist is not placed
+=====================  ==================================================================
+
+The I/O budget assumes that ports are registered on both sides. A path that runs combinationally
+from an input port to an output port therefore gets only 417 ps in a unit run. In the block such a
+path ends in a register of the neighbouring unit and has most of the cycle. ``hd_regs`` has several
+ports of this kind (``o_commit_arm``, ``o_restart``, ``o_tap_we``, ``o_tap_idx``, ``o_tap_path``).
+
+Results
+-------
+
+Cells include flops, clock gates and RAM macros. Area is the Yosys cell area in square
+micrometres and includes the macros. Slack is the worst setup slack at the WC corner, and the
+depth of the worst path is counted in cells, buffers included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 9 9 7 9 54
+
+   * - Unit
+     - Cells
+     - Area
+     - Flops
+     - Slack (ps)
+     - Worst path
+   * - ``hd_regs``
+     - 19,442
+     - 2,572
+     - 2,864
+     - -96
+     - ``i_slot_count`` to ``o_commit_arm`` through the 32-bit distance to ``COMMIT_COUNT`` and
+       the due check, 12 cells
+   * - ``hd_front``
+     - 25,210
+     - 3,183
+     - 1,696
+     - 884
+     - ``i_valid`` to ``xs_im_r`` through the zeroing of a gap sample and the DC input shift,
+       9 cells
+   * - ``hd_timing``
+     - 69,811
+     - 9,430
+     - 6,732
+     - 187
+     - ``i_cfg`` (integral gain) to ``u_loop/integ_mul_r`` through the integral gain product
+       of the loop filter, 23 cells
+   * - ``hd_carrier``
+     - 62,856
+     - 7,868
+     - 3,988
+     - 95
+     - ``i_valid`` to ``g_pol[0].u_loop/prop_gain_r1`` through the gain select of a tagged
+       symbol and the proportional gain product, 25 cells
+   * - ``hd_slicer``
+     - 108,245
+     - 13,849
+     - 6,147
+     - 2
+     - ``i_cfg`` (order) to ``g_pol[0].u_axis_im/offset_r1`` through the order limit, half
+       span, offset add and clamp of the first axis stage, 28 cells
+   * - ``hd_out``
+     - 1,869
+     - 10,419
+     - 703
+     - 358
+     - ``i_rst_n`` to ``o_tvalid``, 2 cells. The three RAM macros take 10,062 of the area.
+   * - ``hd_pwr``
+     - 72
+     - 5.6
+     - 1
+     - 1,120
+     - ``unit_en_r`` to ``o_en_carrier``, one buffer. The bank enables are constant and are
+       tied off.
+
+``hd_regs`` fails timing only on ``o_commit_arm``, which is combinational from ``i_slot_count``
+as the interface requires, so it gets the 417 ps of a port-to-port path. The same compare reaches
+the 785 committed flops through the commit strobe with 381 ps of slack. The margin of this path
+moved by more than 100 ps between runs when other logic of the unit changed, so a single passing
+run would not show that it is fixed.
+
+No unit contains a latch, and Yosys and OpenSTA report no multiply driven net and no
+combinational loop. The clock gates are the only latch-based cells.
+
+What is not covered
+-------------------
+
+These figures come from synthesis and static timing only. You should not read them as sign-off
+numbers, because the following was not run:
+
+* Floorplan, placement, clock tree synthesis and routing. There are no wire parasitics and no
+  clock skew, so slack will shrink once the units are placed.
+* Hold analysis. The BC libraries are loaded, but no hold check is reported.
+* Any corner other than WC for setup.
+* The small build (``HD_SMALL``).
+* ``hd_feq`` and ``hd_adapt``. Both runs were stopped in the ABC mapping step, ``hd_feq`` after
+  11 minutes with 6 of its 64 ``hd_feq_lane`` instances mapped, and ``hd_adapt`` after 17 minutes
+  in ``hd_adapt_energy``. At that rate each of them needs well over half an hour.
+* ``hd_top`` as a whole. The measured units, with the front end counted once per polarization,
+  add up to about 313,000 cells, and the flow maps roughly 9,000 cells a minute. The block
+  therefore cannot finish within 30 minutes even without ``hd_feq`` and ``hd_adapt``.
