@@ -144,7 +144,8 @@ def run_one(row, timeout):
     indent = original[:len(original) - len(original.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", row["test"]]
+    cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", "-m", "not slow",
+           row["test"]]
     try:
         result = subprocess.run(cmd, cwd=dest, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
