@@ -78,7 +78,7 @@ TUSER      Field        Content
 =========  ===========  ===========================================================================
 31:0       COUNT        Symbol count, all 32 bits. The first symbol after either reset has count 0.
 34:32      ORDER        Order code of the symbol (0 = QPSK to 5 = 4096-QAM)
-35         LOCK         Lock flag of the polarization when the symbol was written to the buffer
+35         LOCK         Lock flag of the polarization when the symbol was written to the buffer (0 in this release)
 36         GAP          Set on the first beat after one or more dropped symbols
 39:37      --           Zero
 =========  ===========  ===========================================================================
@@ -183,8 +183,8 @@ at the same slot start is included.
 
 ``CTRL.START`` and ``CTRL.STOP`` set and clear the sequencer running flag (``STATUS.RUNNING``). The
 flag decides whether the tap store accepts host writes (see `Tap access`_). In this release it has no
-other effect and does not load ``ACTION_COUNT``. ``CTRL.IDLE`` is a level that is passed to the clock
-enable unit. ``CTRL.CAPTURE`` and ``CTRL.SNAPSHOT`` belong to the monitor, which is not built yet,
+other effect and does not load ``ACTION_COUNT``. ``CTRL.IDLE`` is stored and shown in
+``STATUS.IDLE``, but idle mode is not built yet and the clock enables stay on. ``CTRL.CAPTURE`` and ``CTRL.SNAPSHOT`` belong to the monitor, which is not built yet,
 and have no effect.
 
 Tap access
@@ -232,8 +232,8 @@ OVF_H           0    A symbol of polarization H was dropped at the output buffer
 OVF_V           1    A symbol of polarization V was dropped at the output buffer
 COMMIT_DONE     2    A commit completed (tagged symbol at the output buffer, or software reset)
 COMMIT_LATE     3    A commit in ``AT`` mode was applied after its target count
-LOCK            4    A lock flag of either polarization went from 0 to 1
-LOSS            5    A lock flag of either polarization went from 1 to 0
+LOCK            4    A lock flag of either polarization went from 0 to 1. Not set in this release
+LOSS            5    A lock flag of either polarization went from 1 to 0. Not set in this release
 ACQ_FAIL        6    Acquisition gave up. Not set in this release
 CAPTURE_DONE    7    Capture complete. Not set in this release
 SNAPSHOT_DONE   8    Snapshot complete. Not set in this release
@@ -573,7 +573,7 @@ Bits   Field       Access  Reset       Description
 0      START       WO      0           Set the sequencer running flag
 1      STOP        WO      0           Clear the sequencer running flag
 2      SRST        WO      0           Start a software reset of the datapath
-3      IDLE        RW      0           Idle request to the clock enable unit
+3      IDLE        RW      0           Idle request (no effect in this release)
 4      CAPTURE     WO      0           Start a capture (no effect in this release)
 5      SNAPSHOT    WO      0           Take a snapshot (no effect in this release)
 6      RESTART     WO      0           Request a tap restart at the next slot
@@ -593,8 +593,8 @@ Bits   Field            Access  Reset       Description
 1      IDLE             RO      0           Copy of ``CTRL.IDLE``
 2      SRST_BUSY        RO      0           Software reset in progress
 3      RESTART_PENDING  RO      0           A restart waits for its slot
-8      LOCK_H           RO      0           Lock flag of polarization H
-9      LOCK_V           RO      0           Lock flag of polarization V
+8      LOCK_H           RO      0           Lock flag of polarization H (0 in this release)
+9      LOCK_V           RO      0           Lock flag of polarization V (0 in this release)
 =====  ===============  ======  ==========  ================================================
 
 COMMIT (0x010)

@@ -26,10 +26,15 @@ module hd_pwr
       unit_en_r <= 1'b1;
       bank_en_r <= '1;
     end else begin
-      unit_en_r <= !i_idle;
+      unit_en_r <= 1'b1;
       bank_en_r <= '1;
     end
   end
+
+  // Keep every unit on until idle mode drains the pipelines first. The valid chains of the
+  // symbol-rate units run ungated, so an enable dropped in mid-pipeline loses symbols in flight.
+  logic unused_idle;
+  assign unused_idle = i_idle;
 
   assign o_en_timing = unit_en_r;
   assign o_en_feq = unit_en_r;
@@ -41,5 +46,8 @@ module hd_pwr
 
   a_bank_all_on :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_en_r == '1);
+
+  a_units_on :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unit_en_r);
 
 endmodule

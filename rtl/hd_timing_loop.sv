@@ -31,7 +31,8 @@ module hd_timing_loop
   localparam int HALF_W = SMP_W / 2;
   localparam logic signed [INTEG_W-1:0] INTEG_MAX = {1'b0, {(INTEG_W - 1) {1'b1}}};
   localparam logic signed [INTEG_W-1:0] INTEG_MIN = {1'b1, {(INTEG_W - 1) {1'b0}}};
-  localparam logic signed [INTEG_W+1:0] STEP_MAX = {2'b00, {INTEG_W{1'b1}}};
+  // Clamp the step to plus or minus 2^32 so that the integrator sum still shows every overflow
+  localparam logic signed [INTEG_W+1:0] STEP_MAX = {2'b01, {INTEG_W{1'b0}}};
   localparam logic signed [INTEG_W+1:0] STEP_MIN = {2'b11, {INTEG_W{1'b0}}};
 
   // Pair registers

@@ -155,7 +155,8 @@ arrays are built from flops.
 Clock enables
 -------------
 
-``hd_pwr`` registers every enable. All unit enables (``o_en_*``) are high in
-reset and follow ``!i_idle`` after it, and every tap bank enable
-(``o_bank_en``) is high. Trimming of tap banks is not yet implemented, so
-``trim_en`` has no effect.
+``hd_pwr`` registers every enable. Idle mode and trimming are not built yet,
+so every unit enable (``o_en_*``) and every tap bank enable (``o_bank_en``) is
+high, and ``i_idle`` and ``trim_en`` have no effect. Idle mode must drain the
+symbol pipelines before it lowers an enable, because the valid chains of the
+symbol-rate units keep running while their data stages are gated.

@@ -258,6 +258,13 @@ def case_irq_and_counters(s):
     s.step("WAIT", 2)
     s.r(SAT_COUNT + 4 * 8, 1)
 
+    # A clear meeting an event on a non-zero counter also reads 1
+    s.step("SAT", 8, 4)
+    s.r(SAT_COUNT + 4 * 8, 5)
+    s.at(1, "SAT", 8, 1)
+    s.w(SAT_COUNT + 4 * 8, 0)
+    s.r(SAT_COUNT + 4 * 8, 1)
+
     # A long run of events counts exactly
     s.w(SAT_COUNT + 4 * 9, 0)
     s.step("SAT", 9, 100000)
