@@ -136,7 +136,10 @@ module hd_timing_tb;
       integ_prev = integ;
     end
     if (sat_nco) sat_nco_count++;
-    if (sat_loop) sat_loop_count++;
+    if (sat_loop) begin
+      $fwrite(out_fd, "L %0d\n", cycle);
+      sat_loop_count++;
+    end
   endtask
 
   // Stop a run that does not end

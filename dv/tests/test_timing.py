@@ -107,13 +107,15 @@ def simulate(binaries, name, x, cfg, build="large", extra=()):
     args = [f"+in={folder / 'in.txt'}", f"+out={folder / 'out.txt'}", f"+max_cycles={x.shape[2] + 1000}"]
     args += config_args(cfg) + list(extra)
     simrun.run(binaries[build], args)
-    strobes, integ_changes, counts = [], [], None
+    strobes, integ_changes, sat_loop_cycles, counts = [], [], [], None
     for line in (folder / "out.txt").read_text().splitlines():
         fields = line.split()
         if fields[0] == "S":
             strobes.append([int(v) for v in fields[1:]])
         elif fields[0] == "I":
             integ_changes.append((int(fields[1]), int(fields[2])))
+        elif fields[0] == "L":
+            sat_loop_cycles.append(int(fields[1]))
         elif fields[0] == "C":
             counts = [int(v) for v in fields[1:]]
     assert counts is not None, "testbench dump has no closing record"
@@ -122,7 +124,7 @@ def simulate(binaries, name, x, cfg, build="large", extra=()):
     for cycle, value in integ_changes:
         integ[cycle:] = value
     return {"strobes": np.array(strobes, np.int64).reshape(-1, 8), "integ": integ, "cycles": cycles,
-            "sat_nco": counts[2], "sat_loop": counts[3]}
+            "sat_nco": counts[2], "sat_loop": counts[3], "sat_loop_cycles": np.array(sat_loop_cycles, np.int64)}
 
 
 def reference(x, cfg, cycles, build="large"):
@@ -142,7 +144,8 @@ def reference(x, cfg, cycles, build="large"):
         rows[:, 7] |= model["sat_farrow"][pol][keep].astype(np.int64) << pol
     rows[:, 6] = model["integ"][rows[:, 0]]
     return {"strobes": rows, "integ": model["integ"][:cycles], "sat_nco": int(model["sat_nco"][:cycles].sum()),
-            "sat_loop": int(model["sat_loop"][:cycles].sum()), "error": model["error"]}
+            "sat_loop": int(model["sat_loop"][:cycles].sum()), "error": model["error"],
+            "sat_loop_cycles": np.nonzero(model["sat_loop"][:cycles])[0]}
 
 
 def window(rtl, first, end):
@@ -354,6 +357,52 @@ def test_loop_saturation(binaries, build):
     assert rtl["sat_loop"] > 0 and rtl["sat_nco"] > 0, "stimulus did not saturate the loop"
     compare(rtl, reference(x, cfg, rtl["cycles"], build=build))
 
+
+
+def ramps(segments):
+    """The same piecewise ramp on every lane, each segment given as (start, slope, samples)."""
+    lane = np.concatenate([start + slope * np.arange(count) for start, slope, count in segments])
+    return np.broadcast_to(lane, (2, 2, lane.size)).astype(np.int64).copy()
+
+
+def test_integrator_clamp_reversal(binaries):
+    log("integrator at -2^31 meets a step above 2^32 - 1: o_sat_loop at both clamps")
+    # Rise slowly so that the integrator falls to -2^31, then drop and fall so that one update
+    # takes it from -2^31 to 2^31 - 1, then jump up so that one update takes it back
+    reversal = 1000
+    x = ramps([(8000, 1, reversal), (8000, -4, 1000), (5000, 4, 1000)])
+    cfg = {"inc": 1 << 30, "loop_en": 1, "kp": (0, 0), "ki": (15, 0)}
+    cycles = x.shape[2] + DRAIN_CYCLES
+    ref = reference(x, cfg, cycles)
+    integ, flags = ref["integ"], ref["sat_loop_cycles"]
+
+    # Check in the model that the stimulus reaches the case
+    low = int(np.nonzero(integ == timing.S32_MIN)[0][0])
+    log(f"  model: integrator reaches -2^31 in cycle {low}")
+    assert low < reversal, "integrator does not reach -2^31 before the reversal"
+    assert low in flags, "model does not flag the clamp at -2^31"
+    swings = np.nonzero((integ[:-1] == timing.S32_MIN) & (integ[1:] == timing.S32_MAX))[0] + 1
+    assert swings.size > 0, "integrator never goes from -2^31 to 2^31 - 1 in one update"
+    swing = int(swings[0])
+    error = dict(ref["error"])[swing - timing.INTEG_WRITE - 1]
+    step = (cfg["ki"][0] * error * 256) >> cfg["ki"][1]
+    log(f"  model: error {error} gives a step of {step} from -2^31 to 2^31 - 1 in cycle {swing}")
+    assert reversal <= swing < reversal + 64, "first swing is not the one at the reversal"
+    assert step > 2**32 - 1, "step of the swing is not above 2^32 - 1"
+    assert swing in flags, "model does not flag the clamp at 2^31 - 1"
+
+    rtl = simulate(binaries, "integ_clamp_reversal", x, cfg)
+    assert rtl["cycles"] == cycles, f"testbench ran {rtl['cycles']} cycles, expected {cycles}"
+    check_protocol(rtl)
+    log(f"  rtl: o_integ {rtl['integ'][swing - 1]} then {rtl['integ'][swing]} in cycle {swing}")
+    assert low in rtl["sat_loop_cycles"], f"o_sat_loop not asserted at the clamp to -2^31 in cycle {low}"
+    assert swing in rtl["sat_loop_cycles"], f"o_sat_loop not asserted at the clamp to 2^31 - 1 in cycle {swing}"
+    missing = np.setdiff1d(flags, rtl["sat_loop_cycles"])
+    extra = np.setdiff1d(rtl["sat_loop_cycles"], flags)
+    assert missing.size == 0 and extra.size == 0, \
+        f"o_sat_loop differs: missing in cycles {missing.tolist()}, extra in cycles {extra.tolist()}"
+    log(f"  o_sat_loop matches the model in all {flags.size} cycles in which it is asserted")
+    compare(rtl, ref)
 
 def test_freeze(binaries):
     log("integrator frozen, proportional path active")
