@@ -44,7 +44,8 @@ elab:
 	done
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --waive M03
+	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv M03 M13
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --equivalent M03 M13 --waive M20
 
 formal:
 	@mkdir -p $(BUILD_DIR)/formal

@@ -166,13 +166,17 @@ def run(args):
         print("[mutants] no mutants in the table")
         return 1
     waived = set(args.waive or [])
+    proved = set(args.equivalent or [])
     killed = failures = skipped = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(run_one, row, args.timeout) for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, verdict, detail = job.result()
             if verdict == "survived" and row["id"] in waived:
-                verdict = "survived, waived as equivalent"
+                verdict = "survived, waived"
+                skipped += 1
+            elif verdict == "survived" and row["id"] in proved:
+                verdict = "survived, proved equivalent by eqy"
                 skipped += 1
             elif verdict == "killed":
                 killed += 1
@@ -183,6 +187,54 @@ def run(args):
             print(f"[mutants] {row['id']} {row['file']}:{row['line']} {verdict}", flush=True)
     print(f"{killed} passed, {failures} failed, {skipped} skipped")
     return 1 if failures else 0
+
+
+def equiv_one(row):
+    """Prove one surviving mutant equivalent to the original unit with eqy."""
+    ident = row["id"]
+    dest = WORK / "equiv" / ident
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    source = (ROOT / row["file"]).read_text()
+    lines = source.splitlines(keepends=True)
+    number = int(row["line"])
+    original = lines[number - 1]
+    if original.strip() != row["old"]:
+        return ident, "line gone"
+    indent = original[:len(original) - len(original.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    (dest / "gate.sv").write_text("".join(lines))
+    top = re.search(r"^module\s+(\w+)", source, re.M).group(1)
+    others = [str(ROOT / name) for name in file_sources() if name != row["file"]]
+    config = ""
+    for side, path in (("gold", ROOT / row["file"]), ("gate", dest / "gate.sv")):
+        config += (f"[{side}]\nread_slang -D HD_SMALL --ignore-assertions {' '.join(others)} {path} "
+                   f"--top {top}\nprep -top {top}\n\n")
+    config += "[strategy sat]\nuse sat\ndepth 5\n"
+    (dest / "proof.eqy").write_text(config)
+    print(f"[equiv] {ident}: eqy on {top}", flush=True)
+    result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=dest, capture_output=True, text=True,
+                            env={**os.environ, "TMPDIR": "/tmp"})
+    proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    return ident, "proved equivalent" if proved else "not proved"
+
+
+def equiv(args):
+    """Prove the listed surviving mutants equivalent, in parallel."""
+    rows = {r["id"]: r for r in read_table(Path(args.table))}
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(args.ids)) as pool:
+        for ident, verdict in pool.map(equiv_one, [rows[i] for i in args.ids]):
+            print(f"[equiv] {ident} {verdict}", flush=True)
+            failures += verdict != "proved equivalent"
+    print(f"{len(args.ids) - failures} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+def file_sources():
+    names = (ROOT / "rtl" / "hd_large.f").read_text().split()
+    return [name for name in names if not name.startswith("+")]
 
 
 def main():
@@ -199,12 +251,18 @@ def main():
     p_run.add_argument("--table", required=True)
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     p_run.add_argument("--timeout", type=int, default=900)
-    p_run.add_argument("--waive", nargs="*")
+    p_run.add_argument("--waive", nargs="*", help="survivors waived with a reason in the table")
+    p_run.add_argument("--equivalent", nargs="*", help="survivors proved equivalent by the equiv step")
+    p_equiv = sub.add_parser("equiv", help="prove surviving mutants equivalent with eqy")
+    p_equiv.add_argument("--table", required=True)
+    p_equiv.add_argument("ids", nargs="+")
     args = parser.parse_args()
     WORK.mkdir(parents=True, exist_ok=True)
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "equiv":
+        return equiv(args)
     return run(args)
 
 

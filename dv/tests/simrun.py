@@ -43,7 +43,9 @@ def build(name, top, sources, defines=(), extra_args=(), threads=None):
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "-x-assign", "unique", "-x-initial", "unique",
         "--top-module", top, "-Mdir", str(out / "obj"), "-j", str(jobs),
-        "-CFLAGS", "-O2", "-I" + str(ROOT / "rtl"),
+        # Keep gcc 12 from vectorizing copies of wide signals with aligned stores to members that
+        # are only 8-byte aligned, which crashed the full testbench
+        "-CFLAGS", "-O2 -fno-tree-vectorize", "-I" + str(ROOT / "rtl"),
     ]
     cmd += [f"+define+{d}" for d in defines]
     cmd += list(extra_args)
