@@ -35,43 +35,46 @@ severity, the change it led to and the test or run that covers it. A case withou
      - An order change must name a symbol count, but under backpressure up to 2,048 symbols sit in the
        buffer, so a count taken from the host's own clock lands up to 2,048 symbols off.
      - Every beat carries its symbol count in TUSER, stored in the buffer word.
-     - ``test_top.py`` order change from 4096-QAM to QPSK at a count taken from TUSER.
+     - ``test_top.py::test_backpressure_order_change``: 4096-QAM to QPSK at a count taken from
+       TUSER under random backpressure and overflow.
    * - R4
      - high
      - Idle mode entered while a beat is offered with TREADY high. Gated output flops repeat the
        beat in every cycle of idle.
      - The read side of hd_out is clocked only on a handshake or a load and is never stopped by idle
        or slot gating.
-     - ``test_out.py`` idle window with TREADY high, low and random.
+     - ``test_out.py::test_idle`` at unit level. The top-level idle test waits for idle mode, which
+       is not built.
    * - R5
      - high
      - A software reset lands while a commit tag is between two units. The later unit stays on the old
        values, for example 4096-QAM decisions on a QPSK signal.
      - hd_regs keeps the last committed set, and every unit reloads its active copy from it during a
        software reset.
-     - ``test_top.py`` software reset in each cycle of a tag's flight.
+     - ``test_top.py::test_srst_in_commit_flight``: a software reset in each of the 35 cycles of a
+       tag's flight, bit-exact against the model afterwards.
    * - R6
      - high
      - Restart for both outputs on one polarization reversed the H row end to end, moving the
        reference tap by an odd number of half symbols, so the V output sampled between symbols.
      - The V row is reflected about the reference tap, W_VV[k] = conj(W_HH[2c-k]) and
        W_VH[k] = -conj(W_HV[2c-k]), computed from the H row before anything is written.
-     - ``test_adapt.py`` initialization against the model. The top-level detection and restart wait
-       for the sequencer.
+     - ``test_adapt.py::test_init_mode`` and ``test_reflect_spike`` against the model. The
+       top-level detection and restart wait for the sequencer.
    * - R7
      - medium
      - A tap snapshot held updates for a number of cycles started from an APB write, so the taps
        depended on the symbol rate and the APB timing and bit-true comparison failed.
      - Every control action that reaches the symbol datapath acts at a symbol boundary whose count is
        latched. A snapshot holds updates for exactly 64 slots (32 in the small build).
-     - No test yet. The snapshot is not built. The latched count is tested with RESTART in
-       ``test_regs.py``.
+     - No test of the snapshot yet, because it is not built. The latched count of a control action
+       is tested with RESTART in ``test_regs.py::test_regs``.
    * - R8
      - medium
      - With the buffer full, the gap flag went on the next beat sent, which was written about 2,050
        symbols before the drop, so the real gap went unflagged.
      - A gap-pending bit is set at the drop and stored with the next symbol written.
-     - ``test_out.py`` scoreboard, ``test_top.py`` overflow case.
+     - ``test_out.py::test_overflow_bursty`` and ``test_top.py::test_backpressure_order_change``.
    * - R9
      - medium
      - The toggle budget from the plan's own structure put tracking at 36 to 60 percent of
@@ -84,38 +87,42 @@ severity, the change it led to and the test or run that covers it. A case withou
      - Nested absolute values are not max-log LLRs. For the sign bit of 8-PAM the max-log values are
        1, 4, 9, 16 where the nested form gives 1, 3, 5, 7.
      - LLR = (c - c_b)(2y - c - c_b), with c_b found by index arithmetic on the decided level.
-     - ``test_slicer.py`` against a brute-force max-log over every point of every order.
+     - ``test_slicer.py::test_slicer_bruteforce`` against a brute-force max-log over every point of
+       every order.
    * - S1
      - high
      - A singular butterfly with both outputs on transmitted V. Keeping the H row always and
        reflecting it into the V row swaps the two polarizations, and nothing detects it.
      - The restart compares the direct and cross energy of the H row and keeps the V row when the
        cross path is larger (initialization mode AUTO).
-     - ``test_adapt.py`` butterfly converged on V, and the top-level restart through the tap window.
+     - ``test_adapt.py::test_auto_converged_on_v`` and ``test_top.py::test_singular_restart_auto``
+       (taps loaded and read back through the tap window).
    * - S2
      - high
      - Synchronous resets do not reach flops behind closed clock gates, for example a software reset
        in idle mode or between two slots at a low symbol rate.
      - Every clock-gate enable is forced on while the unit's reset is asserted, and the software
        reset is held for eight cycles.
-     - ``test_top.py`` software reset between slots at 6 Mbaud.
+     - ``test_top.py::test_srst_between_slots_6mbaud`` and ``test_resets_mid_traffic``.
    * - S3
      - medium
      - Whitening over half-symbol-spaced taps predicts the reference sample from its neighbours and
        cancels most of the wanted signal before CMA starts.
      - In whitening only taps at an even distance from the reference tap adapt. The others are held
        at zero and released on entry to CMA.
-     - No test yet. Whitening is not built. The case is in the test plan.
+     - No test yet, because whitening is not built. The rule is in the adaptation section of the
+       datapath document and the case is in the test plan.
    * - S4
      - medium
      - A 16-bit symbol count in TUSER is ambiguous after an output stall longer than 65,536 symbols,
        so an order change placed from it can land 65,536 symbols off.
      - TUSER carries the full 32-bit count. The buffer word is 109 bits, within three 39-bit macros.
-     - ``test_top.py`` long stall.
+     - ``test_top.py::test_long_stall_reduced`` in CI. The 70,000-symbol stall
+       (``test_long_stall_full``) runs under ``make test-slow`` and has not been run.
    * - S5
      - medium
      - A flush delayed until an offered beat completes discards the symbols that arrive after a
        software reset, with no count and no gap flag.
      - The buffer pointers and the prefetch FIFO are flushed during the reset. Only the offered beat
        is kept, and new symbols are accepted behind it when the reset ends.
-     - ``test_out.py`` software reset with a beat offered and TREADY low.
+     - ``test_out.py::test_soft_reset`` and ``test_top.py::test_srst_with_offered_beat``.
