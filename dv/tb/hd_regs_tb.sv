@@ -201,7 +201,8 @@ module hd_regs_tb;
 
   task automatic pulse_sat(input int index, input longint cycles);
     sat[index] <= 1'b1;
-    repeat (cycles) @(posedge clk);
+    // Count in 64 bits, because a repeat count is cut to 32 bits
+    for (longint cycle = 0; cycle < cycles; cycle++) @(posedge clk);
     sat[index] <= 1'b0;
   endtask
 

@@ -1,5 +1,6 @@
 """Verilator build and run helpers shared by the tests."""
 
+import fcntl
 import hashlib
 import os
 import subprocess
@@ -29,15 +30,6 @@ def build(name, top, sources, defines=(), extra_args=(), threads=None):
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
     paths = [ROOT / s for s in sources]
-    digest = hashlib.sha256()
-    for p in paths:
-        digest.update(str(p).encode())
-        digest.update(p.read_bytes())
-    digest.update(repr((top, tuple(defines), tuple(extra_args))).encode())
-    stamp = out / "stamp"
-    binary = out / "obj" / f"V{top}"
-    if stamp.exists() and binary.exists() and stamp.read_text() == digest.hexdigest():
-        return binary
     jobs = threads or os.cpu_count() or 2
     cmd = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -50,14 +42,27 @@ def build(name, top, sources, defines=(), extra_args=(), threads=None):
     cmd += [f"+define+{d}" for d in defines]
     cmd += list(extra_args)
     cmd += [str(p) for p in paths]
-    print(f"[build] {name}: verilator {top}", flush=True)
-    log = out / "build.log"
-    with open(log, "w") as fh:
-        result = subprocess.run(cmd, stdout=fh, stderr=subprocess.STDOUT, cwd=ROOT)
-    if result.returncode != 0:
-        sys.stdout.write(log.read_text()[-4000:])
-        raise RuntimeError(f"verilator build of {name} failed, see {log}")
-    stamp.write_text(digest.hexdigest())
+
+    # Skip the build when neither the sources nor the command changed
+    digest = hashlib.sha256(repr(cmd).encode())
+    for p in paths:
+        digest.update(p.read_bytes())
+    stamp = out / "stamp"
+    binary = out / "obj" / f"V{top}"
+
+    # Serialize builds of one folder, because parallel test workers share it
+    with open(BUILD / f"{name}.build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if stamp.exists() and binary.exists() and stamp.read_text() == digest.hexdigest():
+            return binary
+        print(f"[build] {name}: verilator {top}", flush=True)
+        log = out / "build.log"
+        with open(log, "w") as fh:
+            result = subprocess.run(cmd, stdout=fh, stderr=subprocess.STDOUT, cwd=ROOT)
+        if result.returncode != 0:
+            sys.stdout.write(log.read_text()[-4000:])
+            raise RuntimeError(f"verilator build of {name} failed, see {log}")
+        stamp.write_text(digest.hexdigest())
     return binary
 
 

@@ -56,8 +56,52 @@ Longer runs have their own targets: `make test-slow`, `make formal` and
 
 ## Measured results
 
-Results are filled in only from the make targets named beside them.
+Synthesis and static timing per unit, large build, ASAP7 slow corner (WC), 2,083 ps clock, no
+placement, measured with `make synth UNIT=<module>`. The full table and what was not run are in
+`doc/synthesis.rst`.
+
+| Unit | Cells | Flops | Worst setup slack (ps) |
+|---|---|---|---|
+| hd_regs | 19,442 | 2,864 | -96 (port-to-port path, see known issues) |
+| hd_front | 25,210 | 1,696 | 884 |
+| hd_timing | 69,811 | 6,732 | 187 |
+| hd_carrier | 62,856 | 3,988 | 95 |
+| hd_slicer | 108,245 | 6,147 | 2 |
+| hd_out | 1,869 and 3 RAM macros | 703 | 358 |
+| hd_pwr | 72 | 1 | 1,120 |
+
+`make test` runs every unit against the bit-true model, and the top-level QPSK, every-order,
+backpressure, order-change and reset tests bit-exact against the model of the whole chain, from
+random initial state. QPSK_MER_LINE
+
+`make mutants` applies MUTANT_TOTAL one-line mutants, which are deliberate test bugs, to copies of the
+repository: MUTANT_KILLED are caught by their tests, two survivors are proved equivalent with eqy and one
+is waived with its reason in `dv/mutants.tsv`.
+
+`make formal` proves with SymbiYosys that the elastic buffer keeps order and loses nothing but
+counted drops, at a buffer depth of 4 (`formal/hd_out_order.sby`, about 15 minutes). The proof at
+depth 8 did not finish within an hour.
 
 ## Known issues
 
-The list is kept below, one line and a reason each.
+| Item | Reason |
+|---|---|
+| Adaptation modes (whitening, CMA 2-2, stop-and-go, DD-LMS), step sizes, leakage, decimation and per-path freeze of updates | Not built yet. The taps are fixed, loaded by the host or by a restart. The rules fixed for them are in the adaptation section of `doc/datapath.rst` |
+| Acquisition sequencer, lock metrics, misconvergence detectors, restarts and loss of lock (hd_acq) | Not built yet. The lock flag in TUSER and `STATUS` is always 0, and the LOCK, LOSS and ACQ_FAIL interrupts are never set |
+| Monitor (MER, constellation capture, tap snapshot) | Not built yet. Its registers answer PSLVERR |
+| Idle mode and trimming of outer tap banks | Not built yet. `CTRL.IDLE` is stored but every clock enable stays on, because dropping an enable in mid-pipeline loses symbols in flight (the valid chains run ungated) |
+| Ring-based frequency detector | Not built yet. `CAR_FD` and `CAR_CTRL.FD_EN` have no effect |
+| Acquisition, accuracy, robustness and power targets of the specification | Not measured, because they need the adaptation modes and the sequencer |
+| hd_regs misses -96 ps at unit level on `i_slot_count` to `o_commit_arm` | The port is combinational by the interface, so the unit run leaves it only 417 ps. In the block both ends are registers. A registered arm needs an interface change with hd_feq |
+| hd_slicer has 2 ps of slack after synthesis | Placement will likely take it. The path starts at the order field of the configuration |
+| hd_feq, hd_adapt and hd_top not synthesized | Each run was projected past 30 minutes on this machine. No placement, routing, hold analysis or `make pnr` has been run |
+| Formal proof of buffer order at depth 8 undecided | Stopped after an hour. RAM backpressure is covered by simulation only |
+| Counter saturation at 2^32-1 (`test_regs.py::test_counter_saturation`) and the 70,000-symbol stall (`test_top.py::test_long_stall_full`) | Marked slow (`make test-slow`). The saturation test failed in an earlier run because the testbench cut its event count to 32 bits. That is fixed, and the test has not been run since |
+| Small build decision MER below the large build at the same settings (about 12 dB against 26 dB at 40 dB Es/N0, 110 Mbaud) | Seen in development runs, bit-exact with the model, cause not found. The top-level tests use a single centre tap, not a matched filter |
+| Top-level tests do not yet use echoes, phase noise, tones, cross-polar coupling, idle or missing tributaries or PN reset periods | The channel and transmitter models support them. They become relevant with adaptation |
+| A front-end configuration change in mid-stream is not bit-exact between the document, the model and the RTL | The tests keep the front-end configuration fixed within a run |
+| The `INIT_AUTO` row choice uses the tap energies of the slot before the restart | `INIT_AUTO` must be committed at least two slots before a restart, and a tap written in the last slot is not seen |
+| The slicer has one multiplier per LLR and axis, with no time sharing over the four-cycle slot | Area, not function |
+| The reciprocal of the timing increment is a fully pipelined divider of about 2,000 flops | A sequential divider would do, because the increment changes rarely |
+| `IN_POWER` reports the power at the AGC output | The register name suggests the input power |
+| Several registers lack the `_r` suffix, and a few modules (hd_front_mul, hd_timing_recip, hd_clock_gate) have no assertions | Style, found by review |
