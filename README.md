@@ -70,12 +70,20 @@ placement, measured with `make synth UNIT=<module>`. The full table and what was
 | hd_out | 1,869 and 3 RAM macros | 703 | 358 |
 | hd_pwr | 72 | 1 | 1,120 |
 
-`make test` runs every unit against the bit-true model, and the top-level QPSK, every-order,
+`make test` (227 tests, about 4 minutes on 8 cores) runs every unit against the bit-true model, and the top-level QPSK, every-order,
 backpressure, order-change and reset tests bit-exact against the model of the whole chain, from
-random initial state. QPSK_MER_LINE
+random initial state. The QPSK tests (Es/N0 25 dB, a carrier offset of 2 kHz, a root-raised-cosine matched filter loaded
+as fixed taps) report these MER figures:
 
-`make mutants` applies MUTANT_TOTAL one-line mutants, which are deliberate test bugs, to copies of the
-repository: MUTANT_KILLED are caught by their tests, two survivors are proved equivalent with eqy and one
+| Case | MER from decisions, H and V | MER of the floating-point chain, H and V |
+|---|---|---|
+| 110 Mbaud, +200 ppm, large build | 20.9 dB, 21.2 dB | 18.5 dB, 18.6 dB |
+| 28 Mbaud, -200 ppm, large build | 21.2 dB, 21.2 dB | 16.2 dB, 16.1 dB |
+| 6 Mbaud, +200 ppm, large build | 16.6 dB, 16.5 dB | 11.0 dB, 11.0 dB |
+| 110 Mbaud, +200 ppm, small build | 17.8 dB | 11.8 dB |
+
+`make mutants` applies 26 one-line mutants, which are deliberate test bugs, to copies of the
+repository: 23 are caught by their tests, two survivors are proved equivalent with eqy and one
 is waived with its reason in `dv/mutants.tsv`.
 
 `make formal` proves with SymbiYosys that the elastic buffer keeps order and loses nothing but
@@ -97,7 +105,8 @@ depth 8 did not finish within an hour.
 | hd_feq, hd_adapt and hd_top not synthesized | Each run was projected past 30 minutes on this machine. No placement, routing, hold analysis or `make pnr` has been run |
 | Formal proof of buffer order at depth 8 undecided | Stopped after an hour. RAM backpressure is covered by simulation only |
 | Counter saturation at 2^32-1 (`test_regs.py::test_counter_saturation`) and the 70,000-symbol stall (`test_top.py::test_long_stall_full`) | Marked slow (`make test-slow`). The saturation test failed in an earlier run because the testbench cut its event count to 32 bits. That is fixed, and the test has not been run since |
-| Small build decision MER below the large build at the same settings (about 12 dB against 26 dB at 40 dB Es/N0, 110 Mbaud) | Seen in development runs, bit-exact with the model, cause not found. The top-level tests use a single centre tap, not a matched filter |
+| Small build decision MER below the large build at the same settings (about 12 dB against 26 dB at 40 dB Es/N0, 110 Mbaud) | Seen in development runs, bit-exact with the model, cause not found |
+| The floating-point chain reports a lower MER than the bit-true decisions in the QPSK tests | The two figures are computed on different points of the chain and have not been reconciled, so the accuracy target against the floating-point model is not measured yet |
 | Top-level tests do not yet use echoes, phase noise, tones, cross-polar coupling, idle or missing tributaries or PN reset periods | The channel and transmitter models support them. They become relevant with adaptation |
 | A front-end configuration change in mid-stream is not bit-exact between the document, the model and the RTL | The tests keep the front-end configuration fixed within a run |
 | The `INIT_AUTO` row choice uses the tap energies of the slot before the restart | `INIT_AUTO` must be committed at least two slots before a restart, and a tap written in the last slot is not seen |
