@@ -1,6 +1,5 @@
 """Equalizer filter tests against the bit-true model and an independent reference"""
 
-import fcntl
 import sys
 from pathlib import Path
 
@@ -32,15 +31,6 @@ TAP_MIN, TAP_MAX = -(1 << 17), (1 << 17) - 1
 SMP_MIN, SMP_MAX = -(1 << 15), (1 << 15) - 1
 
 
-def locked_build(name, top, sources, defines):
-    """Build once even when several test workers ask for the same binary."""
-    folder = simrun.BUILD / name
-    folder.mkdir(parents=True, exist_ok=True)
-    with open(folder / "build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        return simrun.build(name, top, sources, defines=defines)
-
-
 class Build:
     def __init__(self, name):
         self.name = name
@@ -55,7 +45,7 @@ class Build:
 def sim(request):
     name = request.param
     print(f"\n[feq] building the {name} testbench", flush=True)
-    binary = locked_build(f"feq2_{name}", "hd_feq_tb", SOURCES, [BUILDS[name]["define"]])
+    binary = simrun.build(f"feq2_{name}", "hd_feq_tb", SOURCES, defines=[BUILDS[name]["define"]])
     return Build(name), binary
 
 

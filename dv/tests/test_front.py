@@ -1,6 +1,5 @@
 """Front end unit test against the bit-true model"""
 
-import fcntl
 import importlib
 import sys
 from pathlib import Path
@@ -69,14 +68,9 @@ def impair(sig, gain=1.0, phase_deg=0.0, dc=0j):
 
 @pytest.fixture(scope="module")
 def binary():
-    # Serialize the build, because parallel workers share one build folder
     print("[front] building testbench", flush=True)
     defines, _ = simrun.file_list("large")
-    lock_path = simrun.BUILD / f"{NAME}.lock"
-    lock_path.parent.mkdir(parents=True, exist_ok=True)
-    with open(lock_path, "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        return simrun.build(NAME, "hd_front_tb", SOURCES, defines=defines)
+    return simrun.build(NAME, "hd_front_tb", SOURCES, defines=defines)
 
 
 def simulate(binary, case, valid, re, im, cfg, extra=(), seed=1):

@@ -1,6 +1,5 @@
 """Timing recovery unit test"""
 
-import fcntl
 import sys
 from pathlib import Path
 
@@ -79,10 +78,7 @@ class Binaries(dict):
 
     def __missing__(self, build):
         define = "HD_LARGE" if build == "large" else "HD_SMALL"
-        simrun.BUILD.mkdir(parents=True, exist_ok=True)
-        with open(simrun.BUILD / f"timing_{build}.lock", "w") as lock:
-            fcntl.flock(lock, fcntl.LOCK_EX)
-            self[build] = simrun.build(f"timing_{build}", "hd_timing_tb", SOURCES, defines=[define])
+        self[build] = simrun.build(f"timing_{build}", "hd_timing_tb", SOURCES, defines=[define])
         return self[build]
 
 

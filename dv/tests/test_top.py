@@ -1,7 +1,6 @@
 """Top-level tests of the whole demodulator against the bit-true chain model"""
 
 import copy
-import fcntl
 import os
 import subprocess
 import sys
@@ -359,19 +358,8 @@ _BUILT = {}
 def build_top(name):
     if name not in _BUILT:
         defines, sources = simrun.file_list(name)
-        listed = set(sources)
-        extra = sorted(p.relative_to(simrun.ROOT).as_posix() for p in (simrun.ROOT / "rtl").glob("hd_*_*.sv"))
-        extra = [e for e in extra if e not in listed]
-        if extra:
-            print(f"[top] adding unit parts missing from the file list: {' '.join(extra)}", flush=True)
-        srcs = sources[:-1] + extra + [sources[-1]] + TB_SOURCES
         print(f"[top] building the {name} testbench", flush=True)
-
-        # Serialize the build, because parallel test workers share the build folder
-        simrun.BUILD.mkdir(parents=True, exist_ok=True)
-        with open(simrun.BUILD / f"tb_top_{name}.lock", "w") as lock:
-            fcntl.flock(lock, fcntl.LOCK_EX)
-            _BUILT[name] = simrun.build(f"tb_top_{name}", "hd_tb", srcs, defines)
+        _BUILT[name] = simrun.build(f"tb_top_{name}", "hd_tb", sources + TB_SOURCES, defines)
     return _BUILT[name]
 
 
