@@ -1,6 +1,5 @@
 """Tap store tests: host access and restart initialization"""
 
-import fcntl
 import sys
 from pathlib import Path
 
@@ -31,15 +30,6 @@ ONE = 1 << 15
 TAP_MIN, TAP_MAX = -(1 << 17), (1 << 17) - 1
 
 
-def locked_build(name, top, sources, defines):
-    """Build once even when several test workers ask for the same binary."""
-    folder = simrun.BUILD / name
-    folder.mkdir(parents=True, exist_ok=True)
-    with open(folder / "build.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        return simrun.build(name, top, sources, defines=defines)
-
-
 class Build:
     def __init__(self, name):
         self.name = name
@@ -50,7 +40,7 @@ class Build:
 
 def make_sim(name):
     print(f"\n[adapt] building the {name} testbench", flush=True)
-    binary = locked_build(f"adapt2_{name}", "hd_adapt_tb", SOURCES, [BUILDS[name]["define"]])
+    binary = simrun.build(f"adapt2_{name}", "hd_adapt_tb", SOURCES, defines=[BUILDS[name]["define"]])
     return Build(name), binary
 
 
