@@ -125,6 +125,18 @@ package hd_pkg;
     INIT_AUTO   = 2'd3
   } init_mode_e;
 
+  // Acquisition sequencer states
+  typedef enum logic [3:0] {
+    ACQ_IDLE    = 4'd0,
+    ACQ_SETTLE  = 4'd1,
+    ACQ_WHITEN  = 4'd2,
+    ACQ_CMA     = 4'd3,
+    ACQ_SAG     = 4'd4,
+    ACQ_DD      = 4'd5,
+    ACQ_LOCKED  = 4'd6,
+    ACQ_HOLDOFF = 4'd7
+  } acq_state_e;
+
   // Committed configuration, one sub-structure per unit
   typedef struct packed {
     logic dc_en;
@@ -239,7 +251,24 @@ package hd_pkg;
     logic [1:0][15:0] car_phase;
     logic [1:0][OUT_ADDR_W:0] out_level;
     logic [1:0] lock;
+    acq_state_e acq_state;
+    logic [3:0] acq_restarts;
+    logic [1:0][23:0] acq_mse;
+    logic [1:0][23:0] acq_disp;
+    logic [1:0][15:0] mer;
+    logic [1:0][31:0] mer_err;
+    logic [1:0][31:0] mer_sig;
+    logic cap_busy;
+    logic [3:0][15:0] trim;
+    logic [3:0][15:0][23:0] bank_energy;
   } status_t;
+
+  // Hardware events that set interrupt bits, one-cycle pulses
+  typedef struct packed {
+    logic acq_fail;
+    logic capture_done;
+    logic snapshot_done;
+  } hw_event_t;
 
   // Saturation and overflow points, one counter each
   localparam int SAT_IN_GAP_H = 0;

@@ -614,6 +614,12 @@ module hd_regs
   logic unused;
   assign unused = ^{i_pprot, i_paddr[1:0]};
 
+  // Status of the acquisition, monitor and trimming, read once their registers are mapped
+  logic unused_status;
+  assign unused_status = ^{i_status.acq_state, i_status.acq_restarts, i_status.acq_mse,
+                           i_status.acq_disp, i_status.mer, i_status.mer_err, i_status.mer_sig,
+                           i_status.cap_busy, i_status.trim, i_status.bank_energy};
+
 `ifndef SYNTHESIS
   // Previous cycle, kept explicitly for the checks
   logic [SRST_CYCLES-1:0] srst_history_r;
