@@ -62,67 +62,46 @@ module hd_slicer
     end
   end
 
-  // Stage valids and clock gates
-  logic [  STAGES:1] valid_r;
-  logic [STAGES-1:0] valid;
-  logic [  STAGES:1] clk_stage;
+  // Stage valids, clocks and the values that travel with the symbol
+  typedef struct packed {
+    order_t order;
+    meta_t meta;
+    logic [SCALE_W-1:0] scale;
+  } carry_t;
 
-  assign valid = {valid_r[STAGES-1:1], i_valid};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      valid_r <= valid;
-    end
-  end
-
-  for (genvar s = 1; s <= STAGES; s++) begin : g_gate
-    hd_clock_gate u_gate (
-        .i_clk    (i_clk),
-        .i_en     ((i_en & valid[s-1]) | ~i_rst_n),
-        .i_test_en(i_test_en),
-        .o_clk    (clk_stage[s])
-    );
-  end
-
-  // Order, scale and meta travel with the symbol
+  carry_t carry_in;
+  logic [STAGES:1] valid_r;
+  logic [STAGES:1][$bits(carry_t)-1:0] carry_r;
+  logic [STAGES:1] clk_stage;
   order_t [STAGES:0] order_all;
   meta_t [STAGES:1] meta_all;
-  logic [SCALE_STAGE:1][SCALE_W-1:0] scale_all;
+  logic [STAGES:1][SCALE_W-1:0] scale_all;
+
+  assign carry_in = '{order: order_sel, meta: i_meta, scale: scale_sel};
+
+  hd_pipe #(
+      .WIDTH ($bits(carry_t)),
+      .STAGES(STAGES)
+  ) u_pipe (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_en     (i_en),
+      .i_valid  (i_valid),
+      .i_data   (carry_in),
+      .o_valid  (valid_r),
+      .o_data   (carry_r),
+      .o_clk    (clk_stage)
+  );
 
   assign order_all[0] = order_sel;
 
   for (genvar s = 1; s <= STAGES; s++) begin : g_carry
-    order_t order_q;
-    meta_t  meta_q;
-    if (s == 1) begin : g_first
-      always_ff @(posedge clk_stage[s]) begin
-        order_q <= order_sel;
-        meta_q  <= i_meta;
-      end
-    end else begin : g_next
-      always_ff @(posedge clk_stage[s]) begin
-        order_q <= g_carry[s-1].order_q;
-        meta_q  <= g_carry[s-1].meta_q;
-      end
-    end
-    assign order_all[s] = order_q;
-    assign meta_all[s]  = meta_q;
-  end
-
-  for (genvar s = 1; s <= SCALE_STAGE; s++) begin : g_scale
-    logic [SCALE_W-1:0] scale_q;
-    if (s == 1) begin : g_first
-      always_ff @(posedge clk_stage[s]) begin
-        scale_q <= scale_sel;
-      end
-    end else begin : g_next
-      always_ff @(posedge clk_stage[s]) begin
-        scale_q <= g_scale[s-1].scale_q;
-      end
-    end
-    assign scale_all[s] = scale_q;
+    carry_t carry;
+    assign carry        = carry_t'(carry_r[s]);
+    assign order_all[s] = carry.order;
+    assign meta_all[s]  = carry.meta;
+    assign scale_all[s] = carry.scale;
   end
 
   // Axis datapaths
