@@ -27,6 +27,7 @@ rtl/hd_carrier_loop.sv
 rtl/hd_carrier.sv
 rtl/hd_slicer_mul.sv
 rtl/hd_slicer_axis.sv
+rtl/hd_slicer_llr.sv
 rtl/hd_slicer.sv
 rtl/hd_out.sv
 rtl/hd_top.sv

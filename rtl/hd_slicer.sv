@@ -23,11 +23,15 @@ module hd_slicer
     output logic        [NPOL-1:0]           o_sat_err
 );
 
-  localparam int STAGES = 10;
-  localparam int AXIS_STAGES = STAGES - 1;
+  localparam int SLOT_CYCLES = 4;
+  localparam int NAXES = 2 * NPOL;
+  localparam int AXIS_W = $clog2(NAXES);
   localparam int DEC_STAGE = 5;
-  localparam int SCALE_STAGE = 7;
+  localparam int LANE_STAGES = 4;
+  localparam int STAGES = DEC_STAGE + NAXES + LANE_STAGES;
   localparam int AXIS_BITS = NLLR / 2;
+  localparam int ADELTA_W = 11;
+  localparam int WEIGHT_W = 16;
   localparam int SCALE_W = 16;
 
   function automatic order_t limit_order(input order_t order);
@@ -104,66 +108,165 @@ module hd_slicer
     assign scale_all[s] = carry.scale;
   end
 
-  // Axis datapaths
-  logic [NPOL-1:0][1:0][AXIS_BITS-1:0] index_9;
-  logic [NPOL-1:0][1:0][AXIS_BITS-1:0] weight_neg_5;
-  llr_t [NPOL-1:0][1:0][AXIS_BITS-1:0] llr_9;
-  logic [NPOL-1:0][1:0][AXIS_BITS-1:0] sat_9;
-  logic [NPOL-1:0][1:0] sat_err_5;
+  // Axis datapaths up to the decision
+  logic [NAXES-1:0][AXIS_BITS-1:0] index_5;
+  logic [NAXES-1:0][AXIS_BITS-1:0][ADELTA_W-1:0] adelta_5;
+  logic [NAXES-1:0][AXIS_BITS-1:0][WEIGHT_W-1:0] weight_5;
+  logic [NAXES-1:0][AXIS_BITS-1:0] weight_neg_5;
+  logic [NAXES-1:0] sat_err_5;
 
   for (genvar p = 0; p < NPOL; p++) begin : g_pol
     hd_slicer_axis #(
-        .STAGES   (AXIS_STAGES),
         .AXIS_BITS(AXIS_BITS)
     ) u_axis_re (
-        .i_clk_stage (clk_stage[AXIS_STAGES:1]),
-        .i_order     (order_all[AXIS_STAGES:0]),
+        .i_clk_stage (clk_stage[DEC_STAGE:1]),
+        .i_order     (order_all[3:0]),
         .i_y         (i_z[p].re),
-        .i_scale     (scale_all[SCALE_STAGE]),
         .o_dec       (o_dec[p].re),
         .o_err       (o_dec_err[p].re),
-        .o_sat_err   (sat_err_5[p][0]),
-        .o_index     (index_9[p][0]),
-        .o_weight_neg(weight_neg_5[p][0]),
-        .o_llr       (llr_9[p][0]),
-        .o_sat       (sat_9[p][0])
+        .o_sat_err   (sat_err_5[2*p]),
+        .o_index     (index_5[2*p]),
+        .o_adelta    (adelta_5[2*p]),
+        .o_weight    (weight_5[2*p]),
+        .o_weight_neg(weight_neg_5[2*p])
     );
 
     hd_slicer_axis #(
-        .STAGES   (AXIS_STAGES),
         .AXIS_BITS(AXIS_BITS)
     ) u_axis_im (
-        .i_clk_stage (clk_stage[AXIS_STAGES:1]),
-        .i_order     (order_all[AXIS_STAGES:0]),
+        .i_clk_stage (clk_stage[DEC_STAGE:1]),
+        .i_order     (order_all[3:0]),
         .i_y         (i_z[p].im),
-        .i_scale     (scale_all[SCALE_STAGE]),
         .o_dec       (o_dec[p].im),
         .o_err       (o_dec_err[p].im),
-        .o_sat_err   (sat_err_5[p][1]),
-        .o_index     (index_9[p][1]),
-        .o_weight_neg(weight_neg_5[p][1]),
-        .o_llr       (llr_9[p][1]),
-        .o_sat       (sat_9[p][1])
+        .o_sat_err   (sat_err_5[2*p+1]),
+        .o_index     (index_5[2*p+1]),
+        .o_adelta    (adelta_5[2*p+1]),
+        .o_weight    (weight_5[2*p+1]),
+        .o_weight_neg(weight_neg_5[2*p+1])
     );
   end
 
+  // Feed one axis per cycle to the shared LLR lanes
+  typedef struct packed {
+    logic [AXIS_W-1:0] axis;
+    order_t order;
+    logic [SCALE_W-1:0] scale;
+    logic [AXIS_BITS-1:0] index;
+  } lane_t;
+
+  logic [NAXES-1:0] lane_pick;
+  lane_t lane_in;
+  logic [AXIS_BITS-1:0][ADELTA_W-1:0] adelta_pick;
+  logic [AXIS_BITS-1:0][WEIGHT_W-1:0] weight_pick;
+
+  // The stage 5 registers of an axis hold until the next symbol, which is at least a slot later
+  assign lane_pick = valid_r[DEC_STAGE+NAXES-1:DEC_STAGE];
+
+  always_comb begin
+    lane_in = '0;
+    adelta_pick = '0;
+    weight_pick = '0;
+    for (int a = 0; a < NAXES; a++) begin
+      lane_in.axis |= AXIS_W'(a) & {AXIS_W{lane_pick[a]}};
+      lane_in.order |= order_all[DEC_STAGE+a] & {ORDER_W{lane_pick[a]}};
+      lane_in.scale |= scale_all[DEC_STAGE+a] & {SCALE_W{lane_pick[a]}};
+      lane_in.index |= index_5[a] & {AXIS_BITS{lane_pick[a]}};
+      adelta_pick |= adelta_5[a] & {(AXIS_BITS * ADELTA_W) {lane_pick[a]}};
+      weight_pick |= weight_5[a] & {(AXIS_BITS * WEIGHT_W) {lane_pick[a]}};
+    end
+  end
+
+  // Lane stage valids and clocks
+  logic [LANE_STAGES:1] lane_valid_r;
+  logic [LANE_STAGES:1][$bits(lane_t)-1:0] lane_r;
+  logic [LANE_STAGES:1] clk_lane;
+  lane_t [LANE_STAGES:1] lane_all;
+
+  hd_pipe #(
+      .WIDTH ($bits(lane_t)),
+      .STAGES(LANE_STAGES)
+  ) u_lane_pipe (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_en     (i_en),
+      .i_valid  (|lane_pick),
+      .i_data   (lane_in),
+      .o_valid  (lane_valid_r),
+      .o_data   (lane_r),
+      .o_clk    (clk_lane)
+  );
+
+  for (genvar s = 1; s <= LANE_STAGES; s++) begin : g_lane
+    assign lane_all[s] = lane_t'(lane_r[s]);
+  end
+
+  // Shared LLR lanes
+  llr_t [AXIS_BITS-1:0] llr_lane;
+  logic [AXIS_BITS-1:0] sat_lane;
+
+  hd_slicer_llr #(
+      .AXIS_BITS(AXIS_BITS)
+  ) u_llr (
+      .i_clk_stage(clk_lane),
+      .i_order    ({lane_all[4].order, lane_all[3].order}),
+      .i_scale    (lane_all[2].scale),
+      .i_index    (lane_all[4].index),
+      .i_adelta   (adelta_pick),
+      .i_weight   (weight_pick),
+      .o_llr      (llr_lane),
+      .o_sat      (sat_lane)
+  );
+
+  // Hold the earlier axes until the last one leaves the lanes
+  logic clk_hold;
+  llr_t [NAXES-2:0][AXIS_BITS-1:0] llr_hold_r;
+  logic [NAXES-2:0][AXIS_BITS-1:0] sat_hold_r;
+  logic [NAXES-2:0][AXIS_BITS-1:0] index_hold_r;
+
+  hd_clock_gate u_gate_hold (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & lane_valid_r[LANE_STAGES]) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_hold)
+  );
+
+  always_ff @(posedge clk_hold) begin
+    for (int a = 0; a < NAXES - 2; a++) begin
+      llr_hold_r[a]   <= llr_hold_r[a+1];
+      sat_hold_r[a]   <= sat_hold_r[a+1];
+      index_hold_r[a] <= index_hold_r[a+1];
+    end
+    llr_hold_r[NAXES-2]   <= llr_lane;
+    sat_hold_r[NAXES-2]   <= sat_lane;
+    index_hold_r[NAXES-2] <= lane_all[LANE_STAGES].index;
+  end
+
   // Map label bits to LLR positions, MSB first, I before Q
-  llr_t [NPOL-1:0][NLLR-1:0] llr_map_9;
-  logic [NPOL-1:0] sat_map_9;
+  llr_t [NAXES-1:0][AXIS_BITS-1:0] llr_axis;
+  logic [NAXES-1:0][AXIS_BITS-1:0] sat_axis;
+  logic [NPOL-1:0][1:0][AXIS_BITS-1:0] index_axis;
+  llr_t [NPOL-1:0][NLLR-1:0] llr_map;
+  logic [NPOL-1:0] sat_map;
+
+  assign llr_axis   = {llr_lane, llr_hold_r};
+  assign sat_axis   = {sat_lane, sat_hold_r};
+  assign index_axis = {lane_all[LANE_STAGES].index, index_hold_r};
 
   always_comb begin
     int bits;
-    bits = int'(order_all[AXIS_STAGES]) + 1;
-    llr_map_9 = '0;
-    sat_map_9 = '0;
+    bits = int'(order_all[STAGES-1]) + 1;
+    llr_map = '0;
+    sat_map = '0;
     for (int p = 0; p < NPOL; p++) begin
       for (int k = 0; k < NLLR; k++) begin
         if (k < bits) begin
-          llr_map_9[p][k] = llr_9[p][0][bits-1-k];
-          sat_map_9[p] = sat_map_9[p] | sat_9[p][0][bits-1-k];
+          llr_map[p][k] = llr_axis[2*p][bits-1-k];
+          sat_map[p] = sat_map[p] | sat_axis[2*p][bits-1-k];
         end else if (k < 2 * bits) begin
-          llr_map_9[p][k] = llr_9[p][1][2*bits-1-k];
-          sat_map_9[p] = sat_map_9[p] | sat_9[p][1][2*bits-1-k];
+          llr_map[p][k] = llr_axis[2*p+1][2*bits-1-k];
+          sat_map[p] = sat_map[p] | sat_axis[2*p+1][2*bits-1-k];
         end
       end
     end
@@ -174,9 +277,9 @@ module hd_slicer
   logic [NPOL-1:0][1:0][AXIS_BITS-1:0] index_r;
 
   always_ff @(posedge clk_stage[STAGES]) begin
-    o_llr   <= llr_map_9;
-    sat_r   <= sat_map_9;
-    index_r <= index_9;
+    o_llr   <= llr_map;
+    sat_r   <= sat_map;
+    index_r <= index_axis;
   end
 
   assign o_dec_valid = valid_r[DEC_STAGE];
@@ -189,7 +292,7 @@ module hd_slicer
   // Flag error clamps with the decision
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
-      o_sat_err[p] = (sat_err_5[p][0] | sat_err_5[p][1]) & valid_r[DEC_STAGE];
+      o_sat_err[p] = (sat_err_5[2*p] | sat_err_5[2*p+1]) & valid_r[DEC_STAGE];
     end
   end
 
@@ -261,9 +364,18 @@ module hd_slicer
     else $error("hd_slicer: LLR sign or range wrong, pol %0d", p);
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[DEC_STAGE] |-> (weight_neg_5[p][0] & used_5) == '0 && (weight_neg_5[p][1] & used_5) == '0)
+      valid_r[DEC_STAGE] |-> (weight_neg_5[2*p] & used_5) == '0 && (weight_neg_5[2*p+1] & used_5) == '0)
     else $error("hd_slicer: negative metric weight, pol %0d", p);
   end
+
+  // Symbols keep a slot apart, so the lanes serve one symbol at a time
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> valid_r[SLOT_CYCLES-1:1] == '0)
+  else $error("hd_slicer: symbols closer than %0d cycles", SLOT_CYCLES);
+
+  // The last axis leaves the lanes as its symbol reaches the output stage
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (lane_valid_r[LANE_STAGES] && lane_all[LANE_STAGES].axis == AXIS_W'(NAXES - 1)) == valid_r[STAGES-1])
+  else $error("hd_slicer: LLR lanes out of step with the symbol");
 
   // Symbols leave in arrival order
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

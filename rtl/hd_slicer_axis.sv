@@ -3,20 +3,18 @@
 module hd_slicer_axis
   import hd_pkg::*;
 #(
-    parameter int STAGES    = 9,
     parameter int AXIS_BITS = NLLR / 2
 ) (
-    input  logic   [     STAGES:1] i_clk_stage,
-    input  order_t [     STAGES:0] i_order,
-    input  smp_t                   i_y,
-    input  logic   [         15:0] i_scale,
-    output smp_t                   o_dec,
-    output smp_t                   o_err,
-    output logic                   o_sat_err,
-    output logic   [AXIS_BITS-1:0] o_index,
-    output logic   [AXIS_BITS-1:0] o_weight_neg,
-    output llr_t   [AXIS_BITS-1:0] o_llr,
-    output logic   [AXIS_BITS-1:0] o_sat
+    input  logic   [          5:1]       i_clk_stage,
+    input  order_t [          3:0]       i_order,
+    input  smp_t                         i_y,
+    output smp_t                         o_dec,
+    output smp_t                         o_err,
+    output logic                         o_sat_err,
+    output logic   [AXIS_BITS-1:0]       o_index,
+    output logic   [AXIS_BITS-1:0][10:0] o_adelta,
+    output logic   [AXIS_BITS-1:0][15:0] o_weight,
+    output logic   [AXIS_BITS-1:0]       o_weight_neg
 );
 
   localparam int INDEX_W = AXIS_BITS;
@@ -33,12 +31,6 @@ module hd_slicer_axis
   localparam int ERROR_W = SMP_W + 1;
   localparam int WEIGHT_W = 18;
   localparam int WEIGHT_USED_W = 16;
-  localparam int METRIC_W = ADELTA_W + WEIGHT_USED_W;
-  localparam int SCALE_W = 16;
-  localparam int SCALE_LO_W = 8;
-  localparam int PART_W = METRIC_W + SCALE_LO_W;
-  localparam int SUM_W = METRIC_W + SCALE_W + 1;
-  localparam int MAG_W = 5;
 
   // Per-order constants
   function automatic int reciprocal(input int a);
@@ -64,11 +56,6 @@ module hd_slicer_axis
 
   function automatic logic [INDEX_W:0] level_count(input order_t order);
     return (INDEX_W + 1)'(2) << order;
-  endfunction
-
-  // Shift after the scale multiply, S - 2 = 30 - 2o
-  function automatic logic [5:0] scale_shift(input order_t order);
-    return 6'd30 - {2'b00, order, 1'b0};
   endfunction
 
   // Stage 0: offset and clamp
@@ -195,91 +182,20 @@ module hd_slicer_axis
     weight_r5 <= weight_4;
   end
 
-  // Stages 5 and 6: metric
-  logic [AXIS_BITS-1:0][METRIC_W-1:0] metric_r7;
-  logic [INDEX_W-1:0] index_r6;
-  logic [INDEX_W-1:0] index_r7;
-
-  for (genvar j = 0; j < AXIS_BITS; j++) begin : g_metric
-    hd_slicer_mul #(
-        .A_W (ADELTA_W),
-        .B_W (WEIGHT_USED_W),
-        .LO_W(8)
-    ) u_mul (
-        .i_clk_first (i_clk_stage[6]),
-        .i_clk_second(i_clk_stage[7]),
-        .i_a         (adelta_r5[j]),
-        .i_b         (weight_r5[j][WEIGHT_USED_W-1:0]),
-        .o_p         (metric_r7[j])
-    );
-  end
-
+  // Split the weight into used bits and overflow flag
   always_comb begin
     for (int j = 0; j < AXIS_BITS; j++) begin
+      o_weight[j] = weight_r5[j][WEIGHT_USED_W-1:0];
       o_weight_neg[j] = weight_r5[j][WEIGHT_W-1] || (weight_r5[j][WEIGHT_W-2:WEIGHT_USED_W] != '0);
     end
   end
 
-  always_ff @(posedge i_clk_stage[6]) begin
-    index_r6 <= index_r5;
-  end
-
-  always_ff @(posedge i_clk_stage[7]) begin
-    index_r7 <= index_r6;
-  end
-
-  // Stage 7: scale partial products
-  logic [AXIS_BITS-1:0][PART_W-1:0] scale_low_r8;
-  logic [AXIS_BITS-1:0][PART_W-1:0] scale_high_r8;
-  logic [INDEX_W-1:0] index_r8;
-
-  always_ff @(posedge i_clk_stage[8]) begin
-    for (int j = 0; j < AXIS_BITS; j++) begin
-      scale_low_r8[j]  <= PART_W'(metric_r7[j]) * PART_W'(i_scale[SCALE_LO_W-1:0]);
-      scale_high_r8[j] <= PART_W'(metric_r7[j]) * PART_W'(i_scale[SCALE_W-1:SCALE_LO_W]);
-    end
-    index_r8 <= index_r7;
-  end
-
-  // Stage 8: sum and rounding constant
-  logic [SUM_W-1:0] round_8;
-  logic [AXIS_BITS-1:0][SUM_W-1:0] sum_r9;
-  logic [INDEX_W-1:0] index_r9;
-
-  assign round_8 = SUM_W'(1) << (scale_shift(i_order[8]) - 6'd1);
-
-  always_ff @(posedge i_clk_stage[9]) begin
-    for (int j = 0; j < AXIS_BITS; j++) begin
-      sum_r9[j] <= SUM_W'(scale_low_r8[j]) + (SUM_W'(scale_high_r8[j]) << SCALE_LO_W) + round_8;
-    end
-    index_r9 <= index_r8;
-  end
+  assign o_index  = index_r5;
+  assign o_adelta = adelta_r5;
 
   // Collect unused bits
   logic unused_bits;
 
-  assign unused_bits = ^{i_order[STAGES-2:4], index_2[QUOT_W-1], dec_3[LEVEL_W+A_W:SMP_W]};
-
-  // Output stage: shift, saturate, zero rule and sign
-  logic [5:0] shift_9;
-
-  assign shift_9 = scale_shift(i_order[9]);
-  assign o_index = index_r9;
-
-  always_comb begin
-    for (int j = 0; j < AXIS_BITS; j++) begin
-      logic [SUM_W-1:0] rounded;
-      logic [MAG_W-1:0] mag;
-      logic bit_one;
-      rounded = sum_r9[j] >> shift_9;
-      o_sat[j] = (rounded >> MAG_W) != '0;
-      mag = o_sat[j] ? MAG_W'(LLR_MAX) : rounded[MAG_W-1:0];
-      if (mag == '0) begin
-        mag = MAG_W'(1);
-      end
-      bit_one  = index_r9[j] ^ ((j + 1 < INDEX_W) ? index_r9[(j+1)%INDEX_W] : 1'b0);
-      o_llr[j] = bit_one ? -llr_t'({1'b0, mag}) : llr_t'({1'b0, mag});
-    end
-  end
+  assign unused_bits = ^{index_2[QUOT_W-1], dec_3[LEVEL_W+A_W:SMP_W]};
 
 endmodule

@@ -19,7 +19,7 @@ Port           Dir    Meaning
 ``o_dec``      out    decided point ``d`` per polarization
 ``o_dec_err``  out    ``z - d`` per polarization, saturated to 16 bits
 ``o_dec_meta`` out    ``i_meta`` of the symbol
-``o_valid``    out    LLRs of one symbol, 10 cycles after ``i_valid``
+``o_valid``    out    LLRs of one symbol, 13 cycles after ``i_valid`` (11 in the small build)
 ``o_llr``      out    12 LLRs per polarization, 6-bit, +-31
 ``o_order``    out    order code used for the symbol
 ``o_meta``     out    ``i_meta`` of the symbol
@@ -141,29 +141,45 @@ gives it in units of one LSB.
 Pipeline and latency
 --------------------
 
-================ ================================================ =========
+Each axis has its own datapath up to the decision. The LLR multipliers are
+shared: one set of six LLR lanes serves the axes of a symbol one after the
+other, in the order I and Q of polarization 0, then I and Q of polarization 1.
+Axis ``a`` enters the lanes ``5 + a`` cycles after ``i_valid``. Its stage 5
+registers hold until then, because the next symbol is at least 4 cycles later.
+
+================ ================================================ ==============
 Stage            Work                                             Cycle
-================ ================================================ =========
+================ ================================================ ==============
 input            order and scale selection, ``u``, clamp          0
 reciprocal       ``uc * R``                                       1
 correction       compare with ``q * 2A``, index ``i``             2
 level            ``d``, ``A * delta`` per bit                     3
 error            ``o_dec``, ``o_dec_err``, ``A*delta + s*e``      4
-metric           ``M / 4`` in two multiplier stages               5, 6
-scale            partial products with ``llr_scale``              7
-round            sum and rounding constant                        8
-output           shift, saturation, zero rule, sign               9
-================ ================================================ =========
+lane select      one axis into the LLR lanes                      5 + a
+metric           ``M / 4`` in two multiplier stages               5 + a, 6 + a
+scale            partial products with ``llr_scale``              7 + a
+round            sum and rounding constant                        8 + a
+output           shift, saturation, zero rule, sign and mapping   12
+================ ================================================ ==============
 
-``o_dec_valid`` is asserted 5 cycles after ``i_valid`` and ``o_valid`` 10 cycles
-after it. Every stage register is behind its own clock gate, enabled by
+The first axes wait in a hold register until the last axis leaves the lanes.
+The output stage then maps all of them to LLR positions in one cycle.
+
+``o_dec_valid`` is asserted 5 cycles after ``i_valid`` and ``o_valid`` 13 cycles
+after it. The small build has two axes, so ``o_valid`` follows 11 cycles after
+``i_valid``. Every stage register is behind its own clock gate, enabled by
 ``(i_en & stage valid) | ~i_rst_n``. The valid bits and the active copy are
 reset, and the data registers are not.
+
+The lanes rely on the symbol spacing. You must never assert ``i_valid`` twice
+within 4 cycles, because a symbol would then overwrite the stage 5 registers of
+one that has not yet been through the lanes.
 
 Checks
 ------
 
 The module carries concurrent assertions that every used LLR has the sign of
 its decided bit and is within +-31, that unused LLRs are zero, that the metric
-term ``A*delta + s*e`` is never negative, and that symbol counts leave both
-outputs in the order they arrived.
+term ``A*delta + s*e`` is never negative, that symbols are at least 4 cycles
+apart, that the last axis leaves the LLR lanes as its symbol reaches the output
+stage, and that symbol counts leave both outputs in the order they arrived.
