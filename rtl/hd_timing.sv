@@ -70,7 +70,7 @@ module hd_timing
   logic last_r;
   logic [NPOL-1:0][1:0] lane_sat;
 
-  // Start the NCO once the reciprocal pipeline is full
+  // Start the NCO once the first reciprocal is ready
   // Cycles are counted rather than valid samples, so the front end latency does not move the sample index.
   assign running = (start_cnt_r == START_W'(START_SAMPLES));
 
@@ -123,6 +123,7 @@ module hd_timing
       .RECIP_W(RECIP_W)
   ) u_recip (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_inc  (i_cfg.inc),
       .o_recip(recip)
   );

@@ -76,7 +76,8 @@ Configuration
 
 The unit reads the committed configuration directly, so a commit takes effect in
 the sample after it is applied. The reciprocal of ``inc`` follows a change 23
-samples later (see below). The cycles in which the loop reads ``kp``, ``ki``,
+samples later, or later still after two changes in quick succession (see
+`Reciprocal`_). The cycles in which the loop reads ``kp``, ``ki``,
 ``freeze`` and ``loop_en`` are given under `Loop filter`_.
 
 Sample index and start
@@ -88,8 +89,8 @@ output strobe cycles given below use the same index. The unit expects
 ``i_valid`` high from sample 32 on, and an assertion checks this. The front end
 asserts it from sample 11.
 
-The NCO stays at zero for the first 32 samples, so the reciprocal pipeline is
-filled before the first output sample. Samples 0 to 31 still enter the delay line.
+The NCO stays at zero for the first 32 samples, so the first reciprocal is
+ready before the first output sample. Samples 0 to 31 still enter the delay line.
 
 NCO
 ---
@@ -123,9 +124,8 @@ With the residue ``r = a(n+1)`` (``0 <= r < I(n)``) the output instant is
 ``n + 1 - r / I(n)``. The unit takes the fraction as a backward distance ``mu``
 from the base sample ``b = n + 1``, so the output sample is ``x(b - mu)``.
 
-No divider sits in the sample path. A fully pipelined restoring divider computes
-the reciprocal of the programmed increment, and ``mu`` is the residue times this
-reciprocal:
+No divider sits in the sample path. ``mu`` is the residue times the reciprocal
+``R`` of the programmed increment:
 
 .. code-block:: text
 
@@ -133,10 +133,31 @@ reciprocal:
    R     = floor(2^48 / inc_c)                      23 bits unsigned
    mu    = min(floor(floor(r / 2^10) * R / 2^22), 65535)
 
-``mu`` is unsigned with 16 fractional bits (65536 would be 1.0). The ``R`` used
-for a wrap in sample ``n`` is computed from ``inc(n - 23)``. The loop
+``mu`` is unsigned with 16 fractional bits (65536 would be 1.0). The loop
 correction is not part of the reciprocal, so ``mu`` is off by the relative
 correction, a few parts in 10^4, which the loop absorbs.
+
+Reciprocal
+----------
+
+``R`` comes from one sequential restoring divider that produces one quotient bit
+per cycle. Because ``inc`` changes only on a commit, the divider is idle nearly
+all the time.
+
+A division starts in sample ``m`` when the divider is idle and either ``m`` is
+the first sample after reset or ``inc_c(m)`` differs from the divisor of the
+last division. It takes ``inc_c(m)`` as its divisor and runs for 23 cycles. Its
+quotient replaces ``R`` for every wrap in sample ``m + 23`` and later, and the
+divider is idle again from sample ``m + 24``. Until then the previous ``R``
+stays in use, so wraps between the commit and sample ``m + 23`` are
+interpolated with the reciprocal of the old increment.
+
+After a single commit, ``R`` for a wrap in sample ``n`` is therefore computed
+from ``inc(n - 23)``. When ``inc`` changes again while a division runs, the new
+value waits until that division ends, and its division starts in the first
+idle sample. A value that is replaced before the divider becomes idle is never
+divided. After reset the first division starts in sample 0, so ``R`` is valid
+from sample 23, before the NCO starts.
 
 Farrow interpolator
 -------------------
@@ -273,7 +294,7 @@ the complete timing model.
    * - Reset to first NCO update
      - sample 32
    * - ``inc`` to the reciprocal ``R`` used by a wrap
-     - 23 samples
+     - 23 samples from the start of its division (see `Reciprocal`_)
    * - ``inc`` and ``u`` to the increment ``I``
      - 1 sample
    * - Wrap in sample ``n`` to ``o_strobe``
@@ -305,14 +326,16 @@ Reset state
      - next strobe is mid-symbol (``o_last = 0``)
    * - Detector
      - no previous on-time sample
-   * - Delay line, Farrow pipeline, ``o_data``
+   * - Divider
+     - idle, a division starts in sample 0
+   * - Delay line, Farrow pipeline, ``o_data``, ``R``
      - not reset
 
 Power
 -----
 
 The Farrow pipeline runs only on strobes. Each of its stages sits behind a clock
-gate enabled by ``(i_en & stage valid) | ~i_rst_n``. The NCO, the reciprocal, the
+gate enabled by ``(i_en & stage valid) | ~i_rst_n``. The NCO, the divider, the
 loop and the input delay line are clocked in every cycle.
 
 Keep ``i_en`` high while the unit runs. With ``i_en`` low the strobes keep their

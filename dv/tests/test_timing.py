@@ -435,6 +435,29 @@ def test_config_change(binaries, name, second, after):
     compare(rtl, reference(x, [(0, BASE_28M), (change_at, second)], rtl["cycles"]))
 
 
+def run_double_change(binaries, name, gap):
+    """Two rate changes gap cycles apart, with the second one compared against the model."""
+    x = qpsk(30000, 28e6, 200, 47)
+    first, second = 15001, 15001 + gap
+    middle = dict(BASE_28M, inc=increment(36e6))
+    last = dict(BASE_28M, inc=increment(20e6))
+    log(f"{name}: increment changes in cycles {first} and {second}")
+    extra = [f"+change_at={first}", f"+change2_at={second}"] + config_args(middle, "2") + config_args(last, "3")
+    rtl = simulate(binaries, name, x, BASE_28M, extra=extra)
+    check_protocol(rtl)
+    compare(rtl, reference(x, [(0, BASE_28M), (first, middle), (second, last)], rtl["cycles"]))
+
+
+def test_inc_changes_apart(binaries):
+    run_double_change(binaries, "inc_apart", 40)
+
+
+@pytest.mark.xfail(strict=True, reason="the model still takes the reciprocal of inc(n - 23), while the "
+                   "divider finishes a running division before it takes a newer inc")
+def test_inc_changes_close(binaries):
+    run_double_change(binaries, "inc_close", 10)
+
+
 def test_reset_while_running(binaries):
     log("datapath reset in the middle of a locked run")
     x = qpsk(40000, 28e6, -200, 46)
