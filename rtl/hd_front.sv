@@ -229,9 +229,10 @@ module hd_front
       .B_W(SMP_W)
   ) u_mul_g (
       .i_clk(i_clk),
-      .i_a  (coef_g_r),
-      .i_b  (d_im_r),
-      .o_p  (prod_g)
+      .i_rst_n(i_rst_n),
+      .i_a(coef_g_r),
+      .i_b(d_im_r),
+      .o_p(prod_g)
   );
 
   hd_front_mul #(
@@ -239,9 +240,10 @@ module hd_front
       .B_W(SMP_W)
   ) u_mul_p (
       .i_clk(i_clk),
-      .i_a  (coef_p_r),
-      .i_b  (d_re_r),
-      .o_p  (prod_p)
+      .i_rst_n(i_rst_n),
+      .i_a(coef_p_r),
+      .i_b(d_re_r),
+      .o_p(prod_p)
   );
 
   word_t d4_re_r, d4_im_r, d5_re_r, d5_im_r, d6_re_r, d6_im_r;
@@ -292,9 +294,10 @@ module hd_front
       .B_W(SMP_W)
   ) u_mul_sq_re (
       .i_clk(i_clk),
-      .i_a  (u_re_r),
-      .i_b  (u_re_r),
-      .o_p  (sq_re)
+      .i_rst_n(i_rst_n),
+      .i_a(u_re_r),
+      .i_b(u_re_r),
+      .o_p(sq_re)
   );
 
   hd_front_mul #(
@@ -302,9 +305,10 @@ module hd_front
       .B_W(SMP_W)
   ) u_mul_sq_im (
       .i_clk(i_clk),
-      .i_a  (u_im_r),
-      .i_b  (u_im_r),
-      .o_p  (sq_im)
+      .i_rst_n(i_rst_n),
+      .i_a(u_im_r),
+      .i_b(u_im_r),
+      .o_p(sq_im)
   );
 
   hd_front_mul #(
@@ -312,9 +316,10 @@ module hd_front
       .B_W(SMP_W)
   ) u_mul_cross (
       .i_clk(i_clk),
-      .i_a  (u_re_r),
-      .i_b  (u_im_r),
-      .o_p  (prod_cross)
+      .i_rst_n(i_rst_n),
+      .i_a(u_re_r),
+      .i_b(u_im_r),
+      .o_p(prod_cross)
   );
 
   // Scale the power difference and correlation by the step
@@ -395,9 +400,10 @@ module hd_front
       .B_W(MANT_W)
   ) u_mul_agc_re (
       .i_clk(i_clk),
-      .i_a  (u_re_r),
-      .i_b  (mant_r),
-      .o_p  (agc_re)
+      .i_rst_n(i_rst_n),
+      .i_a(u_re_r),
+      .i_b(mant_r),
+      .o_p(agc_re)
   );
 
   hd_front_mul #(
@@ -405,9 +411,10 @@ module hd_front
       .B_W(MANT_W)
   ) u_mul_agc_im (
       .i_clk(i_clk),
-      .i_a  (u_im_r),
-      .i_b  (mant_r),
-      .o_p  (agc_im)
+      .i_rst_n(i_rst_n),
+      .i_a(u_im_r),
+      .i_b(mant_r),
+      .o_p(agc_im)
   );
 
   // Shift down, keeping one bit for rounding
@@ -450,9 +457,10 @@ module hd_front
       .B_W(SMP_W)
   ) u_mul_pwr_re (
       .i_clk(i_clk),
-      .i_a  (y_re_r),
-      .i_b  (y_re_r),
-      .o_p  (pwr_re)
+      .i_rst_n(i_rst_n),
+      .i_a(y_re_r),
+      .i_b(y_re_r),
+      .o_p(pwr_re)
   );
 
   hd_front_mul #(
@@ -460,9 +468,10 @@ module hd_front
       .B_W(SMP_W)
   ) u_mul_pwr_im (
       .i_clk(i_clk),
-      .i_a  (y_im_r),
-      .i_b  (y_im_r),
-      .o_p  (pwr_im)
+      .i_rst_n(i_rst_n),
+      .i_a(y_im_r),
+      .i_b(y_im_r),
+      .o_p(pwr_im)
   );
 
   logic [2*SMP_W-1:0] pwr_sum;

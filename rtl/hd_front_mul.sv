@@ -5,6 +5,7 @@ module hd_front_mul #(
     parameter int B_W = 16
 ) (
     input  logic                      i_clk,
+    input  logic                      i_rst_n,
     input  logic signed [    A_W-1:0] i_a,
     input  logic signed [    B_W-1:0] i_b,
     output logic signed [A_W+B_W-1:0] o_p
@@ -35,5 +36,21 @@ module hd_front_mul #(
   end
 
   assign o_p = prod_r;
+
+`ifndef SYNTHESIS
+  logic [1:0] reset_hist_r;
+  logic signed [A_W+B_W-1:0] expect_s1_r;
+  logic signed [A_W+B_W-1:0] expect_s2_r;
+
+  // Model the product two cycles behind the operands
+  always_ff @(posedge i_clk) begin
+    reset_hist_r <= {reset_hist_r[0], i_rst_n};
+    expect_s1_r  <= (A_W + B_W)'(i_a) * (A_W + B_W)'(i_b);
+    expect_s2_r  <= expect_s1_r;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &reset_hist_r |-> o_p == expect_s2_r)
+  else $error("hd_front_mul: product differs from a * b");
+`endif
 
 endmodule

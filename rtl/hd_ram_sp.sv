@@ -12,17 +12,20 @@ module hd_ram_sp #(
     output logic [        WIDTH-1:0] o_rdata
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [WIDTH-1:0] rdata_r;
 
   // Write, or read with one cycle latency
   always_ff @(posedge i_clk) begin
     if (i_ce) begin
       if (i_we) begin
-        mem[i_addr] <= i_wdata;
+        mem_r[i_addr] <= i_wdata;
       end else begin
-        o_rdata <= mem[i_addr];
+        rdata_r <= mem_r[i_addr];
       end
     end
   end
+
+  assign o_rdata = rdata_r;
 
 endmodule

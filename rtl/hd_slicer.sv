@@ -273,15 +273,17 @@ module hd_slicer
   end
 
   // Output stage
+  llr_t [NPOL-1:0][NLLR-1:0] llr_r;
   logic [NPOL-1:0] sat_r;
   logic [NPOL-1:0][1:0][AXIS_BITS-1:0] index_r;
 
   always_ff @(posedge clk_stage[STAGES]) begin
-    o_llr   <= llr_map;
+    llr_r   <= llr_map;
     sat_r   <= sat_map;
     index_r <= index_axis;
   end
 
+  assign o_llr = llr_r;
   assign o_dec_valid = valid_r[DEC_STAGE];
   assign o_dec_meta = meta_all[DEC_STAGE];
   assign o_valid = valid_r[STAGES];

@@ -63,8 +63,8 @@ module hd_slicer_axis
   logic signed [SPAN_W-1:0] shifted_0;
   logic signed [SPAN_W-1:0] top_0;
   logic [UC_W-1:0] offset_0;
-  smp_t y_r1;
-  logic [UC_W-1:0] offset_r1;
+  smp_t y_s1_r;
+  logic [UC_W-1:0] offset_s1_r;
 
   assign half_span_0 = SPAN_W'(level_count(i_order[0])) * SPAN_W'(level_a(i_order[0]));
   assign shifted_0 = SPAN_W'(i_y) + half_span_0;
@@ -81,64 +81,64 @@ module hd_slicer_axis
   end
 
   always_ff @(posedge i_clk_stage[1]) begin
-    y_r1 <= i_y;
-    offset_r1 <= offset_0;
+    y_s1_r <= i_y;
+    offset_s1_r <= offset_0;
   end
 
   // Stage 1: reciprocal multiply
-  smp_t y_r2;
-  logic [UC_W-1:0] offset_r2;
-  logic [QUOT_W-1:0] quot_r2;
+  smp_t y_s2_r;
+  logic [UC_W-1:0] offset_s2_r;
+  logic [QUOT_W-1:0] quot_s2_r;
 
   always_ff @(posedge i_clk_stage[2]) begin
-    y_r2 <= y_r1;
-    offset_r2 <= offset_r1;
-    quot_r2 <= QUOT_W'((PROD_W'(offset_r1) * PROD_W'(recip(i_order[1]))) >> RECIP_SHIFT);
+    y_s2_r <= y_s1_r;
+    offset_s2_r <= offset_s1_r;
+    quot_s2_r <= QUOT_W'((PROD_W'(offset_s1_r) * PROD_W'(recip(i_order[1]))) >> RECIP_SHIFT);
   end
 
   // Stage 2: correction against the exact threshold
   logic [QUOT_W-1:0] quot_2;
   logic [UC_W+QUOT_W-1:0] thresh_2;
   logic [QUOT_W-1:0] index_2;
-  smp_t y_r3;
-  logic [INDEX_W-1:0] index_r3;
+  smp_t y_s3_r;
+  logic [INDEX_W-1:0] index_s3_r;
 
-  assign quot_2   = quot_r2;
+  assign quot_2   = quot_s2_r;
   assign thresh_2 = (UC_W + QUOT_W)'(quot_2) * (UC_W + QUOT_W)'({level_a(i_order[2]), 1'b0});
-  assign index_2  = ((UC_W + QUOT_W)'(offset_r2) < thresh_2) ? quot_2 - QUOT_W'(1) : quot_2;
+  assign index_2  = ((UC_W + QUOT_W)'(offset_s2_r) < thresh_2) ? quot_2 - QUOT_W'(1) : quot_2;
 
   always_ff @(posedge i_clk_stage[3]) begin
-    y_r3 <= y_r2;
-    index_r3 <= index_2[INDEX_W-1:0];
+    y_s3_r <= y_s2_r;
+    index_s3_r <= index_2[INDEX_W-1:0];
   end
 
   // Stage 3: level value and distance to every competing level
   logic signed [LEVEL_W-1:0] level_3;
   logic signed [LEVEL_W+A_W:0] dec_3;
   logic [AXIS_BITS-1:0][ADELTA_W-1:0] adelta_3;
-  smp_t y_r4;
-  smp_t dec_r4;
-  logic [INDEX_W-1:0] index_r4;
-  logic [AXIS_BITS-1:0][ADELTA_W-1:0] adelta_r4;
+  smp_t y_s4_r;
+  smp_t dec_s4_r;
+  logic [INDEX_W-1:0] index_s4_r;
+  logic [AXIS_BITS-1:0][ADELTA_W-1:0] adelta_s4_r;
 
-  assign level_3 = $signed({1'b0, index_r3, 1'b1}) - $signed({1'b0, level_count(i_order[3])});
+  assign level_3 = $signed({1'b0, index_s3_r, 1'b1}) - $signed({1'b0, level_count(i_order[3])});
   assign dec_3   = (LEVEL_W + A_W + 1)'(level_3) * $signed({1'b0, level_a(i_order[3])});
 
   always_comb begin
     for (int j = 0; j < AXIS_BITS; j++) begin
       logic [DELTA_W-1:0] low;
       logic [DELTA_W-1:0] delta;
-      low = DELTA_W'(index_r3) & ((DELTA_W'(1) << j) - DELTA_W'(1));
-      delta = index_r3[j] ? low + DELTA_W'(1) : (DELTA_W'(1) << j) - low;
+      low = DELTA_W'(index_s3_r) & ((DELTA_W'(1) << j) - DELTA_W'(1));
+      delta = index_s3_r[j] ? low + DELTA_W'(1) : (DELTA_W'(1) << j) - low;
       adelta_3[j] = ADELTA_W'(delta * level_a(i_order[3]));
     end
   end
 
   always_ff @(posedge i_clk_stage[4]) begin
-    y_r4 <= y_r3;
-    dec_r4 <= smp_t'(dec_3);
-    index_r4 <= index_r3;
-    adelta_r4 <= adelta_3;
+    y_s4_r <= y_s3_r;
+    dec_s4_r <= smp_t'(dec_3);
+    index_s4_r <= index_s3_r;
+    adelta_s4_r <= adelta_3;
   end
 
   // Stage 4: slicer error and metric weight
@@ -146,11 +146,11 @@ module hd_slicer_axis
   smp_t error_sat_4;
   logic error_clamp_4;
   logic [AXIS_BITS-1:0][WEIGHT_W-1:0] weight_4;
-  logic [INDEX_W-1:0] index_r5;
-  logic [AXIS_BITS-1:0][ADELTA_W-1:0] adelta_r5;
-  logic [AXIS_BITS-1:0][WEIGHT_W-1:0] weight_r5;
+  logic [INDEX_W-1:0] index_s5_r;
+  logic [AXIS_BITS-1:0][ADELTA_W-1:0] adelta_s5_r;
+  logic [AXIS_BITS-1:0][WEIGHT_W-1:0] weight_s5_r;
 
-  assign error_4 = ERROR_W'(y_r4) - ERROR_W'(dec_r4);
+  assign error_4 = ERROR_W'(y_s4_r) - ERROR_W'(dec_s4_r);
 
   // The clamp cannot act while d is the nearest level, but it stays counted like every other clamp
   always_comb begin
@@ -168,30 +168,37 @@ module hd_slicer_axis
   always_comb begin
     for (int j = 0; j < AXIS_BITS; j++) begin
       logic signed [WEIGHT_W-1:0] term;
-      term = index_r4[j] ? WEIGHT_W'(error_4) : -WEIGHT_W'(error_4);
-      weight_4[j] = WEIGHT_W'($signed({1'b0, adelta_r4[j]})) + term;
+      term = index_s4_r[j] ? WEIGHT_W'(error_4) : -WEIGHT_W'(error_4);
+      weight_4[j] = WEIGHT_W'($signed({1'b0, adelta_s4_r[j]})) + term;
     end
   end
 
+  smp_t dec_s5_r;
+  smp_t error_s5_r;
+  logic error_clamp_s5_r;
+
   always_ff @(posedge i_clk_stage[5]) begin
-    o_dec <= dec_r4;
-    o_err <= error_sat_4;
-    o_sat_err <= error_clamp_4;
-    index_r5 <= index_r4;
-    adelta_r5 <= adelta_r4;
-    weight_r5 <= weight_4;
+    dec_s5_r <= dec_s4_r;
+    error_s5_r <= error_sat_4;
+    error_clamp_s5_r <= error_clamp_4;
+    index_s5_r <= index_s4_r;
+    adelta_s5_r <= adelta_s4_r;
+    weight_s5_r <= weight_4;
   end
 
   // Split the weight into used bits and overflow flag
   always_comb begin
     for (int j = 0; j < AXIS_BITS; j++) begin
-      o_weight[j] = weight_r5[j][WEIGHT_USED_W-1:0];
-      o_weight_neg[j] = weight_r5[j][WEIGHT_W-1] || (weight_r5[j][WEIGHT_W-2:WEIGHT_USED_W] != '0);
+      o_weight[j] = weight_s5_r[j][WEIGHT_USED_W-1:0];
+      o_weight_neg[j] = weight_s5_r[j][WEIGHT_W-1] || (weight_s5_r[j][WEIGHT_W-2:WEIGHT_USED_W] != '0);
     end
   end
 
-  assign o_index  = index_r5;
-  assign o_adelta = adelta_r5;
+  assign o_dec = dec_s5_r;
+  assign o_err = error_s5_r;
+  assign o_sat_err = error_clamp_s5_r;
+  assign o_index = index_s5_r;
+  assign o_adelta = adelta_s5_r;
 
   // Collect unused bits
   logic unused_bits;

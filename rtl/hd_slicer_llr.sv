@@ -31,7 +31,7 @@ module hd_slicer_llr
   endfunction
 
   // Stages 1 and 2: metric
-  logic [AXIS_BITS-1:0][METRIC_W-1:0] metric_r2;
+  logic [AXIS_BITS-1:0][METRIC_W-1:0] metric_s2;
 
   for (genvar j = 0; j < AXIS_BITS; j++) begin : g_metric
     hd_slicer_mul #(
@@ -43,30 +43,30 @@ module hd_slicer_llr
         .i_clk_second(i_clk_stage[2]),
         .i_a         (i_adelta[j]),
         .i_b         (i_weight[j]),
-        .o_p         (metric_r2[j])
+        .o_p         (metric_s2[j])
     );
   end
 
   // Stage 3: scale partial products
-  logic [AXIS_BITS-1:0][PART_W-1:0] scale_low_r3;
-  logic [AXIS_BITS-1:0][PART_W-1:0] scale_high_r3;
+  logic [AXIS_BITS-1:0][PART_W-1:0] scale_low_s3_r;
+  logic [AXIS_BITS-1:0][PART_W-1:0] scale_high_s3_r;
 
   always_ff @(posedge i_clk_stage[3]) begin
     for (int j = 0; j < AXIS_BITS; j++) begin
-      scale_low_r3[j]  <= PART_W'(metric_r2[j]) * PART_W'(i_scale[SCALE_LO_W-1:0]);
-      scale_high_r3[j] <= PART_W'(metric_r2[j]) * PART_W'(i_scale[SCALE_W-1:SCALE_LO_W]);
+      scale_low_s3_r[j]  <= PART_W'(metric_s2[j]) * PART_W'(i_scale[SCALE_LO_W-1:0]);
+      scale_high_s3_r[j] <= PART_W'(metric_s2[j]) * PART_W'(i_scale[SCALE_W-1:SCALE_LO_W]);
     end
   end
 
   // Stage 4: sum and rounding constant
   logic [SUM_W-1:0] round_3;
-  logic [AXIS_BITS-1:0][SUM_W-1:0] sum_r4;
+  logic [AXIS_BITS-1:0][SUM_W-1:0] sum_s4_r;
 
   assign round_3 = SUM_W'(1) << (scale_shift(i_order[3]) - 6'd1);
 
   always_ff @(posedge i_clk_stage[4]) begin
     for (int j = 0; j < AXIS_BITS; j++) begin
-      sum_r4[j] <= SUM_W'(scale_low_r3[j]) + (SUM_W'(scale_high_r3[j]) << SCALE_LO_W) + round_3;
+      sum_s4_r[j] <= SUM_W'(scale_low_s3_r[j]) + (SUM_W'(scale_high_s3_r[j]) << SCALE_LO_W) + round_3;
     end
   end
 
@@ -80,7 +80,7 @@ module hd_slicer_llr
       logic [SUM_W-1:0] rounded;
       logic [MAG_W-1:0] mag;
       logic bit_one;
-      rounded = sum_r4[j] >> shift_4;
+      rounded = sum_s4_r[j] >> shift_4;
       o_sat[j] = (rounded >> MAG_W) != '0;
       mag = o_sat[j] ? MAG_W'(LLR_MAX) : rounded[MAG_W-1:0];
       if (mag == '0) begin

@@ -16,6 +16,7 @@ module hd_slicer_mul #(
 
   logic [A_W+LO_W-1:0] low_r;
   logic [A_W+HI_W-1:0] high_r;
+  logic [ A_W+B_W-1:0] product_r;
 
   // Partial products
   always_ff @(posedge i_clk_first) begin
@@ -25,7 +26,9 @@ module hd_slicer_mul #(
 
   // Sum
   always_ff @(posedge i_clk_second) begin
-    o_p <= (A_W + B_W)'(low_r) + ((A_W + B_W)'(high_r) << LO_W);
+    product_r <= (A_W + B_W)'(low_r) + ((A_W + B_W)'(high_r) << LO_W);
   end
+
+  assign o_p = product_r;
 
 endmodule

@@ -64,6 +64,8 @@ module hd_timing_farrow
   logic signed [PP_W-1:0] ppk_lo_r;
   logic signed [Q_W-1:0] q_r;
   logic signed [D_W-1:0] d_r;
+  smp_t y_r;
+  logic sat_r;
 
   logic signed [SUM_W-1:0] sum3;
   logic signed [SUM_W-1:0] sum2;
@@ -180,16 +182,19 @@ module hd_timing_farrow
 
   always_ff @(posedge i_clk_stage[14]) begin
     if (y_wide > (D_W + 1)'(32767)) begin
-      o_y   <= 16'sh7FFF;
-      o_sat <= 1'b1;
+      y_r   <= 16'sh7FFF;
+      sat_r <= 1'b1;
     end else if (y_wide < -(D_W + 1)'(32768)) begin
-      o_y   <= 16'sh8000;
-      o_sat <= 1'b1;
+      y_r   <= 16'sh8000;
+      sat_r <= 1'b1;
     end else begin
-      o_y   <= smp_t'(y_wide);
-      o_sat <= 1'b0;
+      y_r   <= smp_t'(y_wide);
+      sat_r <= 1'b0;
     end
   end
+
+  assign o_y   = y_r;
+  assign o_sat = sat_r;
 
   // Assertions
 `ifndef SYNTHESIS
