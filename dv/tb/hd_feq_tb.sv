@@ -2,6 +2,7 @@
 
 module hd_feq_tb;
   import hd_pkg::*;
+  import hd_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
@@ -70,7 +71,7 @@ module hd_feq_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (slot_start) begin
-        $fdisplay(dump_fd, "S %0d %0d %0d", cycle, slot_count, commit_arm);
+        write_ints(dump_fd, "S", {longint'(cycle), longint'(slot_count), longint'(commit_arm)});
       end
       if (slot_valid) begin
         $fdisplay(dump_fd, "R %0d %0d %0d %h", cycle, slot_count, slot_phase, reg_x);
@@ -102,13 +103,8 @@ module hd_feq_tb;
   // Read the stimulus file and play it
   task automatic play();
     string code;
+    longint fields[];
     int path;
-    int index;
-    int re;
-    int im;
-    int gap;
-    int last;
-    int cycles;
     logic [NBANK-1:0] mask;
     cplx_t [NPOL-1:0] data;
     while ($fscanf(
@@ -116,34 +112,34 @@ module hd_feq_tb;
     ) == 1) begin
       case (code)
         "W": begin
-          void'($fscanf(stim_fd, "%d %d %d %d", path, index, re, im));
-          taps[path][index].re = tap_t'(re);
-          taps[path][index].im = tap_t'(im);
+          need_ints("hd_feq_tb", stim_fd, 4, fields);
+          taps[fields[0]][fields[1]].re = tap_t'(fields[2]);
+          taps[fields[0]][fields[1]].im = tap_t'(fields[3]);
         end
         "B": begin
           void'($fscanf(stim_fd, "%d %h", path, mask));
           bank_en[path] = mask;
         end
         "A": begin
-          void'($fscanf(stim_fd, "%d", arm_percent));
+          need_ints("hd_feq_tb", stim_fd, 1, fields);
+          arm_percent = int'(fields[0]);
         end
         "X": begin
-          void'($fscanf(stim_fd, "%d %d", gap, last));
+          need_ints("hd_feq_tb", stim_fd, 2 + 2 * NPOL, fields);
           for (int pol = 0; pol < NPOL; pol++) begin
-            void'($fscanf(stim_fd, "%d %d", re, im));
-            data[pol].re = smp_t'(re);
-            data[pol].im = smp_t'(im);
+            data[pol].re = smp_t'(fields[2+2*pol]);
+            data[pol].im = smp_t'(fields[3+2*pol]);
           end
-          send(gap, last[0], data);
+          send(int'(fields[0]), fields[1][0], data);
         end
         "G": begin
-          void'($fscanf(stim_fd, "%d", cycles));
-          idle(cycles);
+          need_ints("hd_feq_tb", stim_fd, 1, fields);
+          idle(int'(fields[0]));
         end
         "Z": begin
-          void'($fscanf(stim_fd, "%d", cycles));
+          need_ints("hd_feq_tb", stim_fd, 1, fields);
           rst_n = 1'b0;
-          idle(cycles);
+          idle(int'(fields[0]));
           rst_n = 1'b1;
         end
         default: begin
@@ -155,16 +151,8 @@ module hd_feq_tb;
   endtask
 
   initial begin
-    string stim_name;
-    string dump_name;
-    if (!$value$plusargs("stim=%s", stim_name) || !$value$plusargs("dump=%s", dump_name)) begin
-      $fatal(1, "need +stim= and +dump=");
-    end
-    stim_fd = $fopen(stim_name, "r");
-    dump_fd = $fopen(dump_name, "w");
-    if (stim_fd == 0 || dump_fd == 0) begin
-      $fatal(1, "cannot open stimulus or dump file");
-    end
+    stim_fd = open_arg("hd_feq_tb", "stim", "r");
+    dump_fd = open_arg("hd_feq_tb", "dump", "w");
 
     // Reset
     rst_n = 1'b0;

@@ -4,6 +4,7 @@
 
 module hd_front_tb;
   import hd_pkg::*;
+  import hd_tb_pkg::*;
 
   localparam int RESET_CYCLES = 4;
   localparam int LAT = 11;
@@ -25,8 +26,6 @@ module hd_front_tb;
   logic sat_agc;
   logic in_gap;
 
-  string stim_path;
-  string dump_path;
   int stim_fd;
   int dump_fd;
   int num_in;
@@ -55,13 +54,6 @@ module hd_front_tb;
       .o_in_gap  (in_gap)
   );
 
-  // Read one integer plusarg with a default
-  function automatic int arg_int(input string name, input int fallback);
-    int value;
-    if ($value$plusargs({name, "=%d"}, value)) return value;
-    return fallback;
-  endfunction
-
   // Load the configuration
   task automatic load_cfg();
     cfg = '0;
@@ -85,18 +77,16 @@ module hd_front_tb;
 
   // Drive the next stimulus line, or a gap cycle once the file is exhausted
   task automatic drive_next(output bit exhausted);
-    int valid;
-    int re;
-    int im;
+    longint fields[];
     exhausted = 1'b1;
     in_valid <= 1'b0;
     in_re    <= '0;
     in_im    <= '0;
-    if (!$feof(stim_fd) && $fscanf(stim_fd, "%d %d %d\n", valid, re, im) == 3) begin
+    if (read_ints(stim_fd, 3, fields)) begin
       exhausted = 1'b0;
-      in_valid <= 1'(valid);
-      in_re    <= IN_W'(re);
-      in_im    <= IN_W'(im);
+      in_valid <= 1'(fields[0]);
+      in_re    <= IN_W'(fields[1]);
+      in_im    <= IN_W'(fields[2]);
       num_in++;
     end
   endtask
@@ -110,9 +100,20 @@ module hd_front_tb;
 
   // Record the outputs of one cycle
   task automatic dump_cycle();
-    $fdisplay(dump_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, out_valid,
-              $signed(out_data.re), $signed(out_data.im), sat_dc, sat_iq, sat_agc, in_gap,
-              $signed(agc_gain), $signed(iq_gain), $signed(iq_phase), power);
+    write_ints(dump_fd, "", {
+               cycle,
+               int'(out_valid),
+               int'($signed(out_data.re)),
+               int'($signed(out_data.im)),
+               int'(sat_dc),
+               int'(sat_iq),
+               int'(sat_agc),
+               int'(in_gap),
+               int'($signed(agc_gain)),
+               int'($signed(iq_gain)),
+               int'($signed(iq_phase)),
+               int'(power)
+               });
   endtask
 
   initial begin
@@ -121,18 +122,14 @@ module hd_front_tb;
     int reset_len;
     int drain;
     bit exhausted;
-    if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "[tb] missing +stim=<file>");
-    if (!$value$plusargs("dump=%s", dump_path)) $fatal(1, "[tb] missing +dump=<file>");
     total = arg_int("nsamp", 0);
     if (total <= 0) $fatal(1, "[tb] missing +nsamp=<samples>");
     reset_at   = arg_int("reset_at", -1);
     reset_len  = arg_int("reset_len", 8);
     max_cycles = arg_int("max_cycles", total + reset_len + 200);
     load_cfg();
-    stim_fd = $fopen(stim_path, "r");
-    if (stim_fd == 0) $fatal(1, "[tb] cannot open %s", stim_path);
-    dump_fd = $fopen(dump_path, "w");
-    if (dump_fd == 0) $fatal(1, "[tb] cannot open %s", dump_path);
+    stim_fd = open_arg("hd_front_tb", "stim", "r");
+    dump_fd = open_arg("hd_front_tb", "dump", "w");
     num_in = 0;
     num_out = 0;
     cycle = 0;

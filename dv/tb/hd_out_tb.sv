@@ -2,6 +2,7 @@
 
 module hd_out_tb;
   import hd_pkg::*;
+  import hd_tb_pkg::*;
 
   parameter int DEPTH = OUT_DEPTH;
 
@@ -201,13 +202,13 @@ module hd_out_tb;
     // Dump the records of this cycle
     if (started) begin
       if (!rst_n) begin
-        $fdisplay(fd, "R %0d", cycle);
+        write_ints(fd, "R", {longint'(cycle)});
       end
       if (srst) begin
         $fdisplay(fd, "S %0d %0d %0d %018x %010x", cycle, tvalid, tready, tdata, tuser);
       end
       if (idle != idle_last) begin
-        $fdisplay(fd, "D %0d %0d %0d", cycle, idle, sink_mode);
+        write_ints(fd, "D", {longint'(cycle), longint'(idle), longint'(sink_mode)});
       end
       if (valid) begin
         $fdisplay(fd, "I %0d %08x %018x %0d %0d %0d", cycle, meta.count, llr, order, lock,
@@ -217,13 +218,13 @@ module hd_out_tb;
         $fdisplay(fd, "O %0d %018x %010x", cycle, tdata, tuser);
       end
       if (overflow) begin
-        $fdisplay(fd, "F %0d", cycle);
+        write_ints(fd, "F", {longint'(cycle)});
       end
       if (tag_done) begin
-        $fdisplay(fd, "T %0d", cycle);
+        write_ints(fd, "T", {longint'(cycle)});
       end
       if (level != level_last) begin
-        $fdisplay(fd, "L %0d %0d", cycle, level);
+        write_ints(fd, "L", {longint'(cycle), longint'(level)});
       end
     end
     level_last = level;
@@ -448,14 +449,12 @@ module hd_out_tb;
   // Run the scenario
   initial begin
     string scenario;
-    string dump;
     int seed;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
-    if (!$value$plusargs("dump=%s", dump)) dump = "out_dump.txt";
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    max_cycles = arg_int("max_cycles", 2000000);
     if (!$value$plusargs("count_base=%h", count_base)) count_base = '0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    fd = $fopen(dump, "w");
+    fd = open_arg("hd_out_tb", "dump", "w", "out_dump.txt");
     $fdisplay(fd, "P depth %0d", DEPTH);
     $display("[tb] scenario %s, depth %0d", scenario, DEPTH);
 
@@ -465,7 +464,7 @@ module hd_out_tb;
     ctl_rst = 1'b0;
     started = 1'b1;
     @(posedge clk);
-    $fdisplay(fd, "B %0d", cycle);
+    write_ints(fd, "B", {longint'(cycle)});
 
     case (scenario)
       "random": phase_random(60000);
@@ -493,7 +492,7 @@ module hd_out_tb;
 
     drain(DEPTH * 8 + 1000);
     wait_cycles(10);
-    $fdisplay(fd, "E %0d", cycle);
+    write_ints(fd, "E", {longint'(cycle)});
     $fclose(fd);
     $display("[tb] %0d cycles, %0d gate checks, %0d errors", cycle, gate_checks, errors);
     if (errors != 0) begin

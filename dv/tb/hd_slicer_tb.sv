@@ -4,6 +4,7 @@
 
 module hd_slicer_tb;
   import hd_pkg::*;
+  import hd_tb_pkg::*;
 
   localparam int RESET_CYCLES = 4;
   localparam int DRAIN_CYCLES = 40;
@@ -25,8 +26,6 @@ module hd_slicer_tb;
   logic [NPOL-1:0] sat;
   logic [NPOL-1:0] sat_err;
 
-  string stim_path;
-  string dump_path;
   int stim_fd;
   int dump_fd;
   int num_in;
@@ -61,14 +60,9 @@ module hd_slicer_tb;
   // Read one record: gap, tag, order, six scales, then re and im per polarization
   task automatic read_record(output int ok, output int gap, output logic tag,
                              output cfg_slicer_t record_cfg, output cplx_t [NPOL-1:0] record_z);
-    int fields[9+2*NPOL];
-    ok = 1;
-    for (int f = 0; f < 9 + 2 * NPOL; f++) begin
-      if ($fscanf(stim_fd, "%d", fields[f]) != 1) begin
-        ok = 0;
-        return;
-      end
-    end
+    longint fields[];
+    ok = int'(read_ints(stim_fd, 9 + 2 * NPOL, fields));
+    if (ok == 0) return;
     gap = fields[0];
     tag = fields[1][0];
     record_cfg.order = order_t'(fields[2]);
@@ -104,18 +98,30 @@ module hd_slicer_tb;
     end
     if (rst_n && dec_valid) begin
       for (int p = 0; p < NPOL; p++) begin
-        $fdisplay(dump_fd, "D %0d %0d %0d %0d %0d %0d %0d", dec_meta.count, p, int'(dec[p].re),
-                  int'(dec[p].im), int'(dec_err[p].re), int'(dec_err[p].im), sat_err[p]);
+        write_ints(dump_fd, "D", {
+                   longint'(dec_meta.count),
+                   p,
+                   int'(dec[p].re),
+                   int'(dec[p].im),
+                   int'(dec_err[p].re),
+                   int'(dec_err[p].im),
+                   int'(sat_err[p])
+                   });
       end
       num_dec++;
     end
     if (rst_n && out_valid) begin
       for (int p = 0; p < NPOL; p++) begin
-        $fwrite(dump_fd, "L %0d %0d %0d %0d", out_meta.count, out_order, p, sat[p]);
+        longint fields[];
+        fields = new[4 + NLLR];
+        fields[0] = longint'(out_meta.count);
+        fields[1] = int'(out_order);
+        fields[2] = p;
+        fields[3] = int'(sat[p]);
         for (int k = 0; k < NLLR; k++) begin
-          $fwrite(dump_fd, " %0d", int'(llr[p][k]));
+          fields[4+k] = int'(llr[p][k]);
         end
-        $fwrite(dump_fd, "\n");
+        write_ints(dump_fd, "L", fields);
       end
       num_out++;
     end
@@ -143,12 +149,9 @@ module hd_slicer_tb;
     in_valid = 1'b0;
     in_z = '0;
     in_meta = '0;
-    if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "hd_slicer_tb: +stim missing");
-    if (!$value$plusargs("dump=%s", dump_path)) $fatal(1, "hd_slicer_tb: +dump missing");
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 1000000;
-    stim_fd = $fopen(stim_path, "r");
-    dump_fd = $fopen(dump_path, "w");
-    if (stim_fd == 0 || dump_fd == 0) $fatal(1, "hd_slicer_tb: cannot open files");
+    max_cycles = arg_int("max_cycles", 1000000);
+    stim_fd = open_arg("hd_slicer_tb", "stim", "r");
+    dump_fd = open_arg("hd_slicer_tb", "dump", "w");
 
     // Reset with the configuration of the first record
     read_record(ok, gap, tag, record_cfg, record_z);

@@ -4,6 +4,7 @@
 
 module hd_timing_tb;
   import hd_pkg::*;
+  import hd_tb_pkg::*;
 
   localparam int RESET_CYCLES = 10;
   localparam int DRAIN_CYCLES = 64;
@@ -93,22 +94,14 @@ module hd_timing_tb;
 
   // Open the input and output files
   task automatic open_files();
-    string in_name;
-    string out_name;
-    if (!$value$plusargs("in=%s", in_name)) $fatal(1, "hd_timing_tb: +in missing");
-    if (!$value$plusargs("out=%s", out_name)) $fatal(1, "hd_timing_tb: +out missing");
-    in_fd = $fopen(in_name, "r");
-    if (in_fd == 0) $fatal(1, "hd_timing_tb: cannot open %s", in_name);
-    out_fd = $fopen(out_name, "w");
-    if (out_fd == 0) $fatal(1, "hd_timing_tb: cannot open %s", out_name);
+    in_fd  = open_arg("hd_timing_tb", "in", "r");
+    out_fd = open_arg("hd_timing_tb", "out", "w");
   endtask
 
   // Fetch one input sample, false at the end of the file
   task automatic next_sample(output bit ok);
-    int values[4];
-    int count;
-    count = $fscanf(in_fd, "%d %d %d %d\n", values[0], values[1], values[2], values[3]);
-    ok = (count == 4);
+    longint values[];
+    ok = read_ints(in_fd, 4, values);
     if (!ok) begin
       data_in = '0;
       return;
@@ -122,28 +115,26 @@ module hd_timing_tb;
   // Record the outputs of the current cycle
   task automatic record_cycle();
     if (strobe) begin
-      $fwrite(out_fd, "S %0d %0d", cycle, last);
-      for (int p = 0; p < 2; p++) begin
-        int re;
-        int im;
-        re = 0;
-        im = 0;
-        if (p < NPOL) begin
-          re = int'(data_out[p].re);
-          im = int'(data_out[p].im);
-        end
-        $fwrite(out_fd, " %0d %0d", re, im);
+      longint fields[];
+      fields = new[8];
+      fields[0] = cycle;
+      fields[1] = int'(last);
+      for (int p = 0; p < NPOL; p++) begin
+        fields[2+2*p] = int'(data_out[p].re);
+        fields[3+2*p] = int'(data_out[p].im);
       end
-      $fwrite(out_fd, " %0d %0d\n", int'(signed'(integ)), sat_farrow);
+      fields[6] = int'(signed'(integ));
+      fields[7] = int'(sat_farrow);
+      write_ints(out_fd, "S", fields);
       strobes++;
     end
     if (integ != integ_prev) begin
-      $fwrite(out_fd, "I %0d %0d\n", cycle, int'(signed'(integ)));
+      write_ints(out_fd, "I", {cycle, int'(signed'(integ))});
       integ_prev = integ;
     end
     if (sat_nco) sat_nco_count++;
     if (sat_loop) begin
-      $fwrite(out_fd, "L %0d\n", cycle);
+      write_ints(out_fd, "L", {cycle});
       sat_loop_count++;
     end
   endtask
@@ -186,7 +177,7 @@ module hd_timing_tb;
       if (cycle % 100_000 == 0) $display("hd_timing_tb: cycle %0d, %0d strobes", cycle, strobes);
     end
 
-    $fwrite(out_fd, "C %0d %0d %0d %0d\n", cycle, strobes, sat_nco_count, sat_loop_count);
+    write_ints(out_fd, "C", {cycle, strobes, sat_nco_count, sat_loop_count});
     $fclose(out_fd);
     $display("hd_timing_tb: %0d cycles, %0d strobes", cycle, strobes);
     $finish;

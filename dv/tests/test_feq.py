@@ -21,6 +21,7 @@ SOURCES = [
     "rtl/hd_feq_lane.sv",
     "rtl/hd_feq_tree.sv",
     "rtl/hd_feq.sv",
+    "dv/tb/hd_tb_pkg.sv",
     "dv/tb/hd_feq_tb.sv",
 ]
 FOLD = 4

@@ -16,7 +16,8 @@ NAME = "front_tb"
 LAT = 11
 IN_MIN, IN_MAX = -8192, 8191
 TARGET = 1 << 22
-SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_front_mul.sv", "rtl/hd_front.sv", "dv/tb/hd_front_tb.sv"]
+SOURCES = ["rtl/hd_pkg.sv", "dv/tb/hd_tb_pkg.sv", "rtl/hd_front_mul.sv", "rtl/hd_front.sv",
+           "dv/tb/hd_front_tb.sv"]
 
 DEFAULT_CFG = {
     "dc_en": 1,

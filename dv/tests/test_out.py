@@ -15,6 +15,7 @@ SOURCES = [
     "rtl/hd_ram_sp.sv",
     "rtl/hd_pwr.sv",
     "rtl/hd_out.sv",
+    "dv/tb/hd_tb_pkg.sv",
     "dv/tb/hd_out_tb.sv",
 ]
 

@@ -14,8 +14,8 @@ sys.path.insert(0, str(simrun.ROOT / "dv" / "model"))
 from hd_model import maxlog, qam  # noqa: E402
 from hd_model.params import LEVEL_A, LLR_MAX, NLLR, get_build  # noqa: E402
 
-SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_clock_gate.sv", "rtl/hd_pipe.sv", "rtl/hd_slicer_mul.sv",
-           "rtl/hd_slicer_axis.sv", "rtl/hd_slicer_llr.sv", "rtl/hd_slicer.sv",
+SOURCES = ["rtl/hd_pkg.sv", "dv/tb/hd_tb_pkg.sv", "rtl/hd_clock_gate.sv", "rtl/hd_pipe.sv",
+           "rtl/hd_slicer_mul.sv", "rtl/hd_slicer_axis.sv", "rtl/hd_slicer_llr.sv", "rtl/hd_slicer.sv",
            "dv/tb/hd_slicer_tb.sv"]
 DEFAULT_SCALE = 4096
 SMP_MIN, SMP_MAX = -32768, 32767

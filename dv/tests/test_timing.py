@@ -19,6 +19,7 @@ SOURCES = [
     "rtl/hd_timing_farrow.sv",
     "rtl/hd_timing_loop.sv",
     "rtl/hd_timing.sv",
+    "dv/tb/hd_tb_pkg.sv",
     "dv/tb/hd_timing_tb.sv",
 ]
 DRAIN_CYCLES = 64
