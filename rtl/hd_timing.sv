@@ -49,6 +49,11 @@ module hd_timing
   // Fractional interval
   logic [RECIP_W-1:0] recip;
   logic [RES_W-1:0] res_top;
+  logic [RES_W-RES_HALF-1:0] mu_mul_a;
+  logic [RECIP_W-1:0] mu_mul_b;
+  logic [RES_W-RES_HALF+RECIP_W-1:0] mu_mul_p;
+  logic [RES_HALF-1:0] res_low_r;
+  logic [RECIP_W-1:0] recip_hold_r;
   logic [RES_W-RES_HALF+RECIP_W-1:0] mu_pp_hi_r;
   logic [RES_HALF+RECIP_W-1:0] mu_pp_lo_r;
   logic [PROD_W-1:MU_SHIFT] mu_prod_r;
@@ -133,15 +138,25 @@ module hd_timing
 
   assign mu_prod = (PROD_W'(mu_pp_hi_r) << RES_HALF) + PROD_W'(mu_pp_lo_r);
 
+  // Share one multiplier between the two halves of the residue, upper half first, because wraps
+  // are at least two cycles apart and mu is not needed before the second Farrow stage
+  assign mu_mul_a = wrap_r ? res_top[RES_W-1:RES_HALF] : (RES_W - RES_HALF)'(res_low_r);
+  assign mu_mul_b = wrap_r ? recip : recip_hold_r;
+  assign mu_mul_p = (RES_W - RES_HALF + RECIP_W)'(mu_mul_a) * (RES_W - RES_HALF + RECIP_W)'(mu_mul_b);
+
   always_ff @(posedge i_clk) begin
     if (wrap_r) begin
-      mu_pp_hi_r <= res_top[RES_W-1:RES_HALF] * recip;
-      mu_pp_lo_r <= res_top[RES_HALF-1:0] * recip;
+      mu_pp_hi_r   <= mu_mul_p;
+      res_low_r    <= res_top[RES_HALF-1:0];
+      recip_hold_r <= recip;
     end
     if (mu_pp_vld_r) begin
-      mu_prod_r <= mu_prod[PROD_W-1:MU_SHIFT];
+      mu_pp_lo_r <= (RES_HALF + RECIP_W)'(mu_mul_p);
     end
     if (mu_prod_vld_r) begin
+      mu_prod_r <= mu_prod[PROD_W-1:MU_SHIFT];
+    end
+    if (mu_vld_r) begin
       if (|mu_prod_r[PROD_W-1:MU_SHIFT+MU_W]) begin
         mu_r <= '1;
       end else begin
@@ -195,10 +210,10 @@ module hd_timing
     );
   end
 
-  // mu travels with the Farrow stages
-  for (genvar s = 1; s <= 8; s++) begin : g_mu
+  // mu joins the Farrow stages at stage 2
+  for (genvar s = 2; s <= 8; s++) begin : g_mu
     logic [MU_W-1:0] mu_stage_r;
-    if (s == 1) begin : g_first
+    if (s == 2) begin : g_first
       always_ff @(posedge stage_clk[s]) begin
         mu_stage_r <= mu_r;
       end
@@ -303,6 +318,10 @@ module hd_timing
   a_inc_clamp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inc_r <= INC_MAX)
   else $error("hd_timing: increment above the clamp");
+
+  a_wrap_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wrap_r |=> !wrap_r)
+  else $error("hd_timing: wraps in consecutive cycles share the mu multiplier");
 
   a_valid_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) running |-> i_valid)
