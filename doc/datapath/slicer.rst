@@ -166,8 +166,8 @@ The first axes wait in a hold register until the last axis leaves the lanes.
 The output stage then maps all of them to LLR positions in one cycle.
 
 ``o_dec_valid`` is asserted 5 cycles after ``i_valid`` and ``o_valid`` 13 cycles
-after it. The small build has two axes, so ``o_valid`` follows 11 cycles after
-``i_valid``. Every stage register is behind its own clock gate, enabled by
+after it. The small build has two axes, so its output stage is cycle 10 and
+``o_valid`` follows 11 cycles after ``i_valid``. Every stage register is behind its own clock gate, enabled by
 ``(i_en & stage valid) | ~i_rst_n``. The valid bits and the active copy are
 reset, and the data registers are not.
 
