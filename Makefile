@@ -6,7 +6,7 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 TOP := hd_top
 
-.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth clean
+.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth accuracy clean
 
 all: check
 
@@ -56,6 +56,9 @@ formal:
 
 synth:
 	$(MAKE) -C syn synth UNIT=$(UNIT)
+
+accuracy:
+	$(PYTHON) scripts/accuracy.py
 
 clean:
 	rm -rf $(BUILD_DIR)

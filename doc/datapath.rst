@@ -22,3 +22,4 @@ Common conventions:
 .. include:: datapath/carrier.rst
 .. include:: datapath/slicer.rst
 .. include:: datapath/out.rst
+.. include:: datapath/accuracy.rst

@@ -30,7 +30,8 @@ module hd_front
   localparam int ST_AGC_UPD = 18;
 
   // Estimator formats
-  localparam int DC_FRAC = 16;
+  localparam int DC_FRAC = 22;
+  localparam int DC_SHIFT_BASE = 6;
   localparam int DC_W = IN_W + DC_FRAC;
   localparam int IQ_ACC_W = 31;
   localparam int PWR_FRAC = 8;
@@ -39,20 +40,20 @@ module hd_front
   localparam int LOG_W = 17;
   localparam int LOG_FRAC = 12;
   localparam int ERR_W = LOG_W + 1;
-  localparam int LG_W = 31;
-  localparam int LG_FRAC = 27;
+  localparam int LG_W = 35;
+  localparam int LG_FRAC = 31;
   localparam int GAIN_FRAC = 11;
   localparam int MANT_W = GAIN_FRAC + 2;
   localparam int AGC_PROD_W = SMP_W + MANT_W;
 
   localparam logic signed [IQ_ACC_W+2:0] IQ_ACC_MIN = -(34'sd1 <<< 30);
   localparam logic signed [IQ_ACC_W+2:0] IQ_ACC_MAX = (34'sd1 <<< 30) - 34'sd1;
-  localparam logic signed [LG_W+2:0] LG_MIN = -(34'sd4 <<< LG_FRAC);
-  localparam logic signed [LG_W+2:0] LG_MAX = (34'sd8 <<< LG_FRAC) - 34'sd1;
+  localparam logic signed [LG_W+2:0] LG_MIN = -((LG_W + 3)'(4) <<< LG_FRAC);
+  localparam logic signed [LG_W+2:0] LG_MAX = ((LG_W + 3)'(8) <<< LG_FRAC) - (LG_W + 3)'(1);
   localparam logic [PWR_W-1:0] PWR_MAX = '1;
   localparam logic [4:0] LOG_TOP = 5'd25;
   localparam logic [PWR_ACC_W-1:0] PWR_ACC_MAX = {1'b1, {(PWR_ACC_W - 1) {1'b0}}};
-  localparam logic signed [DC_W-1:0] DC_MAX = DC_W'(((1 <<< (IN_W - 1)) - 1) <<< DC_FRAC);
+  localparam logic signed [DC_W-1:0] DC_MAX = DC_W'((1 <<< (IN_W - 1)) - 1) <<< DC_FRAC;
 
   typedef logic signed [SMP_W-1:0] word_t;
 
@@ -115,12 +116,16 @@ module hd_front
   logic signed [IN_W-1:0] x_re_nxt, x_im_nxt, x_re_r, x_im_r;
   logic signed [DC_W-1:0] xs_re_nxt, xs_im_nxt, xs_re_r, xs_im_r;
 
+  // Offset the DC shift code so the notch can be narrow at the lowest symbol rate
+  logic [4:0] dc_shift;
+  assign dc_shift = 5'(cfg_r.dc_shift) + 5'(DC_SHIFT_BASE);
+
   // Shift the DC input term here to keep the estimate loop short
   always_comb begin
     x_re_nxt  = i_valid ? $signed(i_re) : IN_W'(0);
     x_im_nxt  = i_valid ? $signed(i_im) : IN_W'(0);
-    xs_re_nxt = $signed({x_re_nxt, {DC_FRAC{1'b0}}}) >>> cfg_r.dc_shift;
-    xs_im_nxt = $signed({x_im_nxt, {DC_FRAC{1'b0}}}) >>> cfg_r.dc_shift;
+    xs_re_nxt = $signed({x_re_nxt, {DC_FRAC{1'b0}}}) >>> dc_shift;
+    xs_im_nxt = $signed({x_im_nxt, {DC_FRAC{1'b0}}}) >>> dc_shift;
   end
 
   always_ff @(posedge i_clk) begin
@@ -137,7 +142,7 @@ module hd_front
   // Shift each term on its own so the estimate stays in the input range and needs no carry bit
   function automatic logic signed [DC_W-1:0] dc_update(input logic signed [DC_W-1:0] dc,
                                                        input logic signed [DC_W-1:0] x_shifted,
-                                                       input logic [3:0] shift);
+                                                       input logic [4:0] shift);
     return dc - (dc >>> shift) + x_shifted;
   endfunction
 
@@ -149,8 +154,8 @@ module hd_front
         dc_re_nxt = '0;
         dc_im_nxt = '0;
       end else begin
-        dc_re_nxt = dc_update(dc_re_r, xs_re_r, cfg_r.dc_shift);
-        dc_im_nxt = dc_update(dc_im_r, xs_im_r, cfg_r.dc_shift);
+        dc_re_nxt = dc_update(dc_re_r, xs_re_r, dc_shift);
+        dc_im_nxt = dc_update(dc_im_r, xs_im_r, dc_shift);
       end
     end
   end
@@ -170,8 +175,8 @@ module hd_front
   word_t dcr_re_nxt, dcr_im_nxt, dcr_re_r, dcr_im_r;
 
   always_comb begin
-    dcr_re_nxt = word_t'(((DC_W + 1)'(dc_re_r) + (DC_W + 1)'(1 <<< 13)) >>> 14);
-    dcr_im_nxt = word_t'(((DC_W + 1)'(dc_im_r) + (DC_W + 1)'(1 <<< 13)) >>> 14);
+    dcr_re_nxt = word_t'(((DC_W + 1)'(dc_re_r) + (DC_W + 1)'(1 <<< (DC_FRAC - 3))) >>> (DC_FRAC - 2));
+    dcr_im_nxt = word_t'(((DC_W + 1)'(dc_im_r) + (DC_W + 1)'(1 <<< (DC_FRAC - 3))) >>> (DC_FRAC - 2));
   end
 
   always_ff @(posedge i_clk) begin

@@ -70,7 +70,7 @@ The front end registers the committed configuration ``cfg.front`` once before us
      - Enables DC removal. While low the DC estimate is held at zero.
    * - ``dc_shift``
      - 4
-     - DC time constant, ``2^dc_shift`` samples.
+     - DC time constant, ``2^(dc_shift + 6)`` samples.
    * - ``iq_en``
      - 1
      - Enables IQ correction. While low the estimates are held at zero and the stage passes
@@ -95,7 +95,7 @@ The front end registers the committed configuration ``cfg.front`` once before us
      - Power detector window, ``2^agc_win`` samples.
    * - ``agc_step``
      - 4
-     - AGC loop step, ``2^-agc_step``.
+     - AGC loop step, ``2^-(agc_step + 4)``.
    * - ``agc_target``
      - 26
      - Target mean power of the output, ``|y|^2`` in output LSB squared (2^22 gives an RMS of
@@ -121,8 +121,8 @@ Number formats
      - 0
      - -8192 .. 8191
    * - ``dc`` (DC estimate)
-     - 30 signed
-     - 16
+     - 36 signed
+     - 22
      - stays within the input range, never clamped
    * - ``d`` (after DC removal)
      - 16 signed
@@ -145,9 +145,9 @@ Number formats
      - 8
      - never exceeds 2^39
    * - ``lg`` (AGC log gain)
-     - 31 signed
-     - 27
-     - clamped to -4 * 2^27 .. 8 * 2^27 - 1
+     - 35 signed
+     - 31
+     - clamped to -4 * 2^31 .. 8 * 2^31 - 1
 
 With every stage disabled the output equals the input, sign-extended to 16 bits.
 
@@ -156,11 +156,11 @@ DC removal
 
 The DC estimate of each axis is a first-order low-pass filter of the input. Sample *n* is corrected
 with the estimate ``dc[n]``, which contains the samples 0 to *n* - 1, so the DC loop has no extra
-delay. With ``s = dc_shift``::
+delay. With ``s = dc_shift + 6``::
 
    dc[0]   = 0
-   dc[n+1] = dc[n] - (dc[n] >> s) + ((x[n] << 16) >> s)      if dc_en, else 0
-   r[n]    = (dc[n] + 2^13) >> 14
+   dc[n+1] = dc[n] - (dc[n] >> s) + ((x[n] << 22) >> s)      if dc_en, else 0
+   r[n]    = (dc[n] + 2^19) >> 20
    d[n]    = clamp(4 * x[n] - r[n], -32768, 32767)
 
 The shifts floor both terms separately, which keeps ``dc`` inside the input range without a clamp.
@@ -220,11 +220,11 @@ AGC
 Gain application
 ~~~~~~~~~~~~~~~~
 
-The gain code ``gq = lg >> 16`` is a log2 gain with 11 fractional bits. It is split into an integer
+The gain code ``gq = lg >> 20`` is a log2 gain with 11 fractional bits. It is split into an integer
 part ``gi = gq >> 11`` (-4 .. 7) and a fraction ``f = gq & 2047``, and the applied linear gain is
 ``(2048 + f) / 2048 * 2^gi``. For each axis::
 
-   g[n]   = lg[n-12] >> 16
+   g[n]   = lg[n-12] >> 20
    m      = 2048 + (g[n] & 2047)
    s      = 13 - (g[n] >> 11)                  (6 .. 17)
    q      = u[n] * m
@@ -265,16 +265,22 @@ With ``k = agc_step``::
 
    lg[0]    = 0
    err[n]   = L(agc_target) - L(pm[n+1])                    (18 bits signed)
-   lg[n+1]  = clamp(lg[n] + (err[n] << (15 - k)), -4 * 2^27, 8 * 2^27 - 1)
+   lg[n+1]  = clamp(lg[n] + (err[n] << (15 - k)), -4 * 2^31, 8 * 2^31 - 1)
 
 While ``agc_en`` is low ``lg[n+1] = 0``, and while ``agc_freeze`` is high (and ``agc_en`` high)
 ``lg[n+1] = lg[n]``. Note that ``err[n]`` uses ``pm[n+1]``, the mean that already contains sample *n*.
 Sample *n* is scaled with ``lg[n-12]``, which contains the updates of samples 0 to *n* - 13, so the AGC
 loop delay is 12 samples beyond the immediate update.
 
-The log gain moves by ``err * 2^-agc_step`` (in log2 units) per sample, and the output power twice as
-fast, so the loop time constant is about ``2^(agc_step - 1)`` samples. To keep the loop stable you
-should set ``agc_step`` to at least ``agc_win + 3`` and at least 6.
+The log gain moves by ``err * 2^-(agc_step + 4)`` (in log2 units) per sample, and the output power
+twice as fast, so the loop time constant is about ``2^(agc_step + 3)`` samples. To keep the loop stable
+you should set ``agc_step`` to at least ``agc_win - 1`` and at least 2.
+
+Both loops also respond to the signal itself. The DC loop removes the low-frequency content of the
+data, and the AGC follows the power of the last few symbols. Each adds an error of roughly
+``(480 MHz / symbol rate) * 2^-(time constant bits + 1)`` of the signal power, so you should scale
+``dc_shift`` and ``agc_step`` with the number of samples per symbol. The settings used for the
+accuracy figures are given in the accuracy section.
 
 Timing
 ------
@@ -325,7 +331,7 @@ In the cycle that ``o_data`` carries sample *n*, the status outputs show:
    * - ``o_iq_phase``
      - ``acc_p[n+1] >> 15``
    * - ``o_agc_gain``
-     - ``lg[n-7] >> 16``
+     - ``lg[n-7] >> 20``
    * - ``o_power``
      - ``pm[n-4]``
 

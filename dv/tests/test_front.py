@@ -20,7 +20,7 @@ SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_front_mul.sv", "rtl/hd_front.sv", "dv/tb/hd_
 
 DEFAULT_CFG = {
     "dc_en": 1,
-    "dc_shift": 8,
+    "dc_shift": 2,
     "iq_en": 1,
     "iq_ovr": 0,
     "iq_step": 6,
@@ -29,7 +29,7 @@ DEFAULT_CFG = {
     "agc_en": 1,
     "agc_freeze": 0,
     "agc_win": 4,
-    "agc_step": 8,
+    "agc_step": 4,
     "agc_target": TARGET,
 }
 
@@ -192,7 +192,7 @@ def test_fullscale_clipping(binary):
     re[6000:6200:2], im[6000:6200:2] = IN_MIN, IN_MIN
     re[6001:6200:2], im[6001:6200:2] = IN_MAX, IN_MAX
     valid = np.ones(len(re), np.int64)
-    cfg = dict(DEFAULT_CFG, dc_shift=2)
+    cfg = dict(DEFAULT_CFG, dc_shift=0)
     dump = simulate(binary, "fullscale", valid, re, im, cfg)
     check_valid_timing(dump, len(re))
     out = outputs(dump)
@@ -365,7 +365,7 @@ def test_agc_limits(binary):
     sig = np.concatenate([np.zeros(gap), qam16(rng, loud, 9000.0)])
     re, im = impair(sig)
     valid = np.concatenate([np.zeros(gap, np.int64), np.ones(loud, np.int64)])
-    cfg = dict(DEFAULT_CFG, agc_target=1 << 12, agc_win=2, agc_step=6)
+    cfg = dict(DEFAULT_CFG, agc_target=1 << 12, agc_win=2, agc_step=2)
     dump = simulate(binary, "agc_limits", valid, re, im, cfg)
     check_valid_timing(dump, len(re))
     out = outputs(dump)

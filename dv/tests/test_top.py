@@ -66,7 +66,13 @@ def run_cfg(build, baud, order=0, carrier_loop=1, freq_init=0):
 
     # Scale the timing gains with the increment to keep the loop bandwidth in symbols
     octaves = int(round(np.log2(110e6 / baud)))
-    cfg["timing"].update({"inc": increment(baud), "kp": (1, octaves), "ki": (1, 10 + octaves)})
+
+    # Keep the DC notch and the AGC loop narrow against the symbol rate, so neither follows the data
+    cfg["front"].update({"dc_shift": min(15, 10 + octaves), "agc_win": min(15, 6 + octaves),
+                         "agc_step": min(15, 6 + octaves)})
+    # The small build's detector sums one polarization instead of two, so double its gains
+    mant = 2 if build.small else 1
+    cfg["timing"].update({"inc": increment(baud), "kp": (mant, octaves), "ki": (mant, 10 + octaves)})
     cfg["carrier"].update({"loop_en": carrier_loop, "kp": (4, 1), "ki": (13, 9), "freq_init": freq_init})
     cfg["slicer"].update({"order": order, "llr_scale": [4096] * 6})
     return cfg
@@ -195,8 +201,7 @@ class TopRun:
         binary = build_top(self.build.name)
         run_dir = simrun.BUILD / f"tb_top_{self.build.name}" / self.name
         run_dir.mkdir(parents=True, exist_ok=True)
-        if self.baud < 50e6:
-            self.band_limit_noise(run_dir)
+        self.band_limit_noise(run_dir)
         (run_dir / "script.txt").write_text("\n".join(self.lines) + "\n")
         args = [f"+{key}={value}" for key, value in self.plusargs.items()]
         args += [f"+{flag}" for flag in self.flags]
@@ -331,25 +336,45 @@ def compare(result, beats, label, skip_below=0, require=100):
     return compared
 
 
-def mer_report(result, label, records=None, span=None, cfg=None, taps=None, actions=None):
-    """MER of the bit-true decisions over the second half, and of the float chain."""
+def mer_db(z, d):
+    return 10 * np.log10(np.mean(np.abs(d) ** 2) / max(np.mean(np.abs(z - d) ** 2), 1e-9))
+
+
+def mer_report(result, label, records=None, span=None, cfg=None, taps=None, actions=None, settle=0.5):
+    """MER of the bit-true and of the floating-point chain on the same samples and symbols.
+
+    Both figures are taken from the rotator output against the decisions, over the symbols after the
+    first `settle` fraction of the run. Returns (bit-true, floating-point) lists per polarization; the
+    second is None without the records.
+    """
     loop = result["carrier"]
-    values = []
+    bit = []
     for pol in range(len(loop["z_re"])):
         z = loop["z_re"][pol] + 1j * loop["z_im"][pol]
         d = loop["d_re"][pol] + 1j * loop["d_im"][pol]
-        half = z.size // 2
-        error = np.mean(np.abs(z[half:] - d[half:]) ** 2)
-        values.append(10 * np.log10(np.mean(np.abs(d[half:]) ** 2) / max(error, 1e-9)))
-    text = ", ".join(f"{v:.1f} dB" for v in values)
+        first = int(z.size * settle)
+        bit.append(mer_db(z[first:], d[first:]))
+    text = ", ".join(f"{v:.2f} dB" for v in bit)
+    flt_mer = None
     if records is not None:
         start, end = span
         flt = floatchain.run(records.re[:, start:end], records.im[:, start:end],
                              records.valid[:, start:end].astype(bool), cfg, taps, actions=actions,
                              build=records.build.name, switch_cycle=result["switch_cycle"])
-        text += "; float chain " + ", ".join(f"{v:.1f} dB" for v in flt["mer_db"])
-    print(f"[top]   {label}: MER from decisions {text}", flush=True)
-    return values
+        flt_mer = []
+        for pol in range(len(bit)):
+            z, d = flt["z"][pol], flt["d"][pol]
+            first = int(z.size * settle)
+            flt_mer.append(mer_db(z[first:], d[first:]))
+        text += "; floating-point chain " + ", ".join(f"{v:.2f} dB" for v in flt_mer)
+    print(f"[top]   {label}: MER {text}", flush=True)
+    return bit, flt_mer
+
+
+def check_loss(bit, flt, limit=1.0):
+    """Fail on an implementation loss above `limit` dB against the floating-point chain."""
+    for pol, (b, f) in enumerate(zip(bit, flt)):
+        assert b >= f - limit, f"pol {pol}: bit-true MER {b:.2f} dB, {f - b:.2f} dB below the floating-point chain"
 
 
 _BUILT = {}
@@ -426,10 +451,11 @@ def test_qpsk_rates(build_name, baud, ppm):
     groups = beat_segments(records.beats[0])
     beats = [beat_segments(b)[-1] for b in records.beats]
     compare(result, beats, "QPSK beats", require=nsym // 2)
-    mer = mer_report(result, "QPSK", records, spans[-1], cfg, taps)
+    mer, flt = mer_report(result, "QPSK", records, spans[-1], cfg, taps)
     check_invariants(records)
     assert len(groups) >= 1
     assert min(mer) > 12.0, f"MER {mer} too low for QPSK at Es/N0 25 dB"
+    check_loss(mer, flt)
 
 
 # Every order on a flat channel
@@ -443,7 +469,9 @@ def test_every_order(build_name):
         cfg = run_cfg(build, 110e6, order=order)
         taps = centre_taps(build)
         sim.preamble(cfg, taps)
-        sim.wait_symbols(1200)
+
+        # Run long enough for the timing loop to acquire from any phase before the MER half
+        sim.wait_symbols(4000)
         sim.finish()
         records = sim.run()
         spans = records.segments()
@@ -453,8 +481,37 @@ def test_every_order(build_name):
         expected = min(order, build.max_order)
         orders = {beat[2] >> 32 & 7 for pol in beats for beat in pol}
         assert orders == {expected}, f"TUSER order {orders}, expected {expected}"
-        mer_report(result, f"order code {order}")
+        mer, flt = mer_report(result, f"order code {order}", records, spans[-1], cfg, taps)
         check_invariants(records)
+        check_loss(mer, flt)
+
+
+# Accuracy at 4096-QAM on a flat channel
+
+@pytest.mark.xfail(strict=True, reason="the floating-point chain itself stays near 36 dB at 4096-QAM and 42 dB "
+                   "Es/N0 with these loops (timing-loop self-noise and AGC gain noise, see the accuracy section of "
+                   "the datapath document), so 39 dB is not reached yet")
+def test_4096_accuracy():
+    build = Build("large")
+    baud = 110e6
+    nsym = 12000
+    sim = TopRun("accuracy_4096", build, baud, order=5, esn0=42.0, cfo=2000.0)
+    sim.max_cycles = 20_000_000
+    cfg = run_cfg(build, baud, order=5)
+    cfg["front"].update({"dc_shift": 12, "agc_win": 8, "agc_step": 10})
+    taps = centre_taps(build)
+    sim.preamble(cfg, taps)
+    sim.wait_symbols(nsym)
+    sim.finish()
+    records = sim.run()
+    span = records.segments()[-1]
+    result = model_segment(records, span, cfg, taps)
+    beats = [beat_segments(b)[-1] for b in records.beats]
+    compare(result, beats, "4096-QAM beats", require=nsym // 2)
+    mer, flt = mer_report(result, "4096-QAM", records, span, cfg, taps)
+    check_invariants(records)
+    check_loss(mer, flt, limit=0.3)
+    assert min(mer) >= 39.0, f"MER {mer} below 39 dB at 4096-QAM and Es/N0 42 dB"
 
 
 # Backpressure, overflow and an order change at a count taken from TUSER

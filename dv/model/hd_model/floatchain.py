@@ -49,12 +49,12 @@ def run_front(re, im, valid, cfg):
         x_im = float(im[n]) if valid[n] else 0.0
 
         # Remove DC
-        d_re = 4 * x_re - dc_re / 2 ** 14
-        d_im = 4 * x_im - dc_im / 2 ** 14
+        d_re = 4 * x_re - dc_re / 2 ** (front.DC_FRAC - 2)
+        d_im = 4 * x_im - dc_im / 2 ** (front.DC_FRAC - 2)
         if fields["dc_en"]:
-            scale = 2.0 ** -fields["dc_shift"]
-            dc_re += (x_re * 2 ** 16 - dc_re) * scale
-            dc_im += (x_im * 2 ** 16 - dc_im) * scale
+            scale = 2.0 ** -(fields["dc_shift"] + front.DC_SHIFT_BASE)
+            dc_re += (x_re * 2 ** front.DC_FRAC - dc_re) * scale
+            dc_im += (x_im * 2 ** front.DC_FRAC - dc_im) * scale
         else:
             dc_re = dc_im = 0.0
 
@@ -77,7 +77,7 @@ def run_front(re, im, valid, cfg):
         acc_p_hist[n + 1] = acc_p
 
         # Apply and update the AGC
-        code = lg_hist[n - 12] / 2 ** 16 if n >= 12 else 0.0
+        code = lg_hist[n - 12] / 2 ** 20 if n >= 12 else 0.0
         whole = math.floor(code / 2048)
         gain = (2048 + code - 2048 * whole) / 2048 * 2.0 ** whole
         y_re = u_re * gain / 4

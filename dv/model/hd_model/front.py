@@ -19,7 +19,9 @@ DEFAULT_CFG = {
 
 S16_MIN, S16_MAX = -32768, 32767
 ACC_MIN, ACC_MAX = -(1 << 30), (1 << 30) - 1
-LG_MIN, LG_MAX = -4 * (1 << 27), 8 * (1 << 27) - 1
+LG_MIN, LG_MAX = -4 * (1 << 31), 8 * (1 << 31) - 1
+DC_SHIFT_BASE = 6
+DC_FRAC = 22
 PM_MAX = (1 << 26) - 1
 
 
@@ -101,15 +103,15 @@ def run(re, im, valid, cfg):
         x_im = 0 if gap else int(im[n])
 
         # Remove DC
-        r_re = (dc_re + (1 << 13)) >> 14
-        r_im = (dc_im + (1 << 13)) >> 14
+        r_re = (dc_re + (1 << (DC_FRAC - 3))) >> (DC_FRAC - 2)
+        r_im = (dc_im + (1 << (DC_FRAC - 3))) >> (DC_FRAC - 2)
         d_re, clamp_re = _clamp(4 * x_re - r_re, S16_MIN, S16_MAX)
         d_im, clamp_im = _clamp(4 * x_im - r_im, S16_MIN, S16_MAX)
         sat_dc = clamp_re or clamp_im
         if fields["dc_en"]:
-            shift = fields["dc_shift"]
-            dc_re = dc_re - (dc_re >> shift) + ((x_re << 16) >> shift)
-            dc_im = dc_im - (dc_im >> shift) + ((x_im << 16) >> shift)
+            shift = fields["dc_shift"] + DC_SHIFT_BASE
+            dc_re = dc_re - (dc_re >> shift) + ((x_re << DC_FRAC) >> shift)
+            dc_im = dc_im - (dc_im >> shift) + ((x_im << DC_FRAC) >> shift)
         else:
             dc_re = dc_im = 0
 
@@ -142,7 +144,7 @@ def run(re, im, valid, cfg):
         acc_p_hist[n + 1] = acc_p
 
         # Apply the gain
-        g = lg_hist[n - 12] >> 16 if n >= 12 else 0
+        g = lg_hist[n - 12] >> 20 if n >= 12 else 0
         mant = 2048 + (g & 2047)
         shift = 13 - (g >> 11)
         y_re, clamp_yr = _clamp((((u_re * mant) >> (shift - 1)) + 1) >> 1, S16_MIN, S16_MAX)
@@ -175,7 +177,7 @@ def run(re, im, valid, cfg):
         out["in_gap"][n] = gap
         out["iq_gain"][n] = acc_g >> 15
         out["iq_phase"][n] = acc_p >> 15
-        out["agc_gain"][n] = (lg_hist[n - 7] >> 16) if lg_seen else 0
+        out["agc_gain"][n] = (lg_hist[n - 7] >> 20) if lg_seen else 0
         out["power"][n] = pm_hist[n - 4] if pm_seen else 0
         out["y_re"][n], out["y_im"][n] = y_re, y_im
         out["d_re"][n], out["d_im"][n] = d_re, d_im
