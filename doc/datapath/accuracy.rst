@@ -117,11 +117,32 @@ The 4096-QAM case uses ``dc_shift`` 12, ``agc_win`` 8 and ``agc_step`` 10.
 Known limits
 ------------
 
-At 4096-QAM and 42 dB Es/N0 the floating-point chain itself reaches about 36.5 dB with the timing
-and carrier gains of the tests, so the target of 39 dB is not met. Without noise the floor of the
-floating-point chain depends on the timing phase and lies between 35 and 41 dB with the wide timing
-loop of the tests. A timing loop four times narrower reaches about 43.5 dB once it has acquired, but
-it acquires a far timing phase too slowly for the test length. A gear shift of the timing and AGC
-gains after acquisition is the expected remedy. The small build is 3.6 dB below the large build at
-QPSK because its timing detector averages one polarization instead of two, which doubles the timing
-jitter.
+At 4096-QAM and 42 dB Es/N0 the floating-point chain itself reaches about 36.5 dB with the loop
+settings of the tests, so the target of 39 dB is not met, and the cause is not fully isolated. The
+floating-point chain was run without noise at 4096-QAM and 110 Mbaud with the timing gains narrowed
+to ``kp`` 2^-2 and ``ki`` 2^-12 after acquisition:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Front end
+     - MER over the last quarter
+   * - DC removal, IQ correction and AGC all off
+     - 43.4 dB
+   * - DC removal only (``dc_shift`` 15)
+     - 43.4 dB
+   * - IQ correction only (``iq_step`` 14)
+     - 36.4 dB
+   * - AGC only (``agc_win`` 12, ``agc_step`` 15)
+     - 35.3 dB
+   * - All three with the settings of the 4096-QAM case
+     - 36.7 dB
+
+The output gain of the front end varies by less than -65 dB over blocks of 256 samples in these
+runs, so the loss that the IQ correction and the AGC add is not gain noise, and it needs further
+study. Without noise the floor with every front-end loop off still depends on the timing phase and
+lies between 35 and 41 dB with the wide timing gains of the tests, because the Gardner detector's
+self-noise sets the timing jitter. The small build is 3.6 dB below the large build at QPSK because
+its timing detector averages one polarization instead of two, which doubles the timing jitter. The
+tests therefore double its timing gains, and give every loop 4,000 symbols at 110 Mbaud to acquire
+before the MER half of the run.

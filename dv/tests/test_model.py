@@ -441,8 +441,9 @@ def test_front_loops_converge():
     # IQ imbalance: Q gain 1.1 and 0.05 rad skew, plus DC, at about half the target power
     i_axis = noise.real * 700 + 300
     q_axis = 1.1 * (noise.imag * np.cos(0.05) + noise.real * np.sin(0.05)) * 700 - 200
-    cfg = {"dc_en": 1, "dc_shift": 10, "iq_en": 1, "iq_step": 8, "agc_en": 1, "agc_win": 8,
-           "agc_step": 12, "agc_target": 1 << 22}
+    # DC time constant 2^10 and AGC step 2^-12, in the offset codes of the register fields
+    cfg = {"dc_en": 1, "dc_shift": 4, "iq_en": 1, "iq_step": 8, "agc_en": 1, "agc_win": 8,
+           "agc_step": 8, "agc_target": 1 << 22}
     result = front.run(np.rint(i_axis), np.rint(q_axis), np.ones(count, bool), cfg)
     tail = slice(count - 10000, count)
     y = result["y_re"][tail] + 1j * result["y_im"][tail]
