@@ -64,13 +64,13 @@ roll-off of 0.2, a carrier offset of 2 kHz and band-limited noise.
      - 25.05 dB
    * - QPSK, 110 Mbaud, 25 dB, small build
      - -72.3 dB
-     - -70.6 dB
+     - -70.5 dB
      - -70.6 dB
      - -64.8 dB
-     - 0.90 %
-     - 17.6 mrad
-     - 20.03 dB
-     - 20.03 dB
+     - 0.48 %
+     - 9.8 mrad
+     - 23.69 dB
+     - 23.69 dB
    * - 4096-QAM, 110 Mbaud, 42 dB
      - -72.3 dB
      - -70.4 dB
@@ -142,7 +142,10 @@ The output gain of the front end varies by less than -65 dB over blocks of 256 s
 runs, so the loss that the IQ correction and the AGC add is not gain noise, and it needs further
 study. Without noise the floor with every front-end loop off still depends on the timing phase and
 lies between 35 and 41 dB with the wide timing gains of the tests, because the Gardner detector's
-self-noise sets the timing jitter. The small build is 3.6 dB below the large build at QPSK because
-its timing detector averages one polarization instead of two, which doubles the timing jitter. The
-tests therefore double its timing gains, and give every loop 4,000 symbols at 110 Mbaud to acquire
-before the MER half of the run.
+self-noise sets the timing jitter.
+
+The timing detector of the small build sums one polarization instead of two, so its loop gain is
+half that of the large build. With the same gain codes the small build acquired too slowly for the
+runs and lost 3.6 dB at QPSK. The tests therefore double its timing gain mantissas, which gives the
+same jitter and MER as the large build, and the every-order test gives the loops 4,000 symbols to
+acquire before the half of the run in which the MER is taken.

@@ -453,8 +453,6 @@ def test_inc_changes_apart(binaries):
     run_double_change(binaries, "inc_apart", 40)
 
 
-@pytest.mark.xfail(strict=True, reason="the model still takes the reciprocal of inc(n - 23), while the "
-                   "divider finishes a running division before it takes a newer inc")
 def test_inc_changes_close(binaries):
     run_double_change(binaries, "inc_close", 10)
 

@@ -116,6 +116,9 @@ def run(x_re, x_im, cfg, build="large"):
     mid = None
     inc_history = {}
     ended = False
+    recip = 0
+    recip_divisor = None
+    recip_start = 0
 
     current = changes[0][1]
     next_change = 1
@@ -124,6 +127,13 @@ def run(x_re, x_im, cfg, build="large"):
             current = changes[next_change][1]
             next_change += 1
         inc_history[n] = current["inc"]
+
+        # Run the sequential divider: a division starts when idle and ends 23 samples later
+        if recip_divisor is not None and n == recip_start + RECIP_DELAY:
+            recip = reciprocal(recip_divisor)
+        inc_c = min(max(current["inc"], 1 << 26), 1 << 31)
+        if (recip_divisor is None or n > recip_start + RECIP_DELAY) and inc_c != recip_divisor:
+            recip_divisor, recip_start = inc_c, n
 
         # Record the loop registers of this cycle
         integ_out[n] = integ
@@ -168,7 +178,7 @@ def run(x_re, x_im, cfg, build="large"):
         if n + 2 >= count or ended:
             ended = True
             continue
-        mu = fraction(phase, reciprocal(inc_history[n - RECIP_DELAY]))
+        mu = fraction(phase, recip)
         base = n + 1
         z_re, z_im, sat = [], [], []
         for pol in range(npol):
