@@ -1,14 +1,22 @@
 Carrier recovery
 ================
 
-Each output polarization has its own decision-directed phase-locked loop. The
+Each output polarization has its own second-order phase-locked loop. The
 rotator turns the equalizer output ``y`` by the phase of a numerically
-controlled oscillator (NCO), the slicer decides the rotated symbol ``z``, and a
-phase detector compares ``z`` with the decision ``d``. A proportional-integral
-loop filter drives the NCO. The loop delay is fixed at ``D_CAR = 6`` symbols, so
-the loop behaves the same at every symbol rate and with any idle cycles between
-symbols. The ring-based frequency detector is not built yet, and ``fd_en``,
-``kf``, ``fd_span`` and ``fd_ring_tol`` have no effect.
+controlled oscillator (NCO), the slicer decides the rotated symbol ``z``, and
+one of two detectors drives a proportional-integral loop filter:
+
+* The ring-based frequency detector (FD mode) works before the eye opens. It
+  takes only symbols whose energy falls near a ring whose points all lie at odd
+  multiples of 45 degrees, removes the modulation with the fourth power, and
+  drives the integrator from the phase difference of two such symbols. The
+  fourth power of the same symbol also gives a phase error.
+* The decision-directed phase detector (DD mode) compares ``z`` with the
+  slicer decision ``d`` and is used once the eye is open.
+
+Every detector output is applied to the loop exactly ``D_CAR = 6`` symbols
+later, so the loop behaves the same at every symbol rate and with any idle
+cycles between symbols.
 
 All arithmetic below is integer. ``sat16(x)`` clamps to -32768 .. 32767 and
 ``x >> n`` is an arithmetic shift (floor).
@@ -16,38 +24,50 @@ All arithmetic below is integer. ``sat16(x)`` clamps to -32768 .. 32767 and
 Ports
 -----
 
-================ ====== ==================================================
-Port             Dir    Meaning
-================ ====== ==================================================
-``i_valid``      in     one symbol on ``i_y``, ``i_meta`` (at most every 4 cycles)
-``o_valid``      out    rotated symbol ``o_z``, 10 cycles after ``i_valid``
-``i_dec_valid``  in     slicer decision ``i_dec``, error ``i_dec_err = sat16(z - d)``
-``o_err_valid``  out    derotated error ``o_err``, 3 cycles after ``i_dec_valid``
-``o_freq[p]``    out    loop integrator, frequency word (24-bit signed)
-``o_phase[p]``   out    NCO phase, top 16 bits
-``o_sat_rot[p]`` out    rotator output saturated, with ``o_valid``
-``o_sat_loop[p]`` out   loop integrator clamped, one cycle per symbol
-``o_sat_err[p]`` out    derotated error clamped, with ``o_err_valid``
-================ ====== ==================================================
+================== ====== ==================================================
+Port               Dir    Meaning
+================== ====== ==================================================
+``i_valid``        in     one symbol on ``i_y``, ``i_meta`` (at most every 4 cycles)
+``o_valid``        out    rotated symbol ``o_z``, 10 cycles after ``i_valid``
+``i_dec_valid``    in     slicer decision ``i_dec``, error ``i_dec_err = sat16(z - d)``
+``o_err_valid``    out    derotated error ``o_err``, 3 cycles after ``i_dec_valid``
+``i_order``        in     committed slicer order (``cfg.slicer.order``)
+``i_slot_start``   in     phase 0 of the equalizer slot of symbol ``i_slot_count``
+``i_slot_count``   in     count of the symbol in the current slot
+``i_fd_mode``      in     detector of the slot's symbol, 1 for FD and 0 for DD
+``i_restart``      in     loop restart, a pulse with ``i_slot_start``
+``o_freq[p]``      out    loop integrator, frequency word (24-bit signed)
+``o_phase[p]``     out    NCO phase, top 16 bits
+``o_sat_rot[p]``   out    rotator output saturated, with ``o_valid``
+``o_sat_loop[p]``  out    loop integrator clamped, one cycle per symbol
+``o_sat_err[p]``   out    derotated error clamped, with ``o_err_valid``
+``o_sat_fd[p]``    out    frequency detector clamped, one cycle per symbol
+================== ====== ==================================================
 
 In the small build ``o_freq[1]`` and ``o_phase[1]`` are zero.
 
 Configuration
 -------------
 
-============== =====================================================
-Field          Use
-============== =====================================================
-``loop_en``    1 closes the loop
-``freeze``     1 holds the loop filter
-``kp``         proportional gain, ``kp.mant * 2^-kp.shift``
-``ki``         integral gain, ``ki.mant * 2^-ki.shift``
-``freq_init``  integrator start value, same units as ``o_freq``
-============== =====================================================
+================ =====================================================
+Field            Use
+================ =====================================================
+``loop_en``      1 closes the loop
+``freeze``       1 holds the loop filter
+``fd_en``        detector selected while the sequencer is disabled
+``kp``           proportional gain, ``kp.mant * 2^-kp.shift``
+``ki``           integral gain, ``ki.mant * 2^-ki.shift``
+``kf``           frequency gain, ``kf.mant * 2^-kf.shift``
+``fd_span``      largest distance in symbols of a detector pair
+``fd_ring_tol``  ring tolerance, in 1/64 of the squared half level spacing
+``freq_init``    integrator start value, same units as ``o_freq``
+``order``        slicer order, selects the ring table
+================ =====================================================
 
-The carrier keeps an active copy of these fields. It is loaded while
-``i_rst_n`` is low and when a symbol with ``meta.tag = 1`` arrives, and the
-tagged symbol already uses the new values.
+The carrier keeps an active copy of these fields and of ``i_order``. It is
+loaded while ``i_rst_n`` is low and when a symbol with ``meta.tag = 1``
+arrives, and the tagged symbol already uses the new values. Orders above the
+largest order of the build act as that order, as in the slicer.
 
 The integrator is loaded from ``freq_init`` during reset. At a tagged symbol it
 is reloaded only when the committed ``freq_init`` differs from the one in the
@@ -98,8 +118,8 @@ With ``c`` and ``s`` taken from the phase ``phi_n`` of symbol ``n``::
 
 ``o_sat_rot[p]`` is set for the symbol when either part was clamped.
 
-Phase detector
---------------
+DD phase detector
+-----------------
 
 The detector uses the slicer error ``e = i_dec_err`` and the decision ``d`` of
 the same symbol. It computes ``Im(d * conj(z))``, which equals
@@ -111,39 +131,201 @@ not saturated::
 The sign is chosen so that positive gains close a negative feedback loop. When
 ``z`` leads ``d`` by ``theta`` radians, ``pd`` is negative and the NCO phase
 decreases. The mean symbol energy is about ``2^22`` for every order, so no
-per-order normalization is applied. On average ``pd = -2^16 * theta``, which
-is ``2^16 / (2^24 / (2*pi)) = 0.0245`` of the same error counted in phase LSBs.
+per-order normalization is applied. On average ``pd = -2^16 * theta``.
+
+Ring-based frequency detector
+-----------------------------
+
+Ring table
+~~~~~~~~~~
+
+With the half level spacing ``a`` of the order (``LEVEL_A``), the points of a
+square constellation are ``a * (i + j*1j)`` with odd ``i`` and ``j``. A ring
+of odd level ``i`` has the energy ``R = 2 * i^2 * a^2``. The table lists, for
+every order, the rings on which every point satisfies ``|re| = |im|``, that is,
+no other pair of odd levels of that order has the same energy. It holds at most
+eight rings per order, the smallest ones:
+
+========= =================================
+Order     Ring levels ``i``
+========= =================================
+QPSK      1
+16-QAM    1, 3
+64-QAM    1, 3, 7
+256-QAM   1, 3, 7, 9, 11, 13, 15
+1024-QAM  1, 3, 7, 9, 11, 19, 21, 23
+4096-QAM  1, 3, 7, 9, 11, 19, 21, 23
+========= =================================
+
+Every ring also carries a normalization gain, a 16-bit unsigned constant::
+
+    G = round(2^21 / (sqrt(2) * i * a))
+
+It scales a point of the ring to a modulus of ``2^12``. The package holds the
+levels and gains (``CAR_RING_LEVEL``, ``CAR_RING_GAIN``) and derives the
+energies from ``LEVEL_A``.
+
+Ring selection
+~~~~~~~~~~~~~~
+
+The energy is taken from the rotator input, because the rotation does not
+change it, and the selection then runs in parallel with the rotator::
+
+    E = y.re^2 + y.im^2                       (32-bit unsigned)
+    W = (fd_ring_tol * a^2) >> 6
+
+Symbol ``n`` qualifies (``hit_n = 1``) when the carrier is in FD mode for it
+and ``|E - R| <= W`` for a ring of the table, and it then uses that ring's
+gain ``G``. Ring energies of one order are at least ``8 * a^2`` apart and
+``W`` is below ``4 * a^2``, so at most one ring matches. The tolerance is a
+fraction of the ring spacing, the same at every order.
+
+Fourth power and phase error
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a qualifying symbol, with ``z`` the rotator output of the same symbol::
+
+    v.re = (z.re * G + 2^8) >> 9
+    v.im = (z.im * G + 2^8) >> 9
+    s.re = (v.re^2 - v.im^2 + 2^11) >> 12
+    s.im = (v.re * v.im + 2^10) >> 11
+    w.re = (s.re^2 - s.im^2 + 2^11) >> 12
+    w.im = (s.re * s.im + 2^10) >> 11
+    pe   = 4 * w.im
+
+``w`` is the fourth power of ``z`` scaled to a modulus near ``2^12``. A point
+of a table ring that leads its ideal position by ``theta`` gives
+``w = -2^12 * exp(4j*theta)``, so ``pe = -2^16 * theta`` for small
+``theta``: the same sign and gain as ``pd``, and the same lock points. A symbol
+that does not qualify has ``pe = 0``.
+
+Because ``E <= R + W < 3R``, the modulus of ``v`` stays below 7,200, that of
+``s`` below 12,500 and that of ``w`` below 38,000, rotator rounding included. ``v`` therefore fits 14 bits,
+``s`` 15 bits and ``w`` 17 bits (signed) with no clamp.
+
+Pair difference
+~~~~~~~~~~~~~~~
+
+The detector keeps a reference ``w_ref`` and its age ``k``, the number of
+symbols since the reference. Let ``span = min(fd_span, 16)``. For a qualifying
+symbol with ``1 <= k <= span``::
+
+    b.re = (w_ref.re * RECIP[k] + 2^11) >> 12
+    b.im = (w_ref.im * RECIP[k] + 2^11) >> 12
+    c    = w.im * b.re - w.re * b.im
+    fd   = clamp((c + 2^7) >> 8, -2^17, 2^17 - 1)
+
+with ``RECIP[k] = round(4096 / k)``::
+
+    4096 2048 1365 1024 819 683 585 512 455 410 372 341 315 293 273 256
+
+``c`` is ``Im(w * conj(w_ref)) / k``. Over ``k`` symbols the fourth power
+turns a residual frequency of ``df`` radians per symbol into an angle of
+``4*k*df``, so ``fd`` is about ``2^16 * sin(4*k*df) / k``, or ``2^18 * df``
+for small offsets. Division by ``k`` is a multiplication by the table entry,
+and no arctangent is formed. The sign of ``fd`` is right as long as
+``4*k*|df| < pi``, so with ``span`` set to 8 the detector pulls in offsets up
+to 1/64 of the symbol rate (1.56 %), and with 12 up to 1.04 %.
+Every other symbol has ``fd = 0``.
+
+``o_sat_fd[p]`` is set for the symbol when the clamp acts. A pair of nominal
+modulus gives at most ``|fd| = 2^16``, so the clamp acts only on symbols far
+above their ring.
+
+The reference and age are updated after every symbol::
+
+    if hit_n:       w_ref = w_n, k = 1
+    else:           k = min(k + 1, 31)
+
+A symbol in DD mode sets ``k = 31`` after itself, and a restart (see below)
+sets it before the restart symbol. No span reaches 31, so the next qualifying
+symbol finds no partner and only becomes the new reference. After reset
+``k = 31``.
 
 Loop filter and NCO
 -------------------
 
 Number the symbols ``n = 0, 1, 2, ...`` in the order they reach the rotator
-after reset, independent of ``meta.count``. Let ``pd_n`` be the detector output
-of symbol ``n``. The rotator for symbol ``n`` uses::
+after reset, independent of ``meta.count``. Symbol ``n`` leaves an entry
+``(u, f)`` for the loop:
 
-    u_n    = pd_(n-6)   for n >= 6, else 0
+===== ========== =============
+Mode  ``u``      ``f``
+===== ========== =============
+DD    ``pd_n``   0
+FD    ``pe_n``   ``fd_n``
+===== ========== =============
+
+The rotator for symbol ``n`` uses::
+
+    (u_n, f_n) = entry of symbol n-6, or (0, 0) if n < 6 or a restart
+                 took place at a symbol r with n-6 < r <= n
     g_n    = u_n if (loop_en == 1 and freeze == 0) else 0
+    h_n    = f_n if (loop_en == 1 and freeze == 0) else 0
     prop_n = (g_n * kp.mant) >> kp.shift
-    inc_n  = (g_n * ki.mant * 2^8) >> ki.shift
-    base_n = freq_init * 2^8    if n == 0 or reload_n
+    inc_n  = ((g_n * ki.mant * 2^8) >> ki.shift)
+           + ((h_n * kf.mant * 2^8) >> kf.shift)
+    base_n = freq_init * 2^8    if n == 0, reload_n or restart_n
            = integ_(n-1)        otherwise
     integ_n = clamp(base_n + inc_n, -2^31, 2^31 - 1)
     step_n = ((integ_n >> 8) + prop_n) mod 2^24
-    phi_n  = (phi_(n-1) + step_n) mod 2^24,   phi_(-1) = 0
+    phi_n  = (phi_(n-1) + step_n) mod 2^24
 
-``loop_en``, ``freeze``, ``kp``, ``ki`` and ``freq_init`` are the active values
-for symbol ``n``. ``reload_n`` is true when symbol ``n`` is tagged and its
-active ``freq_init`` differs from that of symbol ``n-1``. ``o_sat_loop[p]`` is
-set for symbol ``n`` when the clamp of ``integ_n`` acts. In words: the phase
-detector output of symbol ``n`` first rotates symbol ``n + 6``, and symbol 0 is
-rotated by ``freq_init``.
+with ``phi_(n-1)`` taken as 0 for ``n = 0`` and for a restart symbol.
+``loop_en``, ``freeze``, ``kp``, ``ki``, ``kf`` and ``freq_init`` are the
+active values for symbol ``n``. ``reload_n`` is true when symbol ``n`` is
+tagged and its active ``freq_init`` differs from that of symbol ``n-1``.
+``o_sat_loop[p]`` is set for symbol ``n`` when the clamp of ``integ_n`` acts.
+In words: the detector output of symbol ``n`` first rotates symbol ``n + 6``,
+and symbol 0 is rotated by ``freq_init``.
 
-After reset ``integ`` is ``freq_init * 2^8``, ``phi`` is 0, and the delay queue
-holds six zeros. The queue is popped by every symbol that enters the rotator and
-pushed by every decision that returns from the slicer, so the delay counts
-symbols and never cycles. The round trip of a symbol through the rotator, the
-slicer decision and the phase detector takes 18 cycles, within the 24 cycles
-between a symbol and the sixth one after it at the highest symbol rate.
+In FD mode the loop is a fourth-power PLL on the qualifying symbols, with the
+pair difference added to the integrator. The mean phase-detector gain in FD
+mode is the DD gain times the share of qualifying symbols (1 for QPSK, 1/2 for
+16-QAM, 3/16 for 64-QAM, 7/64 for 256-QAM and less above), and ``fd`` adds
+``kf * 0.098`` of the residual frequency to ``o_freq`` per pair. With the
+6-symbol loop delay, keep that correction well below 1/6 per pair (``kf`` of 1
+or less).
+
+Detector selection
+------------------
+
+The mode of a symbol is sampled in the equalizer slot of that symbol, in the
+cycle after ``i_slot_start``. In that cycle the committed configuration of a
+commit applied at the same slot start is already visible, so with the
+sequencer disabled, where ``i_fd_mode`` is the committed ``fd_en``, the tagged
+symbol is the first one with the new mode. The carrier holds the mode for
+eight slots, indexed by the low bits of the count, and applies it when the
+symbol reaches the rotator.
+
+A change of mode takes effect at a symbol boundary:
+
+* Symbol ``m``, the first in its new mode, leaves the first entry of the new
+  detector, which first acts on the rotation of symbol ``m + 6``.
+* Entries already in the delay queue are applied with the loop filter as they
+  were made, so no entry is read with the other detector's meaning.
+* The switch leaves ``integ`` and ``phi`` untouched.
+
+Both detectors have the same gain per radian and the same four lock points,
+because the ring points are decision points. After the FD loop has locked, the
+DD errors of the first symbols after the switch are therefore of the size of
+the steady jitter, and the switch causes no phase or frequency step above it.
+You should switch from FD to DD only after the FD loop has settled, which the
+sequencer judges from its metrics. Switching to FD from DD clears the
+detector's reference, so the first FD pair is formed from symbols that are both
+in FD mode.
+
+Restart
+-------
+
+A restart pulse in the slot of symbol ``s`` restarts the loop at symbol
+``r = s + 1``, the first symbol filtered with the restarted taps. For symbol
+``r`` the integrator is loaded from the active ``freq_init``, the phase
+accumulator starts from zero, the detector reference is cleared, and the
+entries of symbols before ``r`` are dropped (symbols ``r`` to ``r + 5`` read
+zero entries). Symbol ``r`` therefore behaves like symbol 0 after reset. The
+carrier holds pending restarts by count like the mode, so a restart is never
+lost or applied to another symbol, whatever the equalizer latency.
 
 Derotated error
 ---------------
@@ -157,8 +339,10 @@ rotated symbol ``n``::
 ``o_sat_err[p]`` is asserted for one cycle together with ``o_err_valid`` when
 either part was clamped. ``o_err_meta`` is the ``i_dec_meta`` of the symbol.
 
-Pipeline
---------
+Pipeline and loop delay
+-----------------------
+
+Cycles count from ``i_valid`` of the symbol.
 
 ================ ========================================================
 Cycle            Work
@@ -168,21 +352,32 @@ Cycle            Work
 2                integrator
 3                frequency step
 4                phase accumulator
-5                table lookup
-6                quadrant mapping
-7, 8             rotator products, ``c, s`` stored for the error path
-9                sums, rounding, saturation, ``o_z``
+5 to 9           table lookup, quadrant mapping, rotator products, ``o_z``
+5 to 9           energy ``E`` and ring selection
+10 to 15         ``v``, ``s`` and ``w``
+14 to 15         reference scaled by ``RECIP[k]``
+16 to 18         cross product, rounding and clamp of ``fd``
+19               queue push
 ================ ========================================================
 
-The slicer returns the decision 5 cycles after ``o_valid``. The detector
-products take two cycles, and the rounded result is written into the queue in
-the third. Every stage register is behind a clock gate enabled by
-``(i_en & stage valid) | ~i_rst_n``.
+The slicer returns the decision 5 cycles after ``o_valid``. The DD detector
+products take two cycles, and the rounded result waits in a register until the
+queue push of the same symbol. The entry of symbol ``n`` is written at the end
+of cycle 19, and symbol ``n + 6`` pops it at the earliest in cycle 24, so the
+loop delay of 6 symbols holds at the highest symbol rate. Every stage register
+is behind a clock gate enabled by ``(i_en & stage valid) | ~i_rst_n``, and the
+frequency detector stages are only enabled for symbols in FD mode.
 
 Checks
 ------
 
-Concurrent assertions check that the delay queue never overflows or underflows,
-that the entry popped by a symbol came from the symbol six places earlier, that
-the ``c, s`` store of the error path never overflows or underflows, and that
-symbols arrive at least 4 cycles apart.
+Concurrent assertions check that:
+
+* the delay queue never overflows or underflows, and the entry popped by a
+  symbol came from the symbol exactly ``D_CAR`` places earlier;
+* ``D_CAR`` is at most 8 and the queue push of a symbol comes before the pop
+  that reads it;
+* the held DD detector output is pushed by the symbol that made it;
+* the ``c, s`` store of the error path never overflows or underflows;
+* the mode and restart held for a count are used by the symbol of that count;
+* symbols arrive at least 4 cycles apart.
