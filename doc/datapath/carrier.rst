@@ -212,17 +212,18 @@ symbol with ``1 <= k <= span``::
 
     b.re = (w_ref.re * RECIP[k] + 2^11) >> 12
     b.im = (w_ref.im * RECIP[k] + 2^11) >> 12
-    c    = w.im * b.re - w.re * b.im
+    c    = w.re * b.im - w.im * b.re
     fd   = clamp((c + 2^7) >> 8, -2^17, 2^17 - 1)
 
 with ``RECIP[k] = round(4096 / k)``::
 
     4096 2048 1365 1024 819 683 585 512 455 410 372 341 315 293 273 256
 
-``c`` is ``Im(w * conj(w_ref)) / k``. Over ``k`` symbols the fourth power
+``c`` is ``-Im(w * conj(w_ref)) / k``. Over ``k`` symbols the fourth power
 turns a residual frequency of ``df`` radians per symbol into an angle of
-``4*k*df``, so ``fd`` is about ``2^16 * sin(4*k*df) / k``, or ``2^18 * df``
-for small offsets. Division by ``k`` is a multiplication by the table entry,
+``4*k*df``, so ``fd`` is about ``-2^16 * sin(4*k*df) / k``, or ``-2^18 * df``
+for small offsets. The sign matches ``pd``: a symbol stream whose phase
+advances gives a negative ``fd`` and lowers the frequency. Division by ``k`` is a multiplication by the table entry,
 and no arctangent is formed. The sign of ``fd`` is right as long as
 ``4*k*|df| < pi``, so with ``span`` set to 8 the detector pulls in offsets up
 to 1/64 of the symbol rate (1.56 %), and with 12 up to 1.04 %.
