@@ -8,6 +8,11 @@ module hd_carrier
     input  logic                          i_test_en,
     input  logic                          i_en,
     input  cfg_carrier_t                  i_cfg,
+    input  order_t                        i_order,
+    input  logic                          i_slot_start,
+    input  symcnt_t                       i_slot_count,
+    input  logic                          i_fd_mode,
+    input  logic                          i_restart,
     input  logic                          i_valid,
     input  cplx_t        [NPOL-1:0]       i_y,
     input  meta_t                         i_meta,
@@ -25,15 +30,22 @@ module hd_carrier
     output logic         [     1:0][15:0] o_phase,
     output logic         [NPOL-1:0]       o_sat_rot,
     output logic         [NPOL-1:0]       o_sat_loop,
-    output logic         [NPOL-1:0]       o_sat_err
+    output logic         [NPOL-1:0]       o_sat_err,
+    output logic         [NPOL-1:0]       o_sat_fd
 );
 
   localparam int ROT_STAGES = 10;
   localparam int DEC_STAGES = 3;
-  localparam int PUSH_STAGE = 2;
   localparam int LOOP_STAGE = 3;
   localparam int STORE_STAGE = 7;
   localparam int SLOT_CYCLES = 4;
+  localparam int PIPE_STAGES = CAR_FD_PUSH;
+  localparam int WIDTH_STAGE = 8;
+  localparam int AGE_STAGE = 14;
+  localparam int SLOT_DEPTH = 8;
+  localparam int SLOT_PTR_W = $clog2(SLOT_DEPTH);
+  localparam int SPAN_W = 5;
+  localparam int VOID_W = $clog2(D_CAR);
 
   // Active configuration
   logic load_cfg;
@@ -42,15 +54,23 @@ module hd_carrier
   logic freeze_r;
   step_t kp_r;
   step_t ki_r;
+  step_t kf_r;
+  logic [7:0] fd_span_r;
+  logic [7:0] fd_ring_tol_r;
+  order_t order_r;
   logic signed [23:0] freq_init_r;
   logic loop_on_sel;
   step_t kp_sel;
   step_t ki_sel;
+  step_t kf_sel;
+  logic [7:0] fd_span_sel;
+  logic [7:0] fd_ring_tol_sel;
+  order_t order_sel;
   logic clk_cfg;
-  logic unused_cfg;
+  logic unused_inputs;
 
-  // Frequency detector fields are reserved
-  assign unused_cfg = ^{i_cfg.fd_en, i_cfg.kf, i_cfg.fd_span, i_cfg.fd_ring_tol};
+  // The detector choice comes from i_fd_mode, which carries fd_en when the sequencer is off
+  assign unused_inputs = ^{i_cfg.fd_en, i_slot_count[CNT_W-1:8]};
 
   assign load_cfg = i_valid & i_meta.tag;
 
@@ -59,6 +79,10 @@ module hd_carrier
   assign loop_on_sel = load_cfg ? (i_cfg.loop_en & ~i_cfg.freeze) : (loop_en_r & ~freeze_r);
   assign kp_sel = load_cfg ? i_cfg.kp : kp_r;
   assign ki_sel = load_cfg ? i_cfg.ki : ki_r;
+  assign kf_sel = load_cfg ? i_cfg.kf : kf_r;
+  assign fd_span_sel = load_cfg ? i_cfg.fd_span : fd_span_r;
+  assign fd_ring_tol_sel = load_cfg ? i_cfg.fd_ring_tol : fd_ring_tol_r;
+  assign order_sel = load_cfg ? i_order : order_r;
 
   hd_clock_gate u_gate_cfg (
       .i_clk    (i_clk),
@@ -73,25 +97,97 @@ module hd_carrier
       freeze_r <= i_cfg.freeze;
       kp_r <= i_cfg.kp;
       ki_r <= i_cfg.ki;
+      kf_r <= i_cfg.kf;
+      fd_span_r <= i_cfg.fd_span;
+      fd_ring_tol_r <= i_cfg.fd_ring_tol;
+      order_r <= i_order;
       freq_init_r <= i_cfg.freq_init;
     end
   end
 
-  // Stage valids
-  logic [  ROT_STAGES:1] rot_valid_r;
-  logic [ROT_STAGES-1:0] rot_valid;
-  logic [  DEC_STAGES:1] dec_valid_r;
+  // Mode and restart of each slot, held by count until the symbol arrives
+  logic clk_slot;
+  logic mode_due_r;
+  logic [SLOT_PTR_W-1:0] mode_ptr_r;
+  logic [SLOT_DEPTH-1:0] mode_slot_r;
+  logic [SLOT_DEPTH-1:0] restart_slot_r;
+  logic [SLOT_PTR_W-1:0] slot_ptr;
+  logic [SLOT_PTR_W-1:0] symbol_ptr;
+  logic mode_0;
+  logic restart_0;
+
+  assign slot_ptr   = i_slot_count[SLOT_PTR_W-1:0];
+  assign symbol_ptr = i_meta.count[SLOT_PTR_W-1:0];
+  assign mode_0     = mode_slot_r[symbol_ptr];
+  assign restart_0  = restart_slot_r[symbol_ptr];
+
+  hd_clock_gate u_gate_slot (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & (i_slot_start | mode_due_r)) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_slot)
+  );
+
+  // Sample the mode one cycle after the slot start, when a commit of that slot is visible
+  always_ff @(posedge clk_slot) begin
+    if (!i_rst_n) begin
+      mode_due_r <= 1'b0;
+      mode_ptr_r <= '0;
+      mode_slot_r <= '0;
+      restart_slot_r <= '0;
+    end else begin
+      mode_due_r <= i_slot_start;
+      if (i_slot_start) begin
+        mode_ptr_r <= slot_ptr;
+        restart_slot_r[slot_ptr+1'b1] <= i_restart;
+      end
+      if (mode_due_r) begin
+        mode_slot_r[mode_ptr_r] <= i_fd_mode;
+      end
+    end
+  end
+
+  // Drop the entries of symbols before a restart
+  logic [VOID_W-1:0] void_r;
+  logic drop_0;
+
+  assign drop_0 = restart_0 | (void_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      void_r <= '0;
+    end else if (i_en && i_valid) begin
+      if (restart_0) begin
+        void_r <= VOID_W'(D_CAR - 1);
+      end else if (void_r != '0) begin
+        void_r <= void_r - 1'b1;
+      end
+    end
+  end
+
+  // Stage valids with the mode and restart of each symbol
+  logic [PIPE_STAGES:1] pipe_valid_r;
+  logic [PIPE_STAGES-1:0] pipe_valid;
+  logic [PIPE_STAGES:1] mode_r;
+  logic [PIPE_STAGES-1:0] mode;
+  logic [AGE_STAGE:1] restart_r;
+  logic [DEC_STAGES:1] dec_valid_r;
   logic [DEC_STAGES-1:0] dec_valid;
 
-  assign rot_valid = {rot_valid_r[ROT_STAGES-1:1], i_valid};
+  assign pipe_valid = {pipe_valid_r[PIPE_STAGES-1:1], i_valid};
+  assign mode = {mode_r[PIPE_STAGES-1:1], mode_0};
   assign dec_valid = {dec_valid_r[DEC_STAGES-1:1], i_dec_valid};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rot_valid_r <= '0;
+      pipe_valid_r <= '0;
+      mode_r <= '0;
+      restart_r <= '0;
       dec_valid_r <= '0;
     end else begin
-      rot_valid_r <= rot_valid;
+      pipe_valid_r <= pipe_valid;
+      mode_r <= mode & pipe_valid;
+      restart_r <= {restart_r[AGE_STAGE-1:1], restart_0} & pipe_valid[AGE_STAGE-1:0];
       dec_valid_r <= dec_valid;
     end
   end
@@ -99,6 +195,8 @@ module hd_carrier
   // Clock gates
   logic [ROT_STAGES:1] clk_rot;
   logic [DEC_STAGES:1] clk_dec;
+  logic [PIPE_STAGES:CAR_FD_EN] clk_fd;
+  logic clk_age;
   logic clk_queue;
   logic clk_store;
   logic queue_pop;
@@ -107,14 +205,14 @@ module hd_carrier
   logic store_pop;
 
   assign queue_pop  = i_valid;
-  assign queue_push = dec_valid_r[PUSH_STAGE];
-  assign store_push = rot_valid_r[STORE_STAGE];
+  assign queue_push = pipe_valid_r[PIPE_STAGES];
+  assign store_push = pipe_valid_r[STORE_STAGE];
   assign store_pop  = i_dec_valid;
 
   for (genvar s = 1; s <= ROT_STAGES; s++) begin : g_gate_rot
     hd_clock_gate u_gate (
         .i_clk    (i_clk),
-        .i_en     ((i_en & rot_valid[s-1]) | ~i_rst_n),
+        .i_en     ((i_en & pipe_valid[s-1]) | ~i_rst_n),
         .i_test_en(i_test_en),
         .o_clk    (clk_rot[s])
     );
@@ -128,6 +226,23 @@ module hd_carrier
         .o_clk    (clk_dec[s])
     );
   end
+
+  // Frequency detector stages run only for symbols in FD mode
+  for (genvar s = CAR_FD_EN; s <= PIPE_STAGES; s++) begin : g_gate_fd
+    hd_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     ((i_en & pipe_valid[s-1] & mode[s-1]) | ~i_rst_n),
+        .i_test_en(i_test_en),
+        .o_clk    (clk_fd[s])
+    );
+  end
+
+  hd_clock_gate u_gate_age (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & pipe_valid[AGE_STAGE]) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_age)
+  );
 
   hd_clock_gate u_gate_queue (
       .i_clk    (i_clk),
@@ -148,37 +263,88 @@ module hd_carrier
   meta_t [DEC_STAGES:1] dec_meta_all;
 
   for (genvar s = 1; s <= ROT_STAGES; s++) begin : g_rot_meta
-    meta_t meta_q;
+    meta_t meta_r;
     if (s == 1) begin : g_first
       always_ff @(posedge clk_rot[s]) begin
-        meta_q <= i_meta;
+        meta_r <= i_meta;
       end
     end else begin : g_next
       always_ff @(posedge clk_rot[s]) begin
-        meta_q <= g_rot_meta[s-1].meta_q;
+        meta_r <= g_rot_meta[s-1].meta_r;
       end
     end
-    assign rot_meta_all[s] = meta_q;
+    assign rot_meta_all[s] = meta_r;
   end
 
   for (genvar s = 1; s <= DEC_STAGES; s++) begin : g_dec_meta
-    meta_t meta_q;
+    meta_t meta_r;
     if (s == 1) begin : g_first
       always_ff @(posedge clk_dec[s]) begin
-        meta_q <= i_dec_meta;
+        meta_r <= i_dec_meta;
       end
     end else begin : g_next
       always_ff @(posedge clk_dec[s]) begin
-        meta_q <= g_dec_meta[s-1].meta_q;
+        meta_r <= g_dec_meta[s-1].meta_r;
       end
     end
-    assign dec_meta_all[s] = meta_q;
+    assign dec_meta_all[s] = meta_r;
+  end
+
+  // Detector settings travel with the symbol to the ring selection and the pair decision
+  order_t [AGE_STAGE:1] order_all;
+  logic [AGE_STAGE:1][7:0] tol_all;
+  logic [AGE_STAGE:1][SPAN_W-1:0] span_all;
+  logic [SPAN_W-1:0] span_0;
+
+  assign span_0 = (fd_span_sel > 8'(CAR_FD_SPAN_MAX)) ? SPAN_W'(CAR_FD_SPAN_MAX) : SPAN_W'(fd_span_sel);
+
+  for (genvar s = 1; s <= AGE_STAGE; s++) begin : g_fd_cfg
+    order_t order_stage_r;
+    logic [7:0] tol_stage_r;
+    logic [SPAN_W-1:0] span_stage_r;
+    logic clk_stage;
+
+    // Share the frequency detector clock once it exists, the rotator clock before
+    if (s >= CAR_FD_EN) begin : g_fd_clock
+      assign clk_stage = clk_fd[s];
+    end else begin : g_rot_clock
+      assign clk_stage = clk_rot[s];
+    end
+
+    if (s == 1) begin : g_first
+      always_ff @(posedge clk_stage) begin
+        order_stage_r <= (order_sel > order_t'(MAX_ORDER_CODE)) ? order_t'(MAX_ORDER_CODE) : order_sel;
+        tol_stage_r <= fd_ring_tol_sel;
+        span_stage_r <= span_0;
+      end
+    end else begin : g_next
+      always_ff @(posedge clk_stage) begin
+        order_stage_r <= g_fd_cfg[s-1].order_stage_r;
+        tol_stage_r   <= g_fd_cfg[s-1].tol_stage_r;
+        span_stage_r  <= g_fd_cfg[s-1].span_stage_r;
+      end
+    end
+    assign order_all[s] = order_stage_r;
+    assign tol_all[s]   = tol_stage_r;
+    assign span_all[s]  = span_stage_r;
+  end
+
+  // Ring tolerance in energy units of the order
+  logic [CAR_RING_W_W-1:0] ring_width_r;
+  logic [CAR_RING_W_W+5:0] ring_width_full;
+
+  assign ring_width_full = (CAR_RING_W_W + 6)'(tol_all[WIDTH_STAGE])
+      * (CAR_RING_W_W + 6)'(LEVEL_A[order_all[WIDTH_STAGE]] * LEVEL_A[order_all[WIDTH_STAGE]]);
+
+  always_ff @(posedge clk_fd[WIDTH_STAGE+1]) begin
+    ring_width_r <= CAR_RING_W_W'(ring_width_full >> 6);
   end
 
   // One loop per polarization
-  logic [NPOL-1:0] sat_rot_r;
-  logic [NPOL-1:0] sat_loop_r;
-  logic [NPOL-1:0] sat_err_r;
+  logic [NPOL-1:0] sat_rot;
+  logic [NPOL-1:0] sat_loop;
+  logic [NPOL-1:0] sat_err;
+  logic [NPOL-1:0] sat_fd;
   logic [NPOL-1:0][23:0] freq;
   logic [NPOL-1:0][15:0] phase;
 
@@ -187,33 +353,44 @@ module hd_carrier
         .ROT_STAGES(ROT_STAGES),
         .DEC_STAGES(DEC_STAGES)
     ) u_loop (
-        .i_rst_n     (i_rst_n),
-        .i_clk_rot   (clk_rot),
-        .i_clk_dec   (clk_dec),
-        .i_clk_queue (clk_queue),
-        .i_clk_store (clk_store),
-        .i_pop       (queue_pop),
-        .i_push      (queue_push),
-        .i_store_push(store_push),
-        .i_store_pop (store_pop),
-        .i_reload    (reload),
-        .i_loop_on   (loop_on_sel),
-        .i_kp        (kp_sel),
-        .i_ki        (ki_sel),
-        .i_freq_init (freq_init_r),
-        .i_freq_reset(i_cfg.freq_init),
-        .i_pop_count (i_meta.count[7:0]),
-        .i_push_count(dec_meta_all[PUSH_STAGE].count[7:0]),
-        .i_y         (i_y[p]),
-        .i_dec       (i_dec[p]),
-        .i_dec_err   (i_dec_err[p]),
-        .o_z         (o_z[p]),
-        .o_sat_rot   (sat_rot_r[p]),
-        .o_sat_loop  (sat_loop_r[p]),
-        .o_err       (o_err[p]),
-        .o_sat_err   (sat_err_r[p]),
-        .o_freq      (freq[p]),
-        .o_phase     (phase[p])
+        .i_rst_n         (i_rst_n),
+        .i_clk_rot       (clk_rot),
+        .i_clk_dec       (clk_dec),
+        .i_clk_fd        (clk_fd),
+        .i_clk_age       (clk_age),
+        .i_clk_queue     (clk_queue),
+        .i_clk_store     (clk_store),
+        .i_pop           (queue_pop),
+        .i_push          (queue_push),
+        .i_store_push    (store_push),
+        .i_store_pop     (store_pop),
+        .i_reload        (reload),
+        .i_drop          (drop_0),
+        .i_restart_base  (restart_r[2]),
+        .i_restart_phase (restart_r[4]),
+        .i_loop_on       (loop_on_sel),
+        .i_kp            (kp_sel),
+        .i_ki            (ki_sel),
+        .i_kf            (kf_sel),
+        .i_freq_init     (freq_init_r),
+        .i_freq_reset    (i_cfg.freq_init),
+        .i_fd_order      (order_all[WIDTH_STAGE+1]),
+        .i_fd_ring_width (ring_width_r),
+        .i_fd_span       (span_all[AGE_STAGE]),
+        .i_fd_mode_age   (mode_r[AGE_STAGE]),
+        .i_fd_restart_age(restart_r[AGE_STAGE]),
+        .i_push_mode     (mode_r[PIPE_STAGES]),
+        .i_y             (i_y[p]),
+        .i_dec           (i_dec[p]),
+        .i_dec_err       (i_dec_err[p]),
+        .o_z             (o_z[p]),
+        .o_sat_rot       (sat_rot[p]),
+        .o_sat_loop      (sat_loop[p]),
+        .o_err           (o_err[p]),
+        .o_sat_err       (sat_err[p]),
+        .o_sat_fd        (sat_fd[p]),
+        .o_freq          (freq[p]),
+        .o_phase         (phase[p])
     );
   end
 
@@ -226,13 +403,14 @@ module hd_carrier
     end
   end
 
-  assign o_valid = rot_valid_r[ROT_STAGES];
+  assign o_valid = pipe_valid_r[ROT_STAGES];
   assign o_meta = rot_meta_all[ROT_STAGES];
   assign o_err_valid = dec_valid_r[DEC_STAGES];
   assign o_err_meta = dec_meta_all[DEC_STAGES];
-  assign o_sat_rot = sat_rot_r & {NPOL{rot_valid_r[ROT_STAGES]}};
-  assign o_sat_loop = sat_loop_r & {NPOL{rot_valid_r[LOOP_STAGE]}};
-  assign o_sat_err = sat_err_r & {NPOL{dec_valid_r[DEC_STAGES]}};
+  assign o_sat_rot = sat_rot & {NPOL{pipe_valid_r[ROT_STAGES]}};
+  assign o_sat_loop = sat_loop & {NPOL{pipe_valid_r[LOOP_STAGE]}};
+  assign o_sat_err = sat_err & {NPOL{dec_valid_r[DEC_STAGES]}};
+  assign o_sat_fd = sat_fd & {NPOL{pipe_valid_r[PIPE_STAGES] & mode_r[PIPE_STAGES]}};
 
 `ifndef SYNTHESIS
   // Symbol spacing
@@ -248,9 +426,43 @@ module hd_carrier
     end
   end
 
+  // Count of the symbol each slot entry was written for
+  logic [7:0] mode_count_r[SLOT_DEPTH];
+  logic [7:0] restart_count_r[SLOT_DEPTH];
+  logic [SLOT_DEPTH-1:0] restart_written_r;
+  logic [7:0] mode_slot_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_written_r <= '0;
+    end else begin
+      if (i_slot_start) begin
+        mode_slot_count_r <= i_slot_count[7:0];
+        restart_count_r[slot_ptr+1'b1] <= i_slot_count[7:0] + 8'd1;
+        restart_written_r[slot_ptr+1'b1] <= 1'b1;
+      end
+      if (mode_due_r) begin
+        mode_count_r[mode_ptr_r] <= mode_slot_count_r;
+      end
+    end
+  end
+
   // Symbols arrive at least one slot apart, which the loop filter relies on
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> gap_r == 2'(SLOT_CYCLES - 1))
   else $error("hd_carrier: symbols closer than %0d cycles", SLOT_CYCLES);
+
+  // A symbol takes the mode and restart of its own slot
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> mode_count_r[symbol_ptr] == i_meta.count[7:0])
+  else $error("hd_carrier: detector mode not from the slot of symbol %0d", i_meta.count);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid && restart_written_r[symbol_ptr]) |-> restart_count_r[symbol_ptr] == i_meta.count[7:0])
+  else $error("hd_carrier: restart not from the slot before symbol %0d", i_meta.count);
+
+  // The loop delay stays within eight symbols and the push of a symbol precedes the pop of its entry
+  assert property (@(posedge i_clk) D_CAR <= 8 && PIPE_STAGES < D_CAR * SLOT_CYCLES)
+  else $error("hd_carrier: loop delay of %0d symbols does not hold", D_CAR);
 `endif
 
 endmodule

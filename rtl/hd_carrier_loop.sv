@@ -6,33 +6,44 @@ module hd_carrier_loop
     parameter int ROT_STAGES = 10,
     parameter int DEC_STAGES = 3
 ) (
-    input  logic                       i_rst_n,
-    input  logic        [ROT_STAGES:1] i_clk_rot,
-    input  logic        [DEC_STAGES:1] i_clk_dec,
-    input  logic                       i_clk_queue,
-    input  logic                       i_clk_store,
-    input  logic                       i_pop,
-    input  logic                       i_push,
-    input  logic                       i_store_push,
-    input  logic                       i_store_pop,
-    input  logic                       i_reload,
-    input  logic                       i_loop_on,
-    input  step_t                      i_kp,
-    input  step_t                      i_ki,
-    input  logic signed [        23:0] i_freq_init,
-    input  logic signed [        23:0] i_freq_reset,
-    input  logic        [         7:0] i_pop_count,
-    input  logic        [         7:0] i_push_count,
-    input  cplx_t                      i_y,
-    input  cplx_t                      i_dec,
-    input  cplx_t                      i_dec_err,
-    output cplx_t                      o_z,
-    output logic                       o_sat_rot,
-    output logic                       o_sat_loop,
-    output cplx_t                      o_err,
-    output logic                       o_sat_err,
-    output logic        [        23:0] o_freq,
-    output logic        [        15:0] o_phase
+    input  logic                                i_rst_n,
+    input  logic        [         ROT_STAGES:1] i_clk_rot,
+    input  logic        [         DEC_STAGES:1] i_clk_dec,
+    input  logic        [CAR_FD_PUSH:CAR_FD_EN] i_clk_fd,
+    input  logic                                i_clk_age,
+    input  logic                                i_clk_queue,
+    input  logic                                i_clk_store,
+    input  logic                                i_pop,
+    input  logic                                i_push,
+    input  logic                                i_store_push,
+    input  logic                                i_store_pop,
+    input  logic                                i_reload,
+    input  logic                                i_drop,
+    input  logic                                i_restart_base,
+    input  logic                                i_restart_phase,
+    input  logic                                i_loop_on,
+    input  step_t                               i_kp,
+    input  step_t                               i_ki,
+    input  step_t                               i_kf,
+    input  logic signed [                 23:0] i_freq_init,
+    input  logic signed [                 23:0] i_freq_reset,
+    input  order_t                              i_fd_order,
+    input  logic        [     CAR_RING_W_W-1:0] i_fd_ring_width,
+    input  logic        [                  4:0] i_fd_span,
+    input  logic                                i_fd_mode_age,
+    input  logic                                i_fd_restart_age,
+    input  logic                                i_push_mode,
+    input  cplx_t                               i_y,
+    input  cplx_t                               i_dec,
+    input  cplx_t                               i_dec_err,
+    output cplx_t                               o_z,
+    output logic                                o_sat_rot,
+    output logic                                o_sat_loop,
+    output cplx_t                               o_err,
+    output logic                                o_sat_err,
+    output logic                                o_sat_fd,
+    output logic        [                 23:0] o_freq,
+    output logic        [                 15:0] o_phase
 );
 
   localparam int PD_W = 24;
@@ -40,6 +51,8 @@ module hd_carrier_loop
   localparam int GAIN_W = PD_W + 5;
   localparam int FRAC_W = 8;
   localparam int INC_W = GAIN_W + FRAC_W;
+  localparam int FGAIN_W = CAR_FD_W + 5;
+  localparam int FINC_W = FGAIN_W + FRAC_W;
   localparam int INTEG_W = 32;
   localparam int PHASE_W = 24;
   localparam int TABLE_W = 16;
@@ -73,30 +86,34 @@ module hd_carrier_loop
     return (shifted > (ROT_W + 1)'(32767)) || (shifted < -(ROT_W + 1)'(32768));
   endfunction
 
-  // Phase detector queue, six zeros after reset
-  logic signed [PD_W-1:0] queue_r[QUEUE_DEPTH];
-  logic [7:0] queue_count_r[QUEUE_DEPTH];
-  logic [QUEUE_DEPTH-1:0] queue_real_r;
+  // Detector queue, six zeros after reset
+  logic signed [PD_W-1:0] queue_u_r[QUEUE_DEPTH];
+  logic signed [CAR_FD_W-1:0] queue_f_r[QUEUE_DEPTH];
   logic [QUEUE_PTR_W-1:0] queue_rd_r;
   logic [QUEUE_PTR_W-1:0] queue_wr_r;
   logic [QUEUE_PTR_W:0] queue_fill_r;
-  logic signed [PD_W-1:0] pd_2;
+  logic signed [PD_W-1:0] pd_hold_r;
+  logic signed [CAR_PE_W-1:0] fd_pe;
+  logic signed [CAR_FD_W-1:0] fd_f;
+  logic signed [PD_W-1:0] push_u;
+  logic signed [CAR_FD_W-1:0] push_f;
+
+  assign push_u = i_push_mode ? PD_W'(fd_pe) : pd_hold_r;
+  assign push_f = i_push_mode ? fd_f : '0;
 
   always_ff @(posedge i_clk_queue) begin
     if (!i_rst_n) begin
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
-        queue_r[e] <= '0;
-        queue_count_r[e] <= '0;
+        queue_u_r[e] <= '0;
+        queue_f_r[e] <= '0;
       end
-      queue_real_r <= '0;
       queue_rd_r   <= '0;
       queue_wr_r   <= QUEUE_PTR_W'(D_CAR);
       queue_fill_r <= (QUEUE_PTR_W + 1)'(D_CAR);
     end else begin
       if (i_push) begin
-        queue_r[queue_wr_r] <= pd_2;
-        queue_count_r[queue_wr_r] <= i_push_count;
-        queue_real_r[queue_wr_r] <= 1'b1;
+        queue_u_r[queue_wr_r] <= push_u;
+        queue_f_r[queue_wr_r] <= push_f;
         queue_wr_r <= queue_wr_r + 1'b1;
       end
       if (i_pop) begin
@@ -107,21 +124,27 @@ module hd_carrier_loop
   end
 
   // Stage 0: pop and gain multiply
-  logic signed [PD_W-1:0] head_0;
+  logic signed [PD_W-1:0] head_u_0;
+  logic signed [CAR_FD_W-1:0] head_f_0;
   logic signed [GAIN_W-1:0] prop_gain_r1;
   logic signed [GAIN_W-1:0] integ_gain_r1;
+  logic signed [FGAIN_W-1:0] freq_gain_r1;
   logic [4:0] kp_shift_r1;
   logic [4:0] ki_shift_r1;
+  logic [4:0] kf_shift_r1;
   logic reload_r1;
   cplx_t y_r1;
 
-  assign head_0 = i_loop_on ? queue_r[queue_rd_r] : '0;
+  assign head_u_0 = (i_loop_on && !i_drop) ? queue_u_r[queue_rd_r] : '0;
+  assign head_f_0 = (i_loop_on && !i_drop) ? queue_f_r[queue_rd_r] : '0;
 
   always_ff @(posedge i_clk_rot[1]) begin
-    prop_gain_r1 <= GAIN_W'(head_0) * $signed({1'b0, i_kp.mant});
-    integ_gain_r1 <= GAIN_W'(head_0) * $signed({1'b0, i_ki.mant});
+    prop_gain_r1 <= GAIN_W'(head_u_0) * $signed({1'b0, i_kp.mant});
+    integ_gain_r1 <= GAIN_W'(head_u_0) * $signed({1'b0, i_ki.mant});
+    freq_gain_r1 <= FGAIN_W'(head_f_0) * $signed({1'b0, i_kf.mant});
     kp_shift_r1 <= i_kp.shift;
     ki_shift_r1 <= i_ki.shift;
+    kf_shift_r1 <= i_kf.shift;
     reload_r1 <= i_reload;
     y_r1 <= i_y;
   end
@@ -129,12 +152,14 @@ module hd_carrier_loop
   // Stage 1: gain shifts
   logic [PHASE_W-1:0] prop_r2;
   logic signed [INC_W-1:0] inc_r2;
+  logic signed [FINC_W-1:0] finc_r2;
   logic reload_r2;
   cplx_t y_r2;
 
   always_ff @(posedge i_clk_rot[2]) begin
     prop_r2 <= PHASE_W'(prop_gain_r1 >>> kp_shift_r1);
     inc_r2 <= $signed({integ_gain_r1, FRAC_W'(0)}) >>> ki_shift_r1;
+    finc_r2 <= $signed({freq_gain_r1, FRAC_W'(0)}) >>> kf_shift_r1;
     reload_r2 <= reload_r1;
     y_r2 <= y_r1;
   end
@@ -142,7 +167,7 @@ module hd_carrier_loop
   // Stage 2: integrator with clamp
   logic signed [INTEG_W-1:0] integ_r;
   logic signed [INTEG_W-1:0] base_2;
-  logic signed [INC_W:0] total_2;
+  logic signed [INC_W+1:0] total_2;
   logic clamp_2;
   logic signed [INTEG_W-1:0] integ_2;
   logic [PHASE_W-1:0] prop_r3;
@@ -150,14 +175,14 @@ module hd_carrier_loop
   cplx_t y_r3;
 
   // A reload takes the active copy, which was written two cycles earlier
-  assign base_2  = reload_r2 ? {i_freq_init, FRAC_W'(0)} : integ_r;
-  assign total_2 = (INC_W + 1)'(base_2) + (INC_W + 1)'(inc_r2);
+  assign base_2  = (reload_r2 || i_restart_base) ? {i_freq_init, FRAC_W'(0)} : integ_r;
+  assign total_2 = (INC_W + 2)'(base_2) + (INC_W + 2)'(inc_r2) + (INC_W + 2)'(finc_r2);
 
   always_comb begin
     clamp_2 = 1'b1;
-    if (total_2 > (INC_W + 1)'(INTEG_MAX)) begin
+    if (total_2 > (INC_W + 2)'(INTEG_MAX)) begin
       integ_2 = INTEG_W'(INTEG_MAX);
-    end else if (total_2 < (INC_W + 1)'(INTEG_MIN)) begin
+    end else if (total_2 < (INC_W + 2)'(INTEG_MIN)) begin
       integ_2 = INTEG_W'(INTEG_MIN);
     end else begin
       integ_2 = INTEG_W'(total_2);
@@ -194,7 +219,7 @@ module hd_carrier_loop
     if (!i_rst_n) begin
       phase_r <= '0;
     end else begin
-      phase_r <= phase_r + step_r4;
+      phase_r <= (i_restart_phase ? '0 : phase_r) + step_r4;
     end
     y_r5 <= y_r4;
   end
@@ -327,11 +352,38 @@ module hd_carrier_loop
   assign z_re_9 = (ROT_W + 1)'(re_cos_r9) - (ROT_W + 1)'(im_sin_r9);
   assign z_im_9 = (ROT_W + 1)'(re_sin_r9) + (ROT_W + 1)'(im_cos_r9);
 
+  cplx_t z_r10;
+  logic  sat_rot_r10;
+
   always_ff @(posedge i_clk_rot[10]) begin
-    o_z.re <= round_sat(z_re_9);
-    o_z.im <= round_sat(z_im_9);
-    o_sat_rot <= round_clamps(z_re_9) || round_clamps(z_im_9);
+    z_r10.re <= round_sat(z_re_9);
+    z_r10.im <= round_sat(z_im_9);
+    sat_rot_r10 <= round_clamps(z_re_9) || round_clamps(z_im_9);
   end
+
+  assign o_z = z_r10;
+  assign o_sat_rot = sat_rot_r10;
+
+  // Frequency detector
+  logic sat_fd;
+
+  hd_carrier_fd u_fd (
+      .i_rst_n     (i_rst_n),
+      .i_clk_fd    (i_clk_fd),
+      .i_clk_age   (i_clk_age),
+      .i_y         (y_r6),
+      .i_z         (z_r10),
+      .i_order     (i_fd_order),
+      .i_ring_width(i_fd_ring_width),
+      .i_span      (i_fd_span),
+      .i_mode      (i_fd_mode_age),
+      .i_restart   (i_fd_restart_age),
+      .o_pe        (fd_pe),
+      .o_fd        (fd_f),
+      .o_sat       (sat_fd)
+  );
+
+  assign o_sat_fd = sat_fd;
 
   // Rotation store for the error path
   logic signed [TRIG_W-1:0] store_cos_r[STORE_DEPTH];
@@ -388,9 +440,15 @@ module hd_carrier_loop
       .o_p         (err_re_dec_im_r2)
   );
 
-  // Round the detector output into the queue
+  // Round the detector output and hold it for the queue push
+  logic signed [PD_W-1:0] pd_2;
+
   assign cross_2 = (CROSS_W + 1)'(err_re_dec_im_r2) - (CROSS_W + 1)'(err_im_dec_re_r2);
   assign pd_2 = PD_W'((cross_2 + (CROSS_W + 1)'(1 << (PD_SHIFT - 1))) >>> PD_SHIFT);
+
+  always_ff @(posedge i_clk_dec[3]) begin
+    pd_hold_r <= pd_2;
+  end
 
   // Derotated error products
   logic signed [TRIG_W-1:0] store_cos_0;
@@ -458,11 +516,17 @@ module hd_carrier_loop
   assign err_re_2 = (ROT_W + 1)'(err_re_cos_r2) + (ROT_W + 1)'(err_im_sin_r2);
   assign err_im_2 = (ROT_W + 1)'(err_im_cos_r2) - (ROT_W + 1)'(err_re_sin_r2);
 
+  cplx_t err_r3;
+  logic  sat_err_r3;
+
   always_ff @(posedge i_clk_dec[3]) begin
-    o_err.re  <= round_sat(err_re_2);
-    o_err.im  <= round_sat(err_im_2);
-    o_sat_err <= round_clamps(err_re_2) || round_clamps(err_im_2);
+    err_r3.re  <= round_sat(err_re_2);
+    err_r3.im  <= round_sat(err_im_2);
+    sat_err_r3 <= round_clamps(err_re_2) || round_clamps(err_im_2);
   end
+
+  assign o_err = err_r3;
+  assign o_sat_err = sat_err_r3;
 
   assign o_sat_loop = sat_loop_r3;
   assign o_freq = integ_r[INTEG_W-1:FRAC_W];
@@ -481,9 +545,48 @@ module hd_carrier_loop
     queue_fill_r <= (QUEUE_PTR_W + 1)'(D_CAR))
   else $error("hd_carrier_loop: delay queue above the loop delay");
 
+  // Number pushes and pops, six zeros after reset having numbers 0 to 5
+  logic [7:0] push_number_r;
+  logic [7:0] pop_number_r;
+  logic [7:0] queue_number_r[QUEUE_DEPTH];
+
+  always_ff @(posedge i_clk_queue) begin
+    if (!i_rst_n) begin
+      push_number_r <= 8'(D_CAR);
+      pop_number_r  <= '0;
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        queue_number_r[e] <= 8'(e);
+      end
+    end else begin
+      if (i_push) begin
+        queue_number_r[queue_wr_r] <= push_number_r;
+        push_number_r <= push_number_r + 1'b1;
+      end
+      if (i_pop) begin
+        pop_number_r <= pop_number_r + 1'b1;
+      end
+    end
+  end
+
+  // Count held DD detector outputs
+  logic [7:0] hold_number_r;
+
+  always_ff @(posedge i_clk_dec[3]) begin
+    if (!i_rst_n) begin
+      hold_number_r <= '0;
+    end else begin
+      hold_number_r <= hold_number_r + 1'b1;
+    end
+  end
+
+  // The held DD output is pushed by the symbol that made it
   assert property (@(posedge i_clk_queue) disable iff (!i_rst_n)
-    (i_pop && queue_real_r[queue_rd_r]) |->
-      queue_count_r[queue_rd_r] == i_pop_count - 8'(D_CAR))
+    i_push |-> hold_number_r == push_number_r - 8'(D_CAR) + 8'd1)
+  else $error("hd_carrier_loop: DD detector output not from the pushed symbol");
+
+  // The entry popped by a symbol is the one its sixth predecessor pushed
+  assert property (@(posedge i_clk_queue) disable iff (!i_rst_n)
+    i_pop |-> queue_number_r[queue_rd_r] == pop_number_r)
   else $error("hd_carrier_loop: loop delay broken");
 
   assert property (@(posedge i_clk_store) disable iff (!i_rst_n) i_store_pop |-> store_fill_r != '0)

@@ -22,6 +22,7 @@ rtl/hd_adapt_reflect.sv
 rtl/hd_adapt.sv
 rtl/hd_sincos_rom.sv
 rtl/hd_carrier_mul.sv
+rtl/hd_carrier_fd.sv
 rtl/hd_carrier_loop.sv
 rtl/hd_carrier.sv
 rtl/hd_slicer_mul.sv

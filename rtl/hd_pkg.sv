@@ -108,6 +108,59 @@ package hd_pkg;
   // Half level spacing per order, mean symbol energy about 2^22
   localparam int LEVEL_A[6] = '{1448, 648, 316, 157, 78, 39};
 
+  // Carrier frequency detector rings, smallest first, level 0 ends a row
+  localparam int CAR_NRING = 8;
+  localparam int CAR_RING_GAIN_W = 16;
+  localparam int CAR_RING_W_W = 23;
+  localparam int CAR_RING_LEVEL[6][CAR_NRING] = '{
+      '{1, 0, 0, 0, 0, 0, 0, 0},
+      '{1, 3, 0, 0, 0, 0, 0, 0},
+      '{1, 3, 7, 0, 0, 0, 0, 0},
+      '{1, 3, 7, 9, 11, 13, 15, 0},
+      '{1, 3, 7, 9, 11, 19, 21, 23},
+      '{1, 3, 7, 9, 11, 19, 21, 23}
+  };
+  localparam int CAR_RING_GAIN[6][CAR_NRING] = '{
+      '{1024, 0, 0, 0, 0, 0, 0, 0},
+      '{2288, 763, 0, 0, 0, 0, 0, 0},
+      '{4693, 1564, 670, 0, 0, 0, 0, 0},
+      '{9445, 3148, 1349, 1049, 859, 727, 630, 0},
+      '{19012, 6337, 2716, 2112, 1728, 1001, 905, 827},
+      '{38023, 12674, 5432, 4225, 3457, 2001, 1811, 1653}
+  };
+
+  // Carrier pair reciprocals, index 0 unused
+  localparam int CAR_FD_SPAN_MAX = 16;
+  localparam int CAR_FD_AGE_NONE = 31;
+  localparam int CAR_FD_RECIP[CAR_FD_SPAN_MAX+1] = '{
+      0, 4096, 2048, 1365, 1024, 819, 683, 585, 512, 455, 410, 372, 341, 315, 293, 273, 256
+  };
+
+  // Carrier detector widths and frequency detector stages
+  localparam int CAR_PE_W = 19;
+  localparam int CAR_FD_W = 18;
+  localparam int CAR_FD_EN = 7;
+  localparam int CAR_FD_PUSH = 20;
+
+  function automatic int car_ring_level(input order_t order, input logic [2:0] ring);
+    return (order > ORDER_4096) ? 0 : CAR_RING_LEVEL[order][ring];
+  endfunction
+
+  function automatic int car_ring_gain(input order_t order, input logic [2:0] ring);
+    return (order > ORDER_4096) ? 0 : CAR_RING_GAIN[order][ring];
+  endfunction
+
+  function automatic int car_ring_energy(input order_t order, input logic [2:0] ring);
+    int level;
+    level = car_ring_level(order, ring);
+    return 2 * level * level * LEVEL_A[(order > ORDER_4096) ? 0 : order]
+        * LEVEL_A[(order > ORDER_4096) ? 0 : order];
+  endfunction
+
+  function automatic int car_fd_recip(input logic [4:0] age);
+    return (age > 5'(CAR_FD_SPAN_MAX)) ? 0 : CAR_FD_RECIP[age];
+  endfunction
+
   // Equalizer modes
   typedef enum logic [2:0] {
     EQ_HOLD   = 3'd0,

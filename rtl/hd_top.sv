@@ -100,6 +100,9 @@ module hd_top
   logic [NPOL-1:0] sat_rot;
   logic [NPOL-1:0] sat_car_loop;
   logic [NPOL-1:0] sat_car_err;
+  logic [NPOL-1:0] sat_car_fd;
+  logic car_fd_mode;
+  logic car_restart;
 
   logic dec_valid;
   cplx_t [NPOL-1:0] dec;
@@ -252,32 +255,47 @@ module hd_top
       .o_sat       (sat_tap)
   );
 
+  // Sequencer-disabled defaults for the carrier
+  assign car_fd_mode = cfg.carrier.fd_en;
+  assign car_restart = 1'b0;
+
   // Carrier recovery
   hd_carrier u_carrier (
-      .i_clk      (i_clk),
-      .i_rst_n    (dp_rst_n),
-      .i_test_en  (i_test_en),
-      .i_en       (en_carrier),
-      .i_cfg      (cfg.carrier),
-      .i_valid    (eq_valid),
-      .i_y        (eq_y),
-      .i_meta     (eq_meta),
-      .o_valid    (rot_valid),
-      .o_z        (rot_z),
-      .o_meta     (rot_meta),
-      .i_dec_valid(dec_valid),
-      .i_dec      (dec),
-      .i_dec_err  (dec_err),
-      .i_dec_meta (dec_meta),
-      .o_err_valid(err_valid),
-      .o_err      (err),
-      .o_err_meta (err_meta),
-      .o_freq     (car_freq),
-      .o_phase    (car_phase),
-      .o_sat_rot  (sat_rot),
-      .o_sat_loop (sat_car_loop),
-      .o_sat_err  (sat_car_err)
+      .i_clk       (i_clk),
+      .i_rst_n     (dp_rst_n),
+      .i_test_en   (i_test_en),
+      .i_en        (en_carrier),
+      .i_cfg       (cfg.carrier),
+      .i_order     (cfg.slicer.order),
+      .i_slot_start(slot_start),
+      .i_slot_count(slot_count),
+      .i_fd_mode   (car_fd_mode),
+      .i_restart   (car_restart),
+      .i_valid     (eq_valid),
+      .i_y         (eq_y),
+      .i_meta      (eq_meta),
+      .o_valid     (rot_valid),
+      .o_z         (rot_z),
+      .o_meta      (rot_meta),
+      .i_dec_valid (dec_valid),
+      .i_dec       (dec),
+      .i_dec_err   (dec_err),
+      .i_dec_meta  (dec_meta),
+      .o_err_valid (err_valid),
+      .o_err       (err),
+      .o_err_meta  (err_meta),
+      .o_freq      (car_freq),
+      .o_phase     (car_phase),
+      .o_sat_rot   (sat_rot),
+      .o_sat_loop  (sat_car_loop),
+      .o_sat_err   (sat_car_err),
+      .o_sat_fd    (sat_car_fd)
   );
+
+  // Frequency detector clamp, left open until it has its own saturation counter
+  logic unused_sat_car_fd;
+
+  assign unused_sat_car_fd = ^sat_car_fd;
 
   // Slicer and soft demapper
   hd_slicer u_slicer (

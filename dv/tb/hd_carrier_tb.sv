@@ -8,7 +8,9 @@ module hd_carrier_tb;
   localparam int RESET_CYCLES = 4;
   localparam int DRAIN_CYCLES = 60;
   localparam int STATE_DELAY = 5;
-  localparam int CFG_FIELDS = 14;
+  localparam int CFG_FIELDS = 18;
+  localparam int SLOT_FIELDS = 2;
+  localparam int SLOT_LEAD = 2;
   localparam int MAX_INJECT = 8192;
 
   logic clk = 1'b0;
@@ -18,6 +20,10 @@ module hd_carrier_tb;
   logic in_valid;
   cplx_t [NPOL-1:0] in_y;
   meta_t in_meta;
+  logic slot_start;
+  symcnt_t slot_count;
+  logic fd_mode;
+  logic restart;
 
   logic rot_valid;
   cplx_t [NPOL-1:0] rot_z;
@@ -30,6 +36,7 @@ module hd_carrier_tb;
   logic [NPOL-1:0] sat_rot;
   logic [NPOL-1:0] sat_loop;
   logic [NPOL-1:0] sat_err;
+  logic [NPOL-1:0] sat_fd;
 
   logic dec_valid;
   cplx_t [NPOL-1:0] dec;
@@ -52,6 +59,7 @@ module hd_carrier_tb;
   int num_z;
   int num_err;
   int num_llr;
+  int num_push;
   int cycle;
   int max_cycles;
   logic [STATE_DELAY:0] in_history;
@@ -64,29 +72,35 @@ module hd_carrier_tb;
   always #1 clk = ~clk;
 
   hd_carrier u_carrier (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_test_en  (1'b0),
-      .i_en       (1'b1),
-      .i_cfg      (cfg_carrier),
-      .i_valid    (in_valid),
-      .i_y        (in_y),
-      .i_meta     (in_meta),
-      .o_valid    (rot_valid),
-      .o_z        (rot_z),
-      .o_meta     (rot_meta),
-      .i_dec_valid(dec_valid),
-      .i_dec      (dec),
-      .i_dec_err  (car_dec_err),
-      .i_dec_meta (dec_meta),
-      .o_err_valid(err_valid),
-      .o_err      (err),
-      .o_err_meta (err_meta),
-      .o_freq     (freq),
-      .o_phase    (phase),
-      .o_sat_rot  (sat_rot),
-      .o_sat_loop (sat_loop),
-      .o_sat_err  (sat_err)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_test_en   (1'b0),
+      .i_en        (1'b1),
+      .i_cfg       (cfg_carrier),
+      .i_order     (cfg_slicer.order),
+      .i_slot_start(slot_start),
+      .i_slot_count(slot_count),
+      .i_fd_mode   (fd_mode),
+      .i_restart   (restart),
+      .i_valid     (in_valid),
+      .i_y         (in_y),
+      .i_meta      (in_meta),
+      .o_valid     (rot_valid),
+      .o_z         (rot_z),
+      .o_meta      (rot_meta),
+      .i_dec_valid (dec_valid),
+      .i_dec       (dec),
+      .i_dec_err   (car_dec_err),
+      .i_dec_meta  (dec_meta),
+      .o_err_valid (err_valid),
+      .o_err       (err),
+      .o_err_meta  (err_meta),
+      .o_freq      (freq),
+      .o_phase     (phase),
+      .o_sat_rot   (sat_rot),
+      .o_sat_loop  (sat_loop),
+      .o_sat_err   (sat_err),
+      .o_sat_fd    (sat_fd)
   );
 
   hd_slicer u_slicer (
@@ -144,13 +158,14 @@ module hd_carrier_tb;
     $display("hd_carrier_tb: %0d injected errors", inject_count);
   endtask
 
-  // Read one record: gap, tag, carrier and slicer fields, then y per polarization
+  // Read one record: gap, tag, carrier and slicer fields, mode, restart, then y per polarization
   task automatic read_record(output int ok, output int gap, output logic tag,
                              output cfg_carrier_t record_carrier, output cfg_slicer_t record_slicer,
+                             output logic record_mode, output logic record_restart,
                              output cplx_t [NPOL-1:0] record_y);
-    int fields[2+CFG_FIELDS+2*NPOL];
+    int fields[2+CFG_FIELDS+SLOT_FIELDS+2*NPOL];
     ok = 1;
-    for (int f = 0; f < 2 + CFG_FIELDS + 2 * NPOL; f++) begin
+    for (int f = 0; f < 2 + CFG_FIELDS + SLOT_FIELDS + 2 * NPOL; f++) begin
       if ($fscanf(stim_fd, "%d", fields[f]) != 1) begin
         ok = 0;
         return;
@@ -170,16 +185,33 @@ module hd_carrier_tb;
     for (int s = 0; s < 6; s++) begin
       record_slicer.llr_scale[s] = 16'(fields[10+s]);
     end
+    record_carrier.kf.mant = 4'(fields[16]);
+    record_carrier.kf.shift = 5'(fields[17]);
+    record_carrier.fd_span = 8'(fields[18]);
+    record_carrier.fd_ring_tol = 8'(fields[19]);
+    record_mode = fields[2+CFG_FIELDS][0];
+    record_restart = fields[3+CFG_FIELDS][0];
     for (int p = 0; p < NPOL; p++) begin
-      record_y[p].re = smp_t'(fields[2+CFG_FIELDS+2*p]);
-      record_y[p].im = smp_t'(fields[3+CFG_FIELDS+2*p]);
+      record_y[p].re = smp_t'(fields[2+CFG_FIELDS+SLOT_FIELDS+2*p]);
+      record_y[p].im = smp_t'(fields[3+CFG_FIELDS+SLOT_FIELDS+2*p]);
     end
   endtask
 
-  // Drive one symbol after its idle gap
+  // Drive one symbol after its idle gap, with its slot start two cycles ahead
   task automatic send_symbol(input int gap, input logic tag, input cfg_carrier_t symbol_carrier,
-                             input cfg_slicer_t symbol_slicer, input cplx_t [NPOL-1:0] symbol_y);
-    repeat (gap) @(negedge clk);
+                             input cfg_slicer_t symbol_slicer, input logic symbol_mode,
+                             input logic slot_restart, input cplx_t [NPOL-1:0] symbol_y);
+    for (int c = 0; c < gap; c++) begin
+      @(negedge clk);
+      slot_start = (c == gap - 1 - SLOT_LEAD);
+      restart = (c == gap - 1 - SLOT_LEAD) && slot_restart;
+      if (c == gap - 1 - SLOT_LEAD) begin
+        slot_count = symcnt_t'(num_in);
+        fd_mode = symbol_mode;
+      end
+    end
+    slot_start = 1'b0;
+    restart = 1'b0;
     cfg_carrier = symbol_carrier;
     cfg_slicer = symbol_slicer;
     in_valid = 1'b1;
@@ -245,6 +277,28 @@ module hd_carrier_tb;
     end
   end
 
+  // Record the loop entry of every symbol with the detector clamp
+  int push_u[NPOL];
+  int push_f[NPOL];
+
+  for (genvar p = 0; p < NPOL; p++) begin : g_push
+    assign push_u[p] = int'(u_carrier.g_pol[p].u_loop.push_u);
+    assign push_f[p] = int'(u_carrier.g_pol[p].u_loop.push_f);
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (u_carrier.queue_push) begin
+        for (int p = 0; p < NPOL; p++) begin
+          $fdisplay(dump_fd, "Q %0d %0d %0d %0d %0d", num_push, p, push_u[p], push_f[p], sat_fd[p]);
+        end
+        num_push++;
+      end else if (sat_fd != '0) begin
+        $fatal(1, "hd_carrier_tb: o_sat_fd without a push");
+      end
+    end
+  end
+
   // Cycle watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -257,6 +311,8 @@ module hd_carrier_tb;
     int ok;
     int gap;
     logic tag;
+    logic record_mode;
+    logic record_restart;
     cfg_carrier_t record_carrier;
     cfg_slicer_t record_slicer;
     cplx_t [NPOL-1:0] record_y;
@@ -271,6 +327,11 @@ module hd_carrier_tb;
     in_valid = 1'b0;
     in_y = '0;
     in_meta = '0;
+    slot_start = 1'b0;
+    slot_count = '0;
+    fd_mode = 1'b0;
+    restart = 1'b0;
+    num_push = 0;
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "hd_carrier_tb: +stim missing");
     if (!$value$plusargs("dump=%s", dump_path)) $fatal(1, "hd_carrier_tb: +dump missing");
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 1000000;
@@ -285,7 +346,7 @@ module hd_carrier_tb;
     if (stim_fd == 0 || dump_fd == 0) $fatal(1, "hd_carrier_tb: cannot open files");
 
     // Reset with the configuration of the first record
-    read_record(ok, gap, tag, record_carrier, record_slicer, record_y);
+    read_record(ok, gap, tag, record_carrier, record_slicer, record_mode, record_restart, record_y);
     if (ok == 0) $fatal(1, "hd_carrier_tb: empty stimulus");
     cfg_carrier = record_carrier;
     cfg_slicer  = record_slicer;
@@ -295,15 +356,19 @@ module hd_carrier_tb;
 
     // Symbols
     forever begin
-      read_record(ok, gap, tag, record_carrier, record_slicer, record_y);
+      read_record(ok, gap, tag, record_carrier, record_slicer, record_mode, record_restart,
+                  record_y);
       if (ok == 0) break;
-      send_symbol(gap, tag, record_carrier, record_slicer, record_y);
+      if (gap < SLOT_LEAD + 1)
+        $fatal(1, "hd_carrier_tb: gap %0d leaves no room for the slot start", gap);
+      send_symbol(gap, tag, record_carrier, record_slicer, record_mode, record_restart, record_y);
     end
 
     repeat (DRAIN_CYCLES) @(negedge clk);
     $display("hd_carrier_tb: %0d symbols in, %0d rotated, %0d errors, %0d LLR records", num_in,
              num_z, num_err, num_llr);
-    if (num_z != num_in || num_err != num_in || num_llr != num_in || state_count != num_in) begin
+    if (num_z != num_in || num_err != num_in || num_llr != num_in || state_count != num_in
+        || num_push != num_in) begin
       $fatal(1, "hd_carrier_tb: symbol count mismatch");
     end
     $fclose(dump_fd);

@@ -16,7 +16,7 @@ from hd_model import qam  # noqa: E402
 from hd_model.params import NLLR, get_build  # noqa: E402
 
 SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_clock_gate.sv", "rtl/hd_sincos_rom.sv", "rtl/hd_carrier_mul.sv",
-           "rtl/hd_carrier_loop.sv", "rtl/hd_carrier.sv", "rtl/hd_slicer_mul.sv",
+           "rtl/hd_carrier_fd.sv", "rtl/hd_carrier_loop.sv", "rtl/hd_carrier.sv", "rtl/hd_slicer_mul.sv",
            "rtl/hd_slicer_axis.sv", "rtl/hd_slicer.sv", "dv/tb/hd_carrier_tb.sv"]
 PHASE_TURN = 1 << 24
 SCALES = [4096] * 6
@@ -48,19 +48,27 @@ def impair(tx, phase, noise_rms, rng):
 def cfg_fields(carrier, slicer):
     mant_p, shift_p = carrier["kp"]
     mant_i, shift_i = carrier["ki"]
-    return [carrier["loop_en"], carrier["freeze"], mant_p, shift_p, mant_i, shift_i,
-            carrier["freq_init"] & 0xFFFFFF, slicer["order"]] + list(slicer["llr_scale"])
+    mant_f, shift_f = carrier.get("kf", (0, 0))
+    return ([carrier["loop_en"], carrier["freeze"], mant_p, shift_p, mant_i, shift_i,
+             carrier["freq_init"] & 0xFFFFFF, slicer["order"]] + list(slicer["llr_scale"])
+            + [mant_f, shift_f, carrier.get("fd_span", 0), carrier.get("fd_ring_tol", 0)])
 
 
-def make_records(y_re, y_im, reset_cfg, commits, rng):
+DATA_AT = 2 + 18 + 2
+
+
+def make_records(y_re, y_im, reset_cfg, commits, rng, fd_mode=None, restarts=()):
     """Stimulus records with random idle gaps.
 
     i_cfg holds the committed set, which changes only at a tagged symbol, because the slicer
-    loads its copy when the tag reaches it several cycles later.
+    loads its copy when the tag reaches it several cycles later. Each record also carries the
+    detector mode of its slot and the restart pulse of its slot, which restarts the next symbol.
     """
     npol, count = y_re.shape
+    modes = np.zeros(count, np.int64) if fd_mode is None else np.asarray(fd_mode, np.int64)
+    restarts = set(int(r) for r in restarts)
     committed = cfg_fields(reset_cfg["carrier"], reset_cfg["slicer"])
-    records = [[0, 0] + committed + [0] * (2 * npol)]
+    records = [[0, 0] + committed + [0, 0] + [0] * (2 * npol)]
     for n in range(count):
         gap = int(rng.choice([3, 3, 3, 4, 7]))
         tag = 0
@@ -70,7 +78,7 @@ def make_records(y_re, y_im, reset_cfg, commits, rng):
         data = []
         for p in range(npol):
             data += [int(y_re[p, n]), int(y_im[p, n])]
-        records.append([gap, tag] + committed + data)
+        records.append([gap, tag] + committed + [int(modes[n]), int(n + 1 in restarts)] + data)
     return records
 
 
@@ -99,6 +107,8 @@ def simulate(build, case, records, inject=None):
     seen = {key: np.zeros((npol, count), np.int64)
             for key in ("z_re", "z_im", "sat_rot", "err_re", "err_im", "sat_err", "freq", "phase",
                         "sat_loop", "sat_llr")}
+    for key in ("u", "f", "sat_fd"):
+        seen[key] = np.zeros((npol, count), np.int64)
     seen["llr"] = np.zeros((npol, count, NLLR), np.int64)
     seen["order"] = np.zeros(count, np.int64)
     unused_state = []
@@ -117,6 +127,8 @@ def simulate(build, case, records, inject=None):
             seen["freq"][p, n] = freq - (1 << 24) if freq & 0x800000 else freq
             seen["phase"][p, n] = int(f[4])
             seen["sat_loop"][p, n] = int(f[5])
+        elif f[0] == "Q":
+            seen["u"][p, n], seen["f"][p, n], seen["sat_fd"][p, n] = map(int, f[3:6])
         elif f[0] == "L":
             seen["order"][n] = int(f[2])
             seen["sat_llr"][p, n] = int(f[4])
@@ -145,19 +157,25 @@ def derotate(e_re, e_im, phi):
     return err_re, err_im, flag
 
 
-def expected(build, records, reset_cfg, commits):
+def expected(build, records, reset_cfg, commits, fd_mode=None, restarts=None):
     npol = get_build(build).npol
     count = len(records) - 1
-    data = np.array([rec[16:] for rec in records[1:]], np.int64).reshape(count, npol, 2)
-    want = carrier_model.run(data[:, :, 0].T, data[:, :, 1].T, reset_cfg, commits=commits, build=build)
+    data = np.array([rec[DATA_AT:] for rec in records[1:]], np.int64).reshape(count, npol, 2)
+    extra = {}
+    if fd_mode is not None or restarts is not None:
+        extra = {"fd_mode": fd_mode, "restarts": restarts}
+    want = carrier_model.run(data[:, :, 0].T, data[:, :, 1].T, reset_cfg, commits=commits, build=build,
+                             **extra)
     _, _, want["sat_err"] = derotate(want["e_re"], want["e_im"], want["phi"])
     return want
 
 
-def compare(tag, seen, want, records):
+def compare(tag, seen, want, records, detector=False):
     failures = 0
-    for key in ("z_re", "z_im", "sat_rot", "err_re", "err_im", "sat_err", "freq", "phase",
-                "sat_loop", "llr", "sat_llr", "order"):
+    keys = ["z_re", "z_im", "sat_rot", "err_re", "err_im", "sat_err", "freq", "phase", "sat_loop", "llr",
+            "sat_llr", "order"]
+    keys += ["u", "f", "sat_fd"] if detector else []
+    for key in keys:
         expect = np.asarray(want[key]).astype(np.int64)
         bad = np.argwhere(seen[key] != expect)
         if bad.size:

@@ -1,0 +1,413 @@
+// Carrier ring-based frequency detector of one polarization
+
+module hd_carrier_fd
+  import hd_pkg::*;
+(
+    input  logic                                i_rst_n,
+    input  logic        [CAR_FD_PUSH:CAR_FD_EN] i_clk_fd,
+    input  logic                                i_clk_age,
+    input  cplx_t                               i_y,
+    input  cplx_t                               i_z,
+    input  order_t                              i_order,
+    input  logic        [     CAR_RING_W_W-1:0] i_ring_width,
+    input  logic        [                  4:0] i_span,
+    input  logic                                i_mode,
+    input  logic                                i_restart,
+    output logic signed [         CAR_PE_W-1:0] o_pe,
+    output logic signed [         CAR_FD_W-1:0] o_fd,
+    output logic                                o_sat
+);
+
+  localparam int ENERGY_W = 2 * SMP_W;
+  localparam int GAIN_W = CAR_RING_GAIN_W + 1;
+  localparam int V_W = 14;
+  localparam int S_W = 15;
+  localparam int W_W = 17;
+  localparam int RECIP_W = 14;
+  localparam int CROSS_W = 2 * W_W;
+  localparam int RAW_W = CROSS_W + 1 - 8;
+  localparam int AGE_W = 5;
+  localparam logic [AGE_W-1:0] AGE_NONE = AGE_W'(CAR_FD_AGE_NONE);
+  localparam longint FD_MAX = (64'sd1 <<< (CAR_FD_W - 1)) - 64'sd1;
+  localparam longint FD_MIN = -(64'sd1 <<< (CAR_FD_W - 1));
+
+  // Stages 7 and 8: squares of the rotator input
+  logic signed [ENERGY_W-1:0] square_re_r8;
+  logic signed [ENERGY_W-1:0] square_im_r8;
+
+  hd_carrier_mul #(
+      .A_W (SMP_W),
+      .B_W (SMP_W),
+      .LO_W(8)
+  ) u_mul_square_re (
+      .i_clk_first (i_clk_fd[7]),
+      .i_clk_second(i_clk_fd[8]),
+      .i_a         (i_y.re),
+      .i_b         (i_y.re),
+      .o_p         (square_re_r8)
+  );
+
+  hd_carrier_mul #(
+      .A_W (SMP_W),
+      .B_W (SMP_W),
+      .LO_W(8)
+  ) u_mul_square_im (
+      .i_clk_first (i_clk_fd[7]),
+      .i_clk_second(i_clk_fd[8]),
+      .i_a         (i_y.im),
+      .i_b         (i_y.im),
+      .o_p         (square_im_r8)
+  );
+
+  // Stage 9: energy
+  logic [ENERGY_W-1:0] energy_r9;
+
+  always_ff @(posedge i_clk_fd[9]) begin
+    energy_r9 <= ENERGY_W'(square_re_r8) + ENERGY_W'(square_im_r8);
+  end
+
+  // Stage 10: ring selection
+  logic [CAR_NRING-1:0] ring_hit_9;
+  logic [CAR_RING_GAIN_W-1:0] gain_9;
+  logic [CAR_RING_GAIN_W-1:0] gain_r10;
+  logic hit_r10;
+
+  always_comb begin
+    gain_9 = '0;
+    for (int j = 0; j < CAR_NRING; j++) begin
+      logic signed [ENERGY_W+1:0] distance;
+      distance = $signed({2'b00, energy_r9}) - (ENERGY_W + 2)'(car_ring_energy(i_order, 3'(j)));
+      ring_hit_9[j] = car_ring_level(i_order, 3'(j)) != 0 && distance <= $signed(
+          (ENERGY_W + 2)'(i_ring_width)) && distance >= -$signed((ENERGY_W + 2)'(i_ring_width));
+      if (ring_hit_9[j]) begin
+        gain_9 = CAR_RING_GAIN_W'(car_ring_gain(i_order, 3'(j)));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk_fd[10]) begin
+    gain_r10 <= gain_9;
+    hit_r10  <= |ring_hit_9;
+  end
+
+  // Stages 11 and 12: scale to the ring
+  logic signed [SMP_W+GAIN_W-1:0] scaled_re_r12;
+  logic signed [SMP_W+GAIN_W-1:0] scaled_im_r12;
+  logic signed [V_W-1:0] v_re_12;
+  logic signed [V_W-1:0] v_im_12;
+
+  hd_carrier_mul #(
+      .A_W (SMP_W),
+      .B_W (GAIN_W),
+      .LO_W(8),
+      .RND (1 << 8)
+  ) u_mul_scale_re (
+      .i_clk_first (i_clk_fd[11]),
+      .i_clk_second(i_clk_fd[12]),
+      .i_a         (i_z.re),
+      .i_b         ($signed({1'b0, gain_r10})),
+      .o_p         (scaled_re_r12)
+  );
+
+  hd_carrier_mul #(
+      .A_W (SMP_W),
+      .B_W (GAIN_W),
+      .LO_W(8),
+      .RND (1 << 8)
+  ) u_mul_scale_im (
+      .i_clk_first (i_clk_fd[11]),
+      .i_clk_second(i_clk_fd[12]),
+      .i_a         (i_z.im),
+      .i_b         ($signed({1'b0, gain_r10})),
+      .o_p         (scaled_im_r12)
+  );
+
+  assign v_re_12 = V_W'(scaled_re_r12 >>> 9);
+  assign v_im_12 = V_W'(scaled_im_r12 >>> 9);
+
+  // Stages 13 and 14: square
+  logic signed [2*(V_W+1)-1:0] s_re_prod_r14;
+  logic signed [2*V_W-1:0] s_im_prod_r14;
+  logic signed [S_W-1:0] s_re_14;
+  logic signed [S_W-1:0] s_im_14;
+
+  hd_carrier_mul #(
+      .A_W (V_W + 1),
+      .B_W (V_W + 1),
+      .LO_W(8),
+      .RND (1 << 11)
+  ) u_mul_s_re (
+      .i_clk_first (i_clk_fd[13]),
+      .i_clk_second(i_clk_fd[14]),
+      .i_a         ((V_W + 1)'(v_re_12) + (V_W + 1)'(v_im_12)),
+      .i_b         ((V_W + 1)'(v_re_12) - (V_W + 1)'(v_im_12)),
+      .o_p         (s_re_prod_r14)
+  );
+
+  hd_carrier_mul #(
+      .A_W (V_W),
+      .B_W (V_W),
+      .LO_W(7),
+      .RND (1 << 10)
+  ) u_mul_s_im (
+      .i_clk_first (i_clk_fd[13]),
+      .i_clk_second(i_clk_fd[14]),
+      .i_a         (v_re_12),
+      .i_b         (v_im_12),
+      .o_p         (s_im_prod_r14)
+  );
+
+  assign s_re_14 = S_W'(s_re_prod_r14 >>> 12);
+  assign s_im_14 = S_W'(s_im_prod_r14 >>> 11);
+
+  // Stages 15 and 16: fourth power
+  logic signed [2*(S_W+1)-1:0] w_re_prod_r16;
+  logic signed [2*S_W-1:0] w_im_prod_r16;
+  logic signed [W_W-1:0] w_re_16;
+  logic signed [W_W-1:0] w_im_16;
+
+  hd_carrier_mul #(
+      .A_W (S_W + 1),
+      .B_W (S_W + 1),
+      .LO_W(8),
+      .RND (1 << 11)
+  ) u_mul_w_re (
+      .i_clk_first (i_clk_fd[15]),
+      .i_clk_second(i_clk_fd[16]),
+      .i_a         ((S_W + 1)'(s_re_14) + (S_W + 1)'(s_im_14)),
+      .i_b         ((S_W + 1)'(s_re_14) - (S_W + 1)'(s_im_14)),
+      .o_p         (w_re_prod_r16)
+  );
+
+  hd_carrier_mul #(
+      .A_W (S_W),
+      .B_W (S_W),
+      .LO_W(8),
+      .RND (1 << 10)
+  ) u_mul_w_im (
+      .i_clk_first (i_clk_fd[15]),
+      .i_clk_second(i_clk_fd[16]),
+      .i_a         (s_re_14),
+      .i_b         (s_im_14),
+      .o_p         (w_im_prod_r16)
+  );
+
+  assign w_re_16 = W_W'(w_re_prod_r16 >>> 12);
+  assign w_im_16 = W_W'(w_im_prod_r16 >>> 11);
+
+  // Qualifying flag to the reference update
+  logic hit_r11;
+  logic hit_r12;
+  logic hit_r13;
+  logic hit_r14;
+  logic hit_r15;
+  logic hit_r16;
+
+  always_ff @(posedge i_clk_fd[11]) hit_r11 <= hit_r10;
+  always_ff @(posedge i_clk_fd[12]) hit_r12 <= hit_r11;
+  always_ff @(posedge i_clk_fd[13]) hit_r13 <= hit_r12;
+  always_ff @(posedge i_clk_fd[14]) hit_r14 <= hit_r13;
+  always_ff @(posedge i_clk_fd[15]) hit_r15 <= hit_r14;
+  always_ff @(posedge i_clk_fd[16]) hit_r16 <= hit_r15;
+
+  // Stage 14: age of the reference and pair decision
+  logic [AGE_W-1:0] age_r;
+  logic [AGE_W-1:0] age_14;
+  logic hit_14;
+  logic pair_14;
+  logic [RECIP_W-1:0] recip_14;
+
+  assign hit_14   = i_mode & hit_r14;
+  assign age_14   = i_restart ? AGE_NONE : age_r;
+  assign pair_14  = hit_14 && age_14 <= i_span;
+  assign recip_14 = RECIP_W'(car_fd_recip(age_14));
+
+  // Every symbol ages the reference, and a symbol in DD mode drops it
+  always_ff @(posedge i_clk_age) begin
+    if (!i_rst_n) begin
+      age_r <= AGE_NONE;
+    end else if (!i_mode) begin
+      age_r <= AGE_NONE;
+    end else if (hit_14) begin
+      age_r <= AGE_W'(1);
+    end else if (age_14 != AGE_NONE) begin
+      age_r <= age_14 + 1'b1;
+    end else begin
+      age_r <= AGE_NONE;
+    end
+  end
+
+  // Stages 15 and 16: reference divided by its age
+  logic signed [W_W-1:0] ref_re_r;
+  logic signed [W_W-1:0] ref_im_r;
+  logic signed [W_W+RECIP_W-1:0] b_re_prod_r16;
+  logic signed [W_W+RECIP_W-1:0] b_im_prod_r16;
+  logic signed [W_W-1:0] b_re_16;
+  logic signed [W_W-1:0] b_im_16;
+
+  hd_carrier_mul #(
+      .A_W (W_W),
+      .B_W (RECIP_W),
+      .LO_W(7),
+      .RND (1 << 11)
+  ) u_mul_b_re (
+      .i_clk_first (i_clk_fd[15]),
+      .i_clk_second(i_clk_fd[16]),
+      .i_a         (ref_re_r),
+      .i_b         ($signed(recip_14)),
+      .o_p         (b_re_prod_r16)
+  );
+
+  hd_carrier_mul #(
+      .A_W (W_W),
+      .B_W (RECIP_W),
+      .LO_W(7),
+      .RND (1 << 11)
+  ) u_mul_b_im (
+      .i_clk_first (i_clk_fd[15]),
+      .i_clk_second(i_clk_fd[16]),
+      .i_a         (ref_im_r),
+      .i_b         ($signed(recip_14)),
+      .o_p         (b_im_prod_r16)
+  );
+
+  assign b_re_16 = W_W'(b_re_prod_r16 >>> 12);
+  assign b_im_16 = W_W'(b_im_prod_r16 >>> 12);
+
+  // Keep a qualifying symbol as the next reference
+  always_ff @(posedge i_clk_fd[17]) begin
+    if (hit_r16) begin
+      ref_re_r <= w_re_16;
+      ref_im_r <= w_im_16;
+    end
+  end
+
+  // Stages 17 and 18: cross product
+  logic signed [CROSS_W-1:0] cross_a_r18;
+  logic signed [CROSS_W-1:0] cross_b_r18;
+
+  hd_carrier_mul #(
+      .A_W (W_W),
+      .B_W (W_W),
+      .LO_W(8)
+  ) u_mul_cross_a (
+      .i_clk_first (i_clk_fd[17]),
+      .i_clk_second(i_clk_fd[18]),
+      .i_a         (w_re_16),
+      .i_b         (b_im_16),
+      .o_p         (cross_a_r18)
+  );
+
+  hd_carrier_mul #(
+      .A_W (W_W),
+      .B_W (W_W),
+      .LO_W(8)
+  ) u_mul_cross_b (
+      .i_clk_first (i_clk_fd[17]),
+      .i_clk_second(i_clk_fd[18]),
+      .i_a         (w_im_16),
+      .i_b         (b_re_16),
+      .o_p         (cross_b_r18)
+  );
+
+  // Stage 19: difference with rounding
+  logic signed [CROSS_W:0] cross_r19;
+
+  always_ff @(posedge i_clk_fd[19]) begin
+    cross_r19 <= (CROSS_W + 1)'(cross_a_r18) - (CROSS_W + 1)'(cross_b_r18) + (CROSS_W + 1)'(1 << 7);
+  end
+
+  // Stage 20: clamp
+  logic signed [RAW_W-1:0] raw_19;
+  logic clamp_19;
+  logic signed [CAR_FD_W-1:0] clamped_19;
+  logic signed [CAR_FD_W-1:0] fd_r20;
+  logic sat_r20;
+
+  assign raw_19 = RAW_W'(cross_r19 >>> 8);
+
+  always_comb begin
+    clamp_19 = 1'b1;
+    if (raw_19 > RAW_W'(FD_MAX)) begin
+      clamped_19 = CAR_FD_W'(FD_MAX);
+    end else if (raw_19 < RAW_W'(FD_MIN)) begin
+      clamped_19 = CAR_FD_W'(FD_MIN);
+    end else begin
+      clamped_19 = CAR_FD_W'(raw_19);
+      clamp_19   = 1'b0;
+    end
+  end
+
+  // Pair flag and phase error to the push
+  logic pair_r15;
+  logic pair_r16;
+  logic pair_r17;
+  logic pair_r18;
+  logic pair_r19;
+  logic signed [CAR_PE_W-1:0] pe_r17;
+  logic signed [CAR_PE_W-1:0] pe_r18;
+  logic signed [CAR_PE_W-1:0] pe_r19;
+  logic signed [CAR_PE_W-1:0] pe_r20;
+
+  always_ff @(posedge i_clk_fd[15]) pair_r15 <= pair_14;
+  always_ff @(posedge i_clk_fd[16]) pair_r16 <= pair_r15;
+  always_ff @(posedge i_clk_fd[17]) begin
+    pair_r17 <= pair_r16;
+    pe_r17   <= CAR_PE_W'(w_im_16) <<< 2;
+  end
+  always_ff @(posedge i_clk_fd[18]) begin
+    pair_r18 <= pair_r17;
+    pe_r18   <= pe_r17;
+  end
+  always_ff @(posedge i_clk_fd[19]) begin
+    pair_r19 <= pair_r18;
+    pe_r19   <= pe_r18;
+  end
+
+  always_ff @(posedge i_clk_fd[20]) begin
+    fd_r20  <= pair_r19 ? clamped_19 : '0;
+    sat_r20 <= pair_r19 & clamp_19;
+    pe_r20  <= pe_r19;
+  end
+
+  assign o_pe  = pe_r20;
+  assign o_fd  = fd_r20;
+  assign o_sat = sat_r20;
+
+`ifndef SYNTHESIS
+  logic signed [SMP_W+GAIN_W-1:0] v_re_full_12;
+  logic signed [SMP_W+GAIN_W-1:0] v_im_full_12;
+
+  assign v_re_full_12 = scaled_re_r12 >>> 9;
+  assign v_im_full_12 = scaled_im_r12 >>> 9;
+
+  // The ring bound keeps v, s and w within their widths
+  assert property (@(posedge i_clk_fd[13]) disable iff (!i_rst_n)
+    hit_r12 |-> (v_re_full_12 == (SMP_W + GAIN_W)'(v_re_12)
+                 && v_im_full_12 == (SMP_W + GAIN_W)'(v_im_12)))
+  else $error("hd_carrier_fd: scaled symbol outside %0d bits", V_W);
+
+  assert property (@(posedge i_clk_fd[15]) disable iff (!i_rst_n)
+    hit_r14 |-> ((s_re_prod_r14 >>> 12) == (2 * (V_W + 1))'(s_re_14)
+                 && (s_im_prod_r14 >>> 11) == (2 * V_W)'(s_im_14)))
+  else $error("hd_carrier_fd: square outside %0d bits", S_W);
+
+  assert property (@(posedge i_clk_fd[17]) disable iff (!i_rst_n)
+    hit_r16 |-> ((w_re_prod_r16 >>> 12) == (2 * (S_W + 1))'(w_re_16)
+                 && (w_im_prod_r16 >>> 11) == (2 * S_W)'(w_im_16)))
+  else $error("hd_carrier_fd: fourth power outside %0d bits", W_W);
+
+  // A symbol without a ring leaves no phase error
+  assert property (@(posedge i_clk_fd[17]) disable iff (!i_rst_n) !hit_r16 |-> w_im_16 == '0)
+  else $error("hd_carrier_fd: phase error without a ring");
+
+  // The age never reaches zero and a pair never spans more than the table
+  assert property (@(posedge i_clk_age) disable iff (!i_rst_n) age_r != '0)
+  else $error("hd_carrier_fd: reference age zero");
+
+  assert property (@(posedge i_clk_age) disable iff (!i_rst_n)
+    pair_14 |-> (age_14 >= AGE_W'(1) && age_14 <= AGE_W'(CAR_FD_SPAN_MAX)))
+  else $error("hd_carrier_fd: pair outside the reciprocal table");
+`endif
+
+endmodule
