@@ -34,6 +34,11 @@ module hd_chan_bfm #(
   int valid_permille = 1000;
   bit mute = 1'b0;
 
+  // Flat fade of the signal, not the noise, over a stretch of symbols
+  real fade_start = -1.0;
+  real fade_length = 0.0;
+  real fade_gain = 1.0;
+
   // Noise shaping filter
   int noise_count = 0;
   real noise_tap[MAX_TAPS];
@@ -92,6 +97,7 @@ module hd_chan_bfm #(
       tone_amp[k]  = 0.0;
     end
     if ($value$plusargs("tone=%s", text)) parse_tone(text);
+    if ($value$plusargs("fade=%s", text)) parse_fade(text);
     noise_sigma = $sqrt(SAMPLE_RATE / baud / (10.0 ** (esn0_db / 10.0)) / 2.0);
     o_time = time_offset;
     o_tvalid = '0;
@@ -172,6 +178,14 @@ module hd_chan_bfm #(
     end
   endfunction
 
+  // Parse "start:length:depth", start and length in symbols, depth in dB
+  function automatic void parse_fade(input string text);
+    real depth;
+    if ($sscanf(text, "%f:%f:%f", fade_start, fade_length, depth) != 3)
+      $fatal(1, "CHAN: fade must be start:length:depth, got %s", text);
+    fade_gain = 10.0 ** (-depth / 20.0);
+  endfunction
+
   // Draw a unit normal value by Box-Muller
   function automatic real gaussian();
     real u1;
@@ -215,7 +229,12 @@ module hd_chan_bfm #(
     real angle;
     real noise_re;
     real noise_im;
+    real signal_gain;
     if (i_run) begin
+      signal_gain = 1.0;
+      if (fade_start >= 0.0 && o_time >= fade_start && o_time < fade_start + fade_length)
+        signal_gain = fade_gain;
+
       // Couple the polarizations
       for (int p = 0; p < NPOL; p++) begin
         mixed_re[p] = i_re[p];
@@ -250,8 +269,8 @@ module hd_chan_bfm #(
         end
 
         // Carrier offset, tones and noise
-        out_re = echo_re * rotate_re - echo_im * rotate_im;
-        out_im = echo_re * rotate_im + echo_im * rotate_re;
+        out_re = signal_gain * (echo_re * rotate_re - echo_im * rotate_im);
+        out_im = signal_gain * (echo_re * rotate_im + echo_im * rotate_re);
         for (int k = 0; k < tone_count; k++) begin
           angle = 2.0 * PI * tone_freq[k] * real'(sample_index) / SAMPLE_RATE;
           out_re += tone_amp[k] * $cos(angle);

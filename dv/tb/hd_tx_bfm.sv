@@ -24,6 +24,10 @@ module hd_tx_bfm #(
   int pn_length = 23;
   int pn_period = 0;
   int pn_seed = 1;
+  longint iid_from = -1;
+  int trib_missing = 0;
+  int trib_idle = 0;
+  int trib_period = 15;
   real rolloff = 0.2;
   real gain = 1.0;
   string symbol_file = "";
@@ -38,6 +42,8 @@ module hd_tx_bfm #(
   longint next_index = 0;
   longint pn_count = 0;
   logic [31:0] pn_state = 32'h1;
+  logic [6:0] trib_state[12];
+  int trib_count = 0;
   int symbol_fd = 0;
 
   initial begin
@@ -51,8 +57,13 @@ module hd_tx_bfm #(
     void'($value$plusargs({"tx_mode_", prefix, "=%d"}, mode));
     void'($value$plusargs({"tx_gain_", prefix, "=%f"}, gain));
     void'($value$plusargs({"pn_seed_", prefix, "=%d"}, pn_seed));
+    void'($value$plusargs("iid_from=%d", iid_from));
+    void'($value$plusargs({"trib_missing_", prefix, "=%h"}, trib_missing));
+    void'($value$plusargs({"trib_idle_", prefix, "=%h"}, trib_idle));
+    void'($value$plusargs("trib_period=%d", trib_period));
     if (pn_seed == 0) pn_seed = 1;
     pn_state = pn_seed;
+    reset_tributaries();
     make_rrc(rolloff);
     if ($value$plusargs("pulse=%s", name)) load_pulse(name);
     if ($value$plusargs("outdir=%s", name)) begin
@@ -125,6 +136,20 @@ module hd_tx_bfm #(
     return feedback;
   endfunction
 
+  // Restart the randomizer of every idle tributary, each from its own seed
+  function automatic void reset_tributaries();
+    for (int k = 0; k < 12; k++) trib_state[k] = 7'(k + 1);
+    trib_count = 0;
+  endfunction
+
+  // Next bit of an idle tributary, whose own short randomizer restarts every trib_period symbols
+  function automatic logic trib_bit(input int position);
+    logic feedback;
+    feedback = trib_state[position][6] ^ trib_state[position][5];
+    trib_state[position] = {trib_state[position][5:0], feedback};
+    return feedback;
+  endfunction
+
   function automatic int gray_inverse(input int label);
     int index;
     index = label;
@@ -141,22 +166,34 @@ module hd_tx_bfm #(
     int  index_i;
     int  index_q;
     real scale;
+    bit  iid;
+    logic value;
     bits_axis = order + 1;
     levels = 1 << bits_axis;
-    if (pn_period > 0 && pn_count == pn_period) begin
+
+    // Switch to independent data from the symbol iid_from on
+    iid = iid_from >= 0 && next_index >= iid_from;
+    if (iid && mode != MODE_DATA) mode = MODE_DATA;
+    if (!iid && pn_period > 0 && pn_count == pn_period) begin
       pn_state = pn_seed;
       pn_count = 0;
     end
+    if (trib_count == trib_period) reset_tributaries();
+
+    // Draw the label bits, b0 first (I MSB), with idle and missing tributaries
     label_i = 0;
     label_q = 0;
-    if (mode == MODE_IDLE) begin
-      label_i = 0;
-      label_q = 0;
-    end else begin
-      for (int k = 0; k < bits_axis; k++) label_i = (label_i << 1) | int'(pn_bit());
-      for (int k = 0; k < bits_axis; k++) label_q = (label_q << 1) | int'(pn_bit());
+    if (mode != MODE_IDLE) begin
+      for (int k = 0; k < 2 * bits_axis; k++) begin
+        value = pn_bit();
+        if (!iid && trib_missing[k]) value = 1'b0;
+        else if (!iid && trib_idle[k]) value = trib_bit(k);
+        if (k < bits_axis) label_i = (label_i << 1) | int'(value);
+        else label_q = (label_q << 1) | int'(value);
+      end
     end
     pn_count++;
+    trib_count++;
     index_i = gray_inverse(label_i);
     index_q = gray_inverse(label_q);
     scale = (mode == MODE_MISSING) ? 0.0 : gain * hd_pkg::LEVEL_A[order] / 2048.0;

@@ -8,7 +8,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from hd_model import adapt, carrier, chain, feq, floatchain, front, maxlog, out, qam, signal, slicer, timing  # noqa: E402,E501
+from hd_model import adapt, carrier, chain, channel, feq, floatchain, front, maxlog, out, qam, signal, slicer, timing  # noqa: E402,E501
 from hd_model.params import LEVEL_A, TAP_FRAC  # noqa: E402
 
 ORDERS = range(6)
@@ -853,3 +853,102 @@ def test_slicer_error_never_clamps():
         result = slicer.run(y, y[::-1], order, [4096] * 6)
         assert not result["sat_err"].any()
         assert np.array_equal(result["err_re"], y - result["d_re"])
+
+
+# Misconvergence judge
+
+def test_judge_eye_limit_meets_rate():
+    from hd_model import judge
+    import math
+    limits = [judge.eye_limit_db(order, 1e-2) for order in ORDERS]
+    report("eye limits (dB) at rate 1e-2: " + ", ".join(f"{value:.1f}" for value in limits))
+    assert all(later > earlier for earlier, later in zip(limits, limits[1:]))
+    for order, limit in zip(ORDERS, limits):
+        levels = qam.num_levels(order)
+        sir = 10 ** (limit / 10)
+        ser = (1 - 1 / levels) * math.erfc(math.sqrt(3 * sir / (levels ** 2 - 1)) / math.sqrt(2))
+        assert abs(ser - 1e-2) < 1e-5
+
+
+def test_judge_eye_of_matched_filter_and_single_source():
+    from hd_model import judge
+    matched = channel.matched_taps(64, 32)
+    taps = np.zeros((4, 64), complex)
+    taps[0] = matched
+    taps[3] = matched
+    verdict = judge.eye_verdict(taps, 5)
+    report(f"matched filter: SIR {verdict[0]['sir_db']:.1f} dB, {verdict[1]['sir_db']:.1f} dB")
+    assert [v["open"] for v in verdict] == [True, True]
+    for source in (0, 1):
+        verdict = judge.eye_verdict(channel.single_source_taps(64, 32, source), 3)
+        report(f"both outputs on pol {source}: sources {[v['source'] for v in verdict]}")
+        assert [v["source"] for v in verdict] == [source, source]
+        assert [v["open"] for v in verdict] == [source == 0, source == 1]
+
+
+def test_judge_echo_beyond_span_closes_eye():
+    from hd_model import judge
+    matched = channel.matched_taps(64, 32)
+    taps = np.zeros((4, 64), complex)
+    taps[0] = matched
+    taps[3] = matched
+    verdict = judge.eye_verdict(taps, 3, echoes_symbols=((0.0, 1.0), (40.0, 0.5)))
+    report(f"-6 dB echo at 40 symbols: SIR {verdict[0]['sir_db']:.2f} dB")
+    assert abs(verdict[0]["sir_db"] - 6.02) < 0.1
+    assert not verdict[0]["open"]
+
+
+def test_judge_cross_polar_coupling_lowers_sir():
+    from hd_model import judge
+    matched = channel.matched_taps(64, 32)
+    taps = np.zeros((4, 64), complex)
+    taps[0] = matched
+    taps[3] = matched
+    verdict = judge.eye_verdict(taps, 1, xpol=0.1)
+    report(f"-20 dB coupling: SIR {verdict[0]['sir_db']:.2f} dB")
+    assert abs(verdict[0]["sir_db"] - 20.0) < 0.1
+
+
+@pytest.mark.parametrize("turns", range(4))
+def test_judge_alignment(turns):
+    from hd_model import judge
+    rng = np.random.default_rng(40 + turns)
+    sent = {"index": np.arange(500, 9500), "order": np.full(9000, 2)}
+    sent["i"] = rng.integers(0, 8, 9000)
+    sent["q"] = rng.integers(0, 8, 9000)
+    count = np.arange(1000, 7000)
+    seen_i, seen_q = judge.rotate_indices(sent["i"][count - 800], sent["q"][count - 800], 2, turns)
+    offset, found = judge.align(sent, count, seen_i, seen_q, 2)
+    errors = judge.decision_errors(sent, count, seen_i, seen_q, 2, offset, found)
+    report(f"turns {turns}: offset {offset}, found {found}, errors {errors.sum()}")
+    assert (offset, found) == (-300, turns)
+    assert not errors.any()
+    wrong = rng.integers(0, 8, count.size)
+    errors = judge.decision_errors(sent, count, wrong, seen_q, 2, offset, found)
+    assert errors.mean() > 0.8
+
+
+def test_judge_periodic_data_and_false_lock():
+    from hd_model import judge
+    rng = np.random.default_rng(63)
+    period_i = rng.integers(0, 4, 63)
+    period_q = rng.integers(0, 4, 63)
+    sent = {"index": np.arange(20000), "order": np.full(20000, 1),
+            "i": np.tile(period_i, 318)[:20000], "q": np.tile(period_q, 318)[:20000]}
+
+    # Lock on the right symbols, then on noise
+    count = np.arange(12000)
+    index_i = sent["i"][count + 1234].copy()
+    index_q = sent["q"][count + 1234].copy()
+    index_i[8000:] = rng.integers(0, 4, 4000)
+    labels = [list(qam.indices_to_bits(i, q, 1)) for i, q in zip(index_i, index_q)]
+    llr = [[-5 if bit else 5 for bit in row] for row in labels]
+    tdata = out.pack_tdata(llr)
+    lock = (count >= 2000).astype(np.int64)
+    tuser = out.pack_tuser(count, 1, lock, 0)
+    beats = list(zip(count, tdata, tuser))
+    verdict = judge.lock_verdict(sent, beats, window=2000)
+    report(f"periodic data: {verdict}")
+    assert verdict["first_lock"] == 2000
+    assert verdict["windows"] == 5
+    assert verdict["false_windows"] == 2

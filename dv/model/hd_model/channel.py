@@ -113,3 +113,31 @@ def write_channel(path, taps):
 
 def write_noise_filter(path, taps):
     _write_pairs(path, taps)
+
+
+def tone_amplitude(level_db):
+    """Amplitude of a CW tone level_db above the transmitted signal, whose power is 1."""
+    return float(np.sqrt(10.0 ** (level_db / 10.0)))
+
+
+def phase_noise_sigma(linewidth):
+    """Per-sample step of Wiener phase noise whose Lorentzian full width is linewidth in Hz."""
+    return float(np.sqrt(2.0 * np.pi * linewidth / SAMPLE_RATE))
+
+
+def echo_channel(echoes_symbols, baud, length=33):
+    """Sample-spaced channel taps for echoes given as [(delay in symbols, complex gain), ...]."""
+    samples_per_symbol = SAMPLE_RATE / baud
+    return echo_profile([(delay * samples_per_symbol, gain) for delay, gain in echoes_symbols], length)
+
+
+def single_source_taps(ntaps, center, source, npol=2, rolloff=ROLLOFF):
+    """Butterfly taps whose two outputs both take polarization source through a matched filter.
+
+    Path q = 2*output + input, as in the tap store. Every other path is zero.
+    """
+    taps = np.zeros((npol * npol, ntaps), complex)
+    matched = matched_taps(ntaps, center, rolloff)
+    for output in range(npol):
+        taps[npol * output + source] = matched
+    return taps
