@@ -952,3 +952,157 @@ def test_judge_periodic_data_and_false_lock():
     assert verdict["first_lock"] == 2000
     assert verdict["windows"] == 5
     assert verdict["false_windows"] == 2
+
+
+# Ring-based frequency detector
+
+def grid_symbols(order, count, rng):
+    """Points of the order on the exact level grid, as the slicer expects them."""
+    levels = qam.num_levels(order)
+    index = rng.integers(0, levels, (2, count))
+    return (2 * index - levels + 1) * LEVEL_A[order]
+
+
+def test_fd_ring_table_by_search():
+    for order in ORDERS:
+        odd = range(1, qam.num_levels(order), 2)
+        energies = {}
+        for i in odd:
+            for j in odd:
+                energies.setdefault(i * i + j * j, set()).add((i, j))
+        rings = [i for i in odd if energies[2 * i * i] == {(i, i)}][:8]
+        report(f"order {order}: rings {rings}")
+        assert tuple(rings) == carrier.RING_LEVEL[order]
+        assert carrier.ring_energy(order) == [2 * i * i * LEVEL_A[order] ** 2 for i in rings]
+        assert all(0 < gain < 1 << 16 for gain in carrier.RING_GAIN[order])
+
+
+def test_fd_fourth_power_of_ring_points():
+    worst = 0.0
+    for order in ORDERS:
+        a = LEVEL_A[order]
+        for level, gain in zip(carrier.RING_LEVEL[order], carrier.RING_GAIN[order]):
+            for quadrant in range(4):
+                for theta in (-0.2, -0.01, 0.0, 0.004, 0.05, 0.3):
+                    point = level * a * (1 + 1j) * 1j ** quadrant * np.exp(1j * theta)
+                    z_re, z_im = int(round(point.real)), int(round(point.imag))
+                    angle = np.angle(z_re + 1j * z_im) - np.pi / 4 - quadrant * np.pi / 2
+                    modulus = abs(z_re + 1j * z_im) / (level * a * np.sqrt(2))
+                    expected = -(1 << 12) * modulus ** 4 * np.exp(4j * angle)
+                    w = carrier.fourth_power(z_re, z_im, gain)
+                    worst = max(worst, abs(complex(*w) - expected))
+    report(f"fourth power: worst error {worst:.1f} LSB of 4096")
+    assert worst < 16
+
+
+def test_fd_ring_window():
+    for order in ORDERS:
+        a2 = LEVEL_A[order] ** 2
+        rings = carrier.ring_energy(order)
+        for tol in (0, 1, 17, 64, 255):
+            window = (tol * a2) >> 6
+            assert window < 4 * a2
+            for ring, gain in zip(rings, carrier.RING_GAIN[order]):
+                for energy in (ring - window, ring, ring + window):
+                    assert carrier.ring_match(energy, order, tol) == (True, gain)
+                for energy in (ring - window - 1, ring + window + 1):
+                    assert carrier.ring_match(energy, order, tol) == (False, 0)
+
+
+def test_fd_pair_term_is_scaled_sine():
+    worst = 0.0
+    for k in range(1, 17):
+        for delta in np.linspace(-1.5, 1.5, 31):
+            base = 0.37 * k
+            w = (1 << 12) * np.exp(1j * (base + delta))
+            ref = (1 << 12) * np.exp(1j * base)
+            fd, clamped = carrier.pair_term(int(round(w.real)), int(round(w.imag)), int(round(ref.real)),
+                                            int(round(ref.imag)), k)
+            expected = -(1 << 16) * np.sin(delta) / k
+            worst = max(worst, abs(fd - expected) / (1 << 16))
+            assert not clamped
+    report(f"pair term: worst error {worst * 100:.2f} % of 2^16")
+    assert worst < 0.01
+    fd, clamped = carrier.pair_term(60000, -60000, -60000, -60000, 1)
+    assert clamped and fd == -(1 << 17)
+    fd, clamped = carrier.pair_term(60000, 60000, -60000, 60000, 1)
+    assert clamped and fd == (1 << 17) - 1
+
+
+def test_fd_age_reference_and_restart():
+    rng = np.random.default_rng(70)
+    y = grid_symbols(0, 60, rng)
+    mode = np.ones(60, int)
+    mode[20] = 0
+    cfg = {"carrier": {"loop_en": 0, "fd_span": 3, "fd_ring_tol": 8}, "slicer": {"order": 0}}
+    result = carrier.run(y[:1], y[1:], cfg, fd_mode=mode, restarts=[40], build="small")
+    age = result["age"][0]
+    assert result["hit"][0].sum() == 59
+    assert age[0] == 31 and np.all(age[1:20] == 1)
+    assert age[20] == 1 and age[21] == 31 and age[22] == 1
+    assert age[40] == 31 and age[41] == 1
+    assert np.all(result["fd"][0, [0, 21, 40]] == 0)
+    assert np.all(result["u"][0, mode == 1] == result["pe"][0, mode == 1])
+    assert result["u"][0, 20] == result["pd"][0, 20] and result["f"][0, 20] == 0
+
+    # Drop pairs beyond the span
+    sparse = y.copy()
+    sparse[:, np.arange(60) % 3 != 0] = 0
+    cfg["carrier"]["fd_span"] = 2
+    result = carrier.run(sparse[:1], sparse[1:], cfg, fd_mode=1, build="small")
+    assert np.all(result["age"][0, 3:][result["hit"][0, 3:]] == 3)
+    assert not result["fd"][0].any()
+    cfg["carrier"].update({"fd_span": 3, "freq_init": 200000})
+    result = carrier.run(sparse[:1], sparse[1:], cfg, fd_mode=1, build="small")
+    assert np.count_nonzero(result["fd"][0]) == 19
+
+
+def test_fd_entry_delay_and_restart_reload():
+    rng = np.random.default_rng(71)
+    y = grid_symbols(0, 200, rng)
+    cfg = {"carrier": {"loop_en": 1, "kp": (1, 2), "ki": (1, 8), "kf": (1, 0), "fd_span": 8, "fd_ring_tol": 32,
+                       "freq_init": 500}, "slicer": {"order": 0}}
+    base = carrier.run(y[:1], y[1:], cfg, fd_mode=1, build="small")
+    bumped = y.astype(complex)[0] + 1j * y[1]
+    bumped[80] *= np.exp(0.2j)
+    moved = carrier.run(np.rint(bumped.real)[None], np.rint(bumped.imag)[None], cfg, fd_mode=1, build="small")
+    differ = np.flatnonzero(base["phi"][0] != moved["phi"][0])
+    report(f"FD entry of symbol 80 first moves the phase of symbol {differ[0]}")
+    assert differ[0] == 86
+
+    # A restarted loop behaves like symbol 0 after reset
+    restarted = carrier.run(y[:1], y[1:], cfg, fd_mode=1, restarts=[120], build="small")
+    fresh = carrier.run(y[:1, 120:], y[1:, 120:], cfg, fd_mode=1, build="small")
+    for name in ("phi", "freq", "u", "f", "age", "z_re", "z_im"):
+        assert np.array_equal(restarted[name][0, 120:], fresh[name][0]), name
+    assert np.array_equal(restarted["phi"][0, :120], base["phi"][0, :120])
+
+
+@pytest.mark.parametrize("order", [0, 1, 3])
+@pytest.mark.parametrize("offset", [0.01, -0.01])
+def test_fd_pull_in_and_hand_off(order, offset):
+    rng = np.random.default_rng(72 + order)
+    count = 12000 if order < 3 else 16000
+    switch = count - 3000
+    points = grid_symbols(order, count, rng)
+    y = (points[0] + 1j * points[1]) * np.exp(2j * np.pi * offset * np.arange(count) + 0.7j)
+    y += (rng.standard_normal(count) + 1j * rng.standard_normal(count)) * 2048 * 10 ** (-45 / 20) / np.sqrt(2)
+    mode = (np.arange(count) < switch).astype(int)
+    cfg = {"carrier": {"loop_en": 1, "kp": (4, 1), "ki": (13, 9), "kf": (1, 2), "fd_span": 8, "fd_ring_tol": 128},
+           "slicer": {"order": order}}
+    result = carrier.run(np.rint(y.real)[None], np.rint(y.imag)[None], cfg, fd_mode=mode, build="small")
+    target = -offset * (1 << 24)
+    steps = np.diff(result["phi"][0, switch - 1001: switch]) % (1 << 24)
+    freq = np.where(steps >= 1 << 23, steps - (1 << 24), steps).mean()
+    z = result["z_re"][0] + 1j * result["z_im"][0]
+    d = result["d_re"][0] + 1j * result["d_im"][0]
+
+    # Compare the phase error of the last FD symbols and the first DD symbols
+    before = np.sqrt(np.mean(np.angle(z[switch - 1000: switch] / d[switch - 1000: switch]) ** 2))
+    after = np.sqrt(np.mean(np.angle(z[switch: switch + 200] / d[switch: switch + 200]) ** 2))
+    mer = mer_db(z[-1000:], d[-1000:])
+    report(f"order {order}, offset {offset:+.2%}: mean phase step {freq / target:.4f} of the offset, "
+           f"RMS phase error {before:.4f} rad before the hand-off, {after:.4f} after, DD MER {mer:.1f} dB")
+    assert abs(freq / target - 1) < 0.02
+    assert after < 1.5 * before + 0.005
+    assert mer > 35

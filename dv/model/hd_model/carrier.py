@@ -6,13 +6,24 @@ import numpy as np
 
 from . import slicer
 from .fixed import as_int, step_value
-from .params import D_CAR, get_build
+from .params import D_CAR, LEVEL_A, get_build
 
 PHASE_W = 24
 ROT_LATENCY = 10
 ERR_LATENCY = 3
 
-DEFAULT_CFG = {"loop_en": 0, "freeze": 0, "kp": (0, 0), "ki": (0, 0), "freq_init": 0}
+DEFAULT_CFG = {"loop_en": 0, "freeze": 0, "fd_en": 0, "kp": (0, 0), "ki": (0, 0), "kf": (0, 0), "fd_span": 0,
+               "fd_ring_tol": 0, "freq_init": 0}
+
+# Rings whose points all lie at odd multiples of 45 degrees, per order code
+RING_LEVEL = ((1,), (1, 3), (1, 3, 7), (1, 3, 7, 9, 11, 13, 15), (1, 3, 7, 9, 11, 19, 21, 23),
+              (1, 3, 7, 9, 11, 19, 21, 23))
+RING_GAIN = tuple(tuple(int(round(2 ** 21 / (math.sqrt(2) * level * LEVEL_A[order]))) for level in levels)
+                  for order, levels in enumerate(RING_LEVEL))
+FD_RECIP = (0,) + tuple(int(round(4096 / k)) for k in range(1, 17))
+FD_AGE_NONE = 31
+FD_SPAN_MAX = 16
+FD_CLAMP = 1 << 17
 DEFAULT_SLICER = {"order": 0, "llr_scale": [4096] * 6}
 
 
@@ -55,6 +66,7 @@ def _carrier_fields(cfg):
     merged.update(cfg)
     merged["kp"] = step_value(merged["kp"])
     merged["ki"] = step_value(merged["ki"])
+    merged["kf"] = step_value(merged["kf"])
     merged["freq_init"] = _signed24(merged["freq_init"])
     return merged
 
@@ -66,6 +78,43 @@ def _slicer_fields(cfg, build):
     return order, [int(v) for v in merged["llr_scale"]]
 
 
+def ring_energy(order):
+    """Energy R = 2 i^2 a^2 of every ring of the order, in table order."""
+    a = LEVEL_A[order]
+    return [2 * level * level * a * a for level in RING_LEVEL[order]]
+
+
+def ring_match(energy, order, ring_tol):
+    """(hit, gain) of a symbol energy against the rings of the effective order."""
+    a = LEVEL_A[order]
+    window = (int(ring_tol) * a * a) >> 6
+    for ring, gain in zip(ring_energy(order), RING_GAIN[order]):
+        if abs(int(energy) - ring) <= window:
+            return True, gain
+    return False, 0
+
+
+def fourth_power(z_re, z_im, gain):
+    """Fourth power of the rotated symbol scaled by the ring gain to a modulus near 2^12."""
+    v_re = (int(z_re) * gain + (1 << 8)) >> 9
+    v_im = (int(z_im) * gain + (1 << 8)) >> 9
+    s_re = (v_re * v_re - v_im * v_im + (1 << 11)) >> 12
+    s_im = (v_re * v_im + (1 << 10)) >> 11
+    w_re = (s_re * s_re - s_im * s_im + (1 << 11)) >> 12
+    w_im = (s_re * s_im + (1 << 10)) >> 11
+    return w_re, w_im
+
+
+def pair_term(w_re, w_im, ref_re, ref_im, k):
+    """(fd, clamped) of a qualifying symbol and the reference k symbols before it."""
+    b_re = (int(ref_re) * FD_RECIP[k] + (1 << 11)) >> 12
+    b_im = (int(ref_im) * FD_RECIP[k] + (1 << 11)) >> 12
+    c = int(w_re) * b_im - int(w_im) * b_re
+    raw = (c + (1 << 7)) >> 8
+    fd = min(max(raw, -FD_CLAMP), FD_CLAMP - 1)
+    return fd, fd != raw
+
+
 def rotate(y_re, y_im, c, s):
     z_re, flag_re = _sat16((y_re * c - y_im * s + (1 << 15)) >> 16)
     z_im, flag_im = _sat16((y_re * s + y_im * c + (1 << 15)) >> 16)
@@ -73,7 +122,7 @@ def rotate(y_re, y_im, c, s):
 
 
 LOOP_FIELDS = ("z_re", "z_im", "d_re", "d_im", "e_re", "e_im", "pd", "err_re", "err_im", "freq", "phase", "phi",
-               "sat_rot", "sat_loop", "sat_err", "fd", "sat_fd")
+               "sat_rot", "sat_loop", "sat_err", "hit", "pe", "fd", "sat_fd", "u", "f", "age")
 
 
 class Loop:
@@ -86,15 +135,27 @@ class Loop:
         self.order, self.scale = _slicer_fields(cfg.get("slicer", {}), build)
         self.integ = [self.car["freq_init"] << 8] * npol
         self.phi = [0] * npol
-        self.queue = [[0] * D_CAR for _ in range(npol)]
+        self.queue = [[(0, 0)] * D_CAR for _ in range(npol)]
+        self.ref = [(0, 0)] * npol
+        self.age = [FD_AGE_NONE] * npol
+        self.restart_next = False
 
-    def step(self, n, y_re, y_im, commit=None, fd_mode=False, restart=False):
+    def step(self, n, y_re, y_im, commit=None, fd_mode=False, restart=False, restart_now=None):
         """Symbol n of every polarization.
 
-        commit: the committed set loaded by a tagged symbol n, or None. fd_mode and restart are
-        car_fd_mode and acq_restart for the slot of symbol n. Returns a dict of lists per
-        polarization with the LOOP_FIELDS names, and 'order', 'llr_scale'.
+        commit: the committed set loaded by a tagged symbol n, or None. fd_mode is car_fd_mode of
+        symbol n. restart is acq_restart in the slot of symbol n, which restarts the loop at
+        symbol n + 1. restart_now forces (True) or suppresses (False) a restart at symbol n itself,
+        for callers that list the restarted symbols. Returns a dict of lists per polarization with
+        the LOOP_FIELDS names, and 'order', 'llr_scale'.
         """
+        # Restart the loop at the first symbol after the pulse
+        restarting = self.restart_next if restart_now is None else bool(restart_now)
+        self.restart_next = bool(restart)
+        if restarting:
+            self.queue = [[(0, 0)] * D_CAR for _ in range(self.npol)]
+            self.age = [FD_AGE_NONE] * self.npol
+
         # Reload the active copy on a tagged symbol
         reload = False
         if commit is not None:
@@ -105,21 +166,25 @@ class Loop:
         car = self.car
         mant_p, shift_p = car["kp"]
         mant_i, shift_i = car["ki"]
+        mant_f, shift_f = car["kf"]
         closed = car["loop_en"] and not car["freeze"]
+        span = min(int(car["fd_span"]), FD_SPAN_MAX)
         result = {name: [0] * self.npol for name in LOOP_FIELDS}
 
         for pol in range(self.npol):
             # Advance the loop filter and NCO
-            u = self.queue[pol].pop(0)
+            u, f = self.queue[pol].pop(0)
             g = u if closed else 0
+            h = f if closed else 0
             prop = (g * mant_p) >> shift_p
-            inc = (g * mant_i * 256) >> shift_i
-            base = (car["freq_init"] << 8) if (n == 0 or reload) else self.integ[pol]
+            inc = ((g * mant_i * 256) >> shift_i) + ((h * mant_f * 256) >> shift_f)
+            base = (car["freq_init"] << 8) if (n == 0 or reload or restarting) else self.integ[pol]
             total = base + inc
             self.integ[pol] = min(max(total, -(1 << 31)), (1 << 31) - 1)
             sat_loop = self.integ[pol] != total
             step = ((self.integ[pol] >> 8) + prop) & 0xFFFFFF
-            self.phi[pol] = (self.phi[pol] + step) & 0xFFFFFF
+            previous_phi = 0 if restarting else self.phi[pol]
+            self.phi[pol] = (previous_phi + step) & 0xFFFFFF
 
             # Rotate
             c, s = cos_sin(self.phi[pol])
@@ -131,9 +196,31 @@ class Loop:
             e_re, _ = _sat16(e_re)
             e_im, _ = _sat16(e_im)
 
-            # Queue the phase detector output
+            # Select the ring on the rotator input energy
+            hit, gain = False, 0
+            if fd_mode:
+                energy = int(y_re[pol]) ** 2 + int(y_im[pol]) ** 2
+                hit, gain = ring_match(energy, self.order, car["fd_ring_tol"])
+
+            # Form the fourth-power phase error and the pair difference
+            age = self.age[pol]
+            pe, fd, sat_fd = 0, 0, False
+            if hit:
+                w_re, w_im = fourth_power(z_re, z_im, gain)
+                pe = 4 * w_im
+                if 1 <= age <= span:
+                    fd, sat_fd = pair_term(w_re, w_im, self.ref[pol][0], self.ref[pol][1], age)
+                self.ref[pol] = (w_re, w_im)
+                self.age[pol] = 1
+            elif fd_mode:
+                self.age[pol] = min(age + 1, FD_AGE_NONE)
+            else:
+                self.age[pol] = FD_AGE_NONE
+
+            # Queue the detector output of the mode
             pd = (e_re * d_im - e_im * d_re + (1 << 5)) >> 6
-            self.queue[pol].append(pd)
+            entry = (pe, fd) if fd_mode else (pd, 0)
+            self.queue[pol].append(entry)
 
             # Derotate the error
             err_re, clamp_re = _sat16((e_re * c + e_im * s + (1 << 15)) >> 16)
@@ -142,7 +229,8 @@ class Loop:
             values = {"z_re": z_re, "z_im": z_im, "d_re": d_re, "d_im": d_im, "e_re": e_re, "e_im": e_im,
                       "pd": pd, "err_re": err_re, "err_im": err_im, "freq": self.integ[pol] >> 8,
                       "phase": self.phi[pol] >> 8, "phi": self.phi[pol], "sat_rot": flag, "sat_loop": sat_loop,
-                      "sat_err": clamp_re or clamp_im, "fd": 0, "sat_fd": False}
+                      "sat_err": clamp_re or clamp_im, "hit": hit, "pe": pe, "fd": fd, "sat_fd": sat_fd,
+                      "u": entry[0], "f": entry[1], "age": age}
             for name, value in values.items():
                 result[name][pol] = value
         result["order"] = self.order
@@ -150,7 +238,7 @@ class Loop:
         return result
 
 
-def run(y_re, y_im, cfg, tags=None, commits=None, build="large", fd_mode=False, restarts=()):
+def run(y_re, y_im, cfg, tags=None, commits=None, build="large", fd_mode=None, restarts=None):
     """Carrier loops of every polarization with the slicer decision, indexed by symbol.
 
     y_re, y_im: arrays (NPOL, nsym) of equalizer output symbols in arrival order after reset.
@@ -159,12 +247,13 @@ def run(y_re, y_im, cfg, tags=None, commits=None, build="large", fd_mode=False, 
     tags, commits: symbols with meta.tag set, and for each the committed set it loads, either as
     commits = {symbol: cfg} (tags follow from it) or tags alone with the same cfg reloaded.
     A tagged symbol reloads the integrator only when its freq_init differs from the active one.
-    fd_mode: car_fd_mode per symbol slot (scalar or (nsym,)). restarts: symbols whose slot
-    carries acq_restart.
+    fd_mode: None (every symbol in DD mode) or the mode of each symbol, 1 for FD (scalar or (nsym,)).
+    restarts: None or the symbols r that start a restarted loop (the pulse came in the slot of r - 1).
     Returns a dict of arrays (NPOL, nsym): 'z_re', 'z_im', 'sat_rot', 'd_re', 'd_im', 'e_re', 'e_im'
     (slicer error sat16(z - d)), 'pd', 'err_re', 'err_im', 'sat_err' (derotated error and its
     clamp), 'freq' (o_freq after the symbol), 'phase' (o_phase of the symbol), 'phi', 'sat_loop',
-    'fd', 'sat_fd'; per symbol 'order' and 'llr_scale' (nsym, 6) as used by the slicer, and the
+    'hit', 'pe', 'fd', 'sat_fd', 'u', 'f' (the queue entry left by the symbol), 'age' (pair distance seen
+    by the symbol, 31 for none); per symbol 'order' and 'llr_scale' (nsym, 6) as used by the slicer, and the
     slicer results under 'llr' (NPOL, nsym, 12) and 'sat_llr' (NPOL, nsym).
     """
     y_re = np.atleast_2d(as_int(y_re))
@@ -178,11 +267,11 @@ def run(y_re, y_im, cfg, tags=None, commits=None, build="large", fd_mode=False, 
             tag_set |= set(np.flatnonzero(marks).tolist())
         else:
             tag_set |= set(int(v) for v in marks.ravel())
-    fd_mode = np.broadcast_to(np.asarray(fd_mode, bool), (nsym,))
-    restart_set = set(int(v) for v in restarts)
+    fd_mode = np.broadcast_to(np.asarray(0 if fd_mode is None else fd_mode, bool), (nsym,))
+    restart_set = set(int(v) for v in (restarts or ()))
 
     out = {name: np.zeros((npol, nsym), np.int64) for name in LOOP_FIELDS}
-    for name in ("sat_rot", "sat_loop", "sat_err", "sat_fd"):
+    for name in ("sat_rot", "sat_loop", "sat_err", "hit", "sat_fd"):
         out[name] = np.zeros((npol, nsym), bool)
     orders = np.zeros(nsym, np.int64)
     scales = np.zeros((nsym, 6), np.int64)
@@ -198,7 +287,7 @@ def run(y_re, y_im, cfg, tags=None, commits=None, build="large", fd_mode=False, 
             active = commits.get(n, active)
             commit = active
         step = loop.step(n, [row[n] for row in rows_re], [row[n] for row in rows_im], commit,
-                         bool(fd_mode[n]), n in restart_set)
+                         fd_mode=bool(fd_mode[n]), restart_now=n in restart_set)
         for name in LOOP_FIELDS:
             out[name][:, n] = step[name]
         orders[n] = step["order"]
