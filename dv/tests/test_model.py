@@ -8,7 +8,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from hd_model import adapt, carrier, chain, channel, feq, floatchain, front, maxlog, out, qam, signal, slicer, timing  # noqa: E402,E501
+from hd_model import acq, adapt, carrier, chain, channel, feq, floatchain, front, maxlog, out, qam, signal, slicer, timing  # noqa: E402,E501
 from hd_model.params import LEVEL_A, TAP_FRAC  # noqa: E402
 
 ORDERS = range(6)
@@ -1106,3 +1106,234 @@ def test_fd_pull_in_and_hand_off(order, offset):
     assert abs(freq / target - 1) < 0.02
     assert after < 1.5 * before + 0.005
     assert mer > 35
+
+
+# Acquisition sequencer
+
+ACQ_TABLE = {0: (16773632, 4193408, 256, 0, 0), 1: (3359232, 839808, 1278, 2, 20972),
+             2: (798848, 199712, 5376, 12, 24966), 3: (197192, 49298, 21780, 56, 25906),
+             4: (48672, 12168, 88243, 240, 26138), 5: (12168, 3042, 352972, 992, 26195)}
+SHORT_TIMERS = {"seq_en": 1, "metric_win": 10, "t_settle": 100, "t_whiten": 200, "t_cma": 5000, "t_sag": 5000,
+                "t_dd": 5000, "t_holdoff": 300}
+
+
+def unit_taps():
+    taps = np.zeros((4, 64), complex)
+    taps[0, 32] = 1 << TAP_FRAC
+    taps[3, 32] = 1 << TAP_FRAC
+    return taps
+
+
+def state_changes(result):
+    states = result["state"]
+    return [(int(n), acq.STATE_NAMES[states[n]]) for n in np.flatnonzero(np.diff(states)) + 1]
+
+
+def test_acq_term_table():
+    for order, row in ACQ_TABLE.items():
+        table = acq.TERM_TABLE[order]
+        assert (table["G"], table["B"], table["RINV"], table["J"], table["X"]) == row
+
+
+@pytest.mark.parametrize("order", ORDERS)
+def test_acq_points_lie_on_the_ring_grid(order):
+    levels = qam.num_levels(order)
+    odd = np.arange(1, levels, 2)
+    a = LEVEL_A[order]
+    worst = 0
+    for i in odd:
+        for q in odd:
+            terms = acq.symbol_terms(complex(i * a, q * a), 0j, 0j, order)
+            worst = max(worst, terms["x_disp"])
+            assert not terms["sat"]
+    report(f"order {order}: largest dispersion term of a constellation point {worst}")
+    assert worst == 0
+
+
+def test_acq_terms_at_full_scale():
+    terms = acq.symbol_terms(complex(-32768, -32768), complex(32767, 32767), complex(-32768, -32768), 5)
+    assert terms["sat"] and terms["x_pow"] == 65535 and terms["x_mse"] == (1 << 24) - 1
+    assert terms["x_cr"] == -65536 and terms["x_ci"] == 0
+    terms = acq.symbol_terms(complex(32767, -32768), complex(-32768, -32768), 0j, 5)
+    assert terms["sat"] and terms["x_ci"] == 65535
+    terms = acq.symbol_terms(complex(2048, 0), complex(0, 2048), complex(3, -4), 0)
+    assert terms["x_pow"] == 8192 and terms["x_cr"] == 0 and terms["x_ci"] == -8192 and terms["x_mse"] == 25
+    assert not terms["sat"]
+
+
+def test_acq_butterfly_determinant():
+    singular, detail = acq.butterfly_singular(unit_taps(), 0x8000)
+    dc = detail["dc"]
+    report(f"unit taps: s {dc['s'][0]}, nH {dc['nH']}, nV {dc['nV']}, dd {dc['dd']}")
+    assert not singular and dc["s"][0] == 4096 and dc["nH"] == dc["nV"] == 256 and dc["dd"] == 256 ** 2
+    for source in (0, 1):
+        taps = np.rint(channel.single_source_taps(64, 32, source)).astype(complex)
+        singular, detail = acq.butterfly_singular(taps, 0x8000)
+        assert singular and detail["dc"]["dd"] == 0 and detail["quarter"]["dd"] == 0
+    mixed = unit_taps()
+    mixed[1, 32] = mixed[2, 32] = 0.9 * (1 << TAP_FRAC)
+    # Squared determinant 0.0361 against the squared row norms 3.2761 gives the ratio 0.011
+    assert acq.butterfly_singular(mixed, 0x8000)[0]
+    assert not acq.butterfly_singular(mixed, 0x100)[0]
+    full = np.full((4, 64), 32767 + 32767j)
+    assert acq.butterfly_singular(full, 0x8000)[1]["sat_rows"] == (True, True)
+
+
+def grid_stream(order, count, rng, npol=2):
+    levels = qam.num_levels(order)
+    index = rng.integers(0, levels, (2, npol, count))
+    return ((2 * index[0] - levels + 1) + 1j * (2 * index[1] - levels + 1)) * LEVEL_A[order]
+
+
+def test_acq_acquires_open_eye():
+    rng = np.random.default_rng(80)
+    y = grid_stream(1, 12000, rng)
+    cfg = {"acq": dict(SHORT_TIMERS), "slicer": {"order": 1}}
+    result = acq.run(y, y, np.zeros_like(y), unit_taps(), cfg)
+    changes = state_changes(result)
+    report(f"states {changes}")
+    names = [name for _, name in changes]
+    assert names == ["SETTLE", "WHITEN", "CMA", "SAG", "DD", "LOCKED"]
+    starts = dict((name, n) for n, name in changes)
+    assert starts["WHITEN"] - starts["SETTLE"] == 100 and starts["CMA"] - starts["WHITEN"] == 200
+
+    # Evaluate a window only when it lies inside the state, 32 steps after its last symbol
+    for name, following in (("CMA", "SAG"), ("SAG", "DD")):
+        step = starts[following] - 1
+        assert (step - acq.ACQ_DELAY) % 1024 == 1023
+        assert step - starts[name] + 1 >= 1024 + acq.ACQ_DELAY
+        assert step - starts[name] + 1 - 1024 < 1024 + acq.ACQ_DELAY
+    dwell = starts["LOCKED"] - starts["DD"]
+    assert 1024 + acq.ACQ_DELAY + 2 * 1024 <= dwell < 2 * 1024 + acq.ACQ_DELAY + 2 * 1024
+    assert list(np.flatnonzero(result["restart"])) == [starts["WHITEN"]]
+    assert result["restart_center"][starts["WHITEN"]] == 32 and result["restart_init"][starts["WHITEN"]] == 0
+    lock = result["lock"]
+    assert np.all(lock[starts["LOCKED"]:]) and not lock[: starts["LOCKED"]].any()
+    assert np.all(result["eq_mode"][starts["LOCKED"]:] == acq.EQ_DD) and result["track"][starts["LOCKED"]:].all()
+    assert np.all(result["eq_mode"][starts["CMA"]: starts["SAG"]] == acq.EQ_CMA)
+
+
+def test_acq_single_ring_restarts_to_the_bound():
+    rng = np.random.default_rng(81)
+    count = 40000
+    y = np.rint(2048 * np.exp(2j * np.pi * rng.random((2, count))))
+    cfg = {"acq": dict(SHORT_TIMERS, max_restarts=3), "slicer": {"order": 1}}
+    result = acq.run(y, y, np.full_like(y, 300 + 300j), unit_taps(), cfg)
+    restarts = np.flatnonzero(result["restart"])
+    fails = np.flatnonzero(result["acq_fail"])
+    report(f"restarts at {list(restarts)}, centres {list(result['restart_center'][restarts])}, fails {list(fails)}")
+    assert list(result["restart_center"][restarts][:4]) == [32, 28, 36, 24]
+    assert list(result["restarts"][restarts][:4]) == [0, 1, 2, 3]
+    assert fails.size >= 2 and result["state"][fails[0]] == acq.HOLDOFF
+    assert result["state"][fails[0] + 300] == acq.SETTLE and result["state"][fails[0] + 299] == acq.HOLDOFF
+    assert fails[0] - 1 <= acq.verdict_bound(cfg["acq"])
+    assert not result["lock"].any()
+
+
+def test_acq_line_capture():
+    count = 12000
+    tone = np.rint(2048 * np.exp(2j * np.pi * 0.05 * np.arange(count)))
+    y = np.array([tone, tone])
+    cfg = {"acq": dict(SHORT_TIMERS), "slicer": {"order": 2}}
+    result = acq.run(y, y, np.zeros_like(y), unit_taps(), cfg)
+    window = result["windows"][2]
+    report(f"tone: Cr {window['Cr']}, Ci {window['Ci']}, P {window['P']}, line {window['line']}")
+    assert all(window["line"])
+    restarts = np.flatnonzero(result["restart"])
+    assert restarts.size >= 2 and result["restart_center"][restarts[1]] == 28
+
+
+def test_acq_butterfly_restart_keeps_centre():
+    rng = np.random.default_rng(82)
+    y = grid_stream(1, 8000, rng)
+    taps = np.rint(channel.single_source_taps(64, 32, 1)).astype(complex)
+    cfg = {"acq": dict(SHORT_TIMERS), "slicer": {"order": 1}}
+    result = acq.run(y, y, np.zeros_like(y), taps, cfg)
+    restarts = np.flatnonzero(result["restart"])
+    report(f"restarts {list(restarts)}, init {list(result['restart_init'][restarts])}")
+    assert result["restart_init"][restarts[1]] == acq.INIT_AUTO and result["restart_center"][restarts[1]] == 32
+    assert result["state"][restarts[1]] == acq.CMA
+    assert acq.run(y, y, np.zeros_like(y), taps, cfg, build="large")["windows"][3]["singular"]
+
+
+def test_acq_loss_and_idle():
+    rng = np.random.default_rng(83)
+    count = 30000
+    y = grid_stream(1, count, rng)
+    e = np.zeros_like(y)
+    cfg = {"acq": dict(SHORT_TIMERS), "slicer": {"order": 1}}
+    locked = acq.run(y, y, e, unit_taps(), cfg)
+    first = int(np.flatnonzero(locked["lock"][:, 0])[0])
+
+    # Fade the V polarization alone, then both
+    e[1, first + 3000:] = 400 + 400j
+    e[0, first + 12000:] = 400 + 400j
+    result = acq.run(y, y, e, unit_taps(), cfg)
+    lock = result["lock"]
+    drop_v = int(np.flatnonzero(~lock[first:, 1])[0]) + first
+    drop_h = int(np.flatnonzero(~lock[first:, 0])[0]) + first
+    report(f"lock at {first}, V dropped at {drop_v}, H at {drop_h}, state then {acq.STATE_NAMES[result['state'][drop_h]]}")
+    assert lock[drop_v:drop_h, 0].all() and result["state"][drop_v] == acq.LOCKED
+    assert result["state"][drop_h] == acq.SETTLE
+    assert drop_v - (first + 3000) < 5 * 1024 and drop_h - (first + 12000) < 5 * 1024
+
+    # Idle mode sends LOCKED back to DD with the flags clear
+    idle = np.zeros(count, bool)
+    idle[first + 500] = True
+    result = acq.run(y, y, np.zeros_like(y), unit_taps(), cfg, idle=idle)
+    assert result["state"][first + 501] == acq.DD and not result["lock"][first + 501].any()
+    assert result["lock"][-1].all()
+
+
+def test_acq_pass_through_and_host_restart():
+    rng = np.random.default_rng(84)
+    y = grid_stream(0, 3000, rng)
+    cfg = {"acq": {"seq_en": 0}, "adapt": {"mode": acq.EQ_CMA, "center": 30, "init_mode": acq.INIT_AUTO},
+           "carrier": {"fd_en": 1}, "slicer": {"order": 0}}
+    actions = [("commit", 1000, {"adapt": {"mode": acq.EQ_DD}, "carrier": {"fd_en": 0}}), ("restart", 1500)]
+    result = acq.run(y, y, np.zeros_like(y), unit_taps(), cfg, actions=actions)
+    assert np.all(result["state"] == acq.IDLE) and not result["lock"].any()
+    assert np.all(result["eq_mode"][1:1000] == acq.EQ_CMA) and np.all(result["eq_mode"][1000:] == acq.EQ_DD)
+    assert np.all(result["fd_mode"][1:1000]) and not result["fd_mode"][1000:].any()
+    assert list(np.flatnonzero(result["restart"])) == [1500]
+    assert result["restart_center"][1500] == 30 and result["restart_init"][1500] == acq.INIT_AUTO
+
+
+@pytest.mark.parametrize("seed", range(6))
+def test_acq_verdict_bound_on_random_streams(seed):
+    rng = np.random.default_rng(90 + seed)
+    count = 60000
+    timers = {name: int(rng.integers(0, 3000)) for name in ("t_settle", "t_whiten", "t_cma", "t_sag", "t_dd",
+                                                              "t_holdoff")}
+    fields = dict(timers, seq_en=1, metric_win=int(rng.integers(5, 9)), max_restarts=int(rng.integers(0, 4)),
+                  lock_windows=int(rng.integers(0, 4)))
+
+    # Switch between an open eye, a fuzzy ring, a tone and a noisy eye every few thousand symbols
+    y = grid_stream(1, count, rng)
+    e = np.zeros_like(y)
+    for start in range(0, count, 4000):
+        kind = rng.integers(0, 4)
+        stop = start + 4000
+        if kind == 1:
+            y[:, start:stop] = np.rint(2048 * np.exp(2j * np.pi * rng.random((2, 4000))))
+        elif kind == 2:
+            y[:, start:stop] = np.rint(2048 * np.exp(2j * np.pi * 0.1 * np.arange(4000)))
+        elif kind == 3:
+            e[:, start:stop] = 500
+    cfg = {"acq": fields, "slicer": {"order": 1}}
+    result = acq.run(y, y, e, unit_taps(), cfg)
+    bound = acq.verdict_bound(fields)
+    states = result["state"]
+
+    # From every first slot of SETTLE, a step enters LOCKED or fails within the bound
+    starts = np.flatnonzero((states[1:] == acq.SETTLE) & (states[:-1] != acq.SETTLE)) + 1
+    verdicts = np.flatnonzero(((states[1:] == acq.LOCKED) & (states[:-1] != acq.LOCKED)) | result["acq_fail"][1:])
+    checked = 0
+    for start in starts:
+        later = verdicts[verdicts >= start]
+        if start + bound <= count:
+            assert later.size and later[0] <= start + bound - 1, f"no verdict within {bound} of slot {start}"
+            checked += 1
+    report(f"seed {seed}: bound {bound}, {len(starts)} attempts, {checked} checked, "
+           f"{int(result['acq_fail'].sum())} failures, {len(state_changes(result))} state changes")
+    assert checked >= 1

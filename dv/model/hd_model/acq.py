@@ -1,0 +1,473 @@
+"""Acquisition sequencer"""
+
+from dataclasses import dataclass
+from fractions import Fraction
+
+import numpy as np
+
+from .params import LEVEL_A, PATH_HH, PATH_HV, PATH_VH, PATH_VV, get_build
+
+ACQ_DELAY = 32
+TIMER_MAX = (1 << 24) - 1
+COUNT_MAX = 15
+LIST_LEN = 8
+
+IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF = range(8)
+STATE_NAMES = ("IDLE", "SETTLE", "WHITEN", "CMA", "SAG", "DD", "LOCKED", "HOLDOFF")
+EQ_HOLD, EQ_WHITEN, EQ_CMA, EQ_SAG, EQ_DD = range(5)
+INIT_CENTER, INIT_KEEP_H, INIT_KEEP_V, INIT_AUTO = range(4)
+
+# Equalizer mode, tracking flag and detector of each state (None: committed FD_EN)
+STATE_OUTPUTS = {
+    IDLE: (EQ_HOLD, False, None),
+    SETTLE: (EQ_HOLD, False, None),
+    WHITEN: (EQ_WHITEN, False, None),
+    CMA: (EQ_CMA, False, None),
+    SAG: (EQ_SAG, False, False),
+    DD: (EQ_DD, False, False),
+    LOCKED: (EQ_DD, True, False),
+    HOLDOFF: (EQ_HOLD, False, None),
+}
+STATE_LIMIT = {SETTLE: "t_settle", WHITEN: "t_whiten", CMA: "t_cma", SAG: "t_sag", DD: "t_dd", HOLDOFF: "t_holdoff"}
+
+DEFAULT_ACQ = {
+    "seq_en": 0, "auto_retry": 1, "max_restarts": 8, "metric_win": 10, "lock_windows": 3, "loss_windows": 3,
+    "t_settle": 0x1000, "t_whiten": 0x4000, "t_cma": 0x10000, "t_sag": 0x10000, "t_dd": 0x8000,
+    "t_holdoff": 0x400, "mse_lock": 0xA3D7, "mse_loss": 0x147AE, "disp_open": 0x100000, "kurt_frac": 0x4000,
+    "line_frac": 0x2000, "det_frac": 0x8000,
+}
+DEFAULT_CENTERS = {"large": (32, 28, 36, 24, 40, 20, 44, 16), "small": (16, 14, 18, 12, 20, 10, 22, 8)}
+
+
+def _excess_kurtosis(order):
+    levels = 2 << order
+    values = [2 * i - levels + 1 for i in range(levels)]
+    second = Fraction(sum(v * v for v in values), levels)
+    fourth = Fraction(sum(v ** 4 for v in values), levels)
+    # |s|^2 = I^2 + Q^2 with I and Q independent and alike
+    moment4 = 2 * fourth + 2 * second * second
+    moment2 = 2 * second
+    value = (moment4 / (moment2 * moment2) - 1) * (1 << 16)
+    return int(value + Fraction(1, 2)) if value > 0 else 0
+
+
+def _ring_table(order):
+    a = LEVEL_A[order]
+    levels = 2 << order
+    g = 8 * a * a
+    return {"G": g, "B": 2 * a * a, "RINV": (1 << 32) // g, "J": ((levels - 1) ** 2 - 1) // 4,
+            "X": _excess_kurtosis(order)}
+
+
+TERM_TABLE = tuple(_ring_table(order) for order in range(6))
+
+
+@dataclass(frozen=True)
+class Controls:
+    eq_mode: int = EQ_HOLD
+    track: bool = False
+    fd_mode: bool = False
+    restart: bool = False
+    restart_center: int = 0
+    restart_init: int = INIT_CENTER
+    lock: tuple = (False, False)
+    state: int = IDLE
+    restarts: int = 0
+    mse: tuple = (0, 0)
+    disp: tuple = (0, 0)
+    mse_valid: bool = False
+    acq_fail: bool = False
+    sat: tuple = (False, False)
+
+
+CONTROL_FIELDS = tuple(Controls.__dataclass_fields__)
+
+
+def _sat(value, low, high):
+    clamped = min(max(value, low), high)
+    return clamped, clamped != value
+
+
+def symbol_terms(y, y_prev, e, order):
+    """Per-symbol terms of one polarization: x_pow, x_kurt, x_disp, x_cr, x_ci, x_mse and sat."""
+    yr, yi = int(y.real), int(y.imag)
+    pr, pi = int(y_prev.real), int(y_prev.imag)
+    er, ei = int(e.real), int(e.imag)
+    table = TERM_TABLE[order]
+    flags = []
+
+    # Energy, kurtosis and ring distance
+    u = yr * yr + yi * yi
+    w, flag = _sat(u >> 9, 0, 65535)
+    flags.append(flag)
+    t = (u + table["B"]) >> 8
+    j, flag = _sat((t * table["RINV"]) >> 24, 0, table["J"])
+    flags.append(flag)
+    dist = u - (j * table["G"] + table["B"])
+    a, flag = _sat(abs(dist) >> 9, 0, 65535)
+    flags.append(flag)
+
+    # Lag-one autocorrelation
+    x_cr, flag = _sat((yr * pr + yi * pi) >> 9, -65536, 65535)
+    flags.append(flag)
+    x_ci, flag = _sat((yi * pr - yr * pi) >> 9, -65536, 65535)
+    flags.append(flag)
+
+    # Slicer error energy
+    x_mse, flag = _sat(er * er + ei * ei, 0, (1 << 24) - 1)
+    flags.append(flag)
+    return {"x_pow": w, "x_kurt": (w * w) >> 8, "x_disp": (a * a) >> 8, "x_cr": x_cr, "x_ci": x_ci,
+            "x_mse": x_mse, "sat": any(flags)}
+
+
+def _complex_parts(value):
+    return int(np.real(value)), int(np.imag(value))
+
+
+def _cmul(a, b):
+    return (a[0] * b[0] - a[1] * b[1], a[0] * b[1] + a[1] * b[0])
+
+
+def butterfly_singular(taps, det_frac):
+    """Determinant check of the 2x2 butterfly from the tap sums at DC and a quarter of the half-symbol rate.
+
+    Returns (singular, detail), detail holding per frequency ('dc', 'quarter') the sums s (four
+    complex, HH HV VH VV), dd, nH, nV, gd and 'singular', and 'sat_rows' (H, V).
+    """
+    taps = np.asarray(taps)
+    ntaps = taps.shape[1]
+    rotation = [1, -1j, -1, 1j]
+    detail = {}
+    sat_rows = [False, False]
+    singular_all = True
+    for name in ("dc", "quarter"):
+        sums = []
+        for path in (PATH_HH, PATH_HV, PATH_VH, PATH_VV):
+            total_re, total_im = 0, 0
+            for k in range(ntaps):
+                re, im = _complex_parts(taps[path, k])
+                if name == "quarter":
+                    re, im = _complex_parts(complex(re, im) * rotation[k % 4])
+                total_re += re
+                total_im += im
+            s_re, flag_re = _sat(total_re >> 3, -32768, 32767)
+            s_im, flag_im = _sat(total_im >> 3, -32768, 32767)
+            if flag_re or flag_im:
+                sat_rows[path // 2] = True
+            sums.append((s_re, s_im))
+        hh, hv, vh, vv = sums
+        first = _cmul(hh, vv)
+        second = _cmul(hv, vh)
+        dr = (first[0] - second[0]) >> 16
+        di = (first[1] - second[1]) >> 16
+        dd = dr * dr + di * di
+        n_h = (hh[0] ** 2 + hh[1] ** 2 + hv[0] ** 2 + hv[1] ** 2) >> 16
+        n_v = (vh[0] ** 2 + vh[1] ** 2 + vv[0] ** 2 + vv[1] ** 2) >> 16
+        gd = (int(det_frac) * n_h) >> 16
+        singular = dd < gd * n_v
+        singular_all = singular_all and singular
+        detail[name] = {"s": [complex(*s) for s in sums], "dd": dd, "nH": n_h, "nV": n_v, "gd": gd,
+                        "singular": singular}
+    detail["sat_rows"] = tuple(sat_rows)
+    return singular_all, detail
+
+
+def verdict_bound(cfg_acq):
+    """Bnd = t_SETTLE + (MAX_RESTARTS + 1) * Tseg with t_x = max(ACQ_T_x, 1)."""
+    fields = dict(DEFAULT_ACQ)
+    fields.update(cfg_acq)
+
+    def limit(name):
+        return max(int(fields[name]), 1)
+
+    segment = limit("t_whiten") + limit("t_cma") + limit("t_sag") + limit("t_dd")
+    return limit("t_settle") + (int(fields["max_restarts"]) + 1) * segment
+
+
+def _merge(base, update):
+    merged = {unit: dict(fields) for unit, fields in base.items()}
+    for unit, fields in (update or {}).items():
+        merged.setdefault(unit, {}).update(fields)
+    return merged
+
+
+class Sequencer:
+    """Symbol-indexed model of hd_acq.
+
+    controls(n) gives the outputs of the slot of symbol n. step(n, ...) takes symbol n and returns
+    controls(n + 1). Commits and host restarts are announced before the steps reach them.
+    """
+
+    def __init__(self, cfg, build="large"):
+        self.spec = get_build(build)
+        base = {"acq": dict(DEFAULT_ACQ), "adapt": {"mode": EQ_HOLD, "center": self.spec.ntaps // 2,
+                                                   "init_mode": INIT_CENTER},
+                "carrier": {"fd_en": 0}, "slicer": {"order": 0}}
+        base["acq"]["center_list"] = list(DEFAULT_CENTERS[self.spec.name])
+        self.active = _merge(base, cfg)
+        self.commits = {}
+        self.host = set()
+        self.next_symbol = 0
+
+        # Sequencer state
+        self.state = IDLE
+        self.timer = 1
+        self.restarts = 0
+        self.index = 0
+        self.lock = [False] * self.spec.npol
+        self.good = [0] * self.spec.npol
+        self.bad = [0] * self.spec.npol
+        self.pass_through = False
+
+        # Metric streams
+        self.sums = [{name: 0 for name in ("P", "K", "D", "E", "Cr", "Ci")} for _ in range(self.spec.npol)]
+        self.previous = [0j] * self.spec.npol
+        self.results = {}
+        self.windows = []
+        self.mse = [0] * self.spec.npol
+        self.disp = [0] * self.spec.npol
+        self.current = self._outputs(0, self.active, fail=False, restart=None, mse_valid=False,
+                                     sat=(False,) * self.spec.npol)
+
+    # Announcements
+    def commit(self, symbol, update):
+        self.commits[int(symbol)] = _merge(self.commits.get(int(symbol), {}), update)
+
+    def host_restart(self, symbol):
+        """CTRL.RESTART pulse in the slot of symbol (ACTION_COUNT - 1)."""
+        self.host.add(int(symbol))
+
+    def controls(self, n):
+        if n != self.next_symbol:
+            raise ValueError(f"controls of slot {n} asked while the model is at slot {self.next_symbol}")
+        return self.current
+
+    # Metric stream of one symbol
+    def _stream(self, n, y, e, cfg):
+        acq = cfg["acq"]
+        order = min(int(cfg["slicer"]["order"]), self.spec.max_order)
+        k = max(int(acq["metric_win"]), 5)
+        sat = []
+        for pol in range(self.spec.npol):
+            terms = symbol_terms(complex(y[pol]), self.previous[pol], complex(e[pol]), order)
+            self.previous[pol] = complex(y[pol])
+            sat.append(terms["sat"])
+            sums = self.sums[pol]
+            for name, term in (("P", "x_pow"), ("K", "x_kurt"), ("D", "x_disp"), ("E", "x_mse"), ("Cr", "x_cr"),
+                               ("Ci", "x_ci")):
+                sums[name] = sums[name] - (sums[name] >> k) + terms[term]
+
+        # Close a window on counts with the low k bits all ones
+        window_end = (n & ((1 << k) - 1)) == (1 << k) - 1
+        if window_end:
+            self.results[n] = self._compare(n, k, order, acq)
+            for pol in range(self.spec.npol):
+                self.mse[pol] = self.results[n]["E"][pol]
+                self.disp[pol] = self.results[n]["D"][pol]
+        return window_end, sat
+
+    def _compare(self, m, k, order, acq):
+        table = TERM_TABLE[order]
+        result = {"m": m, "k": k, "W": 1 << k, "singular": False}
+        for name in ("P", "K", "D", "E", "Cr", "Ci", "good", "bad", "open", "ring", "line"):
+            result[name] = []
+        tk = (int(acq["kurt_frac"]) * table["X"]) >> 16
+        for pol in range(self.spec.npol):
+            values = {name: self.sums[pol][name] >> k for name in ("P", "K", "D", "E", "Cr", "Ci")}
+            for name, value in values.items():
+                result[name].append(value)
+            p = values["P"]
+            h = (int(acq["disp_open"]) * p) >> 16
+            g = (((1 << 16) + tk) * p) >> 16
+            lp = (int(acq["line_frac"]) * p) >> 16
+            result["good"].append(values["E"] < int(acq["mse_lock"]))
+            result["bad"].append(values["E"] > int(acq["mse_loss"]))
+            result["open"].append(values["D"] * (1 << 16) < h * p)
+            result["ring"].append(tk > 0 and values["K"] * (1 << 8) < g * p)
+            result["line"].append(int(acq["line_frac"]) > 0 and values["Cr"] ** 2 + values["Ci"] ** 2 > lp * lp)
+        self.windows.append(result)
+        return result
+
+    # Sequencer step
+    def step(self, n, y, d, e, taps=None, run=True, idle=False):
+        """Take symbol n (equalizer output y, decision d, slicer error e per polarization and the taps
+        filtered for it) and return the controls of slot n + 1."""
+        if n != self.next_symbol:
+            raise ValueError(f"step of symbol {n} while the model is at slot {self.next_symbol}")
+        cfg = self.active
+        window_end, sat = self._stream(n, y, e, cfg)
+
+        # Check the butterfly on the taps filtered after a window end
+        previous = self.results.get(n - 1)
+        if previous is not None and not self.spec.small and taps is not None:
+            previous["singular"], detail = butterfly_singular(taps, cfg["acq"]["det_frac"])
+            sat = [flag or row for flag, row in zip(sat, detail["sat_rows"])]
+
+        # Take the window result of n - ACQ_DELAY when the whole window lies in the state
+        evaluated = self.results.pop(n - ACQ_DELAY, None)
+        for old in [m for m in self.results if m < n - ACQ_DELAY]:
+            del self.results[old]
+        if evaluated is not None and self.timer < evaluated["W"] + ACQ_DELAY:
+            evaluated = None
+
+        fail, restart = self._transition(cfg, bool(run), bool(idle), evaluated)
+
+        # Move to the slot of n + 1
+        self.next_symbol = n + 1
+        if self.next_symbol in self.commits:
+            self.active = _merge(self.active, self.commits.pop(self.next_symbol))
+        self.current = self._outputs(self.next_symbol, self.active, fail, restart, window_end, tuple(sat))
+        return self.current
+
+    def _transition(self, cfg, run, idle, result):
+        acq = cfg["acq"]
+        state = self.state
+        centers = list(acq["center_list"])
+        acquiring = state in (CMA, SAG, DD)
+        limit = STATE_LIMIT.get(state)
+        timeout = limit is not None and self.timer >= int(acq[limit])
+        lock_windows = max(int(acq["lock_windows"]), 1)
+        loss_windows = max(int(acq["loss_windows"]), 1)
+        fail = False
+        restart = None
+        target = state
+        renew = False
+        self.pass_through = not acq["seq_en"]
+
+        def counted(kind):
+            nonlocal fail, restart, target, renew
+            if self.restarts < int(acq["max_restarts"]):
+                self.restarts += 1
+                if kind == "moving":
+                    self.index = (self.index + 1) % LIST_LEN
+                    restart = (centers[self.index], INIT_CENTER)
+                    target = WHITEN
+                else:
+                    restart = (centers[self.index], INIT_AUTO)
+                    target = CMA
+                renew = True
+            else:
+                fail = True
+                target = HOLDOFF
+
+        if not acq["seq_en"] or not run:
+            target = IDLE
+        elif state == IDLE:
+            target = SETTLE
+            self.restarts, self.index = 0, 0
+        elif state == SETTLE and timeout:
+            self.index = 0
+            restart = (centers[0], INIT_CENTER)
+            target = WHITEN
+        elif state == WHITEN and timeout:
+            target = CMA
+        elif acquiring and result is not None and result["singular"]:
+            counted("butterfly")
+        elif acquiring and result is not None and any(r or l for r, l in zip(result["ring"], result["line"])):
+            counted("moving")
+        elif state == CMA and result is not None and all(result["open"]):
+            target = SAG
+        elif state == SAG and result is not None and not any(result["bad"]):
+            target = DD
+        elif state == DD and result is not None:
+            self.good = [min(g + 1, COUNT_MAX) if ok else 0 for g, ok in zip(self.good, result["good"])]
+            if all(g >= lock_windows for g in self.good):
+                target = LOCKED
+        elif acquiring and timeout:
+            counted("moving")
+        elif state == LOCKED:
+            if idle:
+                target = DD
+            elif result is not None:
+                self.good = [min(g + 1, COUNT_MAX) if ok else 0 for g, ok in zip(self.good, result["good"])]
+                self.bad = [min(b + 1, COUNT_MAX) if bad else 0 for b, bad in zip(self.bad, result["bad"])]
+                for pol in range(self.spec.npol):
+                    if self.lock[pol] and self.bad[pol] >= loss_windows:
+                        self.lock[pol] = False
+                    elif not self.lock[pol] and self.good[pol] >= lock_windows:
+                        self.lock[pol] = True
+                if not any(self.lock):
+                    target = SETTLE
+                    self.restarts, self.index = 0, 0
+        elif state == HOLDOFF and timeout and acq["auto_retry"]:
+            target = SETTLE
+            self.restarts, self.index = 0, 0
+
+        # Restart the timer and the window counts on a restart or a change of state
+        if target != state or renew or restart is not None:
+            self.timer = 1
+            self.good = [0] * self.spec.npol
+            self.bad = [0] * self.spec.npol
+        else:
+            self.timer = min(self.timer + 1, TIMER_MAX)
+        if target == LOCKED and state != LOCKED:
+            self.lock = [True] * self.spec.npol
+        elif target != LOCKED:
+            self.lock = [False] * self.spec.npol
+        self.state = target
+        return fail, restart
+
+    def _outputs(self, symbol, cfg, fail, restart, mse_valid, sat):
+        npol = self.spec.npol
+        if self.pass_through:
+            eq_mode, track, fd_mode = int(cfg["adapt"]["mode"]), False, bool(cfg["carrier"]["fd_en"])
+        else:
+            eq_mode, track, fd_mode = STATE_OUTPUTS[self.state]
+            if fd_mode is None:
+                fd_mode = bool(cfg["carrier"]["fd_en"])
+        pulse, center, init = False, 0, INIT_CENTER
+        if restart is not None:
+            pulse, (center, init) = True, restart
+        if symbol in self.host:
+            pulse, center, init = True, int(cfg["adapt"]["center"]), int(cfg["adapt"]["init_mode"])
+        pad = (False,) * (2 - npol)
+        zero = (0,) * (2 - npol)
+        return Controls(eq_mode=eq_mode, track=track, fd_mode=fd_mode, restart=pulse, restart_center=center,
+                        restart_init=init, lock=tuple(self.lock) + pad, state=self.state, restarts=self.restarts,
+                        mse=tuple(self.mse) + zero, disp=tuple(self.disp) + zero, mse_valid=mse_valid,
+                        acq_fail=fail, sat=tuple(sat) + pad)
+
+
+def run(y, d, e, taps, cfg, actions=None, build="large", run=None, idle=None):
+    """Open-loop sequencer over a recorded symbol stream.
+
+    y, d, e: complex arrays (NPOL, nsym). taps: one (NPATH, NTAPS) array or (first_symbol, taps)
+    segments. actions: ('commit', symbol, update) and ('restart', symbol), the host restart pulse
+    in the slot of symbol. run, idle: bool arrays (nsym,) per step, None for always running and
+    never idle. Returns arrays with the Controls field names, entry n being the slot of symbol n
+    (nsym + 1 entries), and 'windows', the list of window results in symbol order.
+    """
+    spec = get_build(build)
+    y = np.atleast_2d(np.asarray(y))
+    d = np.atleast_2d(np.asarray(d))
+    e = np.atleast_2d(np.asarray(e))
+    nsym = y.shape[1]
+    if isinstance(taps, list):
+        segments = sorted(((int(first), np.asarray(value)) for first, value in taps), key=lambda item: item[0])
+    else:
+        segments = [(0, np.asarray(taps))]
+    run = np.ones(nsym, bool) if run is None else np.asarray(run, bool)
+    idle = np.zeros(nsym, bool) if idle is None else np.asarray(idle, bool)
+
+    sequencer = Sequencer(cfg, spec)
+    for action in actions or []:
+        if action[0] == "commit":
+            sequencer.commit(action[1], action[2])
+        elif action[0] == "restart":
+            sequencer.host_restart(action[1])
+        else:
+            raise ValueError(f"unknown action {action[0]}")
+    if 0 in sequencer.commits:
+        sequencer.active = _merge(sequencer.active, sequencer.commits.pop(0))
+        sequencer.current = sequencer._outputs(0, sequencer.active, False, None, False, (False,) * spec.npol)
+
+    entries = [sequencer.controls(0)]
+    segment = 0
+    for n in range(nsym):
+        while segment + 1 < len(segments) and segments[segment + 1][0] <= n:
+            segment += 1
+        entries.append(sequencer.step(n, y[:, n], d[:, n], e[:, n], segments[segment][1], run=run[n],
+                                      idle=idle[n]))
+    out = {name: np.array([getattr(entry, name) for entry in entries]) for name in CONTROL_FIELDS}
+    out["windows"] = sequencer.windows
+    return out
