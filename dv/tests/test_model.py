@@ -8,7 +8,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from hd_model import adapt, carrier, chain, feq, floatchain, front, maxlog, out, qam, signal, slicer, timing  # noqa: E402,E501
+from hd_model import acq, adapt, carrier, chain, channel, feq, floatchain, front, maxlog, out, qam, signal, slicer, timing  # noqa: E402,E501
 from hd_model.params import LEVEL_A, TAP_FRAC  # noqa: E402
 
 ORDERS = range(6)
@@ -853,3 +853,487 @@ def test_slicer_error_never_clamps():
         result = slicer.run(y, y[::-1], order, [4096] * 6)
         assert not result["sat_err"].any()
         assert np.array_equal(result["err_re"], y - result["d_re"])
+
+
+# Misconvergence judge
+
+def test_judge_eye_limit_meets_rate():
+    from hd_model import judge
+    import math
+    limits = [judge.eye_limit_db(order, 1e-2) for order in ORDERS]
+    report("eye limits (dB) at rate 1e-2: " + ", ".join(f"{value:.1f}" for value in limits))
+    assert all(later > earlier for earlier, later in zip(limits, limits[1:]))
+    for order, limit in zip(ORDERS, limits):
+        levels = qam.num_levels(order)
+        sir = 10 ** (limit / 10)
+        ser = (1 - 1 / levels) * math.erfc(math.sqrt(3 * sir / (levels ** 2 - 1)) / math.sqrt(2))
+        assert abs(ser - 1e-2) < 1e-5
+
+
+def test_judge_eye_of_matched_filter_and_single_source():
+    from hd_model import judge
+    matched = channel.matched_taps(64, 32)
+    taps = np.zeros((4, 64), complex)
+    taps[0] = matched
+    taps[3] = matched
+    verdict = judge.eye_verdict(taps, 5)
+    report(f"matched filter: SIR {verdict[0]['sir_db']:.1f} dB, {verdict[1]['sir_db']:.1f} dB")
+    assert [v["open"] for v in verdict] == [True, True]
+    for source in (0, 1):
+        verdict = judge.eye_verdict(channel.single_source_taps(64, 32, source), 3)
+        report(f"both outputs on pol {source}: sources {[v['source'] for v in verdict]}")
+        assert [v["source"] for v in verdict] == [source, source]
+        assert [v["open"] for v in verdict] == [source == 0, source == 1]
+
+
+def test_judge_echo_beyond_span_closes_eye():
+    from hd_model import judge
+    matched = channel.matched_taps(64, 32)
+    taps = np.zeros((4, 64), complex)
+    taps[0] = matched
+    taps[3] = matched
+    verdict = judge.eye_verdict(taps, 3, echoes_symbols=((0.0, 1.0), (40.0, 0.5)))
+    report(f"-6 dB echo at 40 symbols: SIR {verdict[0]['sir_db']:.2f} dB")
+    assert abs(verdict[0]["sir_db"] - 6.02) < 0.1
+    assert not verdict[0]["open"]
+
+
+def test_judge_cross_polar_coupling_lowers_sir():
+    from hd_model import judge
+    matched = channel.matched_taps(64, 32)
+    taps = np.zeros((4, 64), complex)
+    taps[0] = matched
+    taps[3] = matched
+    verdict = judge.eye_verdict(taps, 1, xpol=0.1)
+    report(f"-20 dB coupling: SIR {verdict[0]['sir_db']:.2f} dB")
+    assert abs(verdict[0]["sir_db"] - 20.0) < 0.1
+
+
+@pytest.mark.parametrize("turns", range(4))
+def test_judge_alignment(turns):
+    from hd_model import judge
+    rng = np.random.default_rng(40 + turns)
+    sent = {"index": np.arange(500, 9500), "order": np.full(9000, 2)}
+    sent["i"] = rng.integers(0, 8, 9000)
+    sent["q"] = rng.integers(0, 8, 9000)
+    count = np.arange(1000, 7000)
+    seen_i, seen_q = judge.rotate_indices(sent["i"][count - 800], sent["q"][count - 800], 2, turns)
+    offset, found = judge.align(sent, count, seen_i, seen_q, 2)
+    errors = judge.decision_errors(sent, count, seen_i, seen_q, 2, offset, found)
+    report(f"turns {turns}: offset {offset}, found {found}, errors {errors.sum()}")
+    assert (offset, found) == (-300, turns)
+    assert not errors.any()
+    wrong = rng.integers(0, 8, count.size)
+    errors = judge.decision_errors(sent, count, wrong, seen_q, 2, offset, found)
+    assert errors.mean() > 0.8
+
+
+def test_judge_periodic_data_and_false_lock():
+    from hd_model import judge
+    rng = np.random.default_rng(63)
+    period_i = rng.integers(0, 4, 63)
+    period_q = rng.integers(0, 4, 63)
+    sent = {"index": np.arange(20000), "order": np.full(20000, 1),
+            "i": np.tile(period_i, 318)[:20000], "q": np.tile(period_q, 318)[:20000]}
+
+    # Lock on the right symbols, then on noise
+    count = np.arange(12000)
+    index_i = sent["i"][count + 1234].copy()
+    index_q = sent["q"][count + 1234].copy()
+    index_i[8000:] = rng.integers(0, 4, 4000)
+    labels = [list(qam.indices_to_bits(i, q, 1)) for i, q in zip(index_i, index_q)]
+    llr = [[-5 if bit else 5 for bit in row] for row in labels]
+    tdata = out.pack_tdata(llr)
+    lock = (count >= 2000).astype(np.int64)
+    tuser = out.pack_tuser(count, 1, lock, 0)
+    beats = list(zip(count, tdata, tuser))
+    verdict = judge.lock_verdict(sent, beats, window=2000)
+    report(f"periodic data: {verdict}")
+    assert verdict["first_lock"] == 2000
+    assert verdict["windows"] == 5
+    assert verdict["false_windows"] == 2
+
+
+# Ring-based frequency detector
+
+def grid_symbols(order, count, rng):
+    """Points of the order on the exact level grid, as the slicer expects them."""
+    levels = qam.num_levels(order)
+    index = rng.integers(0, levels, (2, count))
+    return (2 * index - levels + 1) * LEVEL_A[order]
+
+
+def test_fd_ring_table_by_search():
+    for order in ORDERS:
+        odd = range(1, qam.num_levels(order), 2)
+        energies = {}
+        for i in odd:
+            for j in odd:
+                energies.setdefault(i * i + j * j, set()).add((i, j))
+        rings = [i for i in odd if energies[2 * i * i] == {(i, i)}][:8]
+        report(f"order {order}: rings {rings}")
+        assert tuple(rings) == carrier.RING_LEVEL[order]
+        assert carrier.ring_energy(order) == [2 * i * i * LEVEL_A[order] ** 2 for i in rings]
+        assert all(0 < gain < 1 << 16 for gain in carrier.RING_GAIN[order])
+
+
+def test_fd_fourth_power_of_ring_points():
+    worst = 0.0
+    for order in ORDERS:
+        a = LEVEL_A[order]
+        for level, gain in zip(carrier.RING_LEVEL[order], carrier.RING_GAIN[order]):
+            for quadrant in range(4):
+                for theta in (-0.2, -0.01, 0.0, 0.004, 0.05, 0.3):
+                    point = level * a * (1 + 1j) * 1j ** quadrant * np.exp(1j * theta)
+                    z_re, z_im = int(round(point.real)), int(round(point.imag))
+                    angle = np.angle(z_re + 1j * z_im) - np.pi / 4 - quadrant * np.pi / 2
+                    modulus = abs(z_re + 1j * z_im) / (level * a * np.sqrt(2))
+                    expected = -(1 << 12) * modulus ** 4 * np.exp(4j * angle)
+                    w = carrier.fourth_power(z_re, z_im, gain)
+                    worst = max(worst, abs(complex(*w) - expected))
+    report(f"fourth power: worst error {worst:.1f} LSB of 4096")
+    assert worst < 16
+
+
+def test_fd_ring_window():
+    for order in ORDERS:
+        a2 = LEVEL_A[order] ** 2
+        rings = carrier.ring_energy(order)
+        for tol in (0, 1, 17, 64, 255):
+            window = (tol * a2) >> 6
+            assert window < 4 * a2
+            for ring, gain in zip(rings, carrier.RING_GAIN[order]):
+                for energy in (ring - window, ring, ring + window):
+                    assert carrier.ring_match(energy, order, tol) == (True, gain)
+                for energy in (ring - window - 1, ring + window + 1):
+                    assert carrier.ring_match(energy, order, tol) == (False, 0)
+
+
+def test_fd_pair_term_is_scaled_sine():
+    worst = 0.0
+    for k in range(1, 17):
+        for delta in np.linspace(-1.5, 1.5, 31):
+            base = 0.37 * k
+            w = (1 << 12) * np.exp(1j * (base + delta))
+            ref = (1 << 12) * np.exp(1j * base)
+            fd, clamped = carrier.pair_term(int(round(w.real)), int(round(w.imag)), int(round(ref.real)),
+                                            int(round(ref.imag)), k)
+            expected = -(1 << 16) * np.sin(delta) / k
+            worst = max(worst, abs(fd - expected) / (1 << 16))
+            assert not clamped
+    report(f"pair term: worst error {worst * 100:.2f} % of 2^16")
+    assert worst < 0.01
+    fd, clamped = carrier.pair_term(60000, -60000, -60000, -60000, 1)
+    assert clamped and fd == -(1 << 17)
+    fd, clamped = carrier.pair_term(60000, 60000, -60000, 60000, 1)
+    assert clamped and fd == (1 << 17) - 1
+
+
+def test_fd_age_reference_and_restart():
+    rng = np.random.default_rng(70)
+    y = grid_symbols(0, 60, rng)
+    mode = np.ones(60, int)
+    mode[20] = 0
+    cfg = {"carrier": {"loop_en": 0, "fd_span": 3, "fd_ring_tol": 8}, "slicer": {"order": 0}}
+    result = carrier.run(y[:1], y[1:], cfg, fd_mode=mode, restarts=[40], build="small")
+    age = result["age"][0]
+    assert result["hit"][0].sum() == 59
+    assert age[0] == 31 and np.all(age[1:20] == 1)
+    assert age[20] == 1 and age[21] == 31 and age[22] == 1
+    assert age[40] == 31 and age[41] == 1
+    assert np.all(result["fd"][0, [0, 21, 40]] == 0)
+    assert np.all(result["u"][0, mode == 1] == result["pe"][0, mode == 1])
+    assert result["u"][0, 20] == result["pd"][0, 20] and result["f"][0, 20] == 0
+
+    # Drop pairs beyond the span
+    sparse = y.copy()
+    sparse[:, np.arange(60) % 3 != 0] = 0
+    cfg["carrier"]["fd_span"] = 2
+    result = carrier.run(sparse[:1], sparse[1:], cfg, fd_mode=1, build="small")
+    assert np.all(result["age"][0, 3:][result["hit"][0, 3:]] == 3)
+    assert not result["fd"][0].any()
+    cfg["carrier"].update({"fd_span": 3, "freq_init": 200000})
+    result = carrier.run(sparse[:1], sparse[1:], cfg, fd_mode=1, build="small")
+    assert np.count_nonzero(result["fd"][0]) == 19
+
+
+def test_fd_entry_delay_and_restart_reload():
+    rng = np.random.default_rng(71)
+    y = grid_symbols(0, 200, rng)
+    cfg = {"carrier": {"loop_en": 1, "kp": (1, 2), "ki": (1, 8), "kf": (1, 0), "fd_span": 8, "fd_ring_tol": 32,
+                       "freq_init": 500}, "slicer": {"order": 0}}
+    base = carrier.run(y[:1], y[1:], cfg, fd_mode=1, build="small")
+    bumped = y.astype(complex)[0] + 1j * y[1]
+    bumped[80] *= np.exp(0.2j)
+    moved = carrier.run(np.rint(bumped.real)[None], np.rint(bumped.imag)[None], cfg, fd_mode=1, build="small")
+    differ = np.flatnonzero(base["phi"][0] != moved["phi"][0])
+    report(f"FD entry of symbol 80 first moves the phase of symbol {differ[0]}")
+    assert differ[0] == 86
+
+    # A restarted loop behaves like symbol 0 after reset
+    restarted = carrier.run(y[:1], y[1:], cfg, fd_mode=1, restarts=[120], build="small")
+    fresh = carrier.run(y[:1, 120:], y[1:, 120:], cfg, fd_mode=1, build="small")
+    for name in ("phi", "freq", "u", "f", "age", "z_re", "z_im"):
+        assert np.array_equal(restarted[name][0, 120:], fresh[name][0]), name
+    assert np.array_equal(restarted["phi"][0, :120], base["phi"][0, :120])
+
+
+@pytest.mark.parametrize("order", [0, 1, 3])
+@pytest.mark.parametrize("offset", [0.01, -0.01])
+def test_fd_pull_in_and_hand_off(order, offset):
+    rng = np.random.default_rng(72 + order)
+    count = 12000 if order < 3 else 16000
+    switch = count - 3000
+    points = grid_symbols(order, count, rng)
+    y = (points[0] + 1j * points[1]) * np.exp(2j * np.pi * offset * np.arange(count) + 0.7j)
+    y += (rng.standard_normal(count) + 1j * rng.standard_normal(count)) * 2048 * 10 ** (-45 / 20) / np.sqrt(2)
+    mode = (np.arange(count) < switch).astype(int)
+    cfg = {"carrier": {"loop_en": 1, "kp": (4, 1), "ki": (13, 9), "kf": (1, 2), "fd_span": 8, "fd_ring_tol": 128},
+           "slicer": {"order": order}}
+    result = carrier.run(np.rint(y.real)[None], np.rint(y.imag)[None], cfg, fd_mode=mode, build="small")
+    target = -offset * (1 << 24)
+    steps = np.diff(result["phi"][0, switch - 1001: switch]) % (1 << 24)
+    freq = np.where(steps >= 1 << 23, steps - (1 << 24), steps).mean()
+    z = result["z_re"][0] + 1j * result["z_im"][0]
+    d = result["d_re"][0] + 1j * result["d_im"][0]
+
+    # Compare the phase error of the last FD symbols and the first DD symbols
+    before = np.sqrt(np.mean(np.angle(z[switch - 1000: switch] / d[switch - 1000: switch]) ** 2))
+    after = np.sqrt(np.mean(np.angle(z[switch: switch + 200] / d[switch: switch + 200]) ** 2))
+    mer = mer_db(z[-1000:], d[-1000:])
+    report(f"order {order}, offset {offset:+.2%}: mean phase step {freq / target:.4f} of the offset, "
+           f"RMS phase error {before:.4f} rad before the hand-off, {after:.4f} after, DD MER {mer:.1f} dB")
+    assert abs(freq / target - 1) < 0.02
+    assert after < 1.5 * before + 0.005
+    assert mer > 35
+
+
+# Acquisition sequencer
+
+ACQ_TABLE = {0: (16773632, 4193408, 256, 0, 0), 1: (3359232, 839808, 1278, 2, 20972),
+             2: (798848, 199712, 5376, 12, 24966), 3: (197192, 49298, 21780, 56, 25906),
+             4: (48672, 12168, 88243, 240, 26138), 5: (12168, 3042, 352972, 992, 26195)}
+SHORT_TIMERS = {"seq_en": 1, "metric_win": 10, "t_settle": 100, "t_whiten": 200, "t_cma": 5000, "t_sag": 5000,
+                "t_dd": 5000, "t_holdoff": 300}
+
+
+def unit_taps():
+    taps = np.zeros((4, 64), complex)
+    taps[0, 32] = 1 << TAP_FRAC
+    taps[3, 32] = 1 << TAP_FRAC
+    return taps
+
+
+def state_changes(result):
+    states = result["state"]
+    return [(int(n), acq.STATE_NAMES[states[n]]) for n in np.flatnonzero(np.diff(states)) + 1]
+
+
+def test_acq_term_table():
+    for order, row in ACQ_TABLE.items():
+        table = acq.TERM_TABLE[order]
+        assert (table["G"], table["B"], table["RINV"], table["J"], table["X"]) == row
+
+
+@pytest.mark.parametrize("order", ORDERS)
+def test_acq_points_lie_on_the_ring_grid(order):
+    levels = qam.num_levels(order)
+    odd = np.arange(1, levels, 2)
+    a = LEVEL_A[order]
+    worst = 0
+    for i in odd:
+        for q in odd:
+            terms = acq.symbol_terms(complex(i * a, q * a), 0j, 0j, order)
+            worst = max(worst, terms["x_disp"])
+            assert not terms["sat"]
+    report(f"order {order}: largest dispersion term of a constellation point {worst}")
+    assert worst == 0
+
+
+def test_acq_terms_at_full_scale():
+    terms = acq.symbol_terms(complex(-32768, -32768), complex(32767, 32767), complex(-32768, -32768), 5)
+    assert terms["sat"] and terms["x_pow"] == 65535 and terms["x_mse"] == (1 << 24) - 1
+    assert terms["x_cr"] == -65536 and terms["x_ci"] == 0
+    terms = acq.symbol_terms(complex(32767, -32768), complex(-32768, -32768), 0j, 5)
+    assert terms["sat"] and terms["x_ci"] == 65535
+    terms = acq.symbol_terms(complex(2048, 0), complex(0, 2048), complex(3, -4), 0)
+    assert terms["x_pow"] == 8192 and terms["x_cr"] == 0 and terms["x_ci"] == -8192 and terms["x_mse"] == 25
+    assert not terms["sat"]
+
+
+def test_acq_butterfly_determinant():
+    singular, detail = acq.butterfly_singular(unit_taps(), 0x8000)
+    dc = detail["dc"]
+    report(f"unit taps: s {dc['s'][0]}, nH {dc['nH']}, nV {dc['nV']}, dd {dc['dd']}")
+    assert not singular and dc["s"][0] == 4096 and dc["nH"] == dc["nV"] == 256 and dc["dd"] == 256 ** 2
+    for source in (0, 1):
+        taps = np.rint(channel.single_source_taps(64, 32, source)).astype(complex)
+        singular, detail = acq.butterfly_singular(taps, 0x8000)
+        assert singular and detail["dc"]["dd"] == 0 and detail["quarter"]["dd"] == 0
+    mixed = unit_taps()
+    mixed[1, 32] = mixed[2, 32] = 0.9 * (1 << TAP_FRAC)
+    # Squared determinant 0.0361 against the squared row norms 3.2761 gives the ratio 0.011
+    assert acq.butterfly_singular(mixed, 0x8000)[0]
+    assert not acq.butterfly_singular(mixed, 0x100)[0]
+    full = np.full((4, 64), 32767 + 32767j)
+    assert acq.butterfly_singular(full, 0x8000)[1]["sat_rows"] == (True, True)
+
+
+def grid_stream(order, count, rng, npol=2):
+    levels = qam.num_levels(order)
+    index = rng.integers(0, levels, (2, npol, count))
+    return ((2 * index[0] - levels + 1) + 1j * (2 * index[1] - levels + 1)) * LEVEL_A[order]
+
+
+def test_acq_acquires_open_eye():
+    rng = np.random.default_rng(80)
+    y = grid_stream(1, 12000, rng)
+    cfg = {"acq": dict(SHORT_TIMERS), "slicer": {"order": 1}}
+    result = acq.run(y, y, np.zeros_like(y), unit_taps(), cfg)
+    changes = state_changes(result)
+    report(f"states {changes}")
+    names = [name for _, name in changes]
+    assert names == ["SETTLE", "WHITEN", "CMA", "SAG", "DD", "LOCKED"]
+    starts = dict((name, n) for n, name in changes)
+    assert starts["WHITEN"] - starts["SETTLE"] == 100 and starts["CMA"] - starts["WHITEN"] == 200
+
+    # Evaluate a window only when it lies inside the state, 32 steps after its last symbol
+    for name, following in (("CMA", "SAG"), ("SAG", "DD")):
+        step = starts[following] - 1
+        assert (step - acq.ACQ_DELAY) % 1024 == 1023
+        assert step - starts[name] + 1 >= 1024 + acq.ACQ_DELAY
+        assert step - starts[name] + 1 - 1024 < 1024 + acq.ACQ_DELAY
+    dwell = starts["LOCKED"] - starts["DD"]
+    assert 1024 + acq.ACQ_DELAY + 2 * 1024 <= dwell < 2 * 1024 + acq.ACQ_DELAY + 2 * 1024
+    assert list(np.flatnonzero(result["restart"])) == [starts["WHITEN"]]
+    assert result["restart_center"][starts["WHITEN"]] == 32 and result["restart_init"][starts["WHITEN"]] == 0
+    lock = result["lock"]
+    assert np.all(lock[starts["LOCKED"]:]) and not lock[: starts["LOCKED"]].any()
+    assert np.all(result["eq_mode"][starts["LOCKED"]:] == acq.EQ_DD) and result["track"][starts["LOCKED"]:].all()
+    assert np.all(result["eq_mode"][starts["CMA"]: starts["SAG"]] == acq.EQ_CMA)
+
+
+def test_acq_single_ring_restarts_to_the_bound():
+    rng = np.random.default_rng(81)
+    count = 40000
+    y = np.rint(2048 * np.exp(2j * np.pi * rng.random((2, count))))
+    cfg = {"acq": dict(SHORT_TIMERS, max_restarts=3), "slicer": {"order": 1}}
+    result = acq.run(y, y, np.full_like(y, 300 + 300j), unit_taps(), cfg)
+    restarts = np.flatnonzero(result["restart"])
+    fails = np.flatnonzero(result["acq_fail"])
+    report(f"restarts at {list(restarts)}, centres {list(result['restart_center'][restarts])}, fails {list(fails)}")
+    assert list(result["restart_center"][restarts][:4]) == [32, 28, 36, 24]
+    assert list(result["restarts"][restarts][:4]) == [0, 1, 2, 3]
+    assert fails.size >= 2 and result["state"][fails[0]] == acq.HOLDOFF
+    assert result["state"][fails[0] + 300] == acq.SETTLE and result["state"][fails[0] + 299] == acq.HOLDOFF
+    assert fails[0] - 1 <= acq.verdict_bound(cfg["acq"])
+    assert not result["lock"].any()
+
+
+def test_acq_line_capture():
+    count = 12000
+    tone = np.rint(2048 * np.exp(2j * np.pi * 0.05 * np.arange(count)))
+    y = np.array([tone, tone])
+    cfg = {"acq": dict(SHORT_TIMERS), "slicer": {"order": 2}}
+    result = acq.run(y, y, np.zeros_like(y), unit_taps(), cfg)
+    window = result["windows"][2]
+    report(f"tone: Cr {window['Cr']}, Ci {window['Ci']}, P {window['P']}, line {window['line']}")
+    assert all(window["line"])
+    restarts = np.flatnonzero(result["restart"])
+    assert restarts.size >= 2 and result["restart_center"][restarts[1]] == 28
+
+
+def test_acq_butterfly_restart_keeps_centre():
+    rng = np.random.default_rng(82)
+    y = grid_stream(1, 8000, rng)
+    taps = np.rint(channel.single_source_taps(64, 32, 1)).astype(complex)
+    cfg = {"acq": dict(SHORT_TIMERS), "slicer": {"order": 1}}
+    result = acq.run(y, y, np.zeros_like(y), taps, cfg)
+    restarts = np.flatnonzero(result["restart"])
+    report(f"restarts {list(restarts)}, init {list(result['restart_init'][restarts])}")
+    assert result["restart_init"][restarts[1]] == acq.INIT_AUTO and result["restart_center"][restarts[1]] == 32
+    assert result["state"][restarts[1]] == acq.CMA
+    assert acq.run(y, y, np.zeros_like(y), taps, cfg, build="large")["windows"][3]["singular"]
+
+
+def test_acq_loss_and_idle():
+    rng = np.random.default_rng(83)
+    count = 30000
+    y = grid_stream(1, count, rng)
+    e = np.zeros_like(y)
+    cfg = {"acq": dict(SHORT_TIMERS), "slicer": {"order": 1}}
+    locked = acq.run(y, y, e, unit_taps(), cfg)
+    first = int(np.flatnonzero(locked["lock"][:, 0])[0])
+
+    # Fade the V polarization alone, then both
+    e[1, first + 3000:] = 400 + 400j
+    e[0, first + 12000:] = 400 + 400j
+    result = acq.run(y, y, e, unit_taps(), cfg)
+    lock = result["lock"]
+    drop_v = int(np.flatnonzero(~lock[first:, 1])[0]) + first
+    drop_h = int(np.flatnonzero(~lock[first:, 0])[0]) + first
+    report(f"lock at {first}, V dropped at {drop_v}, H at {drop_h}, state then {acq.STATE_NAMES[result['state'][drop_h]]}")
+    assert lock[drop_v:drop_h, 0].all() and result["state"][drop_v] == acq.LOCKED
+    assert result["state"][drop_h] == acq.SETTLE
+    assert drop_v - (first + 3000) < 5 * 1024 and drop_h - (first + 12000) < 5 * 1024
+
+    # Idle mode sends LOCKED back to DD with the flags clear
+    idle = np.zeros(count, bool)
+    idle[first + 500] = True
+    result = acq.run(y, y, np.zeros_like(y), unit_taps(), cfg, idle=idle)
+    assert result["state"][first + 501] == acq.DD and not result["lock"][first + 501].any()
+    assert result["lock"][-1].all()
+
+
+def test_acq_pass_through_and_host_restart():
+    rng = np.random.default_rng(84)
+    y = grid_stream(0, 3000, rng)
+    cfg = {"acq": {"seq_en": 0}, "adapt": {"mode": acq.EQ_CMA, "center": 30, "init_mode": acq.INIT_AUTO},
+           "carrier": {"fd_en": 1}, "slicer": {"order": 0}}
+    actions = [("commit", 1000, {"adapt": {"mode": acq.EQ_DD}, "carrier": {"fd_en": 0}}), ("restart", 1500)]
+    result = acq.run(y, y, np.zeros_like(y), unit_taps(), cfg, actions=actions)
+    assert np.all(result["state"] == acq.IDLE) and not result["lock"].any()
+    assert np.all(result["eq_mode"][1:1000] == acq.EQ_CMA) and np.all(result["eq_mode"][1000:] == acq.EQ_DD)
+    assert np.all(result["fd_mode"][1:1000]) and not result["fd_mode"][1000:].any()
+    assert list(np.flatnonzero(result["restart"])) == [1500]
+    assert result["restart_center"][1500] == 30 and result["restart_init"][1500] == acq.INIT_AUTO
+
+
+@pytest.mark.parametrize("seed", range(6))
+def test_acq_verdict_bound_on_random_streams(seed):
+    rng = np.random.default_rng(90 + seed)
+    count = 60000
+    timers = {name: int(rng.integers(0, 3000)) for name in ("t_settle", "t_whiten", "t_cma", "t_sag", "t_dd",
+                                                              "t_holdoff")}
+    fields = dict(timers, seq_en=1, metric_win=int(rng.integers(5, 9)), max_restarts=int(rng.integers(0, 4)),
+                  lock_windows=int(rng.integers(0, 4)))
+
+    # Switch between an open eye, a fuzzy ring, a tone and a noisy eye every few thousand symbols
+    y = grid_stream(1, count, rng)
+    e = np.zeros_like(y)
+    for start in range(0, count, 4000):
+        kind = rng.integers(0, 4)
+        stop = start + 4000
+        if kind == 1:
+            y[:, start:stop] = np.rint(2048 * np.exp(2j * np.pi * rng.random((2, 4000))))
+        elif kind == 2:
+            y[:, start:stop] = np.rint(2048 * np.exp(2j * np.pi * 0.1 * np.arange(4000)))
+        elif kind == 3:
+            e[:, start:stop] = 500
+    cfg = {"acq": fields, "slicer": {"order": 1}}
+    result = acq.run(y, y, e, unit_taps(), cfg)
+    bound = acq.verdict_bound(fields)
+    states = result["state"]
+
+    # From every first slot of SETTLE, a step enters LOCKED or fails within the bound
+    starts = np.flatnonzero((states[1:] == acq.SETTLE) & (states[:-1] != acq.SETTLE)) + 1
+    verdicts = np.flatnonzero(((states[1:] == acq.LOCKED) & (states[:-1] != acq.LOCKED)) | result["acq_fail"][1:])
+    checked = 0
+    for start in starts:
+        later = verdicts[verdicts >= start]
+        if start + bound <= count:
+            assert later.size and later[0] <= start + bound - 1, f"no verdict within {bound} of slot {start}"
+            checked += 1
+    report(f"seed {seed}: bound {bound}, {len(starts)} attempts, {checked} checked, "
+           f"{int(result['acq_fail'].sum())} failures, {len(state_changes(result))} state changes")
+    assert checked >= 1
