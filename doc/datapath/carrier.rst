@@ -308,13 +308,20 @@ A change of mode takes effect at a symbol boundary:
 * The switch leaves ``integ`` and ``phi`` untouched.
 
 Both detectors have the same gain per radian and the same four lock points,
-because the ring points are decision points. After the FD loop has locked, the
-DD errors of the first symbols after the switch are therefore of the size of
-the steady jitter, and the switch causes no phase or frequency step above it.
-You should switch from FD to DD only after the FD loop has settled, which the
-sequencer judges from its metrics. Switching to FD from DD clears the
-detector's reference, so the first FD pair is formed from symbols that are both
-in FD mode.
+because the ring points are decision points, so the phase does not step at the
+switch. The frequency word carries the jitter of the pair difference, which is
+larger than that of the DD loop. When that jitter stops at the switch, the DD
+loop settles from wherever the word happened to be. To keep that move within
+the steady DD jitter, the hand-off follows this rule:
+
+1. Pull in with the acquisition gain (``kf`` of 1/8 for QPSK).
+2. Commit ``kf`` of 1/128 (mant 8, shift 10) at least 400 symbols before the
+   switch, so the integrator averages the pair difference down.
+3. Switch to DD.
+
+The unit test checks the rule on QPSK at +1 % and -1 % of the symbol rate.
+Switching to FD from DD clears the detector's reference, so the first FD pair
+is formed from symbols that are both in FD mode.
 
 Restart
 -------

@@ -13,7 +13,7 @@ sys.path.insert(0, str(simrun.ROOT / "dv" / "model"))
 
 from hd_model import carrier as carrier_model  # noqa: E402
 from hd_model import qam  # noqa: E402
-from hd_model.params import NLLR, get_build  # noqa: E402
+from hd_model.params import D_CAR, NLLR, get_build  # noqa: E402
 
 SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_clock_gate.sv", "rtl/hd_sincos_rom.sv", "rtl/hd_carrier_mul.sv",
            "rtl/hd_carrier_fd.sv", "rtl/hd_carrier_loop.sv", "rtl/hd_carrier.sv", "rtl/hd_slicer_mul.sv",
@@ -413,3 +413,154 @@ def test_carrier_error_clamp(build):
     report(f"[carrier] error clamp {build}: {flagged} of {want['sat_err'].size} errors clamp")
     assert 0 < flagged < want["sat_err"].size
     assert compare(f"{build} error clamp", seen, want, records) == 0
+
+
+# ---------------------------------------------------------------------------
+# Frequency detector
+
+# kf = 8/64, pairs up to 8 symbols apart, ring window 2 a^2
+ACQUIRE = dict(TRACK, kf=(8, 6), fd_span=8, fd_ring_tol=128)
+
+
+def offset_records(build, order, offsets, count, esn0, rng, reset_cfg, commits=None, fd_mode=None,
+                   restarts=()):
+    """Symbols of one order per polarization with a carrier offset in cycles per symbol."""
+    npol = get_build(build).npol
+    tx = np.stack([symbols(order, count, rng) for _ in range(npol)])
+    amplitude = np.sqrt(np.mean(np.abs(tx) ** 2) / 2) / 10 ** (esn0 / 20)
+    y_re, y_im = np.zeros((npol, count), np.int64), np.zeros((npol, count), np.int64)
+    for p in range(npol):
+        y_re[p], y_im[p] = impair(tx[p], 0.4 + 2 * np.pi * offsets[p] * np.arange(count), amplitude, rng)
+    records = make_records(y_re, y_im, reset_cfg, commits or {}, rng, fd_mode=fd_mode, restarts=restarts)
+    return tx, records
+
+
+def test_carrier_fd_pull_in_and_hand_off():
+    """QPSK at +1% and -1% of the symbol rate is pulled in by the detector and handed to DD.
+
+    The frequency gain is lowered 400 symbols before the switch, as the hand-off rule asks.
+    """
+    build = "large"
+    rng = np.random.default_rng(31)
+    count, settle, switch = 2600, 1100, 1500
+    offsets = (0.01, -0.01)
+    fd_mode = (np.arange(count) < switch).astype(np.int64)
+    reset_cfg = {"carrier": ACQUIRE, "slicer": {"order": 0, "llr_scale": SCALES}}
+    commits = {settle: {"carrier": dict(ACQUIRE, kf=(8, 10)), "slicer": reset_cfg["slicer"]}}
+    tx, records = offset_records(build, 0, offsets, count, 30.0, rng, reset_cfg, commits=commits,
+                                 fd_mode=fd_mode)
+    seen = simulate(build, "fd_pull_in", records)
+    want = expected(build, records, reset_cfg, commits, fd_mode=fd_mode, restarts=[])
+    failures = compare("fd pull-in", seen, want, records, detector=True)
+
+    for p, offset in enumerate(offsets):
+        target = -offset * PHASE_TURN
+        held = seen["freq"][p, settle - 300:settle]
+        report(f"[carrier] fd pull-in pol {p}: integrator {held.mean():.0f} +- {held.std():.0f} "
+               f"before the gain is lowered, target {target:.0f}")
+        assert abs(held.mean() - target) < 0.02 * abs(target)
+
+        # The ring phase error and the DD error share their lock points, so the hand-off has no step
+        err = phase_error(seen, tx[p], p)
+        err = np.convolve(np.angle(np.exp(4j * err)) / 4, np.ones(20) / 20, "valid")
+        steady = np.abs(err[count - 600:count - 20]).max()
+        handed = np.abs(err[switch:switch + 100]).max()
+        report(f"[carrier] fd hand-off pol {p}: 20-symbol mean phase error up to {handed:.4f} rad after the "
+               f"switch, up to {steady:.4f} rad in steady DD")
+        assert handed < 2 * steady
+
+        # Compare the integrator move across the switch with the same measure in steady DD tracking
+        trace = seen["freq"][p]
+
+        def move(at):
+            return abs(trace[at + D_CAR:at + D_CAR + 20].mean() - trace[at - 20:at].mean())
+
+        jump = move(switch)
+        jitter = max(move(at) for at in range(count - 500, count - D_CAR - 20))
+        report(f"[carrier] fd hand-off pol {p}: integrator moves {jump:.0f} across the switch, "
+               f"up to {jitter:.0f} in steady DD tracking")
+        assert jump <= jitter
+        settled = seen["freq"][p, count - 600:]
+        report(f"[carrier] fd hand-off pol {p}: DD integrator {settled.mean():.0f} +- {settled.std():.0f}")
+        assert abs(settled.mean() - target) < 0.01 * abs(target)
+    assert failures == 0
+
+
+@pytest.mark.parametrize("order", [0, 1, 2, 3, 4, 5])
+def test_carrier_fd_every_order(order):
+    """At every order the pair difference pulls towards +1% and -1% offsets, bit-exact with the model."""
+    build = "large"
+    rng = np.random.default_rng(37 + order)
+    offsets = (0.01, -0.01)
+    count, esn0, cfg = 3000, 50.0, ACQUIRE
+    if order >= 3:
+        count = 8000
+    if order == 5:
+        # Few 4096-QAM points lie on clean rings, so widen the window and the span and run longer
+        count, esn0, cfg = 20000, 60.0, dict(ACQUIRE, fd_ring_tol=255, fd_span=12)
+    reset_cfg = {"carrier": cfg, "slicer": {"order": order, "llr_scale": SCALES}}
+    tx, records = offset_records(build, order, offsets, count, esn0, rng, reset_cfg,
+                                 fd_mode=np.ones(count, np.int64))
+    seen = simulate(build, f"fd_order_{order}", records)
+    want = expected(build, records, reset_cfg, {}, fd_mode=np.ones(count, np.int64), restarts=[])
+    failures = compare(f"fd order {order}", seen, want, records, detector=True)
+    for p, offset in enumerate(offsets):
+        pairs = seen["f"][p] != 0
+        report(f"[carrier] fd order {order} pol {p}: {int(want['hit'][p].sum())} ring symbols, "
+               f"{int(pairs.sum())} pairs, mean pair term {seen['f'][p][pairs].mean():.0f}, "
+               f"integrator {seen['freq'][p, -1]} for {-offset * PHASE_TURN:.0f}")
+        assert pairs.sum() >= 3
+        assert np.sign(seen["f"][p][pairs][:3].sum()) == -np.sign(offset)
+    assert failures == 0
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_carrier_fd_modes_restarts_commits(build):
+    """Mode switches, restarts and commits of the detector settings at tagged symbols."""
+    rng = np.random.default_rng(41)
+    npol = get_build(build).npol
+    count = 2400
+    offsets = (0.004, -0.007)[:npol]
+    fd_mode = np.ones(count, np.int64)
+    fd_mode[500:540] = 0
+    fd_mode[700] = 0
+    fd_mode[1100:1400] = 0
+    fd_mode[1401::97] = 0
+    restarts = [300, 301, 900, 903, 1250, 1800, 1805]
+    slicer16 = {"order": 1, "llr_scale": SCALES}
+    reset_cfg = {"carrier": ACQUIRE, "slicer": slicer16}
+    commits = {
+        400: {"carrier": dict(ACQUIRE, fd_span=3, fd_ring_tol=255, kf=(15, 7)), "slicer": slicer16},
+        903: {"carrier": dict(ACQUIRE, fd_span=40, fd_ring_tol=20), "slicer": {"order": 2, "llr_scale": SCALES}},
+        1600: {"carrier": dict(ACQUIRE, fd_span=0, freq_init=-2000), "slicer": slicer16},
+        2000: {"carrier": dict(ACQUIRE, freeze=1), "slicer": {"order": 7, "llr_scale": SCALES}},
+    }
+    tx, records = offset_records(build, 1, offsets, count, 25.0, rng, reset_cfg, commits=commits,
+                                 fd_mode=fd_mode, restarts=restarts)
+    seen = simulate(build, "fd_modes", records)
+    want = expected(build, records, reset_cfg, commits, fd_mode=fd_mode, restarts=restarts)
+    for r in restarts:
+        report(f"[carrier] restart at {r}: integrator {want['freq'][0, r]}, phase {want['phase'][0, r]}")
+    pairs_after_span0 = int(np.count_nonzero(want["f"][:, 1600:2000]))
+    report(f"[carrier] fd modes {build}: {int(np.count_nonzero(want['f']))} pairs, none expected with "
+           f"span 0 ({pairs_after_span0})")
+    assert pairs_after_span0 == 0
+    assert compare(f"fd modes {build}", seen, want, records, detector=True) == 0
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_carrier_fd_clamp(build):
+    """Symbols far above their ring in a wide window clamp the pair term and are flagged."""
+    rng = np.random.default_rng(43)
+    npol = get_build(build).npol
+    count = 1500
+    cfg = dict(ACQUIRE, loop_en=0, fd_span=1, fd_ring_tol=255)
+    reset_cfg = {"carrier": cfg, "slicer": {"order": 0, "llr_scale": SCALES}}
+    tx, records = offset_records(build, 0, (0.0, 0.0)[:npol], count, 2.0, rng, reset_cfg,
+                                 fd_mode=np.ones(count, np.int64))
+    seen = simulate(build, "fd_clamp", records)
+    want = expected(build, records, reset_cfg, {}, fd_mode=np.ones(count, np.int64), restarts=[])
+    flagged = int(want["sat_fd"].sum())
+    report(f"[carrier] fd clamp {build}: {flagged} of {int(np.count_nonzero(want['f']))} pair terms clamp")
+    assert flagged > 0
+    assert compare(f"fd clamp {build}", seen, want, records, detector=True) == 0
