@@ -3,6 +3,7 @@
 rtl/hd_pkg.sv
 rtl/hd_clock_gate.sv
 rtl/hd_ram_sp.sv
+rtl/hd_pipe.sv
 rtl/hd_regs_shadow.sv
 rtl/hd_regs_sat.sv
 rtl/hd_regs.sv
@@ -27,6 +28,7 @@ rtl/hd_carrier_loop.sv
 rtl/hd_carrier.sv
 rtl/hd_slicer_mul.sv
 rtl/hd_slicer_axis.sv
+rtl/hd_slicer_llr.sv
 rtl/hd_slicer.sv
 rtl/hd_out.sv
 rtl/hd_top.sv
