@@ -35,13 +35,14 @@ module hd_carrier
 );
 
   localparam int ROT_STAGES = 10;
-  localparam int DEC_STAGES = 3;
+  localparam int DEC_STAGES = 5;
+  localparam int ERR_STAGE = 4;
   localparam int LOOP_STAGE = 3;
   localparam int STORE_STAGE = 7;
   localparam int SLOT_CYCLES = 4;
   localparam int PIPE_STAGES = CAR_FD_PUSH;
-  localparam int WIDTH_STAGE = 8;
-  localparam int AGE_STAGE = 14;
+  localparam int WIDTH_STAGE = 6;
+  localparam int AGE_STAGE = 13;
   localparam int SLOT_DEPTH = 8;
   localparam int SLOT_PTR_W = $clog2(SLOT_DEPTH);
   localparam int SPAN_W = 5;
@@ -171,12 +172,12 @@ module hd_carrier
   logic [PIPE_STAGES:1] mode_r;
   logic [PIPE_STAGES-1:0] mode;
   logic [AGE_STAGE:1] restart_r;
-  logic [DEC_STAGES:1] dec_valid_r;
+  logic [DEC_STAGES-1:1] dec_valid_r;
   logic [DEC_STAGES-1:0] dec_valid;
 
   assign pipe_valid = {pipe_valid_r[PIPE_STAGES-1:1], i_valid};
   assign mode = {mode_r[PIPE_STAGES-1:1], mode_0};
-  assign dec_valid = {dec_valid_r[DEC_STAGES-1:1], i_dec_valid};
+  assign dec_valid = {dec_valid_r, i_dec_valid};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -188,17 +189,24 @@ module hd_carrier
       pipe_valid_r <= pipe_valid;
       mode_r <= mode & pipe_valid;
       restart_r <= {restart_r[AGE_STAGE-1:1], restart_0} & pipe_valid[AGE_STAGE-1:0];
-      dec_valid_r <= dec_valid;
+      dec_valid_r <= dec_valid[DEC_STAGES-2:0];
     end
   end
 
-  // Clock gates
+  // Clock gates and stage selects of the shared multipliers
   logic [ROT_STAGES:1] clk_rot;
   logic [DEC_STAGES:1] clk_dec;
   logic [PIPE_STAGES:CAR_FD_EN] clk_fd;
+  logic [PIPE_STAGES:0] fd_valid;
   logic clk_age;
   logic clk_queue;
   logic clk_store;
+  logic clk_rot_first;
+  logic clk_rot_second;
+  logic clk_err_first;
+  logic clk_err_second;
+  logic clk_ref_first;
+  logic clk_ref_second;
   logic queue_pop;
   logic queue_push;
   logic store_push;
@@ -208,30 +216,13 @@ module hd_carrier
   assign queue_push = pipe_valid_r[PIPE_STAGES];
   assign store_push = pipe_valid_r[STORE_STAGE];
   assign store_pop  = i_dec_valid;
-
-  for (genvar s = 1; s <= ROT_STAGES; s++) begin : g_gate_rot
-    hd_clock_gate u_gate (
-        .i_clk    (i_clk),
-        .i_en     ((i_en & pipe_valid[s-1]) | ~i_rst_n),
-        .i_test_en(i_test_en),
-        .o_clk    (clk_rot[s])
-    );
-  end
-
-  for (genvar s = 1; s <= DEC_STAGES; s++) begin : g_gate_dec
-    hd_clock_gate u_gate (
-        .i_clk    (i_clk),
-        .i_en     ((i_en & dec_valid[s-1]) | ~i_rst_n),
-        .i_test_en(i_test_en),
-        .o_clk    (clk_dec[s])
-    );
-  end
+  assign fd_valid   = {pipe_valid_r & mode_r, i_valid & mode_0};
 
   // Frequency detector stages run only for symbols in FD mode
   for (genvar s = CAR_FD_EN; s <= PIPE_STAGES; s++) begin : g_gate_fd
     hd_clock_gate u_gate (
         .i_clk    (i_clk),
-        .i_en     ((i_en & pipe_valid[s-1] & mode[s-1]) | ~i_rst_n),
+        .i_en     ((i_en & fd_valid[s-1]) | ~i_rst_n),
         .i_test_en(i_test_en),
         .o_clk    (clk_fd[s])
     );
@@ -242,6 +233,51 @@ module hd_carrier
       .i_en     ((i_en & pipe_valid[AGE_STAGE]) | ~i_rst_n),
       .i_test_en(i_test_en),
       .o_clk    (clk_age)
+  );
+
+  // Rotator products: squares in cycle 4 for FD symbols, rotation in cycles 6 and 7
+  hd_clock_gate u_gate_rot_first (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & (fd_valid[4] | pipe_valid[6] | pipe_valid[7])) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_rot_first)
+  );
+
+  hd_clock_gate u_gate_rot_second (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & (fd_valid[5] | pipe_valid[7] | pipe_valid[8])) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_rot_second)
+  );
+
+  // Error products: derotation in cycles 0 and 1, DD detector in cycle 2
+  hd_clock_gate u_gate_err_first (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & (dec_valid[0] | dec_valid[1] | dec_valid[2])) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_err_first)
+  );
+
+  hd_clock_gate u_gate_err_second (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & (dec_valid[1] | dec_valid[2] | dec_valid[3])) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_err_second)
+  );
+
+  // Reference scaling, one part in cycle 13 and one in cycle 14
+  hd_clock_gate u_gate_ref_first (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & (fd_valid[13] | fd_valid[14])) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_ref_first)
+  );
+
+  hd_clock_gate u_gate_ref_second (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & (fd_valid[14] | fd_valid[15])) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_ref_second)
   );
 
   hd_clock_gate u_gate_queue (
@@ -258,83 +294,104 @@ module hd_carrier
       .o_clk    (clk_store)
   );
 
-  // Meta travels with the symbol
-  meta_t [ROT_STAGES:1] rot_meta_all;
-  meta_t [DEC_STAGES:1] dec_meta_all;
+  // Meta travels with the symbol, and its chains gate the rotator and error stages
+  logic [ROT_STAGES:1] rot_valid_r;
+  logic [ERR_STAGE:1] err_valid_r;
+  logic [ROT_STAGES:1][$bits(meta_t)-1:0] rot_meta_all;
+  logic [ERR_STAGE:1][$bits(meta_t)-1:0] err_meta_all;
+  logic [ERR_STAGE:1] clk_err;
+  logic clk_hold;
 
-  for (genvar s = 1; s <= ROT_STAGES; s++) begin : g_rot_meta
-    meta_t meta_r;
-    if (s == 1) begin : g_first
-      always_ff @(posedge clk_rot[s]) begin
-        meta_r <= i_meta;
-      end
-    end else begin : g_next
-      always_ff @(posedge clk_rot[s]) begin
-        meta_r <= g_rot_meta[s-1].meta_r;
-      end
-    end
-    assign rot_meta_all[s] = meta_r;
-  end
+  hd_pipe #(
+      .WIDTH ($bits(meta_t)),
+      .STAGES(ROT_STAGES)
+  ) u_rot_pipe (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_en     (i_en),
+      .i_valid  (i_valid),
+      .i_data   (i_meta),
+      .o_valid  (rot_valid_r),
+      .o_data   (rot_meta_all),
+      .o_clk    (clk_rot)
+  );
 
-  for (genvar s = 1; s <= DEC_STAGES; s++) begin : g_dec_meta
-    meta_t meta_r;
-    if (s == 1) begin : g_first
-      always_ff @(posedge clk_dec[s]) begin
-        meta_r <= i_dec_meta;
-      end
-    end else begin : g_next
-      always_ff @(posedge clk_dec[s]) begin
-        meta_r <= g_dec_meta[s-1].meta_r;
-      end
-    end
-    assign dec_meta_all[s] = meta_r;
-  end
+  hd_pipe #(
+      .WIDTH ($bits(meta_t)),
+      .STAGES(ERR_STAGE)
+  ) u_err_pipe (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_en     (i_en),
+      .i_valid  (i_dec_valid),
+      .i_data   (i_dec_meta),
+      .o_valid  (err_valid_r),
+      .o_data   (err_meta_all),
+      .o_clk    (clk_err)
+  );
 
-  // Detector settings travel with the symbol to the ring selection and the pair decision
-  order_t [AGE_STAGE:1] order_all;
-  logic [AGE_STAGE:1][7:0] tol_all;
-  logic [AGE_STAGE:1][SPAN_W-1:0] span_all;
-  logic [SPAN_W-1:0] span_0;
+  hd_clock_gate u_gate_hold (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & dec_valid[DEC_STAGES-1]) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_hold)
+  );
 
-  assign span_0 = (fd_span_sel > 8'(CAR_FD_SPAN_MAX)) ? SPAN_W'(CAR_FD_SPAN_MAX) : SPAN_W'(fd_span_sel);
+  assign clk_dec = {clk_hold, clk_err};
 
-  for (genvar s = 1; s <= AGE_STAGE; s++) begin : g_fd_cfg
-    order_t order_stage_r;
-    logic [7:0] tol_stage_r;
-    logic [SPAN_W-1:0] span_stage_r;
-    logic clk_stage;
+  // Detector settings travel with FD symbols to the ring selection and the pair decision
+  typedef struct packed {
+    order_t order;
+    logic [7:0] tol;
+    logic [SPAN_W-1:0] span;
+  } fd_cfg_t;
 
-    // Share the frequency detector clock once it exists, the rotator clock before
-    if (s >= CAR_FD_EN) begin : g_fd_clock
-      assign clk_stage = clk_fd[s];
-    end else begin : g_rot_clock
-      assign clk_stage = clk_rot[s];
-    end
+  fd_cfg_t fd_cfg_in;
+  logic [AGE_STAGE:1] fd_cfg_valid_r;
+  logic [AGE_STAGE:1][$bits(fd_cfg_t)-1:0] fd_cfg_all;
+  logic [AGE_STAGE:1] clk_fd_cfg;
+  fd_cfg_t fd_cfg_width;
+  fd_cfg_t fd_cfg_ring;
+  fd_cfg_t fd_cfg_age;
 
-    if (s == 1) begin : g_first
-      always_ff @(posedge clk_stage) begin
-        order_stage_r <= (order_sel > order_t'(MAX_ORDER_CODE)) ? order_t'(MAX_ORDER_CODE) : order_sel;
-        tol_stage_r <= fd_ring_tol_sel;
-        span_stage_r <= span_0;
-      end
-    end else begin : g_next
-      always_ff @(posedge clk_stage) begin
-        order_stage_r <= g_fd_cfg[s-1].order_stage_r;
-        tol_stage_r   <= g_fd_cfg[s-1].tol_stage_r;
-        span_stage_r  <= g_fd_cfg[s-1].span_stage_r;
-      end
-    end
-    assign order_all[s] = order_stage_r;
-    assign tol_all[s]   = tol_stage_r;
-    assign span_all[s]  = span_stage_r;
-  end
+  assign fd_cfg_in.order = (order_sel > order_t'(MAX_ORDER_CODE)) ? order_t'(MAX_ORDER_CODE) : order_sel;
+  assign fd_cfg_in.tol = fd_ring_tol_sel;
+  assign fd_cfg_in.span = (fd_span_sel > 8'(CAR_FD_SPAN_MAX)) ? SPAN_W'(CAR_FD_SPAN_MAX)
+      : SPAN_W'(fd_span_sel);
+
+  hd_pipe #(
+      .WIDTH ($bits(fd_cfg_t)),
+      .STAGES(AGE_STAGE)
+  ) u_fd_cfg_pipe (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_en     (i_en),
+      .i_valid  (fd_valid[0]),
+      .i_data   (fd_cfg_in),
+      .o_valid  (fd_cfg_valid_r),
+      .o_data   (fd_cfg_all),
+      .o_clk    (clk_fd_cfg)
+  );
+
+  assign fd_cfg_width = fd_cfg_t'(fd_cfg_all[WIDTH_STAGE]);
+  assign fd_cfg_ring  = fd_cfg_t'(fd_cfg_all[WIDTH_STAGE+1]);
+  assign fd_cfg_age   = fd_cfg_t'(fd_cfg_all[AGE_STAGE]);
+
+  // Each stage reads only the settings it needs, and the detector stages have their own gates
+  logic unused_fd;
+
+  assign unused_fd = ^{fd_cfg_valid_r, clk_fd_cfg, fd_cfg_width.span, fd_cfg_ring.tol, fd_cfg_ring.span,
+                       fd_cfg_age.order, fd_cfg_age.tol, fd_valid[PIPE_STAGES], fd_valid[3:1]};
 
   // Ring tolerance in energy units of the order
   logic [CAR_RING_W_W-1:0] ring_width_r;
   logic [CAR_RING_W_W+5:0] ring_width_full;
 
-  assign ring_width_full = (CAR_RING_W_W + 6)'(tol_all[WIDTH_STAGE])
-      * (CAR_RING_W_W + 6)'(LEVEL_A[order_all[WIDTH_STAGE]] * LEVEL_A[order_all[WIDTH_STAGE]]);
+  assign ring_width_full = (CAR_RING_W_W + 6)'(fd_cfg_width.tol)
+      * (CAR_RING_W_W + 6)'(LEVEL_A[fd_cfg_width.order] * LEVEL_A[fd_cfg_width.order]);
 
   always_ff @(posedge clk_fd[WIDTH_STAGE+1]) begin
     ring_width_r <= CAR_RING_W_W'(ring_width_full >> 6);
@@ -357,9 +414,20 @@ module hd_carrier
         .i_clk_rot       (clk_rot),
         .i_clk_dec       (clk_dec),
         .i_clk_fd        (clk_fd),
+        .i_clk_ref_first (clk_ref_first),
+        .i_clk_ref_second(clk_ref_second),
         .i_clk_age       (clk_age),
+        .i_clk_rot_first (clk_rot_first),
+        .i_clk_rot_second(clk_rot_second),
+        .i_clk_err_first (clk_err_first),
+        .i_clk_err_second(clk_err_second),
         .i_clk_queue     (clk_queue),
         .i_clk_store     (clk_store),
+        .i_rot_direct    (pipe_valid[6]),
+        .i_rot_mirror    (pipe_valid[7]),
+        .i_err_mirror    (dec_valid[1]),
+        .i_err_detect    (dec_valid[2]),
+        .i_ref_second    (pipe_valid[14]),
         .i_pop           (queue_pop),
         .i_push          (queue_push),
         .i_store_push    (store_push),
@@ -374,9 +442,9 @@ module hd_carrier
         .i_kf            (kf_sel),
         .i_freq_init     (freq_init_r),
         .i_freq_reset    (i_cfg.freq_init),
-        .i_fd_order      (order_all[WIDTH_STAGE+1]),
+        .i_fd_order      (fd_cfg_ring.order),
         .i_fd_ring_width (ring_width_r),
-        .i_fd_span       (span_all[AGE_STAGE]),
+        .i_fd_span       (fd_cfg_age.span),
         .i_fd_mode_age   (mode_r[AGE_STAGE]),
         .i_fd_restart_age(restart_r[AGE_STAGE]),
         .i_push_mode     (mode_r[PIPE_STAGES]),
@@ -403,13 +471,13 @@ module hd_carrier
     end
   end
 
-  assign o_valid = pipe_valid_r[ROT_STAGES];
-  assign o_meta = rot_meta_all[ROT_STAGES];
-  assign o_err_valid = dec_valid_r[DEC_STAGES];
-  assign o_err_meta = dec_meta_all[DEC_STAGES];
+  assign o_valid = rot_valid_r[ROT_STAGES];
+  assign o_meta = meta_t'(rot_meta_all[ROT_STAGES]);
+  assign o_err_valid = err_valid_r[ERR_STAGE];
+  assign o_err_meta = meta_t'(err_meta_all[ERR_STAGE]);
   assign o_sat_rot = sat_rot & {NPOL{pipe_valid_r[ROT_STAGES]}};
   assign o_sat_loop = sat_loop & {NPOL{pipe_valid_r[LOOP_STAGE]}};
-  assign o_sat_err = sat_err & {NPOL{dec_valid_r[DEC_STAGES]}};
+  assign o_sat_err = sat_err & {NPOL{err_valid_r[ERR_STAGE]}};
   assign o_sat_fd = sat_fd & {NPOL{pipe_valid_r[PIPE_STAGES] & mode_r[PIPE_STAGES]}};
 
 `ifndef SYNTHESIS

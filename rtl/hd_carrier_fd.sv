@@ -5,8 +5,11 @@ module hd_carrier_fd
 (
     input  logic                                i_rst_n,
     input  logic        [CAR_FD_PUSH:CAR_FD_EN] i_clk_fd,
+    input  logic                                i_clk_ref_first,
+    input  logic                                i_clk_ref_second,
     input  logic                                i_clk_age,
-    input  cplx_t                               i_y,
+    input  logic                                i_ref_second,
+    input  logic        [          2*SMP_W-1:0] i_energy,
     input  cplx_t                               i_z,
     input  order_t                              i_order,
     input  logic        [     CAR_RING_W_W-1:0] i_ring_width,
@@ -31,63 +34,48 @@ module hd_carrier_fd
   localparam longint FD_MAX = (64'sd1 <<< (CAR_FD_W - 1)) - 64'sd1;
   localparam longint FD_MIN = -(64'sd1 <<< (CAR_FD_W - 1));
 
-  // Stages 7 and 8: squares of the rotator input
-  logic signed [ENERGY_W-1:0] square_re_r8;
-  logic signed [ENERGY_W-1:0] square_im_r8;
+  // The energy register of the rotator takes the first clock
+  logic unused_clock;
 
-  hd_carrier_mul #(
-      .A_W (SMP_W),
-      .B_W (SMP_W),
-      .LO_W(8)
-  ) u_mul_square_re (
-      .i_clk_first (i_clk_fd[7]),
-      .i_clk_second(i_clk_fd[8]),
-      .i_a         (i_y.re),
-      .i_b         (i_y.re),
-      .o_p         (square_re_r8)
-  );
+  assign unused_clock = i_clk_fd[CAR_FD_EN];
 
-  hd_carrier_mul #(
-      .A_W (SMP_W),
-      .B_W (SMP_W),
-      .LO_W(8)
-  ) u_mul_square_im (
-      .i_clk_first (i_clk_fd[7]),
-      .i_clk_second(i_clk_fd[8]),
-      .i_a         (i_y.im),
-      .i_b         (i_y.im),
-      .o_p         (square_im_r8)
-  );
-
-  // Stage 9: energy
-  logic [ENERGY_W-1:0] energy_r9;
-
-  always_ff @(posedge i_clk_fd[9]) begin
-    energy_r9 <= ENERGY_W'(square_re_r8) + ENERGY_W'(square_im_r8);
-  end
-
-  // Stage 10: ring selection
-  logic [CAR_NRING-1:0] ring_hit_9;
-  logic [CAR_RING_GAIN_W-1:0] gain_9;
+  // Cycle 7: ring selection
+  logic [CAR_NRING-1:0] ring_hit_7;
+  logic [CAR_RING_GAIN_W-1:0] gain_7;
+  logic [CAR_RING_GAIN_W-1:0] gain_r8;
+  logic [CAR_RING_GAIN_W-1:0] gain_r9;
   logic [CAR_RING_GAIN_W-1:0] gain_r10;
+  logic hit_r8;
+  logic hit_r9;
   logic hit_r10;
 
   always_comb begin
-    gain_9 = '0;
+    gain_7 = '0;
     for (int j = 0; j < CAR_NRING; j++) begin
       logic signed [ENERGY_W+1:0] distance;
-      distance = $signed({2'b00, energy_r9}) - (ENERGY_W + 2)'(car_ring_energy(i_order, 3'(j)));
-      ring_hit_9[j] = car_ring_level(i_order, 3'(j)) != 0 && distance <= $signed(
+      distance = $signed({2'b00, i_energy}) - (ENERGY_W + 2)'(car_ring_energy(i_order, 3'(j)));
+      ring_hit_7[j] = car_ring_level(i_order, 3'(j)) != 0 && distance <= $signed(
           (ENERGY_W + 2)'(i_ring_width)) && distance >= -$signed((ENERGY_W + 2)'(i_ring_width));
-      if (ring_hit_9[j]) begin
-        gain_9 = CAR_RING_GAIN_W'(car_ring_gain(i_order, 3'(j)));
+      if (ring_hit_7[j]) begin
+        gain_7 = CAR_RING_GAIN_W'(car_ring_gain(i_order, 3'(j)));
       end
     end
   end
 
+  // Hold the gain until the rotated symbol arrives
+  always_ff @(posedge i_clk_fd[8]) begin
+    gain_r8 <= gain_7;
+    hit_r8  <= |ring_hit_7;
+  end
+
+  always_ff @(posedge i_clk_fd[9]) begin
+    gain_r9 <= gain_r8;
+    hit_r9  <= hit_r8;
+  end
+
   always_ff @(posedge i_clk_fd[10]) begin
-    gain_r10 <= gain_9;
-    hit_r10  <= |ring_hit_9;
+    gain_r10 <= gain_r9;
+    hit_r10  <= hit_r9;
   end
 
   // Stages 11 and 12: scale to the ring
@@ -210,17 +198,16 @@ module hd_carrier_fd
   always_ff @(posedge i_clk_fd[15]) hit_r15 <= hit_r14;
   always_ff @(posedge i_clk_fd[16]) hit_r16 <= hit_r15;
 
-  // Stage 14: age of the reference and pair decision
+  // Cycle 13: age of the reference and pair decision
   logic [AGE_W-1:0] age_r;
-  logic [AGE_W-1:0] age_14;
-  logic hit_14;
-  logic pair_14;
-  logic [RECIP_W-1:0] recip_14;
+  logic [AGE_W-1:0] age_13;
+  logic [AGE_W-1:0] age_r14;
+  logic hit_13;
+  logic pair_13;
 
-  assign hit_14   = i_mode & hit_r14;
-  assign age_14   = i_restart ? AGE_NONE : age_r;
-  assign pair_14  = hit_14 && age_14 <= i_span;
-  assign recip_14 = RECIP_W'(car_fd_recip(age_14));
+  assign hit_13  = i_mode & hit_r13;
+  assign age_13  = i_restart ? AGE_NONE : age_r;
+  assign pair_13 = hit_13 && age_13 <= i_span;
 
   // Every symbol ages the reference, and a symbol in DD mode drops it
   always_ff @(posedge i_clk_age) begin
@@ -228,51 +215,47 @@ module hd_carrier_fd
       age_r <= AGE_NONE;
     end else if (!i_mode) begin
       age_r <= AGE_NONE;
-    end else if (hit_14) begin
+    end else if (hit_13) begin
       age_r <= AGE_W'(1);
-    end else if (age_14 != AGE_NONE) begin
-      age_r <= age_14 + 1'b1;
+    end else if (age_13 != AGE_NONE) begin
+      age_r <= age_13 + 1'b1;
     end else begin
       age_r <= AGE_NONE;
     end
   end
 
-  // Stages 15 and 16: reference divided by its age
+  always_ff @(posedge i_clk_fd[14]) age_r14 <= age_13;
+
+  // Cycles 13 and 14: reference divided by its age, one part per cycle
   logic signed [W_W-1:0] ref_re_r;
   logic signed [W_W-1:0] ref_im_r;
+  logic signed [W_W-1:0] ref_part;
+  logic [RECIP_W-1:0] recip;
+  logic signed [W_W+RECIP_W-1:0] b_prod;
   logic signed [W_W+RECIP_W-1:0] b_re_prod_r16;
-  logic signed [W_W+RECIP_W-1:0] b_im_prod_r16;
   logic signed [W_W-1:0] b_re_16;
   logic signed [W_W-1:0] b_im_16;
 
-  hd_carrier_mul #(
-      .A_W (W_W),
-      .B_W (RECIP_W),
-      .LO_W(7),
-      .RND (1 << 11)
-  ) u_mul_b_re (
-      .i_clk_first (i_clk_fd[15]),
-      .i_clk_second(i_clk_fd[16]),
-      .i_a         (ref_re_r),
-      .i_b         ($signed(recip_14)),
-      .o_p         (b_re_prod_r16)
-  );
+  assign ref_part = i_ref_second ? ref_im_r : ref_re_r;
+  assign recip = RECIP_W'(car_fd_recip(i_ref_second ? age_r14 : age_13));
 
   hd_carrier_mul #(
       .A_W (W_W),
       .B_W (RECIP_W),
       .LO_W(7),
       .RND (1 << 11)
-  ) u_mul_b_im (
-      .i_clk_first (i_clk_fd[15]),
-      .i_clk_second(i_clk_fd[16]),
-      .i_a         (ref_im_r),
-      .i_b         ($signed(recip_14)),
-      .o_p         (b_im_prod_r16)
+  ) u_mul_b (
+      .i_clk_first (i_clk_ref_first),
+      .i_clk_second(i_clk_ref_second),
+      .i_a         (ref_part),
+      .i_b         ($signed(recip)),
+      .o_p         (b_prod)
   );
+
+  always_ff @(posedge i_clk_fd[16]) b_re_prod_r16 <= b_prod;
 
   assign b_re_16 = W_W'(b_re_prod_r16 >>> 12);
-  assign b_im_16 = W_W'(b_im_prod_r16 >>> 12);
+  assign b_im_16 = W_W'(b_prod >>> 12);
 
   // Keep a qualifying symbol as the next reference
   always_ff @(posedge i_clk_fd[17]) begin
@@ -339,6 +322,7 @@ module hd_carrier_fd
   end
 
   // Pair flag and phase error to the push
+  logic pair_r14;
   logic pair_r15;
   logic pair_r16;
   logic pair_r17;
@@ -349,7 +333,8 @@ module hd_carrier_fd
   logic signed [CAR_PE_W-1:0] pe_r19;
   logic signed [CAR_PE_W-1:0] pe_r20;
 
-  always_ff @(posedge i_clk_fd[15]) pair_r15 <= pair_14;
+  always_ff @(posedge i_clk_fd[14]) pair_r14 <= pair_13;
+  always_ff @(posedge i_clk_fd[15]) pair_r15 <= pair_r14;
   always_ff @(posedge i_clk_fd[16]) pair_r16 <= pair_r15;
   always_ff @(posedge i_clk_fd[17]) begin
     pair_r17 <= pair_r16;
@@ -406,7 +391,7 @@ module hd_carrier_fd
   else $error("hd_carrier_fd: reference age zero");
 
   assert property (@(posedge i_clk_age) disable iff (!i_rst_n)
-    pair_14 |-> (age_14 >= AGE_W'(1) && age_14 <= AGE_W'(CAR_FD_SPAN_MAX)))
+    pair_13 |-> (age_13 >= AGE_W'(1) && age_13 <= AGE_W'(CAR_FD_SPAN_MAX)))
   else $error("hd_carrier_fd: pair outside the reciprocal table");
 `endif
 

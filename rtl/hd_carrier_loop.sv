@@ -4,15 +4,26 @@ module hd_carrier_loop
   import hd_pkg::*;
 #(
     parameter int ROT_STAGES = 10,
-    parameter int DEC_STAGES = 3
+    parameter int DEC_STAGES = 5
 ) (
     input  logic                                i_rst_n,
     input  logic        [         ROT_STAGES:1] i_clk_rot,
     input  logic        [         DEC_STAGES:1] i_clk_dec,
     input  logic        [CAR_FD_PUSH:CAR_FD_EN] i_clk_fd,
+    input  logic                                i_clk_ref_first,
+    input  logic                                i_clk_ref_second,
     input  logic                                i_clk_age,
+    input  logic                                i_clk_rot_first,
+    input  logic                                i_clk_rot_second,
+    input  logic                                i_clk_err_first,
+    input  logic                                i_clk_err_second,
     input  logic                                i_clk_queue,
     input  logic                                i_clk_store,
+    input  logic                                i_rot_direct,
+    input  logic                                i_rot_mirror,
+    input  logic                                i_err_mirror,
+    input  logic                                i_err_detect,
+    input  logic                                i_ref_second,
     input  logic                                i_pop,
     input  logic                                i_push,
     input  logic                                i_store_push,
@@ -46,22 +57,14 @@ module hd_carrier_loop
     output logic        [                 15:0] o_phase
 );
 
-  localparam int PD_W = 24;
-  localparam int PD_SHIFT = 6;
+  localparam int PD_W = CAR_PD_W;
   localparam int GAIN_W = PD_W + 5;
   localparam int FRAC_W = 8;
   localparam int INC_W = GAIN_W + FRAC_W;
   localparam int FGAIN_W = CAR_FD_W + 5;
   localparam int FINC_W = FGAIN_W + FRAC_W;
   localparam int INTEG_W = 32;
-  localparam int PHASE_W = 24;
-  localparam int TABLE_W = 16;
-  localparam int TRIG_W = TABLE_W + 1;
-  localparam int INDEX_W = 12;
-  localparam int ADDR_W = INDEX_W - 2;
-  localparam int ROT_W = SMP_W + TRIG_W;
-  localparam int DEC_W = 13;
-  localparam int CROSS_W = SMP_W + DEC_W;
+  localparam int PHASE_W = CAR_PHASE_W;
   localparam longint INTEG_MAX = (64'sd1 <<< (INTEG_W - 1)) - 64'sd1;
   localparam longint INTEG_MIN = -(64'sd1 <<< (INTEG_W - 1));
   localparam int QUEUE_DEPTH = 8;
@@ -69,36 +72,19 @@ module hd_carrier_loop
   localparam int STORE_DEPTH = 4;
   localparam int STORE_PTR_W = $clog2(STORE_DEPTH);
 
-  function automatic smp_t round_sat(input logic signed [ROT_W:0] sum);
-    logic signed [ROT_W:0] shifted;
-    shifted = (sum + (ROT_W + 1)'(1 << (TABLE_W - 1))) >>> TABLE_W;
-    if (shifted > (ROT_W + 1)'(32767)) begin
-      return smp_t'(32767);
-    end else if (shifted < -(ROT_W + 1)'(32768)) begin
-      return smp_t'(-32768);
-    end
-    return smp_t'(shifted);
-  endfunction
-
-  function automatic logic round_clamps(input logic signed [ROT_W:0] sum);
-    logic signed [ROT_W:0] shifted;
-    shifted = (sum + (ROT_W + 1)'(1 << (TABLE_W - 1))) >>> TABLE_W;
-    return (shifted > (ROT_W + 1)'(32767)) || (shifted < -(ROT_W + 1)'(32768));
-  endfunction
-
   // Detector queue, six zeros after reset
   logic signed [PD_W-1:0] queue_u_r[QUEUE_DEPTH];
   logic signed [CAR_FD_W-1:0] queue_f_r[QUEUE_DEPTH];
   logic [QUEUE_PTR_W-1:0] queue_rd_r;
   logic [QUEUE_PTR_W-1:0] queue_wr_r;
   logic [QUEUE_PTR_W:0] queue_fill_r;
-  logic signed [PD_W-1:0] pd_hold_r;
+  logic signed [PD_W-1:0] pd_hold;
   logic signed [CAR_PE_W-1:0] fd_pe;
   logic signed [CAR_FD_W-1:0] fd_f;
   logic signed [PD_W-1:0] push_u;
   logic signed [CAR_FD_W-1:0] push_f;
 
-  assign push_u = i_push_mode ? PD_W'(fd_pe) : pd_hold_r;
+  assign push_u = i_push_mode ? PD_W'(fd_pe) : pd_hold;
   assign push_f = i_push_mode ? fd_f : '0;
 
   always_ff @(posedge i_clk_queue) begin
@@ -124,6 +110,7 @@ module hd_carrier_loop
   end
 
   // Stage 0: pop and gain multiply
+  // An open loop or a dropped entry is zeroed in stage 1, which keeps the slot lookup off the input path.
   logic signed [PD_W-1:0] head_u_0;
   logic signed [CAR_FD_W-1:0] head_f_0;
   logic signed [GAIN_W-1:0] prop_gain_r1;
@@ -133,10 +120,10 @@ module hd_carrier_loop
   logic [4:0] ki_shift_r1;
   logic [4:0] kf_shift_r1;
   logic reload_r1;
-  cplx_t y_r1;
+  logic open_r1;
 
-  assign head_u_0 = (i_loop_on && !i_drop) ? queue_u_r[queue_rd_r] : '0;
-  assign head_f_0 = (i_loop_on && !i_drop) ? queue_f_r[queue_rd_r] : '0;
+  assign head_u_0 = queue_u_r[queue_rd_r];
+  assign head_f_0 = queue_f_r[queue_rd_r];
 
   always_ff @(posedge i_clk_rot[1]) begin
     prop_gain_r1 <= GAIN_W'(head_u_0) * $signed({1'b0, i_kp.mant});
@@ -146,22 +133,27 @@ module hd_carrier_loop
     ki_shift_r1 <= i_ki.shift;
     kf_shift_r1 <= i_kf.shift;
     reload_r1 <= i_reload;
-    y_r1 <= i_y;
+    open_r1 <= ~i_loop_on | i_drop;
   end
 
   // Stage 1: gain shifts
+  logic [PHASE_W-1:0] prop_1;
+  logic signed [INC_W-1:0] inc_1;
+  logic signed [FINC_W-1:0] finc_1;
   logic [PHASE_W-1:0] prop_r2;
   logic signed [INC_W-1:0] inc_r2;
   logic signed [FINC_W-1:0] finc_r2;
   logic reload_r2;
-  cplx_t y_r2;
+
+  assign prop_1 = PHASE_W'(prop_gain_r1 >>> kp_shift_r1);
+  assign inc_1  = $signed({integ_gain_r1, FRAC_W'(0)}) >>> ki_shift_r1;
+  assign finc_1 = $signed({freq_gain_r1, FRAC_W'(0)}) >>> kf_shift_r1;
 
   always_ff @(posedge i_clk_rot[2]) begin
-    prop_r2 <= PHASE_W'(prop_gain_r1 >>> kp_shift_r1);
-    inc_r2 <= $signed({integ_gain_r1, FRAC_W'(0)}) >>> ki_shift_r1;
-    finc_r2 <= $signed({freq_gain_r1, FRAC_W'(0)}) >>> kf_shift_r1;
+    prop_r2 <= open_r1 ? '0 : prop_1;
+    inc_r2 <= open_r1 ? '0 : inc_1;
+    finc_r2 <= open_r1 ? '0 : finc_1;
     reload_r2 <= reload_r1;
-    y_r2 <= y_r1;
   end
 
   // Stage 2: integrator with clamp
@@ -172,7 +164,6 @@ module hd_carrier_loop
   logic signed [INTEG_W-1:0] integ_2;
   logic [PHASE_W-1:0] prop_r3;
   logic sat_loop_r3;
-  cplx_t y_r3;
 
   // A reload takes the active copy, which was written two cycles earlier
   assign base_2  = (reload_r2 || i_restart_base) ? {i_freq_init, FRAC_W'(0)} : integ_r;
@@ -199,21 +190,17 @@ module hd_carrier_loop
       sat_loop_r3 <= clamp_2;
     end
     prop_r3 <= prop_r2;
-    y_r3 <= y_r2;
   end
 
   // Stage 3: frequency step
   logic [PHASE_W-1:0] step_r4;
-  cplx_t y_r4;
 
   always_ff @(posedge i_clk_rot[4]) begin
     step_r4 <= PHASE_W'(integ_r >>> FRAC_W) + prop_r3;
-    y_r4 <= y_r3;
   end
 
   // Stage 4: phase accumulator
   logic [PHASE_W-1:0] phase_r;
-  cplx_t y_r5;
 
   always_ff @(posedge i_clk_rot[5]) begin
     if (!i_rst_n) begin
@@ -221,173 +208,63 @@ module hd_carrier_loop
     end else begin
       phase_r <= (i_restart_phase ? '0 : phase_r) + step_r4;
     end
-    y_r5 <= y_r4;
   end
 
-  // Stage 5: table lookup, direct and mirrored address
-  logic [INDEX_W-1:0] index_5;
-  logic [TABLE_W-1:0] table_direct_5;
-  logic [TABLE_W-1:0] table_mirror_5;
-  logic [TABLE_W-1:0] table_direct_r6;
-  logic [TABLE_W-1:0] table_mirror_r6;
-  logic [1:0] quadrant_r6;
-  cplx_t y_r6;
+  // Rotator
+  logic [2*SMP_W-1:0] energy;
+  logic signed [CAR_TRIG_W-1:0] trig_direct;
+  logic signed [CAR_TRIG_W-1:0] trig_mirror;
+  logic swap;
+  cplx_t z;
 
-  assign index_5 = phase_r[PHASE_W-1:PHASE_W-INDEX_W];
-
-  hd_sincos_rom u_rom_direct (
-      .i_addr(index_5[ADDR_W-1:0]),
-      .o_data(table_direct_5)
+  hd_carrier_rot u_rot (
+      .i_clk_take    (i_clk_rot[1]),
+      .i_clk_hold    (i_clk_rot[5]),
+      .i_clk_direct  (i_clk_rot[6]),
+      .i_clk_mirror  (i_clk_rot[7]),
+      .i_clk_keep    (i_clk_rot[9]),
+      .i_clk_out     (i_clk_rot[10]),
+      .i_clk_first   (i_clk_rot_first),
+      .i_clk_second  (i_clk_rot_second),
+      .i_clk_energy  (i_clk_fd[CAR_FD_EN]),
+      .i_cycle_direct(i_rot_direct),
+      .i_cycle_mirror(i_rot_mirror),
+      .i_y           (i_y),
+      .i_index       (phase_r[PHASE_W-1:PHASE_W-12]),
+      .o_z           (z),
+      .o_sat         (o_sat_rot),
+      .o_energy      (energy),
+      .o_trig_direct (trig_direct),
+      .o_trig_mirror (trig_mirror),
+      .o_swap        (swap)
   );
 
-  hd_sincos_rom u_rom_mirror (
-      .i_addr(~index_5[ADDR_W-1:0]),
-      .o_data(table_mirror_5)
-  );
-
-  always_ff @(posedge i_clk_rot[6]) begin
-    table_direct_r6 <= table_direct_5;
-    table_mirror_r6 <= table_mirror_5;
-    quadrant_r6 <= index_5[INDEX_W-1:ADDR_W];
-    y_r6 <= y_r5;
-  end
-
-  // Stage 6: quadrant mapping
-  logic signed [TRIG_W-1:0] direct_6;
-  logic signed [TRIG_W-1:0] mirror_6;
-  logic signed [TRIG_W-1:0] cos_6;
-  logic signed [TRIG_W-1:0] sin_6;
-  logic signed [TRIG_W-1:0] cos_r7;
-  logic signed [TRIG_W-1:0] sin_r7;
-  cplx_t y_r7;
-
-  assign direct_6 = $signed({1'b0, table_direct_r6});
-  assign mirror_6 = $signed({1'b0, table_mirror_r6});
-
-  always_comb begin
-    case (quadrant_r6)
-      2'd0: begin
-        cos_6 = mirror_6;
-        sin_6 = direct_6;
-      end
-      2'd1: begin
-        cos_6 = -direct_6;
-        sin_6 = mirror_6;
-      end
-      2'd2: begin
-        cos_6 = -mirror_6;
-        sin_6 = -direct_6;
-      end
-      default: begin
-        cos_6 = direct_6;
-        sin_6 = -mirror_6;
-      end
-    endcase
-  end
-
-  always_ff @(posedge i_clk_rot[7]) begin
-    cos_r7 <= cos_6;
-    sin_r7 <= sin_6;
-    y_r7   <= y_r6;
-  end
-
-  // Stages 7 and 8: rotator products
-  logic signed [ROT_W-1:0] re_cos_r9;
-  logic signed [ROT_W-1:0] im_sin_r9;
-  logic signed [ROT_W-1:0] re_sin_r9;
-  logic signed [ROT_W-1:0] im_cos_r9;
-
-  hd_carrier_mul #(
-      .A_W (SMP_W),
-      .B_W (TRIG_W),
-      .LO_W(8)
-  ) u_mul_re_cos (
-      .i_clk_first (i_clk_rot[8]),
-      .i_clk_second(i_clk_rot[9]),
-      .i_a         (y_r7.re),
-      .i_b         (cos_r7),
-      .o_p         (re_cos_r9)
-  );
-
-  hd_carrier_mul #(
-      .A_W (SMP_W),
-      .B_W (TRIG_W),
-      .LO_W(8)
-  ) u_mul_im_sin (
-      .i_clk_first (i_clk_rot[8]),
-      .i_clk_second(i_clk_rot[9]),
-      .i_a         (y_r7.im),
-      .i_b         (sin_r7),
-      .o_p         (im_sin_r9)
-  );
-
-  hd_carrier_mul #(
-      .A_W (SMP_W),
-      .B_W (TRIG_W),
-      .LO_W(8)
-  ) u_mul_re_sin (
-      .i_clk_first (i_clk_rot[8]),
-      .i_clk_second(i_clk_rot[9]),
-      .i_a         (y_r7.re),
-      .i_b         (sin_r7),
-      .o_p         (re_sin_r9)
-  );
-
-  hd_carrier_mul #(
-      .A_W (SMP_W),
-      .B_W (TRIG_W),
-      .LO_W(8)
-  ) u_mul_im_cos (
-      .i_clk_first (i_clk_rot[8]),
-      .i_clk_second(i_clk_rot[9]),
-      .i_a         (y_r7.im),
-      .i_b         (cos_r7),
-      .o_p         (im_cos_r9)
-  );
-
-  // Stage 9: sums, rounding and saturation
-  logic signed [ROT_W:0] z_re_9;
-  logic signed [ROT_W:0] z_im_9;
-
-  assign z_re_9 = (ROT_W + 1)'(re_cos_r9) - (ROT_W + 1)'(im_sin_r9);
-  assign z_im_9 = (ROT_W + 1)'(re_sin_r9) + (ROT_W + 1)'(im_cos_r9);
-
-  cplx_t z_r10;
-  logic  sat_rot_r10;
-
-  always_ff @(posedge i_clk_rot[10]) begin
-    z_r10.re <= round_sat(z_re_9);
-    z_r10.im <= round_sat(z_im_9);
-    sat_rot_r10 <= round_clamps(z_re_9) || round_clamps(z_im_9);
-  end
-
-  assign o_z = z_r10;
-  assign o_sat_rot = sat_rot_r10;
+  assign o_z = z;
 
   // Frequency detector
-  logic sat_fd;
-
   hd_carrier_fd u_fd (
-      .i_rst_n     (i_rst_n),
-      .i_clk_fd    (i_clk_fd),
-      .i_clk_age   (i_clk_age),
-      .i_y         (y_r6),
-      .i_z         (z_r10),
-      .i_order     (i_fd_order),
-      .i_ring_width(i_fd_ring_width),
-      .i_span      (i_fd_span),
-      .i_mode      (i_fd_mode_age),
-      .i_restart   (i_fd_restart_age),
-      .o_pe        (fd_pe),
-      .o_fd        (fd_f),
-      .o_sat       (sat_fd)
+      .i_rst_n         (i_rst_n),
+      .i_clk_fd        (i_clk_fd),
+      .i_clk_ref_first (i_clk_ref_first),
+      .i_clk_ref_second(i_clk_ref_second),
+      .i_clk_age       (i_clk_age),
+      .i_ref_second    (i_ref_second),
+      .i_energy        (energy),
+      .i_z             (z),
+      .i_order         (i_fd_order),
+      .i_ring_width    (i_fd_ring_width),
+      .i_span          (i_fd_span),
+      .i_mode          (i_fd_mode_age),
+      .i_restart       (i_fd_restart_age),
+      .o_pe            (fd_pe),
+      .o_fd            (fd_f),
+      .o_sat           (o_sat_fd)
   );
 
-  assign o_sat_fd = sat_fd;
-
   // Rotation store for the error path
-  logic signed [TRIG_W-1:0] store_cos_r[STORE_DEPTH];
-  logic signed [TRIG_W-1:0] store_sin_r[STORE_DEPTH];
+  logic signed [CAR_TRIG_W-1:0] store_direct_r[STORE_DEPTH];
+  logic signed [CAR_TRIG_W-1:0] store_mirror_r[STORE_DEPTH];
+  logic [STORE_DEPTH-1:0] store_swap_r;
   logic [STORE_PTR_W-1:0] store_rd_r;
   logic [STORE_PTR_W-1:0] store_wr_r;
   logic [STORE_PTR_W:0] store_fill_r;
@@ -399,8 +276,9 @@ module hd_carrier_loop
       store_fill_r <= '0;
     end else begin
       if (i_store_push) begin
-        store_cos_r[store_wr_r] <= cos_r7;
-        store_sin_r[store_wr_r] <= sin_r7;
+        store_direct_r[store_wr_r] <= trig_direct;
+        store_mirror_r[store_wr_r] <= trig_mirror;
+        store_swap_r[store_wr_r] <= swap;
         store_wr_r <= store_wr_r + 1'b1;
       end
       if (i_store_pop) begin
@@ -411,122 +289,30 @@ module hd_carrier_loop
     end
   end
 
-  // Phase detector products
-  logic signed [CROSS_W-1:0] err_im_dec_re_r2;
-  logic signed [CROSS_W-1:0] err_re_dec_im_r2;
-  logic signed [  CROSS_W:0] cross_2;
-
-  hd_carrier_mul #(
-      .A_W (SMP_W),
-      .B_W (DEC_W),
-      .LO_W(7)
-  ) u_mul_pd_a (
-      .i_clk_first (i_clk_dec[1]),
-      .i_clk_second(i_clk_dec[2]),
-      .i_a         (i_dec_err.im),
-      .i_b         (i_dec.re[DEC_W-1:0]),
-      .o_p         (err_im_dec_re_r2)
+  // Derotated error and DD detector
+  hd_carrier_err u_err (
+      .i_clk_take    (i_clk_dec[1]),
+      .i_clk_direct  (i_clk_dec[3]),
+      .i_clk_sum     (i_clk_dec[4]),
+      .i_clk_hold    (i_clk_dec[5]),
+      .i_clk_first   (i_clk_err_first),
+      .i_clk_second  (i_clk_err_second),
+      .i_cycle_mirror(i_err_mirror),
+      .i_cycle_detect(i_err_detect),
+      .i_dec         (i_dec),
+      .i_dec_err     (i_dec_err),
+      .i_trig_direct (store_direct_r[store_rd_r]),
+      .i_trig_mirror (store_mirror_r[store_rd_r]),
+      .i_swap        (store_swap_r[store_rd_r]),
+      .o_err         (o_err),
+      .o_sat         (o_sat_err),
+      .o_pd          (pd_hold)
   );
 
-  hd_carrier_mul #(
-      .A_W (SMP_W),
-      .B_W (DEC_W),
-      .LO_W(7)
-  ) u_mul_pd_b (
-      .i_clk_first (i_clk_dec[1]),
-      .i_clk_second(i_clk_dec[2]),
-      .i_a         (i_dec_err.re),
-      .i_b         (i_dec.im[DEC_W-1:0]),
-      .o_p         (err_re_dec_im_r2)
-  );
+  // The rotator takes the energy clock, and the error path has no stage 2 register
+  logic unused_clocks;
 
-  // Round the detector output and hold it for the queue push
-  logic signed [PD_W-1:0] pd_2;
-
-  assign cross_2 = (CROSS_W + 1)'(err_re_dec_im_r2) - (CROSS_W + 1)'(err_im_dec_re_r2);
-  assign pd_2 = PD_W'((cross_2 + (CROSS_W + 1)'(1 << (PD_SHIFT - 1))) >>> PD_SHIFT);
-
-  always_ff @(posedge i_clk_dec[3]) begin
-    pd_hold_r <= pd_2;
-  end
-
-  // Derotated error products
-  logic signed [TRIG_W-1:0] store_cos_0;
-  logic signed [TRIG_W-1:0] store_sin_0;
-  logic signed [ ROT_W-1:0] err_re_cos_r2;
-  logic signed [ ROT_W-1:0] err_im_sin_r2;
-  logic signed [ ROT_W-1:0] err_im_cos_r2;
-  logic signed [ ROT_W-1:0] err_re_sin_r2;
-
-  assign store_cos_0 = store_cos_r[store_rd_r];
-  assign store_sin_0 = store_sin_r[store_rd_r];
-
-  hd_carrier_mul #(
-      .A_W (SMP_W),
-      .B_W (TRIG_W),
-      .LO_W(8)
-  ) u_mul_err_re_cos (
-      .i_clk_first (i_clk_dec[1]),
-      .i_clk_second(i_clk_dec[2]),
-      .i_a         (i_dec_err.re),
-      .i_b         (store_cos_0),
-      .o_p         (err_re_cos_r2)
-  );
-
-  hd_carrier_mul #(
-      .A_W (SMP_W),
-      .B_W (TRIG_W),
-      .LO_W(8)
-  ) u_mul_err_im_sin (
-      .i_clk_first (i_clk_dec[1]),
-      .i_clk_second(i_clk_dec[2]),
-      .i_a         (i_dec_err.im),
-      .i_b         (store_sin_0),
-      .o_p         (err_im_sin_r2)
-  );
-
-  hd_carrier_mul #(
-      .A_W (SMP_W),
-      .B_W (TRIG_W),
-      .LO_W(8)
-  ) u_mul_err_im_cos (
-      .i_clk_first (i_clk_dec[1]),
-      .i_clk_second(i_clk_dec[2]),
-      .i_a         (i_dec_err.im),
-      .i_b         (store_cos_0),
-      .o_p         (err_im_cos_r2)
-  );
-
-  hd_carrier_mul #(
-      .A_W (SMP_W),
-      .B_W (TRIG_W),
-      .LO_W(8)
-  ) u_mul_err_re_sin (
-      .i_clk_first (i_clk_dec[1]),
-      .i_clk_second(i_clk_dec[2]),
-      .i_a         (i_dec_err.re),
-      .i_b         (store_sin_0),
-      .o_p         (err_re_sin_r2)
-  );
-
-  // Derotated error
-  logic signed [ROT_W:0] err_re_2;
-  logic signed [ROT_W:0] err_im_2;
-
-  assign err_re_2 = (ROT_W + 1)'(err_re_cos_r2) + (ROT_W + 1)'(err_im_sin_r2);
-  assign err_im_2 = (ROT_W + 1)'(err_im_cos_r2) - (ROT_W + 1)'(err_re_sin_r2);
-
-  cplx_t err_r3;
-  logic  sat_err_r3;
-
-  always_ff @(posedge i_clk_dec[3]) begin
-    err_r3.re  <= round_sat(err_re_2);
-    err_r3.im  <= round_sat(err_im_2);
-    sat_err_r3 <= round_clamps(err_re_2) || round_clamps(err_im_2);
-  end
-
-  assign o_err = err_r3;
-  assign o_sat_err = sat_err_r3;
+  assign unused_clocks = ^{i_clk_dec[2], i_clk_rot[8], i_clk_rot[4:2]};
 
   assign o_sat_loop = sat_loop_r3;
   assign o_freq = integ_r[INTEG_W-1:FRAC_W];
@@ -571,7 +357,7 @@ module hd_carrier_loop
   // Count held DD detector outputs
   logic [7:0] hold_number_r;
 
-  always_ff @(posedge i_clk_dec[3]) begin
+  always_ff @(posedge i_clk_dec[5]) begin
     if (!i_rst_n) begin
       hold_number_r <= '0;
     end else begin

@@ -24,6 +24,8 @@ rtl/hd_adapt.sv
 rtl/hd_sincos_rom.sv
 rtl/hd_carrier_mul.sv
 rtl/hd_carrier_fd.sv
+rtl/hd_carrier_rot.sv
+rtl/hd_carrier_err.sv
 rtl/hd_carrier_loop.sv
 rtl/hd_carrier.sv
 rtl/hd_slicer_mul.sv

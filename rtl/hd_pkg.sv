@@ -136,7 +136,10 @@ package hd_pkg;
       0, 4096, 2048, 1365, 1024, 819, 683, 585, 512, 455, 410, 372, 341, 315, 293, 273, 256
   };
 
-  // Carrier detector widths and frequency detector stages
+  // Carrier phase, table and detector widths, frequency detector stages
+  localparam int CAR_PHASE_W = 24;
+  localparam int CAR_TRIG_W = 17;
+  localparam int CAR_PD_W = 24;
   localparam int CAR_PE_W = 19;
   localparam int CAR_FD_W = 18;
   localparam int CAR_FD_EN = 7;

@@ -15,9 +15,10 @@ from hd_model import carrier as carrier_model  # noqa: E402
 from hd_model import qam  # noqa: E402
 from hd_model.params import D_CAR, NLLR, get_build  # noqa: E402
 
-SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_clock_gate.sv", "rtl/hd_sincos_rom.sv", "rtl/hd_carrier_mul.sv",
-           "rtl/hd_carrier_fd.sv", "rtl/hd_carrier_loop.sv", "rtl/hd_carrier.sv", "rtl/hd_slicer_mul.sv",
-           "rtl/hd_slicer_axis.sv", "rtl/hd_slicer.sv", "dv/tb/hd_carrier_tb.sv"]
+SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_clock_gate.sv", "rtl/hd_pipe.sv", "rtl/hd_sincos_rom.sv", "rtl/hd_carrier_mul.sv",
+           "rtl/hd_carrier_fd.sv", "rtl/hd_carrier_rot.sv", "rtl/hd_carrier_err.sv",
+           "rtl/hd_carrier_loop.sv", "rtl/hd_carrier.sv", "rtl/hd_slicer_mul.sv",
+           "rtl/hd_slicer_axis.sv", "rtl/hd_slicer_llr.sv", "rtl/hd_slicer.sv", "dv/tb/hd_carrier_tb.sv"]
 PHASE_TURN = 1 << 24
 SCALES = [4096] * 6
 # kp = 10/4, ki = 10/256
