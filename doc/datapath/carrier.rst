@@ -30,7 +30,7 @@ Port               Dir    Meaning
 ``i_valid``        in     one symbol on ``i_y``, ``i_meta`` (at most every 4 cycles)
 ``o_valid``        out    rotated symbol ``o_z``, 10 cycles after ``i_valid``
 ``i_dec_valid``    in     slicer decision ``i_dec``, error ``i_dec_err = sat16(z - d)``
-``o_err_valid``    out    derotated error ``o_err``, 3 cycles after ``i_dec_valid``
+``o_err_valid``    out    derotated error ``o_err``, 4 cycles after ``i_dec_valid``
 ``i_order``        in     committed slicer order (``cfg.slicer.order``)
 ``i_slot_start``   in     phase 0 of the equalizer slot of symbol ``i_slot_count``
 ``i_slot_count``   in     count of the symbol in the current slot
@@ -350,31 +350,47 @@ either part was clamped. ``o_err_meta`` is the ``i_dec_meta`` of the symbol.
 Pipeline and loop delay
 -----------------------
 
-Cycles count from ``i_valid`` of the symbol.
+Cycles count from ``i_valid`` of the symbol. A symbol arrives at most every
+four cycles, so each polarization time-shares its arithmetic over the slot:
+one table and two multipliers serve the rotator and the energy ``E``, two
+multipliers serve the error derotation and the DD detector, and one multiplier
+scales the reference.
 
 ================ ========================================================
 Cycle            Work
 ================ ========================================================
 0                queue pop, gain multiply
-1                gain shifts
+1                gain shifts, entry zeroed if the loop is open or dropped
 2                integrator
 3                frequency step
-4                phase accumulator
-5 to 9           table lookup, quadrant mapping, rotator products, ``o_z``
-5 to 9           energy ``E`` and ring selection
+4                phase accumulator, products ``y.re^2`` and ``y.im^2``
+5                table read at ``k``, signed by the quadrant
+6                table read at ``1023-k``, products with the first value
+7                products with the second value, ring selection on ``E``
+9                sums, rounding and saturation, ``o_z`` in cycle 10
 10 to 15         ``v``, ``s`` and ``w``
-14 to 15         reference scaled by ``RECIP[k]``
-16 to 18         cross product, rounding and clamp of ``fd``
-19               queue push
+13 and 14        pair decision, reference scaled by ``RECIP[k]``
+16 to 19         cross product, rounding and clamp of ``fd``
+20               queue push
 ================ ========================================================
 
-The slicer returns the decision 5 cycles after ``o_valid``. The DD detector
-products take two cycles, and the rounded result waits in a register until the
-queue push of the same symbol. The entry of symbol ``n`` is written at the end
-of cycle 19, and symbol ``n + 6`` pops it at the earliest in cycle 24, so the
-loop delay of 6 symbols holds at the highest symbol rate. Every stage register
-is behind a clock gate enabled by ``(i_en & stage valid) | ~i_rst_n``, and the
-frequency detector stages are only enabled for symbols in FD mode.
+The table value read at ``k`` is the sine in quadrants 0 and 2 and the cosine
+in quadrants 1 and 3, and the value read at ``1023-k`` takes the other role,
+so each value is multiplied with both parts of ``y`` in its own cycle and the
+sums swap their operands in odd quadrants.
+
+The slicer returns the decision 5 cycles after ``o_valid`` (cycle 15). The
+error path multiplies the error with the two stored table values in its cycles
+0 and 1 and forms the DD detector products in cycle 2. The derotated error
+leaves in cycle 4, and the rounded detector output waits in a register from
+cycle 5 (cycle 20 of the symbol) for the queue push of the same symbol. The
+entry of symbol ``n`` is written at the end of cycle 20, and symbol ``n + 6``
+pops it at the earliest in cycle 24, so the loop delay of 6 symbols holds at
+the highest symbol rate with three cycles to spare. Every stage register is
+behind a clock gate enabled by ``(i_en & stage valid) | ~i_rst_n``, the
+frequency detector stages and the energy products are only enabled for symbols
+in FD mode, and the meta, the detector settings and their stage gates come
+from ``hd_pipe``.
 
 Checks
 ------
