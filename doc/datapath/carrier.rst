@@ -335,6 +335,17 @@ zero entries). Symbol ``r`` therefore behaves like symbol 0 after reset. The
 carrier holds pending restarts by count like the mode, so a restart is never
 lost or applied to another symbol, whatever the equalizer latency.
 
+Phase noise
+-----------
+
+The DD loop tracks Wiener phase noise whose linewidth times the symbol period
+is up to 2e-7 (22 Hz at 110 Mbaud, 1.2 Hz at 6 Mbaud) with 4096-QAM at 42 dB
+Es/N0, when you set ``kp`` to 12/4 and ``ki`` to 10/128. The model of the
+carrier alone, fed with ideal equalizer output, then gives an MER between
+40.7 and 41.0 dB in three runs of 12,000 symbols, and the unit test checks
+39 dB on both polarizations. At 3e-7 the same gains let the loop slip by a
+quarter turn in one run of three.
+
 Derotated error
 ---------------
 

@@ -565,3 +565,30 @@ def test_carrier_fd_clamp(build):
     report(f"[carrier] fd clamp {build}: {flagged} of {int(np.count_nonzero(want['f']))} pair terms clamp")
     assert flagged > 0
     assert compare(f"fd clamp {build}", seen, want, records, detector=True) == 0
+
+
+def test_carrier_phase_noise_4096():
+    """4096-QAM at 42 dB with Wiener phase noise of 2e-7 times the symbol rate keeps 39 dB MER."""
+    build = "large"
+    rng = np.random.default_rng(47)
+    count, skip = 8000, 2000
+    linewidth = 2e-7
+    gains = dict(TRACK, kp=(12, 2), ki=(10, 7))
+    reset_cfg = {"carrier": gains, "slicer": {"order": 5, "llr_scale": SCALES}}
+    tx = np.stack([symbols(5, count, rng) for _ in range(2)])
+    amplitude = np.sqrt(np.mean(np.abs(tx) ** 2) / 2) / 10 ** (42.0 / 20)
+    y_re, y_im = np.zeros((2, count), np.int64), np.zeros((2, count), np.int64)
+    for p in range(2):
+        walk = np.cumsum(np.sqrt(2 * np.pi * linewidth) * rng.normal(size=count))
+        y_re[p], y_im[p] = impair(tx[p], walk, amplitude, rng)
+    records = make_records(y_re, y_im, reset_cfg, {}, rng)
+    seen = simulate(build, "phase_noise", records)
+    want = expected(build, records, reset_cfg, {})
+    failures = compare("phase noise", seen, want, records)
+    for p in range(2):
+        z = seen["z_re"][p, skip:] + 1j * seen["z_im"][p, skip:]
+        energy = np.mean(np.abs(tx[p]) ** 2)
+        mer = 10 * np.log10(energy / np.mean(np.abs(z - tx[p, skip:]) ** 2))
+        report(f"[carrier] phase noise pol {p}: MER {mer:.2f} dB against the sent symbols")
+        assert mer >= 39.0
+    assert failures == 0
