@@ -42,7 +42,7 @@ module hd_carrier
   localparam int SLOT_CYCLES = 4;
   localparam int PIPE_STAGES = CAR_FD_PUSH;
   localparam int WIDTH_STAGE = 6;
-  localparam int AGE_STAGE = 13;
+  localparam int AGE_STAGE = 14;
   localparam int SLOT_DEPTH = 8;
   localparam int SLOT_PTR_W = $clog2(SLOT_DEPTH);
   localparam int SPAN_W = 5;
@@ -205,8 +205,12 @@ module hd_carrier
   logic clk_rot_second;
   logic clk_err_first;
   logic clk_err_second;
+  logic clk_scale_first;
+  logic clk_scale_second;
   logic clk_ref_first;
   logic clk_ref_second;
+  logic clk_cross_first;
+  logic clk_cross_second;
   logic queue_pop;
   logic queue_push;
   logic store_push;
@@ -265,19 +269,47 @@ module hd_carrier
       .o_clk    (clk_err_second)
   );
 
-  // Reference scaling, one part in cycle 13 and one in cycle 14
+  // Ring scaling in cycles 10 and 11, reference scaling in 14 and 15, cross product in 17 and 18
+  hd_clock_gate u_gate_scale_first (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & (fd_valid[10] | fd_valid[11])) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_scale_first)
+  );
+
+  hd_clock_gate u_gate_scale_second (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & (fd_valid[11] | fd_valid[12])) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_scale_second)
+  );
+
   hd_clock_gate u_gate_ref_first (
       .i_clk    (i_clk),
-      .i_en     ((i_en & (fd_valid[13] | fd_valid[14])) | ~i_rst_n),
+      .i_en     ((i_en & (fd_valid[14] | fd_valid[15])) | ~i_rst_n),
       .i_test_en(i_test_en),
       .o_clk    (clk_ref_first)
   );
 
   hd_clock_gate u_gate_ref_second (
       .i_clk    (i_clk),
-      .i_en     ((i_en & (fd_valid[14] | fd_valid[15])) | ~i_rst_n),
+      .i_en     ((i_en & (fd_valid[15] | fd_valid[16])) | ~i_rst_n),
       .i_test_en(i_test_en),
       .o_clk    (clk_ref_second)
+  );
+
+  hd_clock_gate u_gate_cross_first (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & (fd_valid[17] | fd_valid[18])) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_cross_first)
+  );
+
+  hd_clock_gate u_gate_cross_second (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & (fd_valid[18] | fd_valid[19])) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_cross_second)
   );
 
   hd_clock_gate u_gate_queue (
@@ -410,55 +442,61 @@ module hd_carrier
         .ROT_STAGES(ROT_STAGES),
         .DEC_STAGES(DEC_STAGES)
     ) u_loop (
-        .i_rst_n         (i_rst_n),
-        .i_clk_rot       (clk_rot),
-        .i_clk_dec       (clk_dec),
-        .i_clk_fd        (clk_fd),
-        .i_clk_ref_first (clk_ref_first),
-        .i_clk_ref_second(clk_ref_second),
-        .i_clk_age       (clk_age),
-        .i_clk_rot_first (clk_rot_first),
-        .i_clk_rot_second(clk_rot_second),
-        .i_clk_err_first (clk_err_first),
-        .i_clk_err_second(clk_err_second),
-        .i_clk_queue     (clk_queue),
-        .i_clk_store     (clk_store),
-        .i_rot_direct    (pipe_valid[6]),
-        .i_rot_mirror    (pipe_valid[7]),
-        .i_err_mirror    (dec_valid[1]),
-        .i_err_detect    (dec_valid[2]),
-        .i_ref_second    (pipe_valid[14]),
-        .i_pop           (queue_pop),
-        .i_push          (queue_push),
-        .i_store_push    (store_push),
-        .i_store_pop     (store_pop),
-        .i_reload        (reload),
-        .i_drop          (drop_0),
-        .i_restart_base  (restart_r[2]),
-        .i_restart_phase (restart_r[4]),
-        .i_loop_on       (loop_on_sel),
-        .i_kp            (kp_sel),
-        .i_ki            (ki_sel),
-        .i_kf            (kf_sel),
-        .i_freq_init     (freq_init_r),
-        .i_freq_reset    (i_cfg.freq_init),
-        .i_fd_order      (fd_cfg_ring.order),
-        .i_fd_ring_width (ring_width_r),
-        .i_fd_span       (fd_cfg_age.span),
-        .i_fd_mode_age   (mode_r[AGE_STAGE]),
-        .i_fd_restart_age(restart_r[AGE_STAGE]),
-        .i_push_mode     (mode_r[PIPE_STAGES]),
-        .i_y             (i_y[p]),
-        .i_dec           (i_dec[p]),
-        .i_dec_err       (i_dec_err[p]),
-        .o_z             (o_z[p]),
-        .o_sat_rot       (sat_rot[p]),
-        .o_sat_loop      (sat_loop[p]),
-        .o_err           (o_err[p]),
-        .o_sat_err       (sat_err[p]),
-        .o_sat_fd        (sat_fd[p]),
-        .o_freq          (freq[p]),
-        .o_phase         (phase[p])
+        .i_rst_n           (i_rst_n),
+        .i_clk_rot         (clk_rot),
+        .i_clk_dec         (clk_dec),
+        .i_clk_fd          (clk_fd),
+        .i_clk_scale_first (clk_scale_first),
+        .i_clk_scale_second(clk_scale_second),
+        .i_clk_ref_first   (clk_ref_first),
+        .i_clk_ref_second  (clk_ref_second),
+        .i_clk_cross_first (clk_cross_first),
+        .i_clk_cross_second(clk_cross_second),
+        .i_clk_age         (clk_age),
+        .i_clk_rot_first   (clk_rot_first),
+        .i_clk_rot_second  (clk_rot_second),
+        .i_clk_err_first   (clk_err_first),
+        .i_clk_err_second  (clk_err_second),
+        .i_clk_queue       (clk_queue),
+        .i_clk_store       (clk_store),
+        .i_rot_direct      (pipe_valid[6]),
+        .i_rot_mirror      (pipe_valid[7]),
+        .i_err_mirror      (dec_valid[1]),
+        .i_err_detect      (dec_valid[2]),
+        .i_scale_second    (pipe_valid[11]),
+        .i_ref_second      (pipe_valid[15]),
+        .i_cross_second    (pipe_valid[18]),
+        .i_pop             (queue_pop),
+        .i_push            (queue_push),
+        .i_store_push      (store_push),
+        .i_store_pop       (store_pop),
+        .i_reload          (reload),
+        .i_drop            (drop_0),
+        .i_restart_base    (restart_r[2]),
+        .i_restart_phase   (restart_r[4]),
+        .i_loop_on         (loop_on_sel),
+        .i_kp              (kp_sel),
+        .i_ki              (ki_sel),
+        .i_kf              (kf_sel),
+        .i_freq_init       (freq_init_r),
+        .i_freq_reset      (i_cfg.freq_init),
+        .i_fd_order        (fd_cfg_ring.order),
+        .i_fd_ring_width   (ring_width_r),
+        .i_fd_span         (fd_cfg_age.span),
+        .i_fd_mode_age     (mode_r[AGE_STAGE]),
+        .i_fd_restart_age  (restart_r[AGE_STAGE]),
+        .i_push_mode       (mode_r[PIPE_STAGES]),
+        .i_y               (i_y[p]),
+        .i_dec             (i_dec[p]),
+        .i_dec_err         (i_dec_err[p]),
+        .o_z               (o_z[p]),
+        .o_sat_rot         (sat_rot[p]),
+        .o_sat_loop        (sat_loop[p]),
+        .o_err             (o_err[p]),
+        .o_sat_err         (sat_err[p]),
+        .o_sat_fd          (sat_fd[p]),
+        .o_freq            (freq[p]),
+        .o_phase           (phase[p])
     );
   end
 

@@ -143,7 +143,7 @@ package hd_pkg;
   localparam int CAR_PE_W = 19;
   localparam int CAR_FD_W = 18;
   localparam int CAR_FD_EN = 7;
-  localparam int CAR_FD_PUSH = 20;
+  localparam int CAR_FD_PUSH = 22;
 
   function automatic int car_ring_level(input order_t order, input logic [2:0] ring);
     return (order > ORDER_4096) ? 0 : CAR_RING_LEVEL[order][ring];

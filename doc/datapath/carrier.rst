@@ -364,8 +364,9 @@ Pipeline and loop delay
 Cycles count from ``i_valid`` of the symbol. A symbol arrives at most every
 four cycles, so each polarization time-shares its arithmetic over the slot:
 one table and two multipliers serve the rotator and the energy ``E``, two
-multipliers serve the error derotation and the DD detector, and one multiplier
-scales the reference.
+multipliers serve the error derotation and the DD detector, and the ring
+scaling, the reference scaling and the cross product take one multiplier each,
+one part per cycle.
 
 ================ ========================================================
 Cycle            Work
@@ -379,10 +380,11 @@ Cycle            Work
 6                table read at ``1023-k``, products with the first value
 7                products with the second value, ring selection on ``E``
 9                sums, rounding and saturation, ``o_z`` in cycle 10
-10 to 15         ``v``, ``s`` and ``w``
-13 and 14        pair decision, reference scaled by ``RECIP[k]``
-16 to 19         cross product, rounding and clamp of ``fd``
-20               queue push
+10 to 12         ``v.re`` and ``v.im``, one per cycle
+13 to 16         ``s`` and ``w``
+14 and 15        pair decision, reference scaled by ``RECIP[k]``
+17 to 21         cross product terms, difference, rounding and clamp of ``fd``
+22               queue push
 ================ ========================================================
 
 The table value read at ``k`` is the sine in quadrants 0 and 2 and the cosine
@@ -395,13 +397,13 @@ error path multiplies the error with the two stored table values in its cycles
 0 and 1 and forms the DD detector products in cycle 2. The derotated error
 leaves in cycle 4, and the rounded detector output waits in a register from
 cycle 5 (cycle 20 of the symbol) for the queue push of the same symbol. The
-entry of symbol ``n`` is written at the end of cycle 20, and symbol ``n + 6``
+entry of symbol ``n`` is written at the end of cycle 22, and symbol ``n + 6``
 pops it at the earliest in cycle 24, so the loop delay of 6 symbols holds at
-the highest symbol rate with three cycles to spare. Every stage register is
+the highest symbol rate with one cycle to spare. Every stage register is
 behind a clock gate enabled by ``(i_en & stage valid) | ~i_rst_n``, the
 frequency detector stages and the energy products are only enabled for symbols
-in FD mode, and the meta, the detector settings and their stage gates come
-from ``hd_pipe``.
+in FD mode (the testbench counts the ticks of the last one), and the meta, the
+detector settings and their stage gates come from ``hd_pipe``.
 
 Checks
 ------

@@ -60,6 +60,7 @@ module hd_carrier_tb;
   int num_err;
   int num_llr;
   int num_push;
+  int fd_ticks;
   int cycle;
   int max_cycles;
   logic [STATE_DELAY:0] in_history;
@@ -299,6 +300,11 @@ module hd_carrier_tb;
     end
   end
 
+  // Count ticks of the last frequency detector stage clock, which only FD symbols may open
+  always @(posedge u_carrier.clk_fd[CAR_FD_PUSH]) begin
+    if (rst_n) fd_ticks++;
+  end
+
   // Cycle watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -332,6 +338,7 @@ module hd_carrier_tb;
     fd_mode = 1'b0;
     restart = 1'b0;
     num_push = 0;
+    fd_ticks = 0;
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "hd_carrier_tb: +stim missing");
     if (!$value$plusargs("dump=%s", dump_path)) $fatal(1, "hd_carrier_tb: +dump missing");
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 1000000;
@@ -365,6 +372,7 @@ module hd_carrier_tb;
     end
 
     repeat (DRAIN_CYCLES) @(negedge clk);
+    $fdisplay(dump_fd, "G %0d", fd_ticks);
     $display("hd_carrier_tb: %0d symbols in, %0d rotated, %0d errors, %0d LLR records", num_in,
              num_z, num_err, num_llr);
     if (num_z != num_in || num_err != num_in || num_llr != num_in || state_count != num_in

@@ -115,6 +115,9 @@ def simulate(build, case, records, inject=None):
     unused_state = []
     for line in dump.read_text().splitlines():
         f = line.split()
+        if f[0] == "G":
+            seen["fd_ticks"] = int(f[1])
+            continue
         n, p = int(f[1]), int(f[2]) if f[0] != "L" else int(f[3])
         if f[0] == "Z":
             seen["z_re"][p, n], seen["z_im"][p, n], seen["sat_rot"][p, n] = map(int, f[3:6])
@@ -176,6 +179,13 @@ def compare(tag, seen, want, records, detector=False):
     keys = ["z_re", "z_im", "sat_rot", "err_re", "err_im", "sat_err", "freq", "phase", "sat_loop", "llr",
             "sat_llr", "order"]
     keys += ["u", "f", "sat_fd"] if detector else []
+    # The detector stages are clocked exactly once per FD symbol
+    fd_symbols = int(np.count_nonzero(records_modes(records)))
+    if seen["fd_ticks"] != fd_symbols:
+        failures += 1
+        report(f"[carrier] {tag}: detector stage clocked {seen['fd_ticks']} times for {fd_symbols} FD symbols")
+    else:
+        report(f"[carrier] {tag}: detector stage clocked once per FD symbol ({fd_symbols})")
     for key in keys:
         expect = np.asarray(want[key]).astype(np.int64)
         bad = np.argwhere(seen[key] != expect)
@@ -188,6 +198,10 @@ def compare(tag, seen, want, records, detector=False):
         else:
             report(f"[carrier] {tag}: {key} matches ({expect.size} values)")
     return failures
+
+
+def records_modes(records):
+    return np.array([rec[DATA_AT - 2] for rec in records[1:]], np.int64)
 
 
 def phase_error(seen, tx, pol):
