@@ -41,7 +41,7 @@ Port               Dir    Meaning
 ``o_sat_rot[p]``   out    rotator output saturated, with ``o_valid``
 ``o_sat_loop[p]``  out    loop integrator clamped, one cycle per symbol
 ``o_sat_err[p]``   out    derotated error clamped, with ``o_err_valid``
-``o_sat_fd[p]``    out    frequency detector clamped, one cycle per symbol
+``o_sat_fd[p]``    out    frequency detector clamped, with the queue push (cycle 22)
 ================== ====== ==================================================
 
 In the small build ``o_freq[1]`` and ``o_phase[1]`` are zero.
