@@ -895,8 +895,8 @@ CAR_FD (0x188)
 =====  ===========  ======  ==========  ================================================
 Bits   Field        Access  Reset       Description
 =====  ===========  ======  ==========  ================================================
-7:0    FD_SPAN      RW      64          Frequency detector span
-15:8   FD_RING_TOL  RW      8           Frequency detector ring tolerance
+7:0    FD_SPAN      RW      64          Largest pair distance in symbols, above 16 acts as 16
+15:8   FD_RING_TOL  RW      8           Ring window, in 1/64 of the squared half level spacing
 19:16  KF_MANT      RW      1           Frequency gain mantissa
 24:20  KF_SHIFT     RW      10          Frequency gain shift
 =====  ===========  ======  ==========  ================================================

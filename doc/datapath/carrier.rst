@@ -335,6 +335,32 @@ zero entries). Symbol ``r`` therefore behaves like symbol 0 after reset. The
 carrier holds pending restarts by count like the mode, so a restart is never
 lost or applied to another symbol, whatever the equalizer latency.
 
+Capture
+-------
+
+The table gives the symbols after which the frequency word stays within 10 %
+of a +1 % or -1 % offset of the symbol rate, from the model of the carrier
+alone fed with ideal equalizer output. The settings were ``kp`` 10/4, ``ki``
+10/256, ``fd_span`` 8 and ``fd_ring_tol`` 128, with ``kf`` 1/8 (1/16 for
+256-QAM), and each run lasted 20,000 to 60,000 symbols.
+
+========= ========= ==================== ==========================
+Order     Es/N0     +1 %                 -1 %
+========= ========= ==================== ==========================
+QPSK      30 dB     157                  158
+16-QAM    30 dB     346                  327
+64-QAM    30 dB     19,672               29,589
+256-QAM   30 dB     46,885               52,023
+1024-QAM  42 dB     not within 60,000    not within 60,000
+4096-QAM  42 dB     not within 60,000    not within 60,000
+========= ========= ==================== ==========================
+
+At 1024-QAM the word had covered 77 % and 84 % of the offset after 60,000
+symbols. At 4096-QAM it had moved less than 10 %, because only the inner rings
+stand clear of the noise at 42 dB, so a pair within 8 symbols forms about once
+in 2,000 symbols. The sign of the pair difference is right at every order, as
+the unit test checks.
+
 Phase noise
 -----------
 
