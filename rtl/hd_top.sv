@@ -258,7 +258,8 @@ module hd_top
   // Sequencer-disabled defaults for the carrier
   assign car_fd_mode = cfg.carrier.fd_en;
 
-  // Host restarts reach the carrier through hd_acq, so until it is built the loop keeps running across them.
+  // Host restarts reach the carrier through hd_acq.
+  // Until it is built, the loop keeps running across them.
   assign car_restart = 1'b0;
 
   // Carrier recovery
