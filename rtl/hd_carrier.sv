@@ -388,7 +388,8 @@ module hd_carrier
   fd_cfg_t fd_cfg_ring;
   fd_cfg_t fd_cfg_age;
 
-  assign fd_cfg_in.order = (order_sel > order_t'(MAX_ORDER_CODE)) ? order_t'(MAX_ORDER_CODE) : order_sel;
+  assign fd_cfg_in.order = (order_sel > order_t'(MAX_ORDER_CODE)) ? order_t'(MAX_ORDER_CODE)
+      : order_sel;
   assign fd_cfg_in.tol = fd_ring_tol_sel;
   assign fd_cfg_in.span = (fd_span_sel > 8'(CAR_FD_SPAN_MAX)) ? SPAN_W'(CAR_FD_SPAN_MAX)
       : SPAN_W'(fd_span_sel);
@@ -566,7 +567,7 @@ module hd_carrier
     (i_valid && restart_written_r[symbol_ptr]) |-> restart_count_r[symbol_ptr] == i_meta.count[7:0])
   else $error("hd_carrier: restart not from the slot before symbol %0d", i_meta.count);
 
-  // The loop delay stays within eight symbols and the push of a symbol precedes the pop of its entry
+  // The loop delay stays within eight symbols, and a push precedes the pop of its entry
   assert property (@(posedge i_clk) D_CAR <= 8 && PIPE_STAGES < D_CAR * SLOT_CYCLES)
   else $error("hd_carrier: loop delay of %0d symbols does not hold", D_CAR);
 `endif

@@ -116,7 +116,8 @@ module hd_carrier_loop
   end
 
   // Stage 0: pop and gain multiply
-  // An open loop or a dropped entry is zeroed in stage 1, which keeps the slot lookup off the input path.
+  // An open loop or a dropped entry is zeroed in stage 1.
+  // This keeps the slot lookup off the input path.
   logic signed [PD_W-1:0] head_u_0;
   logic signed [CAR_FD_W-1:0] head_f_0;
   logic signed [GAIN_W-1:0] prop_gain_r1;

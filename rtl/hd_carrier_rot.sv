@@ -70,7 +70,8 @@ module hd_carrier_rot
       .o_data(table_value)
   );
 
-  // The direct value is the sine in quadrants 0 and 2 and the cosine in 1 and 3, negative in 1 and 2
+  // The direct value is the sine in quadrants 0 and 2 and the cosine in 1 and 3.
+  // It is negative in quadrants 1 and 2.
   always_ff @(posedge i_clk_direct) begin
     quadrant_r6 <= index_5[INDEX_W-1:ADDR_W];
     offset_r6 <= index_5[ADDR_W-1:0];
