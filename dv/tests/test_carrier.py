@@ -13,11 +13,12 @@ sys.path.insert(0, str(simrun.ROOT / "dv" / "model"))
 
 from hd_model import carrier as carrier_model  # noqa: E402
 from hd_model import qam  # noqa: E402
-from hd_model.params import NLLR, get_build  # noqa: E402
+from hd_model.params import D_CAR, NLLR, get_build  # noqa: E402
 
-SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_clock_gate.sv", "rtl/hd_sincos_rom.sv", "rtl/hd_carrier_mul.sv",
+SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_clock_gate.sv", "rtl/hd_pipe.sv", "rtl/hd_sincos_rom.sv", "rtl/hd_carrier_mul.sv",
+           "rtl/hd_carrier_fd.sv", "rtl/hd_carrier_rot.sv", "rtl/hd_carrier_err.sv",
            "rtl/hd_carrier_loop.sv", "rtl/hd_carrier.sv", "rtl/hd_slicer_mul.sv",
-           "rtl/hd_slicer_axis.sv", "rtl/hd_slicer.sv", "dv/tb/hd_carrier_tb.sv"]
+           "rtl/hd_slicer_axis.sv", "rtl/hd_slicer_llr.sv", "rtl/hd_slicer.sv", "dv/tb/hd_carrier_tb.sv"]
 PHASE_TURN = 1 << 24
 SCALES = [4096] * 6
 # kp = 10/4, ki = 10/256
@@ -48,19 +49,27 @@ def impair(tx, phase, noise_rms, rng):
 def cfg_fields(carrier, slicer):
     mant_p, shift_p = carrier["kp"]
     mant_i, shift_i = carrier["ki"]
-    return [carrier["loop_en"], carrier["freeze"], mant_p, shift_p, mant_i, shift_i,
-            carrier["freq_init"] & 0xFFFFFF, slicer["order"]] + list(slicer["llr_scale"])
+    mant_f, shift_f = carrier.get("kf", (0, 0))
+    return ([carrier["loop_en"], carrier["freeze"], mant_p, shift_p, mant_i, shift_i,
+             carrier["freq_init"] & 0xFFFFFF, slicer["order"]] + list(slicer["llr_scale"])
+            + [mant_f, shift_f, carrier.get("fd_span", 0), carrier.get("fd_ring_tol", 0)])
 
 
-def make_records(y_re, y_im, reset_cfg, commits, rng):
+DATA_AT = 2 + 18 + 2
+
+
+def make_records(y_re, y_im, reset_cfg, commits, rng, fd_mode=None, restarts=()):
     """Stimulus records with random idle gaps.
 
     i_cfg holds the committed set, which changes only at a tagged symbol, because the slicer
-    loads its copy when the tag reaches it several cycles later.
+    loads its copy when the tag reaches it several cycles later. Each record also carries the
+    detector mode of its slot and the restart pulse of its slot, which restarts the next symbol.
     """
     npol, count = y_re.shape
+    modes = np.zeros(count, np.int64) if fd_mode is None else np.asarray(fd_mode, np.int64)
+    restarts = set(int(r) for r in restarts)
     committed = cfg_fields(reset_cfg["carrier"], reset_cfg["slicer"])
-    records = [[0, 0] + committed + [0] * (2 * npol)]
+    records = [[0, 0] + committed + [0, 0] + [0] * (2 * npol)]
     for n in range(count):
         gap = int(rng.choice([3, 3, 3, 4, 7]))
         tag = 0
@@ -70,7 +79,7 @@ def make_records(y_re, y_im, reset_cfg, commits, rng):
         data = []
         for p in range(npol):
             data += [int(y_re[p, n]), int(y_im[p, n])]
-        records.append([gap, tag] + committed + data)
+        records.append([gap, tag] + committed + [int(modes[n]), int(n + 1 in restarts)] + data)
     return records
 
 
@@ -99,11 +108,16 @@ def simulate(build, case, records, inject=None):
     seen = {key: np.zeros((npol, count), np.int64)
             for key in ("z_re", "z_im", "sat_rot", "err_re", "err_im", "sat_err", "freq", "phase",
                         "sat_loop", "sat_llr")}
+    for key in ("u", "f", "sat_fd"):
+        seen[key] = np.zeros((npol, count), np.int64)
     seen["llr"] = np.zeros((npol, count, NLLR), np.int64)
     seen["order"] = np.zeros(count, np.int64)
     unused_state = []
     for line in dump.read_text().splitlines():
         f = line.split()
+        if f[0] == "G":
+            seen["fd_ticks"] = int(f[1])
+            continue
         n, p = int(f[1]), int(f[2]) if f[0] != "L" else int(f[3])
         if f[0] == "Z":
             seen["z_re"][p, n], seen["z_im"][p, n], seen["sat_rot"][p, n] = map(int, f[3:6])
@@ -117,6 +131,8 @@ def simulate(build, case, records, inject=None):
             seen["freq"][p, n] = freq - (1 << 24) if freq & 0x800000 else freq
             seen["phase"][p, n] = int(f[4])
             seen["sat_loop"][p, n] = int(f[5])
+        elif f[0] == "Q":
+            seen["u"][p, n], seen["f"][p, n], seen["sat_fd"][p, n] = map(int, f[3:6])
         elif f[0] == "L":
             seen["order"][n] = int(f[2])
             seen["sat_llr"][p, n] = int(f[4])
@@ -145,19 +161,32 @@ def derotate(e_re, e_im, phi):
     return err_re, err_im, flag
 
 
-def expected(build, records, reset_cfg, commits):
+def expected(build, records, reset_cfg, commits, fd_mode=None, restarts=None):
     npol = get_build(build).npol
     count = len(records) - 1
-    data = np.array([rec[16:] for rec in records[1:]], np.int64).reshape(count, npol, 2)
-    want = carrier_model.run(data[:, :, 0].T, data[:, :, 1].T, reset_cfg, commits=commits, build=build)
+    data = np.array([rec[DATA_AT:] for rec in records[1:]], np.int64).reshape(count, npol, 2)
+    extra = {}
+    if fd_mode is not None or restarts is not None:
+        extra = {"fd_mode": fd_mode, "restarts": restarts}
+    want = carrier_model.run(data[:, :, 0].T, data[:, :, 1].T, reset_cfg, commits=commits, build=build,
+                             **extra)
     _, _, want["sat_err"] = derotate(want["e_re"], want["e_im"], want["phi"])
     return want
 
 
-def compare(tag, seen, want, records):
+def compare(tag, seen, want, records, detector=False):
     failures = 0
-    for key in ("z_re", "z_im", "sat_rot", "err_re", "err_im", "sat_err", "freq", "phase",
-                "sat_loop", "llr", "sat_llr", "order"):
+    keys = ["z_re", "z_im", "sat_rot", "err_re", "err_im", "sat_err", "freq", "phase", "sat_loop", "llr",
+            "sat_llr", "order"]
+    keys += ["u", "f", "sat_fd"] if detector else []
+    # The detector stages are clocked exactly once per FD symbol
+    fd_symbols = int(np.count_nonzero(records_modes(records)))
+    if seen["fd_ticks"] != fd_symbols:
+        failures += 1
+        report(f"[carrier] {tag}: detector stage clocked {seen['fd_ticks']} times for {fd_symbols} FD symbols")
+    else:
+        report(f"[carrier] {tag}: detector stage clocked once per FD symbol ({fd_symbols})")
+    for key in keys:
         expect = np.asarray(want[key]).astype(np.int64)
         bad = np.argwhere(seen[key] != expect)
         if bad.size:
@@ -169,6 +198,10 @@ def compare(tag, seen, want, records):
         else:
             report(f"[carrier] {tag}: {key} matches ({expect.size} values)")
     return failures
+
+
+def records_modes(records):
+    return np.array([rec[DATA_AT - 2] for rec in records[1:]], np.int64)
 
 
 def phase_error(seen, tx, pol):
@@ -395,3 +428,181 @@ def test_carrier_error_clamp(build):
     report(f"[carrier] error clamp {build}: {flagged} of {want['sat_err'].size} errors clamp")
     assert 0 < flagged < want["sat_err"].size
     assert compare(f"{build} error clamp", seen, want, records) == 0
+
+
+# ---------------------------------------------------------------------------
+# Frequency detector
+
+# kf = 8/64, pairs up to 8 symbols apart, ring window 2 a^2
+ACQUIRE = dict(TRACK, kf=(8, 6), fd_span=8, fd_ring_tol=128)
+
+
+def offset_records(build, order, offsets, count, esn0, rng, reset_cfg, commits=None, fd_mode=None,
+                   restarts=()):
+    """Symbols of one order per polarization with a carrier offset in cycles per symbol."""
+    npol = get_build(build).npol
+    tx = np.stack([symbols(order, count, rng) for _ in range(npol)])
+    amplitude = np.sqrt(np.mean(np.abs(tx) ** 2) / 2) / 10 ** (esn0 / 20)
+    y_re, y_im = np.zeros((npol, count), np.int64), np.zeros((npol, count), np.int64)
+    for p in range(npol):
+        y_re[p], y_im[p] = impair(tx[p], 0.4 + 2 * np.pi * offsets[p] * np.arange(count), amplitude, rng)
+    records = make_records(y_re, y_im, reset_cfg, commits or {}, rng, fd_mode=fd_mode, restarts=restarts)
+    return tx, records
+
+
+def test_carrier_fd_pull_in_and_hand_off():
+    """QPSK at +1% and -1% of the symbol rate is pulled in by the detector and handed to DD.
+
+    The frequency gain is lowered 400 symbols before the switch, as the hand-off rule asks.
+    """
+    build = "large"
+    rng = np.random.default_rng(31)
+    count, settle, switch = 2600, 1100, 1500
+    offsets = (0.01, -0.01)
+    fd_mode = (np.arange(count) < switch).astype(np.int64)
+    reset_cfg = {"carrier": ACQUIRE, "slicer": {"order": 0, "llr_scale": SCALES}}
+    commits = {settle: {"carrier": dict(ACQUIRE, kf=(8, 10)), "slicer": reset_cfg["slicer"]}}
+    tx, records = offset_records(build, 0, offsets, count, 30.0, rng, reset_cfg, commits=commits,
+                                 fd_mode=fd_mode)
+    seen = simulate(build, "fd_pull_in", records)
+    want = expected(build, records, reset_cfg, commits, fd_mode=fd_mode, restarts=[])
+    failures = compare("fd pull-in", seen, want, records, detector=True)
+
+    for p, offset in enumerate(offsets):
+        target = -offset * PHASE_TURN
+        held = seen["freq"][p, settle - 300:settle]
+        report(f"[carrier] fd pull-in pol {p}: integrator {held.mean():.0f} +- {held.std():.0f} "
+               f"before the gain is lowered, target {target:.0f}")
+        assert abs(held.mean() - target) < 0.02 * abs(target)
+
+        # The ring phase error and the DD error share their lock points, so the hand-off has no step
+        err = phase_error(seen, tx[p], p)
+        err = np.convolve(np.angle(np.exp(4j * err)) / 4, np.ones(20) / 20, "valid")
+        steady = np.abs(err[count - 600:count - 20]).max()
+        handed = np.abs(err[switch:switch + 100]).max()
+        report(f"[carrier] fd hand-off pol {p}: 20-symbol mean phase error up to {handed:.4f} rad after the "
+               f"switch, up to {steady:.4f} rad in steady DD")
+        assert handed < 2 * steady
+
+        # Compare the integrator move across the switch with the same measure in steady DD tracking
+        trace = seen["freq"][p]
+
+        def move(at):
+            return abs(trace[at + D_CAR:at + D_CAR + 20].mean() - trace[at - 20:at].mean())
+
+        jump = move(switch)
+        jitter = max(move(at) for at in range(count - 500, count - D_CAR - 20))
+        report(f"[carrier] fd hand-off pol {p}: integrator moves {jump:.0f} across the switch, "
+               f"up to {jitter:.0f} in steady DD tracking")
+        assert jump <= jitter
+        settled = seen["freq"][p, count - 600:]
+        report(f"[carrier] fd hand-off pol {p}: DD integrator {settled.mean():.0f} +- {settled.std():.0f}")
+        assert abs(settled.mean() - target) < 0.01 * abs(target)
+    assert failures == 0
+
+
+@pytest.mark.parametrize("order", [0, 1, 2, 3, 4, 5])
+def test_carrier_fd_every_order(order):
+    """At every order the pair difference pulls towards +1% and -1% offsets, bit-exact with the model."""
+    build = "large"
+    rng = np.random.default_rng(37 + order)
+    offsets = (0.01, -0.01)
+    count, esn0, cfg = 3000, 50.0, ACQUIRE
+    if order >= 3:
+        count = 8000
+    if order == 5:
+        # Few 4096-QAM points lie on clean rings, so widen the window and the span and run longer
+        count, esn0, cfg = 20000, 60.0, dict(ACQUIRE, fd_ring_tol=255, fd_span=12)
+    reset_cfg = {"carrier": cfg, "slicer": {"order": order, "llr_scale": SCALES}}
+    tx, records = offset_records(build, order, offsets, count, esn0, rng, reset_cfg,
+                                 fd_mode=np.ones(count, np.int64))
+    seen = simulate(build, f"fd_order_{order}", records)
+    want = expected(build, records, reset_cfg, {}, fd_mode=np.ones(count, np.int64), restarts=[])
+    failures = compare(f"fd order {order}", seen, want, records, detector=True)
+    for p, offset in enumerate(offsets):
+        pairs = seen["f"][p] != 0
+        report(f"[carrier] fd order {order} pol {p}: {int(want['hit'][p].sum())} ring symbols, "
+               f"{int(pairs.sum())} pairs, mean pair term {seen['f'][p][pairs].mean():.0f}, "
+               f"integrator {seen['freq'][p, -1]} for {-offset * PHASE_TURN:.0f}")
+        assert pairs.sum() >= 3
+        assert np.sign(seen["f"][p][pairs][:3].sum()) == -np.sign(offset)
+    assert failures == 0
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_carrier_fd_modes_restarts_commits(build):
+    """Mode switches, restarts and commits of the detector settings at tagged symbols."""
+    rng = np.random.default_rng(41)
+    npol = get_build(build).npol
+    count = 2400
+    offsets = (0.004, -0.007)[:npol]
+    fd_mode = np.ones(count, np.int64)
+    fd_mode[500:540] = 0
+    fd_mode[700] = 0
+    fd_mode[1100:1400] = 0
+    fd_mode[1401::97] = 0
+    restarts = [300, 301, 900, 903, 1250, 1800, 1805]
+    slicer16 = {"order": 1, "llr_scale": SCALES}
+    reset_cfg = {"carrier": ACQUIRE, "slicer": slicer16}
+    commits = {
+        400: {"carrier": dict(ACQUIRE, fd_span=3, fd_ring_tol=255, kf=(15, 7)), "slicer": slicer16},
+        903: {"carrier": dict(ACQUIRE, fd_span=40, fd_ring_tol=20), "slicer": {"order": 2, "llr_scale": SCALES}},
+        1600: {"carrier": dict(ACQUIRE, fd_span=0, freq_init=-2000), "slicer": slicer16},
+        2000: {"carrier": dict(ACQUIRE, freeze=1), "slicer": {"order": 7, "llr_scale": SCALES}},
+    }
+    tx, records = offset_records(build, 1, offsets, count, 25.0, rng, reset_cfg, commits=commits,
+                                 fd_mode=fd_mode, restarts=restarts)
+    seen = simulate(build, "fd_modes", records)
+    want = expected(build, records, reset_cfg, commits, fd_mode=fd_mode, restarts=restarts)
+    for r in restarts:
+        report(f"[carrier] restart at {r}: integrator {want['freq'][0, r]}, phase {want['phase'][0, r]}")
+    pairs_after_span0 = int(np.count_nonzero(want["f"][:, 1600:2000]))
+    report(f"[carrier] fd modes {build}: {int(np.count_nonzero(want['f']))} pairs, none expected with "
+           f"span 0 ({pairs_after_span0})")
+    assert pairs_after_span0 == 0
+    assert compare(f"fd modes {build}", seen, want, records, detector=True) == 0
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_carrier_fd_clamp(build):
+    """Symbols far above their ring in a wide window clamp the pair term and are flagged."""
+    rng = np.random.default_rng(43)
+    npol = get_build(build).npol
+    count = 1500
+    cfg = dict(ACQUIRE, loop_en=0, fd_span=1, fd_ring_tol=255)
+    reset_cfg = {"carrier": cfg, "slicer": {"order": 0, "llr_scale": SCALES}}
+    tx, records = offset_records(build, 0, (0.0, 0.0)[:npol], count, 2.0, rng, reset_cfg,
+                                 fd_mode=np.ones(count, np.int64))
+    seen = simulate(build, "fd_clamp", records)
+    want = expected(build, records, reset_cfg, {}, fd_mode=np.ones(count, np.int64), restarts=[])
+    flagged = int(want["sat_fd"].sum())
+    report(f"[carrier] fd clamp {build}: {flagged} of {int(np.count_nonzero(want['f']))} pair terms clamp")
+    assert flagged > 0
+    assert compare(f"fd clamp {build}", seen, want, records, detector=True) == 0
+
+
+def test_carrier_phase_noise_4096():
+    """4096-QAM at 42 dB with Wiener phase noise of 2e-7 times the symbol rate keeps 39 dB MER."""
+    build = "large"
+    rng = np.random.default_rng(47)
+    count, skip = 8000, 2000
+    linewidth = 2e-7
+    gains = dict(TRACK, kp=(12, 2), ki=(10, 7))
+    reset_cfg = {"carrier": gains, "slicer": {"order": 5, "llr_scale": SCALES}}
+    tx = np.stack([symbols(5, count, rng) for _ in range(2)])
+    amplitude = np.sqrt(np.mean(np.abs(tx) ** 2) / 2) / 10 ** (42.0 / 20)
+    y_re, y_im = np.zeros((2, count), np.int64), np.zeros((2, count), np.int64)
+    for p in range(2):
+        walk = np.cumsum(np.sqrt(2 * np.pi * linewidth) * rng.normal(size=count))
+        y_re[p], y_im[p] = impair(tx[p], walk, amplitude, rng)
+    records = make_records(y_re, y_im, reset_cfg, {}, rng)
+    seen = simulate(build, "phase_noise", records)
+    want = expected(build, records, reset_cfg, {})
+    failures = compare("phase noise", seen, want, records)
+    for p in range(2):
+        z = seen["z_re"][p, skip:] + 1j * seen["z_im"][p, skip:]
+        energy = np.mean(np.abs(tx[p]) ** 2)
+        mer = 10 * np.log10(energy / np.mean(np.abs(z - tx[p, skip:]) ** 2))
+        report(f"[carrier] phase noise pol {p}: MER {mer:.2f} dB against the sent symbols")
+        assert mer >= 39.0
+    assert failures == 0
