@@ -37,9 +37,10 @@ module hd_front
   localparam int PWR_FRAC = 8;
   localparam int PWR_ACC_W = 40;
   localparam int PWR_W = 26;
-  localparam int LOG_W = 17;
-  localparam int LOG_FRAC = 12;
-  localparam int ERR_W = LOG_W + 1;
+  localparam int ERR_FRAC = 12;
+  localparam int ERR_W = 14;
+  localparam int DIFF_W = PWR_W + 1;
+  localparam int SCALED_W = DIFF_W + ERR_FRAC;
   localparam int LG_W = 35;
   localparam int LG_FRAC = 31;
   localparam int GAIN_FRAC = 11;
@@ -51,24 +52,20 @@ module hd_front
   localparam logic signed [LG_W+2:0] LG_MIN = -((LG_W + 3)'(4) <<< LG_FRAC);
   localparam logic signed [LG_W+2:0] LG_MAX = ((LG_W + 3)'(8) <<< LG_FRAC) - (LG_W + 3)'(1);
   localparam logic [PWR_W-1:0] PWR_MAX = '1;
-  localparam logic [4:0] LOG_TOP = 5'd25;
+  localparam logic signed [SCALED_W-1:0] ERR_MIN = -(SCALED_W'(1) <<< (ERR_W - 1));
   localparam logic [PWR_ACC_W-1:0] PWR_ACC_MAX = {1'b1, {(PWR_ACC_W - 1) {1'b0}}};
   localparam logic signed [DC_W-1:0] DC_MAX = DC_W'((1 <<< (IN_W - 1)) - 1) <<< DC_FRAC;
 
   typedef logic signed [SMP_W-1:0] word_t;
 
-  // Take log2 with a linear mantissa
-  function automatic logic [LOG_W-1:0] log2_lin(input logic [PWR_W-1:0] value);
+  // Find the octave of the target
+  function automatic logic [4:0] octave_of(input logic [PWR_W-1:0] value);
     logic [4:0] msb;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PWR_W-1:0] norm;
-    /* verilator lint_on UNUSEDSIGNAL */
     msb = '0;
     for (int b = 0; b < PWR_W; b++) begin
       if (value[b]) msb = b[4:0];
     end
-    norm = value << (LOG_TOP - msb);
-    return {msb, norm[PWR_W-2-:LOG_FRAC]};
+    return msb;
   endfunction
 
   // Clamp to a 16-bit sample
@@ -528,25 +525,31 @@ module hd_front
     end
   end
 
-  // Convert power and target to log2
-  logic [LOG_W-1:0] log_pwr_r, log_target_r;
+  // Take the power deficit and the octave of the target
+  logic signed [DIFF_W-1:0] diff_r;
+  logic [4:0] octave_r;
 
   always_ff @(posedge i_clk) begin
-    log_pwr_r    <= log2_lin(pmean_r);
-    log_target_r <= log2_lin(cfg_r.agc_target);
+    diff_r   <= $signed({1'b0, cfg_r.agc_target}) - $signed({1'b0, pmean_r});
+    octave_r <= octave_of(cfg_r.agc_target);
   end
 
+  logic signed [SCALED_W-1:0] agc_scaled;
   logic signed [ERR_W-1:0] agc_err;
+  logic sat_err_nxt, sat_err_r;
   logic signed [LG_W+2:0] agc_err_nxt, agc_err_r;
 
-  // Scale the log error by the step
+  // Scale the deficit to the target octave, limit it, and apply the step
   always_comb begin
-    agc_err     = $signed({1'b0, log_target_r}) - $signed({1'b0, log_pwr_r});
+    agc_scaled  = (SCALED_W'(diff_r) <<< ERR_FRAC) >>> octave_r;
+    sat_err_nxt = agc_scaled < ERR_MIN;
+    agc_err     = sat_err_nxt ? ERR_W'(ERR_MIN) : ERR_W'(agc_scaled);
     agc_err_nxt = (LG_W + 3)'(agc_err) <<< (4'd15 - cfg_r.agc_step);
   end
 
   always_ff @(posedge i_clk) begin
     agc_err_r <= agc_err_nxt;
+    sat_err_r <= sat_err_nxt;
   end
 
   // Step the log gain
@@ -564,7 +567,7 @@ module hd_front
         lg_nxt = LG_W'(lg_sum);
         if (lg_sum > LG_MAX) lg_nxt = LG_W'(LG_MAX);
         if (lg_sum < LG_MIN) lg_nxt = LG_W'(LG_MIN);
-        sat_lg_nxt = (lg_sum > LG_MAX) || (lg_sum < LG_MIN);
+        sat_lg_nxt = (lg_sum > LG_MAX) || (lg_sum < LG_MIN) || sat_err_r;
       end
     end
   end

@@ -23,12 +23,10 @@ def _front_fields(cfg):
     return fields
 
 
-def log2_linear(value):
-    """Piecewise-linear log2 of the bit-true front end, with 12 fraction bits, without truncation."""
-    if value < 1:
-        return 0.0 if value <= 0 else 4096.0 * (value - 1)
-    k = math.floor(math.log2(value))
-    return 4096.0 * (k + value / 2.0 ** k - 1)
+def agc_error(target, power):
+    """AGC loop error of the bit-true front end, without truncation."""
+    octave = max(int(target).bit_length() - 1, 0)
+    return max((target - power) * 2.0 ** (front.ERR_FRAC - octave), float(front.ERR_MIN))
 
 
 def run_front(re, im, valid, cfg):
@@ -88,7 +86,7 @@ def run_front(re, im, valid, cfg):
         if not fields["agc_en"]:
             lg = 0.0
         elif not fields["agc_freeze"]:
-            err = log2_linear(fields["agc_target"]) - log2_linear(pacc / 2 ** 8)
+            err = agc_error(fields["agc_target"], pacc / 2 ** 8)
             lg += err * 2.0 ** (15 - fields["agc_step"])
         lg_hist[n + 1] = lg
         y[n] = y_re + 1j * y_im

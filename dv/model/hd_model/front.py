@@ -23,6 +23,8 @@ LG_MIN, LG_MAX = -4 * (1 << 31), 8 * (1 << 31) - 1
 DC_SHIFT_BASE = 6
 DC_FRAC = 22
 PM_MAX = (1 << 26) - 1
+ERR_FRAC = 12
+ERR_MIN = -8192
 
 
 def log2_approx(value):
@@ -32,6 +34,13 @@ def log2_approx(value):
         return 0
     k = value.bit_length() - 1
     return 4096 * k + (((value << (25 - k)) >> 13) & 4095)
+
+
+def agc_error(target, power):
+    """AGC loop error and its limit flag: the power deficit on the scale of the target's octave."""
+    octave = max(int(target).bit_length() - 1, 0)
+    raw = ((int(target) - int(power)) << ERR_FRAC) >> octave
+    return max(raw, ERR_MIN), raw < ERR_MIN
 
 
 def _clamp(value, low, high):
@@ -163,8 +172,9 @@ def run(re, im, valid, cfg):
         if not fields["agc_en"]:
             lg = 0
         elif not fields["agc_freeze"]:
-            err = log2_approx(fields["agc_target"]) - log2_approx(pm_hist[n + 1])
-            lg, lg_clamped[n + 1] = _clamp(lg + (err << (15 - fields["agc_step"])), LG_MIN, LG_MAX)
+            err, limited = agc_error(fields["agc_target"], pm_hist[n + 1])
+            lg, clamped = _clamp(lg + (err << (15 - fields["agc_step"])), LG_MIN, LG_MAX)
+            lg_clamped[n + 1] = clamped or limited
         lg_hist[n + 1] = lg
 
         # Record status and flags
