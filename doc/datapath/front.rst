@@ -144,6 +144,10 @@ Number formats
      - 40 unsigned
      - 8
      - never exceeds 2^39
+   * - ``err`` (AGC loop error)
+     - 14 signed
+     - 12
+     - limited below at -8192
    * - ``lg`` (AGC log gain)
      - 35 signed
      - 31
@@ -246,17 +250,25 @@ The detector measures the output sample. With ``w = agc_win``::
 
 ``pm`` is the reported mean power. The detector runs whether the AGC is enabled, frozen or disabled.
 
-Log conversion
-~~~~~~~~~~~~~~
+Loop error
+~~~~~~~~~~
 
-Power and target are converted to log2 with a piecewise-linear approximation, so no divider or
-table is needed. For a 26-bit unsigned value ``v``::
+The loop error is the power deficit ``agc_target - pm`` scaled to the octave of the target, so one
+octave of the target is worth 4096, as a log2 error with 12 fractional bits would be. With ``k`` the
+position of the highest set bit of ``agc_target`` (0 for a target of 0)::
 
-   L(0) = 0
-   L(v) = 4096 * k + (((v << (25 - k)) >> 13) & 4095)      with k = floor(log2 v), for v > 0
+   err[n] = max(((agc_target - pm[n+1]) << 12) >> k, -8192)       (14 bits signed)
 
-``L`` is unsigned with 12 fractional bits (17 bits). The same function is applied to both sides, so
-the loop settles where the measured power equals the target.
+The error is linear in the measured power, so the loop settles where the mean of ``pm`` equals the
+target, whatever the spread of ``pm`` around its mean. Near the target it has the slope of a log2
+error. When the power is far above the target the error is limited at -8192 (two octaves), and the
+largest positive error is 8191, reached without input.
+
+Note that a log2 error must not be used here. The detector output of a QAM signal spreads around
+its mean, and a piecewise-linear log2 has a kink at every power of two, so with the target at
+2^22 the loop settles where the output power is too high by about 0.4 times the relative spread of
+``pm``. On a noise-free 4096-QAM signal at 110 Mbaud this bias was measured as +1.2 % in power with
+``agc_win`` 8 and ``agc_step`` 10, and as +3.2 % with both at 6.
 
 Gain update
 ~~~~~~~~~~~
@@ -264,7 +276,6 @@ Gain update
 With ``k = agc_step``::
 
    lg[0]    = 0
-   err[n]   = L(agc_target) - L(pm[n+1])                    (18 bits signed)
    lg[n+1]  = clamp(lg[n] + (err[n] << (15 - k)), -4 * 2^31, 8 * 2^31 - 1)
 
 While ``agc_en`` is low ``lg[n+1] = 0``, and while ``agc_freeze`` is high (and ``agc_en`` high)
@@ -272,15 +283,29 @@ While ``agc_en`` is low ``lg[n+1] = 0``, and while ``agc_freeze`` is high (and `
 Sample *n* is scaled with ``lg[n-12]``, which contains the updates of samples 0 to *n* - 13, so the AGC
 loop delay is 12 samples beyond the immediate update.
 
-The log gain moves by ``err * 2^-(agc_step + 4)`` (in log2 units) per sample, and the output power
-twice as fast, so the loop time constant is about ``2^(agc_step + 3)`` samples. To keep the loop stable
-you should set ``agc_step`` to at least ``agc_win - 1`` and at least 2.
+Near the target the log gain moves by ``err * 2^-(agc_step + 16)`` (in log2 units) per sample, and
+the output power twice as fast, so the loop time constant is about ``2^(agc_step + 3)`` samples.
+To keep the loop stable you should set ``agc_step`` to at least ``agc_win - 1`` and at least 2.
 
-Both loops also respond to the signal itself. The DC loop removes the low-frequency content of the
-data, and the AGC follows the power of the last few symbols. Each adds an error of roughly
-``(480 MHz / symbol rate) * 2^-(time constant bits + 1)`` of the signal power, so you should scale
-``dc_shift`` and ``agc_step`` with the number of samples per symbol. The settings used for the
-accuracy figures are given in the accuracy section.
+Loop settings
+~~~~~~~~~~~~~
+
+Both the DC loop and the AGC also respond to the signal itself. The DC loop removes the
+low-frequency content of the data, and the AGC follows the power of the last few symbols. Each adds
+an error of roughly ``(480 MHz / symbol rate) * 2^-(time constant bits + 1)`` of the signal power, so
+you should scale ``dc_shift`` and ``agc_step`` with the number of samples per symbol.
+
+The gain noise of the AGC depends on its step, not on its window, as long as the window is shorter
+than the loop time constant. At 110 Mbaud with 4096-QAM the output gain wanders by about 0.5 %
+with ``agc_step`` 10, which limits the MER to about 45 dB. The IQ estimator behaves in the same
+way, and with ``iq_step`` 10 its image was measured between -37 and -49 dB over blocks of 1,000
+symbols. For 4096-QAM you should use ``agc_step`` and ``iq_step`` of 13 or more in tracking.
+
+A slow loop must still settle within the run. The AGC starts at a gain of 1.0 and needs about five
+time constants to remove a level error, and the detector fill at start-up adds roughly
+``2^(agc_win - agc_step - 4)`` in log2 units to the gain, which the loop also removes at its own
+rate. You should either acquire with a small ``agc_step`` and commit a larger one, or allow
+``5 * 2^(agc_step + 3)`` samples before the accuracy is taken.
 
 Timing
 ------
@@ -353,9 +378,11 @@ Each flag is high for an output sample in which one or more of its events occurr
    * - ``o_sat_iq``
      - ``u_q[n]`` clamped, or ``acc_g[n+1]`` or ``acc_p[n+1]`` clamped
    * - ``o_sat_agc``
-     - ``y_i[n]`` or ``y_q[n]`` clamped, ``lg[n-7]`` clamped, or ``pm[n-4]`` limited at 2^26 - 1
+     - ``y_i[n]`` or ``y_q[n]`` clamped, ``lg[n-7]`` clamped or its error ``err[n-8]`` limited, or
+       ``pm[n-4]`` limited at 2^26 - 1
 
 An accumulator counts as clamped only when its update computed a value outside the range. With the
 AGC disabled or frozen, or the IQ estimator disabled or overridden, the accumulators do not clamp.
 A long run of ``o_sat_agc`` with the gain code at -8192 or 16383 means that the input is outside the
-AGC range.
+AGC range. Because the limit of the loop error is also flagged, ``o_sat_agc`` is high while an AGC
+that is still acquiring sees more than two to three times the target power.

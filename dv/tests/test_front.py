@@ -313,6 +313,31 @@ def test_agc_steps(binary):
     compare_with_model("agc_steps", dump, valid, re, im, cfg)
 
 
+def test_agc_power_unbiased(binary):
+    """A noise-like input whose detector output spreads widely still settles at the target power."""
+    rng = np.random.default_rng(19)
+    count = 40000
+    sig = 1500.0 / np.sqrt(2) * (rng.normal(size=count) + 1j * rng.normal(size=count))
+    re, im = impair(sig)
+    valid = np.ones(count, np.int64)
+    cfg = dict(DEFAULT_CFG, dc_en=0, iq_en=0)
+    dump = simulate(binary, "agc_unbiased", valid, re, im, cfg)
+    check_valid_timing(dump, count)
+    out = outputs(dump)
+
+    # Compare the settled output power with the target
+    y = out["re"].astype(float) + 1j * out["im"].astype(float)
+    settled = slice(count // 2, count)
+    bias = db(np.mean(np.abs(y[settled]) ** 2) / TARGET)
+    power = out["power"][settled].astype(float)
+    spread = np.std(power) / np.mean(power)
+    print(f"[front] agc_unbiased: output power {bias:+.3f} dB from target, detector spread {spread:.3f}",
+          flush=True)
+    assert spread > 0.1, "the detector output must spread for this check to mean anything"
+    assert abs(bias) < 0.05, f"output power {bias:+.3f} dB from the target"
+    compare_with_model("agc_unbiased", dump, valid, re, im, cfg)
+
+
 def test_agc_freeze(binary):
     """A frozen AGC keeps gain 1.0 from reset while the detector still measures."""
     rng = np.random.default_rng(16)
