@@ -20,8 +20,11 @@ Error budget
 give the error power of each bit-true stage against the floating-point stage, relative to the
 signal power, for polarization H over the second half of the run. The timing jitter is the standard
 deviation of the on-time strobe instants around a fitted line, in symbols, and the phase jitter the
-standard deviation of the carrier phase around a fitted line. The stimulus is shaped QAM with a
-roll-off of 0.2, a carrier offset of 2 kHz and band-limited noise.
+standard deviation of the carrier phase around a fitted line. The output power is the mean power of
+the bit-true front-end output against ``agc_target``. The phase offset is the angle of the rotator
+output against the transmitted symbols, modulo 90 degrees, so it shows a carrier loop that settled
+away from the true lock. The stimulus is shaped QAM with a roll-off of 0.2, a carrier offset of
+2 kHz and band-limited noise.
 
 .. list-table::
    :header-rows: 1
@@ -33,58 +36,71 @@ roll-off of 0.2, a carrier offset of 2 kHz and band-limited noise.
      - Rotator
      - Timing jitter
      - Phase jitter
+     - Output power
+     - Phase offset
      - MER bit-true
      - MER floating point
    * - QPSK, 110 Mbaud, 25 dB
-     - -72.3 dB
-     - -70.5 dB
-     - -70.5 dB
+     - -72.1 dB
      - -65.0 dB
-     - 0.48 %
-     - 9.9 mrad
-     - 23.68 dB
-     - 23.68 dB
+     - -66.0 dB
+     - -63.3 dB
+     - 0.52 %
+     - 10.3 mrad
+     - -0.004 dB
+     - +0.3 mrad
+     - 23.39 dB
+     - 23.42 dB
    * - QPSK, 28 Mbaud, 25 dB
-     - -72.3 dB
-     - -70.5 dB
-     - -70.5 dB
-     - -64.9 dB
+     - -72.2 dB
+     - -70.4 dB
+     - -70.4 dB
+     - -64.6 dB
      - 0.36 %
      - 7.9 mrad
+     - -0.011 dB
+     - -0.3 mrad
+     - 24.93 dB
      - 24.92 dB
-     - 24.91 dB
    * - QPSK, 6 Mbaud, 25 dB
-     - -72.2 dB
+     - -72.1 dB
+     - -70.4 dB
      - -70.3 dB
-     - -70.2 dB
-     - -64.4 dB
-     - 0.31 %
+     - -64.6 dB
+     - 0.30 %
      - 8.6 mrad
-     - 25.06 dB
-     - 25.05 dB
+     - +0.006 dB
+     - 0.0 mrad
+     - 25.08 dB
+     - 25.08 dB
    * - QPSK, 110 Mbaud, 25 dB, small build
-     - -72.3 dB
-     - -70.5 dB
-     - -70.6 dB
-     - -64.8 dB
-     - 0.48 %
-     - 9.8 mrad
-     - 23.69 dB
-     - 23.69 dB
+     - -72.1 dB
+     - -65.0 dB
+     - -66.0 dB
+     - -62.9 dB
+     - 0.52 %
+     - 10.2 mrad
+     - -0.004 dB
+     - +0.2 mrad
+     - 23.41 dB
+     - 23.44 dB
    * - 4096-QAM, 110 Mbaud, 42 dB
-     - -72.3 dB
-     - -70.4 dB
-     - -70.4 dB
-     - -29.6 dB
-     - 0.40 %
-     - 14.2 mrad
-     - 36.83 dB
-     - 36.42 dB
+     - -72.0 dB
+     - -70.2 dB
+     - -70.1 dB
+     - -35.6 dB
+     - 0.39 %
+     - 23.4 mrad
+     - -0.138 dB
+     - -1.7 mrad
+     - 37.05 dB
+     - 37.16 dB
 
-The fixed-point stages add less than -64 dB of error wherever the loops of the two chains follow
-the same trajectory. At 4096-QAM the two carrier loops drift apart by a few tens of milliradians,
-which the rotator column shows, while the MER of the two chains stays within 0.4 dB. The loss that
-remains against Es/N0 is therefore a property of the loops, not of the arithmetic.
+The fixed-point stages add less than -62 dB of error wherever the loops of the two chains follow
+the same trajectory. At 4096-QAM the two carrier loops drift apart, which the rotator column shows,
+while the MER of the two chains stays within 0.2 dB. In that case the AGC has not finished
+acquiring from the input level of 1500 LSB in the second half of the run, and its output is still
+0.14 dB below the target, which alone limits the MER to about 36 dB at 4096-QAM.
 
 Loop settings
 -------------
@@ -114,35 +130,109 @@ period. The tests use these settings, with ``o`` the number of octaves below 110
 
 The 4096-QAM case uses ``dc_shift`` 12, ``agc_win`` 8 and ``agc_step`` 10.
 
-Known limits
-------------
+Limits at 4096-QAM
+------------------
 
-At 4096-QAM and 42 dB Es/N0 the floating-point chain itself reaches about 36.5 dB with the loop
-settings of the tests, so the target of 39 dB is not met, and the cause is not fully isolated. The
-floating-point chain was run without noise at 4096-QAM and 110 Mbaud with the timing gains narrowed
-to ``kp`` 2^-2 and ``ki`` 2^-12 after acquisition:
+At 4096-QAM and 42 dB Es/N0 the target of 39 dB is not met with the settings of the tests. Three
+effects were found, and one of them is removed in the front end.
+
+The AGC loop error was first formed as the difference of two piecewise-linear log2 values. With the
+target at a power of two, the detector output spreads across the kink of the log2 curve, and the
+loop settled with the output power too high. The bit-true front end was run on the noise-free
+4096-QAM stimulus at 110 Mbaud (39,000 samples, RMS 2048 LSB), and the mean detector output over
+the second half was compared with the target:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``agc_win``, ``agc_step``
+     - Relative spread of ``pm``
+     - Log2 error
+     - Linear error
+   * - 8, 10
+     - 5.6 %
+     - +1.18 %
+     - -0.10 %
+   * - 6, 6
+     - 11.6 %
+     - +3.21 %
+     - -0.27 %
+
+The front end now uses the linear error of the front-end section, which settles at the target.
+The front-end test ``test_agc_power_unbiased`` checks this on a noise-like input.
+
+The earlier study of the floating-point chain without noise turned off one front-end loop at a
+time. Its two low results have other causes than gain noise. With ``agc_step`` 15 the AGC time
+constant is 2^18 samples, longer than the 39,000-sample run, so the gain never recovered from the
+windup while the detector filled. It stayed at a gain code of 33 to 36 (1.7 % high) with the log2
+error and 13 to 14 with the linear one, and a 1.7 % gain error alone limits 4096-QAM to 35.4 dB.
+With the IQ correction only, the fitted image stayed below -63 dB and the residual error after the
+gain and phase fit was -44 dB, but the carrier loop settled at a constant phase of +37 mrad.
+
+That offset is a false lock of the decision-directed phase detector, which the front end only
+triggered by changing the trajectory. ``scripts/accuracy.py --phase-curve`` prints the mean
+detector output against a fixed rotation of 4096-QAM at 42 dB:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rotation
+     - Detector output
+     - MER
+   * - 0 mrad
+     - 0.00000
+     - 42.0 dB
+   * - 10 mrad
+     - -0.00816
+     - 38.1 dB
+   * - 20 mrad
+     - -0.00236
+     - 35.4 dB
+   * - 30 mrad
+     - +0.00256
+     - 35.8 dB
+   * - 35 mrad
+     - +0.00120
+     - 36.2 dB
+   * - 40 mrad
+     - -0.00117
+     - 36.2 dB
+   * - 50 mrad
+     - -0.00214
+     - 35.4 dB
+
+The detector restores the phase only within about 22 mrad of the true lock, and it has a stable
+zero near 37 mrad, where the MER is 36.2 dB. Any phase excursion beyond 22 mrad during acquisition,
+while the timing loop and the AGC are still settling, can leave the loop there.
+
+With the linear error, the floating-point chain was run on the 4096-QAM case of the error budget
+with the timing gear shift after 3,000 symbols, for two stimulus seeds and four pairs of carrier
+gains (``kp``, ``ki``): (4/2, 13/512), (2/2, 1/256), (1, 1/64) and (4/2, 1/64).
 
 .. list-table::
    :header-rows: 1
 
    * - Front end
-     - MER over the last quarter
-   * - DC removal, IQ correction and AGC all off
-     - 43.4 dB
-   * - DC removal only (``dc_shift`` 15)
-     - 43.4 dB
-   * - IQ correction only (``iq_step`` 14)
-     - 36.4 dB
-   * - AGC only (``agc_win`` 12, ``agc_step`` 15)
-     - 35.3 dB
-   * - All three with the settings of the 4096-QAM case
-     - 36.7 dB
+     - MER, seed 3
+     - MER, seed 4
+   * - ``agc_step`` 10, ``iq_step`` 13
+     - 35.6 to 36.6 dB
+     - 34.9 to 36.4 dB
+   * - ``agc_step`` 7, committed to 13 with the gear shift, ``iq_step`` 14
+     - 34.5 to 35.6 dB
+     - 36.5 to 40.0 dB
 
-The output gain of the front end varies by less than -65 dB over blocks of 256 samples in these
-runs, so the loss that the IQ correction and the AGC add is not gain noise, and it needs further
-study. Without noise the floor with every front-end loop off still depends on the timing phase and
-lies between 35 and 41 dB with the wide timing gains of the tests, because the Gardner detector's
-self-noise sets the timing jitter.
+With ``agc_step`` 10 the AGC has not settled within the run and its gain noise is about 0.5 %.
+With the AGC committed to a slow step after acquisition, the chain reaches 40 dB when the carrier
+finds the true lock. In the runs below 37 dB that were examined, the carrier phase sat at a constant
+offset of 15 to 37 mrad. The
+4096-QAM test therefore remains an expected failure until the carrier acquisition avoids the false
+lock.
+
+The same false locks make the high orders of the every-order test sensitive to any change of the
+trajectory. At order codes 4 and 5 the bit-true and floating-point carrier loops can settle on
+different lock points, so their MER can differ by more than 1 dB even though the front-end outputs
+agree to -72 dB.
 
 The timing detector of the small build sums one polarization instead of two, so its loop gain is
 half that of the large build. With the same gain codes the small build acquired too slowly for the

@@ -488,9 +488,10 @@ def test_every_order(build_name):
 
 # Accuracy at 4096-QAM on a flat channel
 
-@pytest.mark.xfail(strict=True, reason="the floating-point chain itself stays near 36 dB at 4096-QAM and 42 dB "
-                   "Es/N0 with these loops (timing-loop self-noise and AGC gain noise, see the accuracy section of "
-                   "the datapath document), so 39 dB is not reached yet")
+@pytest.mark.xfail(strict=True, reason="the decision-directed carrier detector has a stable false lock near 37 mrad "
+                   "at 4096-QAM, and the AGC at agc_step 10 neither settles within the run nor stays quiet enough, "
+                   "so the floating-point chain itself stays near 36 dB (see the accuracy section of the datapath "
+                   "document)")
 def test_4096_accuracy():
     build = Build("large")
     baud = 110e6
