@@ -162,12 +162,34 @@ The front end now uses the linear error of the front-end section, which settles 
 The front-end test ``test_agc_power_unbiased`` checks this on a noise-like input.
 
 The earlier study of the floating-point chain without noise turned off one front-end loop at a
-time. Its two low results have other causes than gain noise. With ``agc_step`` 15 the AGC time
-constant is 2^18 samples, longer than the 39,000-sample run, so the gain never recovered from the
-windup while the detector filled. It stayed at a gain code of 33 to 36 (1.7 % high) with the log2
-error and 13 to 14 with the linear one, and a 1.7 % gain error alone limits 4096-QAM to 35.4 dB.
-With the IQ correction only, the fitted image stayed below -63 dB and the residual error after the
-gain and phase fit was -44 dB, but the carrier loop settled at a constant phase of +37 mrad.
+time. Its two low results have other causes than gain noise. Both cases were run again through
+both chains with the linear error:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Front end
+     - Front-end gain
+     - Carrier phase
+     - MER bit-true
+     - MER floating point
+   * - AGC only (``agc_win`` 12, ``agc_step`` 15)
+     - 1.0065
+     - +0.3 mrad
+     - 38.08 dB
+     - 37.48 dB
+   * - IQ correction only (``iq_step`` 14)
+     - 0.99995
+     - +34.5 mrad
+     - 36.19 dB
+     - 36.11 dB
+
+With ``agc_step`` 15 the AGC time constant is 2^18 samples, longer than the 39,000-sample run, so
+the gain never recovers from the windup while the detector fills. With the log2 error it stayed at
+a gain code of 33 to 36 (1.7 % high, which alone limits 4096-QAM to 35.4 dB), and with the linear
+error at 13 to 14. With the IQ correction only, the fitted image stayed below -63 dB and the
+residual error after a gain and phase fit was -44 dB, but the carrier loop of both chains settled
+at a constant phase near 35 mrad.
 
 That offset is a false lock of the decision-directed phase detector, which the front end only
 triggered by changing the trajectory. ``scripts/accuracy.py --phase-curve`` prints the mean
