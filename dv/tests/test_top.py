@@ -466,22 +466,29 @@ def test_every_order(build_name):
     for order in range(6):
         tx_order = min(order, build.max_order)
         sim = TopRun(f"order_{order}", build, 110e6, order=tx_order, esn0=40.0)
-        cfg = run_cfg(build, 110e6, order=order)
+        cfg = run_cfg(build, 110e6, order=order, carrier_loop=0)
         taps = centre_taps(build)
         sim.preamble(cfg, taps)
 
-        # Run long enough for the timing loop to acquire from any phase before the MER half
-        sim.wait_symbols(4000)
+        # Close the carrier loop once the AGC and the timing loop have settled, as the sequencer's
+        # settle state does, so the decision-directed detector starts near the true lock point
+        sim.wait_symbols(1500)
+        sim.w(CAR_CTRL, 1)
+        sim.commit_wait()
+        sim.wait_symbols(3000)
         sim.finish()
         records = sim.run()
         spans = records.segments()
-        result = model_segment(records, spans[-1], cfg, taps)
+        done = records.reads(COMMIT_DONE)[-1]
+        actions = [("commit", done, {"carrier": {"loop_en": 1}})]
+        result = model_segment(records, spans[-1], cfg, taps, actions=actions)
         beats = [beat_segments(b)[-1] for b in records.beats]
         compare(result, beats, f"order code {order}", require=600)
         expected = min(order, build.max_order)
         orders = {beat[2] >> 32 & 7 for pol in beats for beat in pol}
         assert orders == {expected}, f"TUSER order {orders}, expected {expected}"
-        mer, flt = mer_report(result, f"order code {order}", records, spans[-1], cfg, taps)
+        mer, flt = mer_report(result, f"order code {order}", records, spans[-1], cfg, taps, actions=actions,
+                              settle=0.6)
         check_invariants(records)
         check_loss(mer, flt)
 
