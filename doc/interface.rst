@@ -355,8 +355,10 @@ in which it is applied
 ``TAP_DATA_Q`` write while the path adapts (running, not      PSLVERR, tap, staging and address unchanged
 frozen)
 Host tap write and a filter read of that tap in one cycle     The filter uses the old value
-Host tap write and an adaptation update of that tap           Defined by the tap store. Freeze the path first to
-                                                              write a predictable value
+Host tap write and an adaptation update of that tap at the    The host value is stored and that update is lost.
+same clock edge                                               Freeze the path first to write a predictable value
+Host tap write before the update of that tap in the same      The update is applied to the host value
+slot
 ``TAP_DATA_I`` read while the taps adapt                      Real and imaginary parts are taken in the same
                                                               cycle
 Commit applied between the setup and the access phase of a    The check uses the committed ``EQ_FREEZE`` of the

@@ -1,52 +1,242 @@
-Tap store and restart initialization (hd_adapt)
-===============================================
+Tap store and adaptation (hd_adapt)
+===================================
 
-The tap store holds the butterfly taps for ``NPATH`` paths of ``NTAPS`` taps
-each. Every component (real and imaginary) is a 30-bit two's complement word.
-The filter sees bits 29 to 12 as an 18-bit Q2.15 tap on ``o_taps`` (1.0 =
-2^15). The twelve bits below are extra fraction bits for the tap updates.
-A host write or an initialization clears the extra bits of every tap it
-writes. The taps are registers and are read by the filter without delay.
+hd_adapt holds the butterfly taps and adapts them. For every equalizer output it forms one error
+term per symbol, scales it by the step size and broadcasts it to the update lanes. The update lanes
+are folded four to one like the filter lanes: the lane of path q and bank b updates tap k = 4b+f
+in phase f of a slot, with one complex multiplier per lane. The large build has 64 update lanes and
+the small build 8.
 
-.. list-table:: Tap word
-   :header-rows: 1
+The tap store holds ``NPATH`` paths of ``NTAPS`` taps. Every component (real and imaginary) of a
+tap is a 30-bit two's complement accumulator. The filter sees bits 29 to 12 as an 18-bit Q2.15 tap
+on ``o_taps`` (1.0 = 2^15). The twelve bits below are extra fraction bits, so that small steps do
+not stall. A host write or a restart clears the extra bits of every tap it writes. In the formulas
+below ``a`` is an accumulator component in units of its least significant bit (a unit tap is
+2^27).
 
-   * - Bits
-     - Content
-   * - 29:12
-     - Tap as used by the filter (signed, Q2.15)
-   * - 11:0
-     - Extra fraction bits
-
-Host access
------------
+Interface
+---------
 
 .. list-table::
    :header-rows: 1
 
    * - Port
+     - Direction
      - Description
-   * - ``i_tap_we``
-     - One-cycle write pulse. The tap at ``i_tap_path``, ``i_tap_idx`` takes
-       ``i_tap_wdata`` at the end of that cycle, whatever the freeze setting.
-   * - ``o_tap_rdata``
-     - Register that shows, one cycle later, the 18-bit tap addressed by
-       ``i_tap_path`` and ``i_tap_idx``. A write in cycle t is visible in
-       cycle t+2 if the address is held.
+   * - ``i_en``
+     - in
+     - Unit clock enable. Must only change between slots.
+   * - ``i_cfg``
+     - in
+     - Committed ``cfg_adapt_t``. Its fields are sampled in phase 1 of a slot, so a commit applied
+       at that slot start is included.
+   * - ``i_order``
+     - in
+     - Committed constellation order, sampled with ``i_cfg``.
+   * - ``i_mode``, ``i_track``
+     - in
+     - Mode of the update engine and tracking flag for the symbol of the current slot, sampled in
+       phase 1.
+   * - ``i_restart``
+     - in
+     - Restart pulse in phase 0 of a slot.
+   * - ``i_restart_center``, ``i_restart_init``
+     - in
+     - Centre tap and initialization mode of that restart, sampled in phase 1 of the restart slot.
+   * - ``i_trim``, ``i_snap_hold``
+     - in
+     - Bank trimmed (per path and bank) and snapshot hold, sampled in phase 1 of a slot.
+   * - ``i_slot_start``, ``i_slot_valid``, ``i_slot_phase``, ``i_slot_count``
+     - in
+     - Slot timing and symbol count from the filter.
+   * - ``i_reg_x``
+     - in
+     - Delayed regressor from the filter, one sample per polarization and bank in each phase.
+   * - ``i_y_valid``, ``i_y``, ``i_y_meta``
+     - in
+     - Equalizer output.
+   * - ``i_err_valid``, ``i_err``, ``i_err_meta``
+     - in
+     - Derotated decision-directed error from carrier recovery. One is expected for every symbol.
+   * - ``i_tap_we``, ``i_tap_path``, ``i_tap_idx``, ``i_tap_wdata``, ``o_tap_rdata``
+     - in, out
+     - Host tap access.
+   * - ``o_taps``
+     - out
+     - Filter view of the taps.
+   * - ``o_bank_energy``
+     - out
+     - Energy of each bank of four taps.
+   * - ``o_sat``
+     - out
+     - Per path. A tap update or restart write saturated.
+   * - ``o_sat_err``
+     - out
+     - Per output. The scaled error of a symbol was clamped.
 
-Permission checks (freeze or stopped sequencer) belong to the register block.
-If the filter reads a tap in the cycle it is written, it sees the old value.
+Loop timing
+-----------
 
-Restart initialization
-----------------------
+Symbols are counted from 0 after a reset, and slot m is the slot of symbol m in the filter. W_m
+denotes the taps that the filter reads in slot m (tap k in phase k mod 4).
 
-A restart (``i_restart``) arrives in phase 0 of the slot of symbol s. The new
-taps are written at the clock edge that ends phase 3 of the same slot, so the
-filter still reads the old taps for symbol s and symbol s+1 is the first one
-filtered with the new taps. The mode and the centre c are
-``cfg.init_mode`` and ``cfg.center`` as committed for symbol s (a commit
-applied at the start of slot s is included). The rows are taken from the
-18-bit taps as they stand before the write.
+The error of symbol n updates the taps in slot m = n + ``D_ADAPT`` (``D_ADAPT`` = 10), using the
+regressor of symbol n. In phase f of slot m, ``i_reg_x[p][b]`` holds x_p(n - k/2) for tap
+k = 4b+f (see the filter document), so path q updates tap k with x_{q mod 2}(n - k/2). The update of
+tap k in phase f of a slot that starts in cycle S is written at the clock edge that ends cycle
+S + f + 3. The filter has read the tap in cycle S + f, and the next slot reads it at the earliest in
+cycle S + f + 4, so
+
+    W_{m+1} = update(W_m, error of symbol m - D_ADAPT, regressor of symbol m - D_ADAPT)
+
+at every symbol rate. The error of a symbol is ready 35 cycles after its slot starts in the large
+build (33 in the small build), before slot n + ``D_ADAPT`` can start.
+
+Error term
+----------
+
+The error term of symbol n is formed per output p from the equalizer output y = ``i_y[p]`` and
+the derotated error d = ``i_err[p]`` of that symbol. Both are 16-bit integers. The mode is ``i_mode``
+as sampled in slot n. All shifts below are arithmetic, so floor(v / 2^s) is v >> s.
+
+.. list-table:: Error per mode
+   :header-rows: 1
+
+   * - Mode
+     - Error e (real and imaginary part)
+   * - ``EQ_HOLD``
+     - None. The symbol updates nothing.
+   * - ``EQ_WHITEN``
+     - e = y
+   * - ``EQ_CMA``
+     - e = c, the CMA error below
+   * - ``EQ_SAG``
+     - e.re = d.re if d.re and c.re have the same sign bit, otherwise 0. Likewise for e.im.
+   * - ``EQ_DD``
+     - e = d
+
+The CMA error c is computed in three exact steps:
+
+    P   = y.re^2 + y.im^2 - R2[order]
+    Q   = floor((P + 2^9) / 2^10)
+    c   = floor((y * Q + 2^11) / 2^12), for the real and imaginary part alike
+
+P fits in 33 bits, Q in 23 bits and c in 26 bits, so none of them is clamped. The sign bit of zero
+is 0, so in stop-and-go a zero CMA component passes a positive or zero DD component. ``order`` is the
+committed ``ORDER`` for symbol n. R2 is E|s|^4 / E|s|^2 of the constellation with half level
+spacing ``LEVEL_A``, rounded to the nearest integer, and is ``CMA_R2`` in the package.
+
+.. list-table:: R2 per order
+   :header-rows: 1
+
+   * - Order
+     - QPSK
+     - 16
+     - 64
+     - 256
+     - 1024
+     - 4096
+   * - R2
+     - 4,193,408
+     - 5,542,733
+     - 5,791,648
+     - 5,846,743
+     - 5,804,136
+     - 5,812,045
+
+Step and scaled error
+---------------------
+
+The step of symbol n is ``step_track`` when ``i_track`` was high in slot n, and otherwise the step
+of the mode (``step_whiten``, ``step_cma``, ``step_sag`` or ``step_dd``), as committed for symbol
+n. With mantissa M (0 to 15) and shift s (0 to 31) the scaled error is, per part,
+
+    t   = e * M
+    eps = sat18(floor((t * 2^16 + h) / 2^s)),  h = 2^(s-1) for s > 0, h = 0 for s = 0
+
+where sat18 clamps to -131072 and 131071. ``o_sat_err[p]`` is high for one cycle when either part of
+eps was clamped, once for every symbol whose mode is not ``EQ_HOLD``. A mantissa of 0 gives eps = 0,
+but the slot still counts as an update slot and leakage applies.
+
+In normalized units (signal and error divided by the 2,048 LSB RMS of the equalizer output), the
+update below corresponds to an LMS step of M * 2^(3-s). The reset steps are therefore 2^-9 for
+whitening, 2^-11 for CMA and stop-and-go, 2^-13 for decision-directed and 2^-15 for tracking.
+
+Tap update
+----------
+
+Path q adds into output p = floor(q / 2) and reads input polarization q mod 2. With eps the scaled
+error of output p and x = x_{q mod 2}(n - k/2), each part of tap k of path q is updated as
+
+    D.re = floor((eps.re * x.re + eps.im * x.im + 2^7) / 2^8)
+    D.im = floor((eps.im * x.re - eps.re * x.im + 2^7) / 2^8)
+    L    = floor(a / 2^LEAK_SHIFT) if LEAK_SHIFT > 0, otherwise 0
+    a'   = sat30(a - L - D)
+
+where sat30 clamps to -2^29 and 2^29 - 1, the 18-bit tap range with all extra fraction bits kept.
+This is the gradient step w = w - mu * e * conj(x). ``LEAK_SHIFT`` is ``EQ_CTRL.LEAK_SHIFT`` of slot
+m, and ``LEAK_SHIFT`` = 0 turns leakage off. Leakage is computed on the whole accumulator, real and
+imaginary part separately. ``o_sat[q]`` is high for one cycle, in cycle S + 7, when at least one
+part of one tap of path q was clamped in the slot that started in cycle S.
+
+Update slots
+------------
+
+Slot m applies an update only when all of the following hold:
+
+* slot m is not blanked (see `Restart`_),
+* the decimation counter is 0 in slot m,
+* the mode of symbol m - ``D_ADAPT`` is not ``EQ_HOLD``,
+* ``i_snap_hold`` is low in slot m.
+
+In an update slot, every path q whose ``EQ_FREEZE`` bit is clear in slot m updates every tap of its
+banks. A bank with ``i_trim`` high is written with zero instead of being updated. A frozen path
+changes in no slot, whatever the trim. In every other slot the update lanes are clock-gated and no
+tap changes, except by a host write or a restart.
+
+The decimation counter is 0 after a reset and stays 0 in blanked slots. In every other slot m it
+advances to 0 if it is at or above ``EQ_CTRL.DECIM_M1`` of slot m, and to its value plus one
+otherwise. With N = ``DECIM_M1`` + 1, the first slot after a reset or restart blanking is an update
+slot, and then every N-th slot. The counter advances in every unblanked slot, whatever the mode,
+freeze, trim and snapshot hold, so a dropped update is never deferred.
+
+Whitening
+---------
+
+In whitening the reference tap c is the centre of the latest restart (``i_restart_center``), or
+``NTAPS`` / 2 after a reset before any restart. In an update slot whose error symbol was in
+``EQ_WHITEN``:
+
+* tap c of HH and VV is not changed, so the reference coefficient stays fixed,
+* every tap at an odd distance from c (k - c odd) is written with zero on every path,
+* every other tap is updated as above.
+
+The rule belongs to the error symbol. The first update slot whose error symbol is in another mode
+releases the odd taps. They start that update from zero (they were held there) and adapt normally,
+and the reference tap adapts too. You should restart with ``INIT_CENTER`` before whitening, so that
+the reference tap is 1.0 and the odd taps are zero from the first whitening symbol.
+
+Bank energy
+-----------
+
+``o_bank_energy[q][b]`` is the energy of the four taps of bank b of path q as the filter read them
+in one slot:
+
+    E = floor((sum of re^2 + im^2 over taps 4b to 4b+3) / 2^14)
+
+with re and im the 18-bit taps. A unit tap gives 65,536, and the largest value is 2^23, so the 24-bit
+output is never clamped. The energy of W_m is shown from cycle S + 7 of slot m until cycle S' + 7 of
+the next slot, which starts in cycle S'. After a reset the output is zero until the first slot
+completes.
+
+Restart
+-------
+
+A restart (``i_restart``) arrives in phase 0 of the slot of symbol s. The new taps are written at the
+clock edge that ends phase 3 of the same slot, so the filter still reads the old taps for symbol s
+and symbol s+1 is the first one filtered with the new taps. The mode and the centre c are
+``i_restart_init`` and ``i_restart_center`` as sampled in phase 1 of slot s. The rows are taken from
+the 18-bit taps W_s.
 
 .. list-table:: Initialization modes (large build)
    :header-rows: 1
@@ -67,70 +257,77 @@ applied at the start of slot s is included). The rows are taken from the
      - as chosen
      - ``INIT_KEEP_V`` if E(HV) > E(HH), otherwise ``INIT_KEEP_H``
 
-A written tap is zero where 2c-k is outside 0 to ``NTAPS - 1``. conj(w)
-negates the imaginary part and -conj(w) negates the real part. A negation of
--2^17 gives 2^17-1. The kept row is not written and keeps its extra fraction
-bits. In the small build every mode acts as ``INIT_CENTER`` (HH[c] = 2^15,
-every other tap zero) and ``o_sat`` stays low.
+A written tap is zero where 2c-k is outside 0 to ``NTAPS - 1``. conj(w) negates the imaginary part
+and -conj(w) negates the real part. A negation of -2^17 gives 2^17-1. The kept row is not written
+and keeps its extra fraction bits. In the small build every mode acts as ``INIT_CENTER`` (HH[c] =
+2^15, every other tap zero). ``o_sat[q]`` is high for one cycle, in the cycle after the write, when a
+negation written to path q saturated. Only taps that fall inside the line are checked.
 
-``o_sat[q]`` is high for one cycle, in the cycle after the write, when a
-negation written to path q saturated. Only taps that fall inside the line are
-checked.
+Slot s and the ``D_ADAPT`` slots after it are blanked. They apply no update, because their errors
+belong to symbols filtered with the old taps, so the first update after a restart is in slot
+s + ``D_ADAPT`` + 1 with the error of symbol s + 1. Slots 0 to ``D_ADAPT`` - 1 after a reset are
+blanked as well.
 
-Energy comparison for INIT_AUTO
--------------------------------
+E(q) is the exact sum of ``re^2 + im^2`` over the 64 18-bit taps of path q, and the comparison is
+strict, so equal energies keep the H row. Because the write must land three cycles after the restart,
+the sums are not computed from the restart slot. Instead they are formed during every slot from the
+taps as the filter reads them, and the result is kept in a register. A restart in slot s therefore
+uses W_{s-1}, which differs from W_s when slot s-1 was an update slot. The sums run only while
+``INIT_AUTO`` is committed in ``EQ_CTRL``, and the result is only updated by a slot in which all four
+phases ran with ``INIT_AUTO``. A commit is applied at a slot start, after phase 0 of that slot has
+been read, so commit ``INIT_AUTO`` at least two slots before the restart that needs it. After a
+reset the stored result selects ``INIT_KEEP_H`` until a comparison has completed.
 
-E(q) is the exact sum of ``re^2 + im^2`` over the 64 18-bit taps of path q,
-and the comparison is strict, so equal energies keep the H row. Because the
-write must land three cycles after the restart, the sums are not computed
-from the restart slot. Instead they are formed during every slot from the
-taps as the filter reads them (tap k in phase k mod 4) and the result is kept
-in a register. A restart in slot s therefore uses the taps that the filter
-read for the previous slot (s-1). If the taps did not change between the two
-slots, this equals a comparison of the taps at the restart.
+Host access
+-----------
 
-The sums run only while ``INIT_AUTO`` is committed, to save power, and the
-result is only updated by a slot in which all four phases ran with
-``INIT_AUTO``. A commit is applied at a slot start, after phase 0 of that
-slot has been read, so commit ``INIT_AUTO`` at least two slots before the
-restart that needs it. After a reset the stored result selects
-``INIT_KEEP_H`` until a comparison has completed.
+.. list-table::
+   :header-rows: 1
 
-If a host write and an initialization reach the same row in one cycle, the
-initialization value is stored. Host writes to other rows are not affected.
+   * - Port
+     - Description
+   * - ``i_tap_we``
+     - One-cycle write pulse. The tap at ``i_tap_path``, ``i_tap_idx`` takes ``i_tap_wdata`` at the
+       end of that cycle, whatever the freeze setting.
+   * - ``o_tap_rdata``
+     - Register that shows, one cycle later, the 18-bit tap addressed by ``i_tap_path`` and
+       ``i_tap_idx``. A write in cycle t is visible in cycle t+2 if the address is held.
+
+Permission checks (freeze or stopped sequencer) belong to the register block. If the filter reads a
+tap in the cycle it is written, it sees the old value.
+
+.. list-table:: Writes that meet on one tap
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Host write and update written at the same clock edge
+     - The host value is stored and the update of that tap is lost
+   * - Host write before the update write of the same slot
+     - The update is applied to the host value (extra bits zero)
+   * - Host write and restart write at the same clock edge
+     - The restart value is stored for the rows the restart writes
+
+An update can never meet a restart write, because the restart slot is blanked. Note that the freeze
+is sampled per slot, so the updates of the slot before a freeze commit can still land up to two
+cycles after the commit is applied. Wait for ``COMMIT_DONE`` before you write a newly frozen path.
 
 Reset and clock gating
 ----------------------
 
-The taps are not reset, and their contents after a hard reset are undefined
-(random in simulation). Write them by host access or with an ``INIT_CENTER``
-restart before the filter output is used. Every write is blocked while
-``i_rst_n`` is low, so the taps keep their values through a software reset.
-The restart request, the copied mode and centre, the comparison result and
-``o_sat`` are reset by ``i_rst_n``.
+The taps are not reset, and their contents after a hard reset are undefined (random in simulation).
+Write them by host access or with an ``INIT_CENTER`` restart before the filter output is used.
+Every write is blocked while ``i_rst_n`` is low, so the taps keep their values through a software
+reset. The control state (restart request, sampled mode and centre, reference centre, blanking and
+decimation counters, comparison result, error queue valid bits and the saturation outputs) is reset
+by ``i_rst_n``.
 
-Each path has its own clock gate, opened only in a cycle that writes the path
-(and during reset). A host write or an initialization opens the gate whatever
-the state of ``i_en``, so no write is lost while the unit clock enable is low.
-Note that the energy comparison for ``INIT_AUTO`` runs only while ``i_en`` is
-high.
-
-The inputs for the adaptation (``i_err_valid``, ``i_err``, ``i_err_meta``,
-``i_reg_x``, ``i_bank_en``) are not used yet.
-
-Adaptation rules for the modes not built yet
---------------------------------------------
-
-The update lanes, the error terms and the mode sequence are not built in this release, and
-``EQ_CTRL.MODE`` values other than hold have no effect. The following rules are fixed for them
-now, because the rest of the chain and the test plan depend on them:
-
-* The error of symbol n updates the taps in the slot of symbol n + ``D_ADAPT`` with the regressor
-  ``o_reg_x`` of symbol n, and the filter reads the old value of a tap in the cycle it is updated.
-* In whitening the reference tap (the centre tap ``c`` of each direct path) never changes. Only
-  taps at an even distance from it (``k - c`` even, whole-symbol spacing) adapt. The taps at an odd
-  distance are held at zero and released on entry to CMA. Half-symbol-spaced neighbours of the
-  reference would otherwise predict it from the band-limited input and cancel most of the wanted
-  signal before CMA starts.
-* A restart for a singular butterfly uses ``INIT_AUTO``, so the row that carries its own
-  polarization is kept.
+Each path and bank of taps has its own clock gate, opened only in a cycle that writes it (and during
+reset). A host write or an initialization opens the gate whatever the state of ``i_en``, so no write
+is lost while the unit clock enable is low. Every update lane stage is gated by ``i_en`` and by the
+lane being active in that phase of an update slot, so a lane is not clocked in a slot that is not
+an update slot, in a trimmed bank (after its zero write), in a frozen path or between slots. The
+error unit stages are gated by ``i_en`` and their valid bits, and the CMA stages run only for
+symbols in ``EQ_CMA`` or ``EQ_SAG``. The energy comparison for ``INIT_AUTO`` runs only while
+``i_en`` is high. ``i_bank_en`` is not used, because ``i_trim`` carries the same information with
+slot timing.
