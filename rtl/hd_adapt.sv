@@ -3,46 +3,56 @@
 module hd_adapt
   import hd_pkg::*;
 (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic                                   i_test_en,
-    input  logic                                   i_en,
-    input  logic       [     NPATH-1:0][NBANK-1:0] i_bank_en,
-    input  cfg_adapt_t                             i_cfg,
-    input  logic                                   i_slot_start,
-    input  logic                                   i_slot_valid,
-    input  logic       [           1:0]            i_slot_phase,
-    input  cplx_t      [      NPOL-1:0][NBANK-1:0] i_reg_x,
-    input  logic                                   i_err_valid,
-    input  cplx_t      [      NPOL-1:0]            i_err,
-    input  meta_t                                  i_err_meta,
-    input  logic                                   i_restart,
-    input  logic                                   i_tap_we,
-    input  logic       [PATH_IDX_W-1:0]            i_tap_path,
-    input  logic       [ TAP_IDX_W-1:0]            i_tap_idx,
-    input  ctap_t                                  i_tap_wdata,
-    output ctap_t                                  o_tap_rdata,
-    output ctap_t      [     NPATH-1:0][NTAPS-1:0] o_taps,
-    output logic       [     NPATH-1:0]            o_sat
+    input  logic                                                  i_clk,
+    input  logic                                                  i_rst_n,
+    input  logic                                                  i_test_en,
+    input  logic                                                  i_en,
+    input  logic       [     NPATH-1:0][NBANK-1:0]                i_bank_en,
+    input  cfg_adapt_t                                            i_cfg,
+    input  order_t                                                i_order,
+    input  eq_mode_e                                              i_mode,
+    input  logic                                                  i_track,
+    input  logic       [     NPATH-1:0][NBANK-1:0]                i_trim,
+    input  logic                                                  i_snap_hold,
+    input  logic                                                  i_slot_start,
+    input  logic                                                  i_slot_valid,
+    input  logic       [           1:0]                           i_slot_phase,
+    input  symcnt_t                                               i_slot_count,
+    input  cplx_t      [      NPOL-1:0][NBANK-1:0]                i_reg_x,
+    input  logic                                                  i_y_valid,
+    input  cplx_t      [      NPOL-1:0]                           i_y,
+    input  meta_t                                                 i_y_meta,
+    input  logic                                                  i_err_valid,
+    input  cplx_t      [      NPOL-1:0]                           i_err,
+    input  meta_t                                                 i_err_meta,
+    input  logic                                                  i_restart,
+    input  logic       [ TAP_IDX_W-1:0]                           i_restart_center,
+    input  init_mode_e                                            i_restart_init,
+    input  logic                                                  i_tap_we,
+    input  logic       [PATH_IDX_W-1:0]                           i_tap_path,
+    input  logic       [ TAP_IDX_W-1:0]                           i_tap_idx,
+    input  ctap_t                                                 i_tap_wdata,
+    output ctap_t                                                 o_tap_rdata,
+    output ctap_t      [     NPATH-1:0][NTAPS-1:0]                o_taps,
+    output logic       [     NPATH-1:0][NBANK-1:0][ENERGY_W-1:0] o_bank_energy,
+    output logic       [     NPATH-1:0]                           o_sat,
+    output logic       [      NPOL-1:0]                           o_sat_err
 );
 
-  localparam int EXTRA_W = TAP_ACC_W - TAP_W;
   localparam int PATH_HH = 0;
   localparam int PATH_HV = 1;
   localparam int PATH_VH = 2;
   localparam int PATH_VV = 3;
+  localparam int BLANK_W = $clog2(D_ADAPT + 1);
   localparam tap_t TAP_ONE = tap_t'(2 ** TAP_FRAC);
 
-  typedef logic signed [TAP_ACC_W-1:0] tap_acc_t;
-
-  // Inputs of the adaptation modes, not read by the tap store itself
-  // verilator lint_off UNUSEDSIGNAL
-  logic [2:0] unused_adapt_inputs;
-  assign unused_adapt_inputs[0] = ^i_reg_x;
-  assign unused_adapt_inputs[1] = ^{i_bank_en, i_err_valid, i_err, i_err_meta, i_slot_start};
-  assign unused_adapt_inputs[2] = ^{i_cfg.mode, i_cfg.decim_m1, i_cfg.leak_shift, i_cfg.step_whiten,
-                                    i_cfg.step_cma, i_cfg.step_sag, i_cfg.step_dd, i_cfg.step_track};
-  // verilator lint_on UNUSEDSIGNAL
+  // Settings of a slot, sampled in phase 1
+  typedef struct packed {
+    logic [NPATH-1:0] freeze;
+    logic [NPATH-1:0][NBANK-1:0] trim;
+    logic snap_hold;
+    logic [3:0] leak_shift;
+  } slot_set_t;
 
   // Filter view of the tap store
   ctap_t [NPATH-1:0][NTAPS-1:0] taps;
@@ -58,9 +68,240 @@ module hd_adapt
   logic [NPATH-1:0] host_we;
   ctap_t [NPATH-1:0][NTAPS-1:0] init_row;
   logic [NPATH-1:0] init_clip;
-  logic [NPATH-1:0] sat_r;
+  logic [NPATH-1:0] init_sat_r;
+
+  // Slot control
+  logic phase0;
+  logic phase1;
+  logic [BLANK_W-1:0] blank_r;
+  logic blanked;
+  logic blank_slot_r;
+  logic [5:0] decim_r;
+  symcnt_t read_count;
+  logic read_valid;
+  logic read_update;
+  logic read_whiten;
+  eps_t [NPOL-1:0] read_eps;
+  logic update_now;
+  logic update_r;
+  logic whiten_r;
+  eps_t [NPOL-1:0] eps_r;
+  slot_set_t set_now;
+  slot_set_t set_r;
+
+  // Update lane pipeline
+  cplx_t [NPOL-1:0][NBANK-1:0] x_r;
+  logic s1_vld_r;
+  logic [1:0] s1_phase_r;
+  logic s2_vld_r;
+  logic [1:0] s2_phase_r;
+  logic [3:0] s2_leak_r;
+  logic s3_vld_r;
+  logic [1:0] s3_phase_r;
+  logic [3:0] s3_leak_r;
+  logic s2_whiten_r;
+  logic s3_whiten_r;
+  logic s4_vld_r;
+  logic [1:0] s4_phase_r;
+  slot_set_t set_c1;
+  lane_op_e [NPATH-1:0][NBANK-1:0] lane_op;
+  logic [NPATH-1:0][NBANK-1:0] lane_sat;
+  logic [NPATH-1:0][NBANK-1:0] lane_written;
+  logic [NPATH-1:0] sat_slot_r;
+  logic [NPATH-1:0] upd_sat_r;
+
+  // Energy pipeline
+  logic e1_vld_r;
+  logic [1:0] e1_phase_r;
+  logic e2_vld_r;
+  logic [1:0] e2_phase_r;
+
+  logic clk_x;
+  logic clk_slot;
+  logic clk_set;
+
+  // Trimming comes from i_trim with slot timing, mode and centre from their own ports
+  logic unused_inputs;
+  assign unused_inputs = ^{i_bank_en, i_cfg.mode, i_cfg.center, read_count[CNT_W-1:ADAPT_TAG_W],
+                           i_y_meta.tag,
+                           i_y_meta.count[CNT_W-1:ADAPT_TAG_W], i_err_meta.tag,
+                           i_err_meta.count[CNT_W-1:ADAPT_TAG_W]};
 
   assign o_taps = taps;
+  assign phase0 = i_slot_valid & (i_slot_phase == 2'd0);
+  assign phase1 = i_slot_valid & (i_slot_phase == 2'd1);
+
+  // Error and step per output
+  hd_adapt_err u_err (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_en    (i_test_en),
+      .i_en         (i_en),
+      .i_step_whiten(i_cfg.step_whiten),
+      .i_step_cma   (i_cfg.step_cma),
+      .i_step_sag   (i_cfg.step_sag),
+      .i_step_dd    (i_cfg.step_dd),
+      .i_step_track (i_cfg.step_track),
+      .i_order      (i_order),
+      .i_mode       (i_mode),
+      .i_track      (i_track),
+      .i_slot_valid (i_slot_valid),
+      .i_slot_phase (i_slot_phase),
+      .i_slot_index (i_slot_count[ADAPT_SYM_IDX_W-1:0]),
+      .i_y_valid    (i_y_valid),
+      .i_y          (i_y),
+      .i_y_count    (i_y_meta.count[ADAPT_TAG_W-1:0]),
+      .i_err_valid  (i_err_valid),
+      .i_err        (i_err),
+      .i_err_count  (i_err_meta.count[ADAPT_TAG_W-1:0]),
+      .i_read_count (read_count[ADAPT_TAG_W-1:0]),
+      .o_read_valid (read_valid),
+      .o_read_update(read_update),
+      .o_read_whiten(read_whiten),
+      .o_read_eps   (read_eps),
+      .o_sat        (o_sat_err)
+  );
+
+  // Decide the update slot in phase 0 from the queued error, blanking and decimation
+  assign read_count = i_slot_count - symcnt_t'(D_ADAPT);
+  assign blanked = (blank_r != '0) | i_restart;
+  assign update_now = ~blanked & (decim_r == '0) & read_valid & read_update;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blank_r      <= BLANK_W'(D_ADAPT);
+      blank_slot_r <= 1'b1;
+      update_r     <= 1'b0;
+      decim_r      <= '0;
+    end else if (i_en) begin
+      if (phase0) begin
+        blank_r      <= i_restart ? BLANK_W'(D_ADAPT) : (blank_r - BLANK_W'(blank_r != '0));
+        blank_slot_r <= blanked;
+        update_r     <= update_now;
+      end
+      if (phase1) begin
+        if (blank_slot_r || decim_r >= i_cfg.decim_m1) begin
+          decim_r <= '0;
+        end else begin
+          decim_r <= decim_r + 6'd1;
+        end
+      end
+    end
+  end
+
+  // Hold the scaled error for the four phases of an update slot
+  hd_clock_gate u_gate_slot (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & phase0 & update_now) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_slot)
+  );
+
+  always_ff @(posedge clk_slot) begin
+    eps_r    <= read_eps;
+    whiten_r <= read_whiten;
+  end
+
+  // Sample the slot settings in phase 1, after a commit at the slot start
+  always_comb begin
+    set_now.freeze     = NPATH'(i_cfg.freeze);
+    set_now.trim       = i_trim;
+    set_now.snap_hold  = i_snap_hold;
+    set_now.leak_shift = i_cfg.leak_shift;
+  end
+
+  hd_clock_gate u_gate_set (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & phase1) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_set)
+  );
+
+  always_ff @(posedge clk_set) begin
+    set_r <= set_now;
+  end
+
+  // Register the regressor of each phase of an update slot
+  hd_clock_gate u_gate_x (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & i_slot_valid & (phase0 ? update_now : update_r)) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_x)
+  );
+
+  always_ff @(posedge clk_x) begin
+    x_r <= i_reg_x;
+  end
+
+  // Lane pipeline control, one phase per cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_vld_r <= 1'b0;
+      s2_vld_r <= 1'b0;
+      s3_vld_r <= 1'b0;
+      s4_vld_r <= 1'b0;
+    end else if (i_en) begin
+      s1_vld_r <= i_slot_valid & (phase0 ? update_now : update_r);
+      s2_vld_r <= s1_vld_r;
+      s3_vld_r <= s2_vld_r;
+      s4_vld_r <= s3_vld_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      s1_phase_r  <= i_slot_phase;
+      s2_phase_r  <= s1_phase_r;
+      s2_leak_r   <= set_c1.leak_shift;
+      s2_whiten_r <= whiten_r;
+      s3_phase_r  <= s2_phase_r;
+      s3_leak_r   <= s2_leak_r;
+      s3_whiten_r <= s2_whiten_r;
+      s4_phase_r  <= s3_phase_r;
+    end
+  end
+
+  // Phase 0 of a slot meets its settings in the sampling cycle itself
+  assign set_c1 = (s1_phase_r == 2'd0) ? set_now : set_r;
+
+  // Operation of each lane on tap 4b+f
+  always_comb begin
+    for (int path = 0; path < NPATH; path++) begin
+      for (int bank = 0; bank < NBANK; bank++) begin
+        int k;
+        logic direct;
+        k = FOLD * bank + int'(s1_phase_r);
+        direct = (path == PATH_HH) || (path == PATH_VV);
+        if (!s1_vld_r || set_c1.snap_hold || set_c1.freeze[path]) begin
+          lane_op[path][bank] = LANE_NONE;
+        end else if (whiten_r && direct && k == int'(center_r)) begin
+          lane_op[path][bank] = LANE_NONE;
+        end else if (set_c1.trim[path][bank] || (whiten_r && (s1_phase_r[0] ^ center_r[0]))) begin
+          lane_op[path][bank] = LANE_ZERO;
+        end else begin
+          lane_op[path][bank] = LANE_UPDATE;
+        end
+      end
+    end
+  end
+
+  // Energy pipeline control
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e1_vld_r <= 1'b0;
+      e2_vld_r <= 1'b0;
+    end else if (i_en) begin
+      e1_vld_r <= i_slot_valid;
+      e2_vld_r <= e1_vld_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      e1_phase_r <= i_slot_phase;
+      e2_phase_r <= e1_phase_r;
+    end
+  end
 
   // Track a restart until the last cycle of its slot
   always_ff @(posedge i_clk) begin
@@ -73,14 +314,14 @@ module hd_adapt
     end
   end
 
-  // Copy mode and centre once a commit at the slot start has been applied
+  // Copy mode and centre of the restart in phase 1, the centre is also the whitening reference
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mode_r   <= INIT_CENTER;
-      center_r <= '0;
-    end else if (restart_r && i_slot_valid && i_slot_phase == 2'd1) begin
-      mode_r   <= i_cfg.init_mode;
-      center_r <= i_cfg.center;
+      center_r <= TAP_IDX_W'(NTAPS / 2);
+    end else if (restart_r && phase1) begin
+      mode_r   <= i_restart_init;
+      center_r <= i_restart_center;
     end
   end
 
@@ -89,7 +330,7 @@ module hd_adapt
   // Rows written by the restart
   if (BUILD_SMALL) begin : g_small_init
     logic unused_small;
-    assign unused_small = ^{i_en, mode_r, cross_larger, keep_v};
+    assign unused_small = ^{i_en, i_cfg.init_mode, mode_r, cross_larger, keep_v};
     assign cross_larger = 1'b0;
     assign keep_v = 1'b0;
     assign row_we = {NPATH{init_fire}};
@@ -190,70 +431,73 @@ module hd_adapt
     end
   end
 
-  // Tap registers, one clock gate per path
-  // Writes open the gate without i_en because a host write or restart must never be lost.
-  for (genvar path = 0; path < NPATH; path++) begin : g_store
-    tap_acc_t [NTAPS-1:0] re_r;
-    tap_acc_t [NTAPS-1:0] im_r;
-    logic clk_path;
+  // Tap banks with their update lanes
+  for (genvar path = 0; path < NPATH; path++) begin : g_path
+    localparam int POL_IN = path % 2;
+    localparam int POL_OUT = path / 2;
 
-    hd_clock_gate u_gate (
-        .i_clk    (i_clk),
-        .i_en     (row_we[path] | host_we[path] | ~i_rst_n),
-        .i_test_en(i_test_en),
-        .o_clk    (clk_path)
-    );
+    for (genvar bank = 0; bank < NBANK; bank++) begin : g_bank
+      ctap_t [FOLD-1:0] bank_taps;
 
-    always_ff @(posedge clk_path) begin
-      for (int k = 0; k < NTAPS; k++) begin
-        if (row_we[path]) begin
-          re_r[k] <= signed'({init_row[path][k].re, EXTRA_W'(0)});
-          im_r[k] <= signed'({init_row[path][k].im, EXTRA_W'(0)});
-        end else if (host_we[path] && int'(i_tap_idx) == k) begin
-          re_r[k] <= signed'({i_tap_wdata.re, EXTRA_W'(0)});
-          im_r[k] <= signed'({i_tap_wdata.im, EXTRA_W'(0)});
+      hd_adapt_lane u_lane (
+          .i_clk         (i_clk),
+          .i_rst_n       (i_rst_n),
+          .i_test_en     (i_test_en),
+          .i_en          (i_en),
+          .i_op          (lane_op[path][bank]),
+          .i_x           (x_r[POL_IN][bank]),
+          .i_eps         (eps_r[POL_OUT]),
+          .i_write_phase (s3_phase_r),
+          .i_leak_shift  (s3_leak_r),
+          .i_init_we     (row_we[path]),
+          .i_init_taps   (init_row[path][FOLD*bank+:FOLD]),
+          .i_host_we     (host_we[path] & (int'(i_tap_idx) / FOLD == bank)),
+          .i_host_idx    (i_tap_idx[1:0]),
+          .i_host_data   (i_tap_wdata),
+          .i_energy_run  (i_slot_valid),
+          .i_energy_phase(i_slot_phase),
+          .i_energy_sum  (e1_vld_r),
+          .i_energy_add  (e2_vld_r),
+          .i_energy_first(e2_phase_r == 2'd0),
+          .i_energy_last (e2_phase_r == 2'd3),
+          .o_taps        (bank_taps),
+          .o_written     (lane_written[path][bank]),
+          .o_sat         (lane_sat[path][bank]),
+          .o_energy      (o_bank_energy[path][bank])
+      );
+
+      assign taps[path][FOLD*bank+:FOLD] = bank_taps;
+    end
+  end
+
+  // Collect update clamps over a slot and pulse once after its last write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sat_slot_r <= '0;
+      upd_sat_r  <= '0;
+    end else if (i_en) begin
+      for (int path = 0; path < NPATH; path++) begin
+        if (s4_vld_r && s4_phase_r == 2'd3) begin
+          upd_sat_r[path]  <= sat_slot_r[path] | (|lane_sat[path]);
+          sat_slot_r[path] <= 1'b0;
+        end else begin
+          upd_sat_r[path]  <= 1'b0;
+          sat_slot_r[path] <= sat_slot_r[path] | (s4_vld_r & (|lane_sat[path]));
         end
       end
     end
-
-    // Present the filter view
-    always_comb begin
-      for (int k = 0; k < NTAPS; k++) begin
-        taps[path][k].re = re_r[k][TAP_ACC_W-1:EXTRA_W];
-        taps[path][k].im = im_r[k][TAP_ACC_W-1:EXTRA_W];
-      end
-    end
-
-`ifndef SYNTHESIS
-    // Assertions, with last-cycle copies because the checks compare across an edge
-    tap_acc_t [NTAPS-1:0] re_seen_r;
-    tap_acc_t [NTAPS-1:0] im_seen_r;
-    logic check_r;
-    logic write_seen_r;
-
-    always_ff @(posedge i_clk) begin
-      re_seen_r    <= re_r;
-      im_seen_r    <= im_r;
-      check_r      <= i_rst_n & i_cfg.freeze[path];
-      write_seen_r <= row_we[path] | host_we[path];
-    end
-
-    a_frozen_path_static :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        check_r && (re_r != re_seen_r || im_r != im_seen_r) |-> write_seen_r);
-`endif
   end
 
   // Saturation of a negated tap, one cycle after the write
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sat_r <= '0;
+      init_sat_r <= '0;
     end else begin
-      sat_r <= row_we & init_clip;
+      init_sat_r <= row_we & init_clip;
     end
   end
 
-  assign o_sat = sat_r;
+  assign o_sat = init_sat_r | upd_sat_r;
 
   // Host read
   always_ff @(posedge i_clk) begin
@@ -273,6 +517,87 @@ module hd_adapt
   a_init_last_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       |row_we |-> i_slot_valid && i_slot_phase == 2'd3);
+
+  a_slot_start_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slot_start |-> phase0);
+
+  // Every unblanked slot finds the error of its symbol in time
+  a_error_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && phase0 && !blanked |-> read_valid);
+
+  // No update write meets a restart write
+  a_update_not_in_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |row_we |-> !(|lane_written));
+
+  // The reference taps keep their value in every cycle that writes a whitening update
+  ctap_t [1:0] reference_seen_r;
+  ctap_t [1:0] reference_now;
+  logic whiten_write_r;
+  logic reference_host_r;
+
+  always_comb begin
+    reference_now[0] = taps[PATH_HH][center_r];
+    reference_now[1] = taps[NPATH-1][center_r];
+  end
+
+  always_ff @(posedge i_clk) begin
+    reference_seen_r <= reference_now;
+    whiten_write_r <= s3_vld_r & s3_whiten_r;
+    reference_host_r <= (|row_we) | (i_tap_we & (i_tap_idx == center_r));
+  end
+
+  a_whiten_reference_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      whiten_write_r && !reference_host_r |-> reference_now == reference_seen_r);
+
+  // A path frozen in two slots in a row sees no update writes
+  logic [NPATH-1:0] frozen_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (phase1) begin
+      frozen_seen_r <= set_r.freeze;
+    end
+  end
+
+  for (genvar path = 0; path < NPATH; path++) begin : g_freeze_check
+    a_frozen_path_static :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        set_r.freeze[path] && frozen_seen_r[path] |-> !(|lane_written[path]));
+  end
+
+  // Update slots are a multiple of the decimation apart while the setting holds
+  int slots_since;
+  logic decim_same;
+  logic [5:0] decim_seen;
+  logic update_seen;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slots_since <= 0;
+      decim_same  <= 1'b0;
+      update_seen <= 1'b0;
+    end else if (i_en && phase1) begin
+      decim_seen <= i_cfg.decim_m1;
+      if (blank_slot_r) begin
+        update_seen <= 1'b0;
+      end else if (update_r) begin
+        slots_since <= 1;
+        update_seen <= 1'b1;
+        decim_same  <= 1'b1;
+      end else begin
+        slots_since <= slots_since + 1;
+        decim_same  <= decim_same & (i_cfg.decim_m1 == decim_seen);
+      end
+    end
+  end
+
+  a_update_decimated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && phase1 && update_r && update_seen && decim_same && i_cfg.decim_m1 == decim_seen
+      |-> slots_since % (int'(decim_seen) + 1) == 0);
 `endif
 
 endmodule

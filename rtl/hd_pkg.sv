@@ -125,6 +125,35 @@ package hd_pkg;
     INIT_AUTO   = 2'd3
   } init_mode_e;
 
+  // Adaptation arithmetic
+  localparam int ADAPT_ERR_W = 26;
+  localparam int ADAPT_EPS_W = 18;
+  localparam int ADAPT_EPS_GAIN = 16;
+  localparam int ADAPT_CMA_Q_SHIFT = 10;
+  localparam int ADAPT_CMA_SHIFT = 12;
+  localparam int ADAPT_PROD_SHIFT = 8;
+  localparam int ADAPT_ERR_DEPTH = 16;
+  localparam int ADAPT_SYM_DEPTH = 8;
+  localparam int ADAPT_SYM_IDX_W = $clog2(ADAPT_SYM_DEPTH);
+  localparam int ADAPT_TAG_W = 8;
+  localparam int ENERGY_SHIFT = 14;
+  localparam int ENERGY_W = 24;
+
+  typedef struct packed {
+    logic signed [ADAPT_EPS_W-1:0] re;
+    logic signed [ADAPT_EPS_W-1:0] im;
+  } eps_t;
+
+  // Operation of an update lane on one tap
+  typedef enum logic [1:0] {
+    LANE_NONE   = 2'd0,
+    LANE_UPDATE = 2'd1,
+    LANE_ZERO   = 2'd2
+  } lane_op_e;
+
+  // CMA radius E|s|^4 / E|s|^2 per order, rounded
+  localparam int CMA_R2[6] = '{4193408, 5542733, 5791648, 5846743, 5804136, 5812045};
+
   // Acquisition sequencer states
   typedef enum logic [3:0] {
     ACQ_IDLE    = 4'd0,

@@ -19,6 +19,8 @@ rtl/hd_feq.sv
 rtl/hd_adapt_csa.sv
 rtl/hd_adapt_energy.sv
 rtl/hd_adapt_reflect.sv
+rtl/hd_adapt_err.sv
+rtl/hd_adapt_lane.sv
 rtl/hd_adapt.sv
 rtl/hd_sincos_rom.sv
 rtl/hd_carrier_mul.sv

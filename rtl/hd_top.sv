@@ -88,6 +88,17 @@ module hd_top
   meta_t eq_meta;
   logic [NPOL-1:0] sat_feq;
   logic [NPATH-1:0] sat_tap;
+  logic [NPOL-1:0] sat_upd_err;
+  logic [NPATH-1:0][NBANK-1:0][ENERGY_W-1:0] bank_energy;
+
+  // Sequencer, monitor and trimming nets of the adaptation
+  eq_mode_e eq_mode;
+  logic acq_track;
+  logic acq_restart;
+  logic [TAP_IDX_W-1:0] acq_restart_center;
+  init_mode_e acq_restart_init;
+  logic snap_hold;
+  logic [NPATH-1:0][NBANK-1:0] trim;
 
   logic rot_valid;
   cplx_t [NPOL-1:0] rot_z;
@@ -227,30 +238,56 @@ module hd_top
       .o_sat       (sat_feq)
   );
 
+  // Sequencer-disabled defaults: host-forced mode, host restarts, no snapshot hold, no trimming
+  assign eq_mode = cfg.adapt.mode;
+  assign acq_track = 1'b0;
+  assign acq_restart = restart;
+  assign acq_restart_center = cfg.adapt.center;
+  assign acq_restart_init = cfg.adapt.init_mode;
+  assign snap_hold = 1'b0;
+  assign trim = '0;
+
   // Tap store and adaptation
   hd_adapt u_adapt (
-      .i_clk       (i_clk),
-      .i_rst_n     (dp_rst_n),
-      .i_test_en   (i_test_en),
-      .i_en        (en_adapt),
-      .i_bank_en   (bank_en),
-      .i_cfg       (cfg.adapt),
-      .i_slot_start(slot_start),
-      .i_slot_valid(slot_valid),
-      .i_slot_phase(slot_phase),
-      .i_reg_x     (reg_x),
-      .i_err_valid (err_valid),
-      .i_err       (err),
-      .i_err_meta  (err_meta),
-      .i_restart   (restart),
-      .i_tap_we    (tap_we),
-      .i_tap_path  (tap_path),
-      .i_tap_idx   (tap_idx),
-      .i_tap_wdata (tap_wdata),
-      .o_tap_rdata (tap_rdata),
-      .o_taps      (taps),
-      .o_sat       (sat_tap)
+      .i_clk           (i_clk),
+      .i_rst_n         (dp_rst_n),
+      .i_test_en       (i_test_en),
+      .i_en            (en_adapt),
+      .i_bank_en       (bank_en),
+      .i_cfg           (cfg.adapt),
+      .i_order         (cfg.slicer.order),
+      .i_mode          (eq_mode),
+      .i_track         (acq_track),
+      .i_trim          (trim),
+      .i_snap_hold     (snap_hold),
+      .i_slot_start    (slot_start),
+      .i_slot_valid    (slot_valid),
+      .i_slot_phase    (slot_phase),
+      .i_slot_count    (slot_count),
+      .i_reg_x         (reg_x),
+      .i_y_valid       (eq_valid),
+      .i_y             (eq_y),
+      .i_y_meta        (eq_meta),
+      .i_err_valid     (err_valid),
+      .i_err           (err),
+      .i_err_meta      (err_meta),
+      .i_restart       (acq_restart),
+      .i_restart_center(acq_restart_center),
+      .i_restart_init  (acq_restart_init),
+      .i_tap_we        (tap_we),
+      .i_tap_path      (tap_path),
+      .i_tap_idx       (tap_idx),
+      .i_tap_wdata     (tap_wdata),
+      .o_tap_rdata     (tap_rdata),
+      .o_taps          (taps),
+      .o_bank_energy   (bank_energy),
+      .o_sat           (sat_tap),
+      .o_sat_err       (sat_upd_err)
   );
+
+  // Bank energy and scaled-error clamps until hd_pwr and the SAT_UPD_ERR counters take them
+  logic unused_adapt_out;
+  assign unused_adapt_out = ^{bank_energy, sat_upd_err};
 
   // Carrier recovery
   hd_carrier u_carrier (
