@@ -853,3 +853,56 @@ def test_slicer_error_never_clamps():
         result = slicer.run(y, y[::-1], order, [4096] * 6)
         assert not result["sat_err"].any()
         assert np.array_equal(result["err_re"], y - result["d_re"])
+
+
+# Closed adaptation loop
+
+def loop_input(order=3, nsym=1500, seed=30, freq=150e3):
+    rng = np.random.default_rng(seed)
+    count = int(nsym * 480e6 / RATE) + 400
+    re, im = [], []
+    for _ in range(2):
+        _, symbols = signal.random_qam(nsym, order, rng)
+        wave = signal.qam_waveform(symbols, RATE, count, delay=0.3, freq=freq, rms=1500, pulse="rrc",
+                                   noise_rms=30, rng=rng)
+        part_re, part_im = signal.quantize(wave)
+        re.append(part_re)
+        im.append(part_im)
+    return np.array(re), np.array(im), np.ones((2, count), bool)
+
+
+def loop_cfg(order=3):
+    cfg = base_cfg(order, loop=1)
+    cfg["carrier"] = {"loop_en": 1, "kp": (4, 1), "ki": (13, 9), "freq_init": 0}
+    return cfg
+
+
+def test_closed_loop_without_updates_equals_open_loop():
+    re, im, valid = loop_input()
+    rng = np.random.default_rng(31)
+    taps = rng.integers(-2000, 2000, (4, 64)) + 1j * rng.integers(-2000, 2000, (4, 64))
+    taps[0, 32] += 30000
+    taps[3, 32] += 30000
+    actions = [("commit", 400, {"carrier": {"kp": (3, 1)}, "slicer": {"order": 2}}), ("restart", 900)]
+    opened = chain.run(re, im, valid, loop_cfg(), taps, actions)
+
+    # Step the loop symbol by symbol with the engine holding its taps
+    commits, restarts, writes = chain._normalize_actions(actions)
+    sets = chain.committed_sets(loop_cfg(), commits)
+    tim = opened["timing"]
+    filtered, loop, engine = chain.closed_loop(tim["z_re"], tim["z_im"], tim["last"], sets, commits, restarts,
+                                               writes, taps, chain.get_build("large"))
+    for name in ("y_re", "y_im", "sat"):
+        assert np.array_equal(filtered[name], opened["feq"][name]), name
+    for name in ("z_re", "z_im", "d_re", "err_re", "err_im", "phi", "freq", "sat_err", "llr", "order"):
+        assert np.array_equal(loop[name], opened["carrier"][name]), name
+    assert engine.restarts[0][0] == opened["restarts"][0][0] == 900
+
+    # Same for the float chain
+    flat = floatchain.run(re, im, valid, loop_cfg(), taps, actions)
+    ftim = flat["timing"]
+    stepped = floatchain.closed_loop(ftim["z"], ftim["last"][: 2 * flat["y"].shape[1]], sets, restarts, writes,
+                                     taps)
+    worst = max(np.abs(stepped[name] - flat[name]).max() for name in ("y", "z", "d"))
+    report(f"closed loop without updates: {filtered['y_re'].shape[1]} symbols bit-exact, float within {worst:.1e}")
+    assert worst < 1e-6

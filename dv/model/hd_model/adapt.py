@@ -102,3 +102,97 @@ def init_taps(taps, mode, center, build="large"):
     sat[direct_dst] = bool(np.any(flag_direct))
     sat[cross_dst] = bool(np.any(flag_cross))
     return {"taps": join_complex(new_re, new_im), "mode": applied, "sat": sat}
+
+
+# Adaptation modes
+
+EQ_HOLD = 0
+EQ_WHITEN = 1
+EQ_CMA = 2
+EQ_SAG = 3
+EQ_DD = 4
+
+EXTRA_BITS = 12
+
+
+class Engine:
+    """Tap store with the update engine, stepped one slot at a time by chain.closed_loop.
+
+    The tap state is the 30-bit word of every component. The filter view is its top 18 bits.
+    """
+
+    def __init__(self, taps, cfg, build="large"):
+        self.spec = get_build(build)
+        re, im = split_complex(taps)
+        self.acc_re = re << EXTRA_BITS
+        self.acc_im = im << EXTRA_BITS
+        self.cfg = dict(cfg)
+        self.restarts = []
+        self.previous = None
+        self.current = self._view()
+
+    def _view(self):
+        return (self.acc_re >> EXTRA_BITS).astype(float) + 1j * (self.acc_im >> EXTRA_BITS).astype(float)
+
+    def commit(self, n, cfg):
+        self.cfg = dict(cfg)
+
+    def host_write(self, n, taps):
+        re, im = split_complex(taps)
+        self.acc_re = re << EXTRA_BITS
+        self.acc_im = im << EXTRA_BITS
+        self.current = self._view()
+
+    def filter_taps(self, n):
+        self.previous = self.current
+        return self.current
+
+    def error(self, n, y_re, y_im, err_re, err_im, order):
+        pass
+
+    def slot(self, n, regressor, hold=False):
+        pass
+
+    def restart(self, n, cfg):
+        mode = int(cfg.get("init_mode", INIT_CENTER))
+        center = int(cfg.get("center", 0))
+        taps = join_complex(self.acc_re >> EXTRA_BITS, self.acc_im >> EXTRA_BITS)
+        result = init_taps(taps, mode, center, self.spec)
+        self.restarts.append((n + 1, result["mode"], result["sat"]))
+        re, im = split_complex(result["taps"])
+        self.acc_re = re << EXTRA_BITS
+        self.acc_im = im << EXTRA_BITS
+        self.current = self._view()
+
+
+class FloatEngine:
+    """Update engine of the floating-point chain: the structure of Engine in real arithmetic."""
+
+    def __init__(self, taps, cfg, build="large"):
+        self.spec = get_build(build)
+        re, im = split_complex(taps)
+        self.w = re.astype(float) + 1j * im.astype(float)
+        self.cfg = dict(cfg)
+        self.restarts = []
+
+    def commit(self, n, cfg):
+        self.cfg = dict(cfg)
+
+    def host_write(self, n, taps):
+        re, im = split_complex(taps)
+        self.w = re.astype(float) + 1j * im.astype(float)
+
+    def filter_taps(self, n):
+        return self.w
+
+    def error(self, n, y, err, order):
+        pass
+
+    def slot(self, n, regressor, hold=False):
+        pass
+
+    def restart(self, n, cfg):
+        taps = np.rint(self.w.real) + 1j * np.rint(self.w.imag)
+        result = init_taps(taps, int(cfg.get("init_mode", INIT_CENTER)), int(cfg.get("center", 0)), self.spec)
+        self.restarts.append((n + 1, result["mode"], result["sat"]))
+        self.w = result["taps"].astype(complex)

@@ -8,9 +8,9 @@ more, from the input sample one cycle later. Front-end samples near a commit are
 
 import numpy as np
 
-from . import adapt, carrier, feq, front, out, timing
+from . import adapt, carrier, feq, front, out, slicer, timing
 from .fixed import as_int, split_complex
-from .params import get_build
+from .params import D_ADAPT, D_CAR, TAP_FRAC, get_build, path_output, path_source
 
 MAX_PASSES = 16
 FRONT_REGISTER = 1
@@ -114,7 +114,7 @@ def tap_schedule(initial, cfg_sets, restarts, tap_writes, nsym, build="large"):
     return segments, events
 
 
-def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0):
+def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=()):
     """Whole chain, input samples to output beats per polarization.
 
     re, im, valid: arrays (NPOL, nsamples) of the input samples in every cycle after the datapath
@@ -125,8 +125,11 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0):
     actions: list of ('commit', commit_done_count, cfg update), ('restart', action_count) and
     ('taps', first_symbol, taps).
     lock: lock flag per polarization (scalar or (NPOL, nsym)).
+    holds: (first slot, slot count) pairs in which tap updates are dropped.
+    With an adaptation mode other than hold in any committed set the taps adapt in closed loop.
     Returns a dict: 'tdata', 'tuser' (lists per polarization of integers), the unit results
-    'front', 'timing', 'feq', 'carrier', 'restarts', and 'slot_start', 'switch_cycle'.
+    'front', 'timing', 'feq', 'carrier', 'restarts', 'slot_start', 'switch_cycle', and 'adapt'
+    (the adaptation engine with its records, None without adaptation).
     """
     spec = get_build(build)
     re = np.atleast_2d(as_int(re))[: spec.npol]
@@ -156,16 +159,24 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0):
     else:
         raise RuntimeError("commit cycles did not settle")
 
-    # Filter with the tap schedule
     nsym = slot_start.size
-    segments, events = tap_schedule(taps, cfg_sets, restarts, tap_writes, nsym, spec)
-    filtered = feq.run(tim["z_re"], tim["z_im"], tim["last"], segments, None, spec, tim["strobe_cycle"])
-    filtered["tag"] = np.isin(np.arange(nsym), list(commits))
+    engine = None
+    if adaptive(cfg_sets):
+        # Close the adaptation and carrier loops symbol by symbol
+        filtered, loop, engine = closed_loop(tim["z_re"], tim["z_im"], tim["last"], cfg_sets, commits, restarts,
+                                             tap_writes, taps, spec, holds)
+        filtered["slot_start"] = slot_start
+        events = engine.restarts
+    else:
+        # Filter with the tap schedule
+        segments, events = tap_schedule(taps, cfg_sets, restarts, tap_writes, nsym, spec)
+        filtered = feq.run(tim["z_re"], tim["z_im"], tim["last"], segments, None, spec, tim["strobe_cycle"])
+        filtered["tag"] = np.isin(np.arange(nsym), list(commits))
 
-    # Close the carrier loop through the slicer
-    start_cfg = {"carrier": base["carrier"], "slicer": base["slicer"]}
-    commit_cfg = {s: {"carrier": full["carrier"], "slicer": full["slicer"]} for s, full in cfg_sets[1:]}
-    loop = carrier.run(filtered["y_re"], filtered["y_im"], start_cfg, commits=commit_cfg, build=spec)
+        # Close the carrier loop through the slicer
+        start_cfg = {"carrier": base["carrier"], "slicer": base["slicer"]}
+        commit_cfg = {s: {"carrier": full["carrier"], "slicer": full["slicer"]} for s, full in cfg_sets[1:]}
+        loop = carrier.run(filtered["y_re"], filtered["y_im"], start_cfg, commits=commit_cfg, build=spec)
 
     # Pack the output beats
     lock = np.broadcast_to(np.asarray(lock, np.int64), (spec.npol, nsym)) if np.ndim(lock) < 2 else \
@@ -182,4 +193,194 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0):
         "restarts": events,
         "slot_start": slot_start,
         "switch_cycle": switch,
+        "adapt": engine,
     }
+
+
+# Closed adaptation loop
+
+class CarrierStep:
+    """Carrier loops and slicer decisions, one symbol of every polarization per call.
+
+    The arithmetic and the reload rules are those of carrier.run, so a run without tap updates
+    gives exactly the numbers of carrier.run.
+    """
+
+    def __init__(self, cfg, npol, build="large"):
+        self.build = build
+        self.npol = npol
+        self.car = carrier._carrier_fields(cfg.get("carrier", {}))
+        self.order, self.scale = carrier._slicer_fields(cfg.get("slicer", {}), build)
+        self.integ = [self.car["freq_init"] << 8] * npol
+        self.phi = [0] * npol
+        self.queue = [[0] * D_CAR for _ in range(npol)]
+
+    def step(self, n, y_re, y_im, commit=None):
+        # Reload the active copy on a tagged symbol
+        reload = False
+        if commit is not None:
+            previous = self.car["freq_init"]
+            self.car = carrier._carrier_fields(commit.get("carrier", {}))
+            self.order, self.scale = carrier._slicer_fields(commit.get("slicer", {}), self.build)
+            reload = self.car["freq_init"] != previous
+        car = self.car
+        mant_p, shift_p = car["kp"]
+        mant_i, shift_i = car["ki"]
+        closed = car["loop_en"] and not car["freeze"]
+        result = {name: [0] * self.npol for name in ("z_re", "z_im", "d_re", "d_im", "e_re", "e_im", "pd",
+                                                      "err_re", "err_im", "freq", "phase", "phi",
+                                                      "sat_rot", "sat_loop", "sat_err")}
+
+        for pol in range(self.npol):
+            # Advance the loop filter and NCO
+            u = self.queue[pol].pop(0)
+            g = u if closed else 0
+            prop = (g * mant_p) >> shift_p
+            inc = (g * mant_i * 256) >> shift_i
+            base = (car["freq_init"] << 8) if (n == 0 or reload) else self.integ[pol]
+            total = base + inc
+            self.integ[pol] = min(max(total, -(1 << 31)), (1 << 31) - 1)
+            result["sat_loop"][pol] = self.integ[pol] != total
+            self.phi[pol] = (self.phi[pol] + (((self.integ[pol] >> 8) + prop) & 0xFFFFFF)) & 0xFFFFFF
+
+            # Rotate and decide
+            c, s = carrier.cos_sin(self.phi[pol])
+            z_re, z_im, flag = carrier.rotate(int(y_re[pol]), int(y_im[pol]), c, s)
+            d_re, e_re = slicer.decide_scalar(z_re, self.order)
+            d_im, e_im = slicer.decide_scalar(z_im, self.order)
+            e_re, _ = carrier._sat16(e_re)
+            e_im, _ = carrier._sat16(e_im)
+
+            # Queue the phase detector output and derotate the error
+            pd = (e_re * d_im - e_im * d_re + (1 << 5)) >> 6
+            self.queue[pol].append(pd)
+            err_re, clamp_re = carrier._sat16((e_re * c + e_im * s + (1 << 15)) >> 16)
+            err_im, clamp_im = carrier._sat16((e_im * c - e_re * s + (1 << 15)) >> 16)
+
+            for name, value in (("z_re", z_re), ("z_im", z_im), ("d_re", d_re), ("d_im", d_im), ("e_re", e_re),
+                                ("e_im", e_im), ("pd", pd), ("err_re", err_re), ("err_im", err_im),
+                                ("freq", self.integ[pol] >> 8), ("phase", self.phi[pol] >> 8),
+                                ("phi", self.phi[pol]), ("sat_rot", flag), ("sat_loop", result["sat_loop"][pol]),
+                                ("sat_err", clamp_re or clamp_im)):
+                result[name][pol] = value
+        result["order"] = self.order
+        result["llr_scale"] = list(self.scale)
+        return result
+
+
+def adaptive(cfg_sets):
+    """True when any committed set selects an adaptation mode other than hold."""
+    return any(int(full["adapt"].get("mode", adapt.EQ_HOLD)) != adapt.EQ_HOLD for _, full in cfg_sets)
+
+
+def padded_streams(hs_re, hs_im, nsym, spec):
+    """Half-symbol streams as complex arrays with ntaps zeros in front, one row per polarization."""
+    rows = []
+    for pol in range(spec.npol):
+        re = as_int(hs_re[pol])[: 2 * nsym].astype(float)
+        im = as_int(hs_im[pol])[: 2 * nsym].astype(float)
+        rows.append(np.concatenate([np.zeros(spec.ntaps, complex), re + 1j * im]))
+    return np.array(rows)
+
+
+def window(streams, n, spec):
+    """x(n - k/2) for k = 0 .. NTAPS-1 of every polarization, zero before the first sample."""
+    stop = spec.ntaps + 2 * n + 2
+    return streams[:, stop - spec.ntaps: stop][:, ::-1]
+
+
+def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, taps, spec, holds=()):
+    """Filter, carrier, slicer and tap updates stepped one symbol at a time.
+
+    The error of symbol n updates the taps in the slot of symbol n + D_ADAPT with the regressor of
+    symbol n. The filter reads the taps before the update of its own slot.
+    holds: list of (first slot, slot count) in which no update is applied (tap snapshots).
+    Returns (filtered, loop, engine) in the layouts of feq.run and carrier.run, and the engine with
+    its per-slot records.
+    """
+    hs_re = np.atleast_2d(as_int(hs_re))
+    hs_im = np.atleast_2d(as_int(hs_im))
+    nsym = feq.pairs(hs_re[0], last)
+    streams = padded_streams(hs_re, hs_im, nsym, spec)
+    source = np.array([path_source(q) for q in range(spec.npath)])
+    output = np.array([path_output(q) for q in range(spec.npath)])
+    writes = {first: value for first, value in tap_writes}
+    restart_set = set(restarts)
+    held = np.zeros(nsym, bool)
+    for first, count in holds:
+        held[max(first, 0): max(first + count, 0)] = True
+
+    base = cfg_sets[0][1]
+    engine = adapt.Engine(taps, base["adapt"], spec)
+    loop = CarrierStep({"carrier": base["carrier"], "slicer": base["slicer"]}, spec.npol, spec)
+    names = ("z_re", "z_im", "d_re", "d_im", "e_re", "e_im", "pd", "err_re", "err_im", "freq", "phase", "phi",
+             "sat_rot", "sat_loop", "sat_err")
+    trace = {name: np.zeros((spec.npol, nsym), np.int64) for name in names}
+    orders = np.zeros(nsym, np.int64)
+    scales = np.zeros((nsym, 6), np.int64)
+    y_re = np.zeros((spec.npol, nsym), np.int64)
+    y_im = np.zeros((spec.npol, nsym), np.int64)
+    y_sat = np.zeros((spec.npol, nsym), bool)
+    sets = dict(cfg_sets[1:])
+    active = base
+
+    for n in range(nsym):
+        if n in sets:
+            active = sets[n]
+            engine.commit(n, active["adapt"])
+
+        # Take host writes that reach this slot
+        if n in writes:
+            engine.host_write(n, writes[n])
+
+        # Filter with the taps as read in this slot
+        w = engine.filter_taps(n)
+        x = window(streams, n, spec)
+        products = np.sum(w * x[source], axis=1)
+        acc = np.full(spec.npol, (1 + 1j) * (1 << (TAP_FRAC - 1)))
+        np.add.at(acc, output, products)
+        raw_re = np.floor(acc.real / (1 << TAP_FRAC)).astype(np.int64)
+        raw_im = np.floor(acc.imag / (1 << TAP_FRAC)).astype(np.int64)
+        y_re[:, n] = np.clip(raw_re, -32768, 32767)
+        y_im[:, n] = np.clip(raw_im, -32768, 32767)
+        y_sat[:, n] = (y_re[:, n] != raw_re) | (y_im[:, n] != raw_im)
+
+        # Rotate, decide and derotate the error
+        step = loop.step(n, y_re[:, n], y_im[:, n], sets.get(n, {}) if n in sets else None)
+        for name in names:
+            trace[name][:, n] = step[name]
+        orders[n] = step["order"]
+        scales[n] = step["llr_scale"]
+
+        # Form the error of this symbol, then apply the update due in this slot
+        engine.error(n, y_re[:, n], y_im[:, n], trace["err_re"][:, n], trace["err_im"][:, n], step["order"])
+        source_symbol = n - D_ADAPT
+        regressor = window(streams, source_symbol, spec) if source_symbol >= 0 else None
+        engine.slot(n, regressor, hold=bool(held[n]))
+
+        # Restart issued in this slot, new taps from the next symbol
+        if n + 1 in restart_set:
+            engine.restart(n, active["adapt"])
+
+    filtered = {
+        "y": y_re.astype(float) + 1j * y_im.astype(float),
+        "y_re": y_re,
+        "y_im": y_im,
+        "sat": y_sat,
+        "count": np.arange(nsym, dtype=np.int64) & 0xFFFFFFFF,
+        "tag": np.isin(np.arange(nsym), list(commits)),
+    }
+    trace["sat_rot"] = trace["sat_rot"].astype(bool)
+    trace["sat_loop"] = trace["sat_loop"].astype(bool)
+    trace["sat_err"] = trace["sat_err"].astype(bool)
+    trace["order"] = orders
+    trace["llr_scale"] = scales
+    llrs = np.zeros((spec.npol, nsym, 12), np.int64)
+    sat_llr = np.zeros((spec.npol, nsym), bool)
+    for pol in range(spec.npol):
+        result = slicer.run(trace["z_re"][pol], trace["z_im"][pol], orders, scales, spec)
+        llrs[pol] = result["llr"]
+        sat_llr[pol] = result["sat"]
+    trace["llr"] = llrs
+    trace["sat_llr"] = sat_llr
+    return filtered, trace, engine

@@ -9,9 +9,9 @@ import math
 
 import numpy as np
 
-from . import chain, front, qam, timing
+from . import adapt, chain, front, qam, timing
 from .fixed import split_complex, step_value
-from .params import D_CAR, LEVEL_A, get_build, path_output, path_source
+from .params import D_ADAPT, D_CAR, LEVEL_A, get_build, path_output, path_source
 from .schedule import Schedule
 
 
@@ -268,7 +268,7 @@ def soft_llr(z, order, scale):
     return out
 
 
-def run(re, im, valid, cfg, taps, actions=None, build="large", switch_cycle=None):
+def run(re, im, valid, cfg, taps, actions=None, build="large", switch_cycle=None, holds=()):
     """Float chain with the arguments of chain.run.
 
     switch_cycle: optional {commit symbol: first sample-rate cycle with the new set}, for example
@@ -302,11 +302,16 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", switch_cycle=None
         switch = new_switch
 
     nsym = slot_start.size
-    segments, _ = chain.tap_schedule(taps, cfg_sets, restarts, tap_writes, nsym, spec)
-    y = run_feq(tim["z"], tim["last"][: 2 * nsym], segments, spec)
-    start_cfg = {"carrier": base["carrier"], "slicer": base["slicer"]}
-    commit_cfg = {s: {"carrier": full["carrier"], "slicer": full["slicer"]} for s, full in cfg_sets[1:]}
-    loop = run_carrier(y, start_cfg, commit_cfg, spec)
+    engine = None
+    if chain.adaptive(cfg_sets):
+        loop = closed_loop(tim["z"], tim["last"][: 2 * nsym], cfg_sets, restarts, tap_writes, taps, spec, holds)
+        y, engine = loop["y"], loop["engine"]
+    else:
+        segments, _ = chain.tap_schedule(taps, cfg_sets, restarts, tap_writes, nsym, spec)
+        y = run_feq(tim["z"], tim["last"][: 2 * nsym], segments, spec)
+        start_cfg = {"carrier": base["carrier"], "slicer": base["slicer"]}
+        commit_cfg = {s: {"carrier": full["carrier"], "slicer": full["slicer"]} for s, full in cfg_sets[1:]}
+        loop = run_carrier(y, start_cfg, commit_cfg, spec)
     llr = np.array([soft_llr(loop["z"][pol], loop["order"], loop["scale"]) for pol in range(spec.npol)])
     error = np.mean(np.abs(loop["z"] - loop["d"]) ** 2, axis=1)
     signal = np.mean(np.abs(loop["d"]) ** 2, axis=1)
@@ -319,4 +324,113 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", switch_cycle=None
         "order": loop["order"],
         "llr": llr,
         "mer_db": 10 * np.log10(signal / np.maximum(error, 1e-30)),
+        "adapt": engine,
     }
+
+
+# Closed adaptation loop
+
+class CarrierStep:
+    """Float carrier loops and decisions, one symbol of every polarization per call, as run_carrier."""
+
+    def __init__(self, cfg, npol, build="large"):
+        self.spec = get_build(build)
+        self.npol = npol
+        self._load(cfg)
+        self.integ = [self.freq_init * 256.0] * npol
+        self.phi = [0.0] * npol
+        self.queue = [[0.0] * D_CAR for _ in range(npol)]
+
+    def _load(self, full):
+        car = dict(chain.carrier.DEFAULT_CFG)
+        car.update(full.get("carrier", {}))
+        sl = dict(chain.carrier.DEFAULT_SLICER)
+        sl.update(full.get("slicer", {}))
+        self.kp = step_value(car["kp"])
+        self.ki = step_value(car["ki"])
+        self.closed = bool(car["loop_en"] and not car["freeze"])
+        self.freq_init = chain.carrier._signed24(car["freq_init"])
+        self.order = min(int(sl["order"]), self.spec.max_order)
+        self.scale = [float(v) for v in sl["llr_scale"]]
+
+    def step(self, n, y, commit=None):
+        reload = False
+        if commit is not None:
+            previous = self.freq_init
+            self._load(commit)
+            reload = self.freq_init != previous
+        z = np.zeros(self.npol, complex)
+        d = np.zeros(self.npol, complex)
+        err = np.zeros(self.npol, complex)
+        for pol in range(self.npol):
+            g = self.queue[pol].pop(0) if self.closed else 0.0
+            prop = g * self.kp[0] / 2 ** self.kp[1]
+            inc = g * self.ki[0] * 256 / 2 ** self.ki[1]
+            base = self.freq_init * 256.0 if (n == 0 or reload) else self.integ[pol]
+            self.integ[pol] = base + inc
+            self.phi[pol] = (self.phi[pol] + self.integ[pol] / 256 + prop) % 2 ** 24
+            rotation = np.exp(2j * np.pi * self.phi[pol] / 2 ** 24)
+            z[pol] = y[pol] * rotation
+            d[pol] = decide(z[pol].real, self.order) + 1j * decide(z[pol].imag, self.order)
+            e = z[pol] - d[pol]
+            self.queue[pol].append((e.real * d[pol].imag - e.imag * d[pol].real) / 64)
+            err[pol] = e / rotation
+        return {"z": z, "d": d, "err": err, "order": self.order, "scale": self.scale[self.order]}
+
+
+def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", holds=()):
+    """Float filter, carrier, slicer and tap updates with the loop delays of chain.closed_loop."""
+    spec = get_build(build)
+    z = np.atleast_2d(z)
+    nsym = len(last) // 2
+    streams = np.concatenate([np.zeros((spec.npol, spec.ntaps), complex), z[:, : 2 * nsym]], axis=1)
+    source = np.array([path_source(q) for q in range(spec.npath)])
+    output = np.array([path_output(q) for q in range(spec.npath)])
+    writes = {first: value for first, value in tap_writes}
+    restart_set = set(restarts)
+    held = np.zeros(nsym, bool)
+    for first, count in holds:
+        held[max(first, 0): max(first + count, 0)] = True
+
+    base = cfg_sets[0][1]
+    engine = adapt.FloatEngine(taps, base["adapt"], spec)
+    loop = CarrierStep({"carrier": base["carrier"], "slicer": base["slicer"]}, spec.npol, spec)
+    sets = dict(cfg_sets[1:])
+    active = base
+    y = np.zeros((spec.npol, nsym), complex)
+    zs = np.zeros((spec.npol, nsym), complex)
+    ds = np.zeros((spec.npol, nsym), complex)
+    orders = np.zeros(nsym, np.int64)
+    scales = np.zeros(nsym)
+
+    for n in range(nsym):
+        if n in sets:
+            active = sets[n]
+            engine.commit(n, active["adapt"])
+        if n in writes:
+            engine.host_write(n, writes[n])
+
+        # Filter in Q2.15 tap units
+        w = engine.filter_taps(n)
+        stop = spec.ntaps + 2 * n + 2
+        x = streams[:, stop - spec.ntaps: stop][:, ::-1]
+        acc = np.zeros(spec.npol, complex)
+        np.add.at(acc, output, np.sum(w * x[source], axis=1))
+        y[:, n] = acc / 2 ** 15
+
+        # Carrier, decisions and the error back at the equalizer output
+        step = loop.step(n, y[:, n], sets.get(n) if n in sets else None)
+        zs[:, n], ds[:, n], orders[n], scales[n] = step["z"], step["d"], step["order"], step["scale"]
+        engine.error(n, y[:, n], step["err"], step["order"])
+
+        # Update due in this slot
+        source_symbol = n - D_ADAPT
+        if source_symbol >= 0:
+            stop = spec.ntaps + 2 * source_symbol + 2
+            regressor = streams[:, stop - spec.ntaps: stop][:, ::-1]
+        else:
+            regressor = None
+        engine.slot(n, regressor, hold=bool(held[n]))
+        if n + 1 in restart_set:
+            engine.restart(n, active["adapt"])
+    return {"y": y, "z": zs, "d": ds, "order": orders, "scale": scales, "engine": engine}
