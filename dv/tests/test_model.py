@@ -890,13 +890,14 @@ def test_closed_loop_without_updates_equals_open_loop():
     commits, restarts, writes = chain._normalize_actions(actions)
     sets = chain.committed_sets(loop_cfg(), commits)
     tim = opened["timing"]
-    filtered, loop, engine = chain.closed_loop(tim["z_re"], tim["z_im"], tim["last"], sets, commits, restarts,
-                                               writes, taps, chain.get_build("large"))
+    filtered, loop, records = chain.closed_loop(tim["z_re"], tim["z_im"], tim["last"], sets, commits, restarts,
+                                                writes, taps, chain.get_build("large"))
     for name in ("y_re", "y_im", "sat"):
         assert np.array_equal(filtered[name], opened["feq"][name]), name
     for name in ("z_re", "z_im", "d_re", "err_re", "err_im", "phi", "freq", "sat_err", "llr", "order"):
         assert np.array_equal(loop[name], opened["carrier"][name]), name
-    assert engine.restarts[0][0] == opened["restarts"][0][0] == 900
+    assert records["restarts"][0][0] == opened["restarts"][0][0] == 900
+    assert not records["updated"].any()
 
     # Same for the float chain
     flat = floatchain.run(re, im, valid, loop_cfg(), taps, actions)
@@ -906,3 +907,243 @@ def test_closed_loop_without_updates_equals_open_loop():
     worst = max(np.abs(stepped[name] - flat[name]).max() for name in ("y", "z", "d"))
     report(f"closed loop without updates: {filtered['y_re'].shape[1]} symbols bit-exact, float within {worst:.1e}")
     assert worst < 1e-6
+
+
+# Adaptation arithmetic
+
+def test_cma_r2_is_the_constellation_ratio():
+    for order in ORDERS:
+        levels = qam.level_values(order).astype(float)
+        points = np.abs(levels[:, None] + 1j * levels[None, :]).ravel() ** 2
+        assert adapt.CMA_R2[order] == round(np.mean(points ** 2) / np.mean(points))
+
+
+def test_cma_error_rounding_and_zero_on_the_ring():
+    rng = np.random.default_rng(40)
+    y = rng.integers(-32768, 32768, (2, 5000))
+    for order in ORDERS:
+        c_re, c_im = adapt.cma_error((y[0], y[1]), order)
+        exact = (y[0] + 1j * y[1]) * (y[0] ** 2 + y[1] ** 2 - adapt.CMA_R2[order]) / 2.0 ** 22
+        assert np.abs(c_re - exact.real).max() <= 33 and np.abs(c_im - exact.imag).max() <= 33
+        assert np.abs(c_re).max() < 1 << 25 and np.abs(c_im).max() < 1 << 25
+    point = qam.level_values(0)[1]
+    assert adapt.cma_error((np.array([point]), np.array([point])), 0) == (0, 0)
+
+
+def test_mode_errors():
+    y = (np.array([3000, -3000, 10, 0]), np.array([-200, 2000, 0, -5]))
+    err = (np.array([40, 40, -7, 9]), np.array([-3, 3, 0, -1]))
+    for mode in (adapt.EQ_HOLD, adapt.EQ_WHITEN, adapt.EQ_DD):
+        e = adapt.mode_error(mode, y, err, 3)
+        want = {adapt.EQ_HOLD: (0 * y[0], 0 * y[1]), adapt.EQ_WHITEN: y, adapt.EQ_DD: err}[mode]
+        assert np.array_equal(e[0], want[0]) and np.array_equal(e[1], want[1])
+
+    # Stop-and-go passes a DD part only where its sign bit equals the CMA part's
+    c_re, c_im = adapt.cma_error(y, 3)
+    s_re, s_im = adapt.mode_error(adapt.EQ_SAG, y, err, 3)
+    for d, c, s in ((err[0], c_re, s_re), (err[1], c_im, s_im)):
+        assert np.array_equal(s, np.where((d < 0) == (c < 0), d, 0))
+    zero_c = adapt.mode_error(adapt.EQ_SAG, (np.array([0]), np.array([0])), (np.array([5]), np.array([-5])), 3)
+    assert zero_c == (5, 0), "a zero CMA part has sign bit 0 and passes only a non-negative DD part"
+
+
+def test_scale_error_rounding_clamp_and_zero_mantissa():
+    e = np.arange(-70000, 70000, 37)
+    for shift in (0, 1, 7, 16, 23, 31):
+        for mant in (0, 1, 9, 15):
+            eps_re, eps_im, sat = adapt.scale_error((e, -e), (shift, mant))
+            exact = np.array([(v * mant * 2 ** 16 + (2 ** (shift - 1) if shift else 0)) // 2 ** shift for v in e])
+            assert np.array_equal(eps_re, np.clip(exact, -(1 << 17), (1 << 17) - 1))
+            assert np.array_equal(sat, (np.abs(exact) > (1 << 17) - 1) | (np.abs(np.array(
+                [(-v * mant * 2 ** 16 + (2 ** (shift - 1) if shift else 0)) // 2 ** shift for v in e])) > (1 << 17) - 1))
+            if mant == 0:
+                assert not eps_re.any() and not eps_im.any()
+
+
+def test_update_is_a_normalized_lms_step():
+    # One update moves a tap by M * 2^(3-s) * e * conj(x) in units of the 2,048 LSB RMS and a unit tap
+    spec = chain.get_build("large")
+    acc = (np.zeros((4, 64), np.int64), np.zeros((4, 64), np.int64))
+    e = (np.array([2048, 0]), np.array([0, 0]))
+    x = (np.full((2, 64), 2048), np.zeros((2, 64), np.int64))
+    shift, mant = 12, 3
+    eps_re, eps_im, _ = adapt.scale_error(e, (shift, mant))
+    new, sat = adapt.update_taps(acc, (eps_re, eps_im), x, leak_shift=0, freeze=0, build=spec)
+    assert not sat.any()
+    assert np.all(new[0][:2] == -round(mant * 2.0 ** (3 - shift) * 2 ** 27))
+    assert not new[0][2:].any() and not new[1].any()
+
+
+def reference_update(acc, eps, reg, leak, spec):
+    """Direct per-tap form of the update with Python integers."""
+    out_re = acc[0].copy()
+    out_im = acc[1].copy()
+    clamped = [False] * spec.npath
+    for q in range(spec.npath):
+        p, src = q // 2, q % 2
+        for k in range(spec.ntaps):
+            a_re, a_im = int(acc[0][q, k]), int(acc[1][q, k])
+            er, ei = int(eps[0][p]), int(eps[1][p])
+            xr, xi = int(reg[0][src, k]), int(reg[1][src, k])
+            d_re = (er * xr + ei * xi + 128) // 256
+            d_im = (ei * xr - er * xi + 128) // 256
+            l_re = a_re // 2 ** leak if leak else 0
+            l_im = a_im // 2 ** leak if leak else 0
+            raw = (a_re - l_re - d_re, a_im - l_im - d_im)
+            out_re[q, k] = min(max(raw[0], -(1 << 29)), (1 << 29) - 1)
+            out_im[q, k] = min(max(raw[1], -(1 << 29)), (1 << 29) - 1)
+            clamped[q] |= (out_re[q, k], out_im[q, k]) != raw
+    return out_re, out_im, clamped
+
+
+@pytest.mark.parametrize("leak", [0, 1, 7, 15])
+def test_update_taps_against_direct_form(leak):
+    spec = chain.get_build("large")
+    rng = np.random.default_rng(41 + leak)
+    acc = (rng.integers(-(1 << 29), 1 << 29, (4, 64)), rng.integers(-(1 << 29), 1 << 29, (4, 64)))
+    acc[0][0, :4] = (1 << 29) - 1
+    acc[1][3, 8:12] = -(1 << 29)
+    eps = (rng.integers(-(1 << 17), 1 << 17, 2), rng.integers(-(1 << 17), 1 << 17, 2))
+    reg = (rng.integers(-32768, 32768, (2, 64)), rng.integers(-32768, 32768, (2, 64)))
+    new, sat = adapt.update_taps(acc, eps, reg, leak_shift=leak, freeze=0, build=spec)
+    want_re, want_im, clamped = reference_update(acc, eps, reg, leak, spec)
+    assert np.array_equal(new[0], want_re) and np.array_equal(new[1], want_im)
+    assert list(sat) == clamped
+    report(f"leak shift {leak}: update equals the direct form, clamps per path {clamped}")
+
+
+def test_update_freeze_trim_and_whitening_rules():
+    spec = chain.get_build("large")
+    rng = np.random.default_rng(45)
+    acc = (rng.integers(-(1 << 26), 1 << 26, (4, 64)), rng.integers(-(1 << 26), 1 << 26, (4, 64)))
+    eps = (np.array([5000, -7000]), np.array([300, 900]))
+    reg = (rng.integers(-4000, 4000, (2, 64)), rng.integers(-4000, 4000, (2, 64)))
+    plain, _ = adapt.update_taps(acc, eps, reg, leak_shift=0, freeze=0, build=spec)
+    trim = np.zeros((4, 16), bool)
+    trim[1, 0] = trim[2, 15] = True
+    for freeze in range(16):
+        new, _ = adapt.update_taps(acc, eps, reg, leak_shift=0, freeze=freeze, trim=trim, build=spec)
+        for q in range(4):
+            if freeze >> q & 1:
+                assert np.array_equal(new[0][q], acc[0][q]) and np.array_equal(new[1][q], acc[1][q])
+            else:
+                banks = np.repeat(trim[q], 4)
+                assert not new[0][q][banks].any() and not new[1][q][banks].any()
+                assert np.array_equal(new[0][q][~banks], plain[0][q][~banks])
+
+    # Whitening keeps the reference of the direct paths and zeroes every odd-distance tap
+    for center in (32, 31, 5):
+        new, _ = adapt.update_taps(acc, eps, reg, leak_shift=3, freeze=0, whiten=True, center=center, build=spec)
+        odd = (np.arange(64) - center) % 2 == 1
+        with_leak, _ = adapt.update_taps(acc, eps, reg, leak_shift=3, freeze=0, build=spec)
+        for q in range(4):
+            assert not new[0][q][odd].any() and not new[1][q][odd].any()
+            even = ~odd
+            if q in (0, 3):
+                even[center] = False
+                assert new[0][q][center] == acc[0][q][center] and new[1][q][center] == acc[1][q][center]
+            assert np.array_equal(new[0][q][even], with_leak[0][q][even])
+
+
+def test_bank_energy_units():
+    taps = (np.zeros((4, 64), np.int64), np.zeros((4, 64), np.int64))
+    taps[0][0, 32] = 1 << 15
+    taps[0][3, :] = -(1 << 17)
+    taps[1][3, :] = -(1 << 17)
+    energy = adapt.bank_energy(taps)
+    assert energy[0, 8] == 65536 and energy[0].sum() == 65536
+    assert np.all(energy[3] == 1 << 23) and not energy[1:3].any()
+
+
+def engine_fields(**fields):
+    merged = chain.engine_cfg({"mode": adapt.EQ_DD, "decim_m1": 0})
+    merged.update(fields)
+    return merged
+
+
+def run_engine(slots, fields, restart_at=(), hold=(), mode_of=None, spec="large"):
+    """Drive the engine with a constant error and regressor; returns the update slots."""
+    spec = chain.get_build(spec)
+    engine = adapt.AdaptEngine(spec)
+    reg = (np.full((spec.npol, spec.ntaps), 100), np.zeros((spec.npol, spec.ntaps), np.int64))
+    updated = []
+    for m in range(slots):
+        mode = mode_of(m) if mode_of else fields["mode"]
+        result = engine.step(cfg=fields, mode=mode, track=False, order=3, y=(np.full(spec.npol, 2000),) * 2,
+                             err=(np.full(spec.npol, 300),) * 2, reg=reg, restart=m in restart_at,
+                             snap_hold=m in hold)
+        if result["updated"]:
+            updated.append(m)
+    return updated, engine
+
+
+@pytest.mark.parametrize("decim", [1, 2, 8, 64])
+def test_engine_update_slots_and_decimation(decim):
+    updated, _ = run_engine(400, engine_fields(decim_m1=decim - 1))
+    assert updated[0] == 10, "slots 0 to D_ADAPT - 1 after a reset are blanked"
+    assert np.all(np.diff(updated) == decim)
+
+
+def test_engine_restart_blanks_and_restarts_decimation():
+    updated, _ = run_engine(200, engine_fields(decim_m1=2), restart_at={50})
+    before = [m for m in updated if m < 50]
+    after = [m for m in updated if m >= 50]
+    assert before[-1] < 50 and after[0] == 50 + 10 + 1, "first update after a restart in slot s is s + D_ADAPT + 1"
+    assert np.all(np.diff(after) == 3)
+
+
+def test_engine_snapshot_hold_drops_without_deferring():
+    plain, _ = run_engine(300, engine_fields(decim_m1=3))
+    held, _ = run_engine(300, engine_fields(decim_m1=3), hold=set(range(100, 164)))
+    assert held == [m for m in plain if not 100 <= m < 164]
+
+
+def test_engine_hold_symbols_update_nothing_and_the_error_symbol_decides():
+    # Updates follow the mode of the error symbol, D_ADAPT slots earlier
+    fields = engine_fields()
+    updated, _ = run_engine(120, fields, mode_of=lambda m: adapt.EQ_DD if 30 <= m < 60 else adapt.EQ_HOLD)
+    assert updated == list(range(40, 70))
+
+
+def test_engine_loop_timing_matches_update_taps():
+    # W_{m+1} = update(W_m, error of symbol m - D_ADAPT, regressor presented in slot m)
+    spec = chain.get_build("large")
+    rng = np.random.default_rng(46)
+    fields = engine_fields(leak_shift=9)
+    start = (rng.integers(-(1 << 27), 1 << 27, (4, 64)), rng.integers(-(1 << 27), 1 << 27, (4, 64)))
+    engine = adapt.AdaptEngine(spec, start)
+    errors = []
+    acc = start
+    for m in range(40):
+        y = (rng.integers(-9000, 9000, 2), rng.integers(-9000, 9000, 2))
+        err = (rng.integers(-900, 900, 2), rng.integers(-900, 900, 2))
+        reg = (rng.integers(-9000, 9000, (2, 64)), rng.integers(-9000, 9000, (2, 64)))
+        mode = [adapt.EQ_DD, adapt.EQ_CMA, adapt.EQ_SAG, adapt.EQ_WHITEN][m % 4]
+        errors.append((mode, y, err))
+        result = engine.step(cfg=fields, mode=mode, track=False, order=3, y=y, err=err, reg=reg)
+        if m >= 10:
+            old_mode, old_y, old_err = errors[m - 10]
+            e = adapt.mode_error(old_mode, old_y, old_err, 3)
+            eps = adapt.scale_error(e, adapt.step_of(fields, old_mode, False))[:2]
+            acc, _ = adapt.update_taps(acc, eps, reg, leak_shift=9, freeze=0, whiten=old_mode == adapt.EQ_WHITEN,
+                                       center=32)
+            assert result["updated"]
+        assert np.array_equal(engine.acc[0], acc[0]) and np.array_equal(engine.acc[1], acc[1])
+    report("engine: 30 update slots follow update_taps with the error of symbol m - D_ADAPT")
+
+
+def test_engine_restart_uses_comparison_of_the_slot_before():
+    # A restart in slot s with INIT_AUTO uses the row energies of W_{s-1}
+    spec = chain.get_build("large")
+    fields = engine_fields(mode=adapt.EQ_HOLD, init_mode=adapt.INIT_AUTO, center=30)
+    engine = adapt.AdaptEngine(spec)
+    zeros = (np.zeros(2, np.int64),) * 2
+    reg = (np.zeros((2, 64), np.int64),) * 2
+    engine.host_write(0, 30, 1000, 0)
+    for m in range(5):
+        engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg)
+    engine.host_write(1, 30, 30000, 0)
+    engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg, restart=True)
+    assert engine.restarts[-1] == adapt.INIT_KEEP_H, "the HV write in the last slot is not seen"
+    engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg, restart=True)
+    assert engine.restarts[-1] == adapt.INIT_KEEP_V

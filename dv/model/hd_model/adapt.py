@@ -3,7 +3,7 @@
 import numpy as np
 
 from .fixed import TAP_W_MAX, join_complex, split_complex
-from .params import PATH_HH, PATH_HV, PATH_VH, PATH_VV, TAP_FRAC, get_build
+from .params import D_ADAPT, FOLD, PATH_HH, PATH_HV, PATH_VH, PATH_VV, TAP_FRAC, get_build, path_output, path_source
 
 INIT_CENTER = 0
 INIT_KEEP_H = 1
@@ -104,7 +104,8 @@ def init_taps(taps, mode, center, build="large"):
     return {"taps": join_complex(new_re, new_im), "mode": applied, "sat": sat}
 
 
-# Adaptation modes
+
+# Adaptation modes and constants
 
 EQ_HOLD = 0
 EQ_WHITEN = 1
@@ -112,87 +113,328 @@ EQ_CMA = 2
 EQ_SAG = 3
 EQ_DD = 4
 
+CMA_R2 = (4193408, 5542733, 5791648, 5846743, 5804136, 5812045)
 EXTRA_BITS = 12
+ACC_MIN = -(1 << 29)
+ACC_MAX = (1 << 29) - 1
+EPS_MIN = -(1 << 17)
+EPS_MAX = (1 << 17) - 1
+ENERGY_SHIFT = 14
 
 
-class Engine:
-    """Tap store with the update engine, stepped one slot at a time by chain.closed_loop.
+def _pair(value):
+    re, im = value
+    return np.asarray(re, np.int64), np.asarray(im, np.int64)
 
-    The tap state is the 30-bit word of every component. The filter view is its top 18 bits.
+
+def cma_error(y, order):
+    """CMA error c = y * (|y|^2 - R2) in the three rounded steps of the document."""
+    y_re, y_im = _pair(y)
+    r2 = np.asarray(CMA_R2, np.int64)[np.asarray(order, np.int64)]
+    p = y_re * y_re + y_im * y_im - r2
+    q = (p + (1 << 9)) >> 10
+    return (y_re * q + (1 << 11)) >> 12, (y_im * q + (1 << 11)) >> 12
+
+
+def mode_error(mode, y, err, order):
+    """Error before the step for one mode; zeros for EQ_HOLD."""
+    y_re, y_im = _pair(y)
+    d_re, d_im = _pair(err)
+    mode = int(mode)
+    if mode == EQ_WHITEN:
+        return y_re.copy(), y_im.copy()
+    if mode == EQ_CMA:
+        return cma_error((y_re, y_im), order)
+    if mode == EQ_SAG:
+        c_re, c_im = cma_error((y_re, y_im), order)
+        return (np.where((d_re < 0) == (c_re < 0), d_re, 0),
+                np.where((d_im < 0) == (c_im < 0), d_im, 0))
+    if mode == EQ_DD:
+        return d_re.copy(), d_im.copy()
+    return np.zeros_like(y_re), np.zeros_like(y_im)
+
+
+def scale_error(e, step):
+    """Scaled error sat18(floor((e * mant * 2^16 + h) / 2^shift)); step is (shift, mant)."""
+    shift, mant = int(step[0]), int(step[1])
+    half = (1 << (shift - 1)) if shift > 0 else 0
+    out = []
+    flags = []
+    for part in _pair(e):
+        value = (part * mant * (1 << 16) + half) >> shift
+        clamped = np.clip(value, EPS_MIN, EPS_MAX)
+        out.append(clamped)
+        flags.append(clamped != value)
+    return out[0], out[1], flags[0] | flags[1]
+
+
+def _path_masks(spec, freeze, trim, whiten, center):
+    """Per tap of every path: (keep old value, write zero). The rest takes the update."""
+    k = np.arange(spec.ntaps)
+    keep = np.zeros((spec.npath, spec.ntaps), bool)
+    zero = np.zeros((spec.npath, spec.ntaps), bool)
+    if whiten:
+        zero[:, (k - center) % 2 == 1] = True
+        keep[PATH_HH, center] = True
+        if spec.npath > 1:
+            keep[PATH_VV, center] = True
+    if trim is not None:
+        banks = np.repeat(np.asarray(trim, bool).reshape(spec.npath, spec.nbank), FOLD, axis=1)
+        zero |= banks
+        keep &= ~banks
+    frozen = np.array([(int(freeze) >> q) & 1 == 1 for q in range(spec.npath)])
+    keep[frozen] = True
+    zero[frozen] = False
+    return keep, zero
+
+
+def update_taps(acc, eps, reg, *, leak_shift, freeze, trim=None, whiten=False, center=None, build="large"):
+    """One update slot of every path; returns (new_acc, sat per path)."""
+    spec = get_build(build)
+    a_re, a_im = _pair(acc)
+    e_re, e_im = _pair(eps)
+    x_re, x_im = _pair(reg)
+    center = spec.ntaps // 2 if center is None else int(center)
+    out = np.array([path_output(q) for q in range(spec.npath)])
+    src = np.array([path_source(q) for q in range(spec.npath)])
+
+    # Form the gradient term of every tap
+    er = e_re[out][:, None]
+    ei = e_im[out][:, None]
+    xr = x_re[src]
+    xi = x_im[src]
+    d_re = (er * xr + ei * xi + (1 << 7)) >> 8
+    d_im = (ei * xr - er * xi + (1 << 7)) >> 8
+
+    # Leak and saturate
+    leak = int(leak_shift)
+    l_re = (a_re >> leak) if leak > 0 else 0
+    l_im = (a_im >> leak) if leak > 0 else 0
+    raw_re = a_re - l_re - d_re
+    raw_im = a_im - l_im - d_im
+    new_re = np.clip(raw_re, ACC_MIN, ACC_MAX)
+    new_im = np.clip(raw_im, ACC_MIN, ACC_MAX)
+    clamped = (new_re != raw_re) | (new_im != raw_im)
+
+    # Apply whitening, trim and freeze
+    keep, zero = _path_masks(spec, freeze, trim, whiten, center)
+    new_re = np.where(keep, a_re, np.where(zero, 0, new_re))
+    new_im = np.where(keep, a_im, np.where(zero, 0, new_im))
+    sat = np.any(clamped & ~keep & ~zero, axis=1)
+    return (new_re, new_im), sat
+
+
+def bank_energy(taps, build="large"):
+    """Energy of every bank of four 18-bit taps, floor(sum re^2 + im^2 / 2^14)."""
+    spec = get_build(build)
+    re, im = _pair(taps)
+    power = (re * re + im * im).reshape(spec.npath, spec.nbank, FOLD)
+    return power.sum(axis=2) >> ENERGY_SHIFT
+
+
+def step_of(cfg, mode, track):
+    """(shift, mant) of the step that scales the error of a symbol."""
+    name = "step_track" if track else {EQ_WHITEN: "step_whiten", EQ_CMA: "step_cma", EQ_SAG: "step_sag",
+                                       EQ_DD: "step_dd"}[int(mode)]
+    value = cfg[name]
+    if isinstance(value, dict):
+        return int(value["shift"]), int(value["mant"])
+    return int(value[0]), int(value[1])
+
+
+class AdaptEngine:
+    """Tap store and update engine, one slot per step() call from the reset on."""
+
+    def __init__(self, build="large", acc=None):
+        self.spec = get_build(build)
+        shape = (self.spec.npath, self.spec.ntaps)
+        if acc is None:
+            acc = (np.zeros(shape, np.int64), np.zeros(shape, np.int64))
+        self.acc = tuple(np.array(part, np.int64) for part in acc)
+        self.decim = 0
+        self.blank = D_ADAPT
+        self.center = self.spec.ntaps // 2
+        self.keep_v = False
+        self.previous_auto = None
+        self.queue = []
+        self.restarts = []
+
+    def taps(self):
+        return self.acc[0] >> EXTRA_BITS, self.acc[1] >> EXTRA_BITS
+
+    def host_write(self, path, idx, re, im):
+        self.acc[0][path, idx] = int(re) << EXTRA_BITS
+        self.acc[1][path, idx] = int(im) << EXTRA_BITS
+
+    # Arithmetic, replaced by the floating-point engine
+    def _error(self, mode, y, err, order, step):
+        e = mode_error(mode, y, err, order)
+        eps_re, eps_im, sat = scale_error(e, step)
+        return (eps_re, eps_im), sat
+
+    def _update(self, eps, reg, cfg, trim, whiten):
+        return update_taps(self.acc, eps, reg, leak_shift=cfg["leak_shift"], freeze=cfg["freeze"], trim=trim,
+                           whiten=whiten, center=self.center, build=self.spec)
+
+    def _restart_rows(self, init, center):
+        """Restart write from the taps read in this slot; rows not written keep their extra bits."""
+        taps = self.taps()
+        if int(init) == INIT_AUTO and not self.spec.small:
+            init = INIT_KEEP_V if self.keep_v else INIT_KEEP_H
+        result = init_taps(taps, init, center, self.spec)
+        written = np.ones(self.spec.npath, bool)
+        if result["mode"] == INIT_KEEP_H:
+            written[[PATH_HH, PATH_HV]] = False
+        elif result["mode"] == INIT_KEEP_V:
+            written[[PATH_VH, PATH_VV]] = False
+        re, im = split_complex(result["taps"])
+        new_re = np.where(written[:, None], re << EXTRA_BITS, self.acc[0])
+        new_im = np.where(written[:, None], im << EXTRA_BITS, self.acc[1])
+        return result, (new_re, new_im)
+
+    def _bank_energy(self):
+        return bank_energy(self.taps(), self.spec)
+
+    def _keep_v(self):
+        taps = self.taps()
+        return row_energy(taps, PATH_HV) > row_energy(taps, PATH_HH)
+
+    def step(self, *, cfg, mode, track, order, y, err, reg, restart=False, restart_center=None, restart_init=None,
+             trim=None, snap_hold=False):
+        spec = self.spec
+        energy = self._bank_energy()
+        auto = int(cfg["init_mode"]) == INIT_AUTO
+        previous_auto = auto if self.previous_auto is None else self.previous_auto
+        compared = self._keep_v() if (auto and previous_auto and not spec.small) else None
+
+        # Form, scale and queue the error of this symbol
+        mode = int(mode)
+        eps, sat_err = None, np.zeros(spec.npol, bool)
+        if mode != EQ_HOLD:
+            eps, sat_err = self._error(mode, y, err, order, step_of(cfg, mode, track))
+        self.queue.append((mode, eps))
+        due_mode, due_eps = self.queue.pop(0) if len(self.queue) > D_ADAPT else (EQ_HOLD, None)
+
+        # Blank the restart slot and the D_ADAPT slots after it
+        if restart:
+            self.blank = D_ADAPT + 1
+        blanked = self.blank > 0
+        if blanked:
+            self.blank -= 1
+
+        # Apply the update of this slot and advance the decimation counter
+        updated = (not blanked) and self.decim == 0 and due_mode != EQ_HOLD and not snap_hold
+        sat_tap = np.zeros(spec.npath, bool)
+        if updated:
+            self.acc, sat_tap = self._update(due_eps, reg, cfg, trim, due_mode == EQ_WHITEN)
+        if blanked:
+            self.decim = 0
+        else:
+            self.decim = 0 if self.decim >= int(cfg["decim_m1"]) else self.decim + 1
+
+        # Rewrite the rows of a restart with the comparison stored before this slot
+        sat_init = np.zeros(spec.npath, bool)
+        if restart:
+            init = cfg["init_mode"] if restart_init is None else restart_init
+            center = cfg["center"] if restart_center is None else restart_center
+            result, self.acc = self._restart_rows(init, center)
+            self.center = int(center)
+            sat_init = np.asarray(result["sat"], bool)
+            self.restarts.append(result["mode"])
+
+        # Keep the comparison of a slot whose four phases all ran with INIT_AUTO
+        if compared is not None:
+            self.keep_v = compared
+        self.previous_auto = auto
+        return {"energy": energy, "updated": updated, "sat_tap": sat_tap, "sat_init": sat_init, "eps": eps,
+                "sat_err": sat_err}
+
+
+def cma_r2_exact(order):
+    """E|s|^4 / E|s|^2 of the constellation, without rounding."""
+    from .params import LEVEL_A  # noqa: PLC0415
+
+    levels = 2 << int(order)
+    values = (2 * np.arange(levels) + 1 - levels) * LEVEL_A[int(order)]
+    points = np.abs(values[:, None] + 1j * values[None, :]) ** 2
+    return float(np.mean(points ** 2) / np.mean(points))
+
+
+class FloatEngine(AdaptEngine):
+    """The engine of the floating-point chain: same slots and rules, real arithmetic, no clamps.
+
+    Taps and accumulators keep the units of the bit-true engine (a unit tap is 2^27).
     """
 
-    def __init__(self, taps, cfg, build="large"):
-        self.spec = get_build(build)
-        re, im = split_complex(taps)
-        self.acc_re = re << EXTRA_BITS
-        self.acc_im = im << EXTRA_BITS
-        self.cfg = dict(cfg)
-        self.restarts = []
-        self.previous = None
-        self.current = self._view()
+    def __init__(self, build="large", acc=None):
+        super().__init__(build, acc)
+        self.acc = tuple(np.asarray(part, float) for part in self.acc)
 
-    def _view(self):
-        return (self.acc_re >> EXTRA_BITS).astype(float) + 1j * (self.acc_im >> EXTRA_BITS).astype(float)
+    def taps(self):
+        return self.acc[0] / 2 ** EXTRA_BITS, self.acc[1] / 2 ** EXTRA_BITS
 
-    def commit(self, n, cfg):
-        self.cfg = dict(cfg)
+    def host_write(self, path, idx, re, im):
+        self.acc[0][path, idx] = float(re) * 2 ** EXTRA_BITS
+        self.acc[1][path, idx] = float(im) * 2 ** EXTRA_BITS
 
-    def host_write(self, n, taps):
-        re, im = split_complex(taps)
-        self.acc_re = re << EXTRA_BITS
-        self.acc_im = im << EXTRA_BITS
-        self.current = self._view()
+    def _error(self, mode, y, err, order, step):
+        y = np.asarray(y[0], float) + 1j * np.asarray(y[1], float)
+        d = np.asarray(err[0], float) + 1j * np.asarray(err[1], float)
+        c = y * (np.abs(y) ** 2 - cma_r2_exact(order)) / 2 ** 22
+        if mode == EQ_WHITEN:
+            e = y
+        elif mode == EQ_CMA:
+            e = c
+        elif mode == EQ_SAG:
+            e = np.where((d.real < 0) == (c.real < 0), d.real, 0) + 1j * np.where((d.imag < 0) == (c.imag < 0),
+                                                                                 d.imag, 0)
+        else:
+            e = d
+        shift, mant = step
+        eps = e * mant * 2.0 ** (16 - shift)
+        return (eps.real, eps.imag), np.zeros(self.spec.npol, bool)
 
-    def filter_taps(self, n):
-        self.previous = self.current
-        return self.current
+    def _update(self, eps, reg, cfg, trim, whiten):
+        spec = self.spec
+        out = np.array([path_output(q) for q in range(spec.npath)])
+        src = np.array([path_source(q) for q in range(spec.npath)])
+        e = (eps[0] + 1j * eps[1])[out][:, None]
+        x = (np.asarray(reg[0], float) + 1j * np.asarray(reg[1], float))[src]
+        a = self.acc[0] + 1j * self.acc[1]
+        leak = int(cfg["leak_shift"])
+        new = a - (a / 2 ** leak if leak > 0 else 0) - e * np.conj(x) / 2 ** 8
+        keep, zero = _path_masks(spec, cfg["freeze"], trim, whiten, self.center)
+        new = np.where(keep, a, np.where(zero, 0, new))
+        return (new.real, new.imag), np.zeros(spec.npath, bool)
 
-    def error(self, n, y_re, y_im, err_re, err_im, order):
-        pass
+    def _restart_rows(self, init, center):
+        spec = self.spec
+        a = self.acc[0] + 1j * self.acc[1]
+        if int(init) == INIT_AUTO and not spec.small:
+            init = INIT_KEEP_V if self.keep_v else INIT_KEEP_H
+        mode = choose_mode(np.zeros((spec.npath, spec.ntaps), np.int64), init, spec)
+        new = a.copy()
+        if mode == INIT_CENTER:
+            new[:] = 0
+            new[PATH_HH, center] = 2.0 ** 27
+            if spec.npath > 1:
+                new[PATH_VV, center] = 2.0 ** 27
+        else:
+            source = 2 * int(center) - np.arange(spec.ntaps)
+            inside = (source >= 0) & (source < spec.ntaps)
+            index = np.where(inside, source, 0)
+            pairs = ((PATH_HH, PATH_HV, PATH_VV, PATH_VH) if mode == INIT_KEEP_H
+                     else (PATH_VV, PATH_VH, PATH_HH, PATH_HV))
+            direct_src, cross_src, direct_dst, cross_dst = pairs
+            new[direct_dst] = np.where(inside, np.conj(a[direct_src][index]), 0)
+            new[cross_dst] = np.where(inside, -np.conj(a[cross_src][index]), 0)
+        result = {"mode": mode, "sat": np.zeros(spec.npath, bool)}
+        return result, (new.real, new.imag)
 
-    def slot(self, n, regressor, hold=False):
-        pass
+    def _bank_energy(self):
+        return None
 
-    def restart(self, n, cfg):
-        mode = int(cfg.get("init_mode", INIT_CENTER))
-        center = int(cfg.get("center", 0))
-        taps = join_complex(self.acc_re >> EXTRA_BITS, self.acc_im >> EXTRA_BITS)
-        result = init_taps(taps, mode, center, self.spec)
-        self.restarts.append((n + 1, result["mode"], result["sat"]))
-        re, im = split_complex(result["taps"])
-        self.acc_re = re << EXTRA_BITS
-        self.acc_im = im << EXTRA_BITS
-        self.current = self._view()
-
-
-class FloatEngine:
-    """Update engine of the floating-point chain: the structure of Engine in real arithmetic."""
-
-    def __init__(self, taps, cfg, build="large"):
-        self.spec = get_build(build)
-        re, im = split_complex(taps)
-        self.w = re.astype(float) + 1j * im.astype(float)
-        self.cfg = dict(cfg)
-        self.restarts = []
-
-    def commit(self, n, cfg):
-        self.cfg = dict(cfg)
-
-    def host_write(self, n, taps):
-        re, im = split_complex(taps)
-        self.w = re.astype(float) + 1j * im.astype(float)
-
-    def filter_taps(self, n):
-        return self.w
-
-    def error(self, n, y, err, order):
-        pass
-
-    def slot(self, n, regressor, hold=False):
-        pass
-
-    def restart(self, n, cfg):
-        taps = np.rint(self.w.real) + 1j * np.rint(self.w.imag)
-        result = init_taps(taps, int(cfg.get("init_mode", INIT_CENTER)), int(cfg.get("center", 0)), self.spec)
-        self.restarts.append((n + 1, result["mode"], result["sat"]))
-        self.w = result["taps"].astype(complex)
+    def _keep_v(self):
+        re, im = self.taps()
+        power = re ** 2 + im ** 2
+        return power[PATH_HV].sum() > power[PATH_HH].sum()

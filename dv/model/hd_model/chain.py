@@ -8,8 +8,8 @@ more, from the input sample one cycle later. Front-end samples near a commit are
 
 import numpy as np
 
-from . import adapt, carrier, feq, front, out, slicer, timing
-from .fixed import as_int, split_complex
+from . import adapt, carrier, feq, front, out, registers, slicer, timing
+from .fixed import as_int, split_complex, step_value
 from .params import D_ADAPT, D_CAR, TAP_FRAC, get_build, path_output, path_source
 
 MAX_PASSES = 16
@@ -114,7 +114,7 @@ def tap_schedule(initial, cfg_sets, restarts, tap_writes, nsym, build="large"):
     return segments, events
 
 
-def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=()):
+def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(), keep=()):
     """Whole chain, input samples to output beats per polarization.
 
     re, im, valid: arrays (NPOL, nsamples) of the input samples in every cycle after the datapath
@@ -125,11 +125,13 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=())
     actions: list of ('commit', commit_done_count, cfg update), ('restart', action_count) and
     ('taps', first_symbol, taps).
     lock: lock flag per polarization (scalar or (NPOL, nsym)).
-    holds: (first slot, slot count) pairs in which tap updates are dropped.
-    With an adaptation mode other than hold in any committed set the taps adapt in closed loop.
+    holds: (first slot, slot count) pairs in which tap updates are dropped; keep: slots whose taps
+    are kept in the adaptation records.
+    With an adaptation mode other than hold in any committed set the taps adapt in closed loop
+    (cfg.adapt steps as (mant, shift), like every other step in the chain).
     Returns a dict: 'tdata', 'tuser' (lists per polarization of integers), the unit results
     'front', 'timing', 'feq', 'carrier', 'restarts', 'slot_start', 'switch_cycle', and 'adapt'
-    (the adaptation engine with its records, None without adaptation).
+    (the adaptation records of closed_loop, None without adaptation).
     """
     spec = get_build(build)
     re = np.atleast_2d(as_int(re))[: spec.npol]
@@ -164,9 +166,9 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=())
     if adaptive(cfg_sets):
         # Close the adaptation and carrier loops symbol by symbol
         filtered, loop, engine = closed_loop(tim["z_re"], tim["z_im"], tim["last"], cfg_sets, commits, restarts,
-                                             tap_writes, taps, spec, holds)
+                                             tap_writes, taps, spec, holds, keep)
         filtered["slot_start"] = slot_start
-        events = engine.restarts
+        events = engine["restarts"]
     else:
         # Filter with the tap schedule
         segments, events = tap_schedule(taps, cfg_sets, restarts, tap_writes, nsym, spec)
@@ -289,14 +291,38 @@ def window(streams, n, spec):
     return streams[:, stop - spec.ntaps: stop][:, ::-1]
 
 
-def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, taps, spec, holds=()):
+def engine_cfg(fields, build="large"):
+    """cfg.adapt for the update engine: reset values of the register map for missing fields, and
+    the steps turned from the chain's (mant, shift) into the engine's (shift, mant)."""
+    merged = dict(registers.reset_cfg(get_build(build).name)["adapt"])
+    merged.update(fields)
+    for name in ("step_whiten", "step_cma", "step_sag", "step_dd", "step_track"):
+        mant, shift = step_value(merged[name])
+        merged[name] = (shift, mant)
+    return merged
+
+
+def regressor_pair(streams, n, spec):
+    """Regressor of symbol n as (re, im) integer arrays (NPOL, NTAPS), zero before the first symbol."""
+    if n < 0:
+        zeros = np.zeros((spec.npol, spec.ntaps), np.int64)
+        return zeros, zeros
+    x = window(streams, n, spec)
+    return x.real.astype(np.int64), x.imag.astype(np.int64)
+
+
+def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, taps, spec, holds=(), keep=()):
     """Filter, carrier, slicer and tap updates stepped one symbol at a time.
 
     The error of symbol n updates the taps in the slot of symbol n + D_ADAPT with the regressor of
-    symbol n. The filter reads the taps before the update of its own slot.
-    holds: list of (first slot, slot count) in which no update is applied (tap snapshots).
-    Returns (filtered, loop, engine) in the layouts of feq.run and carrier.run, and the engine with
-    its per-slot records.
+    symbol n, after the filter has read them for that slot. The engine mode is the committed
+    cfg.adapt.mode, as with the sequencer disabled.
+    holds: (first slot, slot count) pairs in which no update is applied (tap snapshots).
+    keep: slots whose taps W_m are kept in the records.
+    Returns (filtered, loop, records) in the layouts of feq.run and carrier.run, and a dict with the
+    per-slot results of the engine: 'updated' (nsym,), 'sat_tap' (nsym, NPATH), 'sat_err'
+    (NPOL, nsym), 'taps' {slot: complex taps}, 'final' (complex taps after the last slot),
+    'restarts' (list of (first symbol, mode, sat)) and 'engine'.
     """
     hs_re = np.atleast_2d(as_int(hs_re))
     hs_im = np.atleast_2d(as_int(hs_im))
@@ -309,9 +335,11 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     held = np.zeros(nsym, bool)
     for first, count in holds:
         held[max(first, 0): max(first + count, 0)] = True
+    keep = set(keep)
 
     base = cfg_sets[0][1]
-    engine = adapt.Engine(taps, base["adapt"], spec)
+    start_re, start_im = split_complex(taps)
+    engine = adapt.AdaptEngine(spec, (start_re << adapt.EXTRA_BITS, start_im << adapt.EXTRA_BITS))
     loop = CarrierStep({"carrier": base["carrier"], "slicer": base["slicer"]}, spec.npol, spec)
     names = ("z_re", "z_im", "d_re", "d_im", "e_re", "e_im", "pd", "err_re", "err_im", "freq", "phase", "phi",
              "sat_rot", "sat_loop", "sat_err")
@@ -321,24 +349,28 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     y_re = np.zeros((spec.npol, nsym), np.int64)
     y_im = np.zeros((spec.npol, nsym), np.int64)
     y_sat = np.zeros((spec.npol, nsym), bool)
+    records = {"updated": np.zeros(nsym, bool), "sat_tap": np.zeros((nsym, spec.npath), bool),
+               "sat_err": np.zeros((spec.npol, nsym), bool), "taps": {}, "restarts": []}
     sets = dict(cfg_sets[1:])
-    active = base
+    fields = engine_cfg(base["adapt"], spec)
 
     for n in range(nsym):
         if n in sets:
-            active = sets[n]
-            engine.commit(n, active["adapt"])
+            fields = engine_cfg(sets[n]["adapt"], spec)
 
         # Take host writes that reach this slot
         if n in writes:
-            engine.host_write(n, writes[n])
+            new_re, new_im = split_complex(writes[n])
+            engine.acc = (new_re << adapt.EXTRA_BITS, new_im << adapt.EXTRA_BITS)
 
         # Filter with the taps as read in this slot
-        w = engine.filter_taps(n)
+        w_re, w_im = engine.taps()
+        w = w_re.astype(float) + 1j * w_im.astype(float)
+        if n in keep:
+            records["taps"][n] = w.copy()
         x = window(streams, n, spec)
-        products = np.sum(w * x[source], axis=1)
         acc = np.full(spec.npol, (1 + 1j) * (1 << (TAP_FRAC - 1)))
-        np.add.at(acc, output, products)
+        np.add.at(acc, output, np.sum(w * x[source], axis=1))
         raw_re = np.floor(acc.real / (1 << TAP_FRAC)).astype(np.int64)
         raw_im = np.floor(acc.imag / (1 << TAP_FRAC)).astype(np.int64)
         y_re[:, n] = np.clip(raw_re, -32768, 32767)
@@ -346,21 +378,22 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         y_sat[:, n] = (y_re[:, n] != raw_re) | (y_im[:, n] != raw_im)
 
         # Rotate, decide and derotate the error
-        step = loop.step(n, y_re[:, n], y_im[:, n], sets.get(n, {}) if n in sets else None)
+        step = loop.step(n, y_re[:, n], y_im[:, n], sets.get(n) if n in sets else None)
         for name in names:
             trace[name][:, n] = step[name]
         orders[n] = step["order"]
         scales[n] = step["llr_scale"]
 
-        # Form the error of this symbol, then apply the update due in this slot
-        engine.error(n, y_re[:, n], y_im[:, n], trace["err_re"][:, n], trace["err_im"][:, n], step["order"])
-        source_symbol = n - D_ADAPT
-        regressor = window(streams, source_symbol, spec) if source_symbol >= 0 else None
-        engine.slot(n, regressor, hold=bool(held[n]))
-
-        # Restart issued in this slot, new taps from the next symbol
+        # Queue this symbol's error and apply the update due in this slot
+        result = engine.step(cfg=fields, mode=fields["mode"], track=False, order=step["order"],
+                             y=(y_re[:, n], y_im[:, n]), err=(trace["err_re"][:, n], trace["err_im"][:, n]),
+                             reg=regressor_pair(streams, n - D_ADAPT, spec), restart=n + 1 in restart_set,
+                             snap_hold=bool(held[n]))
+        records["updated"][n] = result["updated"]
+        records["sat_tap"][n] = result["sat_tap"]
+        records["sat_err"][:, n] = result["sat_err"]
         if n + 1 in restart_set:
-            engine.restart(n, active["adapt"])
+            records["restarts"].append((n + 1, engine.restarts[-1], result["sat_init"]))
 
     filtered = {
         "y": y_re.astype(float) + 1j * y_im.astype(float),
@@ -370,9 +403,8 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         "count": np.arange(nsym, dtype=np.int64) & 0xFFFFFFFF,
         "tag": np.isin(np.arange(nsym), list(commits)),
     }
-    trace["sat_rot"] = trace["sat_rot"].astype(bool)
-    trace["sat_loop"] = trace["sat_loop"].astype(bool)
-    trace["sat_err"] = trace["sat_err"].astype(bool)
+    for name in ("sat_rot", "sat_loop", "sat_err"):
+        trace[name] = trace[name].astype(bool)
     trace["order"] = orders
     trace["llr_scale"] = scales
     llrs = np.zeros((spec.npol, nsym, 12), np.int64)
@@ -383,4 +415,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         sat_llr[pol] = result["sat"]
     trace["llr"] = llrs
     trace["sat_llr"] = sat_llr
-    return filtered, trace, engine
+    final_re, final_im = engine.taps()
+    records["final"] = final_re.astype(float) + 1j * final_im.astype(float)
+    records["engine"] = engine
+    return filtered, trace, records

@@ -268,7 +268,7 @@ def soft_llr(z, order, scale):
     return out
 
 
-def run(re, im, valid, cfg, taps, actions=None, build="large", switch_cycle=None, holds=()):
+def run(re, im, valid, cfg, taps, actions=None, build="large", switch_cycle=None, holds=(), keep=()):
     """Float chain with the arguments of chain.run.
 
     switch_cycle: optional {commit symbol: first sample-rate cycle with the new set}, for example
@@ -304,8 +304,9 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", switch_cycle=None
     nsym = slot_start.size
     engine = None
     if chain.adaptive(cfg_sets):
-        loop = closed_loop(tim["z"], tim["last"][: 2 * nsym], cfg_sets, restarts, tap_writes, taps, spec, holds)
-        y, engine = loop["y"], loop["engine"]
+        loop = closed_loop(tim["z"], tim["last"][: 2 * nsym], cfg_sets, restarts, tap_writes, taps, spec, holds,
+                           keep)
+        y, engine = loop["y"], loop
     else:
         segments, _ = chain.tap_schedule(taps, cfg_sets, restarts, tap_writes, nsym, spec)
         y = run_feq(tim["z"], tim["last"][: 2 * nsym], segments, spec)
@@ -378,8 +379,8 @@ class CarrierStep:
         return {"z": z, "d": d, "err": err, "order": self.order, "scale": self.scale[self.order]}
 
 
-def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", holds=()):
-    """Float filter, carrier, slicer and tap updates with the loop delays of chain.closed_loop."""
+def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", holds=(), keep=()):
+    """Float filter, carrier, slicer and tap updates with the slots and delays of chain.closed_loop."""
     spec = get_build(build)
     z = np.atleast_2d(z)
     nsym = len(last) // 2
@@ -391,27 +392,41 @@ def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", ho
     held = np.zeros(nsym, bool)
     for first, count in holds:
         held[max(first, 0): max(first + count, 0)] = True
+    keep = set(keep)
+
+    def regressor(n):
+        if n < 0:
+            zeros = np.zeros((spec.npol, spec.ntaps))
+            return zeros, zeros
+        stop = spec.ntaps + 2 * n + 2
+        x = streams[:, stop - spec.ntaps: stop][:, ::-1]
+        return x.real, x.imag
 
     base = cfg_sets[0][1]
-    engine = adapt.FloatEngine(taps, base["adapt"], spec)
+    start_re, start_im = split_complex(taps)
+    engine = adapt.FloatEngine(spec, (start_re * 2.0 ** adapt.EXTRA_BITS, start_im * 2.0 ** adapt.EXTRA_BITS))
     loop = CarrierStep({"carrier": base["carrier"], "slicer": base["slicer"]}, spec.npol, spec)
     sets = dict(cfg_sets[1:])
-    active = base
+    fields = chain.engine_cfg(base["adapt"], spec)
     y = np.zeros((spec.npol, nsym), complex)
     zs = np.zeros((spec.npol, nsym), complex)
     ds = np.zeros((spec.npol, nsym), complex)
     orders = np.zeros(nsym, np.int64)
     scales = np.zeros(nsym)
+    kept = {}
 
     for n in range(nsym):
         if n in sets:
-            active = sets[n]
-            engine.commit(n, active["adapt"])
+            fields = chain.engine_cfg(sets[n]["adapt"], spec)
         if n in writes:
-            engine.host_write(n, writes[n])
+            new_re, new_im = split_complex(writes[n])
+            engine.acc = (new_re * 2.0 ** adapt.EXTRA_BITS, new_im * 2.0 ** adapt.EXTRA_BITS)
 
         # Filter in Q2.15 tap units
-        w = engine.filter_taps(n)
+        w_re, w_im = engine.taps()
+        w = w_re + 1j * w_im
+        if n in keep:
+            kept[n] = w.copy()
         stop = spec.ntaps + 2 * n + 2
         x = streams[:, stop - spec.ntaps: stop][:, ::-1]
         acc = np.zeros(spec.npol, complex)
@@ -421,16 +436,11 @@ def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", ho
         # Carrier, decisions and the error back at the equalizer output
         step = loop.step(n, y[:, n], sets.get(n) if n in sets else None)
         zs[:, n], ds[:, n], orders[n], scales[n] = step["z"], step["d"], step["order"], step["scale"]
-        engine.error(n, y[:, n], step["err"], step["order"])
 
-        # Update due in this slot
-        source_symbol = n - D_ADAPT
-        if source_symbol >= 0:
-            stop = spec.ntaps + 2 * source_symbol + 2
-            regressor = streams[:, stop - spec.ntaps: stop][:, ::-1]
-        else:
-            regressor = None
-        engine.slot(n, regressor, hold=bool(held[n]))
-        if n + 1 in restart_set:
-            engine.restart(n, active["adapt"])
-    return {"y": y, "z": zs, "d": ds, "order": orders, "scale": scales, "engine": engine}
+        # Queue this symbol's error and apply the update due in this slot
+        engine.step(cfg=fields, mode=fields["mode"], track=False, order=step["order"],
+                    y=(y[:, n].real, y[:, n].imag), err=(step["err"].real, step["err"].imag),
+                    reg=regressor(n - D_ADAPT), restart=n + 1 in restart_set, snap_hold=bool(held[n]))
+    final_re, final_im = engine.taps()
+    return {"y": y, "z": zs, "d": ds, "order": orders, "scale": scales, "engine": engine, "taps": kept,
+            "final": final_re + 1j * final_im}
