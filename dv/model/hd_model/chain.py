@@ -8,9 +8,9 @@ more, from the input sample one cycle later. Front-end samples near a commit are
 
 import numpy as np
 
-from . import adapt, carrier, feq, front, out, timing
-from .fixed import as_int, split_complex
-from .params import get_build
+from . import adapt, carrier, feq, front, out, registers, slicer, timing
+from .fixed import as_int, split_complex, step_value
+from .params import D_ADAPT, D_CAR, TAP_FRAC, get_build, path_output, path_source
 
 MAX_PASSES = 16
 FRONT_REGISTER = 1
@@ -114,7 +114,7 @@ def tap_schedule(initial, cfg_sets, restarts, tap_writes, nsym, build="large"):
     return segments, events
 
 
-def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0):
+def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(), keep=()):
     """Whole chain, input samples to output beats per polarization.
 
     re, im, valid: arrays (NPOL, nsamples) of the input samples in every cycle after the datapath
@@ -125,8 +125,13 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0):
     actions: list of ('commit', commit_done_count, cfg update), ('restart', action_count) and
     ('taps', first_symbol, taps).
     lock: lock flag per polarization (scalar or (NPOL, nsym)).
+    holds: (first slot, slot count) pairs in which tap updates are dropped; keep: slots whose taps
+    are kept in the adaptation records.
+    With an adaptation mode other than hold in any committed set the taps adapt in closed loop
+    (cfg.adapt steps as (mant, shift), like every other step in the chain).
     Returns a dict: 'tdata', 'tuser' (lists per polarization of integers), the unit results
-    'front', 'timing', 'feq', 'carrier', 'restarts', and 'slot_start', 'switch_cycle'.
+    'front', 'timing', 'feq', 'carrier', 'restarts', 'slot_start', 'switch_cycle', and 'adapt'
+    (the adaptation records of closed_loop, None without adaptation).
     """
     spec = get_build(build)
     re = np.atleast_2d(as_int(re))[: spec.npol]
@@ -156,16 +161,24 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0):
     else:
         raise RuntimeError("commit cycles did not settle")
 
-    # Filter with the tap schedule
     nsym = slot_start.size
-    segments, events = tap_schedule(taps, cfg_sets, restarts, tap_writes, nsym, spec)
-    filtered = feq.run(tim["z_re"], tim["z_im"], tim["last"], segments, None, spec, tim["strobe_cycle"])
-    filtered["tag"] = np.isin(np.arange(nsym), list(commits))
+    engine = None
+    if adaptive(cfg_sets):
+        # Close the adaptation and carrier loops symbol by symbol
+        filtered, loop, engine = closed_loop(tim["z_re"], tim["z_im"], tim["last"], cfg_sets, commits, restarts,
+                                             tap_writes, taps, spec, holds, keep)
+        filtered["slot_start"] = slot_start
+        events = engine["restarts"]
+    else:
+        # Filter with the tap schedule
+        segments, events = tap_schedule(taps, cfg_sets, restarts, tap_writes, nsym, spec)
+        filtered = feq.run(tim["z_re"], tim["z_im"], tim["last"], segments, None, spec, tim["strobe_cycle"])
+        filtered["tag"] = np.isin(np.arange(nsym), list(commits))
 
-    # Close the carrier loop through the slicer
-    start_cfg = {"carrier": base["carrier"], "slicer": base["slicer"]}
-    commit_cfg = {s: {"carrier": full["carrier"], "slicer": full["slicer"]} for s, full in cfg_sets[1:]}
-    loop = carrier.run(filtered["y_re"], filtered["y_im"], start_cfg, commits=commit_cfg, build=spec)
+        # Close the carrier loop through the slicer
+        start_cfg = {"carrier": base["carrier"], "slicer": base["slicer"]}
+        commit_cfg = {s: {"carrier": full["carrier"], "slicer": full["slicer"]} for s, full in cfg_sets[1:]}
+        loop = carrier.run(filtered["y_re"], filtered["y_im"], start_cfg, commits=commit_cfg, build=spec)
 
     # Pack the output beats
     lock = np.broadcast_to(np.asarray(lock, np.int64), (spec.npol, nsym)) if np.ndim(lock) < 2 else \
@@ -182,4 +195,227 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0):
         "restarts": events,
         "slot_start": slot_start,
         "switch_cycle": switch,
+        "adapt": engine,
     }
+
+
+# Closed adaptation loop
+
+class CarrierStep:
+    """Carrier loops and slicer decisions, one symbol of every polarization per call.
+
+    The arithmetic and the reload rules are those of carrier.run, so a run without tap updates
+    gives exactly the numbers of carrier.run.
+    """
+
+    def __init__(self, cfg, npol, build="large"):
+        self.build = build
+        self.npol = npol
+        self.car = carrier._carrier_fields(cfg.get("carrier", {}))
+        self.order, self.scale = carrier._slicer_fields(cfg.get("slicer", {}), build)
+        self.integ = [self.car["freq_init"] << 8] * npol
+        self.phi = [0] * npol
+        self.queue = [[0] * D_CAR for _ in range(npol)]
+
+    def step(self, n, y_re, y_im, commit=None):
+        # Reload the active copy on a tagged symbol
+        reload = False
+        if commit is not None:
+            previous = self.car["freq_init"]
+            self.car = carrier._carrier_fields(commit.get("carrier", {}))
+            self.order, self.scale = carrier._slicer_fields(commit.get("slicer", {}), self.build)
+            reload = self.car["freq_init"] != previous
+        car = self.car
+        mant_p, shift_p = car["kp"]
+        mant_i, shift_i = car["ki"]
+        closed = car["loop_en"] and not car["freeze"]
+        result = {name: [0] * self.npol for name in ("z_re", "z_im", "d_re", "d_im", "e_re", "e_im", "pd",
+                                                      "err_re", "err_im", "freq", "phase", "phi",
+                                                      "sat_rot", "sat_loop", "sat_err")}
+
+        for pol in range(self.npol):
+            # Advance the loop filter and NCO
+            u = self.queue[pol].pop(0)
+            g = u if closed else 0
+            prop = (g * mant_p) >> shift_p
+            inc = (g * mant_i * 256) >> shift_i
+            base = (car["freq_init"] << 8) if (n == 0 or reload) else self.integ[pol]
+            total = base + inc
+            self.integ[pol] = min(max(total, -(1 << 31)), (1 << 31) - 1)
+            result["sat_loop"][pol] = self.integ[pol] != total
+            self.phi[pol] = (self.phi[pol] + (((self.integ[pol] >> 8) + prop) & 0xFFFFFF)) & 0xFFFFFF
+
+            # Rotate and decide
+            c, s = carrier.cos_sin(self.phi[pol])
+            z_re, z_im, flag = carrier.rotate(int(y_re[pol]), int(y_im[pol]), c, s)
+            d_re, e_re = slicer.decide_scalar(z_re, self.order)
+            d_im, e_im = slicer.decide_scalar(z_im, self.order)
+            e_re, _ = carrier._sat16(e_re)
+            e_im, _ = carrier._sat16(e_im)
+
+            # Queue the phase detector output and derotate the error
+            pd = (e_re * d_im - e_im * d_re + (1 << 5)) >> 6
+            self.queue[pol].append(pd)
+            err_re, clamp_re = carrier._sat16((e_re * c + e_im * s + (1 << 15)) >> 16)
+            err_im, clamp_im = carrier._sat16((e_im * c - e_re * s + (1 << 15)) >> 16)
+
+            for name, value in (("z_re", z_re), ("z_im", z_im), ("d_re", d_re), ("d_im", d_im), ("e_re", e_re),
+                                ("e_im", e_im), ("pd", pd), ("err_re", err_re), ("err_im", err_im),
+                                ("freq", self.integ[pol] >> 8), ("phase", self.phi[pol] >> 8),
+                                ("phi", self.phi[pol]), ("sat_rot", flag), ("sat_loop", result["sat_loop"][pol]),
+                                ("sat_err", clamp_re or clamp_im)):
+                result[name][pol] = value
+        result["order"] = self.order
+        result["llr_scale"] = list(self.scale)
+        return result
+
+
+def adaptive(cfg_sets):
+    """True when any committed set selects an adaptation mode other than hold."""
+    return any(int(full["adapt"].get("mode", adapt.EQ_HOLD)) != adapt.EQ_HOLD for _, full in cfg_sets)
+
+
+def padded_streams(hs_re, hs_im, nsym, spec):
+    """Half-symbol streams as complex arrays with ntaps zeros in front, one row per polarization."""
+    rows = []
+    for pol in range(spec.npol):
+        re = as_int(hs_re[pol])[: 2 * nsym].astype(float)
+        im = as_int(hs_im[pol])[: 2 * nsym].astype(float)
+        rows.append(np.concatenate([np.zeros(spec.ntaps, complex), re + 1j * im]))
+    return np.array(rows)
+
+
+def window(streams, n, spec):
+    """x(n - k/2) for k = 0 .. NTAPS-1 of every polarization, zero before the first sample."""
+    stop = spec.ntaps + 2 * n + 2
+    return streams[:, stop - spec.ntaps: stop][:, ::-1]
+
+
+def engine_cfg(fields, build="large"):
+    """cfg.adapt for the update engine: reset values of the register map for missing fields, and
+    the steps turned from the chain's (mant, shift) into the engine's (shift, mant)."""
+    merged = dict(registers.reset_cfg(get_build(build).name)["adapt"])
+    merged.update(fields)
+    for name in ("step_whiten", "step_cma", "step_sag", "step_dd", "step_track"):
+        mant, shift = step_value(merged[name])
+        merged[name] = (shift, mant)
+    return merged
+
+
+def regressor_pair(streams, n, spec):
+    """Regressor of symbol n as (re, im) integer arrays (NPOL, NTAPS), zero before the first symbol."""
+    if n < 0:
+        zeros = np.zeros((spec.npol, spec.ntaps), np.int64)
+        return zeros, zeros
+    x = window(streams, n, spec)
+    return x.real.astype(np.int64), x.imag.astype(np.int64)
+
+
+def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, taps, spec, holds=(), keep=()):
+    """Filter, carrier, slicer and tap updates stepped one symbol at a time.
+
+    The error of symbol n updates the taps in the slot of symbol n + D_ADAPT with the regressor of
+    symbol n, after the filter has read them for that slot. The engine mode is the committed
+    cfg.adapt.mode, as with the sequencer disabled.
+    holds: (first slot, slot count) pairs in which no update is applied (tap snapshots).
+    keep: slots whose taps W_m are kept in the records.
+    Returns (filtered, loop, records) in the layouts of feq.run and carrier.run, and a dict with the
+    per-slot results of the engine: 'updated' (nsym,), 'sat_tap' (nsym, NPATH), 'sat_err'
+    (NPOL, nsym), 'taps' {slot: complex taps}, 'final' (complex taps after the last slot),
+    'restarts' (list of (first symbol, mode, sat)) and 'engine'.
+    """
+    hs_re = np.atleast_2d(as_int(hs_re))
+    hs_im = np.atleast_2d(as_int(hs_im))
+    nsym = feq.pairs(hs_re[0], last)
+    streams = padded_streams(hs_re, hs_im, nsym, spec)
+    source = np.array([path_source(q) for q in range(spec.npath)])
+    output = np.array([path_output(q) for q in range(spec.npath)])
+    writes = {first: value for first, value in tap_writes}
+    restart_set = set(restarts)
+    held = np.zeros(nsym, bool)
+    for first, count in holds:
+        held[max(first, 0): max(first + count, 0)] = True
+    keep = set(keep)
+
+    base = cfg_sets[0][1]
+    start_re, start_im = split_complex(taps)
+    engine = adapt.AdaptEngine(spec, (start_re << adapt.EXTRA_BITS, start_im << adapt.EXTRA_BITS))
+    loop = CarrierStep({"carrier": base["carrier"], "slicer": base["slicer"]}, spec.npol, spec)
+    names = ("z_re", "z_im", "d_re", "d_im", "e_re", "e_im", "pd", "err_re", "err_im", "freq", "phase", "phi",
+             "sat_rot", "sat_loop", "sat_err")
+    trace = {name: np.zeros((spec.npol, nsym), np.int64) for name in names}
+    orders = np.zeros(nsym, np.int64)
+    scales = np.zeros((nsym, 6), np.int64)
+    y_re = np.zeros((spec.npol, nsym), np.int64)
+    y_im = np.zeros((spec.npol, nsym), np.int64)
+    y_sat = np.zeros((spec.npol, nsym), bool)
+    records = {"updated": np.zeros(nsym, bool), "sat_tap": np.zeros((nsym, spec.npath), bool),
+               "sat_err": np.zeros((spec.npol, nsym), bool), "taps": {}, "restarts": []}
+    sets = dict(cfg_sets[1:])
+    fields = engine_cfg(base["adapt"], spec)
+
+    for n in range(nsym):
+        if n in sets:
+            fields = engine_cfg(sets[n]["adapt"], spec)
+
+        # Take host writes that reach this slot
+        if n in writes:
+            new_re, new_im = split_complex(writes[n])
+            engine.acc = (new_re << adapt.EXTRA_BITS, new_im << adapt.EXTRA_BITS)
+
+        # Filter with the taps as read in this slot
+        w_re, w_im = engine.taps()
+        w = w_re.astype(float) + 1j * w_im.astype(float)
+        if n in keep:
+            records["taps"][n] = w.copy()
+        x = window(streams, n, spec)
+        acc = np.full(spec.npol, (1 + 1j) * (1 << (TAP_FRAC - 1)))
+        np.add.at(acc, output, np.sum(w * x[source], axis=1))
+        raw_re = np.floor(acc.real / (1 << TAP_FRAC)).astype(np.int64)
+        raw_im = np.floor(acc.imag / (1 << TAP_FRAC)).astype(np.int64)
+        y_re[:, n] = np.clip(raw_re, -32768, 32767)
+        y_im[:, n] = np.clip(raw_im, -32768, 32767)
+        y_sat[:, n] = (y_re[:, n] != raw_re) | (y_im[:, n] != raw_im)
+
+        # Rotate, decide and derotate the error
+        step = loop.step(n, y_re[:, n], y_im[:, n], sets.get(n) if n in sets else None)
+        for name in names:
+            trace[name][:, n] = step[name]
+        orders[n] = step["order"]
+        scales[n] = step["llr_scale"]
+
+        # Queue this symbol's error and apply the update due in this slot
+        result = engine.step(cfg=fields, mode=fields["mode"], track=False, order=step["order"],
+                             y=(y_re[:, n], y_im[:, n]), err=(trace["err_re"][:, n], trace["err_im"][:, n]),
+                             reg=regressor_pair(streams, n - D_ADAPT, spec), restart=n + 1 in restart_set,
+                             snap_hold=bool(held[n]))
+        records["updated"][n] = result["updated"]
+        records["sat_tap"][n] = result["sat_tap"]
+        records["sat_err"][:, n] = result["sat_err"]
+        if n + 1 in restart_set:
+            records["restarts"].append((n + 1, engine.restarts[-1], result["sat_init"]))
+
+    filtered = {
+        "y": y_re.astype(float) + 1j * y_im.astype(float),
+        "y_re": y_re,
+        "y_im": y_im,
+        "sat": y_sat,
+        "count": np.arange(nsym, dtype=np.int64) & 0xFFFFFFFF,
+        "tag": np.isin(np.arange(nsym), list(commits)),
+    }
+    for name in ("sat_rot", "sat_loop", "sat_err"):
+        trace[name] = trace[name].astype(bool)
+    trace["order"] = orders
+    trace["llr_scale"] = scales
+    llrs = np.zeros((spec.npol, nsym, 12), np.int64)
+    sat_llr = np.zeros((spec.npol, nsym), bool)
+    for pol in range(spec.npol):
+        result = slicer.run(trace["z_re"][pol], trace["z_im"][pol], orders, scales, spec)
+        llrs[pol] = result["llr"]
+        sat_llr[pol] = result["sat"]
+    trace["llr"] = llrs
+    trace["sat_llr"] = sat_llr
+    final_re, final_im = engine.taps()
+    records["final"] = final_re.astype(float) + 1j * final_im.astype(float)
+    records["engine"] = engine
+    return filtered, trace, records
