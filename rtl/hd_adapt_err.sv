@@ -46,8 +46,8 @@ module hd_adapt_err
   localparam int WIDE_W = T_W + ADAPT_EPS_GAIN + 1;
   localparam logic signed [U_W-1:0] U_MAX = U_W'(2 ** (U_W - 1) - 1);
   localparam logic signed [U_W-1:0] U_MIN = U_W'(-(2 ** (U_W - 1)));
-  localparam logic signed [ADAPT_EPS_W:0] EPS_MAX = (ADAPT_EPS_W + 1)'(2 ** (ADAPT_EPS_W - 1) - 1);
-  localparam logic signed [ADAPT_EPS_W:0] EPS_MIN = (ADAPT_EPS_W + 1)'(-(2 ** (ADAPT_EPS_W - 1)));
+  localparam logic signed [U_W-1:0] EPS_MAX = U_W'(2 ** (ADAPT_EPS_W - 1) - 1);
+  localparam logic signed [U_W-1:0] EPS_MIN = U_W'(-(2 ** (ADAPT_EPS_W - 1)));
 
   typedef logic signed [ADAPT_ERR_W-1:0] err_t;
   typedef logic signed [T_W-1:0] prod_t;
@@ -502,8 +502,8 @@ module hd_adapt_err
 
   // Round to eps and saturate
   function automatic logic signed [ADAPT_EPS_W-1:0] round_eps(wide_eps_t u, output logic clip);
-    logic signed [ADAPT_EPS_W:0] half;
-    half = (ADAPT_EPS_W + 1)'(((U_W + 1)'(u) + (U_W + 1)'(1)) >>> 1);
+    logic signed [U_W-1:0] half;
+    half = U_W'(((U_W + 1)'(u) + (U_W + 1)'(1)) >>> 1);
     clip = (half > EPS_MAX) || (half < EPS_MIN);
     if (half > EPS_MAX) begin
       return ADAPT_EPS_W'(EPS_MAX);
@@ -582,18 +582,20 @@ module hd_adapt_err
   logic [TAG_W-1:0] a_tag_r;
 
   always_ff @(posedge i_clk) begin
-    a_tag_r <= i_y_count[TAG_W-1:0];
-    b_tag_r <= a_tag_r;
-    c_tag_r <= b_tag_r;
-    d_tag_r <= c_tag_r;
-    if (d_vld_r) begin
-      sym_tag_r[d_r.idx] <= d_tag_r;
+    if (i_en) begin
+      a_tag_r <= i_y_count;
+      b_tag_r <= a_tag_r;
+      c_tag_r <= b_tag_r;
+      d_tag_r <= c_tag_r;
+      if (d_vld_r) begin
+        sym_tag_r[d_r.idx] <= d_tag_r;
+      end
     end
   end
 
   a_error_after_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_err_valid |-> sym_tag_r[i_err_count[SYM_IDX_W-1:0]] == i_err_count[TAG_W-1:0]);
+      i_en && i_err_valid |-> sym_tag_r[i_err_count[SYM_IDX_W-1:0]] == i_err_count[TAG_W-1:0]);
 `endif
 
 endmodule

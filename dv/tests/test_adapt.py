@@ -1,4 +1,4 @@
-"""Tap store tests: host access and restart initialization"""
+"""Tap store and adaptation tests: host access, restart initialization and tap updates"""
 
 import sys
 from pathlib import Path
@@ -21,6 +21,8 @@ SOURCES = [
     "rtl/hd_adapt_csa.sv",
     "rtl/hd_adapt_reflect.sv",
     "rtl/hd_adapt_energy.sv",
+    "rtl/hd_adapt_err.sv",
+    "rtl/hd_adapt_lane.sv",
     "rtl/hd_adapt.sv",
     "dv/tb/hd_adapt_tb.sv",
 ]
@@ -40,7 +42,7 @@ class Build:
 
 def make_sim(name):
     print(f"\n[adapt] building the {name} testbench", flush=True)
-    binary = simrun.build(f"adapt2_{name}", "hd_adapt_tb", SOURCES, defines=[BUILDS[name]["define"]])
+    binary = simrun.build(f"adapt3_{name}", "hd_adapt_tb", SOURCES, defines=[BUILDS[name]["define"]])
     return Build(name), binary
 
 
@@ -63,7 +65,7 @@ def small_sim():
 
 def run_stim(sim, name, lines, seed=1):
     build, binary = sim
-    folder = simrun.BUILD / f"adapt2_{build.name}" / "cases"
+    folder = simrun.BUILD / f"adapt3_{build.name}" / "cases"
     folder.mkdir(parents=True, exist_ok=True)
     stim = folder / f"{name}.stim"
     dump = folder / f"{name}.dump"
@@ -81,7 +83,7 @@ def tap_pair(text):
 
 
 def parse_dump(path, build):
-    out = {"I": [], "U": [], "O": [], "D": [], "M": [], "T": []}
+    out = {k: [] for k in ("I", "U", "O", "D", "M", "T", "F", "H", "Z", "S", "P", "X", "Y", "B")}
     snapshot = None
     for line in path.read_text().split("\n"):
         f = line.split()
@@ -98,10 +100,12 @@ def parse_dump(path, build):
             snapshot["re"][p, k], snapshot["im"][p, k] = tap_pair(f[3])
             extra = int(f[4], 16)
             snapshot["extra"][p, k] = (extra >> 12, extra & 0xFFF)
-        elif code == "O":
-            out["O"].append((int(f[1]), [f[2][::-1][p] == "1" for p in range(build.npath)]))
+        elif code in ("O", "F"):
+            out[code].append((int(f[1]), [f[2][::-1][p] == "1" for p in range(len(f[2]))]))
         elif code == "D":
             out["D"].append((int(f[1]), int(f[2])) + tap_pair(f[3]))
+        elif code == "S":
+            out["S"].append(tuple(int(v) for v in f[1:-1]) + (int(f[-1], 16),))
         elif code in out:
             out[code].append(tuple(int(v) for v in f[1:]))
         else:
@@ -393,3 +397,319 @@ def test_writes_while_disabled(sim):
         want_re, want_im, _ = model_init(build, before, mode, c)
         assert np.array_equal(after["re"], want_re) and np.array_equal(after["im"], want_im), \
             f"{mode} restart while i_en is low"
+
+
+# Adaptation against hd_model.adapt.AdaptEngine
+
+HOLD, WHITEN, CMA, SAG, DD = 0, 1, 2, 3, 4
+Y_LAT = {"large": 14, "small": 12}
+ERR_LAT_EXTRA = 18
+STEP_NAMES = ("step_whiten", "step_cma", "step_sag", "step_dd", "step_track")
+
+
+def tap_acc(snapshot):
+    """30-bit accumulators (re, im) from a tap dump."""
+    return ((snapshot["re"] << 12) | snapshot["extra"][..., 0],
+            (snapshot["im"] << 12) | snapshot["extra"][..., 1])
+
+
+def slot_inputs(build, dump):
+    """Per-slot inputs of the engine, from the settings, regressors and symbols the testbench sent."""
+    npol = 1 if build.small else 2
+    nbank = build.ntaps // 4
+    steps = {r[0]: r[1:] for r in dump["P"]}
+    reg = {}
+    for count, p, k, re, im in dump["X"]:
+        pair = reg.setdefault(count, (np.zeros((npol, build.ntaps), np.int64),
+                                      np.zeros((npol, build.ntaps), np.int64)))
+        pair[0][p, k], pair[1][p, k] = re, im
+    sym = {}
+    for count, p, yre, yim, ere, eim in dump["Y"]:
+        entry = sym.setdefault(count, [np.zeros(npol, np.int64) for _ in range(4)])
+        entry[0][p], entry[1][p], entry[2][p], entry[3][p] = yre, yim, ere, eim
+    slots = []
+    for rec in dump["S"]:
+        count, start, mode, track, order, leak, decim, freeze, snap, restart, center, init, en, trim = rec
+        assert en == 1, "the engine comparison needs i_en high"
+        st = steps[count]
+        cfg = {"mode": mode, "center": center, "decim_m1": decim, "leak_shift": leak, "freeze": freeze,
+               "init_mode": init}
+        for i, name in enumerate(STEP_NAMES):
+            cfg[name] = (st[2 * i], st[2 * i + 1])
+        trim_bits = np.array([(trim >> i) & 1 for i in range(build.npath * nbank)], bool)
+        y_re, y_im, e_re, e_im = sym[count]
+        slots.append({"count": count, "start": start, "cfg": cfg, "mode": mode, "track": track,
+                      "order": order, "y": (y_re, y_im), "err": (e_re, e_im), "reg": reg[count],
+                      "restart": bool(restart), "center": center, "init": init,
+                      "trim": trim_bits.reshape(build.npath, nbank), "snap": bool(snap)})
+    assert [sl["count"] for sl in slots] == list(range(len(slots))), "slot counts not consecutive"
+    return slots
+
+
+def run_engine(build, dump):
+    """Replay the run on the model; return the per-slot results and the tap comparisons."""
+    from hd_model import adapt  # noqa: PLC0415
+
+    slots = slot_inputs(build, dump)
+    engine = adapt.AdaptEngine(build.name)
+    hosts = sorted(dump["H"])
+    zs = sorted(zip([z[0] for z in dump["Z"]], range(len(dump["Z"]))))
+    results = []
+    compared = []
+
+    def due(limit_of_host, limit_z, last_end):
+        """Apply host writes and tap comparisons that come before the next step, in cycle order."""
+        while True:
+            host = hosts[0] if hosts and hosts[0][0] < limit_of_host(hosts[0]) else None
+            z = zs[0] if zs and zs[0][0] <= limit_z else None
+            if host is None and z is None:
+                return
+            if z is not None and (host is None or z[0] <= host[0]):
+                zs.pop(0)
+                assert z[0] >= last_end, f"tap dump in cycle {z[0]} inside a slot"
+                compared.append((z[1], tuple(part.copy() for part in engine.acc)))
+            else:
+                hosts.pop(0)
+                engine.host_write(host[1], host[2], host[3], host[4])
+
+    last_end = 0
+    for sl in slots:
+        start = sl["start"]
+        due(lambda h, s=start: s + (h[2] % 4) + 3, start, last_end)
+        res = engine.step(cfg=sl["cfg"], mode=sl["mode"], track=sl["track"], order=sl["order"],
+                          y=sl["y"], err=sl["err"], reg=sl["reg"], restart=sl["restart"],
+                          restart_center=sl["center"], restart_init=sl["init"], trim=sl["trim"],
+                          snap_hold=sl["snap"])
+        res["start"] = start
+        results.append(res)
+        last_end = start + 7
+    due(lambda h: 1 << 62, 1 << 62, last_end)
+    return slots, results, compared
+
+
+def check_adapt(sim, name, lines, seed=1):
+    """Run a stimulus, replay it on the model and compare taps, energies and saturation pulses."""
+    build, _ = sim
+    dump = run_stim(sim, name, lines, seed)
+    print(f"[adapt] {build.name} {name}: {len(dump['S'])} slots, replaying on hd_model.adapt", flush=True)
+    slots, results, compared = run_engine(build, dump)
+
+    # Taps, with their extra fraction bits
+    assert compared, "no tap dump to compare"
+    for index, want in compared:
+        seen = tap_acc(dump["T"][index])
+        bad = np.argwhere((seen[0] != want[0]) | (seen[1] != want[1]))
+        for p, k in bad[:5]:
+            print(f"  dump {index} path {p} tap {k}: expected ({want[0][p, k]}, {want[1][p, k]}), "
+                  f"seen ({seen[0][p, k]}, {seen[1][p, k]})")
+        assert bad.size == 0, f"dump {index}: {len(bad)} taps differ from hd_model.adapt"
+
+    # Bank energy of every slot
+    energy = {}
+    for count, q, b, value in dump["B"]:
+        energy.setdefault(count, {})[(q, b)] = value
+    # A host write that lands in a slot between the filter read and the update cycle of its tap is
+    # seen by the model's energy of that slot but not by the filter, so such slots are skipped
+    host_cycles = [h[0] for h in dump["H"]]
+    for count, seen in energy.items():
+        start = slots[count]["start"]
+        if any(start <= c < start + 7 for c in host_cycles):
+            continue
+        want = results[count]["energy"]
+        for (q, b), value in seen.items():
+            assert value == want[q, b], f"slot {count} bank energy {q}/{b}: {value}, expected {want[q, b]}"
+
+    # Saturation pulses of the taps and of the scaled error
+    err_lat = Y_LAT[build.name] + ERR_LAT_EXTRA + 4
+    want_tap = {}
+    want_err = {}
+    for sl, res in zip(slots, results):
+        if np.any(res["sat_tap"]):
+            want_tap[sl["start"] + 8] = list(res["sat_tap"])
+        if np.any(res["sat_init"]):
+            want_tap[sl["start"] + 4] = list(res["sat_init"])
+        if np.any(res["sat_err"]):
+            want_err[sl["start"] + err_lat] = list(res["sat_err"])
+    # Pulses of the last slots fall after the end of the run, so compare up to the last slot start
+    first = slots[0]["start"] if slots else 0
+    last = slots[-1]["start"] if slots else 0
+    want_tap = {c: bits for c, bits in want_tap.items() if c < last}
+    want_err = {c: bits for c, bits in want_err.items() if c < last}
+    seen_tap = {c: bits[:build.npath] for c, bits in dump["O"] if first <= c < last}
+    seen_err = {c: bits for c, bits in dump["F"] if c < last}
+    assert seen_tap == want_tap, f"o_sat pulses {sorted(seen_tap.items())[:6]}, expected {sorted(want_tap.items())[:6]}"
+    npol = 1 if build.small else 2
+    seen_err = {c: bits[:npol] for c, bits in seen_err.items()}
+    want_err = {c: [bool(v) for v in bits] for c, bits in want_err.items()}
+    assert seen_err == want_err, f"o_sat_err pulses {sorted(seen_err.items())[:6]}, expected {sorted(want_err.items())[:6]}"
+    updates = sum(1 for r in results if r["updated"])
+    print(f"[adapt] {build.name} {name}: {updates} update slots, {len(compared)} tap dumps, "
+          f"{len(want_tap)} tap and {len(want_err)} error saturation pulses match", flush=True)
+    return dump, slots, results
+
+
+def start_lines(build, rng, scale=20000, gap=0, amps=(3000, 3000, 200)):
+    """Load random taps in hold mode, then set amplitudes and energy dumps."""
+    taps = random_taps(rng, build, scale)
+    lines = [f"P {gap}", f"V {amps[0]} {amps[1]} {amps[2]}"]
+    lines += write_lines(taps[0], taps[1]) + ["Q 2", "B 1"]
+    return lines
+
+
+def steps_lines(steps):
+    return [f"S {i} {shift} {mant}" for i, (shift, mant) in enumerate(steps)]
+
+
+def pause_dump():
+    return ["H 1", "G 12", "Z", "H 0"]
+
+
+DEFAULT_STEPS = ((12, 1), (14, 1), (14, 1), (16, 1), (18, 1))
+
+
+@pytest.mark.parametrize("mode", ["hold", "whiten", "cma", "sag", "dd"])
+def test_mode(sim, mode):
+    build, _ = sim
+    code = {"hold": HOLD, "whiten": WHITEN, "cma": CMA, "sag": SAG, "dd": DD}[mode]
+    rng = np.random.default_rng(40 + code)
+    order = 3 if mode in ("cma", "sag") else 0
+    lines = start_lines(build, rng, gap=2)
+    lines += steps_lines(((10, 3), (13, 5), (11, 7), (9, 15), (18, 1))) + ["L 0 0 0"]
+    lines += [f"A {code} 0 {order}", "Q 30"] + pause_dump() + ["Q 25"] + pause_dump()
+    dump, _, results = check_adapt(sim, f"mode_{mode}", lines, seed=code + 1)
+    if mode == "hold":
+        assert not any(r["updated"] for r in results)
+    else:
+        assert sum(r["updated"] for r in results) > 30, "too few update slots"
+        assert not np.array_equal(dump["T"][0]["re"], dump["T"][-1]["re"]), "taps never moved"
+
+
+@pytest.mark.parametrize("step", [(0, 15), (31, 1), (5, 0), (16, 15), (1, 8)])
+def test_step_codes(sim, step):
+    build, _ = sim
+    rng = np.random.default_rng(60 + step[0] + step[1])
+    lines = start_lines(build, rng, amps=(3000, 3000, 400))
+    lines += steps_lines((step,) * 5) + ["L 0 0 0", "A 4 0 0", "Q 30"] + pause_dump()
+    lines += ["A 2 0 4", "Q 20"] + pause_dump()
+    check_adapt(sim, f"step_{step[0]}_{step[1]}", lines)
+
+
+@pytest.mark.parametrize("leak", [1, 6, 15])
+def test_leakage(sim, leak):
+    build, _ = sim
+    rng = np.random.default_rng(80 + leak)
+    lines = start_lines(build, rng, scale=TAP_MAX)
+    lines += steps_lines(((12, 0),) * 4 + ((18, 1),)) + [f"L {leak} 0 0", "A 4 0 0", "Q 24"]
+    lines += pause_dump() + steps_lines(DEFAULT_STEPS) + ["A 4 1 0", "Q 20"] + pause_dump()
+    check_adapt(sim, f"leak_{leak}", lines)
+
+
+def test_saturation_count(sim):
+    build, _ = sim
+    rng = np.random.default_rng(91)
+    lines = start_lines(build, rng, scale=120000, amps=(32000, 32000, 30000))
+    lines += steps_lines(((4, 15), (0, 15), (2, 9), (0, 15), (3, 3))) + ["L 0 0 0"]
+    lines += ["A 1 0 0", "Q 20", "A 2 0 5", "Q 20", "A 3 0 2", "Q 20", "A 4 0 0", "Q 20"]
+    lines += pause_dump()
+    dump, _, results = check_adapt(sim, "saturation", lines, seed=3)
+    assert any(r["sat_tap"].any() for r in results), "no tap saturation exercised"
+    assert any(r["sat_err"].any() for r in results), "no scaled error saturation exercised"
+
+
+@pytest.mark.parametrize("decim", [1, 2, 8, 64])
+def test_decimation(sim, decim):
+    build, _ = sim
+    rng = np.random.default_rng(100 + decim)
+    run = max(40, 3 * decim + 20)
+    lines = start_lines(build, rng, gap=1)
+    lines += steps_lines(DEFAULT_STEPS) + [f"L 0 {decim - 1} 0", "A 2 0 1", f"Q {run}"]
+    lines += pause_dump() + [f"Q {decim + 5}"] + pause_dump()
+    dump, slots, results = check_adapt(sim, f"decim_{decim}", lines)
+    counts = [sl["count"] for sl, r in zip(slots, results) if r["updated"]]
+    assert len(counts) >= 2, "fewer than two update slots"
+    assert all((b - a) == decim for a, b in zip(counts, counts[1:])), f"update slots {counts[:8]}"
+
+
+def test_freeze_each_path(sim):
+    build, _ = sim
+    rng = np.random.default_rng(120)
+    lines = start_lines(build, rng)
+    lines += steps_lines(((10, 3), (13, 5), (11, 7), (9, 15), (18, 1))) + ["A 4 0 0"]
+    lines += pause_dump()
+    for path in range(build.npath):
+        lines += [f"L 0 0 {1 << path}", "Q 12"] + pause_dump()
+    lines += ["L 0 0 15", "Q 12"] + pause_dump()
+    dump, _, _ = check_adapt(sim, "freeze", lines)
+    snaps = dump["T"]
+    for path in range(build.npath):
+        before, after = tap_acc(snaps[path]), tap_acc(snaps[path + 1])
+        assert np.array_equal(before[0][path], after[0][path]), f"frozen path {path} changed"
+        assert not np.array_equal(before[0][(path + 1) % build.npath], after[0][(path + 1) % build.npath]) \
+            or build.npath == 1, f"path next to frozen path {path} did not adapt"
+
+
+def test_host_write_against_update(sim):
+    build, _ = sim
+    rng = np.random.default_rng(130)
+    lines = start_lines(build, rng)
+    lines += steps_lines(((10, 3), (13, 5), (11, 7), (9, 15), (18, 1))) + ["L 0 0 0", "A 4 0 0", "Q 14"]
+    # Offsets put the write in the cycle of the update, one cycle before it, and after it
+    cases = []
+    for tap, offset in ((5, 3), (6, 4), (7, 5), (9, 2), (10, 6), (12, 2), (13, 1)):
+        value = int(rng.integers(-30000, 30000))
+        lines.append(f"J 0 {tap} {value} {-value} {offset}")
+        cases.append((tap, value))
+    lines += pause_dump() + ["Q 3"] + pause_dump()
+    dump, slots, results = check_adapt(sim, "host_against_update", lines)
+
+    # A write in the update cycle of its tap is stored exactly
+    starts = {sl["start"] for sl, r in zip(slots, results) if r["updated"]}
+    hits = 0
+    for cycle, path, tap, re, im in dump["H"][-len(cases):]:
+        if cycle - tap % 4 - 3 in starts:
+            hits += 1
+    print(f"[adapt] {hits} of {len(cases)} host writes met the update of their tap", flush=True)
+    assert hits >= 3, "too few host writes met an update in its cycle"
+
+
+def test_whiten_then_cma(sim):
+    build, _ = sim
+    rng = np.random.default_rng(140)
+    center = build.ntaps // 2 - 3
+    lines = start_lines(build, rng)
+    lines += [f"C 0 {center} 0", "Q 2", "I"]
+    lines += steps_lines(((9, 5), (12, 3), (12, 3), (14, 1), (18, 1))) + ["L 0 0 0", "A 1 0 0", "Q 30"]
+    lines += pause_dump() + ["A 2 0 2", "Q 20"] + pause_dump()
+    lines += ["A 1 0 2", "Q 20"] + pause_dump()
+    dump, _, results = check_adapt(sim, "whiten_cma", lines)
+    white, released, again = (tap_acc(t) for t in dump["T"][-3:])
+    ref = [0] if build.small else [0, 3]
+    for q in ref:
+        assert white[0][q, center] == ONE << 12 and white[1][q, center] == 0, "reference tap moved"
+    odd = [k for k in range(build.ntaps) if (k - center) % 2]
+    assert not white[0][:, odd].any() and not white[1][:, odd].any(), "odd taps not held at zero"
+    assert released[0][:, odd].any(), "odd taps not released in CMA"
+    assert not again[0][:, odd].any(), "odd taps not cleared in whitening"
+
+
+def test_tracking_and_mode_changes(sim):
+    build, _ = sim
+    rng = np.random.default_rng(150)
+    lines = start_lines(build, rng, gap=3)
+    lines += steps_lines(((10, 3), (13, 5), (11, 7), (12, 9), (14, 2))) + ["L 3 1 0"]
+    for code, track, order in ((1, 0, 0), (2, 0, 5), (3, 1, 3), (0, 0, 0), (4, 0, 1), (4, 1, 1), (3, 0, 4)):
+        lines += [f"A {code} {track} {order}", f"Q {int(rng.integers(3, 9))}"]
+    lines += ["I"] + pause_dump() + ["Q 16"] + pause_dump()
+    check_adapt(sim, "tracking", lines)
+
+
+def test_trim_and_snapshot_hold(sim):
+    build, _ = sim
+    rng = np.random.default_rng(160)
+    lines = start_lines(build, rng)
+    lines += steps_lines(((10, 3), (13, 5), (11, 7), (9, 15), (18, 1))) + ["L 0 0 0", "A 4 0 0"]
+    lines += ["T 0 0 1", f"T 0 {build.ntaps // 4 - 1} 1", "Q 16"] + pause_dump()
+    lines += ["N 1", "Q 6", "N 0", "T 0 0 0", "Q 8"] + pause_dump()
+    dump, _, results = check_adapt(sim, "trim_snap", lines)
+    trimmed = tap_acc(dump["T"][0])
+    assert not trimmed[0][0, 0:4].any() and not trimmed[1][0, 0:4].any(), "trimmed bank not zero"
