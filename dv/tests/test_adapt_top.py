@@ -1,0 +1,187 @@
+"""Top-level tests of the adaptation modes"""
+
+import copy
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+import simrun  # noqa: E402
+from hd_model import adapt, channel, floatchain, registers  # noqa: E402
+from test_top import (COMMIT, COMMIT_COUNT, COMMIT_DONE, PENDING, SAMPLE_RATE, TAP_ADDR, TAP_DATA_I,  # noqa: E402
+                      TAP_DATA_Q, Build, TopRun, beat_segments, check_invariants, compare, model_segment,
+                      run_cfg)
+
+EQ_CTRL, EQ_FREEZE, STEP_BASE = 0x100, 0x104, 0x108
+STEP_NAMES = ("step_whiten", "step_cma", "step_sag", "step_dd", "step_track")
+MODES = {"hold": adapt.EQ_HOLD, "whiten": adapt.EQ_WHITEN, "cma": adapt.EQ_CMA, "sag": adapt.EQ_SAG,
+         "dd": adapt.EQ_DD}
+
+
+def adapt_fields(build, **fields):
+    """cfg.adapt at the reset values of the register map, with the given fields changed."""
+    merged = dict(registers.reset_cfg(build.name)["adapt"])
+    merged.update(fields)
+    return merged
+
+
+def adapt_writes(fields):
+    words = [(EQ_CTRL, fields["mode"] | fields["init_mode"] << 4 | fields["center"] << 8
+              | fields["decim_m1"] << 16 | fields["leak_shift"] << 24),
+             (EQ_FREEZE, fields["freeze"])]
+    for index, name in enumerate(STEP_NAMES):
+        mant, shift = fields[name]
+        words.append((STEP_BASE + 4 * index, mant | shift << 4))
+    return words
+
+
+def commit_adapt(sim, fields, at):
+    """Write the adaptation fields and commit them at symbol count `at`, then wait until applied."""
+    for addr, value in adapt_writes(fields):
+        sim.w(addr, value)
+    sim.w(COMMIT_COUNT, at)
+    sim.w(COMMIT, 3)
+    sim.add("POLL", f"{COMMIT:03x}", f"{PENDING:08x}", "00000000")
+    sim.d(COMMIT_DONE)
+
+
+def spike_taps(build):
+    taps = np.zeros((build.npath, build.ntaps), complex)
+    taps[0, build.ntaps // 2] = 1 << 15
+    taps[-1, build.ntaps // 2] = 1 << 15
+    return taps
+
+
+def echo_channel(sim, run_dir, echoes, baud):
+    """Load a channel file with echoes given as (delay in symbols, gain in dB, phase in degrees)."""
+    profile = [(delay * SAMPLE_RATE / baud, 10 ** (level / 20) * np.exp(1j * np.radians(phase)))
+               for delay, level, phase in echoes]
+    path = run_dir / "channel.txt"
+    channel.write_channel(path, channel.echo_profile(profile))
+    sim.plusargs["channel"] = path
+
+
+def mer_db(z, d):
+    return float(10 * np.log10(np.mean(np.abs(d) ** 2) / max(np.mean(np.abs(z - d) ** 2), 1e-12)))
+
+
+def window_mer(loop, start, stop):
+    """MER per polarization of the bit-true decisions over symbols start to stop."""
+    values = []
+    for pol in range(len(loop["z_re"])):
+        z = loop["z_re"][pol, start:stop] + 1j * loop["z_im"][pol, start:stop]
+        d = loop["d_re"][pol, start:stop] + 1j * loop["d_im"][pol, start:stop]
+        values.append(mer_db(z, d))
+    return values
+
+
+def float_mer(flt, start, stop):
+    return [mer_db(flt["z"][pol, start:stop], flt["d"][pol, start:stop]) for pol in range(len(flt["z"]))]
+
+
+def read_tap_words(records, build):
+    words = records.reads(TAP_DATA_I), records.reads(TAP_DATA_Q)
+    values = [((i ^ 0x80000000) - 0x80000000) + 1j * ((q ^ 0x80000000) - 0x80000000) for i, q in zip(*words)]
+    return np.array(values[-build.npath * build.ntaps:]).reshape(build.npath, build.ntaps)
+
+
+def read_taps(sim):
+    sim.w(TAP_ADDR, 1 << 16)
+    for _ in range(sim.build.npath * sim.build.ntaps):
+        sim.d(TAP_DATA_I)
+        sim.d(TAP_DATA_Q)
+
+
+def run_dir(sim):
+    path = simrun.BUILD / f"tb_top_{sim.build.name}" / sim.name
+    path.mkdir(parents=True, exist_ok=True)
+    return path
+
+
+def band_limit(sim):
+    """Limit the noise to 1.5 times the symbol rate, as the converter's filter does, at every rate."""
+    path = run_dir(sim) / "noise_filter.txt"
+    channel.write_noise_filter(path, channel.noise_filter(1.5 * sim.baud))
+    sim.plusargs["noise_filter"] = path
+
+
+def mode_schedule(sim, build, stages):
+    """Commit each (count, fields) stage in turn; returns the model actions with the counts read back."""
+    sim.mark("adaptation schedule")
+    for count, fields in stages:
+        commit_adapt(sim, fields, count)
+    return [fields for _, fields in stages]
+
+
+def schedule_actions(records, stages, first_done=0):
+    """Model commits at the COMMIT_DONE counts of the schedule."""
+    done = records.reads(COMMIT_DONE)[first_done:]
+    assert len(done) >= len(stages), f"{len(done)} commits read back for {len(stages)} stages"
+    for (count, _), seen in zip(stages, done):
+        assert seen == count, f"stage committed at {seen}, requested {count}"
+    return [("commit", seen, {"adapt": fields}) for (_, fields), seen in zip(stages, done)]
+
+
+def model_taps(result):
+    return result["adapt"]["final"]
+
+
+# Mode sequence on a two-ray channel, bit-exact
+
+def echo_case(name, stages, nsym, seed=1):
+    build = Build("large")
+    baud = 110e6
+    sim = TopRun(name, build, baud, order=3, esn0=30.0, cfo=0.002 * baud, seed=seed)
+    echo_channel(sim, run_dir(sim), [(3, -6.0, 40.0)], baud)
+    band_limit(sim)
+    cfg = run_cfg(build, baud, order=3, freq_init=FREQ_INIT)
+    cfg["adapt"] = adapt_fields(build)
+    taps = spike_taps(build)
+    sim.preamble(cfg, taps)
+    mode_schedule(sim, build, stages)
+    sim.wait_symbols(nsym - stages[-1][0])
+    return build, sim, cfg, taps
+
+
+# Carrier start 10% short of the 0.2% offset, which the loop pulls in; the frequency detector is
+# not used in these runs
+FREQ_INIT = -round(0.0018 * (1 << 24)) & 0xFFFFFF
+
+
+def stage(build, mode, **fields):
+    return adapt_fields(build, mode=MODES[mode], **fields)
+
+
+def test_mode_sequence_bit_exact():
+    build = Build("large")
+    stages = [(300, stage(build, "whiten", step_whiten=(1, 12))),
+              (900, stage(build, "cma", step_cma=(1, 11))),
+              (2500, stage(build, "cma", step_cma=(1, 13))),
+              (4000, stage(build, "sag", step_sag=(1, 14))),
+              (5000, stage(build, "dd", step_dd=(1, 15), leak_shift=14)),
+              (6500, stage(build, "hold"))]
+    build, sim, cfg, taps = echo_case("adapt_sequence", stages, 7000)
+    read_taps(sim)
+    sim.finish()
+    records = sim.run()
+    spans = records.segments()
+    actions = schedule_actions(records, stages, first_done=1)
+    result = model_segment(records, spans[-1], cfg, taps, actions=actions)
+    beats = [beat_segments(b)[-1] for b in records.beats]
+    compare(result, beats, "mode sequence beats", require=6500)
+
+    # Updates ran in every mode and the taps read back equal the model's
+    updated = result["adapt"]["updated"]
+    counts = [int(updated[a + 10: b + 10].sum()) for (a, _), (b, _) in zip(stages[:-1], stages[1:])]
+    print(f"[top]   update slots per stage {counts}", flush=True)
+    assert all(count > 0 for count in counts)
+    read = read_tap_words(records, build)
+    want = model_taps(result)
+    bad = np.argwhere(read != want)
+    for path, k in bad[:8]:
+        print(f"[top]   tap {path}/{k}: read {read[path, k]}, model {want[path, k]}", flush=True)
+    assert bad.size == 0, "taps read back differ from the model"
+    check_invariants(records)
