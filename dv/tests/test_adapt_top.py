@@ -82,6 +82,14 @@ def float_mer(flt, start, stop):
     return [mer_db(flt["z"][pol, start:stop], flt["d"][pol, start:stop]) for pol in range(len(flt["z"]))]
 
 
+def float_chain(records, span, cfg, taps, actions, result):
+    """Floating-point chain on the samples of the bit-true run, with its commit cycles."""
+    start, end = span
+    return floatchain.run(records.re[:, start:end], records.im[:, start:end],
+                          records.valid[:, start:end].astype(bool), cfg, taps, actions=actions,
+                          build=records.build.name, switch_cycle=result["switch_cycle"])
+
+
 def read_tap_words(records, build):
     words = records.reads(TAP_DATA_I), records.reads(TAP_DATA_Q)
     values = [((i ^ 0x80000000) - 0x80000000) + 1j * ((q ^ 0x80000000) - 0x80000000) for i, q in zip(*words)]
@@ -93,6 +101,12 @@ def read_taps(sim):
     for _ in range(sim.build.npath * sim.build.ntaps):
         sim.d(TAP_DATA_I)
         sim.d(TAP_DATA_Q)
+
+
+def independent(sim):
+    """Give V its own randomizer seed, so the two polarizations carry independent data."""
+    sim.plusargs["pn_seed_v"] = 0x5A5A5
+    return sim
 
 
 def run_dir(sim):
@@ -134,7 +148,7 @@ def model_taps(result):
 def echo_case(name, stages, nsym, seed=1):
     build = Build("large")
     baud = 110e6
-    sim = TopRun(name, build, baud, order=3, esn0=30.0, cfo=0.002 * baud, seed=seed)
+    sim = independent(TopRun(name, build, baud, order=3, esn0=30.0, cfo=0.002 * baud, seed=seed))
     echo_channel(sim, run_dir(sim), [(3, -6.0, 40.0)], baud)
     band_limit(sim)
     cfg = run_cfg(build, baud, order=3, freq_init=FREQ_INIT)
@@ -184,4 +198,98 @@ def test_mode_sequence_bit_exact():
     for path, k in bad[:8]:
         print(f"[top]   tap {path}/{k}: read {read[path, k]}, model {want[path, k]}", flush=True)
     assert bad.size == 0, "taps read back differ from the model"
+    check_invariants(records)
+
+
+# Whitening against a tone
+
+TONE_HZ = 20e6
+
+
+def response(row, freq, baud, centre):
+    k = np.arange(row.size) - centre
+    return np.sum(row * np.exp(-2j * np.pi * freq * k / (2 * baud)))
+
+
+def test_whiten_notches_tone():
+    build = Build("large")
+    baud = 110e6
+    centre = build.ntaps // 2
+    sim = independent(TopRun("adapt_whiten_tone", build, baud, order=3, esn0=30.0))
+
+    # Put a CW tone 10 dB above the data on both inputs, with headroom for the sum
+    sim.plusargs["amplitude"] = 900.0
+    sim.plusargs["tone"] = f"{TONE_HZ:.0f}:{np.sqrt(10.0):.6f}"
+    band_limit(sim)
+    cfg = run_cfg(build, baud, order=3)
+    cfg["adapt"] = adapt_fields(build)
+    taps = spike_taps(build)
+    sim.preamble(cfg, taps)
+    stages = [(200, stage(build, "whiten")), (2600, stage(build, "hold"))]
+    mode_schedule(sim, build, stages)
+    sim.wait_symbols(300)
+    read_taps(sim)
+    sim.finish()
+    records = sim.run()
+    spans = records.segments()
+    actions = schedule_actions(records, stages, first_done=1)
+    result = model_segment(records, spans[-1], cfg, taps, actions=actions)
+    beats = [beat_segments(b)[-1] for b in records.beats]
+    compare(result, beats, "whitening beats", require=2800)
+
+    # Taps read back: model values, reference fixed, odd-distance taps at zero
+    read = read_tap_words(records, build)
+    assert np.array_equal(read, model_taps(result)), "taps read back differ from the model"
+    assert read[0, centre] == 1 << 15 and read[3, centre] == 1 << 15, "the reference tap moved"
+    odd = (np.arange(build.ntaps) - centre) % 2 == 1
+    assert not read[:, odd].any(), "an odd-distance tap left zero in whitening"
+
+    # The tone leaves the outputs and the data keeps its own path
+    w = read / (1 << 15)
+    for out, (direct, cross) in enumerate(((0, 1), (3, 2))):
+        tone = abs(response(w[direct], TONE_HZ, baud, centre) + response(w[cross], TONE_HZ, baud, centre))
+        others = np.sum(np.abs(w[direct]) ** 2) - abs(w[direct, centre]) ** 2 + np.sum(np.abs(w[cross]) ** 2)
+        print(f"[top]   output {out}: tone {20 * np.log10(tone):.1f} dB, data distortion "
+              f"{10 * np.log10(others):.1f} dB", flush=True)
+        assert tone < 10 ** (-10 / 20), "the tone is not brought below the data"
+        assert others < 10 ** (-13 / 10), "whitening distorts the data"
+    check_invariants(records)
+
+
+# Small build
+
+def test_small_cma_then_dd():
+    build = Build("small")
+    baud = 110e6
+    sim = TopRun("adapt_small", build, baud, order=4, esn0=35.0)
+    band_limit(sim)
+    cfg = run_cfg(build, baud, order=4)
+    cfg["carrier"].update({"kp": (1, 2), "ki": (3, 12)})
+    cfg["adapt"] = adapt_fields(build)
+    taps = spike_taps(build)
+    sim.preamble(cfg, taps)
+    stages = [(300, stage(build, "cma", step_cma=(1, 14))),
+              (3000, stage(build, "cma", step_cma=(1, 16))),
+              (5000, stage(build, "dd", step_dd=(1, 14))),
+              (7000, stage(build, "dd", step_dd=(1, 16)))]
+    mode_schedule(sim, build, stages)
+    sim.wait_symbols(2000)
+    sim.finish()
+    records = sim.run()
+    spans = records.segments()
+    actions = schedule_actions(records, stages, first_done=1)
+    result = model_segment(records, spans[-1], cfg, taps, actions=actions)
+    beats = [beat_segments(b)[-1] for b in records.beats]
+    compare(result, beats, "small build beats", require=8500)
+    updated = result["adapt"]["updated"]
+    assert updated[310:].all() and not updated[:310].any()
+
+    # Report the MER at the start and at the end, and the float chain's on the same samples
+    start, end = window_mer(result["carrier"], 0, 300), window_mer(result["carrier"], 8000, 9000)
+    flt = float_chain(records, spans[-1], cfg, taps, actions, result)
+    reference = float_mer(flt, 8000, 9000)
+    print(f"[top]   MER {start[0]:.1f} dB with the spike, {end[0]:.1f} dB after DD, "
+          f"float chain {reference[0]:.1f} dB", flush=True)
+    assert end[0] > start[0] + 5.0, "CMA and DD did not improve on the spike"
+    assert abs(end[0] - reference[0]) <= 0.3, "bit-true MER more than 0.3 dB from the float chain"
     check_invariants(records)
