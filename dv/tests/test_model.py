@@ -1147,3 +1147,63 @@ def test_engine_restart_uses_comparison_of_the_slot_before():
     assert engine.restarts[-1] == adapt.INIT_KEEP_H, "the HV write in the last slot is not seen"
     engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg, restart=True)
     assert engine.restarts[-1] == adapt.INIT_KEEP_V
+
+
+# Monitor
+
+def test_mer_log_is_within_the_table_truncation():
+    from hd_model import mon  # noqa: PLC0415
+
+    assert mon.LOG_TABLE[0] == 0 and mon.LOG_TABLE[64] == round(4096 * np.log2(1.5))
+    rng = np.random.default_rng(50)
+    values = np.concatenate([np.arange(1, 600), rng.integers(1, 1 << 40, 4000)])
+    for x in values:
+        exact = 4096 * np.log2(int(x))
+        got = mon.log2_q12(int(x))
+        assert exact - 0.011 * 4096 - 0.5 <= got <= exact + 0.5
+    for _ in range(2000):
+        err, sig = (int(v) for v in rng.integers(1, 1 << 32, 2))
+        code = mon.mer_code(err, sig)
+        assert abs(code / 256 - 10 * np.log10(sig / err)) <= 0.04 + 1 / 512
+    assert mon.mer_code(0, 5) == 32767 and mon.mer_code(0, 0) == 32767 and mon.mer_code(3, 0) == -32768
+    report("MER code within 0.04 dB of 10 log10(sig / err)")
+
+
+def test_mer_windows_follow_the_count():
+    from hd_model import mon  # noqa: PLC0415
+
+    rng = np.random.default_rng(51)
+    dec = rng.integers(-3000, 3000, (1000, 2))
+    err = rng.integers(-200, 200, (1000, 2))
+    result = mon.mer_windows(dec, err, 4, count0=5)
+    assert list(result["close"][:3]) == [10, 26, 42], "windows close where count mod 16 is 15"
+    first = slice(11, 27)
+    assert result["err"][1] == int(np.sum(err[first] ** 2)) >> 4
+    assert result["sig"][1] == int(np.sum(dec[first] ** 2)) >> 4
+    assert result["err"][0] == int(np.sum(err[:11] ** 2)) >> 4, "the first window is cut short by count0"
+
+    # A change of window keeps windows aligned to the count
+    win = np.where(np.arange(1000) < 100, 4, 6)
+    changed = mon.mer_windows(dec, err, win)
+    after = [c for c in changed["close"] if c >= 100]
+    assert after[0] == 127 and after[1] == 191
+    assert changed["err"][list(changed["close"]).index(127)] == int(np.sum(err[96:128] ** 2)) >> 6
+
+    # Saturation at 2^40 - 1, reached after 512 full-scale symbols of 2^31 each
+    big = np.full((600, 2), -32768)
+    sat = mon.mer_windows(big, big, 15)
+    assert not sat["sat"][:511].any() and sat["sat"][511:].all() and not sat["close"].size
+
+
+def test_capture_and_snapshot_words():
+    from hd_model import mon  # noqa: PLC0415
+
+    assert mon.capture_word((-2, 5), 0x1237) == (0x7 << 32) | (0xFFFE << 16) | 5
+    words = mon.capture_words(np.array([[1, -1], [-32768, 32767]]), 15)
+    assert list(words) == [(15 << 32) | (1 << 16) | 0xFFFF, (0 << 32) | (0x8000 << 16) | 0x7FFF]
+    taps = np.zeros((4, 64, 2), np.int64)
+    taps[2, 5] = (-(1 << 17), (1 << 17) - 1)
+    snap = mon.snapshot_words(taps)
+    assert snap.shape == (256,) and snap[2 * 64 + 5] == (0x20000 << 18) | 0x1FFFF
+    assert mon.snapshot_hold(100, "large") == (101, 164) and mon.snapshot_hold(7, "small") == (8, 39)
+    assert mon.snapshot_accepted([10, 40, 74, 75, 140], "large") == [True, False, False, True, True]

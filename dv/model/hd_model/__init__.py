@@ -1,7 +1,7 @@
 """Hoima-DEMOD bit-true model"""
 
-from . import (adapt, carrier, chain, feq, fixed, floatchain, front, maxlog, out, params, qam, registers, signal,
-               slicer, timing)
+from . import (adapt, carrier, chain, feq, fixed, floatchain, front, maxlog, mon, out, params, qam, registers,
+               signal, slicer, timing)
 
-__all__ = ["adapt", "carrier", "chain", "feq", "fixed", "floatchain", "front", "maxlog", "out", "params", "qam", "registers",
+__all__ = ["adapt", "carrier", "chain", "feq", "fixed", "floatchain", "front", "maxlog", "mon", "out", "params", "qam", "registers",
            "signal", "slicer", "timing"]
