@@ -1,6 +1,5 @@
 """Top-level tests of the adaptation modes"""
 
-import copy
 import sys
 from pathlib import Path
 
@@ -11,6 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import simrun  # noqa: E402
 from hd_model import adapt, channel, floatchain, registers  # noqa: E402
+from hd_model.params import LEVEL_A  # noqa: E402
 from test_top import (COMMIT, COMMIT_COUNT, COMMIT_DONE, PENDING, SAMPLE_RATE, TAP_ADDR, TAP_DATA_I,  # noqa: E402
                       TAP_DATA_Q, Build, TopRun, beat_segments, check_invariants, compare, model_segment,
                       run_cfg)
@@ -88,6 +88,30 @@ def float_chain(records, span, cfg, taps, actions, result):
     return floatchain.run(records.re[:, start:end], records.im[:, start:end],
                           records.valid[:, start:end].astype(bool), cfg, taps, actions=actions,
                           build=records.build.name, switch_cycle=result["switch_cycle"])
+
+
+def transmitted(records, pol):
+    """Symbols of one transmitter in units of the half level spacing."""
+    table = np.loadtxt(records.dir / f"tx_{'hv'[pol]}.txt", dtype=np.int64, ndmin=2)
+    levels = 2 << table[:, 1]
+    return (2 * table[:, 2] + 1 - levels) + 1j * (2 * table[:, 3] + 1 - levels)
+
+
+def symbol_error_rate(records, loop, pol, order, start, stop, max_lag=400):
+    """Fewest decision errors over symbols start to stop against either transmitter, at any lag and
+    any of the four rotations the blind modes leave."""
+    a = LEVEL_A[order]
+    d = (loop["d_re"][pol, start:stop] + 1j * loop["d_im"][pol, start:stop]) / a
+    best = 1.0
+    for source in range(records.build.npol):
+        sent = transmitted(records, source)
+        for lag in range(0, min(max_lag, start) + 1):
+            window = sent[start - lag: stop - lag]
+            if window.size != d.size:
+                continue
+            for turn in (1, 1j, -1, -1j):
+                best = min(best, float(np.mean(d != turn * window)))
+    return best
 
 
 def read_tap_words(records, build):
@@ -292,4 +316,92 @@ def test_small_cma_then_dd():
           f"float chain {reference[0]:.1f} dB", flush=True)
     assert end[0] > start[0] + 5.0, "CMA and DD did not improve on the spike"
     assert abs(end[0] - reference[0]) <= 0.3, "bit-true MER more than 0.3 dB from the float chain"
+    check_invariants(records)
+
+
+# Long runs: convergence on the two-ray channel and the accuracy target
+
+def tracking_cfg(build, baud, order, freq_init=0):
+    """Loops for dense constellations: slow DC and power tracking, a narrow carrier loop."""
+    cfg = run_cfg(build, baud, order=order, freq_init=freq_init)
+    cfg["front"].update({"dc_shift": 15, "agc_win": 10})
+    cfg["carrier"].update({"kp": (1, 2), "ki": (3, 12)})
+    cfg["adapt"] = adapt_fields(build)
+    return cfg
+
+
+def steady_state(records, cfg, taps, stages, window, label):
+    """Model of the run, bit-exact check, and MER of both chains over the last `window` symbols."""
+    spans = records.segments()
+    actions = schedule_actions(records, stages, first_done=1)
+    result = model_segment(records, spans[-1], cfg, taps, actions=actions)
+    beats = [beat_segments(b)[-1] for b in records.beats]
+    compare(result, beats, f"{label} beats", require=stages[-1][0])
+    nsym = result["carrier"]["z_re"].shape[1]
+    start, stop = nsym - window, nsym
+    flt = float_chain(records, spans[-1], cfg, taps, actions, result)
+    bit = window_mer(result["carrier"], start, stop)
+    ref = float_mer(flt, start, stop)
+    print(f"[top]   {label}: MER over symbols {start} to {stop}: "
+          + ", ".join(f"{b:.2f} dB (float chain {f:.2f} dB)" for b, f in zip(bit, ref)), flush=True)
+    return result, bit, ref, (start, stop)
+
+
+ECHO_STAGES = [(500, "whiten", (1, 12)), (1500, "cma", (1, 14)), (6000, "cma", (1, 16)), (16000, "cma", (1, 17)),
+               (24000, "sag", (1, 14)), (32000, "dd", (1, 14)), (44000, "dd", (1, 16))]
+
+
+@pytest.mark.slow
+def test_echo_256qam_converges():
+    build = Build("large")
+    baud = 110e6
+    nsym = 60000
+    sim = independent(TopRun("adapt_echo_256qam", build, baud, order=3, esn0=30.0, cfo=0.002 * baud))
+    echo_channel(sim, run_dir(sim), [(3, -6.0, 40.0)], baud)
+    band_limit(sim)
+    cfg = tracking_cfg(build, baud, 3, freq_init=-33000 & 0xFFFFFF)
+    taps = spike_taps(build)
+    sim.preamble(cfg, taps)
+    stages = [(count, stage(build, mode, **{f"step_{mode}": step})) for count, mode, step in ECHO_STAGES]
+    mode_schedule(sim, build, stages)
+    sim.wait_symbols(nsym - stages[-1][0])
+    sim.finish()
+    sim.max_cycles = int(nsym * SAMPLE_RATE / baud) + 2_000_000
+    records = sim.run()
+    result, bit, ref, (start, stop) = steady_state(records, cfg, taps, stages, 10000, "two-ray, 256-QAM")
+
+    # The eye is open when fewer than 1% of the decisions differ from the transmitted symbols
+    for pol in range(build.npol):
+        rate = symbol_error_rate(records, result["carrier"], pol, 3, start, stop)
+        print(f"[top]   output {pol}: symbol error rate {rate:.2e}", flush=True)
+        assert rate < 0.01, f"output {pol}: the eye is not open"
+    for b, f in zip(bit, ref):
+        assert abs(b - f) <= 0.3, "DD MER more than 0.3 dB from the floating-point model"
+    check_invariants(records)
+
+
+ACCURACY_STAGES = [(300, "cma", (1, 14)), (5000, "cma", (1, 16)), (12000, "dd", (1, 14)), (24000, "dd", (1, 16)),
+                   (36000, "dd", (1, 18))]
+
+
+@pytest.mark.slow
+def test_accuracy_4096qam():
+    build = Build("large")
+    baud = 110e6
+    nsym = 50000
+    sim = independent(TopRun("adapt_accuracy", build, baud, order=5, esn0=42.0))
+    band_limit(sim)
+    cfg = tracking_cfg(build, baud, 5)
+    taps = spike_taps(build)
+    sim.preamble(cfg, taps)
+    stages = [(count, stage(build, mode, **{f"step_{mode}": step})) for count, mode, step in ACCURACY_STAGES]
+    mode_schedule(sim, build, stages)
+    sim.wait_symbols(nsym - stages[-1][0])
+    sim.finish()
+    sim.max_cycles = int(nsym * SAMPLE_RATE / baud) + 2_000_000
+    records = sim.run()
+    _, bit, ref, _ = steady_state(records, cfg, taps, stages, 10000, "accuracy, 4096-QAM")
+    for b, f in zip(bit, ref):
+        assert b >= 39.0, "MER below the 39 dB accuracy target"
+        assert abs(b - f) <= 0.3, "MER more than 0.3 dB from the floating-point model"
     check_invariants(records)
