@@ -6,7 +6,7 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 TOP := hd_top
 
-.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth clean
+.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth clean accuracy
 
 all: check
 
@@ -32,6 +32,9 @@ test:
 
 test-slow:
 	$(PYTHON) -m pytest -v -n $(JOBS) -m slow dv/tests
+
+accuracy:
+	$(PYTHON) -m pytest -v -s -m slow dv/tests/test_adapt_top.py -k accuracy
 
 elab:
 	@mkdir -p $(BUILD_DIR)/elab

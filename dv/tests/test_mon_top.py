@@ -182,3 +182,67 @@ def test_snapshot_during_cma(baud):
     differs = any(not np.array_equal(a, b) for a, b in zip(result["tdata"], result_held["tdata"]))
     assert differs, "the hold did not change the beats, so the check cannot tell a held run from a free one"
     check_invariants(records)
+
+
+# Idle entry and exit with a beat on offer
+
+IDLE_BIT = 1 << 3
+
+
+def test_idle_with_offered_beat():
+    build = Build("large")
+    baud = 110e6
+    sim = independent(TopRun("idle_offered", build, baud, order=0, esn0=30.0))
+    cfg = run_cfg(build, baud, order=0)
+    taps = centre_taps(build)
+    sim.preamble(cfg, taps)
+    sim.wait_symbols(400)
+    patterns = {"ready high": (1000, 0, 1, 1), "ready low": None, "ready random": (400, 0, 1, 1)}
+    for kind, pattern in patterns.items():
+        # Offer a beat, then enter idle in the same cycles
+        for pol in range(build.npol):
+            if pattern is None:
+                sim.add("HOLD", pol, 1)
+            else:
+                sim.add("HOLD", pol, 0)
+                sim.add("READY", pol, *pattern)
+        sim.wait_symbols(200)
+        sim.mark(f"idle with {kind}")
+        sim.add("SNAPBEAT")
+        sim.w(CTRL, IDLE_BIT)
+        sim.add("WAIT", 1500)
+
+        # Release a held sink inside idle mode, then leave idle
+        for pol in range(build.npol):
+            sim.add("HOLD", pol, 0)
+            sim.add("READY", pol, 1000, 0, 1, 1)
+        sim.add("WAIT", 1500)
+        sim.w(CTRL, 0)
+        sim.wait_symbols(400)
+    sim.finish()
+    records = sim.run()
+    offers = [text.split()[1:] for _, text in records.event_values("OFFER")]
+    entry = [cycle for cycle, _ in records.event_values("MARK idle with")]
+    assert len(entry) == len(patterns)
+
+    for pol in range(build.npol):
+        beats = beat_segments(records.beats[pol])[-1]
+        counts = [user & 0xFFFFFFFF for _, _, user in beats]
+        assert counts == list(range(counts[0], counts[0] + len(counts))), f"pol {pol}: a beat was lost or repeated"
+        assert not any(user >> 36 & 1 for _, _, user in beats), f"pol {pol}: gap flag across idle mode"
+
+        # Every beat on offer at an idle entry reaches the sink once and unchanged
+        offered = [words for words in offers if int(words[0]) == pol and words[1] == "1"]
+        assert offered, f"pol {pol}: no beat was on offer at any idle entry"
+        for _, _, tdata, tuser in offered:
+            seen = [b for b in beats if b[2] == int(tuser, 16)]
+            assert len(seen) == 1 and seen[0][1] == int(tdata, 16), f"pol {pol}: offered beat {tuser} changed"
+        print(f"[top]   pol {pol}: {len(beats)} beats in order, {len(offered)} offered beats kept", flush=True)
+
+    # Symbols that left the equalizer before the first idle request are bit-exact
+    spans = records.segments()
+    result = model_segment(records, spans[-1], cfg, taps)
+    first_idle = min(int(words[3], 16) & 0xFFFFFFFF for words in offers)
+    before = [[b for b in beat_segments(p)[-1] if (b[2] & 0xFFFFFFFF) < first_idle] for p in records.beats]
+    compare(result, before, "beats before idle mode", require=400)
+    check_invariants(records)
