@@ -1044,6 +1044,14 @@ def test_update_freeze_trim_and_whitening_rules():
                 assert new[0][q][center] == acc[0][q][center] and new[1][q][center] == acc[1][q][center]
             assert np.array_equal(new[0][q][even], with_leak[0][q][even])
 
+    # A trim of the reference bank zeroes the bank but keeps the reference in whitening
+    trim = np.zeros((4, 16), bool)
+    trim[0, 8] = trim[3, 8] = True
+    new, _ = adapt.update_taps(acc, eps, reg, leak_shift=0, freeze=0, trim=trim, whiten=True, center=33, build=spec)
+    for q in (0, 3):
+        assert new[0][q][33] == acc[0][q][33] and new[1][q][33] == acc[1][q][33]
+        assert not new[0][q][[32, 34, 35]].any() and not new[1][q][[32, 34, 35]].any()
+
 
 def test_bank_energy_units():
     taps = (np.zeros((4, 64), np.int64), np.zeros((4, 64), np.int64))

@@ -179,9 +179,9 @@ def _path_masks(spec, freeze, trim, whiten, center):
         if spec.npath > 1:
             keep[PATH_VV, center] = True
     if trim is not None:
+        # The whitening reference stays fixed even in a trimmed bank
         banks = np.repeat(np.asarray(trim, bool).reshape(spec.npath, spec.nbank), FOLD, axis=1)
-        zero |= banks
-        keep &= ~banks
+        zero |= banks & ~keep
     frozen = np.array([(int(freeze) >> q) & 1 == 1 for q in range(spec.npath)])
     keep[frozen] = True
     zero[frozen] = False
