@@ -6,7 +6,7 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 TOP := hd_top
 
-.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth clean accuracy
+.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth accuracy test-accuracy clean
 
 all: check
 
@@ -33,7 +33,7 @@ test:
 test-slow:
 	$(PYTHON) -m pytest -v -n $(JOBS) -m slow dv/tests
 
-accuracy:
+test-accuracy:
 	$(PYTHON) -m pytest -v -s -m slow dv/tests/test_adapt_top.py -k accuracy
 
 elab:
@@ -59,6 +59,9 @@ formal:
 
 synth:
 	$(MAKE) -C syn synth UNIT=$(UNIT)
+
+accuracy:
+	$(PYTHON) scripts/accuracy.py
 
 clean:
 	rm -rf $(BUILD_DIR)
