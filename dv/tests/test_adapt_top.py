@@ -329,7 +329,7 @@ def test_small_cma_then_dd():
 def tracking_cfg(build, baud, order, freq_init=0):
     """Loops for dense constellations: slow DC and power tracking, a narrow carrier loop."""
     cfg = run_cfg(build, baud, order=order, freq_init=freq_init)
-    cfg["front"].update({"dc_shift": 15, "agc_win": 10})
+    cfg["front"].update({"dc_shift": 12, "agc_win": 8, "agc_step": 10})
     cfg["carrier"].update({"kp": (1, 2), "ki": (3, 12)})
     cfg["adapt"] = adapt_fields(build)
     return cfg
