@@ -1293,10 +1293,17 @@ def test_acq_pass_through_and_host_restart():
     actions = [("commit", 1000, {"adapt": {"mode": acq.EQ_DD}, "carrier": {"fd_en": 0}}), ("restart", 1500)]
     result = acq.run(y, y, np.zeros_like(y), unit_taps(), cfg, actions=actions)
     assert np.all(result["state"] == acq.IDLE) and not result["lock"].any()
-    assert np.all(result["eq_mode"][1:1000] == acq.EQ_CMA) and np.all(result["eq_mode"][1000:] == acq.EQ_DD)
-    assert np.all(result["fd_mode"][1:1000]) and not result["fd_mode"][1000:].any()
+    assert np.all(result["eq_mode"][:1000] == acq.EQ_CMA) and np.all(result["eq_mode"][1000:] == acq.EQ_DD)
+    assert np.all(result["fd_mode"][:1000]) and not result["fd_mode"][1000:].any()
+
     assert list(np.flatnonzero(result["restart"])) == [1500]
     assert result["restart_center"][1500] == 30 and result["restart_init"][1500] == acq.INIT_AUTO
+
+    # The sequencer takes over with the first step that sees SEQ_EN = 1
+    cfg["acq"]["seq_en"] = 1
+    result = acq.run(y, y, np.zeros_like(y), unit_taps(), cfg)
+    assert result["eq_mode"][0] == acq.EQ_CMA and result["fd_mode"][0]
+    assert result["state"][1] == acq.SETTLE and result["eq_mode"][1] == acq.EQ_HOLD and result["fd_mode"][1]
 
 
 @pytest.mark.parametrize("seed", range(6))

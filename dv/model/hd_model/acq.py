@@ -217,7 +217,9 @@ class Sequencer:
         self.lock = [False] * self.spec.npol
         self.good = [0] * self.spec.npol
         self.bad = [0] * self.spec.npol
-        self.pass_through = False
+
+        # Pass the host setting through until a step sees SEQ_EN = 1
+        self.pass_through = True
 
         # Metric streams
         self.sums = [{name: 0 for name in ("P", "K", "D", "E", "Cr", "Ci")} for _ in range(self.spec.npol)]
