@@ -28,6 +28,7 @@ module hd_chan_bfm #(
   real amplitude = 1500.0;
   real xpol_re = 0.0;
   real xpol_im = 0.0;
+  real xpol_gain[NPOL];
   int tone_count = 0;
   real tone_freq[MAX_TONES];
   real tone_amp[MAX_TONES];
@@ -72,6 +73,12 @@ module hd_chan_bfm #(
     void'($value$plusargs("amplitude=%f", amplitude));
     void'($value$plusargs("xpol_re=%f", xpol_re));
     void'($value$plusargs("xpol_im=%f", xpol_im));
+    xpol_gain[0] = 1.0;
+    if (NPOL > 1) begin
+      xpol_gain[1] = 1.0;
+      void'($value$plusargs("xpol_into_h=%f", xpol_gain[0]));
+      void'($value$plusargs("xpol_into_v=%f", xpol_gain[1]));
+    end
     void'($value$plusargs("valid_permille=%d", valid_permille));
     for (int i = 0; i < MAX_TAPS; i++) begin
       tap_re[i] = 0.0;
@@ -239,9 +246,10 @@ module hd_chan_bfm #(
       for (int p = 0; p < NPOL; p++) begin
         mixed_re[p] = i_re[p];
         mixed_im[p] = i_im[p];
+        // Scale the coupling into each polarization on its own for unequal leakage
         if (NPOL > 1) begin
-          mixed_re[p] += xpol_re * i_re[1-p] - xpol_im * i_im[1-p];
-          mixed_im[p] += xpol_re * i_im[1-p] + xpol_im * i_re[1-p];
+          mixed_re[p] += xpol_gain[p] * (xpol_re * i_re[1-p] - xpol_im * i_im[1-p]);
+          mixed_im[p] += xpol_gain[p] * (xpol_re * i_im[1-p] + xpol_im * i_re[1-p]);
         end
       end
 

@@ -1,42 +1,191 @@
 """Top-level acquisition and misconvergence scenarios"""
 
+import inspect
 import sys
+import time
 from pathlib import Path
 
 import numpy as np
+import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import test_top as top  # noqa: E402
-from hd_model import judge, qam  # noqa: E402
+from hd_model import acq, chain, channel, judge, qam  # noqa: E402
 
 SAMPLE_RATE = 480e6
+BAUD = 110e6
+
+# Registers of the sequencer
+ACQ_CTRL = 0x200
+ACQ_LIMITS = {"t_settle": 0x204, "t_whiten": 0x208, "t_cma": 0x20C, "t_sag": 0x210, "t_dd": 0x214,
+              "t_holdoff": 0x218, "mse_lock": 0x21C, "mse_loss": 0x220, "disp_open": 0x224, "kurt_frac": 0x228,
+              "line_frac": 0x22C, "det_frac": 0x230}
+ACQ_CENTER0, ACQ_CENTER1, ACQ_STATUS = 0x234, 0x238, 0x240
+EQ_CTRL = 0x100
+CTRL_START = 1
+STATUS_LOCK = 0x300
+IRQ_ACQ_FAIL = 1 << 6
+
+# Sequencer settings of the scenarios: whitening off, windows of 1,024 symbols
+SCENARIO_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 10, "lock_windows": 3,
+                "loss_windows": 3, "t_settle": 1000, "t_whiten": 1, "t_cma": 20000, "t_sag": 10000, "t_dd": 10000,
+                "t_holdoff": 1000}
+
+# Decision error rate above which a lock counts as false, per order at Es/N0 30 dB
+JUDGE_RATE = {0: 0.01, 1: 0.01, 2: 0.05, 3: 0.2}
+IID_LOCK_LIMIT = 200_000
 
 
 def report(text):
     print(f"[acq] {text}", flush=True)
 
 
-def periodic(values, period):
-    return bool(np.array_equal(values[period:], values[:-period]))
+def acq_fields(**changes):
+    fields = dict(acq.DEFAULT_ACQ)
+    fields["center_list"] = list(acq.DEFAULT_CENTERS["large"])
+    fields.update(SCENARIO_ACQ)
+    fields.update(changes)
+    return fields
 
 
-def label_bits(record, order):
-    """Label bits b0 (I MSB) onwards of every recorded symbol, shape (n, 2m)."""
-    return qam.indices_to_bits(record["i"], record["q"], order)
+def acq_writes(fields):
+    control = (fields["seq_en"] | fields["auto_retry"] << 1 | fields["max_restarts"] << 4 | fields["metric_win"] << 8
+               | fields["lock_windows"] << 12 | fields["loss_windows"] << 16)
+    writes = [(ACQ_CTRL, control)]
+    writes += [(offset, fields[name]) for name, offset in ACQ_LIMITS.items()]
+    centers = fields["center_list"]
+    writes.append((ACQ_CENTER0, sum(centers[k] << (8 * k) for k in range(4))))
+    writes.append((ACQ_CENTER1, sum(centers[4 + k] << (8 * k) for k in range(4))))
+    return writes
+
+
+class Scenario:
+    """One acquisition run: the sequencer is started before the software reset that starts the stream."""
+
+    def __init__(self, name, order=1, esn0=30.0, baud=BAUD, seed=1, **fields):
+        self.build = top.Build("large")
+        self.order = order
+        self.baud = baud
+        self.sim = top.TopRun(name, self.build, baud, order=order, esn0=esn0, seed=seed)
+        self.sim.max_cycles = 60_000_000
+        self.cfg = top.run_cfg(self.build, baud, order=order)
+        self.cfg["acq"] = acq_fields(**fields)
+        self.taps = top.centre_taps(self.build)
+
+    def start(self):
+        sim = self.sim
+        sim.mark("configure")
+        sim.program(self.cfg)
+        for addr, value in acq_writes(self.cfg["acq"]):
+            sim.w(addr, value)
+        sim.load_taps(self.taps)
+        sim.commit_wait()
+        sim.w(top.CTRL, CTRL_START)
+        sim.add("WAIT", int(2 * (self.build.ntaps + 24) * SAMPLE_RATE / self.baud) + 400)
+        sim.mark("start")
+        sim.add("MUTE", 0)
+        sim.add("SRST")
+        sim.add("DPWAIT")
+
+    def symbols(self, count, every=2000):
+        """Wait, reading the sequencer status every few thousand symbols."""
+        for _ in range(max(count // every, 1)):
+            self.sim.wait_symbols(every)
+            self.sim.d(ACQ_STATUS)
+
+    def wait_lock(self, limit):
+        """Wait until both lock flags are set, for at least limit symbols before the run fails.
+
+        The testbench gives up a poll after 200,000 reads of at least four cycles each, so the wait
+        before the poll makes up the rest of limit at this symbol rate.
+        """
+        poll_symbols = int(200_000 * 4 * self.baud / SAMPLE_RATE)
+        if limit > poll_symbols:
+            self.sim.wait_symbols(limit - poll_symbols)
+        self.sim.add("POLL", f"{top.STATUS:03x}", f"{STATUS_LOCK:08x}", f"{STATUS_LOCK:08x}")
+        self.sim.d(ACQ_STATUS)
+
+    def run(self):
+        self.sim.finish()
+        self.sim.d(top.IRQ_STATUS)
+        start = time.time()
+        records = self.sim.run()
+        report(f"{self.sim.name}: simulated in {time.time() - start:.0f} s")
+        for cycle, text in status_trace(records):
+            report(f"  cycle {cycle}: {text}")
+        return records
+
+
+def status_trace(records):
+    trace = []
+    for cycle, value in [(int(row[0]), int(row[2], 16)) for row in records.apb if int(row[1], 16) == ACQ_STATUS]:
+        trace.append((cycle, f"{acq.STATE_NAMES[value & 15]}, {value >> 8 & 15} restarts, lock {value >> 16 & 3:02b}"))
+    return trace
+
+
+def sent_symbols(records):
+    return [judge.read_tx(records.dir / f"tx_{name}.txt") for name in "hv"]
+
+
+def lock_counts(beats):
+    """Count of the first beat with the lock flag, or None."""
+    for _, _, user in beats:
+        if user >> 35 & 1:
+            return user & 0xFFFFFFFF
+    return None
+
+
+def judge_locks(records, order, from_count=0):
+    """Verdict of every locked stretch per polarization, beats from from_count on."""
+    sent = sent_symbols(records)
+    verdicts = []
+    for pol in range(2):
+        beats = [beat for beat in top.beat_segments(records.beats[pol])[-1] if (beat[2] & 0xFFFFFFFF) >= from_count]
+        verdict = judge.lock_verdict(sent[pol], beats, rate=JUDGE_RATE[order])
+        report(f"  pol {pol}: first lock {verdict['first_lock']}, {verdict['windows']} locked windows, "
+               f"{verdict['false_windows']} above rate {JUDGE_RATE[order]}, worst {verdict['worst_rate']:.3f}")
+        verdicts.append(verdict)
+    return verdicts
+
+
+def model_beats(scenario, records, symbols):
+    """Bit-true chain with the sequencer on the recorded input, first symbols only."""
+    if "sequencer" not in inspect.signature(chain.run).parameters:
+        raise AssertionError("chain.run has no sequencer input, so the scenario cannot be checked bit for bit")
+    start, end = records.segments()[-1]
+    end = min(end, start + int((symbols + 200) * SAMPLE_RATE / scenario.baud))
+    return chain.run(records.re[:, start:end], records.im[:, start:end], records.valid[:, start:end].astype(bool),
+                     scenario.cfg, scenario.taps, build="large", sequencer=True)
+
+
+def check_exact(scenario, records, symbols=12000):
+    result = model_beats(scenario, records, symbols)
+    beats = [[beat for beat in top.beat_segments(b)[-1] if (beat[2] & 0xFFFFFFFF) < symbols] for b in records.beats]
+    top.compare(result, beats, "beats with the sequencer", require=symbols // 2)
+    return result
+
+
+def switch_count(records, baud, tx_index):
+    """Beat count near which the transmitter symbol tx_index arrives, the transmitter starting at cycle 0."""
+    start_cycle = records.cycle[records.segments()[-1][0]]
+    return tx_index - int(start_cycle * baud / SAMPLE_RATE)
 
 
 # Stimulus of the scenarios
 
+def periodic(values, period):
+    return bool(np.array_equal(values[period:], values[:-period]))
+
+
 def test_scenario_stimulus():
     build = top.Build("large")
-    baud = 110e6
     order = 1
     iid_from = 4500
-    sim = top.TopRun("scenario_stimulus", build, baud, order=order, esn0=60.0)
+    sim = top.TopRun("scenario_stimulus", build, BAUD, order=order, esn0=60.0)
     sim.plusargs.update({"pn_period": 63, "iid_from": iid_from, "trib_missing_h": "1", "trib_idle_v": "6",
                          "trib_period": 15, "fade": "2500:500:20"})
-    cfg = top.run_cfg(build, baud, order=order)
+    cfg = top.run_cfg(build, BAUD, order=order)
     sim.preamble(cfg, top.centre_taps(build))
     sim.wait_symbols(6000)
     sim.finish()
@@ -44,9 +193,8 @@ def test_scenario_stimulus():
     top.check_invariants(records)
 
     # Check the tributaries and the switch to independent data
-    sent = [judge.read_tx(records.dir / f"tx_{name}.txt") for name in "hv"]
-    for pol, record in enumerate(sent):
-        bits = label_bits(record, order)
+    for pol, record in enumerate(sent_symbols(records)):
+        bits = qam.indices_to_bits(record["i"], record["q"], order)
         before = record["index"] < iid_from
         after = ~before
         report(f"pol {pol}: {before.sum()} symbols before the switch, {after.sum()} after")
@@ -62,9 +210,161 @@ def test_scenario_stimulus():
 
     # Check the fade depth on the input samples, in symbol time from the first sample
     power = np.abs(records.re[0].astype(float) + 1j * records.im[0]) ** 2
-    symbol = np.arange(power.size) * baud / SAMPLE_RATE
+    symbol = np.arange(power.size) * BAUD / SAMPLE_RATE
     faded = power[(symbol > 2550) & (symbol < 2950)].mean()
     normal = power[(symbol > 3100) & (symbol < 4000)].mean()
     depth = 10 * np.log10(normal / faded)
     report(f"fade depth {depth:.1f} dB")
     assert 19.0 < depth < 21.0
+
+
+# Acquisition on independent data
+
+ACQ_RTL_CASE = ("hd_acq evaluates windows that do not lie inside the state and fails a_det_window_ready "
+                "(case vacq-3); the chain model takes no sequencer yet")
+
+
+@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
+@pytest.mark.parametrize("baud", [BAUD, 60e6], ids=["110M", "60M_integer_ratio"])
+def test_acq_iid_lock(baud):
+    scenario = Scenario(f"acq_iid_{int(baud / 1e6)}M", order=1, baud=baud)
+    scenario.start()
+    scenario.symbols(16000)
+    records = scenario.run()
+    top.check_invariants(records)
+    verdicts = judge_locks(records, 1)
+    assert all(v["first_lock"] is not None and v["first_lock"] < 16000 for v in verdicts)
+    assert all(v["false_windows"] == 0 for v in verdicts)
+    check_exact(scenario, records, 12000)
+
+
+# Misconvergence cases: periodic or thin data until it turns independent
+
+MISCONVERGENCE = {
+    "pn63": {"pn_period": 63},
+    "pn255": {"pn_period": 255},
+    "pn256": {"pn_period": 256},
+    "idle_tributaries": {"trib_idle_h": "c", "trib_idle_v": "c", "trib_period": 15},
+    "missing_tributaries": {"trib_missing_h": "9", "trib_missing_v": "9"},
+}
+
+
+@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
+@pytest.mark.parametrize("case", list(MISCONVERGENCE))
+def test_acq_misconvergence_then_iid(case):
+    scenario = Scenario(f"acq_{case}", order=1)
+    iid_from = 30000
+    scenario.sim.plusargs.update(MISCONVERGENCE[case])
+    scenario.sim.plusargs["iid_from"] = iid_from
+    scenario.start()
+    scenario.symbols(iid_from)
+    scenario.wait_lock(IID_LOCK_LIMIT)
+    scenario.symbols(4000)
+    records = scenario.run()
+    top.check_invariants(records)
+
+    # No lock on a misconverged equalizer, then a correct lock after the data turns independent
+    verdicts = judge_locks(records, 1)
+    switch = switch_count(records, BAUD, iid_from)
+    report(f"{case}: data independent from count {switch}")
+    assert all(v["false_windows"] == 0 for v in verdicts), "lock declared on a misconverged equalizer"
+    for v in verdicts:
+        assert v["first_lock"] is not None and v["first_lock"] < switch + IID_LOCK_LIMIT
+    check_exact(scenario, records, 12000)
+
+
+@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
+def test_acq_cw_tone():
+    scenario = Scenario("acq_tone", order=1, t_whiten=8000)
+    scenario.sim.plusargs["amplitude"] = 700.0
+    scenario.sim.plusargs["tone"] = f"{0.21 * BAUD:.0f}:{channel.tone_amplitude(10.0):.4f}"
+    scenario.start()
+    scenario.wait_lock(IID_LOCK_LIMIT)
+    scenario.symbols(4000)
+    records = scenario.run()
+    top.check_invariants(records)
+    verdicts = judge_locks(records, 1)
+    assert all(v["false_windows"] == 0 for v in verdicts)
+    assert all(v["first_lock"] is not None for v in verdicts)
+
+
+# Both butterfly outputs on one polarization
+
+@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
+@pytest.mark.parametrize("source", ["h", "v"])
+def test_acq_both_outputs_on_one_polarization(source):
+    # Let the chosen polarization leak strongly into the other receiver port, so CMA from a centre
+    # spike pulls the other output onto it
+    scenario = Scenario(f"acq_butterfly_{source}", order=1)
+    scenario.sim.plusargs.update({"xpol_re": 1.4, "xpol_into_h": 0.0 if source == "h" else 1.0,
+                                  "xpol_into_v": 1.0 if source == "h" else 0.0})
+    scenario.start()
+    scenario.symbols(30000)
+    records = scenario.run()
+    top.check_invariants(records)
+    restarts = [int(text.split(", ")[1].split()[0]) for _, text in status_trace(records)]
+    verdicts = judge_locks(records, 1)
+    assert max(restarts) >= 1, "no restart seen"
+    assert all(v["false_windows"] == 0 for v in verdicts), "an output locked on the wrong polarization"
+    assert all(v["first_lock"] is not None for v in verdicts)
+
+
+# Echo beyond the equalizer span
+
+@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
+def test_acq_echo_beyond_span():
+    scenario = Scenario("acq_echo_40", order=1, max_restarts=2)
+    path = top.simrun.BUILD / "tb_top_large" / "acq_echo_40"
+    path.mkdir(parents=True, exist_ok=True)
+    channel.write_channel(path / "channel.txt", channel.echo_channel([(0.0, 1.0), (40.0, 0.5)], BAUD))
+    scenario.sim.plusargs["channel"] = path / "channel.txt"
+    scenario.start()
+    scenario.symbols(60000)
+    records = scenario.run()
+    top.check_invariants(records)
+
+    # Any lock declared must be a correct one, and a failed attempt must raise ACQ_FAIL
+    verdicts = judge_locks(records, 1)
+    assert all(v["false_windows"] == 0 for v in verdicts), "false lock behind an echo beyond the span"
+    irq = records.reads(top.IRQ_STATUS)[-1]
+    if not all(v["locked"] for v in verdicts):
+        assert irq & IRQ_ACQ_FAIL, "no lock and no ACQ_FAIL"
+
+
+# Loss of lock in a deep fade, restart bound and hold-off
+
+@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
+def test_acq_deep_fade_loss_and_reacquisition():
+    scenario = Scenario("acq_fade", order=1, esn0=30.0)
+    scenario.sim.plusargs["fade"] = "22000:12000:25"
+    scenario.start()
+    scenario.symbols(50000)
+    records = scenario.run()
+    top.check_invariants(records)
+    lock = np.array([user >> 35 & 1 for _, _, user in top.beat_segments(records.beats[0])[-1]])
+    first = int(np.flatnonzero(lock)[0])
+    lost = int(np.flatnonzero(lock[first:] == 0)[0]) + first
+    again = np.flatnonzero(lock[lost:])
+    report(f"locked at {first}, lost at {lost}, locked again at {lost + again[0] if again.size else None}")
+    assert first < 20000 and lost < 35000 and again.size
+    verdicts = judge_locks(records, 1)
+    assert all(v["false_windows"] == 0 for v in verdicts)
+
+
+@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
+def test_acq_fail_holdoff_and_retry():
+    # Send no signal at first, so every attempt ends at the restart bound
+    scenario = Scenario("acq_fail", order=1, max_restarts=2, t_cma=3000, t_sag=3000, t_dd=3000, t_holdoff=2000)
+    scenario.sim.plusargs.update({"tx_mode_h": 2, "tx_mode_v": 2, "iid_from": 30000})
+    scenario.start()
+    scenario.symbols(26000, every=1000)
+    scenario.wait_lock(IID_LOCK_LIMIT)
+    records = scenario.run()
+    top.check_invariants(records)
+    states = [text.split(",")[0] for _, text in status_trace(records)]
+    assert "HOLDOFF" in states and states.index("HOLDOFF") < len(states) - 1
+    assert records.reads(top.IRQ_STATUS)[-1] & IRQ_ACQ_FAIL
+    verdicts = judge_locks(records, 1)
+    assert all(v["false_windows"] == 0 for v in verdicts)
+    bound = acq.verdict_bound(scenario.cfg["acq"])
+    report(f"verdict bound {bound} symbols")

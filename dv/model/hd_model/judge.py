@@ -36,11 +36,13 @@ def eye_limit_db(order, rate=DEFAULT_RATE):
     return 10.0 * math.log10(q * q * (points - 1) / 3.0)
 
 
-def received_response(times, echoes_symbols=((0.0, 1.0),), xpol=0.0, npol=2, rolloff=channel.ROLLOFF):
+def received_response(times, echoes_symbols=((0.0, 1.0),), xpol=0.0, npol=2, rolloff=channel.ROLLOFF,
+                      xpol_into=(1.0, 1.0)):
     """Noiseless response h[r, p, t] from a transmitted symbol of polarization p to receiver input r.
 
-    times are in symbols after the symbol instant. Gains and carrier phase common to every path
-    are left out, because the verdict uses ratios.
+    times are in symbols after the symbol instant. xpol is the cross-polar coupling and xpol_into
+    its scale per receiver input, as in the channel model. Gains and carrier phase common to every
+    path are left out, because the verdict uses ratios.
     """
     times = np.asarray(times, float)
     pulse = np.zeros(times.shape, complex)
@@ -49,12 +51,12 @@ def received_response(times, echoes_symbols=((0.0, 1.0),), xpol=0.0, npol=2, rol
     response = np.zeros((npol, npol) + times.shape, complex)
     for r in range(npol):
         for p in range(npol):
-            response[r, p] = pulse if r == p else xpol * pulse
+            response[r, p] = pulse if r == p else xpol * xpol_into[r] * pulse
     return response
 
 
 def combined_response(taps, phase, echoes_symbols=((0.0, 1.0),), xpol=0.0, build="large",
-                      rolloff=channel.ROLLOFF):
+                      rolloff=channel.ROLLOFF, xpol_into=(1.0, 1.0)):
     """Combined channel and equalizer response c[q, p, j] at one sampling phase.
 
     c[q, p, j] is the contribution of the symbol sent j symbols earlier on polarization p to
@@ -69,7 +71,7 @@ def combined_response(taps, phase, echoes_symbols=((0.0, 1.0),), xpol=0.0, build
     lags = np.arange(first, last + 1)
     k = np.arange(spec.ntaps)
     times = lags[:, None] - k[None, :] / 2.0 + phase
-    h = received_response(times, echoes_symbols, xpol, spec.npol, rolloff)
+    h = received_response(times, echoes_symbols, xpol, spec.npol, rolloff, xpol_into)
     c = np.zeros((spec.npol, spec.npol, lags.size), complex)
     for q in range(spec.npol):
         for r in range(spec.npol):
@@ -80,7 +82,7 @@ def combined_response(taps, phase, echoes_symbols=((0.0, 1.0),), xpol=0.0, build
 
 
 def eye_verdict(taps, order, echoes_symbols=((0.0, 1.0),), xpol=0.0, build="large", rate=DEFAULT_RATE,
-                rolloff=channel.ROLLOFF):
+                rolloff=channel.ROLLOFF, xpol_into=(1.0, 1.0)):
     """Eye of each output from a tap snapshot and the known channel.
 
     An output's eye is open when its largest cursor comes from its own polarization and the
@@ -94,7 +96,7 @@ def eye_verdict(taps, order, echoes_symbols=((0.0, 1.0),), xpol=0.0, build="larg
     best = [None] * spec.npol
     for step in range(PHASE_STEPS):
         phase = step / PHASE_STEPS
-        c, lags = combined_response(taps, phase, echoes_symbols, xpol, spec, rolloff)
+        c, lags = combined_response(taps, phase, echoes_symbols, xpol, spec, rolloff, xpol_into)
         power = np.abs(c) ** 2
         for q in range(spec.npol):
             source, index = np.unravel_index(int(np.argmax(power[q])), power[q].shape)
