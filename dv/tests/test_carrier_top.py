@@ -1,0 +1,167 @@
+"""Top-level carrier pull-in, hand-off and phase noise"""
+
+import inspect
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+import test_top as top  # noqa: E402
+from hd_model import carrier, chain, channel, qam  # noqa: E402
+from hd_model.params import LEVEL_A  # noqa: E402
+
+SAMPLE_RATE = 480e6
+CAR_FD, CAR_FREQ = 0x188, 0x190
+EQ_CTRL = 0x100
+EQ_CMA, EQ_DD = 2, 4
+
+# Detector and loop settings of the pull-in runs
+FD_SETTINGS = {"fd_span": 8, "fd_ring_tol": 128, "kf": (1, 2)}
+PULL_IN_GAINS = {"kp": (4, 1), "ki": (13, 9)}
+
+# Loop gains and the Wiener linewidth at which 4096-QAM keeps 39 dB at 42 dB Es/N0, 110 Mbaud
+PHASE_NOISE_GAINS = {"kp": (8, 1), "ki": (13, 8)}
+LINEWIDTH = 40.0
+MER_TARGET = 39.0
+
+FD_RTL_CASE = "the ring-based frequency detector is not in the RTL of branch carrier yet, and the chain model " \
+              "takes no sequencer input yet"
+
+
+def report(text):
+    print(f"[carrier] {text}", flush=True)
+
+
+def signed24(value):
+    value &= 0xFFFFFF
+    return value - (1 << 24) if value & 0x800000 else value
+
+
+def car_fd_word(fields):
+    mant, shift = fields["kf"]
+    return fields["fd_span"] | fields["fd_ring_tol"] << 8 | mant << 16 | shift << 20
+
+
+def mer_db(z, d):
+    return 10 * np.log10(np.mean(np.abs(d) ** 2) / np.mean(np.abs(z - d) ** 2))
+
+
+# Frequency pull-in with the equalizer in CMA, then hand-off to DD
+
+@pytest.mark.xfail(strict=True, reason=FD_RTL_CASE)
+@pytest.mark.parametrize("baud", [110e6, 6e6], ids=["110M", "6M"])
+@pytest.mark.parametrize("offset", [0.01, -0.01], ids=["plus1pct", "minus1pct"])
+def test_fd_pull_in_cma_then_dd(baud, offset):
+    build = top.Build("large")
+    order = 1
+    pull_symbols = 8000 if baud > 50e6 else 6000
+    dd_symbols = 3000
+    name = f"fd_pull_{int(baud / 1e6)}M_{'plus' if offset > 0 else 'minus'}"
+    sim = top.TopRun(name, build, baud, order=order, esn0=30.0, cfo=offset * baud)
+    sim.max_cycles = 40_000_000
+    cfg = top.run_cfg(build, baud, order=order)
+    cfg["adapt"]["mode"] = EQ_CMA
+    cfg["carrier"].update(PULL_IN_GAINS)
+    cfg["carrier"].update(FD_SETTINGS)
+    cfg["carrier"]["fd_en"] = 1
+    taps = top.centre_taps(build)
+
+    # Pull in with the frequency detector while CMA adapts, then commit DD with the DD detector
+    sim.mark("configure")
+    sim.program(cfg)
+    sim.w(EQ_CTRL, EQ_CMA | cfg["adapt"]["init_mode"] << 4 | cfg["adapt"]["center"] << 8)
+    sim.w(top.CAR_CTRL, 1 | 1 << 2)
+    sim.w(CAR_FD, car_fd_word(cfg["carrier"]))
+    sim.load_taps(taps)
+    sim.commit_wait()
+    sim.add("WAIT", int(2 * (build.ntaps + 24) * SAMPLE_RATE / baud) + 400)
+    sim.mark("start")
+    sim.add("MUTE", 0)
+    sim.add("SRST")
+    sim.add("DPWAIT")
+    sim.wait_symbols(pull_symbols)
+    for pol in range(2):
+        sim.d(CAR_FREQ + 4 * pol)
+    sim.w(EQ_CTRL, EQ_DD | cfg["adapt"]["init_mode"] << 4 | cfg["adapt"]["center"] << 8)
+    sim.w(top.CAR_CTRL, 1)
+    sim.commit_wait()
+    sim.wait_symbols(dd_symbols)
+    sim.finish()
+    records = sim.run()
+    top.check_invariants(records)
+
+    # Check the frequency at the hand-off against the offset
+    target = -offset * (1 << 24)
+    freqs = [signed24(value) for value in records.reads(CAR_FREQ)[:1] + records.reads(CAR_FREQ + 4)[:1]]
+    report(f"frequency words {freqs} against {target:.0f}")
+    assert all(abs(f / target - 1) < 0.05 for f in freqs)
+
+    # Compare with the model, committed hand-off included
+    if "sequencer" not in inspect.signature(chain.run).parameters:
+        raise AssertionError("chain.run has no sequencer input, so the detector selection cannot be modelled")
+    done = records.reads(top.COMMIT_DONE)[-1]
+    actions = [("commit", done, {"adapt": {"mode": EQ_DD}, "carrier": {"fd_en": 0}})]
+    span = records.segments()[-1]
+    result = chain.run(records.re[:, span[0]:span[1]], records.im[:, span[0]:span[1]],
+                       records.valid[:, span[0]:span[1]].astype(bool), cfg, taps, actions=actions, sequencer=True)
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    top.compare(result, beats, "pull-in beats", require=pull_symbols)
+    loop = result["carrier"]
+    for pol in range(2):
+        z = loop["z_re"][pol, -1000:] + 1j * loop["z_im"][pol, -1000:]
+        d = loop["d_re"][pol, -1000:] + 1j * loop["d_im"][pol, -1000:]
+        mer = mer_db(z, d)
+        report(f"pol {pol}: DD MER {mer:.1f} dB after the hand-off")
+        assert mer > 20.0
+
+
+# Phase noise
+
+def wiener_mer(linewidth, baud, gains, count=20000, seed=3, esn0=42.0, order=5):
+    """MER of the bit-true carrier loop on 4096-QAM symbols with Wiener phase noise and AWGN."""
+    rng = np.random.default_rng(seed)
+    levels = qam.num_levels(order)
+    index = rng.integers(0, levels, (2, count))
+    points = ((2 * index[0] - levels + 1) + 1j * (2 * index[1] - levels + 1)) * LEVEL_A[order]
+    steps = np.sqrt(2 * np.pi * linewidth / baud) * rng.standard_normal(count)
+    noise = 2048 * 10 ** (-esn0 / 20) / np.sqrt(2) * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    y = points * np.exp(1j * np.cumsum(steps)) + noise
+    cfg = {"carrier": dict(gains, loop_en=1), "slicer": {"order": order}}
+    result = carrier.run(np.rint(y.real)[None], np.rint(y.imag)[None], cfg)
+    z = result["z_re"][0, count // 3:] + 1j * result["z_im"][0, count // 3:]
+    d = result["d_re"][0, count // 3:] + 1j * result["d_im"][0, count // 3:]
+    return mer_db(z, d)
+
+
+def test_phase_noise_linewidth_in_model():
+    values = [wiener_mer(LINEWIDTH, 110e6, PHASE_NOISE_GAINS, seed=seed) for seed in range(4)]
+    wider = [wiener_mer(4 * LINEWIDTH, 110e6, PHASE_NOISE_GAINS, seed=seed) for seed in range(4)]
+    report(f"4096-QAM, 42 dB: MER {min(values):.1f} dB at {LINEWIDTH:g} Hz, {min(wider):.1f} dB at "
+           f"{4 * LINEWIDTH:g} Hz (110 Mbaud, worst of four seeds)")
+    assert min(values) >= MER_TARGET
+    assert min(wider) < MER_TARGET
+
+
+def test_phase_noise_top():
+    build = top.Build("large")
+    baud = 110e6
+    order = 5
+    sim = top.TopRun("phase_noise_4096", build, baud, order=order, esn0=42.0)
+    sim.plusargs["phase_noise"] = f"{channel.phase_noise_sigma(LINEWIDTH):.6e}"
+    cfg = top.run_cfg(build, baud, order=order)
+    cfg["carrier"].update(PHASE_NOISE_GAINS)
+    taps = top.centre_taps(build)
+    sim.preamble(cfg, taps)
+    sim.wait_symbols(6000)
+    sim.finish()
+    records = sim.run()
+    top.check_invariants(records)
+    span = records.segments()[-1]
+    result = top.model_segment(records, span, cfg, taps)
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    top.compare(result, beats, "phase noise beats", require=3000)
+    mer = top.mer_report(result, f"4096-QAM, {LINEWIDTH:g} Hz linewidth")
+    assert min(mer) >= MER_TARGET, f"MER {mer} below {MER_TARGET} dB at {LINEWIDTH:g} Hz"
