@@ -6,7 +6,7 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 TOP := hd_top
 
-.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth clean
+.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth clean target-acq target-robust
 
 all: check
 
@@ -46,6 +46,13 @@ elab:
 mutants:
 	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv M03 M13
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --equivalent M03 M13 --waive M20
+
+# Target runs on the bit-true model, 40 seeds each
+target-acq:
+	$(PYTHON) scripts/acq_target.py acq
+
+target-robust:
+	$(PYTHON) scripts/acq_target.py robust
 
 formal:
 	@mkdir -p $(BUILD_DIR)/formal

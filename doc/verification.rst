@@ -162,6 +162,150 @@ Tests
 CI runs ``make test``, which leaves out the tests marked slow, and ``make test-slow`` runs them. You
 can run one file with ``pytest -s dv/tests/test_top.py`` to see the progress of every run.
 
+Acquisition
+-----------
+
+The acquisition tests (``dv/tests/test_acq_top.py``) run the sequencer at the top level on the
+channels where blind equalization is known to fail, and the carrier tests
+(``dv/tests/test_carrier_top.py``) check the frequency detector and the hand-off to the DD detector.
+Each scenario writes ``CTRL.START`` before the software reset that starts the stream, so
+``STATUS.RUNNING`` is already 1 in the first step after the datapath reset and the model can run
+the sequencer from symbol 0. The host reads ``ACQ_STATUS`` every 2,000 symbols, and the test prints
+the trace.
+
+Unless a test says otherwise, the scenarios use 16-QAM at 110 Mbaud and an Es/N0 of 30 dB with these
+sequencer settings:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Field
+     - Value
+   * - ``SEQ_EN``, ``AUTO_RETRY``
+     - 1, 1
+   * - ``MAX_RESTARTS``, ``METRIC_WIN``, ``LOCK_WINDOWS``, ``LOSS_WINDOWS``
+     - 8, 10, 3, 3
+   * - ``ACQ_T_SETTLE``, ``ACQ_T_WHITEN``, ``ACQ_T_CMA``, ``ACQ_T_SAG``, ``ACQ_T_DD``, ``ACQ_T_HOLDOFF``
+     - 1,000, 1, 20,000, 10,000, 10,000, 1,000 symbols
+   * - Other ``ACQ_*`` registers
+     - Reset values
+
+Whitening is skipped (``ACQ_T_WHITEN`` = 1) except in the tone case, because on a channel without a
+narrowband interferer the half-symbol-spaced prediction lowers the output power and brings the
+butterfly close to singular before CMA starts.
+
+Misconverged lock
+~~~~~~~~~~~~~~~~~
+
+A lock is false when it is declared on a misconverged equalizer. ``hd_model.judge`` decides this in
+two ways:
+
+* From a tap snapshot and the known channel. The combined response of the channel (transmit pulse,
+  echoes and cross-polar coupling) and the taps is formed at symbol spacing for 32 sampling phases
+  over a symbol, and the most open one is kept, so a closed verdict never depends on the timing
+  estimate. The eye of an output is open when its largest cursor comes from its own polarization and
+  the power of all other cursors, crosstalk included, is below it by at least the ratio at which the
+  symbol error rate of the order, with the interference taken as Gaussian, equals the judge rate.
+* From the beats. The LLR signs of every beat with the lock flag set give the decisions. They are
+  aligned with the transmitted symbols of their own polarization by cross-correlation, which also
+  resolves the quarter-turn ambiguity, and compared in windows of 2,048 beats. A window whose
+  decision error rate is above the judge rate counts as a false lock.
+
+The judge rate is 0.01 for QPSK and 16-QAM, 0.05 for 64-QAM and 0.2 for 256-QAM. The higher rates
+leave room for the decision errors of a correct lock at 30 dB, where the equalizer output reaches
+about 23 dB, and stay far below the rate of a misconverged equalizer, which is above one half.
+
+The transmitter model writes every symbol it sends (``tx_h.txt``, ``tx_v.txt``), so both checks
+need no knowledge of the RTL.
+
+Scenarios
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Test
+     - Stimulus
+     - Pass rule
+   * - ``test_scenario_stimulus``
+     - PN reset period 63, a missing tributary on H, two idle tributaries of period 15 on V, a switch
+       to independent data, and a 20 dB fade of 500 symbols
+     - The recorded symbols show each feature and the input power drops by 20 +- 1 dB in the fade
+   * - ``test_acq_iid_lock``
+     - Independent data, flat channel, at 110 Mbaud and at 60 Mbaud (exactly eight samples per
+       symbol, an integer resampling ratio)
+     - Both polarizations lock within 16,000 symbols, no false lock, beats bit-exact with the model
+       for the first 12,000 symbols
+   * - ``test_acq_misconvergence_then_iid``
+     - PN reset randomizer of period 63, 255 or 256 symbols, idle tributaries (Q bits from a
+       randomizer of period 15) or missing tributaries (two label bits fixed at 0), then independent
+       data from transmitter symbol 30,000
+     - No false lock, both polarizations lock within 200,000 symbols after the data turns
+       independent, beats bit-exact for the first 12,000 symbols
+   * - ``test_acq_cw_tone``
+     - Independent data with a CW tone 10 dB above the signal at 0.21 times the symbol rate,
+       whitening for 8,000 symbols
+     - No false lock, both polarizations lock within 200,000 symbols
+   * - ``test_acq_both_outputs_on_one_polarization``
+     - One polarization leaks into the other port with a gain of 1.4 and the reverse path is
+       zero, once for H and once for V, so CMA from a centre spike pulls both outputs onto one
+       polarization
+     - At least one restart, no output locks on the wrong polarization, both lock
+   * - ``test_acq_echo_beyond_span``
+     - Echo of -6 dB at 40 symbols, beyond the 32-symbol span, two restarts allowed
+     - No false lock. An attempt that does not lock ends with ``ACQ_FAIL``
+   * - ``test_acq_deep_fade_loss_and_reacquisition``
+     - Lock, then a 25 dB flat fade of 12,000 symbols
+     - Lock before the fade, loss during it, lock again after it, no false lock
+   * - ``test_acq_fail_holdoff_and_retry``
+     - No signal for 30,000 symbols, then independent data, two restarts allowed, hold-off 2,000
+       symbols
+     - ``HOLDOFF`` is reached and left again, ``IRQ_STATUS.ACQ_FAIL`` is set, the final lock is not
+       false
+
+Carrier tests
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Test
+     - Stimulus
+     - Pass rule
+   * - ``test_fd_pull_in_cma_then_dd``
+     - 16-QAM, 30 dB, carrier offset of +1 % and -1 % of the symbol rate at 110 and 6 Mbaud, CMA
+       with the frequency detector (span 8, ring tolerance 128, ``kf`` 1/4, ``kp`` 2, ``ki``
+       13/512), then DD with the DD detector by a commit
+     - ``CAR_FREQ`` within 5 % of the offset at the hand-off, DD MER above 20 dB after it, beats
+       bit-exact with the model through the hand-off
+   * - ``test_phase_noise_linewidth_in_model``
+     - Bit-true carrier loop, 4096-QAM, 42 dB, Wiener phase noise, ``kp`` 4, ``ki`` 13/256, 110
+       Mbaud
+     - MER of at least 39 dB at a linewidth of 40 Hz and below 39 dB at 160 Hz, worst of four seeds
+   * - ``test_phase_noise_top``
+     - The same at the top level with matched-filter taps and the loop gains above
+     - MER of at least 39 dB, beats bit-exact with the model
+
+With these gains 4096-QAM keeps 39 dB at 42 dB Es/N0 up to a Wiener linewidth of about 50 Hz at
+110 Mbaud (Δν·T = 4.5·10^-7), and the tests use 40 Hz. At 6 Mbaud the same Δν·T is 2.7 Hz. The
+figure comes from the bit-true loop on symbol-rate data, so it leaves out the rest of the chain.
+
+Target runs
+~~~~~~~~~~~
+
+``make target-acq`` measures the acquisition target: 256-QAM, 110 Mbaud, 30 dB, a carrier offset
+drawn up to 1 % of the symbol rate, and 40 seeds that each draw a two-ray echo 1 to 10 symbols
+late at -6 to -1 dB with a random phase, plus the nonminimum-phase echo 1 dB above the direct path.
+Pass is a DD lock within 60,000 symbols in at least 38 of 40 seeds. It prints a table by echo delay
+and level and lists the misses. ``make target-robust`` runs 40 seeds for each misconvergence case
+(PN reset periods 63, 255 and 256, and the CW tone) and passes with at most one false lock per
+case and a correct lock within 200,000 symbols after the data turns independent. Both targets run
+the bit-true model for the 40 seeds. A seed's setup counts as shown on the RTL when the scenario
+tests above are bit-exact for the same stimulus.
+
 Register block test
 -------------------
 
