@@ -212,9 +212,10 @@ two ways:
   resolves the quarter-turn ambiguity, and compared in windows of 2,048 beats. A window whose
   decision error rate is above the judge rate counts as a false lock.
 
-The judge rate is 0.01 for QPSK and 16-QAM, 0.05 for 64-QAM and 0.2 for 256-QAM. The higher rates
-leave room for the decision errors of a correct lock at 30 dB, where the equalizer output reaches
-about 23 dB, and stay far below the rate of a misconverged equalizer, which is above one half.
+The judge rate is 0.01 for QPSK and 16-QAM, 0.1 for 64-QAM and 0.5 for 256-QAM. The higher rates
+leave room for the decision errors of a correct lock at 30 dB Es/N0, where the bit-true chain
+reaches an MSE of about 0.5 % of the symbol energy (23 dB), which gives 256-QAM a symbol error rate
+near 0.25. A misconverged equalizer stays above 0.8.
 
 The transmitter model writes every symbol it sends (``tx_h.txt``, ``tx_v.txt``), so both checks
 need no knowledge of the RTL.

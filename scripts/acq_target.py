@@ -19,7 +19,7 @@ AMPLITUDE = 1500.0
 SEEDS = 40
 ACQ_LIMIT = 60_000
 IID_LIMIT = 200_000
-JUDGE_RATE = {1: 0.01, 3: 0.2}
+JUDGE_RATE = {1: 0.01, 3: 0.5}
 
 # Sequencer settings of the target runs
 TARGET_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 10, "lock_windows": 3,

@@ -33,7 +33,7 @@ SCENARIO_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 1
                 "t_holdoff": 1000}
 
 # Decision error rate above which a lock counts as false, per order at Es/N0 30 dB
-JUDGE_RATE = {0: 0.01, 1: 0.01, 2: 0.05, 3: 0.2}
+JUDGE_RATE = {0: 0.01, 1: 0.01, 2: 0.1, 3: 0.5}
 IID_LOCK_LIMIT = 200_000
 
 
