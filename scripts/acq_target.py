@@ -21,6 +21,9 @@ ACQ_LIMIT = 60_000
 IID_LIMIT = 200_000
 JUDGE_RATE = {1: 0.01, 3: 0.5}
 
+# Lock and loss thresholds below the MSE of a random point on the grid, 1/(M - 1) of 2^22
+MSE_THRESHOLDS = {1: (0xA3D7, 0x147AE), 3: (6291, 12583)}
+
 # Sequencer settings of the target runs
 TARGET_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 10, "lock_windows": 3,
               "loss_windows": 3, "t_settle": 1000, "t_whiten": 1, "t_cma": 20000, "t_sag": 10000, "t_dd": 10000,
@@ -38,7 +41,7 @@ def run_cfg(order):
         "carrier": {"loop_en": 1, "freeze": 0, "kp": (4, 1), "ki": (13, 9), "freq_init": 0, "fd_en": 1,
                     "fd_span": 8, "fd_ring_tol": 128, "kf": (1, 2)},
         "slicer": {"order": order, "llr_scale": [4096] * 6},
-        "acq": dict(TARGET_ACQ),
+        "acq": dict(TARGET_ACQ, mse_lock=MSE_THRESHOLDS[order][0], mse_loss=MSE_THRESHOLDS[order][1]),
     }
 
 
