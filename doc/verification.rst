@@ -260,6 +260,17 @@ Scenarios
    * - ``test_acq_deep_fade_loss_and_reacquisition``
      - Lock, then a 25 dB flat fade of 12,000 symbols
      - Lock before the fade, loss during it, lock again after it, no false lock
+   * - ``test_acq_order_switch_in_tracking``
+     - Lock at 4096-QAM and 42 dB with ``ACQ_MSE_LOCK`` 600, then an order change to QPSK committed at
+       the count of the last beat plus 3,000, with the transmitter switched about 1,000 symbols
+       earlier
+     - The first QPSK beat has exactly the target count, the lock flag stays set from the commit on,
+       and the output invariants hold (no symbol lost or repeated)
+   * - ``test_acq_resets_under_traffic``
+     - Random taps, lock, software reset in mid-traffic, lock again, hard reset in mid-traffic, each
+       followed by an APB access in the first cycle after it
+     - Lock before each reset, ``ACQ_STATUS`` shows IDLE or SETTLE after the software reset, and after
+       the hard reset the sequencer is off (``ACQ_STATUS.STATE`` 0, no lock)
    * - ``test_acq_fail_holdoff_and_retry``
      - No signal for 30,000 symbols, then independent data, two restarts allowed, hold-off 2,000
        symbols

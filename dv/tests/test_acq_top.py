@@ -368,3 +368,75 @@ def test_acq_fail_holdoff_and_retry():
     assert all(v["false_windows"] == 0 for v in verdicts)
     bound = acq.verdict_bound(scenario.cfg["acq"])
     report(f"verdict bound {bound} symbols")
+
+
+# Order change while tracking
+
+@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE + "; at 42 dB the chain reaches about 34 dB with fixed taps, "
+                   "short of a 4096-QAM lock threshold below 1/(M - 1) of the symbol energy")
+def test_acq_order_switch_in_tracking():
+    # Lock at 4096-QAM, then switch to QPSK at a count taken from TUSER plus 3,000
+    scenario = Scenario("acq_order_switch", order=5, esn0=42.0, mse_lock=600, mse_loss=900)
+    scenario.start()
+    scenario.wait_lock(IID_LOCK_LIMIT)
+    scenario.sim.w(top.ORDER, 0)
+    scenario.sim.add("WCOUNT", f"{top.COMMIT_COUNT:03x}", 3000)
+    scenario.sim.w(top.COMMIT, 3)
+
+    # Switch the transmitter about 1,000 symbols early; QPSK points lie within 5 LSB of 4096-QAM points
+    scenario.symbols(2000)
+    scenario.sim.add("TXORDER", 0)
+    scenario.symbols(6000)
+    records = scenario.run()
+    top.check_invariants(records)
+
+    # The first QPSK beat has exactly the target count, and lock holds through the switch
+    base = int(records.event_values("WCOUNT")[0][1].split()[2])
+    target = base + 3000
+    for pol in range(2):
+        beats = top.beat_segments(records.beats[pol])[-1]
+        first_qpsk = next(user & 0xFFFFFFFF for _, _, user in beats if (user >> 32 & 7) == 0)
+        locked = [user >> 35 & 1 for _, _, user in beats if (user & 0xFFFFFFFF) >= base]
+        report(f"pol {pol}: first QPSK beat {first_qpsk}, target {target}, lock kept {all(locked)}")
+        assert first_qpsk == target and all(locked)
+
+
+# Resets under traffic with the sequencer running
+
+@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
+def test_acq_resets_under_traffic():
+    rng = np.random.default_rng(11)
+    scenario = Scenario("acq_resets", order=1)
+    scenario.taps = top.random_taps(scenario.build, rng)
+    scenario.start()
+    scenario.symbols(14000)
+
+    # Software reset alone, an access in the first cycle after it, then acquire again
+    scenario.sim.mark("software reset in mid-traffic")
+    scenario.sim.add("SRST")
+    scenario.sim.add("DPWAIT")
+    scenario.sim.r(0x000, top.ID_VALUE)
+    scenario.sim.d(ACQ_STATUS)
+    scenario.symbols(14000)
+
+    # Hard reset alone: registers return to reset, so the sequencer is off until programmed again
+    scenario.sim.mark("hard reset in mid-traffic")
+    scenario.sim.add("HRST", 20)
+    scenario.sim.r(0x000, top.ID_VALUE)
+    scenario.sim.r(ACQ_STATUS, 0, 0xF)
+    scenario.sim.r(top.STATUS, 0, STATUS_LOCK)
+    scenario.symbols(2000)
+    records = scenario.run()
+    top.check_invariants(records)
+    groups = [top.beat_segments(b) for b in records.beats]
+
+    # Each stretch before a reset ends locked, and the stretch after the hard reset never locks
+    for pol in range(2):
+        stretches = groups[pol][-3:]
+        assert len(stretches) == 3
+        for stretch in stretches[:2]:
+            assert lock_counts(stretch) is not None, "no lock before the next reset"
+        assert lock_counts(stretches[2]) is None
+    srst_status = [value for cycle, value in [(int(r[0]), int(r[2], 16)) for r in records.apb
+                                              if int(r[1], 16) == ACQ_STATUS]]
+    assert any(value & 15 in (acq.IDLE, acq.SETTLE) for value in srst_status)
