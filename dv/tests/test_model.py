@@ -1344,3 +1344,34 @@ def test_acq_verdict_bound_on_random_streams(seed):
     report(f"seed {seed}: bound {bound}, {len(starts)} attempts, {checked} checked, "
            f"{int(result['acq_fail'].sum())} failures, {len(state_changes(result))} state changes")
     assert checked >= 1
+
+
+def test_acq_ring_index_limit_is_no_saturation():
+    terms = acq.symbol_terms(complex(4000, 4000), 0j, 0j, 0)
+    assert acq.TERM_TABLE[0]["J"] == 0 and not terms["sat"]
+    rng = np.random.default_rng(85)
+    # Stay clear of the other limits, so only the ring index reaches its bound
+    y = np.rint(800 * (rng.standard_normal((2, 400)) + 1j * rng.standard_normal((2, 400))))
+    assert np.abs(y).max() < 5792
+    result = acq.run(y, y, np.zeros_like(y), unit_taps(), {"acq": {"seq_en": 0}, "slicer": {"order": 0}})
+    assert not result["sat"].any()
+
+
+def test_acq_dd_timeout_beats_a_window_that_does_not_lock():
+    rng = np.random.default_rng(86)
+    y = grid_stream(1, 16000, rng)
+    e = np.full_like(y, 200 + 0j)
+    fields = dict(SHORT_TIMERS)
+    cfg = {"acq": fields, "slicer": {"order": 1}}
+    free = acq.run(y, y, e, unit_taps(), cfg)
+    start = dict((name, n) for n, name in reversed(state_changes(free)))["DD"]
+
+    # Find the first window the DD state evaluates and time the state out in the same step
+    step = next(n for n in range(start, 16000) if (n - acq.ACQ_DELAY) % 1024 == 1023
+                and n - start + 1 >= 1024 + acq.ACQ_DELAY)
+    fields["t_dd"] = step - start + 1
+    timed = acq.run(y, y, e, unit_taps(), cfg)
+    report(f"DD from slot {start}, window and timeout at the step of {step}")
+    assert timed["state"][step] == acq.DD
+    assert timed["restart"][step + 1] and timed["state"][step + 1] == acq.WHITEN
+    assert free["state"][step + 1] == acq.DD

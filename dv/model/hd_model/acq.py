@@ -101,8 +101,9 @@ def symbol_terms(y, y_prev, e, order):
     w, flag = _sat(u >> 9, 0, 65535)
     flags.append(flag)
     t = (u + table["B"]) >> 8
-    j, flag = _sat((t * table["RINV"]) >> 24, 0, table["J"])
-    flags.append(flag)
+
+    # The limit of j only picks the outermost ring and is no saturation
+    j = min((t * table["RINV"]) >> 24, table["J"])
     dist = u - (j * table["G"] + table["B"])
     a, flag = _sat(abs(dist) >> 9, 0, 65535)
     flags.append(flag)
@@ -371,10 +372,9 @@ class Sequencer:
             target = SAG
         elif state == SAG and result is not None and not any(result["bad"]):
             target = DD
-        elif state == DD and result is not None:
-            self.good = [min(g + 1, COUNT_MAX) if ok else 0 for g, ok in zip(self.good, result["good"])]
-            if all(g >= lock_windows for g in self.good):
-                target = LOCKED
+        elif state == DD and result is not None and all(
+                min(g + 1, COUNT_MAX) >= lock_windows and ok for g, ok in zip(self.good, result["good"])):
+            target = LOCKED
         elif acquiring and timeout:
             counted("moving")
         elif state == LOCKED:
@@ -394,6 +394,10 @@ class Sequencer:
         elif state == HOLDOFF and timeout and acq["auto_retry"]:
             target = SETTLE
             self.restarts, self.index = 0, 0
+
+        # Count good windows in a DD step that keeps the state
+        if state == DD and target == DD and result is not None:
+            self.good = [min(g + 1, COUNT_MAX) if ok else 0 for g, ok in zip(self.good, result["good"])]
 
         # Restart the timer and the window counts on a restart or a change of state
         if target != state or renew or restart is not None:
