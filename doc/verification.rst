@@ -290,20 +290,16 @@ Carrier tests
    * - ``test_fd_pull_in_cma_then_dd``
      - 16-QAM, 30 dB, carrier offset of +1 % and -1 % of the symbol rate at 110 and 6 Mbaud, CMA
        with the frequency detector (span 8, ring tolerance 128, ``kf`` 1/4, ``kp`` 2, ``ki``
-       13/512), then DD with the DD detector by a commit
+       13/512), then ``kf`` 1/128 for 600 symbols, then DD with the DD detector, each by a commit
      - ``CAR_FREQ`` within 5 % of the offset at the hand-off, DD MER above 20 dB after it, beats
-       bit-exact with the model through the hand-off
+       bit-exact with the model through both commits
    * - ``test_phase_noise_linewidth_in_model``
-     - Bit-true carrier loop, 4096-QAM, 42 dB, Wiener phase noise, ``kp`` 4, ``ki`` 13/256, 110
-       Mbaud
-     - MER of at least 39 dB at a linewidth of 40 Hz and below 39 dB at 160 Hz, worst of four seeds
+     - Bit-true carrier loop, 4096-QAM, 42 dB, Wiener phase noise at the linewidth and loop gains
+       that the carrier recovery description gives (22 Hz at 110 Mbaud)
+     - MER of at least 39 dB, and below 39 dB at four times the linewidth, worst of four seeds
    * - ``test_phase_noise_top``
-     - The same at the top level with matched-filter taps and the loop gains above
+     - The same at the top level with matched-filter taps
      - MER of at least 39 dB, beats bit-exact with the model
-
-With these gains 4096-QAM keeps 39 dB at 42 dB Es/N0 up to a Wiener linewidth of about 50 Hz at
-110 Mbaud (Δν·T = 4.5·10^-7), and the tests use 40 Hz. At 6 Mbaud the same Δν·T is 2.7 Hz. The
-figure comes from the bit-true loop on symbol-rate data, so it leaves out the rest of the chain.
 
 Target runs
 ~~~~~~~~~~~

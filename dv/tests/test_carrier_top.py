@@ -22,10 +22,13 @@ EQ_CMA, EQ_DD = 2, 4
 FD_SETTINGS = {"fd_span": 8, "fd_ring_tol": 128, "kf": (1, 2)}
 PULL_IN_GAINS = {"kp": (4, 1), "ki": (13, 9)}
 
-# Loop gains and the Wiener linewidth at which 4096-QAM keeps 39 dB at 42 dB Es/N0, 110 Mbaud
-PHASE_NOISE_GAINS = {"kp": (8, 1), "ki": (13, 8)}
-LINEWIDTH = 40.0
+# Loop gains and the linewidth that the carrier description states for 4096-QAM at 42 dB, 110 Mbaud
+PHASE_NOISE_GAINS = {"kp": (12, 2), "ki": (10, 7)}
+LINEWIDTH = 22.0
 MER_TARGET = 39.0
+
+# Averaging gain committed at least 400 symbols before the hand-off
+HANDOFF_KF = (8, 10)
 
 FD_RTL_CASE = "the ring-based frequency detector is not in the RTL of branch carrier yet, and the chain model " \
               "takes no sequencer input yet"
@@ -83,6 +86,11 @@ def test_fd_pull_in_cma_then_dd(baud, offset):
     sim.add("SRST")
     sim.add("DPWAIT")
     sim.wait_symbols(pull_symbols)
+
+    # Average the pair difference down with the small gain before the hand-off
+    sim.w(CAR_FD, car_fd_word(dict(cfg["carrier"], kf=HANDOFF_KF)))
+    sim.commit_wait()
+    sim.wait_symbols(600)
     for pol in range(2):
         sim.d(CAR_FREQ + 4 * pol)
     sim.w(EQ_CTRL, EQ_DD | cfg["adapt"]["init_mode"] << 4 | cfg["adapt"]["center"] << 8)
@@ -102,8 +110,9 @@ def test_fd_pull_in_cma_then_dd(baud, offset):
     # Compare with the model, committed hand-off included
     if "sequencer" not in inspect.signature(chain.run).parameters:
         raise AssertionError("chain.run has no sequencer input, so the detector selection cannot be modelled")
-    done = records.reads(top.COMMIT_DONE)[-1]
-    actions = [("commit", done, {"adapt": {"mode": EQ_DD}, "carrier": {"fd_en": 0}})]
+    averaging, done = records.reads(top.COMMIT_DONE)[-2:]
+    actions = [("commit", averaging, {"carrier": {"kf": HANDOFF_KF}}),
+               ("commit", done, {"adapt": {"mode": EQ_DD}, "carrier": {"fd_en": 0, "kf": HANDOFF_KF}})]
     span = records.segments()[-1]
     result = chain.run(records.re[:, span[0]:span[1]], records.im[:, span[0]:span[1]],
                        records.valid[:, span[0]:span[1]].astype(bool), cfg, taps, actions=actions, sequencer=True)
@@ -139,6 +148,7 @@ def wiener_mer(linewidth, baud, gains, count=20000, seed=3, esn0=42.0, order=5):
 def test_phase_noise_linewidth_in_model():
     values = [wiener_mer(LINEWIDTH, 110e6, PHASE_NOISE_GAINS, seed=seed) for seed in range(4)]
     wider = [wiener_mer(4 * LINEWIDTH, 110e6, PHASE_NOISE_GAINS, seed=seed) for seed in range(4)]
+    assert PHASE_NOISE_GAINS["kp"] == (12, 2) and LINEWIDTH / 110e6 == 2e-7
     report(f"4096-QAM, 42 dB: MER {min(values):.1f} dB at {LINEWIDTH:g} Hz, {min(wider):.1f} dB at "
            f"{4 * LINEWIDTH:g} Hz (110 Mbaud, worst of four seeds)")
     assert min(values) >= MER_TARGET
