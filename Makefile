@@ -6,7 +6,7 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 TOP := hd_top
 
-.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth clean target-acq target-robust
+.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth accuracy clean target-acq target-robust
 
 all: check
 
@@ -63,6 +63,9 @@ formal:
 
 synth:
 	$(MAKE) -C syn synth UNIT=$(UNIT)
+
+accuracy:
+	$(PYTHON) scripts/accuracy.py
 
 clean:
 	rm -rf $(BUILD_DIR)
