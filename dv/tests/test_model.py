@@ -1737,3 +1737,24 @@ def test_acq_dd_timeout_beats_a_window_that_does_not_lock():
     assert timed["state"][step] == acq.DD
     assert timed["restart"][step + 1] and timed["state"][step + 1] == acq.WHITEN
     assert free["state"][step + 1] == acq.DD
+
+
+def test_sequencer_disabled_follows_the_host_mode():
+    # With SEQ_EN = 0 the sequencer passes the committed mode through; only a restart differs,
+    # because it also restarts the carrier loop there
+    re, im, valid = clean_input(2, 1500, 0.625, 60)
+    cfg = base_cfg(2)
+    cfg["carrier"] = {"loop_en": 1, "kp": (1, 2), "ki": (3, 12), "freq_init": 0}
+    cfg["adapt"] = {"mode": adapt.EQ_HOLD, "center": 32}
+    actions = [("commit", 100, {"adapt": {"mode": adapt.EQ_CMA, "center": 32}}),
+               ("commit", 800, {"adapt": {"mode": adapt.EQ_DD, "center": 32}})]
+    host = chain.run(re, im, valid, cfg, centre_taps(), actions)
+    driven = chain.run(re, im, valid, cfg, centre_taps(), actions, sequencer=True)
+    assert all(np.array_equal(host["tdata"][p], driven["tdata"][p]) for p in range(2))
+    assert not driven["adapt"]["locks"].any()
+
+    restarted = chain.run(re, im, valid, cfg, centre_taps(), actions + [("restart", 1200)], sequencer=True)
+    held = chain.run(re, im, valid, cfg, centre_taps(), actions + [("restart", 1200)])
+    first = [np.flatnonzero(restarted["carrier"]["phi"][p] != held["carrier"]["phi"][p])[0] for p in range(2)]
+    assert first == [1200, 1200] and restarted["restarts"][0][0] == held["restarts"][0][0] == 1200
+    report("sequencer disabled: host mode passed through, the restart also restarts the carrier at 1200")

@@ -8,7 +8,7 @@ more, from the input sample one cycle later. Front-end samples near a commit are
 
 import numpy as np
 
-from . import adapt, carrier, feq, front, out, registers, slicer, timing
+from . import acq, adapt, carrier, feq, front, out, registers, slicer, timing
 from .fixed import as_int, split_complex, step_value
 from .params import D_ADAPT, D_CAR, TAP_FRAC, get_build, path_output, path_source
 
@@ -114,7 +114,7 @@ def tap_schedule(initial, cfg_sets, restarts, tap_writes, nsym, build="large"):
     return segments, events
 
 
-def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(), keep=()):
+def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(), keep=(), sequencer=False):
     """Whole chain, input samples to output beats per polarization.
 
     re, im, valid: arrays (NPOL, nsamples) of the input samples in every cycle after the datapath
@@ -129,6 +129,8 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     are kept in the adaptation records.
     With an adaptation mode other than hold in any committed set the taps adapt in closed loop
     (cfg.adapt steps as (mant, shift), like every other step in the chain).
+    sequencer: drive the closed loop from acq.Sequencer (cfg['acq'] holds cfg_acq_t), with the TUSER
+    lock bit from the sequencer instead of `lock`.
     Returns a dict: 'tdata', 'tuser' (lists per polarization of integers), the unit results
     'front', 'timing', 'feq', 'carrier', 'restarts', 'slot_start', 'switch_cycle', and 'adapt'
     (the adaptation records of closed_loop, None without adaptation).
@@ -163,12 +165,14 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
 
     nsym = slot_start.size
     engine = None
-    if adaptive(cfg_sets):
+    if sequencer or adaptive(cfg_sets):
         # Close the adaptation and carrier loops symbol by symbol
         filtered, loop, engine = closed_loop(tim["z_re"], tim["z_im"], tim["last"], cfg_sets, commits, restarts,
-                                             tap_writes, taps, spec, holds, keep)
+                                             tap_writes, taps, spec, holds, keep, sequencer)
         filtered["slot_start"] = slot_start
         events = engine["restarts"]
+        if sequencer:
+            lock = engine["locks"]
     else:
         # Filter with the tap schedule
         segments, events = tap_schedule(taps, cfg_sets, restarts, tap_writes, nsym, spec)
@@ -201,78 +205,10 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
 
 # Closed adaptation loop
 
-class CarrierStep:
-    """Carrier loops and slicer decisions, one symbol of every polarization per call.
-
-    The arithmetic and the reload rules are those of carrier.run, so a run without tap updates
-    gives exactly the numbers of carrier.run.
-    """
-
-    def __init__(self, cfg, npol, build="large"):
-        self.build = build
-        self.npol = npol
-        self.car = carrier._carrier_fields(cfg.get("carrier", {}))
-        self.order, self.scale = carrier._slicer_fields(cfg.get("slicer", {}), build)
-        self.integ = [self.car["freq_init"] << 8] * npol
-        self.phi = [0] * npol
-        self.queue = [[0] * D_CAR for _ in range(npol)]
-
-    def step(self, n, y_re, y_im, commit=None):
-        # Reload the active copy on a tagged symbol
-        reload = False
-        if commit is not None:
-            previous = self.car["freq_init"]
-            self.car = carrier._carrier_fields(commit.get("carrier", {}))
-            self.order, self.scale = carrier._slicer_fields(commit.get("slicer", {}), self.build)
-            reload = self.car["freq_init"] != previous
-        car = self.car
-        mant_p, shift_p = car["kp"]
-        mant_i, shift_i = car["ki"]
-        closed = car["loop_en"] and not car["freeze"]
-        result = {name: [0] * self.npol for name in ("z_re", "z_im", "d_re", "d_im", "e_re", "e_im", "pd",
-                                                      "err_re", "err_im", "freq", "phase", "phi",
-                                                      "sat_rot", "sat_loop", "sat_err")}
-
-        for pol in range(self.npol):
-            # Advance the loop filter and NCO
-            u = self.queue[pol].pop(0)
-            g = u if closed else 0
-            prop = (g * mant_p) >> shift_p
-            inc = (g * mant_i * 256) >> shift_i
-            base = (car["freq_init"] << 8) if (n == 0 or reload) else self.integ[pol]
-            total = base + inc
-            self.integ[pol] = min(max(total, -(1 << 31)), (1 << 31) - 1)
-            result["sat_loop"][pol] = self.integ[pol] != total
-            self.phi[pol] = (self.phi[pol] + (((self.integ[pol] >> 8) + prop) & 0xFFFFFF)) & 0xFFFFFF
-
-            # Rotate and decide
-            c, s = carrier.cos_sin(self.phi[pol])
-            z_re, z_im, flag = carrier.rotate(int(y_re[pol]), int(y_im[pol]), c, s)
-            d_re, e_re = slicer.decide_scalar(z_re, self.order)
-            d_im, e_im = slicer.decide_scalar(z_im, self.order)
-            e_re, _ = carrier._sat16(e_re)
-            e_im, _ = carrier._sat16(e_im)
-
-            # Queue the phase detector output and derotate the error
-            pd = (e_re * d_im - e_im * d_re + (1 << 5)) >> 6
-            self.queue[pol].append(pd)
-            err_re, clamp_re = carrier._sat16((e_re * c + e_im * s + (1 << 15)) >> 16)
-            err_im, clamp_im = carrier._sat16((e_im * c - e_re * s + (1 << 15)) >> 16)
-
-            for name, value in (("z_re", z_re), ("z_im", z_im), ("d_re", d_re), ("d_im", d_im), ("e_re", e_re),
-                                ("e_im", e_im), ("pd", pd), ("err_re", err_re), ("err_im", err_im),
-                                ("freq", self.integ[pol] >> 8), ("phase", self.phi[pol] >> 8),
-                                ("phi", self.phi[pol]), ("sat_rot", flag), ("sat_loop", result["sat_loop"][pol]),
-                                ("sat_err", clamp_re or clamp_im)):
-                result[name][pol] = value
-        result["order"] = self.order
-        result["llr_scale"] = list(self.scale)
-        return result
-
-
 def adaptive(cfg_sets):
-    """True when any committed set selects an adaptation mode other than hold."""
-    return any(int(full["adapt"].get("mode", adapt.EQ_HOLD)) != adapt.EQ_HOLD for _, full in cfg_sets)
+    """True when any committed set selects an adaptation mode other than hold or enables the sequencer."""
+    return any(int(full["adapt"].get("mode", adapt.EQ_HOLD)) != adapt.EQ_HOLD
+               or int(full.get("acq", {}).get("seq_en", 0)) for _, full in cfg_sets)
 
 
 def padded_streams(hs_re, hs_im, nsym, spec):
@@ -311,18 +247,21 @@ def regressor_pair(streams, n, spec):
     return x.real.astype(np.int64), x.imag.astype(np.int64)
 
 
-def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, taps, spec, holds=(), keep=()):
+def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, taps, spec, holds=(), keep=(),
+                sequencer=False):
     """Filter, carrier, slicer and tap updates stepped one symbol at a time.
 
     The error of symbol n updates the taps in the slot of symbol n + D_ADAPT with the regressor of
-    symbol n, after the filter has read them for that slot. The engine mode is the committed
-    cfg.adapt.mode, as with the sequencer disabled.
+    symbol n, after the filter has read them for that slot. Without the sequencer the engine mode is
+    the committed cfg.adapt.mode and a host restart reaches the tap store only, as in a block without
+    hd_acq. With it, mode, tracking, detector selection, restarts and lock come from acq.Sequencer.
     holds: (first slot, slot count) pairs in which no update is applied (tap snapshots).
     keep: slots whose taps W_m are kept in the records.
     Returns (filtered, loop, records) in the layouts of feq.run and carrier.run, and a dict with the
     per-slot results of the engine: 'updated' (nsym,), 'sat_tap' (nsym, NPATH), 'sat_err'
     (NPOL, nsym), 'taps' {slot: complex taps}, 'final' (complex taps after the last slot),
-    'restarts' (list of (first symbol, mode, sat)) and 'engine'.
+    'restarts' (list of (first symbol, mode, sat)) and 'engine'; with the sequencer also 'locks'
+    (NPOL, nsym), 'states' (nsym,) and 'seq'.
     """
     hs_re = np.atleast_2d(as_int(hs_re))
     hs_im = np.atleast_2d(as_int(hs_im))
@@ -340,7 +279,15 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     base = cfg_sets[0][1]
     start_re, start_im = split_complex(taps)
     engine = adapt.AdaptEngine(spec, (start_re << adapt.EXTRA_BITS, start_im << adapt.EXTRA_BITS))
-    loop = CarrierStep({"carrier": base["carrier"], "slicer": base["slicer"]}, spec.npol, spec)
+    loop = carrier.Loop({"carrier": base["carrier"], "slicer": base["slicer"]}, spec.npol, spec)
+    seq = None
+    if sequencer:
+        seq = acq.Sequencer(base, spec)
+        for symbol, full in cfg_sets[1:]:
+            seq.commit(symbol, {"acq": full.get("acq", {}), "adapt": full["adapt"], "carrier": full["carrier"],
+                                "slicer": full["slicer"]})
+        for first in restarts:
+            seq.host_restart(first - 1)
     names = ("z_re", "z_im", "d_re", "d_im", "e_re", "e_im", "pd", "err_re", "err_im", "freq", "phase", "phi",
              "sat_rot", "sat_loop", "sat_err")
     trace = {name: np.zeros((spec.npol, nsym), np.int64) for name in names}
@@ -350,13 +297,29 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     y_im = np.zeros((spec.npol, nsym), np.int64)
     y_sat = np.zeros((spec.npol, nsym), bool)
     records = {"updated": np.zeros(nsym, bool), "sat_tap": np.zeros((nsym, spec.npath), bool),
-               "sat_err": np.zeros((spec.npol, nsym), bool), "taps": {}, "restarts": []}
+               "sat_err": np.zeros((spec.npol, nsym), bool), "taps": {}, "restarts": [],
+               "locks": np.zeros((spec.npol, nsym), np.int64), "states": np.zeros(nsym, np.int64)}
     sets = dict(cfg_sets[1:])
     fields = engine_cfg(base["adapt"], spec)
 
+    active = base
     for n in range(nsym):
         if n in sets:
-            fields = engine_cfg(sets[n]["adapt"], spec)
+            active = sets[n]
+            fields = engine_cfg(active["adapt"], spec)
+
+        # Controls of this slot
+        if seq is not None:
+            ctl = seq.controls(n)
+            records["locks"][:, n] = ctl.lock[: spec.npol]
+            records["states"][n] = ctl.state
+            mode, track, fd_mode, restart = ctl.eq_mode, ctl.track, ctl.fd_mode, ctl.restart
+            restart_center, restart_init, carrier_restart = ctl.restart_center, ctl.restart_init, ctl.restart
+        else:
+            mode, track, fd_mode, restart = fields["mode"], False, bool(active["carrier"].get("fd_en", 0)), \
+                n + 1 in restart_set
+            restart_center = restart_init = None
+            carrier_restart = False
 
         # Take host writes that reach this slot
         if n in writes:
@@ -378,22 +341,28 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         y_sat[:, n] = (y_re[:, n] != raw_re) | (y_im[:, n] != raw_im)
 
         # Rotate, decide and derotate the error
-        step = loop.step(n, y_re[:, n], y_im[:, n], sets.get(n) if n in sets else None)
+        step = loop.step(n, y_re[:, n], y_im[:, n], sets.get(n) if n in sets else None, fd_mode=fd_mode,
+                         restart=carrier_restart)
         for name in names:
             trace[name][:, n] = step[name]
         orders[n] = step["order"]
         scales[n] = step["llr_scale"]
 
         # Queue this symbol's error and apply the update due in this slot
-        result = engine.step(cfg=fields, mode=fields["mode"], track=False, order=step["order"],
+        result = engine.step(cfg=fields, mode=mode, track=track, order=step["order"],
                              y=(y_re[:, n], y_im[:, n]), err=(trace["err_re"][:, n], trace["err_im"][:, n]),
-                             reg=regressor_pair(streams, n - D_ADAPT, spec), restart=n + 1 in restart_set,
-                             snap_hold=bool(held[n]))
+                             reg=regressor_pair(streams, n - D_ADAPT, spec), restart=restart,
+                             restart_center=restart_center, restart_init=restart_init, snap_hold=bool(held[n]))
         records["updated"][n] = result["updated"]
         records["sat_tap"][n] = result["sat_tap"]
         records["sat_err"][:, n] = result["sat_err"]
-        if n + 1 in restart_set:
+        if restart:
             records["restarts"].append((n + 1, engine.restarts[-1], result["sat_init"]))
+
+        # Let the sequencer see this symbol
+        if seq is not None:
+            seq.step(n, y_re[:, n] + 1j * y_im[:, n], np.array(step["d_re"]) + 1j * np.array(step["d_im"]),
+                     np.array(step["e_re"]) + 1j * np.array(step["e_im"]), w)
 
     filtered = {
         "y": y_re.astype(float) + 1j * y_im.astype(float),
@@ -418,4 +387,5 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     final_re, final_im = engine.taps()
     records["final"] = final_re.astype(float) + 1j * final_im.astype(float)
     records["engine"] = engine
+    records["seq"] = seq
     return filtered, trace, records
