@@ -151,12 +151,11 @@ def band_limit(sim):
     sim.plusargs["noise_filter"] = path
 
 
-def mode_schedule(sim, build, stages):
-    """Commit each (count, fields) stage in turn; returns the model actions with the counts read back."""
+def mode_schedule(sim, stages):
+    """Commit each (count, fields) stage in turn, waiting until each one is applied."""
     sim.mark("adaptation schedule")
     for count, fields in stages:
         commit_adapt(sim, fields, count)
-    return [fields for _, fields in stages]
 
 
 def schedule_actions(records, stages, first_done=0):
@@ -174,23 +173,23 @@ def model_taps(result):
 
 # Mode sequence on a two-ray channel, bit-exact
 
-def echo_case(name, stages, nsym, seed=1):
+def echo_case(name, stages, nsym):
     build = Build("large")
     baud = 110e6
-    sim = independent(TopRun(name, build, baud, order=3, esn0=30.0, cfo=0.002 * baud, seed=seed))
+    sim = independent(TopRun(name, build, baud, order=3, esn0=30.0, cfo=0.002 * baud))
     echo_channel(sim, run_dir(sim), [(3, -6.0, 40.0)], baud)
     band_limit(sim)
     cfg = run_cfg(build, baud, order=3, freq_init=FREQ_INIT)
     cfg["adapt"] = adapt_fields(build)
     taps = spike_taps(build)
     sim.preamble(cfg, taps)
-    mode_schedule(sim, build, stages)
+    mode_schedule(sim, stages)
     sim.wait_symbols(nsym - stages[-1][0])
     return build, sim, cfg, taps
 
 
-# Carrier start 10% short of the 0.2% offset, which the loop pulls in; the frequency detector is
-# not used in these runs
+# Start the carrier integrator 10% short of the 0.2% offset, which the loop pulls in. The frequency
+# detector is not used in these runs.
 FREQ_INIT = -round(0.0018 * (1 << 24)) & 0xFFFFFF
 
 
@@ -255,7 +254,7 @@ def test_whiten_notches_tone():
     taps = spike_taps(build)
     sim.preamble(cfg, taps)
     stages = [(200, stage(build, "whiten")), (2600, stage(build, "hold"))]
-    mode_schedule(sim, build, stages)
+    mode_schedule(sim, stages)
     sim.wait_symbols(300)
     read_taps(sim)
     sim.finish()
@@ -301,7 +300,7 @@ def test_small_cma_then_dd():
               (3000, stage(build, "cma", step_cma=(1, 16))),
               (5000, stage(build, "dd", step_dd=(1, 14))),
               (7000, stage(build, "dd", step_dd=(1, 16)))]
-    mode_schedule(sim, build, stages)
+    mode_schedule(sim, stages)
     sim.wait_symbols(2000)
     sim.finish()
     records = sim.run()
@@ -370,7 +369,7 @@ def test_echo_256qam_converges():
     taps = spike_taps(build)
     sim.preamble(cfg, taps)
     stages = [(count, stage(build, mode, **{f"step_{mode}": step})) for count, mode, step in ECHO_STAGES]
-    mode_schedule(sim, build, stages)
+    mode_schedule(sim, stages)
     sim.wait_symbols(nsym - stages[-1][0])
     sim.finish()
     sim.max_cycles = int(nsym * SAMPLE_RATE / baud) + 2_000_000
@@ -404,7 +403,7 @@ def test_accuracy_4096qam():
     taps = spike_taps(build)
     sim.preamble(cfg, taps)
     stages = [(count, stage(build, mode, **{f"step_{mode}": step})) for count, mode, step in ACCURACY_STAGES]
-    mode_schedule(sim, build, stages)
+    mode_schedule(sim, stages)
     sim.wait_symbols(nsym - stages[-1][0])
     sim.finish()
     sim.max_cycles = int(nsym * SAMPLE_RATE / baud) + 2_000_000

@@ -146,7 +146,7 @@ def test_snapshot_during_cma(baud):
     taps = spike_taps(build)
     sim.preamble(cfg, taps)
     stages = [(200, stage(build, "cma", step_cma=(1, 12)))]
-    mode_schedule(sim, build, stages)
+    mode_schedule(sim, stages)
     sim.wait_symbols(300)
     sim.w(CTRL, CTRL_SNAPSHOT)
     wait_idle_capture(sim)

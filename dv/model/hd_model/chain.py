@@ -10,7 +10,7 @@ import numpy as np
 
 from . import acq, adapt, carrier, feq, front, out, registers, slicer, timing
 from .fixed import as_int, split_complex, step_value
-from .params import D_ADAPT, D_CAR, TAP_FRAC, get_build, path_output, path_source
+from .params import D_ADAPT, TAP_FRAC, get_build, path_output, path_source
 
 MAX_PASSES = 16
 FRONT_REGISTER = 1
