@@ -8,9 +8,9 @@ more, from the input sample one cycle later. Front-end samples near a commit are
 
 import numpy as np
 
-from . import adapt, carrier, feq, front, out, timing
-from .fixed import as_int, split_complex
-from .params import get_build
+from . import acq, adapt, carrier, feq, front, out, registers, slicer, timing
+from .fixed import as_int, split_complex, step_value
+from .params import D_ADAPT, TAP_FRAC, get_build, path_output, path_source
 
 MAX_PASSES = 16
 FRONT_REGISTER = 1
@@ -114,7 +114,7 @@ def tap_schedule(initial, cfg_sets, restarts, tap_writes, nsym, build="large"):
     return segments, events
 
 
-def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0):
+def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(), keep=(), sequencer=False):
     """Whole chain, input samples to output beats per polarization.
 
     re, im, valid: arrays (NPOL, nsamples) of the input samples in every cycle after the datapath
@@ -125,8 +125,15 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0):
     actions: list of ('commit', commit_done_count, cfg update), ('restart', action_count) and
     ('taps', first_symbol, taps).
     lock: lock flag per polarization (scalar or (NPOL, nsym)).
+    holds: (first slot, slot count) pairs in which tap updates are dropped; keep: slots whose taps
+    are kept in the adaptation records.
+    With an adaptation mode other than hold in any committed set the taps adapt in closed loop
+    (cfg.adapt steps as (mant, shift), like every other step in the chain).
+    sequencer: drive the closed loop from acq.Sequencer (cfg['acq'] holds cfg_acq_t), with the TUSER
+    lock bit from the sequencer instead of `lock`.
     Returns a dict: 'tdata', 'tuser' (lists per polarization of integers), the unit results
-    'front', 'timing', 'feq', 'carrier', 'restarts', and 'slot_start', 'switch_cycle'.
+    'front', 'timing', 'feq', 'carrier', 'restarts', 'slot_start', 'switch_cycle', and 'adapt'
+    (the adaptation records of closed_loop, None without adaptation).
     """
     spec = get_build(build)
     re = np.atleast_2d(as_int(re))[: spec.npol]
@@ -156,16 +163,26 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0):
     else:
         raise RuntimeError("commit cycles did not settle")
 
-    # Filter with the tap schedule
     nsym = slot_start.size
-    segments, events = tap_schedule(taps, cfg_sets, restarts, tap_writes, nsym, spec)
-    filtered = feq.run(tim["z_re"], tim["z_im"], tim["last"], segments, None, spec, tim["strobe_cycle"])
-    filtered["tag"] = np.isin(np.arange(nsym), list(commits))
+    engine = None
+    if sequencer or adaptive(cfg_sets):
+        # Close the adaptation and carrier loops symbol by symbol
+        filtered, loop, engine = closed_loop(tim["z_re"], tim["z_im"], tim["last"], cfg_sets, commits, restarts,
+                                             tap_writes, taps, spec, holds, keep, sequencer)
+        filtered["slot_start"] = slot_start
+        events = engine["restarts"]
+        if sequencer:
+            lock = engine["locks"]
+    else:
+        # Filter with the tap schedule
+        segments, events = tap_schedule(taps, cfg_sets, restarts, tap_writes, nsym, spec)
+        filtered = feq.run(tim["z_re"], tim["z_im"], tim["last"], segments, None, spec, tim["strobe_cycle"])
+        filtered["tag"] = np.isin(np.arange(nsym), list(commits))
 
-    # Close the carrier loop through the slicer
-    start_cfg = {"carrier": base["carrier"], "slicer": base["slicer"]}
-    commit_cfg = {s: {"carrier": full["carrier"], "slicer": full["slicer"]} for s, full in cfg_sets[1:]}
-    loop = carrier.run(filtered["y_re"], filtered["y_im"], start_cfg, commits=commit_cfg, build=spec)
+        # Close the carrier loop through the slicer
+        start_cfg = {"carrier": base["carrier"], "slicer": base["slicer"]}
+        commit_cfg = {s: {"carrier": full["carrier"], "slicer": full["slicer"]} for s, full in cfg_sets[1:]}
+        loop = carrier.run(filtered["y_re"], filtered["y_im"], start_cfg, commits=commit_cfg, build=spec)
 
     # Pack the output beats
     lock = np.broadcast_to(np.asarray(lock, np.int64), (spec.npol, nsym)) if np.ndim(lock) < 2 else \
@@ -182,4 +199,193 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0):
         "restarts": events,
         "slot_start": slot_start,
         "switch_cycle": switch,
+        "adapt": engine,
     }
+
+
+# Closed adaptation loop
+
+def adaptive(cfg_sets):
+    """True when any committed set selects an adaptation mode other than hold or enables the sequencer."""
+    return any(int(full["adapt"].get("mode", adapt.EQ_HOLD)) != adapt.EQ_HOLD
+               or int(full.get("acq", {}).get("seq_en", 0)) for _, full in cfg_sets)
+
+
+def padded_streams(hs_re, hs_im, nsym, spec):
+    """Half-symbol streams as complex arrays with ntaps zeros in front, one row per polarization."""
+    rows = []
+    for pol in range(spec.npol):
+        re = as_int(hs_re[pol])[: 2 * nsym].astype(float)
+        im = as_int(hs_im[pol])[: 2 * nsym].astype(float)
+        rows.append(np.concatenate([np.zeros(spec.ntaps, complex), re + 1j * im]))
+    return np.array(rows)
+
+
+def window(streams, n, spec):
+    """x(n - k/2) for k = 0 .. NTAPS-1 of every polarization, zero before the first sample."""
+    stop = spec.ntaps + 2 * n + 2
+    return streams[:, stop - spec.ntaps: stop][:, ::-1]
+
+
+def engine_cfg(fields, build="large"):
+    """cfg.adapt for the update engine: reset values of the register map for missing fields, and
+    the steps turned from the chain's (mant, shift) into the engine's (shift, mant)."""
+    merged = dict(registers.reset_cfg(get_build(build).name)["adapt"])
+    merged.update(fields)
+    for name in ("step_whiten", "step_cma", "step_sag", "step_dd", "step_track"):
+        mant, shift = step_value(merged[name])
+        merged[name] = (shift, mant)
+    return merged
+
+
+def regressor_pair(streams, n, spec):
+    """Regressor of symbol n as (re, im) integer arrays (NPOL, NTAPS), zero before the first symbol."""
+    if n < 0:
+        zeros = np.zeros((spec.npol, spec.ntaps), np.int64)
+        return zeros, zeros
+    x = window(streams, n, spec)
+    return x.real.astype(np.int64), x.imag.astype(np.int64)
+
+
+def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, taps, spec, holds=(), keep=(),
+                sequencer=False):
+    """Filter, carrier, slicer and tap updates stepped one symbol at a time.
+
+    The error of symbol n updates the taps in the slot of symbol n + D_ADAPT with the regressor of
+    symbol n, after the filter has read them for that slot. Without the sequencer the engine mode is
+    the committed cfg.adapt.mode and a host restart reaches the tap store only, as in a block without
+    hd_acq. With it, mode, tracking, detector selection, restarts and lock come from acq.Sequencer.
+    holds: (first slot, slot count) pairs in which no update is applied (tap snapshots).
+    keep: slots whose taps W_m are kept in the records.
+    Returns (filtered, loop, records) in the layouts of feq.run and carrier.run, and a dict with the
+    per-slot results of the engine: 'updated' (nsym,), 'sat_tap' (nsym, NPATH), 'sat_err'
+    (NPOL, nsym), 'taps' {slot: complex taps}, 'final' (complex taps after the last slot),
+    'restarts' (list of (first symbol, mode, sat)) and 'engine'; with the sequencer also 'locks'
+    (NPOL, nsym), 'states' (nsym,) and 'seq'.
+    """
+    hs_re = np.atleast_2d(as_int(hs_re))
+    hs_im = np.atleast_2d(as_int(hs_im))
+    nsym = feq.pairs(hs_re[0], last)
+    streams = padded_streams(hs_re, hs_im, nsym, spec)
+    source = np.array([path_source(q) for q in range(spec.npath)])
+    output = np.array([path_output(q) for q in range(spec.npath)])
+    writes = {first: value for first, value in tap_writes}
+    restart_set = set(restarts)
+    held = np.zeros(nsym, bool)
+    for first, count in holds:
+        held[max(first, 0): max(first + count, 0)] = True
+    keep = set(keep)
+
+    base = cfg_sets[0][1]
+    start_re, start_im = split_complex(taps)
+    engine = adapt.AdaptEngine(spec, (start_re << adapt.EXTRA_BITS, start_im << adapt.EXTRA_BITS))
+    loop = carrier.Loop({"carrier": base["carrier"], "slicer": base["slicer"]}, spec.npol, spec)
+    seq = None
+    if sequencer:
+        seq = acq.Sequencer(base, spec)
+        for symbol, full in cfg_sets[1:]:
+            seq.commit(symbol, {"acq": full.get("acq", {}), "adapt": full["adapt"], "carrier": full["carrier"],
+                                "slicer": full["slicer"]})
+        for first in restarts:
+            seq.host_restart(first - 1)
+    names = ("z_re", "z_im", "d_re", "d_im", "e_re", "e_im", "pd", "err_re", "err_im", "freq", "phase", "phi",
+             "sat_rot", "sat_loop", "sat_err")
+    trace = {name: np.zeros((spec.npol, nsym), np.int64) for name in names}
+    orders = np.zeros(nsym, np.int64)
+    scales = np.zeros((nsym, 6), np.int64)
+    y_re = np.zeros((spec.npol, nsym), np.int64)
+    y_im = np.zeros((spec.npol, nsym), np.int64)
+    y_sat = np.zeros((spec.npol, nsym), bool)
+    records = {"updated": np.zeros(nsym, bool), "sat_tap": np.zeros((nsym, spec.npath), bool),
+               "sat_err": np.zeros((spec.npol, nsym), bool), "taps": {}, "restarts": [],
+               "locks": np.zeros((spec.npol, nsym), np.int64), "states": np.zeros(nsym, np.int64)}
+    sets = dict(cfg_sets[1:])
+    fields = engine_cfg(base["adapt"], spec)
+
+    active = base
+    for n in range(nsym):
+        if n in sets:
+            active = sets[n]
+            fields = engine_cfg(active["adapt"], spec)
+
+        # Controls of this slot
+        if seq is not None:
+            ctl = seq.controls(n)
+            records["locks"][:, n] = ctl.lock[: spec.npol]
+            records["states"][n] = ctl.state
+            mode, track, fd_mode, restart = ctl.eq_mode, ctl.track, ctl.fd_mode, ctl.restart
+            restart_center, restart_init, carrier_restart = ctl.restart_center, ctl.restart_init, ctl.restart
+        else:
+            mode, track, fd_mode, restart = fields["mode"], False, bool(active["carrier"].get("fd_en", 0)), \
+                n + 1 in restart_set
+            restart_center = restart_init = None
+            carrier_restart = False
+
+        # Take host writes that reach this slot
+        if n in writes:
+            new_re, new_im = split_complex(writes[n])
+            engine.acc = (new_re << adapt.EXTRA_BITS, new_im << adapt.EXTRA_BITS)
+
+        # Filter with the taps as read in this slot
+        w_re, w_im = engine.taps()
+        w = w_re.astype(float) + 1j * w_im.astype(float)
+        if n in keep:
+            records["taps"][n] = w.copy()
+        x = window(streams, n, spec)
+        acc = np.full(spec.npol, (1 + 1j) * (1 << (TAP_FRAC - 1)))
+        np.add.at(acc, output, np.sum(w * x[source], axis=1))
+        raw_re = np.floor(acc.real / (1 << TAP_FRAC)).astype(np.int64)
+        raw_im = np.floor(acc.imag / (1 << TAP_FRAC)).astype(np.int64)
+        y_re[:, n] = np.clip(raw_re, -32768, 32767)
+        y_im[:, n] = np.clip(raw_im, -32768, 32767)
+        y_sat[:, n] = (y_re[:, n] != raw_re) | (y_im[:, n] != raw_im)
+
+        # Rotate, decide and derotate the error
+        step = loop.step(n, y_re[:, n], y_im[:, n], sets.get(n) if n in sets else None, fd_mode=fd_mode,
+                         restart=carrier_restart)
+        for name in names:
+            trace[name][:, n] = step[name]
+        orders[n] = step["order"]
+        scales[n] = step["llr_scale"]
+
+        # Queue this symbol's error and apply the update due in this slot
+        result = engine.step(cfg=fields, mode=mode, track=track, order=step["order"],
+                             y=(y_re[:, n], y_im[:, n]), err=(trace["err_re"][:, n], trace["err_im"][:, n]),
+                             reg=regressor_pair(streams, n - D_ADAPT, spec), restart=restart,
+                             restart_center=restart_center, restart_init=restart_init, snap_hold=bool(held[n]))
+        records["updated"][n] = result["updated"]
+        records["sat_tap"][n] = result["sat_tap"]
+        records["sat_err"][:, n] = result["sat_err"]
+        if restart:
+            records["restarts"].append((n + 1, engine.restarts[-1], result["sat_init"]))
+
+        # Let the sequencer see this symbol
+        if seq is not None:
+            seq.step(n, y_re[:, n] + 1j * y_im[:, n], np.array(step["d_re"]) + 1j * np.array(step["d_im"]),
+                     np.array(step["e_re"]) + 1j * np.array(step["e_im"]), w)
+
+    filtered = {
+        "y": y_re.astype(float) + 1j * y_im.astype(float),
+        "y_re": y_re,
+        "y_im": y_im,
+        "sat": y_sat,
+        "count": np.arange(nsym, dtype=np.int64) & 0xFFFFFFFF,
+        "tag": np.isin(np.arange(nsym), list(commits)),
+    }
+    for name in ("sat_rot", "sat_loop", "sat_err"):
+        trace[name] = trace[name].astype(bool)
+    trace["order"] = orders
+    trace["llr_scale"] = scales
+    llrs = np.zeros((spec.npol, nsym, 12), np.int64)
+    sat_llr = np.zeros((spec.npol, nsym), bool)
+    for pol in range(spec.npol):
+        result = slicer.run(trace["z_re"][pol], trace["z_im"][pol], orders, scales, spec)
+        llrs[pol] = result["llr"]
+        sat_llr[pol] = result["sat"]
+    trace["llr"] = llrs
+    trace["sat_llr"] = sat_llr
+    final_re, final_im = engine.taps()
+    records["final"] = final_re.astype(float) + 1j * final_im.astype(float)
+    records["engine"] = engine
+    records["seq"] = seq
+    return filtered, trace, records
