@@ -27,7 +27,7 @@ module hd_carrier_fd
     output logic                                o_sat
 );
 
-  localparam int ENERGY_W = 2 * SMP_W;
+  localparam int SYMBOL_ENERGY_W = 2 * SMP_W;
   localparam int GAIN_W = CAR_RING_GAIN_W + 1;
   localparam int V_W = 14;
   localparam int S_W = 15;
@@ -58,10 +58,10 @@ module hd_carrier_fd
   always_comb begin
     gain_7 = '0;
     for (int j = 0; j < CAR_NRING; j++) begin
-      logic signed [ENERGY_W+1:0] distance;
-      distance = $signed({2'b00, i_energy}) - (ENERGY_W + 2)'(car_ring_energy(i_order, 3'(j)));
+      logic signed [SYMBOL_ENERGY_W+1:0] distance;
+      distance = $signed({2'b00, i_energy}) - (SYMBOL_ENERGY_W + 2)'(car_ring_energy(i_order, 3'(j)));
       ring_hit_7[j] = car_ring_level(i_order, 3'(j)) != 0 && distance <= $signed(
-          (ENERGY_W + 2)'(i_ring_width)) && distance >= -$signed((ENERGY_W + 2)'(i_ring_width));
+          (SYMBOL_ENERGY_W + 2)'(i_ring_width)) && distance >= -$signed((SYMBOL_ENERGY_W + 2)'(i_ring_width));
       if (ring_hit_7[j]) begin
         gain_7 = CAR_RING_GAIN_W'(car_ring_gain(i_order, 3'(j)));
       end
