@@ -21,4 +21,5 @@ Common conventions:
 .. include:: datapath/adapt.rst
 .. include:: datapath/carrier.rst
 .. include:: datapath/slicer.rst
+.. include:: datapath/acq.rst
 .. include:: datapath/out.rst

@@ -78,7 +78,7 @@ TUSER      Field        Content
 =========  ===========  ===========================================================================
 31:0       COUNT        Symbol count, all 32 bits. The first symbol after either reset has count 0.
 34:32      ORDER        Order code of the symbol (0 = QPSK to 5 = 4096-QAM)
-35         LOCK         Lock flag of the polarization when the symbol was written to the buffer (0 in this release)
+35         LOCK         Lock flag of the polarization in the symbol slot of this symbol
 36         GAP          Set on the first beat after one or more dropped symbols
 39:37      --           Zero
 =========  ===========  ===========================================================================
@@ -182,8 +182,9 @@ by ``EQ_CTRL.INIT_MODE`` and ``EQ_CTRL.CENTER`` as committed for symbol ``n``, s
 at the same slot start is included.
 
 ``CTRL.START`` and ``CTRL.STOP`` set and clear the sequencer running flag (``STATUS.RUNNING``). The
-flag decides whether the tap store accepts host writes (see `Tap access`_). In this release it has no
-other effect and does not load ``ACTION_COUNT``. ``CTRL.IDLE`` is stored and shown in
+flag decides whether the tap store accepts host writes (see `Tap access`_) and lets the
+acquisition sequencer run when ``ACQ_CTRL.SEQ_EN`` is 1 (see `Acquisition`_). It does not load
+``ACTION_COUNT``. ``CTRL.IDLE`` is stored and shown in
 ``STATUS.IDLE``, but idle mode is not built yet and the clock enables stay on. ``CTRL.CAPTURE`` and ``CTRL.SNAPSHOT`` belong to the monitor, which is not built yet,
 and have no effect.
 
@@ -219,6 +220,27 @@ is updated at the end of the access phase, so a tap read whose setup phase follo
 already sees the new tap. The tap write is issued in the setup phase of the ``TAP_DATA_Q`` write, so a
 read of the same tap that follows immediately returns the written value.
 
+Acquisition
+-----------
+
+The acquisition sequencer runs while ``ACQ_CTRL.SEQ_EN`` is 1 and ``STATUS.RUNNING`` is 1. It sets
+the equalizer mode, the carrier detector and the tap restarts on its own, and declares lock per
+polarization. Each attempt passes through the states SETTLE, WHITEN, CMA, SAG and DD and ends in
+LOCKED or, after ``ACQ_CTRL.MAX_RESTARTS`` counted restarts, in HOLDOFF with the ACQ_FAIL interrupt.
+With ``AUTO_RETRY`` = 1 a new attempt starts when ``ACQ_T_HOLDOFF`` has passed. The states, metrics,
+detectors and the verdict bound are given in the datapath document, section "Acquisition sequencer
+(hd_acq)".
+
+The lock flags appear in ``STATUS.LOCK_H`` and ``STATUS.LOCK_V`` as soon as the sequencer changes
+them, and each change sets the LOCK or LOSS interrupt one cycle later. The TUSER lock bit of a beat
+is the flag of that symbol's own slot, so the first beat with the bit set is the first symbol
+filtered after lock was declared. While ``SEQ_EN`` is 0 the flags stay 0 and ``EQ_CTRL.MODE``,
+``CAR_CTRL.FD_EN`` and ``CTRL.RESTART`` act directly, as without a sequencer. A ``CTRL.RESTART``
+also reaches the taps while the sequencer runs, and it leaves the sequencer state unchanged.
+
+After idle mode the sequencer confirms lock in DD before it reports LOCKED again, so you see LOSS
+and then LOCK around an idle period that starts in LOCKED.
+
 Interrupts
 ----------
 
@@ -232,9 +254,9 @@ OVF_H           0    A symbol of polarization H was dropped at the output buffer
 OVF_V           1    A symbol of polarization V was dropped at the output buffer
 COMMIT_DONE     2    A commit completed (tagged symbol at the output buffer, or software reset)
 COMMIT_LATE     3    A commit in ``AT`` mode was applied after its target count
-LOCK            4    A lock flag of either polarization went from 0 to 1. Not set in this release
-LOSS            5    A lock flag of either polarization went from 1 to 0. Not set in this release
-ACQ_FAIL        6    Acquisition gave up. Not set in this release
+LOCK            4    A lock flag of either polarization went from 0 to 1
+LOSS            5    A lock flag of either polarization went from 1 to 0
+ACQ_FAIL        6    An acquisition attempt reached ``ACQ_CTRL.MAX_RESTARTS`` and gave up
 CAPTURE_DONE    7    Capture complete. Not set in this release
 SNAPSHOT_DONE   8    Snapshot complete. Not set in this release
 SAT             9    Any of the 32 saturation and overflow events of ``SAT_COUNT``
@@ -593,8 +615,8 @@ Bits   Field            Access  Reset       Description
 1      IDLE             RO      0           Copy of ``CTRL.IDLE``
 2      SRST_BUSY        RO      0           Software reset in progress
 3      RESTART_PENDING  RO      0           A restart waits for its slot
-8      LOCK_H           RO      0           Lock flag of polarization H (0 in this release)
-9      LOCK_V           RO      0           Lock flag of polarization V (0 in this release)
+8      LOCK_H           RO      0           Lock flag of polarization H
+9      LOCK_V           RO      0           Lock flag of polarization V
 =====  ===============  ======  ==========  ================================================
 
 COMMIT (0x010)
@@ -957,12 +979,12 @@ ACQ_CTRL (0x200)
 =====  ============  ======  ==========  ================================================
 Bits   Field         Access  Reset       Description
 =====  ============  ======  ==========  ================================================
-0      SEQ_EN        RW      0           Acquisition sequencer enable
-1      AUTO_RETRY    RW      1           Restart automatically after a failure
-7:4    MAX_RESTARTS  RW      8           Restarts before the sequencer gives up
-11:8   METRIC_WIN    RW      10          Metric window, ``2^METRIC_WIN`` symbols
-15:12  LOCK_WINDOWS  RW      3           Good windows needed for lock
-19:16  LOSS_WINDOWS  RW      3           Bad windows needed for loss
+0      SEQ_EN        RW      0           1 lets the sequencer drive the mode, 0 passes the host mode
+1      AUTO_RETRY    RW      1           Start a new attempt after the holdoff
+7:4    MAX_RESTARTS  RW      8           Counted restarts per attempt before ACQ_FAIL
+11:8   METRIC_WIN    RW      10          Metric window, ``2^max(METRIC_WIN, 5)`` symbols
+15:12  LOCK_WINDOWS  RW      3           Consecutive good windows for lock (0 counts as 1)
+19:16  LOSS_WINDOWS  RW      3           Consecutive bad windows for loss (0 counts as 1)
 =====  ============  ======  ==========  ================================================
 
 ACQ_T_SETTLE to ACQ_DISP_OPEN (0x204 to 0x224)
@@ -970,19 +992,26 @@ ACQ_T_SETTLE to ACQ_DISP_OPEN (0x204 to 0x224)
 
 Each of the nine registers ``ACQ_T_SETTLE``, ``ACQ_T_WHITEN``, ``ACQ_T_CMA``, ``ACQ_T_SAG``,
 ``ACQ_T_DD``, ``ACQ_T_HOLDOFF``, ``ACQ_MSE_LOCK``, ``ACQ_MSE_LOSS`` and ``ACQ_DISP_OPEN`` holds one
-24-bit unsigned field ``VALUE`` in bits 23:0. Times are in symbols and thresholds in the units of the
-acquisition metrics. The reset values are in the register map.
+24-bit unsigned field ``VALUE`` in bits 23:0. Times are state limits in symbol slots, and a limit of 0
+acts as 1. ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS`` are in squared LSBs of the 16-bit symbol scale, whose
+mean symbol energy is 2^22. ``ACQ_DISP_OPEN`` is the normalized ring dispersion below which the eye
+counts as open, with 1.0 = 2^24. The reset values are in the register map.
 
 ACQ_KURT_FRAC, ACQ_LINE_FRAC, ACQ_DET_FRAC (0x228 to 0x230)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each holds one 16-bit unsigned fraction ``VALUE`` in bits 15:0 (1.0 = 65536).
+Each holds one 16-bit unsigned fraction ``VALUE`` in bits 15:0 (1.0 = 65536). ``ACQ_KURT_FRAC`` is the
+fraction of the order's excess kurtosis below which a single fuzzy ring is detected, ``ACQ_LINE_FRAC``
+the fraction of the mean symbol energy above which the lag-one autocorrelation counts as a spectral
+line, and ``ACQ_DET_FRAC`` the fraction of the product of the squared row norms below which the
+squared determinant of the butterfly counts as singular. A value of 0 turns the detector off.
 
 ACQ_CENTER0 (0x234) and ACQ_CENTER1 (0x238)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The two registers hold the list of eight center taps that the sequencer tries in turn, entries 0 to 3
-in ``ACQ_CENTER0`` and 4 to 7 in ``ACQ_CENTER1``. The large build resets the list to 32, 28, 36, 24,
+in ``ACQ_CENTER0`` and 4 to 7 in ``ACQ_CENTER1``. Every attempt starts at entry 0, and after entry 7
+the list wraps to entry 0. The large build resets the list to 32, 28, 36, 24,
 40, 20, 44, 16 (0x18241C20 and 0x102C1428). The small build resets it to 16, 14, 18, 12, 20, 10, 22,
 8 (0x0C120E10 and 0x08160A14).
 

@@ -1,0 +1,367 @@
+Acquisition sequencer (hd_acq)
+==============================
+
+The acquisition sequencer chooses the mode of the equalizer update, the
+detector of the carrier loop and the moment of every tap restart, and it
+declares lock. It watches the equalizer output and the slicer error through
+leaky averages, one set per polarization, and checks them once per metric
+window. Misconvergence detectors restart the taps with the centre tap moved
+along a programmed list. The number of restarts in one attempt is bounded,
+so every attempt ends in lock or in a reported failure within a bound given
+by the registers.
+
+The sequencer is a state machine that takes exactly one step per symbol
+slot. Its decisions depend only on the symbol sequence, never on the number
+of idle cycles between symbols, so you can model it symbol by symbol.
+
+Ports
+-----
+
+======================= ========= ============ ==================================================
+Port                    Direction Width        Description
+======================= ========= ============ ==================================================
+``i_rst_n``             in        1            Datapath reset, synchronous, active low
+``i_test_en``           in        1            Forces the clock gates of the unit open
+``i_en``                in        1            Unit clock enable (from ``hd_pwr``)
+``i_cfg``               in        cfg_t        Committed configuration
+``i_run``               in        1            ``STATUS.RUNNING``
+``i_idle``              in        1            ``CTRL.IDLE``
+``i_host_restart``      in        1            ``CTRL.RESTART`` pulse, in the slot-start cycle
+``i_slot_start``        in        1            First cycle of a symbol slot
+``i_slot_valid``        in        1            Cycle inside a symbol slot
+``i_slot_phase``        in        2            Phase of the slot, 0 to 3
+``i_slot_count``        in        32           Count of the symbol of the slot
+``i_taps``              in        ctap_t       Taps as read by the filter (large build only)
+``i_eq_valid``          in        1            Equalizer output strobe
+``i_eq_y``              in        NPOL x 32    Equalizer output y
+``i_eq_meta``           in        33           Count and commit tag of y
+``i_dec_valid``         in        1            Slicer error strobe
+``i_dec_err``           in        NPOL x 32    Slicer error e = z - d
+``i_dec_meta``          in        33           Count and commit tag of e
+``i_llr_valid``         in        1            Strobe of the symbol entering the output unit
+``i_llr_meta``          in        33           Count of that symbol
+``o_eq_mode``           out       eq_mode_e    Update mode of the slot (``eq_mode``)
+``o_track``             out       1            Tracking step sizes (``acq_track``)
+``o_fd_mode``           out       1            1 selects the ring frequency detector (``car_fd_mode``)
+``o_restart``           out       1            Restart pulse in the slot-start cycle (``acq_restart``)
+``o_restart_center``    out       TAP_IDX_W    Centre tap of that restart
+``o_restart_init``      out       init_mode_e  Initialization mode of that restart
+``o_lock``              out       NPOL         Lock flags of the current slot (``status.lock``)
+``o_lock_stream``       out       NPOL         Lock flags of the symbol on ``i_llr_meta`` (``acq_lock``)
+``o_mse``               out       NPOL x 24    MSE of the last window (``acq_mse``)
+``o_mse_valid``         out       1            Pulse when ``o_mse`` is updated
+``o_disp``              out       NPOL x 24    Ring dispersion of the last window
+``o_state``             out       acq_state_e  Current state
+``o_restarts``          out       4            Restarts in the current attempt
+``o_fail``              out       1            Failure pulse (``hw_event.acq_fail``)
+``o_sat``               out       NPOL         Metric saturation events (``SAT_ACQ_METRIC_H/V``)
+======================= ========= ============ ==================================================
+
+Symbol steps
+------------
+
+The step of symbol ``n`` is taken in the last cycle (phase 3) of the slot of
+``n``. It decides the state and the outputs for the slot of ``n + 1``, and
+those outputs hold from the cycle after phase 3 through the end of slot
+``n + 1``. A restart decided by the step of ``n`` is issued as a pulse in
+the slot-start cycle of ``n + 1``, so, following the tap store's restart
+rule, symbol ``n + 2`` is the first one filtered with the new taps. The
+carrier loop restarts with the same pulse. Timing recovery is never
+restarted.
+
+The step of ``n`` uses the registers as committed for symbol ``n``, the
+level of ``STATUS.RUNNING`` in its own cycle, and the window results whose
+last symbol is ``n - ACQ_DELAY`` (``ACQ_DELAY`` = 32). The delay is fixed in
+symbols and covers the pipeline from the slot to the slicer error and the
+comparisons at the fastest symbol rate, and an assertion checks that every
+window result is ready before its step.
+
+The state timer ``T`` counts the slots spent in the current state,
+including slot ``n``, at the step of ``n``. It is 1 in the first slot of a
+state and saturates at 2^24 - 1. A state whose limit register holds ``X``
+times out at the step where ``T >= X``, so it lasts exactly ``max(X, 1)``
+slots unless something else ends it first.
+
+Metrics
+-------
+
+Every metric is a leaky average over ``2^k`` symbols. For a per-symbol term
+``x``, a sum ``S`` (reset to zero) is updated once per symbol as
+
+``S = S - (S >> k) + x``
+
+and the metric value is ``M = S >> k``. The shift ``k`` is
+``max(ACQ_CTRL.METRIC_WIN, 5)``, and the window length is ``W = 2^k``.
+Symbol ``m`` ends a window when its count has the low ``k`` bits all ones.
+The metric values after that symbol form the window result of ``m``.
+
+Each stream takes ``k``, the order and the comparison registers as
+committed for the symbol it processes, switching at the tagged symbol like
+the rest of the datapath. In the small build order code 5 counts as 4.
+Every bound below is exact, and a value named ``min(...)`` or ``sat`` is a
+saturation, which raises ``o_sat`` of the polarization for that symbol.
+
+Terms of the equalizer output
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each polarization, with ``y = (yr, yi)`` the equalizer output of symbol
+``m`` and ``y'`` that of symbol ``m - 1`` (zero before the first symbol
+after a reset):
+
+============ ============================================================ ==========
+Term         Definition                                                   Width
+============ ============================================================ ==========
+``u``        ``yr^2 + yi^2``                                               32 bits
+``w``        ``min(u >> 9, 65535)``                                        16 bits
+``x_pow``    ``w``                                                         16 bits
+``x_kurt``   ``(w * w) >> 8``                                              24 bits
+``t``        ``(u + B) >> 8``                                              25 bits
+``j``        ``min((t * RINV) >> 24, J)``                                  10 bits
+``dist``     ``u - (j * G + B)``                                           33 bits, signed
+``a``        ``min(|dist| >> 9, 65535)``                                   16 bits
+``x_disp``   ``(a * a) >> 8``                                              24 bits
+``x_cr``     ``sat((yr * yr' + yi * yi') >> 9)``                           17 bits, signed
+``x_ci``     ``sat((yi * yr' - yr * yi') >> 9)``                           17 bits, signed
+============ ============================================================ ==========
+
+``sat`` clamps to -65536 to 65535. The mean symbol energy of 2^22 gives
+``w`` about 8,192. The ring grid has squared radii ``(8j + 2) * a0^2`` for
+``j = 0`` to ``J``, where ``a0`` is the half level spacing of the order, so
+``j`` picks the nearest one. The grid is exact up to 16-QAM. At 64-QAM and
+above it also contains a few radii that carry no point, and the rings are so
+dense relative to the mean energy that the dispersion cannot tell an open eye
+from a closed one. The MSE check in SAG decides there.
+
+================ ============ ========== ========= ===== =======
+Order            ``G``        ``B``      ``RINV``  ``J`` ``X``
+================ ============ ========== ========= ===== =======
+QPSK (0)         16,773,632   4,193,408  256       0     0
+16-QAM (1)       3,359,232    839,808    1,278     2     20,972
+64-QAM (2)       798,848      199,712    5,376     12    24,966
+256-QAM (3)      197,192      49,298     21,780    56    25,906
+1024-QAM (4)     48,672       12,168     88,243    240   26,138
+4096-QAM (5)     12,168       3,042      352,972   992   26,195
+================ ============ ========== ========= ===== =======
+
+``G = 8 a0^2``, ``B = 2 a0^2``, ``RINV = floor(2^32 / G)``,
+``J = ((L - 1)^2 - 1) / 4`` with ``L`` levels per axis, and ``X`` is the
+excess kurtosis of the constellation, ``E|s|^4 / (E|s|^2)^2 - 1``, times
+2^16 and rounded.
+
+Term of the slicer error
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each polarization, with ``e = (er, ei)`` the slicer error of symbol
+``m``: ``x_mse = min(er^2 + ei^2, 2^24 - 1)``. The MSE is in squared LSBs of
+the 16-bit symbol scale, the units of ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS``.
+The default ``ACQ_MSE_LOCK`` of 41,943 is 1 % of the mean symbol energy.
+
+Window values
+~~~~~~~~~~~~~
+
+The window result of ``m`` holds, per polarization, ``P``, ``K``, ``D``,
+``E``, ``Cr`` and ``Ci``, the metric values of ``x_pow``, ``x_kurt``,
+``x_disp``, ``x_mse``, ``x_cr`` and ``x_ci``. ``o_mse`` is loaded with
+``E`` when the slicer error of ``m`` has been added, with a one-cycle pulse
+on ``o_mse_valid``, and ``o_disp`` with ``D`` when the equalizer output of
+``m`` has been added.
+
+Comparisons
+-----------
+
+All comparisons are made by cross-multiplication and use the registers and
+order committed for symbol ``m``, except ``ACQ_DET_FRAC``, which is taken as
+committed for symbol ``m + 1``. Products are exact.
+
+================= ================================================================ ==========================
+Result            Rule                                                             Meaning
+================= ================================================================ ==========================
+good              ``E < ACQ_MSE_LOCK``                                              MSE below lock threshold
+bad               ``E > ACQ_MSE_LOSS``                                              MSE above loss threshold
+open              ``D * 2^16 < h * P``, ``h = (ACQ_DISP_OPEN * P) >> 16``           eye open, normalized
+                                                                                    dispersion below
+                                                                                    ``ACQ_DISP_OPEN / 2^24``
+ring              ``Tk > 0`` and ``K * 2^8 < g * P``,                               single fuzzy ring
+                  ``Tk = (ACQ_KURT_FRAC * X) >> 16``,
+                  ``g = ((2^16 + Tk) * P) >> 16``
+line              ``ACQ_LINE_FRAC > 0`` and ``Cr^2 + Ci^2 > Lp^2``,                 capture on a spectral line
+                  ``Lp = (ACQ_LINE_FRAC * P) >> 16``
+================= ================================================================ ==========================
+
+The ring detector fires when the excess kurtosis of ``|y|`` falls below the
+fraction ``ACQ_KURT_FRAC / 2^16`` of the order's own excess kurtosis. It is
+off for QPSK, whose points lie on one ring. The line detector fires when
+``|E[y(m) conj(y(m-1))]|`` is above the fraction ``ACQ_LINE_FRAC / 2^16`` of
+``E|y|^2``.
+
+Singular butterfly
+~~~~~~~~~~~~~~~~~~
+
+The large build also checks the determinant of the 2x2 butterfly response.
+During the slot of symbol ``m + 1`` the unit reads every tap as the filter
+reads it (tap ``k`` in phase ``k mod 4``), which gives the taps filtered for
+symbol ``m + 1``. For each path ``q`` (HH, HV, VH, VV) it forms the sums at
+DC and at a quarter of the half-symbol rate,
+
+``A_q = sum_k w_q[k]`` and ``Q_q = sum_k (-j)^k w_q[k]``,
+
+both exact, and then for each of the two sums separately:
+
+============= ====================================================================
+Value         Definition
+============= ====================================================================
+``s_q``       ``sat16(sum >> 3)`` per component, 16 bits signed
+``Dt``        ``s_HH * s_VV - s_HV * s_VH``, complex
+``d``         ``Dt >> 16`` per component, 18 bits signed
+``dd``        ``dr^2 + di^2``
+``nH``        ``(|s_HH|^2 + |s_HV|^2) >> 16``
+``nV``        ``(|s_VH|^2 + |s_VV|^2) >> 16``
+``gd``        ``(ACQ_DET_FRAC * nH) >> 16``
+============= ====================================================================
+
+The butterfly is singular at that frequency when ``dd < gd * nV``, and the
+detector fires when it is singular at both frequencies. A unit centre tap
+gives ``s`` = 4,096 and ``nH = nV = dd`` = 256. A saturated tap sum raises
+``o_sat`` of the output row (H for HH and HV, V for VH and VV). The small
+build has no determinant, and the detector never fires there.
+
+States
+------
+
+With ``ACQ_CTRL.SEQ_EN`` = 1 the outputs follow the state of the slot.
+
+=========== ============== ============ ============== ===================
+State       ``o_eq_mode``  ``o_track``  ``o_fd_mode``  Limit
+=========== ============== ============ ============== ===================
+IDLE        EQ_HOLD        0            FD_EN          none
+SETTLE      EQ_HOLD        0            FD_EN          ``ACQ_T_SETTLE``
+WHITEN      EQ_WHITEN      0            FD_EN          ``ACQ_T_WHITEN``
+CMA         EQ_CMA         0            FD_EN          ``ACQ_T_CMA``
+SAG         EQ_SAG         0            0              ``ACQ_T_SAG``
+DD          EQ_DD          0            0              ``ACQ_T_DD``
+LOCKED      EQ_DD          1            0              none
+HOLDOFF     EQ_HOLD        0            FD_EN          ``ACQ_T_HOLDOFF``
+=========== ============== ============ ============== ===================
+
+FD_EN is ``CAR_CTRL.FD_EN`` as committed. The sequencer keeps a restart
+count ``R`` (``o_restarts``), a list index ``L`` into the eight entries of
+``ACQ_CENTER0`` and ``ACQ_CENTER1``, and per polarization a count ``G`` of
+consecutive good windows and a count ``B`` of consecutive bad windows, both
+saturating at 15.
+
+A step evaluates a window when symbol ``n - ACQ_DELAY`` ended a window and
+``T >= W + ACQ_DELAY`` with ``W`` of that window, which means the whole
+window lies inside the current state. ``LOCK_WINDOWS`` and ``LOSS_WINDOWS`` of 0 count as 1.
+
+The step of ``n`` applies the first rule that matches:
+
+1. ``SEQ_EN`` = 0 or ``STATUS.RUNNING`` = 0: go to IDLE.
+2. IDLE: go to SETTLE with ``R`` = 0 and ``L`` = 0.
+3. SETTLE, on timeout: go to WHITEN with an attempt restart.
+4. WHITEN, on timeout: go to CMA.
+5. CMA, SAG or DD, evaluating a window where the butterfly detector fires:
+   butterfly restart.
+6. CMA, SAG or DD, evaluating a window where the ring or line detector of
+   any polarization fires: moving restart.
+7. CMA evaluating a window where every polarization is open: go to SAG.
+8. SAG evaluating a window where no polarization is bad: go to DD.
+9. DD evaluating a window: update ``G`` of every polarization (plus one if
+   good, else zero). If every ``G`` has reached ``LOCK_WINDOWS``, go to
+   LOCKED with every lock flag set, ``G`` = 0 and ``B`` = 0.
+10. CMA, SAG or DD, on timeout: moving restart.
+11. LOCKED: see below.
+12. HOLDOFF, on timeout with ``AUTO_RETRY`` = 1: go to SETTLE with ``R`` = 0
+    and ``L`` = 0. Without ``AUTO_RETRY`` the state is kept until rule 1
+    applies.
+
+A step that matches none of these stays in its state. Every restart and
+every change of state restarts ``T`` and clears ``G`` and ``B``. The lock flags are 0 in every
+state but LOCKED.
+
+Restarts
+~~~~~~~~
+
+================= =========================== ====================== ===========
+Restart           Centre                      Init mode              Next state
+================= =========================== ====================== ===========
+attempt           entry 0 (``L`` = 0)         INIT_CENTER            WHITEN
+moving            entry ``(L + 1) mod 8``     INIT_CENTER            WHITEN
+butterfly         entry ``L`` (unchanged)     INIT_AUTO              CMA
+================= =========================== ====================== ===========
+
+A moving restart sets ``L`` to ``(L + 1) mod 8``, so the list wraps after
+entry 7. The butterfly restart keeps the centre, because the tap store
+reflects the rows about it, and INIT_AUTO keeps the row that carries its own
+polarization. Moving and butterfly restarts count against the bound. If
+``R < MAX_RESTARTS`` the restart is issued and ``R`` is incremented.
+Otherwise no restart is issued, ``o_fail`` pulses for one cycle in the
+slot-start cycle of ``n + 1`` and the sequencer goes to HOLDOFF. The attempt
+restart is not counted.
+
+Lock and loss
+~~~~~~~~~~~~~
+
+In LOCKED each window evaluation updates ``G`` and ``B`` of every
+polarization. ``B`` counts consecutive bad windows, and ``G`` consecutive
+good ones. A set lock flag clears when its ``B`` reaches ``LOSS_WINDOWS``,
+and a clear one sets again when its ``G`` reaches ``LOCK_WINDOWS``. When no
+flag is left set after the step, the sequencer goes to SETTLE with ``R`` = 0
+and ``L`` = 0 and acquires again. A polarization that fades alone therefore
+drops its flag while the other keeps tracking.
+
+When ``CTRL.IDLE`` has been 1 in any cycle since the previous step, the step
+in LOCKED goes to DD with the flags clear and evaluates no window, so lock is
+confirmed again after idle mode before it is reported.
+
+``o_lock`` carries the flags of the current slot and feeds ``STATUS.LOCK_H``
+and ``STATUS.LOCK_V``, whose changes raise the LOCK and LOSS interrupts.
+``o_lock_stream`` carries the flags of the slot of the symbol on
+``i_llr_meta`` in the cycle of ``i_llr_valid``, so the TUSER lock bit of a
+beat is the flag of that symbol's own slot.
+
+Verdict bound
+-------------
+
+Let ``t_x = max(ACQ_T_x, 1)`` and ``Tseg = t_WHITEN + t_CMA + t_SAG + t_DD``.
+If the registers do not change, then from the first slot ``a`` of SETTLE the
+sequencer takes a step that enters LOCKED or pulses ``o_fail`` no later than
+the step of symbol ``a + Bnd - 1``, where
+
+``Bnd = t_SETTLE + (MAX_RESTARTS + 1) * Tseg``,
+
+unless rule 1 ends the attempt first. Between two restarts of one attempt
+there are at most ``Tseg`` slots. HOLDOFF lasts ``t_HOLDOFF`` slots before an
+automatic retry. If a committed ACQ register changes during an attempt, the
+same bound holds counted from the slot of that change.
+
+The bound depends only on the timer limits and not on their width, so it can
+be proved with narrow timers. The RTL parameter ``TIMER_W`` (24 by default)
+sets the width of the timer and the limits it compares, and the concurrent
+assertion of the bound holds at every width.
+
+Sequencer off
+-------------
+
+With ``SEQ_EN`` = 0 the unit passes the host setting through. ``o_eq_mode``
+is ``EQ_CTRL.MODE``, ``o_fd_mode`` is ``CAR_CTRL.FD_EN``, both as committed,
+``o_track`` and the lock flags are 0 and the state is IDLE. The change
+between the two behaviours happens with the step, so the pass-through starts
+in slot ``n + 1`` when the step of ``n`` sees ``SEQ_EN`` = 0. The metrics run
+in both cases.
+
+Host restarts
+~~~~~~~~~~~~~
+
+A host restart is passed to ``o_restart`` in its own cycle whatever
+``SEQ_EN`` is, with ``EQ_CTRL.CENTER`` and ``EQ_CTRL.INIT_MODE`` as
+committed. It does not change the state of the sequencer. If the sequencer
+issues its own restart in the same slot, the host restart's centre and mode
+are used and the sequencer's restart still counts.
+
+Reset and clock gating
+----------------------
+
+Both resets clear the state (IDLE), the counters, the sums, the window
+results, the stored previous symbol and the lock history. The stream
+pipelines run only in cycles that carry a symbol, and the tap sums and the
+comparison sequence only after a window end.
