@@ -12,3 +12,12 @@ lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'out_tag_done'*"
 
 // Trimming configuration has no consumer until trimming is built
 lint_off -rule UNUSEDSIGNAL -file "*hd_pwr.sv" -match "*'i_cfg'*"
+
+// The sequencer units read only their own fields of the committed set and never the tag of the output stream
+lint_off -rule UNUSEDSIGNAL -file "*hd_acq*.sv" -match "*'i_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*hd_acq.sv" -match "*'i_llr_meta'*"
+
+// Products and shifted sums of the acquisition metrics keep only the bits of their scale
+lint_off -rule UNUSEDSIGNAL -file "*hd_acq_terms.sv" -match "*Bits of signal are not used*"
+lint_off -rule UNUSEDSIGNAL -file "*hd_acq_cmp.sv" -match "*'product_u'*"
+lint_off -rule UNUSEDSIGNAL -file "*hd_acq_det.sv" -match "*'value'*"

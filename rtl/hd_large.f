@@ -27,5 +27,12 @@ rtl/hd_carrier.sv
 rtl/hd_slicer_mul.sv
 rtl/hd_slicer_axis.sv
 rtl/hd_slicer.sv
+rtl/hd_acq_mul.sv
+rtl/hd_acq_terms.sv
+rtl/hd_acq_avg.sv
+rtl/hd_acq_cmp.sv
+rtl/hd_acq_mse.sv
+rtl/hd_acq_det.sv
+rtl/hd_acq.sv
 rtl/hd_out.sv
 rtl/hd_top.sv

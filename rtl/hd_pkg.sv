@@ -137,6 +137,23 @@ package hd_pkg;
     ACQ_HOLDOFF = 4'd7
   } acq_state_e;
 
+  // Acquisition sequencer
+  localparam int ACQ_DELAY = 32;
+  localparam int ACQ_WIN_MIN = 5;
+  localparam int ACQ_HIST = 32;
+  localparam int ACQ_METRIC_W = 24;
+  localparam int ACQ_TERM_W = 16;
+  localparam int ACQ_CORR_W = 17;
+  localparam int ACQ_COUNT_W = 4;
+  localparam int ACQ_LIST_W = 3;
+
+  // Ring grid and excess kurtosis per order, see the sequencer specification
+  localparam int ACQ_RING_G[6] = '{16773632, 3359232, 798848, 197192, 48672, 12168};
+  localparam int ACQ_RING_B[6] = '{4193408, 839808, 199712, 49298, 12168, 3042};
+  localparam int ACQ_RING_RINV[6] = '{256, 1278, 5376, 21780, 88243, 352972};
+  localparam int ACQ_RING_J[6] = '{0, 2, 12, 56, 240, 992};
+  localparam int ACQ_KURT_X[6] = '{0, 20972, 24966, 25906, 26138, 26195};
+
   // Committed configuration, one sub-structure per unit
   typedef struct packed {
     logic dc_en;

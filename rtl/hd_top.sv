@@ -112,6 +112,25 @@ module hd_top
   logic [NPOL-1:0] sat_llr;
   logic [NPOL-1:0] sat_dec_err;
 
+  // Acquisition sequencer
+  logic run;
+  logic en_acq;
+  eq_mode_e eq_mode;
+  logic acq_track;
+  logic car_fd_mode;
+  logic acq_restart;
+  logic [TAP_IDX_W-1:0] acq_restart_center;
+  init_mode_e acq_restart_init;
+  logic [NPOL-1:0] acq_lock;
+  logic [NPOL-1:0] acq_lock_slot;
+  logic [NPOL-1:0][23:0] acq_mse;
+  logic acq_mse_valid;
+  logic [NPOL-1:0][23:0] acq_disp;
+  acq_state_e acq_state;
+  logic [3:0] acq_restarts;
+  logic acq_fail;
+  logic [NPOL-1:0] sat_acq;
+
   logic [NPOL-1:0] overflow;
   logic [NPOL-1:0] out_tag_done;
   logic [NPOL-1:0][OUT_ADDR_W:0] out_level;
@@ -301,6 +320,55 @@ module hd_top
       .o_sat_err  (sat_dec_err)
   );
 
+  // Running flag and unit enable until hd_regs and hd_pwr drive them
+  assign run = 1'b1;
+  assign en_acq = 1'b1;
+
+  // Acquisition sequencer
+  hd_acq u_acq (
+      .i_clk           (i_clk),
+      .i_rst_n         (dp_rst_n),
+      .i_test_en       (i_test_en),
+      .i_en            (en_acq),
+      .i_cfg           (cfg),
+      .i_run           (run),
+      .i_idle          (idle),
+      .i_host_restart  (restart),
+      .i_slot_start    (slot_start),
+      .i_slot_valid    (slot_valid),
+      .i_slot_phase    (slot_phase),
+      .i_slot_count    (slot_count),
+      .i_taps          (taps),
+      .i_eq_valid      (eq_valid),
+      .i_eq_y          (eq_y),
+      .i_eq_meta       (eq_meta),
+      .i_dec_valid     (dec_valid),
+      .i_dec_err       (dec_err),
+      .i_dec_meta      (dec_meta),
+      .i_llr_valid     (llr_valid),
+      .i_llr_meta      (llr_meta),
+      .o_eq_mode       (eq_mode),
+      .o_track         (acq_track),
+      .o_fd_mode       (car_fd_mode),
+      .o_restart       (acq_restart),
+      .o_restart_center(acq_restart_center),
+      .o_restart_init  (acq_restart_init),
+      .o_lock          (acq_lock_slot),
+      .o_lock_stream   (acq_lock),
+      .o_mse           (acq_mse),
+      .o_mse_valid     (acq_mse_valid),
+      .o_disp          (acq_disp),
+      .o_state         (acq_state),
+      .o_restarts      (acq_restarts),
+      .o_fail          (acq_fail),
+      .o_sat           (sat_acq)
+  );
+
+  // Sequencer nets whose consumers take them in their own units
+  logic unused_acq;
+  assign unused_acq = ^{eq_mode, acq_track, car_fd_mode, acq_restart, acq_restart_center,
+                        acq_restart_init, acq_mse_valid, acq_fail};
+
   // Output buffers, one per polarization
   for (genvar p = 0; p < NPOL; p++) begin : g_out
     hd_out u_out (
@@ -312,7 +380,7 @@ module hd_top
         .i_valid   (llr_valid),
         .i_llr     (llr[p]),
         .i_order   (llr_order),
-        .i_lock    (status.lock[p]),
+        .i_lock    (acq_lock[p]),
         .i_meta    (llr_meta),
         .o_tvalid  (o_m_axis_tvalid[p]),
         .i_tready  (i_m_axis_tready[p]),
@@ -336,7 +404,12 @@ module hd_top
       status.iq_phase[p] = iq_phase[p];
       status.in_power[p] = in_power[p];
       status.out_level[p] = out_level[p];
+      status.lock[p] = acq_lock_slot[p];
+      status.acq_mse[p] = acq_mse[p];
+      status.acq_disp[p] = acq_disp[p];
     end
+    status.acq_state = acq_state;
+    status.acq_restarts = acq_restarts;
     status.tim_integ = tim_integ;
     status.car_freq = car_freq;
     status.car_phase = car_phase;
@@ -357,6 +430,7 @@ module hd_top
       sat[SAT_LLR_H+p] = sat_llr[p];
       sat[SAT_ERR_H+p] = sat_car_err[p] | sat_dec_err[p];
       sat[OVF_OUT_H+p] = overflow[p];
+      sat[SAT_ACQ_METRIC_H+p] = sat_acq[p];
     end
     for (int path = 0; path < NPATH; path++) begin
       sat[SAT_TAP_HH+path] = sat_tap[path];

@@ -1,0 +1,177 @@
+// Acquisition MSE of the slicer error
+
+module hd_acq_mse
+  import hd_pkg::*;
+(
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_test_en,
+    input  logic                                  i_en,
+    input  cfg_acq_t                              i_cfg,
+    input  logic                                  i_valid,
+    input  cplx_t    [NPOL-1:0]                   i_err,
+    input  meta_t                                 i_meta,
+    output logic                                  o_valid,
+    output symcnt_t                               o_count,
+    output logic     [NPOL-1:0][ACQ_METRIC_W-1:0] o_mse,
+    output logic     [NPOL-1:0]                   o_good,
+    output logic     [NPOL-1:0]                   o_bad,
+    output logic     [NPOL-1:0]                   o_sat
+);
+
+  localparam int SUM_W = ACQ_METRIC_W + 16;
+  localparam int SQ_W = 2 * SMP_W;
+  localparam int WIN_W = 15;
+  localparam logic [ACQ_METRIC_W-1:0] METRIC_MAX = '1;
+
+  logic clk_mse;
+  logic [4:1] vld_r;
+  logic valid_r;
+  logic busy;
+  logic load_cfg;
+  logic [3:0] k_sel;
+  logic [3:0] k_act_r;
+  logic [23:0] lock_act_r;
+  logic [23:0] loss_act_r;
+  logic [WIN_W-1:0] win_mask;
+
+  assign load_cfg = i_valid & i_meta.tag;
+  assign k_sel = load_cfg ? ((i_cfg.metric_win < 4'(ACQ_WIN_MIN)) ? 4'(ACQ_WIN_MIN) : i_cfg.metric_win)
+      : k_act_r;
+  assign busy = i_valid | (|vld_r) | valid_r;
+  assign win_mask = ~({WIN_W{1'b1}} << k_sel);
+
+  hd_clock_gate u_gate (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & busy) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_mse)
+  );
+
+  // Take the thresholds with the tagged symbol
+  always_ff @(posedge clk_mse) begin
+    if (!i_rst_n) begin
+      k_act_r    <= 4'(ACQ_WIN_MIN);
+      lock_act_r <= '0;
+      loss_act_r <= '0;
+    end else if (load_cfg) begin
+      k_act_r    <= k_sel;
+      lock_act_r <= i_cfg.mse_lock;
+      loss_act_r <= i_cfg.mse_loss;
+    end
+  end
+
+  // Stage control and side information
+  logic [4:1][3:0] k_r;
+  logic [4:1] end_r;
+  symcnt_t [4:1] count_r;
+
+  always_ff @(posedge clk_mse) begin
+    if (!i_rst_n) begin
+      vld_r <= '0;
+    end else begin
+      vld_r <= {vld_r[3:1], i_valid};
+    end
+    k_r     <= {k_r[3:1], k_sel};
+    end_r   <= {end_r[3:1], &(i_meta.count[WIN_W-1:0] | ~win_mask)};
+    count_r <= {count_r[3:1], i_meta.count};
+  end
+
+  // Square the error, stages 1 and 2
+  logic signed [NPOL-1:0][SQ_W-1:0] sq_re;
+  logic signed [NPOL-1:0][SQ_W-1:0] sq_im;
+
+  for (genvar p = 0; p < NPOL; p++) begin : g_square
+    hd_acq_mul #(
+        .A_W(SMP_W),
+        .B_W(SMP_W)
+    ) u_mul_re (
+        .i_clk(clk_mse),
+        .i_a  (i_err[p].re),
+        .i_b  (i_err[p].re),
+        .o_p  (sq_re[p])
+    );
+
+    hd_acq_mul #(
+        .A_W(SMP_W),
+        .B_W(SMP_W)
+    ) u_mul_im (
+        .i_clk(clk_mse),
+        .i_a  (i_err[p].im),
+        .i_b  (i_err[p].im),
+        .o_p  (sq_im[p])
+    );
+  end
+
+  // Clamp the term and take the leak, stage 3
+  logic [NPOL-1:0][ACQ_METRIC_W-1:0] x_r;
+  logic [NPOL-1:0][SUM_W-1:0] leak_r;
+  logic [NPOL-1:0][SUM_W-1:0] sum_r;
+  logic [NPOL-1:0] clip_r;
+  logic [NPOL-1:0][SQ_W-1:0] energy;
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      energy[p] = SQ_W'(unsigned'(sq_re[p])) + SQ_W'(unsigned'(sq_im[p]));
+    end
+  end
+
+  always_ff @(posedge clk_mse) begin
+    for (int p = 0; p < NPOL; p++) begin
+      clip_r[p] <= energy[p] > SQ_W'(METRIC_MAX);
+      x_r[p]    <= (energy[p] > SQ_W'(METRIC_MAX)) ? METRIC_MAX : ACQ_METRIC_W'(energy[p]);
+      leak_r[p] <= sum_r[p] >> k_r[2];
+    end
+  end
+
+  // Update the sums, stage 4
+  always_ff @(posedge clk_mse) begin
+    if (!i_rst_n) begin
+      sum_r <= '0;
+    end else if (vld_r[3]) begin
+      for (int p = 0; p < NPOL; p++) begin
+        sum_r[p] <= sum_r[p] - leak_r[p] + SUM_W'(x_r[p]);
+      end
+    end
+  end
+
+  // Latch and compare the window, stage 5
+  logic [NPOL-1:0][ACQ_METRIC_W-1:0] mean;
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      mean[p] = ACQ_METRIC_W'(sum_r[p] >> k_r[4]);
+    end
+  end
+
+  always_ff @(posedge clk_mse) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+      o_mse   <= '0;
+      o_good  <= '0;
+      o_bad   <= '0;
+      o_count <= '0;
+      o_sat   <= '0;
+    end else begin
+      valid_r <= vld_r[4] & end_r[4];
+      o_sat   <= vld_r[3] ? clip_r : '0;
+      if (vld_r[4] && end_r[4]) begin
+        for (int p = 0; p < NPOL; p++) begin
+          o_mse[p]  <= mean[p];
+          o_good[p] <= mean[p] < lock_act_r;
+          o_bad[p]  <= mean[p] > loss_act_r;
+        end
+        o_count <= count_r[4];
+      end
+    end
+  end
+
+  assign o_valid = valid_r;
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_symbol_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !(|vld_r[3:1]));
+`endif
+
+endmodule
