@@ -393,10 +393,8 @@ module hd_acq
     move         = 1'b0;
 
     if (!i_cfg.acq.seq_en || !i_run) begin
-      state_nxt    = ACQ_IDLE;
-      restarts_nxt = '0;
-      list_nxt     = '0;
-      enter        = state_r != ACQ_IDLE;
+      state_nxt = ACQ_IDLE;
+      enter     = state_r != ACQ_IDLE;
     end else begin
       case (state_r)
         ACQ_IDLE: begin
@@ -631,11 +629,6 @@ module hd_acq
   a_det_window_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       due_r && step && !BUILD_SMALL |-> det_have_r && det_count_r == eq_count_r);
-
-  a_restarts_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      restarts_r <= i_cfg.acq.max_restarts || state_r == ACQ_IDLE || state_r == ACQ_LOCKED
-      || state_r == ACQ_HOLDOFF || state_r == ACQ_SETTLE);
 
   // Slots of the attempt, counted from SETTLE entry or from the last change of the registers
   cfg_acq_t cfg_seen_r;

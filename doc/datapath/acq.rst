@@ -124,7 +124,8 @@ Term         Definition                                                   Width
 ``x_ci``     ``sat((yi * yr' - yr * yi') >> 9)``                           17 bits, signed
 ============ ============================================================ ==========
 
-``sat`` clamps to -65536 to 65535. The mean symbol energy of 2^22 gives
+``sat`` clamps to -65536 to 65535. The limit of ``j`` at ``J`` only picks the
+outermost ring and is not a saturation. The mean symbol energy of 2^22 gives
 ``w`` about 8,192. The ring grid has squared radii ``(8j + 2) * a0^2`` for
 ``j = 0`` to ``J``, where ``a0`` is the half level spacing of the order, so
 ``j`` picks the nearest one. The grid is exact up to 16-QAM. At 64-QAM and
@@ -265,17 +266,21 @@ The step of ``n`` applies the first rule that matches:
    any polarization fires: moving restart.
 7. CMA evaluating a window where every polarization is open: go to SAG.
 8. SAG evaluating a window where no polarization is bad: go to DD.
-9. DD evaluating a window: update ``G`` of every polarization (plus one if
-   good, else zero). If every ``G`` has reached ``LOCK_WINDOWS``, go to
-   LOCKED with every lock flag set, ``G`` = 0 and ``B`` = 0.
+9. DD evaluating a window where every polarization's ``G``, counted with
+   this window, reaches ``LOCK_WINDOWS``: go to LOCKED with every lock flag
+   set.
 10. CMA, SAG or DD, on timeout: moving restart.
 11. LOCKED: see below.
 12. HOLDOFF, on timeout with ``AUTO_RETRY`` = 1: go to SETTLE with ``R`` = 0
     and ``L`` = 0. Without ``AUTO_RETRY`` the state is kept until rule 1
     applies.
 
-A step that matches none of these stays in its state. Every restart and
-every change of state restarts ``T`` and clears ``G`` and ``B``. The lock flags are 0 in every
+A step that matches none of these stays in its state. If it stays in DD and
+evaluates a window, it updates ``G`` of every polarization (plus one if good,
+else zero). Every restart and every change of state restarts ``T`` and
+clears ``G`` and ``B``. Rule 1 leaves ``R`` and ``L`` as they are, so
+``o_restarts`` keeps the count of the last attempt until the next one
+starts. The lock flags are 0 in every
 state but LOCKED.
 
 Restarts
@@ -362,6 +367,7 @@ Reset and clock gating
 ----------------------
 
 Both resets clear the state (IDLE), the counters, the sums, the window
-results, the stored previous symbol and the lock history. The stream
+results, the stored previous symbol and the lock history. Until the first
+step after a reset the outputs follow the sequencer-off rules. The stream
 pipelines run only in cycles that carry a symbol, and the tap sums and the
 comparison sequence only after a window end.
