@@ -550,6 +550,17 @@ module hd_acq
     end
   end
 
+  // Hold the host restart's centre and mode through its slot, so a commit at that slot start counts
+  logic host_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || step) begin
+      host_slot_r <= 1'b0;
+    end else if (i_host_restart) begin
+      host_slot_r <= 1'b1;
+    end
+  end
+
   // Remember idle mode until the next step
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || step) begin
@@ -582,8 +593,8 @@ module hd_acq
 
   assign o_track = seq_on_r && state_r == ACQ_LOCKED;
   assign o_restart = i_host_restart | (restart_pend_r & i_slot_start);
-  assign o_restart_center = i_host_restart ? i_cfg.adapt.center : center_r;
-  assign o_restart_init = i_host_restart ? i_cfg.adapt.init_mode : init_r;
+  assign o_restart_center = (i_host_restart || host_slot_r) ? i_cfg.adapt.center : center_r;
+  assign o_restart_init = (i_host_restart || host_slot_r) ? i_cfg.adapt.init_mode : init_r;
   assign o_fail = fail_pend_r & i_slot_start;
   assign o_lock = lock_r;
   assign o_state = state_r;

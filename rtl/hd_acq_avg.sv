@@ -47,6 +47,7 @@ module hd_acq_avg
   logic clk_avg;
   logic busy;
   logic load_cfg;
+  logic [3:0] k_cfg;
   logic [3:0] k_sel;
   logic [3:0] k_act_r;
   logic [23:0] disp_open_act_r;
@@ -58,8 +59,8 @@ module hd_acq_avg
   logic done_r;
 
   assign load_cfg = i_valid & i_meta.tag;
-  assign k_sel = load_cfg ? ((i_cfg.metric_win < 4'(ACQ_WIN_MIN)) ? 4'(ACQ_WIN_MIN) : i_cfg.metric_win)
-      : k_act_r;
+  assign k_cfg = (i_cfg.metric_win < 4'(ACQ_WIN_MIN)) ? 4'(ACQ_WIN_MIN) : i_cfg.metric_win;
+  assign k_sel = (load_cfg || !i_rst_n) ? k_cfg : k_act_r;
   assign busy = i_valid | leak_vld_r | upd_vld_r | done_r;
 
   hd_clock_gate u_gate (
@@ -71,12 +72,7 @@ module hd_acq_avg
 
   // Take the comparison registers with the tagged symbol
   always_ff @(posedge clk_avg) begin
-    if (!i_rst_n) begin
-      k_act_r         <= 4'(ACQ_WIN_MIN);
-      disp_open_act_r <= '0;
-      kurt_frac_act_r <= '0;
-      line_frac_act_r <= '0;
-    end else if (load_cfg) begin
+    if (!i_rst_n || load_cfg) begin
       k_act_r         <= k_sel;
       disp_open_act_r <= i_cfg.disp_open;
       kurt_frac_act_r <= i_cfg.kurt_frac;

@@ -53,11 +53,13 @@ module hd_acq_det
   symcnt_t count_r;
   logic [15:0] det_frac_r;
   logic read_en;
+  logic window_end;
 
   assign k_slot = (i_cfg.metric_win < 4'(ACQ_WIN_MIN)) ? 4'(ACQ_WIN_MIN) : i_cfg.metric_win;
   assign win_mask = ~({WIN_W{1'b1}} << k_slot);
   assign last_phase = i_slot_valid && i_slot_phase == 2'd3;
   assign read_en = pending_r & i_slot_valid;
+  assign window_end = &(i_slot_count[WIN_W-1:0] | ~win_mask);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -65,10 +67,11 @@ module hd_acq_det
       count_r    <= '0;
       det_frac_r <= '0;
     end else if (i_en && last_phase) begin
-      pending_r <= &(i_slot_count[WIN_W-1:0] | ~win_mask);
-      if (!pending_r) begin
+      pending_r <= window_end;
+      if (window_end) begin
         count_r <= i_slot_count;
-      end else begin
+      end
+      if (pending_r) begin
         det_frac_r <= i_cfg.det_frac;
       end
     end

@@ -29,6 +29,7 @@ module hd_acq_mse
   logic valid_r;
   logic busy;
   logic load_cfg;
+  logic [3:0] k_cfg;
   logic [3:0] k_sel;
   logic [3:0] k_act_r;
   logic [23:0] lock_act_r;
@@ -36,8 +37,8 @@ module hd_acq_mse
   logic [WIN_W-1:0] win_mask;
 
   assign load_cfg = i_valid & i_meta.tag;
-  assign k_sel = load_cfg ? ((i_cfg.metric_win < 4'(ACQ_WIN_MIN)) ? 4'(ACQ_WIN_MIN) : i_cfg.metric_win)
-      : k_act_r;
+  assign k_cfg = (i_cfg.metric_win < 4'(ACQ_WIN_MIN)) ? 4'(ACQ_WIN_MIN) : i_cfg.metric_win;
+  assign k_sel = (load_cfg || !i_rst_n) ? k_cfg : k_act_r;
   assign busy = i_valid | (|vld_r) | valid_r;
   assign win_mask = ~({WIN_W{1'b1}} << k_sel);
 
@@ -50,11 +51,7 @@ module hd_acq_mse
 
   // Take the thresholds with the tagged symbol
   always_ff @(posedge clk_mse) begin
-    if (!i_rst_n) begin
-      k_act_r    <= 4'(ACQ_WIN_MIN);
-      lock_act_r <= '0;
-      loss_act_r <= '0;
-    end else if (load_cfg) begin
+    if (!i_rst_n || load_cfg) begin
       k_act_r    <= k_sel;
       lock_act_r <= i_cfg.mse_lock;
       loss_act_r <= i_cfg.mse_loss;

@@ -77,7 +77,7 @@ module hd_acq_terms
   always_ff @(posedge clk_pipe) begin
     if (!i_rst_n) begin
       prev_r       <= '0;
-      order_act_r  <= '0;
+      order_act_r  <= limit_order(i_order);
       issue_left_r <= '0;
     end else if (i_valid) begin
       y_cap_r      <= i_y;

@@ -351,15 +351,22 @@ With ``SEQ_EN`` = 0 the unit passes the host setting through. ``o_eq_mode``
 is ``EQ_CTRL.MODE``, ``o_fd_mode`` is ``CAR_CTRL.FD_EN``, both as committed,
 ``o_track`` and the lock flags are 0 and the state is IDLE. The change
 between the two behaviours happens with the step, so the pass-through starts
-in slot ``n + 1`` when the step of ``n`` sees ``SEQ_EN`` = 0. The metrics run
-in both cases.
+in slot ``n + 1`` when the step of ``n`` sees ``SEQ_EN`` = 0. While the
+sequencer is off, ``o_eq_mode`` and ``o_fd_mode`` follow the committed
+registers directly, so a commit applied at the slot start of ``n`` shows
+from the second cycle of slot ``n`` on. The metrics run in both cases.
 
 Host restarts
 ~~~~~~~~~~~~~
 
 A host restart is passed to ``o_restart`` in its own cycle whatever
 ``SEQ_EN`` is, with ``EQ_CTRL.CENTER`` and ``EQ_CTRL.INIT_MODE`` as
-committed. It does not change the state of the sequencer. If the sequencer
+committed. It does not change the state of the sequencer.
+``o_restart_center`` and ``o_restart_init`` keep their values until the
+last cycle of the restart's slot. With a host restart they follow the
+committed registers, which include a commit applied at the same slot start
+from the second cycle of the slot on, so the tap store takes them in the
+last cycle of the slot. If the sequencer
 issues its own restart in the same slot, the host restart's centre and mode
 are used and the sequencer's restart still counts.
 
