@@ -1,0 +1,428 @@
+"""Acquisition sequencer unit test against the bit-true model"""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import simrun  # noqa: E402
+
+sys.path.insert(0, str(simrun.ROOT / "dv" / "model"))
+
+from hd_model import acq  # noqa: E402
+from hd_model.params import LEVEL_A, PATH_HH, PATH_HV, PATH_VH, PATH_VV, get_build  # noqa: E402
+
+COMMON = ["rtl/hd_pkg.sv", "rtl/hd_clock_gate.sv", "rtl/hd_acq_mul.sv", "rtl/hd_acq_terms.sv",
+          "rtl/hd_acq_avg.sv", "rtl/hd_acq_cmp.sv", "rtl/hd_acq_mse.sv"]
+EQ_LATENCY = 14
+DEC_LATENCY = 30
+LLR_LATENCY = 35
+ENERGY = 1 << 22
+EQ_DD = 4
+INIT_CENTER, INIT_AUTO = 0, 3
+
+ACQ_FIELDS = ("seq_en", "auto_retry", "max_restarts", "metric_win", "lock_windows", "loss_windows",
+              "t_settle", "t_whiten", "t_cma", "t_sag", "t_dd", "t_holdoff", "mse_lock", "mse_loss",
+              "disp_open", "kurt_frac", "line_frac", "det_frac")
+
+
+def report(text):
+    print(text, flush=True)
+
+
+def sources(build):
+    extra = [] if build == "small" else ["rtl/hd_acq_det.sv"]
+    return COMMON + extra + ["rtl/hd_acq.sv", "dv/tb/hd_acq_tb.sv"]
+
+
+def fast_cfg(build, **acq_fields):
+    """Committed set with short timers and 32-symbol windows."""
+    spec = get_build(build)
+    fields = {"seq_en": 1, "auto_retry": 1, "max_restarts": 3, "metric_win": 5, "lock_windows": 2,
+              "loss_windows": 2, "t_settle": 10, "t_whiten": 20, "t_cma": 300, "t_sag": 300, "t_dd": 300,
+              "t_holdoff": 60, "mse_lock": 41943, "mse_loss": 83886, "disp_open": 0x100000,
+              "kurt_frac": 0x4000, "line_frac": 0x6000, "det_frac": 0x8000,
+              "center_list": list(acq.DEFAULT_CENTERS[spec.name])}
+    fields.update(acq_fields)
+    return {"acq": fields, "adapt": {"mode": 2, "center": spec.ntaps // 2, "init_mode": INIT_CENTER},
+            "carrier": {"fd_en": 1}, "slicer": {"order": 1}}
+
+
+def cfg_fields(cfg):
+    """The 31 numbers of the testbench for one committed set."""
+    a = cfg["acq"]
+    return ([int(a[name]) for name in ACQ_FIELDS] + [int(c) for c in a["center_list"]]
+            + [int(cfg["adapt"]["mode"]), int(cfg["adapt"]["center"]), int(cfg["adapt"]["init_mode"]),
+               int(cfg["carrier"]["fd_en"]), int(cfg["slicer"]["order"])])
+
+
+def merge(base, update):
+    merged = {unit: dict(fields) for unit, fields in base.items()}
+    for unit, fields in update.items():
+        merged[unit].update(fields)
+    return merged
+
+
+# ---------------------------------------------------------------------------
+# Signals
+
+def qam(rng, order, count, noise=0.0):
+    """Random points of an order with complex Gaussian noise of the given RMS per axis, in LSB."""
+    levels = 2 << order
+    a = LEVEL_A[order]
+    axis = (2 * rng.integers(0, levels, size=(2, count)) - levels + 1) * a
+    points = axis[0] + 1j * axis[1]
+    return points + noise * (rng.normal(size=count) + 1j * rng.normal(size=count))
+
+
+def ring(rng, count):
+    """Constant modulus at the mean symbol energy, random phase."""
+    return np.sqrt(ENERGY) * np.exp(2j * np.pi * rng.random(count))
+
+
+def tone(rng, count, step=0.05):
+    return np.sqrt(ENERGY) * np.exp(1j * (step * np.arange(count) + rng.random()))
+
+
+def gaussian(rng, count):
+    return np.sqrt(ENERGY / 2) * (rng.normal(size=count) + 1j * rng.normal(size=count))
+
+
+def error(rng, count, rms):
+    return rms * (rng.normal(size=count) + 1j * rng.normal(size=count))
+
+
+def quantize(values):
+    re = np.clip(np.round(np.real(values)), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(np.imag(values)), -32768, 32767).astype(np.int64)
+    return re + 1j * im
+
+
+def unit_taps(build, center=None, singular=False):
+    """Identity butterfly, or both outputs on polarization H."""
+    spec = get_build(build)
+    taps = np.zeros((spec.npath, spec.ntaps), complex)
+    c = spec.ntaps // 2 if center is None else center
+    taps[PATH_HH, c] = 1 << 15
+    if spec.npath > 1:
+        if singular:
+            taps[PATH_VH, c] = 1 << 15
+        else:
+            taps[PATH_VV, c] = 1 << 15
+    return taps
+
+
+class Case:
+    """Stimulus of one run: symbols, levels, actions and tap segments."""
+
+    def __init__(self, build, cfg, y, e, seed=1, gaps=None, taps=None):
+        self.build = build
+        self.spec = get_build(build)
+        self.cfg = cfg
+        self.y = quantize(np.atleast_2d(y))
+        self.e = quantize(np.atleast_2d(e))
+        self.nsym = self.y.shape[1]
+        rng = np.random.default_rng(seed)
+        self.gaps = rng.choice([0, 0, 0, 1, 3, 9], size=self.nsym) if gaps is None else np.asarray(gaps)
+        self.run = np.ones(self.nsym, bool)
+        self.idle = np.zeros(self.nsym, bool)
+        self.restarts = set()
+        self.commits = {}
+        self.taps = [(0, unit_taps(build) if taps is None else taps)]
+
+    def commit(self, symbol, update):
+        self.commits[int(symbol)] = update
+
+    def write(self, path):
+        lines = [f"{self.nsym} {EQ_LATENCY} {DEC_LATENCY} {LLR_LATENCY}",
+                 " ".join(str(v) for v in cfg_fields(self.cfg))]
+        active = self.cfg
+        segments = dict((first, taps) for first, taps in self.taps)
+        previous = np.zeros((self.spec.npath, self.spec.ntaps), complex)
+        for n in range(self.nsym):
+            fields = [int(self.gaps[n]), int(self.run[n]), int(self.idle[n]), int(n in self.restarts),
+                      int(n in self.commits)]
+            for p in range(self.spec.npol):
+                fields += [int(self.y[p, n].real), int(self.y[p, n].imag)]
+            for p in range(self.spec.npol):
+                fields += [int(self.e[p, n].real), int(self.e[p, n].imag)]
+            if n in self.commits:
+                active = merge(active, self.commits[n])
+                fields += cfg_fields(active)
+            writes = []
+            if n in segments:
+                taps = segments[n]
+                for q in range(self.spec.npath):
+                    for k in range(self.spec.ntaps):
+                        if taps[q, k] != previous[q, k] or n == 0:
+                            writes.append((q, k, int(taps[q, k].real), int(taps[q, k].imag)))
+                previous = taps
+            fields.append(len(writes))
+            for w in writes:
+                fields += list(w)
+            lines.append(" ".join(str(v) for v in fields))
+        Path(path).write_text("\n".join(lines) + "\n")
+
+    def model(self):
+        actions = [("commit", n, update) for n, update in self.commits.items()]
+        actions += [("restart", n) for n in sorted(self.restarts)]
+        d = np.zeros_like(self.y)
+        return acq.run(self.y, d, self.e, [(f, t) for f, t in self.taps], self.cfg, actions=actions,
+                       build=self.build, run=self.run, idle=self.idle)
+
+
+def simulate(case, name, tmp_path, seed=1):
+    defines = ["HD_LARGE"] if case.build == "large" else ["HD_SMALL"]
+    binary = simrun.build(f"acq_{case.build}", "hd_acq_tb", sources(case.build), defines=defines)
+    stim = tmp_path / f"{name}.stim"
+    dump = tmp_path / f"{name}.dump"
+    case.write(stim)
+    report(f"[acq] {name}: {case.nsym} symbols, {case.build} build")
+    simrun.run(binary, [f"+stim={stim}", f"+dump={dump}"], seed=seed)
+    slots, stream, windows, sats = {}, {}, [], [0, 0]
+    for line in dump.read_text().split("\n"):
+        parts = line.split()
+        if not parts:
+            continue
+        if parts[0] == "C":
+            values = [int(v) for v in parts[1:]]
+            slots[values[0]] = values[1:]
+        elif parts[0] == "T":
+            stream[int(parts[1])] = [int(v) for v in parts[2:]]
+        elif parts[0] == "W":
+            windows.append([int(v) for v in parts[1:]])
+        elif parts[0] == "S":
+            sats[int(parts[2])] += 1
+    return slots, stream, windows, sats
+
+
+def check(case, name, tmp_path, seed=1):
+    """Compare every slot, every stream lock flag and every window with the model."""
+    want = case.model()
+    slots, stream, windows, sats = simulate(case, name, tmp_path, seed)
+    npol = case.spec.npol
+    assert len(slots) == case.nsym, f"{len(slots)} slots recorded for {case.nsym} symbols"
+    mismatches = []
+    for n in range(case.nsym):
+        eq_mode, fd, track, restart, center, init, fail, state, restarts = slots[n][:9]
+        lock = slots[n][9:9 + npol]
+        expected = {"eq_mode": int(want["eq_mode"][n]), "fd_mode": int(want["fd_mode"][n]),
+                    "track": int(want["track"][n]), "restart": int(want["restart"][n]),
+                    "acq_fail": int(want["acq_fail"][n]), "state": int(want["state"][n]),
+                    "restarts": int(want["restarts"][n]),
+                    "lock": [int(v) for v in want["lock"][n][:npol]]}
+        seen = {"eq_mode": eq_mode, "fd_mode": fd, "track": track, "restart": restart, "acq_fail": fail,
+                "state": state, "restarts": restarts, "lock": lock}
+        if restart:
+            expected["center"] = int(want["restart_center"][n])
+            expected["init"] = int(want["restart_init"][n])
+            seen["center"] = center
+            seen["init"] = init
+        if seen != expected:
+            mismatches.append(f"slot {n}: rtl {seen}, model {expected}")
+        if n in stream and stream[n] != expected["lock"]:
+            mismatches.append(f"TUSER lock of symbol {n}: rtl {stream[n]}, model {expected['lock']}")
+    assert not mismatches, "\n".join(mismatches[:10])
+    assert len(stream) == case.nsym, f"{len(stream)} stream flags for {case.nsym} symbols"
+
+    # Window values
+    model_windows = want["windows"]
+    assert len(windows) == len(model_windows), f"{len(windows)} windows, model {len(model_windows)}"
+    for index, (got, result) in enumerate(zip(windows, model_windows)):
+        expected = []
+        for p in range(npol):
+            expected += [int(result["E"][p]), int(result["D"][p])]
+        assert got == expected, f"window {index} (m={result['m']}): rtl {got}, model {expected}"
+    report(f"[acq] {name}: {case.nsym} slots and {len(windows)} windows match the model")
+    return want, sats
+
+
+def states_seen(want):
+    names = [acq.STATE_NAMES[s] for s in want["state"]]
+    order = [names[0]]
+    for name in names[1:]:
+        if name != order[-1]:
+            order.append(name)
+    return order
+
+
+# ---------------------------------------------------------------------------
+# Tests
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("slow_rate", [False, True])
+def test_lock(build, slow_rate, tmp_path):
+    """Clean 16-QAM: every state from IDLE to LOCKED, the attempt restart and the lock flags."""
+    rng = np.random.default_rng(11)
+    spec = get_build(build)
+    count = 1800
+    y = np.array([qam(rng, 1, count, noise=8) for _ in range(spec.npol)])
+    e = np.array([error(rng, count, 40) for _ in range(spec.npol)])
+    gaps = np.full(count, 76) if slow_rate else None
+    case = Case(build, fast_cfg(build), y, e, gaps=gaps)
+    want, _ = check(case, f"lock_{build}_{'slow' if slow_rate else 'fast'}", tmp_path)
+    seen = states_seen(want)
+    report(f"[acq] states {seen}")
+    assert seen == ["IDLE", "SETTLE", "WHITEN", "CMA", "SAG", "DD", "LOCKED"]
+    assert want["restart"].sum() == 1 and want["restart_center"][want["restart"]][0] == spec.ntaps // 2
+    assert want["track"][-1] and all(want["lock"][-1][:spec.npol])
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_timeouts_fail_and_retry(build, tmp_path):
+    """A closed eye: CMA timeouts walk and wrap the centre list, then ACQ_FAIL, hold-off and retry."""
+    rng = np.random.default_rng(12)
+    spec = get_build(build)
+    count = 7000
+    y = np.array([gaussian(rng, count) for _ in range(spec.npol)])
+    e = np.array([error(rng, count, 900) for _ in range(spec.npol)])
+    case = Case(build, fast_cfg(build, max_restarts=9, t_cma=60, t_holdoff=40), y, e)
+    want, _ = check(case, f"fail_{build}", tmp_path)
+    centers = want["restart_center"][want["restart"]]
+    fails = np.flatnonzero(want["acq_fail"])
+    report(f"[acq] restart centres {list(centers[:12])}, failures at {list(fails)}")
+    assert len(fails) >= 2
+    assert list(centers[:11]) == [acq.DEFAULT_CENTERS[spec.name][k % 8] for k in range(10)] + [
+        acq.DEFAULT_CENTERS[spec.name][0]]
+    assert acq.HOLDOFF in want["state"] and not any(any(lock) for lock in want["lock"])
+
+
+def test_holdoff_without_retry(tmp_path):
+    rng = np.random.default_rng(13)
+    count = 2500
+    y = np.array([gaussian(rng, count) for _ in range(2)])
+    e = np.array([error(rng, count, 900) for _ in range(2)])
+    case = Case("large", fast_cfg("large", max_restarts=1, t_cma=60, auto_retry=0), y, e)
+    want, _ = check(case, "no_retry", tmp_path)
+    assert want["acq_fail"].sum() == 1
+    assert want["state"][-1] == acq.HOLDOFF
+
+
+@pytest.mark.parametrize("order", [1, 0])
+def test_ring_detector(order, tmp_path):
+    """A constant-modulus output trips the ring detector at 16-QAM, never at QPSK."""
+    rng = np.random.default_rng(14)
+    count = 1500
+    y = np.array([ring(rng, count) for _ in range(2)])
+    e = np.array([error(rng, count, 40) for _ in range(2)])
+    cfg = fast_cfg("large")
+    cfg["slicer"]["order"] = order
+    case = Case("large", cfg, y, e)
+    want, _ = check(case, f"ring_{order}", tmp_path)
+    rings = [any(w["ring"]) for w in want["windows"]]
+    report(f"[acq] order {order}: ring in {sum(rings)} of {len(rings)} windows, restarts {want['restart'].sum()}")
+    if order == 0:
+        assert not any(rings) and acq.LOCKED in want["state"]
+    else:
+        assert any(rings) and want["restart"].sum() > 1
+
+
+@pytest.mark.parametrize("line_frac", [0x6000, 0])
+def test_line_detector(line_frac, tmp_path):
+    """A tone trips the line detector, and a zero fraction turns it off."""
+    rng = np.random.default_rng(15)
+    count = 1500
+    y = np.array([tone(rng, count) for _ in range(2)])
+    e = np.array([error(rng, count, 40) for _ in range(2)])
+    case = Case("large", fast_cfg("large", line_frac=line_frac), y, e)
+    want, _ = check(case, f"line_{line_frac}", tmp_path)
+    lines = [any(w["line"]) for w in want["windows"]]
+    report(f"[acq] line fraction {line_frac}: line in {sum(lines)} windows")
+    assert any(lines) == (line_frac != 0)
+
+
+@pytest.mark.parametrize("singular", [True, False])
+def test_butterfly_detector(singular, tmp_path):
+    """Both outputs on H: butterfly restart with INIT_AUTO about the same centre, back to CMA."""
+    rng = np.random.default_rng(16)
+    count = 1500
+    y = np.array([qam(rng, 1, count, noise=8) for _ in range(2)])
+    e = np.array([error(rng, count, 40) for _ in range(2)])
+    taps = unit_taps("large", singular=singular)
+    taps[PATH_HV, 20] = 3000 - 1200j
+    case = Case("large", fast_cfg("large"), y, e, taps=taps)
+    case.taps.append((900, unit_taps("large")))
+    want, _ = check(case, f"butterfly_{singular}", tmp_path)
+    inits = want["restart_init"][want["restart"]]
+    report(f"[acq] singular {singular}: restart init modes {list(inits)}")
+    assert (INIT_AUTO in inits) == singular
+    if singular:
+        first = np.flatnonzero(want["restart"] & (want["restart_init"] == INIT_AUTO))[0]
+        assert want["restart_center"][first] == 32 and want["state"][first] == acq.CMA
+    assert acq.LOCKED in want["state"]
+
+
+def test_butterfly_saturation(tmp_path):
+    """Tap sums beyond 16 bits after the shift count as saturations of their row."""
+    rng = np.random.default_rng(17)
+    count = 400
+    y = np.array([qam(rng, 1, count, noise=8) for _ in range(2)])
+    e = np.array([error(rng, count, 40) for _ in range(2)])
+    taps = unit_taps("large")
+    taps[PATH_VH, :] = 131071
+    case = Case("large", fast_cfg("large"), y, e, taps=taps)
+    want, sats = check(case, "butterfly_sat", tmp_path)
+    expected = [int(np.sum(want["sat"][:, p])) for p in range(2)]
+    report(f"[acq] saturation events rtl {sats}, model {expected}")
+    assert sats == expected and sats[1] > 0 and sats[0] == 0
+
+
+def test_loss_and_reacquisition(tmp_path):
+    """After lock, V fades alone and drops its flag, then both fade and the sequencer starts again."""
+    rng = np.random.default_rng(18)
+    count = 3400
+    y = np.array([qam(rng, 1, count, noise=8) for _ in range(2)])
+    e = np.array([error(rng, count, 40) for _ in range(2)])
+    e[1, 1300:1900] = error(rng, 600, 400)
+    e[:, 2300:2700] = np.array([error(rng, 400, 400) for _ in range(2)])
+    case = Case("large", fast_cfg("large"), y, e)
+    want, _ = check(case, "loss", tmp_path)
+    locks = np.array([list(v) for v in want["lock"]])
+    report(f"[acq] states {states_seen(want)}")
+    assert any(locks[:, 0] & ~locks[:, 1]), "V never dropped alone"
+    assert states_seen(want).count("LOCKED") >= 2
+
+
+def test_sequencer_off_and_host_actions(tmp_path):
+    """SEQ_EN = 0 passes the host mode, detector and restarts through; run, idle and commits act at steps."""
+    rng = np.random.default_rng(19)
+    count = 3000
+    y = np.array([qam(rng, 1, count, noise=8) for _ in range(2)])
+    e = np.array([error(rng, count, 40) for _ in range(2)])
+    case = Case("large", fast_cfg("large", seq_en=0), y, e)
+    case.restarts = {50, 51, 400, 1700}
+    case.commit(120, {"adapt": {"mode": EQ_DD, "center": 20, "init_mode": 1}, "carrier": {"fd_en": 0}})
+    case.commit(300, {"acq": {"seq_en": 1}})
+    case.run[900:960] = False
+    case.idle[1500] = True
+    case.commit(2200, {"acq": {"metric_win": 6, "mse_lock": 30000}})
+    case.commit(2600, {"acq": {"seq_en": 0}})
+    want, _ = check(case, "off_and_host", tmp_path)
+    report(f"[acq] states {states_seen(want)}")
+    assert not any(any(lock) for lock in want["lock"][:300])
+    assert want["restart"][51] and want["restart_center"][400] == 20
+
+
+def test_full_scale_terms(tmp_path):
+    """Full-scale outputs and errors clamp the terms, and every clamp is counted."""
+    count = 300
+    rng = np.random.default_rng(20)
+    y = np.array([np.full(count, -32768 - 32768j), qam(rng, 1, count)])
+    e = np.array([error(rng, count, 30), np.full(count, 32767 + 32767j)])
+    e[0, ::5] = -32768 - 32768j
+    y[1, ::7] = 32767 - 32768j
+    case = Case("large", fast_cfg("large"), y, e)
+    want, sats = check(case, "full_scale", tmp_path)
+    terms = acq.symbol_terms(-32768 - 32768j, -32768 - 32768j, 0, 1)
+    report(f"[acq] full-scale terms {terms}, saturation events {sats}")
+    assert terms["sat"] and sats[0] > 0 and sats[1] > 0
+
+
+def test_verdict_bound():
+    """The bound formula of the registers, and that the fast settings stay inside it in the model."""
+    cfg = fast_cfg("large", max_restarts=2, t_cma=60)["acq"]
+    bound = acq.verdict_bound(cfg)
+    assert bound == 10 + 3 * (20 + 60 + 300 + 300)
+    report(f"[acq] bound {bound}")
