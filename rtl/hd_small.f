@@ -32,6 +32,7 @@ rtl/hd_acq_terms.sv
 rtl/hd_acq_avg.sv
 rtl/hd_acq_cmp.sv
 rtl/hd_acq_mse.sv
+rtl/hd_acq_seq.sv
 rtl/hd_acq.sv
 rtl/hd_out.sv
 rtl/hd_top.sv

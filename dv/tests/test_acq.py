@@ -34,7 +34,7 @@ def report(text):
 
 def sources(build):
     extra = [] if build == "small" else ["rtl/hd_acq_det.sv"]
-    return COMMON + extra + ["rtl/hd_acq.sv", "dv/tb/hd_acq_tb.sv"]
+    return COMMON + extra + ["rtl/hd_acq_seq.sv", "rtl/hd_acq.sv", "dv/tb/hd_acq_tb.sv"]
 
 
 def fast_cfg(build, **acq_fields):
@@ -377,12 +377,29 @@ def test_loss_and_reacquisition(tmp_path):
     e = np.array([error(rng, count, 40) for _ in range(2)])
     e[1, 1300:1900] = error(rng, 600, 400)
     e[:, 2300:2700] = np.array([error(rng, 400, 400) for _ in range(2)])
-    case = Case("large", fast_cfg("large"), y, e)
+    case = Case("large", fast_cfg("large", lock_windows=0, loss_windows=0), y, e)
     want, _ = check(case, "loss", tmp_path)
     locks = np.array([list(v) for v in want["lock"]])
     report(f"[acq] states {states_seen(want)}")
     assert any(locks[:, 0] & ~locks[:, 1]), "V never dropped alone"
     assert states_seen(want).count("LOCKED") >= 2
+
+
+@pytest.mark.parametrize("stage", ["SAG", "DD"])
+def test_sag_and_dd_timeouts(stage, tmp_path):
+    """An open eye with a high MSE times out in SAG, a middling MSE times out in DD."""
+    rng = np.random.default_rng(21)
+    count = 2500
+    rms = 400 if stage == "SAG" else 173
+    y = np.array([qam(rng, 1, count, noise=8) for _ in range(2)])
+    e = np.array([error(rng, count, rms) for _ in range(2)])
+    case = Case("large", fast_cfg("large", t_sag=200, t_dd=200), y, e)
+    want, _ = check(case, f"timeout_{stage}", tmp_path)
+    seen = states_seen(want)
+    report(f"[acq] states {seen[:12]}")
+    index = seen.index(stage)
+    assert seen[index + 1] == "WHITEN" and "LOCKED" not in seen
+    assert ("DD" in seen) == (stage == "DD")
 
 
 def test_sequencer_off_and_host_actions(tmp_path):
@@ -400,9 +417,12 @@ def test_sequencer_off_and_host_actions(tmp_path):
     case.commit(2200, {"acq": {"metric_win": 6, "mse_lock": 30000}})
     case.commit(2600, {"acq": {"seq_en": 0}})
     want, _ = check(case, "off_and_host", tmp_path)
-    report(f"[acq] states {states_seen(want)}")
+    seen = states_seen(want)
+    report(f"[acq] states {seen}")
     assert not any(any(lock) for lock in want["lock"][:300])
     assert want["restart"][51] and want["restart_center"][400] == 20
+    assert want["state"][901] == acq.IDLE and want["state"][1501] == acq.DD and want["state"][-1] == acq.IDLE
+    assert seen.count("LOCKED") == 3
 
 
 def test_full_scale_terms(tmp_path):

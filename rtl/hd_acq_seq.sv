@@ -1,0 +1,424 @@
+// Acquisition state machine
+
+module hd_acq_seq
+  import hd_pkg::*;
+#(
+    parameter int TIMER_W = 24
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  cfg_t                         i_cfg,
+    input  logic                         i_run,
+    input  logic                         i_idle,
+    input  logic                         i_host_restart,
+    input  logic                         i_slot_start,
+    input  logic                         i_step,
+    input  symcnt_t                      i_slot_count,
+    input  logic                         i_due,
+    input  logic       [           31:0] i_window_len,
+    input  logic       [       NPOL-1:0] i_open,
+    input  logic       [       NPOL-1:0] i_ring,
+    input  logic       [       NPOL-1:0] i_line,
+    input  logic       [       NPOL-1:0] i_good,
+    input  logic       [       NPOL-1:0] i_bad,
+    input  logic                         i_singular,
+    input  logic                         i_llr_valid,
+    input  symcnt_t                      i_llr_count,
+    output eq_mode_e                     o_eq_mode,
+    output logic                         o_track,
+    output logic                         o_fd_mode,
+    output logic                         o_restart,
+    output logic       [  TAP_IDX_W-1:0] o_restart_center,
+    output init_mode_e                   o_restart_init,
+    output logic       [       NPOL-1:0] o_lock,
+    output logic       [       NPOL-1:0] o_lock_stream,
+    output acq_state_e                   o_state,
+    output logic       [ACQ_COUNT_W-1:0] o_restarts,
+    output logic                         o_fail
+);
+
+  localparam int HIST_W = $clog2(ACQ_HIST);
+  localparam int WIDE_W = 32;
+  localparam logic [TIMER_W-1:0] TIMER_MAX = '1;
+  localparam logic [ACQ_COUNT_W-1:0] COUNT_MAX = '1;
+
+  // Sequencer state
+  acq_state_e state_r;
+  acq_state_e state_nxt;
+  logic [TIMER_W-1:0] timer_r;
+  logic [TIMER_W-1:0] timer_nxt;
+  logic [ACQ_COUNT_W-1:0] restarts_r;
+  logic [ACQ_COUNT_W-1:0] restarts_nxt;
+  logic [ACQ_LIST_W-1:0] list_r;
+  logic [ACQ_LIST_W-1:0] list_nxt;
+  logic [NPOL-1:0][ACQ_COUNT_W-1:0] good_r;
+  logic [NPOL-1:0][ACQ_COUNT_W-1:0] good_nxt;
+  logic [NPOL-1:0][ACQ_COUNT_W-1:0] bad_r;
+  logic [NPOL-1:0][ACQ_COUNT_W-1:0] bad_nxt;
+  logic [NPOL-1:0] lock_r;
+  logic [NPOL-1:0] lock_nxt;
+  logic seq_on_r;
+  logic restart_pend_r;
+  logic restart_nxt;
+  logic [TAP_IDX_W-1:0] center_r;
+  logic [TAP_IDX_W-1:0] center_nxt;
+  init_mode_e init_r;
+  init_mode_e init_nxt;
+  logic fail_pend_r;
+  logic fail_nxt;
+  logic idle_seen_r;
+
+  logic idle_at_i_step;
+  logic window;
+  logic timeout;
+  logic [TIMER_W-1:0] limit;
+  logic [ACQ_COUNT_W-1:0] lock_windows;
+  logic [ACQ_COUNT_W-1:0] loss_windows;
+  logic [NPOL-1:0][ACQ_COUNT_W-1:0] good_count;
+  logic [NPOL-1:0][ACQ_COUNT_W-1:0] bad_count;
+  logic all_good;
+  logic any_bad;
+  logic detect_move;
+  logic detect_butterfly;
+
+  assign idle_at_i_step = idle_seen_r | i_idle;
+  assign window = i_due && WIDE_W'(timer_r) >= i_window_len;
+  assign lock_windows = (i_cfg.acq.lock_windows == '0) ? ACQ_COUNT_W'(1) : i_cfg.acq.lock_windows;
+  assign loss_windows = (i_cfg.acq.loss_windows == '0) ? ACQ_COUNT_W'(1) : i_cfg.acq.loss_windows;
+  assign detect_butterfly = window && i_singular;
+  assign detect_move = window && (|i_ring || |i_line);
+
+  // Limit of the current state
+  always_comb begin
+    case (state_r)
+      ACQ_SETTLE:  limit = i_cfg.acq.t_settle[TIMER_W-1:0];
+      ACQ_WHITEN:  limit = i_cfg.acq.t_whiten[TIMER_W-1:0];
+      ACQ_CMA:     limit = i_cfg.acq.t_cma[TIMER_W-1:0];
+      ACQ_SAG:     limit = i_cfg.acq.t_sag[TIMER_W-1:0];
+      ACQ_DD:      limit = i_cfg.acq.t_dd[TIMER_W-1:0];
+      ACQ_HOLDOFF: limit = i_cfg.acq.t_holdoff[TIMER_W-1:0];
+      default:     limit = TIMER_MAX;
+    endcase
+  end
+
+  assign timeout = timer_r >= limit && state_r != ACQ_IDLE && state_r != ACQ_LOCKED;
+
+  // Window counts after this window
+  always_comb begin
+    all_good = 1'b1;
+    any_bad  = 1'b0;
+    for (int p = 0; p < NPOL; p++) begin
+      good_count[p] = i_good[p] ? ((good_r[p] == COUNT_MAX) ? COUNT_MAX : good_r[p] + 1'b1) : '0;
+      bad_count[p] = i_bad[p] ? ((bad_r[p] == COUNT_MAX) ? COUNT_MAX : bad_r[p] + 1'b1) : '0;
+      all_good = all_good & (good_count[p] >= lock_windows);
+      any_bad = any_bad | i_bad[p];
+    end
+  end
+
+  // Next state of the i_step
+  always_comb begin
+    logic enter;
+    logic counted;
+    logic move;
+
+    state_nxt    = state_r;
+    timer_nxt    = (timer_r == TIMER_MAX) ? TIMER_MAX : timer_r + 1'b1;
+    restarts_nxt = restarts_r;
+    list_nxt     = list_r;
+    good_nxt     = good_r;
+    bad_nxt      = bad_r;
+    lock_nxt     = '0;
+    restart_nxt  = 1'b0;
+    center_nxt   = center_r;
+    init_nxt     = init_r;
+    fail_nxt     = 1'b0;
+    enter        = 1'b0;
+    counted      = 1'b0;
+    move         = 1'b0;
+
+    if (!i_cfg.acq.seq_en || !i_run) begin
+      state_nxt = ACQ_IDLE;
+      enter     = state_r != ACQ_IDLE;
+    end else begin
+      case (state_r)
+        ACQ_IDLE: begin
+          state_nxt    = ACQ_SETTLE;
+          restarts_nxt = '0;
+          list_nxt     = '0;
+          enter        = 1'b1;
+        end
+        ACQ_SETTLE: begin
+          if (timeout) begin
+            state_nxt   = ACQ_WHITEN;
+            list_nxt    = '0;
+            restart_nxt = 1'b1;
+            center_nxt  = i_cfg.acq.center_list[0];
+            init_nxt    = INIT_CENTER;
+            enter       = 1'b1;
+          end
+        end
+        ACQ_WHITEN: begin
+          if (timeout) begin
+            state_nxt = ACQ_CMA;
+            enter     = 1'b1;
+          end
+        end
+        ACQ_CMA, ACQ_SAG, ACQ_DD: begin
+          if (detect_butterfly) begin
+            counted = 1'b1;
+          end else if (detect_move) begin
+            counted = 1'b1;
+            move    = 1'b1;
+          end else if (window && state_r == ACQ_CMA && &i_open) begin
+            state_nxt = ACQ_SAG;
+            enter     = 1'b1;
+          end else if (window && state_r == ACQ_SAG && !any_bad) begin
+            state_nxt = ACQ_DD;
+            enter     = 1'b1;
+          end else if (window && state_r == ACQ_DD && all_good) begin
+            state_nxt = ACQ_LOCKED;
+            lock_nxt  = '1;
+            enter     = 1'b1;
+          end else if (timeout) begin
+            counted = 1'b1;
+            move    = 1'b1;
+          end else if (window && state_r == ACQ_DD) begin
+            good_nxt = good_count;
+          end
+        end
+        ACQ_LOCKED: begin
+          lock_nxt = lock_r;
+          if (idle_at_i_step) begin
+            state_nxt = ACQ_DD;
+            lock_nxt  = '0;
+            enter     = 1'b1;
+          end else if (window) begin
+            good_nxt = good_count;
+            bad_nxt  = bad_count;
+            for (int p = 0; p < NPOL; p++) begin
+              if (lock_r[p] && bad_count[p] >= loss_windows) begin
+                lock_nxt[p] = 1'b0;
+              end else if (!lock_r[p] && good_count[p] >= lock_windows) begin
+                lock_nxt[p] = 1'b1;
+              end
+            end
+            if (lock_nxt == '0) begin
+              state_nxt    = ACQ_SETTLE;
+              restarts_nxt = '0;
+              list_nxt     = '0;
+              enter        = 1'b1;
+            end
+          end
+        end
+        ACQ_HOLDOFF: begin
+          if (timeout && i_cfg.acq.auto_retry) begin
+            state_nxt    = ACQ_SETTLE;
+            restarts_nxt = '0;
+            list_nxt     = '0;
+            enter        = 1'b1;
+          end
+        end
+        default: begin
+          state_nxt = ACQ_IDLE;
+          enter     = 1'b1;
+        end
+      endcase
+
+      // Count the restart against the bound
+      if (counted) begin
+        enter = 1'b1;
+        if (restarts_r < i_cfg.acq.max_restarts) begin
+          restarts_nxt = restarts_r + 1'b1;
+          restart_nxt  = 1'b1;
+          if (move) begin
+            list_nxt   = list_r + 1'b1;
+            center_nxt = i_cfg.acq.center_list[list_r+1'b1];
+            init_nxt   = INIT_CENTER;
+            state_nxt  = ACQ_WHITEN;
+          end else begin
+            center_nxt = i_cfg.acq.center_list[list_r];
+            init_nxt   = INIT_AUTO;
+            state_nxt  = ACQ_CMA;
+          end
+        end else begin
+          fail_nxt  = 1'b1;
+          state_nxt = ACQ_HOLDOFF;
+        end
+      end
+    end
+
+    if (enter) begin
+      timer_nxt = TIMER_W'(1);
+      good_nxt  = '0;
+      bad_nxt   = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r    <= ACQ_IDLE;
+      timer_r    <= TIMER_W'(1);
+      restarts_r <= '0;
+      list_r     <= '0;
+      good_r     <= '0;
+      bad_r      <= '0;
+      lock_r     <= '0;
+      seq_on_r   <= 1'b0;
+      center_r   <= '0;
+      init_r     <= INIT_CENTER;
+    end else if (i_step) begin
+      state_r    <= state_nxt;
+      timer_r    <= timer_nxt;
+      restarts_r <= restarts_nxt;
+      list_r     <= list_nxt;
+      good_r     <= good_nxt;
+      bad_r      <= bad_nxt;
+      lock_r     <= lock_nxt;
+      seq_on_r   <= i_cfg.acq.seq_en;
+      center_r   <= center_nxt;
+      init_r     <= init_nxt;
+    end
+  end
+
+  // Issue restarts and failures at the next slot start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_pend_r <= 1'b0;
+      fail_pend_r    <= 1'b0;
+    end else if (i_step) begin
+      restart_pend_r <= restart_nxt;
+      fail_pend_r    <= fail_nxt;
+    end else if (i_slot_start) begin
+      restart_pend_r <= 1'b0;
+      fail_pend_r    <= 1'b0;
+    end
+  end
+
+  // Hold the host restart's centre and mode through its slot, so a commit at that slot start counts
+  logic host_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_step) begin
+      host_slot_r <= 1'b0;
+    end else if (i_host_restart) begin
+      host_slot_r <= 1'b1;
+    end
+  end
+
+  // Remember idle mode until the next i_step
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_step) begin
+      idle_seen_r <= 1'b0;
+    end else if (i_idle) begin
+      idle_seen_r <= 1'b1;
+    end
+  end
+
+  // Outputs of the slot
+  always_comb begin
+    o_eq_mode = EQ_HOLD;
+    o_fd_mode = 1'b0;
+    case (state_r)
+      ACQ_WHITEN: o_eq_mode = EQ_WHITEN;
+      ACQ_CMA:    o_eq_mode = EQ_CMA;
+      ACQ_SAG:    o_eq_mode = EQ_SAG;
+      ACQ_DD, ACQ_LOCKED: o_eq_mode = EQ_DD;
+      default:    o_eq_mode = EQ_HOLD;
+    endcase
+    case (state_r)
+      ACQ_IDLE, ACQ_SETTLE, ACQ_WHITEN, ACQ_CMA, ACQ_HOLDOFF: o_fd_mode = i_cfg.carrier.fd_en;
+      default: o_fd_mode = 1'b0;
+    endcase
+    if (!seq_on_r) begin
+      o_eq_mode = i_cfg.adapt.mode;
+      o_fd_mode = i_cfg.carrier.fd_en;
+    end
+  end
+
+  assign o_track = seq_on_r && state_r == ACQ_LOCKED;
+  assign o_restart = i_host_restart | (restart_pend_r & i_slot_start);
+  assign o_restart_center = (i_host_restart || host_slot_r) ? i_cfg.adapt.center : center_r;
+  assign o_restart_init = (i_host_restart || host_slot_r) ? i_cfg.adapt.init_mode : init_r;
+  assign o_fail = fail_pend_r & i_slot_start;
+  assign o_lock = lock_r;
+  assign o_state = state_r;
+  assign o_restarts = restarts_r;
+
+  // Lock flags of recent slots for the symbols leaving the slicer
+  logic [ACQ_HIST-1:0][NPOL-1:0] hist_r;
+  symcnt_t latest_r;
+  symcnt_t stream_age;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_r   <= '0;
+      latest_r <= '0;
+    end else if (i_step) begin
+      hist_r   <= {hist_r[ACQ_HIST-2:0], lock_nxt};
+      latest_r <= i_slot_count + 1'b1;
+    end
+  end
+
+  assign stream_age = latest_r - i_llr_count;
+  assign o_lock_stream = hist_r[stream_age[HIST_W-1:0]];
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_restart_at_slot_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restart |-> i_slot_start);
+
+  a_fail_at_slot_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fail |-> i_slot_start);
+
+  a_lock_only_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|lock_r) |-> state_r == ACQ_LOCKED);
+
+  a_history_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_llr_valid |-> stream_age >= symcnt_t'(1) && stream_age < symcnt_t'(ACQ_HIST));
+
+  // Slots of the attempt, counted from SETTLE entry or from the last change of the registers
+  cfg_acq_t cfg_seen_r;
+  logic [WIDE_W+8:0] attempt_r;
+  logic [WIDE_W+8:0] bound;
+  logic attempt_state;
+
+  function automatic logic [TIMER_W-1:0] limit_of(input logic [23:0] value);
+    return (value[TIMER_W-1:0] == '0) ? TIMER_W'(1) : value[TIMER_W-1:0];
+  endfunction
+
+  assign attempt_state = state_r inside {ACQ_SETTLE, ACQ_WHITEN, ACQ_CMA, ACQ_SAG, ACQ_DD};
+
+  always_comb begin
+    logic [WIDE_W+8:0] segment;
+    segment = (WIDE_W + 9)'(limit_of(i_cfg.acq.t_whiten)) + (WIDE_W + 9)'(limit_of(i_cfg.acq.t_cma))
+        + (WIDE_W + 9)'(limit_of(i_cfg.acq.t_sag)) + (WIDE_W + 9)'(limit_of(i_cfg.acq.t_dd));
+    bound = (WIDE_W + 9)'(limit_of(i_cfg.acq.t_settle)) +
+        (WIDE_W + 9)'(i_cfg.acq.max_restarts + 5'd1) * segment;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      attempt_r  <= '0;
+      cfg_seen_r <= i_cfg.acq;
+    end else begin
+      cfg_seen_r <= i_cfg.acq;
+      if (cfg_seen_r != i_cfg.acq) begin
+        attempt_r <= '0;
+      end else if (i_step) begin
+        if (state_nxt == ACQ_SETTLE && state_r != ACQ_SETTLE) begin
+          attempt_r <= (WIDE_W + 9)'(1);
+        end else if (state_nxt inside {ACQ_SETTLE, ACQ_WHITEN, ACQ_CMA, ACQ_SAG, ACQ_DD}) begin
+          attempt_r <= attempt_r + 1'b1;
+        end else begin
+          attempt_r <= '0;
+        end
+      end
+    end
+  end
+
+  a_verdict_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) attempt_state |-> attempt_r <= bound);
+`endif
+
+endmodule
