@@ -446,3 +446,39 @@ def test_verdict_bound():
     bound = acq.verdict_bound(cfg)
     assert bound == 10 + 3 * (20 + 60 + 300 + 300)
     report(f"[acq] bound {bound}")
+
+
+def test_dd_window_at_timeout(tmp_path):
+    """A window that does not lock gives way to the DD timeout in the same step."""
+    rng = np.random.default_rng(22)
+    count = 1200
+    y = np.array([qam(rng, 1, count, noise=8) for _ in range(2)])
+    e = np.array([error(rng, count, 173) for _ in range(2)])
+    probe = Case("large", fast_cfg("large", t_dd=1000), y, e).model()
+    entry = int(np.flatnonzero(probe["state"] == acq.DD)[0])
+
+    # Put the timeout step on a window step, with T past the first full window
+    t_dd = 80
+    while (entry + t_dd - 1 - acq.ACQ_DELAY + 1) % 32 != 0:
+        t_dd += 1
+    case = Case("large", fast_cfg("large", t_dd=t_dd), y, e)
+    want, _ = check(case, "dd_window_timeout", tmp_path)
+    step = entry + t_dd - 1
+    report(f"[acq] DD from slot {entry}, T_DD {t_dd}, timeout step {step}")
+    assert want["state"][step] == acq.DD and want["state"][step + 1] == acq.WHITEN
+    assert want["restart"][step + 1]
+
+
+def test_ring_index_limit_is_no_saturation(tmp_path):
+    """At QPSK every symbol beyond the one ring hits the ring index limit, which counts as no saturation."""
+    rng = np.random.default_rng(23)
+    count = 400
+    y = np.array([gaussian(rng, count) for _ in range(2)])
+    e = np.array([error(rng, count, 40) for _ in range(2)])
+    cfg = fast_cfg("large")
+    cfg["slicer"]["order"] = 0
+    case = Case("large", cfg, y, e)
+    want, sats = check(case, "ring_limit", tmp_path)
+    expected = [int(np.sum(want["sat"][:, p])) for p in range(2)]
+    report(f"[acq] saturation events rtl {sats}, model {expected}")
+    assert sats == expected == [0, 0]
