@@ -98,8 +98,11 @@ The metric values after that symbol form the window result of ``m``.
 Each stream takes ``k``, the order and the comparison registers as
 committed for the symbol it processes, switching at the tagged symbol like
 the rest of the datapath. In the small build order code 5 counts as 4.
-Every bound below is exact, and a value named ``min(...)`` or ``sat`` is a
-saturation, which raises ``o_sat`` of the polarization for that symbol.
+The widths below hold for every input. A value limited by ``min(...)`` or
+``sat`` is a saturation. ``o_sat`` of a polarization pulses for every symbol
+of the equalizer stream, every symbol of the error stream and every
+determinant check with a saturation there, and pulses that fall in one cycle
+count once.
 
 Terms of the equalizer output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
