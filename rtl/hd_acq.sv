@@ -46,7 +46,7 @@ module hd_acq
   localparam int POL_W = $clog2(NPOL + 1);
   localparam int WIDE_W = 32;
 
-  // Equalizer output terms
+  // Form the terms of the equalizer output
   logic term_valid;
   logic [POL_W-1:0] term_pol;
   meta_t term_meta;
@@ -79,7 +79,7 @@ module hd_acq
       .o_sat    (term_sat)
   );
 
-  // Leaky averages of the equalizer output
+  // Average the equalizer output terms
   logic avg_done;
   symcnt_t avg_count;
   logic [3:0] avg_k;
@@ -124,7 +124,7 @@ module hd_acq
 
   assign o_disp = avg_disp;
 
-  // Window comparisons of the equalizer output
+  // Compare the equalizer windows
   logic cmp_valid;
   symcnt_t cmp_count;
   logic [3:0] cmp_k;
@@ -157,7 +157,7 @@ module hd_acq
       .o_line     (cmp_line)
   );
 
-  // MSE of the slicer error
+  // Average the slicer error
   logic mse_valid;
   symcnt_t mse_count;
   logic [NPOL-1:0] mse_good;
@@ -183,7 +183,7 @@ module hd_acq
 
   assign o_mse_valid = mse_valid;
 
-  // Determinant of the butterfly, large build only
+  // Check the butterfly determinant, large build only
   logic det_valid;
   symcnt_t det_count;
   logic det_singular;
@@ -215,7 +215,7 @@ module hd_acq
     );
   end
 
-  // Saturation events of each polarization
+  // Merge the saturation events of each polarization
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_sat <= '0;
@@ -293,7 +293,7 @@ module hd_acq
     end
   end
 
-  // Sequencer state machine
+  // Step the state machine
   logic step;
 
   assign step = i_en && i_slot_valid && i_slot_phase == 2'd3;

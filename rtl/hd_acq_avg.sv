@@ -80,7 +80,7 @@ module hd_acq_avg
     end
   end
 
-  // Leak of the addressed polarization
+  // Take the leak of the addressed polarization
   sums_t [NPOL-1:0] sum_r;
   sums_t leak_r;
   logic [POL_W-1:0] leak_pol_r;

@@ -34,7 +34,7 @@ module hd_acq_cmp
   localparam int OP_W = 5;
   localparam int LAST_OP = NOP - 1;
 
-  // Operation codes of the sequence
+  // Name the operations in their order
   typedef enum logic [OP_W-1:0] {
     OP_TK  = 5'd0,
     OP_H0  = 5'd1,
@@ -72,7 +72,7 @@ module hd_acq_cmp
       .o_clk    (clk_cmp)
   );
 
-  // Operands, padded to two polarizations
+  // Hold the operands, padded to two polarizations
   logic [1:0][ACQ_TERM_W-1:0] pow_r;
   logic [1:0][ACQ_METRIC_W-1:0] kurt_r;
   logic [1:0][ACQ_METRIC_W-1:0] disp_r;
@@ -123,7 +123,7 @@ module hd_acq_cmp
     pipe_op_r <= {pipe_op_r[1], op_e'(op_r)};
   end
 
-  // Intermediate results
+  // Keep the intermediate results
   logic [15:0] tk_r;
   logic [1:0][23:0] h_r;
   logic [1:0][16:0] g_r;

@@ -45,7 +45,7 @@ module hd_acq_det
     logic signed [S_W-1:0] im;
   } short_t;
 
-  // Window end seen in the slot before the tap read
+  // Note a window end in the slot before the tap read
   logic [3:0] k_slot;
   logic [WIN_W-1:0] win_mask;
   logic last_phase;
@@ -77,7 +77,7 @@ module hd_acq_det
     end
   end
 
-  // Clock gates
+  // Gate the tree and the engine
   logic clk_tree;
   logic clk_engine;
   logic [3:1] tree_vld_r;
@@ -255,7 +255,7 @@ module hd_acq_det
     pipe_step_r <= {pipe_step_r[1], step_r};
   end
 
-  // Operands of each step
+  // Select the operands of each step
   logic signed [ACC_W-1:0] dt_re_r;
   logic signed [ACC_W-1:0] dt_im_r;
   logic [ACC_W-1:0] norm_h_r;

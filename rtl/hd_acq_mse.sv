@@ -58,7 +58,7 @@ module hd_acq_mse
     end
   end
 
-  // Stage control and side information
+  // Carry the stage valids and side information
   logic [4:1][3:0] k_r;
   logic [4:1] end_r;
   symcnt_t [4:1] count_r;

@@ -16,13 +16,13 @@ module hd_acq_mul #(
   logic signed [  A_W+LO_W:0] low_r;
   logic signed [A_W+HI_W-1:0] high_r;
 
-  // Partial products, the low part of i_b is unsigned
+  // Form partial products, the low part of i_b is unsigned
   always_ff @(posedge i_clk) begin
     low_r  <= (A_W + LO_W + 1)'(i_a) * $signed({1'b0, i_b[LO_W-1:0]});
     high_r <= (A_W + HI_W)'(i_a) * (A_W + HI_W)'($signed(i_b[B_W-1:LO_W]));
   end
 
-  // Sum
+  // Add the partial products
   always_ff @(posedge i_clk) begin
     o_p <= (A_W + B_W)'(low_r) + ((A_W + B_W)'(high_r) <<< LO_W);
   end

@@ -42,7 +42,7 @@ module hd_acq_seq
   localparam logic [TIMER_W-1:0] TIMER_MAX = '1;
   localparam logic [ACQ_COUNT_W-1:0] COUNT_MAX = '1;
 
-  // Sequencer state
+  // Hold the sequencer state
   acq_state_e state_r;
   acq_state_e state_nxt;
   logic [TIMER_W-1:0] timer_r;
@@ -88,7 +88,7 @@ module hd_acq_seq
   assign detect_butterfly = window && i_singular;
   assign detect_move = window && (|i_ring || |i_line);
 
-  // Limit of the current state
+  // Pick the limit of the current state
   always_comb begin
     case (state_r)
       ACQ_SETTLE:  limit = i_cfg.acq.t_settle[TIMER_W-1:0];
@@ -103,7 +103,7 @@ module hd_acq_seq
 
   assign timeout = timer_r >= limit && state_r != ACQ_IDLE && state_r != ACQ_LOCKED;
 
-  // Window counts after this window
+  // Count the windows with this one
   always_comb begin
     all_good = 1'b1;
     any_bad  = 1'b0;
@@ -115,7 +115,7 @@ module hd_acq_seq
     end
   end
 
-  // Next state of the i_step
+  // Decide the next state
   always_comb begin
     logic enter;
     logic counted;
@@ -305,7 +305,7 @@ module hd_acq_seq
     end
   end
 
-  // Remember idle mode until the next i_step
+  // Remember idle mode until the next step
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_step) begin
       idle_seen_r <= 1'b0;
@@ -314,7 +314,7 @@ module hd_acq_seq
     end
   end
 
-  // Outputs of the slot
+  // Drive the outputs of the slot
   always_comb begin
     o_eq_mode = EQ_HOLD;
     o_fd_mode = 1'b0;
@@ -344,7 +344,7 @@ module hd_acq_seq
   assign o_state = state_r;
   assign o_restarts = restarts_r;
 
-  // Lock flags of recent slots for the symbols leaving the slicer
+  // Keep the lock flags of recent slots for the symbols leaving the slicer
   logic [ACQ_HIST-1:0][NPOL-1:0] hist_r;
   symcnt_t latest_r;
   symcnt_t stream_age;
@@ -377,7 +377,7 @@ module hd_acq_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_llr_valid |-> stream_age >= symcnt_t'(1) && stream_age < symcnt_t'(ACQ_HIST));
 
-  // Slots of the attempt, counted from SETTLE entry or from the last change of the registers
+  // Count the slots of the attempt from SETTLE entry or from the last change of the registers
   cfg_acq_t cfg_seen_r;
   logic [WIDE_W+8:0] attempt_r;
   logic [WIDE_W+8:0] bound;

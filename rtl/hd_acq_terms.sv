@@ -40,7 +40,7 @@ module hd_acq_terms
     return (order > order_t'(MAX_ORDER_CODE)) ? order_t'(MAX_ORDER_CODE) : order;
   endfunction
 
-  // Per-stage side information
+  // Carry the side information of each stage
   typedef struct packed {
     logic [POL_W-1:0] pol;
     meta_t meta;
@@ -53,7 +53,7 @@ module hd_acq_terms
   logic [POL_W-1:0] issue_left_r;
   logic busy;
 
-  // Captured symbol
+  // Hold the captured symbol
   cplx_t [NPOL-1:0] y_cap_r;
   cplx_t [NPOL-1:0] prev_cap_r;
   cplx_t [NPOL-1:0] prev_r;
@@ -118,7 +118,7 @@ module hd_acq_terms
     end
   end
 
-  // Squares and lag-one products, stages 1 and 2
+  // Square and correlate, stages 1 and 2
   logic signed [2*SMP_W-1:0] sq_re;
   logic signed [2*SMP_W-1:0] sq_im;
   logic signed [2*SMP_W-1:0] lag_rr;
@@ -186,7 +186,7 @@ module hd_acq_terms
       .o_p  (lag_ri)
   );
 
-  // Energy and correlation sums, stage 3
+  // Add the energy and correlation, stage 3
   logic [U_W-1:0] u3_r;
   logic signed [C_W-1:0] cr3_r;
   logic signed [C_W-1:0] ci3_r;
@@ -197,7 +197,7 @@ module hd_acq_terms
     ci3_r <= C_W'(lag_ir) - C_W'(lag_ri);
   end
 
-  // Power term, ring operand and correlation clamps, stage 4
+  // Clamp the power and correlation, scale the ring operand, stage 4
   logic [U_W-1:0] u4_r;
   logic [ACQ_TERM_W-1:0] w4_r;
   logic [T_W-1:0] t4_r;
@@ -232,7 +232,7 @@ module hd_acq_terms
     sat4_r <= w_clip | cr_hi | cr_lo | ci_hi | ci_lo;
   end
 
-  // Power square and ring index product, stages 5 and 6
+  // Square the power and scale the ring index, stages 5 and 6
   logic signed [2*ACQ_TERM_W+1:0] w_square;
   logic signed [  T_W+RINV_W+1:0] t_scaled;
 
@@ -281,7 +281,7 @@ module hd_acq_terms
     sat6_r <= sat5_r;
   end
 
-  // Kurtosis term and nearest ring, stage 7
+  // Take the kurtosis term and the nearest ring, stage 7
   logic [U_W-1:0] u7_r;
   logic [ACQ_TERM_W-1:0] w7_r;
   logic [ACQ_METRIC_W-1:0] kurt7_r;
@@ -305,7 +305,7 @@ module hd_acq_terms
     sat7_r <= sat6_r;
   end
 
-  // Ring radius product, stages 8 and 9
+  // Multiply out the ring radius, stages 8 and 9
   logic signed [J_W+G_W+1:0] ring_product;
 
   hd_acq_mul #(
@@ -344,14 +344,14 @@ module hd_acq_terms
     carry13_r <= carry12_r;
   end
 
-  // Ring radius, stage 10
+  // Add the ring offset, stage 10
   logic [G_W:0] radius10_r;
 
   always_ff @(posedge clk_pipe) begin
     radius10_r <= (G_W + 1)'(ring_product) + (G_W + 1)'(ACQ_RING_B[side_r[9].order]);
   end
 
-  // Distance to the ring, stage 11
+  // Measure the distance to the ring, stage 11
   logic signed [DIST_W-1:0] dist_up;
   logic signed [DIST_W-1:0] dist_down;
   logic [DIST_W-10:0] dist_abs;
@@ -369,7 +369,7 @@ module hd_acq_terms
     sat11_r <= dist_clip;
   end
 
-  // Dispersion square, stages 12 and 13
+  // Square the distance, stages 12 and 13
   logic signed [2*ACQ_TERM_W+1:0] a_square;
   logic sat12_r;
   logic sat13_r;
@@ -389,7 +389,7 @@ module hd_acq_terms
     sat13_r <= sat12_r;
   end
 
-  // Output, stage 14
+  // Register the terms, stage 14
   always_ff @(posedge clk_pipe) begin
     o_pow  <= carry13_r.w;
     o_kurt <= carry13_r.kurt;

@@ -87,7 +87,7 @@ module hd_acq_tb;
       .o_sat           (sat)
   );
 
-  // Stimulus held in memory, one entry per symbol
+  // Hold the stimulus in memory, one entry per symbol
   int nsym;
   int eq_latency;
   int dec_latency;
@@ -219,7 +219,7 @@ module hd_acq_tb;
     end
   endtask
 
-  // Slots, run and idle levels, host restarts, commits and taps
+  // Drive slots, run and idle levels, host restarts, commits and taps
   task automatic drive_slots();
     for (int n = 0; n < nsym; n++) begin
       wait_cycle(slot_cycle[n]);
