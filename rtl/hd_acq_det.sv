@@ -419,6 +419,19 @@ module hd_acq_det
   a_read_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       read_en |-> i_slot_phase == phase_r[1] + 2'd1 || i_slot_phase == 2'd0);
+
+  // Decide a frequency only after its last product
+  logic [1:0] singular_seen_r;
+  logic decide_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    singular_seen_r <= singular_r;
+    decide_seen_r   <= run_r && step_r == STEP_W'(LAST_STEP);
+  end
+
+  a_decide_at_last_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      singular_r != singular_seen_r |-> decide_seen_r);
 `endif
 
 endmodule
