@@ -448,8 +448,6 @@ def test_verdict_bound():
     report(f"[acq] bound {bound}")
 
 
-@pytest.mark.xfail(strict=True, reason="the model keeps DD at a timeout step that evaluates a window without "
-                   "lock, against rule 9 and the verdict bound of the specification")
 def test_dd_window_at_timeout(tmp_path):
     """A window that does not lock gives way to the DD timeout in the same step."""
     rng = np.random.default_rng(22)
@@ -471,8 +469,6 @@ def test_dd_window_at_timeout(tmp_path):
     assert want["restart"][step + 1]
 
 
-@pytest.mark.xfail(strict=True, reason="the model counts the limit of the ring index j as a saturation, which "
-                   "the specification excludes")
 def test_ring_index_limit_is_no_saturation(tmp_path):
     """At QPSK every symbol beyond the one ring hits the ring index limit, which counts as no saturation."""
     rng = np.random.default_rng(23)
