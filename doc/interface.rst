@@ -994,7 +994,8 @@ Each of the nine registers ``ACQ_T_SETTLE``, ``ACQ_T_WHITEN``, ``ACQ_T_CMA``, ``
 ``ACQ_T_DD``, ``ACQ_T_HOLDOFF``, ``ACQ_MSE_LOCK``, ``ACQ_MSE_LOSS`` and ``ACQ_DISP_OPEN`` holds one
 24-bit unsigned field ``VALUE`` in bits 23:0. Times are state limits in symbol slots, and a limit of 0
 acts as 1. ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS`` are in squared LSBs of the 16-bit symbol scale, whose
-mean symbol energy is 2^22. ``ACQ_DISP_OPEN`` is the normalized ring dispersion below which the eye
+mean symbol energy is 2^22. Both must stay below 2^22 / (M - 1) for an order of M points, because a
+random signal reaches that MSE (the reset values suit QPSK and 16-QAM). ``ACQ_DISP_OPEN`` is the normalized ring dispersion below which the eye
 counts as open, with 1.0 = 2^24. The reset values are in the register map.
 
 ACQ_KURT_FRAC, ACQ_LINE_FRAC, ACQ_DET_FRAC (0x228 to 0x230)

@@ -160,6 +160,12 @@ For each polarization, with ``e = (er, ei)`` the slicer error of symbol
 the 16-bit symbol scale, the units of ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS``.
 The default ``ACQ_MSE_LOCK`` of 41,943 is 1 % of the mean symbol energy.
 
+Note that an error spread evenly over a decision cell already has an MSE of
+``2^22 / (M - 1)`` for an order of ``M`` points (16,448 at 256-QAM and 1,024
+at 4096-QAM), so a random signal passes any higher lock threshold. You must
+keep ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS`` below that value for the order in
+use. The reset values suit QPSK and 16-QAM.
+
 Window values
 ~~~~~~~~~~~~~
 
@@ -225,7 +231,9 @@ Value         Definition
 
 The butterfly is singular at that frequency when ``dd < gd * nV``, and the
 detector fires when it is singular at both frequencies. A unit centre tap
-gives ``s`` = 4,096 and ``nH = nV = dd`` = 256. A saturated tap sum raises
+on both direct paths gives ``s`` = 4,096, ``d`` = 256, ``dd`` = 65,536 and
+``nH = nV`` = 256, so with ``ACQ_DET_FRAC`` = 0x8000 the butterfly counts as
+singular once ``dd`` falls below 32,768. A saturated tap sum raises
 ``o_sat`` of the output row (H for HH and HV, V for VH and VV). The small
 build has no determinant, and the detector never fires there.
 
@@ -350,7 +358,8 @@ assertion of the bound holds at every width.
 Sequencer off
 -------------
 
-With ``SEQ_EN`` = 0 the unit passes the host setting through. ``o_eq_mode``
+With ``SEQ_EN`` = 0 the unit passes the host setting through. The same holds
+from a reset until the first step, whatever ``SEQ_EN`` is. ``o_eq_mode``
 is ``EQ_CTRL.MODE``, ``o_fd_mode`` is ``CAR_CTRL.FD_EN``, both as committed,
 ``o_track`` and the lock flags are 0 and the state is IDLE. The change
 between the two behaviours happens with the step, so the pass-through starts
@@ -377,7 +386,8 @@ Reset and clock gating
 ----------------------
 
 Both resets clear the state (IDLE), the counters, the sums, the window
-results, the stored previous symbol and the lock history. Until the first
-step after a reset the outputs follow the sequencer-off rules. The stream
+results, the stored previous symbol and the lock history, and the active
+copies of the metric settings are loaded from the committed set during the
+reset. The stream
 pipelines run only in cycles that carry a symbol, and the tap sums and the
 comparison sequence only after a window end.
