@@ -21,5 +21,6 @@ Common conventions:
 .. include:: datapath/adapt.rst
 .. include:: datapath/carrier.rst
 .. include:: datapath/slicer.rst
+.. include:: datapath/acq.rst
 .. include:: datapath/out.rst
 .. include:: datapath/accuracy.rst

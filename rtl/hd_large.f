@@ -34,5 +34,13 @@ rtl/hd_slicer_mul.sv
 rtl/hd_slicer_axis.sv
 rtl/hd_slicer_llr.sv
 rtl/hd_slicer.sv
+rtl/hd_acq_mul.sv
+rtl/hd_acq_terms.sv
+rtl/hd_acq_avg.sv
+rtl/hd_acq_cmp.sv
+rtl/hd_acq_mse.sv
+rtl/hd_acq_det.sv
+rtl/hd_acq_seq.sv
+rtl/hd_acq.sv
 rtl/hd_out.sv
 rtl/hd_top.sv

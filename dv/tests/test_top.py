@@ -302,7 +302,7 @@ def model_segment(records, span, cfg, taps, actions=None):
     im = records.im[:, start:end]
     valid = records.valid[:, start:end].astype(bool)
     t0 = time.time()
-    result = chain.run(re, im, valid, cfg, taps, actions=actions, build=records.build.name)
+    result = chain.run(re, im, valid, cfg, taps, actions=actions, build=records.build.name, sequencer=True)
     print(f"[top]   model: {end - start} samples, {len(result['tuser'][0])} symbols, {time.time() - t0:.1f} s",
           flush=True)
     return result
