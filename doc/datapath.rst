@@ -22,3 +22,5 @@ Common conventions:
 .. include:: datapath/carrier.rst
 .. include:: datapath/slicer.rst
 .. include:: datapath/out.rst
+.. include:: datapath/mon.rst
+.. include:: datapath/pwr.rst

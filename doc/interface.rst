@@ -219,6 +219,73 @@ is updated at the end of the access phase, so a tap read whose setup phase follo
 already sees the new tap. The tap write is issued in the setup phase of the ``TAP_DATA_Q`` write, so a
 read of the same tap that follows immediately returns the written value.
 
+Monitor
+-------
+
+The monitor measures the MER of each polarization over windows of ``2^MER_WIN`` symbols of the
+slicer output. ``MER[p]`` holds the MER in units of 1/256 dB as a signed 16-bit value, and
+``MER_ERR[p]`` and ``MER_SIG[p]`` hold the mean error power and the mean decision power of the same
+window in LSB squared. The three registers change together when a window closes and are zero after
+either reset until the first window closes. The arithmetic is in the monitor section of the datapath
+description. A change of ``MON_CTRL.MER_WIN`` takes effect at the symbol tagged by its commit.
+
+Capture
+-------
+
+The capture RAM holds 4,096 words of 36 bits. You fill it in one of two ways:
+
+* ``CTRL.CAPTURE`` records 4,096 consecutive symbols of polarization ``MON_CTRL.CAP_POL`` at point
+  ``MON_CTRL.CAP_POINT`` (0 equalizer output, 1 rotator output, 2 slicer error, 3 decision). The
+  first symbol recorded is the one whose count ``ACTION_COUNT`` shows, and symbol
+  ``ACTION_COUNT + a`` goes to address ``a``. The word holds the real part in bits 31:16, the
+  imaginary part in bits 15:0 and bits 3 to 0 of the symbol count in bits 35:32.
+* ``CTRL.SNAPSHOT`` copies every tap. Tap ``k`` of path ``q`` goes to address ``q * NTAPS + k``,
+  with the real part in bits 35:18 and the imaginary part in bits 17:0 (18-bit Q2.15 each). Tap
+  updates are held in the 64 slots (32 in the small build) that follow the slot of the action, so
+  every copied tap belongs to the same set and the symbols filtered in those slots all use it.
+  Updates due in those slots are dropped.
+
+Both actions take the committed ``MON_CTRL`` as it stands when the action is issued.
+``STATUS.CAP_BUSY`` is 1 from the cycle after the action until the last word is written, and then
+``IRQ_STATUS.CAPTURE_DONE`` or ``IRQ_STATUS.SNAPSHOT_DONE`` is set. At 110 Mbaud a capture takes about
+17,900 cycles and a snapshot about 290 cycles.
+
+To read the RAM, you write ``CAP_ADDR`` and then read ``CAP_DATA_LO`` (bits 31:0) and
+``CAP_DATA_HI`` (bits 35:32). Each data read waits for the RAM, so PREADY stays low for up to four
+cycles. A data read answers PSLVERR while ``STATUS.CAP_BUSY`` is 1. Reads work in idle mode. The RAM
+is not reset, so a word that neither a capture nor a snapshot wrote since power-up is undefined.
+
+Idle mode
+---------
+
+``CTRL.IDLE`` = 1 requests idle mode, and ``CTRL.IDLE`` = 0 ends it. On the request the block stops
+passing new symbols into the equalizer at the next symbol boundary, lets the symbols in flight run
+through to the output buffer and then stops the clocks of the datapath units, which keep all their
+state. No symbol is lost or repeated. The output stream keeps draining the buffer in idle mode, and
+an offered beat is neither repeated nor withdrawn. Input samples that arrive in idle mode are
+discarded. At the exit the clocks start first, and symbols enter the equalizer again from the first
+symbol boundary after 16 cycles. The symbol count continues without a gap, so the first beat after
+idle mode carries the count after the last beat before it. Commits and control actions written in
+idle mode wait for the first slot after the exit.
+
+Entry takes about 70 cycles from the ``CTRL`` write, and the exit about 20 cycles. A hard or software
+reset in idle mode resets the whole datapath as usual. When the software reset ends with
+``CTRL.IDLE`` still 1, the block enters idle mode again.
+
+Trimming
+--------
+
+In tracking, with ``PWR_CTRL.TRIM_EN`` = 1, the block switches off outer tap banks whose energy is
+below ``TRIM_THRESH``, working inward from both ends of each path. The bank that holds the centre tap
+of a direct path is never trimmed. A trimmed bank has zero taps, is not updated and its clocks stop.
+``TRIM_MASK[q]`` shows the trimmed banks of path ``q`` (bit ``b`` for bank ``b``, taps ``4b`` to
+``4b + 3``). Every bank is restored when the MSE of either polarization rises above
+``RELEASE_MSE``, at every restart, when the block leaves tracking, and every ``PROBE_INTERVAL``
+symbols while any bank is trimmed. After a restore trimming waits ``PWR_CTRL.RETRIM_WINDOWS``
+metric windows before it is evaluated again. ``RELEASE_MSE`` should be set below
+``ACQ_MSE_LOSS`` so that a restore comes before loss of lock. Trimming decisions are made once every
+64 symbols, and the rules are in the power section of the datapath description.
+
 Interrupts
 ----------
 
@@ -361,10 +428,21 @@ Host tap write and an adaptation update of that tap           Defined by the tap
                                                               cycle
 Commit applied between the setup and the access phase of a    The check uses the committed ``EQ_FREEZE`` of the
 ``TAP_DATA_Q`` write                                          setup phase
+``CAP_DATA_LO`` or ``CAP_DATA_HI`` read while                 PSLVERR, no RAM read is issued
+``STATUS.CAP_BUSY`` is 1
+Capture data read whose setup phase is in the cycle of a      The read returns the word as it was before the
+``CAPTURE`` or ``SNAPSHOT`` action                            capture or snapshot writes it
+``CAPTURE`` written while a capture or snapshot runs          Ignored, ``CAPTURE_DONE`` is not set
+``SNAPSHOT`` written while a snapshot holds updates           Ignored, ``SNAPSHOT_DONE`` is not set
+``SNAPSHOT`` written while a capture runs                     The capture stops without ``CAPTURE_DONE`` and
+                                                              the snapshot runs
+``CAPTURE`` and ``SNAPSHOT`` in one write                     The snapshot runs and the capture is ignored
+``RESTART`` or a tap write while a snapshot runs              Words copied after the write show the new taps
+Commit of a new ``MON_CTRL`` while a capture runs             The running capture keeps its point and
+                                                              polarization
+``IDLE`` set while a capture or snapshot runs                 The capture or snapshot continues after the exit
+                                                              from idle mode, with the same symbols
 ============================================================  ===================================================
-
-The capture RAM of the monitor follows one rule when it is built: a ``CAP_DATA_LO`` or ``CAP_DATA_HI``
-read while a capture runs answers PSLVERR. Until then every capture register answers PSLVERR.
 
 Registers not implemented yet
 -----------------------------
@@ -1003,7 +1081,8 @@ Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
 3:0    MER_WIN     RW      10          MER window, ``2^MER_WIN`` symbols
 4      CAP_POL     RW      0           Polarization to capture
-9:8    CAP_POINT   RW      0           Datapath point to capture
+9:8    CAP_POINT   RW      0           Point to capture: 0 equalizer, 1 rotator, 2 slicer
+                                       error, 3 decision
 =====  ==========  ======  ==========  ================================================
 
 PWR_CTRL (0x2C0)

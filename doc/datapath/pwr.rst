@@ -1,0 +1,192 @@
+Power control (hd_pwr)
+======================
+
+``hd_pwr`` drives one clock enable per unit and one per tap bank. Inside each
+symbol-rate unit every stage sits behind a clock gate opened by the unit
+enable and the stage's own valid, so between slots the stages are already
+stopped. The unit enables add idle mode on top of that, and the bank enables
+add trimming of outer tap banks in tracking mode. Every enable is a register,
+and every enable is forced high while the datapath reset is active, so a hard
+or software reset reaches every flop behind a closed gate.
+
+Ports
+-----
+
+========================= ====== ==============================================
+Port                      Dir    Description
+========================= ====== ==============================================
+``i_cfg``                 in     Committed ``cfg.pwr``
+``i_idle``                in     ``CTRL.IDLE`` from ``hd_regs``
+``i_hs_strobe``,          in     Half-symbol strobes of the timing unit
+``i_hs_last``
+``o_src_open``            out    Strobes pass to the equalizer staging
+``i_slot_valid``,         in     Slot timing and count of the equalizer
+``i_slot_phase``,
+``i_slot_count``
+``i_*_valid``             in     Unit boundary valids, used by assertions only
+``i_track``               in     ``acq_track``: the sequencer is in LOCKED
+``i_mse``,                in     ``acq_mse`` per polarization and its update
+``i_mse_valid``                  pulse
+``i_restart``,            in     ``acq_restart`` and its centre tap
+``i_restart_center``
+``i_bank_energy``         in     ``bank_energy`` from ``hd_adapt``
+``o_en_front`` to         out    Unit enables (front, timing, feq, adapt,
+``o_en_out``                     carrier, slicer, acq, mon, out)
+``o_bank_en``             out    MAC and update lane enable per path and bank
+``o_trim``                out    Trimmed banks, per path and bank
+========================= ====== ==============================================
+
+Idle mode
+---------
+
+Idle mode stops the datapath clocks and keeps every register. Because the
+valid chains of the symbol-rate units run on the free clock, an enable that
+falls while a symbol is in flight would lose it. ``hd_pwr`` therefore stops
+the source of new symbols first, waits until the pipeline is empty and only
+then lowers the enables. On exit it raises the enables first and opens the
+source last.
+
+The source is the path from the timing unit to the equalizer staging
+register. In ``hd_top`` the strobe into ``hd_feq`` is ``hs_strobe`` ANDed
+with ``o_src_open``. The source always closes and opens at a pair boundary,
+in the cycle after a strobe with ``hs_last`` high, so a symbol pair is never
+split. Pairs that arrive while the source is closed are discarded, so the
+input samples of that time produce no symbols. The symbol count continues
+without a gap, and the first symbol after idle mode has the next count.
+
+==========  ========================================================================
+State       Behaviour
+==========  ========================================================================
+``RUN``     Every enable high, source open. Goes to ``CLOSE`` when ``i_idle`` is high
+``CLOSE``   Waits for a strobe with ``hs_last`` high. The source is closed from the
+            next cycle on, and the state goes to ``DRAIN``. Goes back to ``RUN``
+            if ``i_idle`` falls first
+``DRAIN``   Counts ``PWR_DRAIN_CYCLES`` (64) cycles with every enable still high,
+            then lowers the unit enables and goes to ``IDLE``. Goes to ``WAKE``
+            if ``i_idle`` falls first
+``IDLE``    Unit enables low, source closed. Goes to ``WAKE`` when ``i_idle`` is low
+``WAKE``    Unit enables high. Counts ``PWR_WAKE_CYCLES`` (16) cycles, then waits
+            for a strobe with ``hs_last`` high. The source is open from the next
+            cycle on, and the state goes to ``RUN``
+==========  ========================================================================
+
+The last pair admitted before the close starts its slot two cycles after the
+close, and its last effect inside the datapath (the output buffer write, the
+adaptation error and the metric updates) is about 50 cycles later, so 64 drain
+cycles leave a margin. The 16 wake cycles let the 14 Farrow stages of the
+timing unit refill with current samples before a strobe is admitted again.
+``PWR_DRAIN_CYCLES`` and ``PWR_WAKE_CYCLES`` are in ``hd_pkg``.
+
+The read side of ``hd_out`` (buffer reads, prefetch FIFO and output register)
+is never gated, so the output buffer keeps draining in idle mode and an
+offered beat is neither repeated nor withdrawn. ``en_out`` gates only its
+write side. Commits and control actions wait for the next slot start, which
+comes after the exit.
+
+The sequencer sees ``i_idle`` as well and checks lock again after the exit
+before it reports LOCKED.
+
+Resets in idle mode
+~~~~~~~~~~~~~~~~~~~
+
+A hard or software reset returns the state to ``RUN`` and holds every enable
+high while the reset is active, so every register behind a clock gate is
+reset. If ``CTRL.IDLE`` is still set when a software reset ends, the block
+enters idle mode again through ``CLOSE`` and ``DRAIN``.
+
+Gating check
+~~~~~~~~~~~~
+
+No symbol may reach a unit whose enable is low. Concurrent assertions in
+``hd_pwr`` check this at every unit boundary: an admitted strobe, ``eq_valid``,
+``rot_valid``, ``dec_valid``, ``err_valid`` and ``llr_valid`` are never high
+while the enable of the receiving unit is low. The rule that no flop of a unit
+toggles while its enable is low is checked on a Verilator VCD of the whole
+block (``make power-gating``).
+
+Bank enables and trimming
+-------------------------
+
+``o_bank_en[q][b]`` enables the MAC lane of bank ``b`` of path ``q`` in
+``hd_feq`` and its update lane in ``hd_adapt``. It is the inverse of
+``o_trim[q][b]``. A trimmed bank contributes exactly zero to the filter, its
+taps are held at zero by ``hd_adapt`` and its clocks stop. ``TRIM_MASK[q]``
+shows ``o_trim`` of path ``q``.
+
+Decision slots
+~~~~~~~~~~~~~~
+
+Every trimming decision is made at the end of phase 3 of a slot whose count
+``n`` satisfies ``n mod 64 = 31``, and the new mask is first used by symbol
+``n + 1``. These slots are called decision slots below. A pulse of
+``i_mse_valid`` sets a window flag, and the next decision slot consumes it.
+The decision is symbol-exact at every symbol rate as long as the sequencer's
+windows end on counts with ``n mod 64 = 63`` and ``i_mse_valid`` comes within
+32 slots of the last symbol of the window. The bank energies used are the ones
+``hd_adapt`` presents in phase 3 of the decision slot.
+
+At a decision slot with the window flag set, the first matching rule applies:
+
+#. If any bank is trimmed and ``i_mse`` of either polarization is above
+   ``RELEASE_MSE``, every bank is restored.
+#. If the retrim counter is not zero, it counts down by one.
+#. If ``TRIM_EN`` is 1 and ``i_track`` is high, trimming is evaluated.
+
+Evaluation
+~~~~~~~~~~
+
+A bank is low when its energy is below ``TRIM_THRESH``. For each path the
+monitor walks inward from bank 0 and trims every bank up to the first bank
+that is not low. It walks inward from bank ``NBANK - 1`` in the same way. On a
+direct path (HH and VV) the walk also stops at the reference bank
+``c / 4``, where ``c`` is the centre tap of the last restart, so that bank is
+never trimmed. A cross path (HV and VH) has no reference bank, and all of its
+banks are trimmed when all are low. Banks that are already trimmed stay
+trimmed. A trimmed bank has zero energy, so once trimmed it can only come
+back through a restore.
+
+Restore
+~~~~~~~
+
+A restore clears every bit of ``o_trim`` and loads the retrim counter with
+``RETRIM_WINDOWS``, so trimming is evaluated again only after that many
+further windows. The restored banks start from zero taps with updates on.
+Besides rule 1 above, a restore happens at the end of phase 3 of:
+
+* the slot of an ``acq_restart`` (the restarted taps are written at the same
+  edge),
+* the slot in which the probe counter reaches ``PROBE_INTERVAL``. The counter
+  counts slots while any bank is trimmed and is cleared by every restore,
+* any slot in which a bank is trimmed while ``i_track`` is low or ``TRIM_EN`` is
+  0.
+
+A restore returns the cross-polar canceller when a rain fade lowers the
+cross-polar discrimination, because the MSE rises above ``RELEASE_MSE`` (set
+below ``ACQ_MSE_LOSS``) before loss of lock is declared.
+
+The hard and software resets clear ``o_trim``, the window flag, the probe
+counter and the retrim counter, and load the reference bank from
+``i_restart_center``.
+
+Power measurements
+------------------
+
+Two make targets run the whole block in Verilator with a VCD dump and report
+the figures that the requirements set.
+
+================== ===========================================================  ==========
+Target             Figure                                                       Limit
+================== ===========================================================  ==========
+``power-enable``   Flop-weighted mean of the clock-gate enables of the          30%
+                   interpolator arithmetic of ``hd_timing``, ``hd_feq``,
+                   ``hd_adapt``, ``hd_carrier``, ``hd_slicer``, ``hd_acq``,
+                   ``hd_mon`` and ``hd_out`` at 28 Mbaud
+``power-toggle``   Flop toggles per symbol in tracking with update decimation   35%
+                   8, relative to CMA acquisition, over 20,000 symbols, on a
+                   flat channel and on a two-ray channel, both with -20 dB
+                   cross-polar coupling
+================== ===========================================================  ==========
+
+The enable figure weights each clock gate by the number of flops it clocks and
+averages over every cycle of the run. ``hd_front`` and the input delay line of
+the interpolator run at the sample rate by nature and are left out.
