@@ -67,6 +67,44 @@ package hd_pkg;
   // RAM macro mapping threshold, in bits
   localparam int RAM_MACRO_MIN_BITS = 4096;
 
+  // Monitor
+  localparam int MER_WIN_W = 4;
+  localparam int MER_ACC_W = 40;
+  localparam int MER_MEAN_W = 32;
+  localparam int MER_LOG_IDX_W = 7;
+  localparam int MER_LOG_FRAC = 12;
+  localparam int MER_LOG_W = 5 + MER_LOG_FRAC;
+  localparam int MER_DB_K = 12330;
+  localparam int MER_DB_SHIFT = 16;
+  localparam int MER_W = 16;
+  localparam int CAP_POINT_EQ = 0;
+  localparam int CAP_POINT_ROT = 1;
+  localparam int CAP_POINT_ERR = 2;
+  localparam int CAP_POINT_DEC = 3;
+  localparam int CAP_COUNT_W = CAP_WORD_W - 2 * SMP_W;
+  localparam int SNAP_SLOTS = BUILD_SMALL ? 32 : 64;
+  localparam int SNAP_WORDS = NPATH * NTAPS;
+  localparam int SNAP_COPY_SLOTS = SNAP_WORDS / FOLD;
+  localparam int SNAP_SLOT_W = $clog2(SNAP_SLOTS);
+
+  // Power control
+  localparam int PWR_DRAIN_CYCLES = 64;
+  localparam int PWR_WAKE_CYCLES = 16;
+  localparam int PWR_CYCLE_W = 7;
+  localparam int TRIM_ALIGN_W = 6;
+  localparam logic [TRIM_ALIGN_W-1:0] TRIM_DECISION_SLOT = 6'd31;
+  localparam int PWR_METRIC_W = 24;
+  localparam int PROBE_W = 24;
+  localparam int RETRIM_W = 4;
+
+  typedef enum logic [2:0] {
+    PWR_RUN   = 3'd0,
+    PWR_CLOSE = 3'd1,
+    PWR_DRAIN = 3'd2,
+    PWR_IDLE  = 3'd3,
+    PWR_WAKE  = 3'd4
+  } pwr_state_e;
+
   // Sample and symbol types
   typedef logic signed [IN_W-1:0] in_t;
   typedef logic signed [SMP_W-1:0] smp_t;

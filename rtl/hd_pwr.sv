@@ -1,53 +1,288 @@
-// Clock enables
+// Clock enables, idle mode and bank trimming
 
 module hd_pwr
   import hd_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  cfg_pwr_t                        i_cfg,
-    input  logic                            i_idle,
-    output logic                            o_en_timing,
-    output logic                            o_en_feq,
-    output logic                            o_en_adapt,
-    output logic                            o_en_carrier,
-    output logic                            o_en_slicer,
-    output logic                            o_en_out,
-    output logic     [NPATH-1:0][NBANK-1:0] o_bank_en
+    input  logic                                                            i_clk,
+    input  logic                                                            i_rst_n,
+    input  cfg_pwr_t                                                        i_cfg,
+    input  logic                                                            i_idle,
+    input  logic                                                            i_hs_strobe,
+    input  logic                                                            i_hs_last,
+    output logic                                                            o_src_open,
+    input  logic                                                            i_slot_valid,
+    input  logic     [             1:0]                                     i_slot_phase,
+    input  logic     [TRIM_ALIGN_W-1:0]                                     i_slot_count_lsb,
+    input  logic                                                            i_eq_valid,
+    input  logic                                                            i_rot_valid,
+    input  logic                                                            i_dec_valid,
+    input  logic                                                            i_err_valid,
+    input  logic                                                            i_llr_valid,
+    input  logic                                                            i_track,
+    input  logic     [        NPOL-1:0][PWR_METRIC_W-1:0]                   i_mse,
+    input  logic                                                            i_mse_valid,
+    input  logic                                                            i_restart,
+    input  logic     [  BANK_IDX_W-1:0]                                     i_restart_bank,
+    input  logic     [       NPATH-1:0][       NBANK-1:0][PWR_METRIC_W-1:0] i_bank_energy,
+    output logic                                                            o_en_front,
+    output logic                                                            o_en_timing,
+    output logic                                                            o_en_feq,
+    output logic                                                            o_en_adapt,
+    output logic                                                            o_en_carrier,
+    output logic                                                            o_en_slicer,
+    output logic                                                            o_en_acq,
+    output logic                                                            o_en_mon,
+    output logic                                                            o_en_out,
+    output logic     [       NPATH-1:0][       NBANK-1:0]                   o_bank_en,
+    output logic     [       NPATH-1:0][       NBANK-1:0]                   o_trim
 );
 
+  // Idle sequencing
+  pwr_state_e state_r;
+  logic [PWR_CYCLE_W-1:0] cycle_r;
   logic unit_en_r;
-  logic [NPATH-1:0][NBANK-1:0] bank_en_r;
+  logic src_open_r;
+  logic pair_end;
 
-  // Register the unit and bank enables
-  // Every enable is forced high in reset so that resets reach flops behind closed gates.
+  // Trimming
+  logic [NPATH-1:0][NBANK-1:0] trim_r;
+  logic [NPATH-1:0][NBANK-1:0] trim_eval;
+  logic [BANK_IDX_W-1:0] ref_bank_r;
+  logic window_r;
+  logic restart_r;
+  logic [RETRIM_W-1:0] retrim_r;
+  logic [PROBE_W-1:0] probe_r;
+  logic slot_end;
+  logic decision;
+  logic any_trim;
+  logic mse_high;
+  logic probe_hit;
+  logic leave;
+  logic restore;
+
+  assign pair_end = i_hs_strobe & i_hs_last;
+
+  // Step the idle sequence
+  // Enables only change while no slot runs, because the units' valid chains are not gated.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      unit_en_r <= 1'b1;
-      bank_en_r <= '1;
+      state_r    <= PWR_RUN;
+      cycle_r    <= '0;
+      unit_en_r  <= 1'b1;
+      src_open_r <= 1'b1;
     end else begin
-      unit_en_r <= 1'b1;
-      bank_en_r <= '1;
+      case (state_r)
+        PWR_RUN: begin
+          if (i_idle) begin
+            state_r <= PWR_CLOSE;
+          end
+        end
+        PWR_CLOSE: begin
+          if (!i_idle) begin
+            state_r <= PWR_RUN;
+          end else if (pair_end) begin
+            src_open_r <= 1'b0;
+            cycle_r    <= '0;
+            state_r    <= PWR_DRAIN;
+          end
+        end
+        PWR_DRAIN: begin
+          if (!i_idle) begin
+            cycle_r <= '0;
+            state_r <= PWR_WAKE;
+          end else if (cycle_r == PWR_CYCLE_W'(PWR_DRAIN_CYCLES - 1)) begin
+            unit_en_r <= 1'b0;
+            state_r   <= PWR_IDLE;
+          end else begin
+            cycle_r <= cycle_r + 1'b1;
+          end
+        end
+        PWR_IDLE: begin
+          if (!i_idle) begin
+            unit_en_r <= 1'b1;
+            cycle_r   <= '0;
+            state_r   <= PWR_WAKE;
+          end
+        end
+        PWR_WAKE: begin
+          if (cycle_r != PWR_CYCLE_W'(PWR_WAKE_CYCLES - 1)) begin
+            cycle_r <= cycle_r + 1'b1;
+          end else if (pair_end) begin
+            src_open_r <= 1'b1;
+            state_r    <= PWR_RUN;
+          end
+        end
+        default: begin
+          state_r <= PWR_RUN;
+        end
+      endcase
     end
   end
 
-  // Keep every unit on until idle mode drains the pipelines first. The valid chains of the
-  // symbol-rate units run ungated, so an enable dropped in mid-pipeline loses symbols in flight.
-  logic unused_idle;
-  assign unused_idle = i_idle;
+  // Decision and restore points
+  assign slot_end = i_slot_valid && (i_slot_phase == 2'd3);
+  assign decision = slot_end && (i_slot_count_lsb == TRIM_DECISION_SLOT);
+  assign any_trim = |trim_r;
 
-  assign o_en_timing = unit_en_r;
-  assign o_en_feq = unit_en_r;
-  assign o_en_adapt = unit_en_r;
+  always_comb begin
+    mse_high = 1'b0;
+    for (int p = 0; p < NPOL; p++) begin
+      if (i_mse[p] > i_cfg.release_mse) begin
+        mse_high = 1'b1;
+      end
+    end
+  end
+
+  assign probe_hit = any_trim && (i_cfg.probe_interval != '0) &&
+      ((probe_r + 1'b1) == i_cfg.probe_interval);
+  assign leave = any_trim && (!i_track || !i_cfg.trim_en);
+  assign restore = slot_end && (restart_r || probe_hit || leave ||
+                                (decision && window_r && any_trim && mse_high));
+
+  // Trim from both ends inward
+  // A direct path stops at the bank of the restart centre. Banks already trimmed have zero
+  // energy, so they extend the runs and stay trimmed.
+  always_comb begin
+    for (int q = 0; q < NPATH; q++) begin
+      logic direct;
+      logic [NBANK-1:0] stop;
+      logic [NBANK-1:0] from_low;
+      logic [NBANK-1:0] from_high;
+      logic run;
+
+      direct = (q == 0) || (q == NPATH - 1);
+      for (int b = 0; b < NBANK; b++) begin
+        stop[b] = (i_bank_energy[q][b] >= i_cfg.trim_thresh) ||
+            (direct && (ref_bank_r == BANK_IDX_W'(b)));
+      end
+
+      run = 1'b1;
+      for (int b = 0; b < NBANK; b++) begin
+        run = run & ~stop[b];
+        from_low[b] = run;
+      end
+
+      run = 1'b1;
+      for (int b = NBANK - 1; b >= 0; b--) begin
+        run = run & ~stop[b];
+        from_high[b] = run;
+      end
+
+      trim_eval[q] = trim_r[q] | from_low | from_high;
+    end
+  end
+
+  // Trimming state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trim_r     <= '0;
+      window_r   <= 1'b0;
+      restart_r  <= 1'b0;
+      retrim_r   <= '0;
+      probe_r    <= '0;
+      ref_bank_r <= i_restart_bank;
+    end else begin
+      if (i_restart) begin
+        ref_bank_r <= i_restart_bank;
+      end
+
+      if (i_restart) begin
+        restart_r <= 1'b1;
+      end else if (slot_end) begin
+        restart_r <= 1'b0;
+      end
+
+      if (i_mse_valid) begin
+        window_r <= 1'b1;
+      end else if (decision) begin
+        window_r <= 1'b0;
+      end
+
+      if (restore) begin
+        trim_r   <= '0;
+        retrim_r <= i_cfg.retrim_windows;
+        probe_r  <= '0;
+      end else begin
+        if (slot_end && any_trim && (probe_r != '1)) begin
+          probe_r <= probe_r + 1'b1;
+        end
+        if (decision && window_r) begin
+          if (retrim_r != '0) begin
+            retrim_r <= retrim_r - 1'b1;
+          end else if (i_cfg.trim_en && i_track) begin
+            trim_r <= trim_eval;
+          end
+        end
+      end
+    end
+  end
+
+  assign o_src_open   = src_open_r;
+  assign o_en_front   = unit_en_r;
+  assign o_en_timing  = unit_en_r;
+  assign o_en_feq     = unit_en_r;
+  assign o_en_adapt   = unit_en_r;
   assign o_en_carrier = unit_en_r;
-  assign o_en_slicer = unit_en_r;
-  assign o_en_out = unit_en_r;
-  assign o_bank_en = bank_en_r;
+  assign o_en_slicer  = unit_en_r;
+  assign o_en_acq     = unit_en_r;
+  assign o_en_mon     = unit_en_r;
+  assign o_en_out     = unit_en_r;
+  assign o_bank_en    = ~trim_r;
+  assign o_trim       = trim_r;
 
-  a_bank_all_on :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_en_r == '1);
+  a_no_symbol_gated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((i_hs_strobe && src_open_r) || i_eq_valid || i_rot_valid || i_dec_valid ||
+       i_err_valid || i_llr_valid) |-> unit_en_r);
 
-  a_units_on :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) unit_en_r);
+  a_enable_between_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(unit_en_r) |-> !i_slot_valid);
+
+  a_source_at_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      src_open_r
+  ) |-> $past(
+      pair_end
+  ));
+
+  a_source_closed_gated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !unit_en_r |-> !src_open_r);
+
+  a_trim_at_slot_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      trim_r
+  ) |-> $past(
+      slot_end
+  ) || $past(
+      !i_rst_n
+  ));
+
+  for (genvar q = 0; q < NPATH; q++) begin : g_check
+    logic [NBANK-1:0] outer;
+
+    // Rebuild the trimmed runs from the ends
+    always_comb begin
+      logic run;
+      run = 1'b1;
+      for (int b = 0; b < NBANK; b++) begin
+        run = run & trim_r[q][b];
+        outer[b] = run;
+      end
+      run = 1'b1;
+      for (int b = NBANK - 1; b >= 0; b--) begin
+        run = run & trim_r[q][b];
+        outer[b] = outer[b] | run;
+      end
+    end
+
+    a_trim_from_ends :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_r[q] == outer);
+
+    if ((q == 0) || (q == NPATH - 1)) begin : g_direct
+      a_reference_kept :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !restart_r |-> !trim_r[q][ref_bank_r]);
+    end
+  end
 
 endmodule

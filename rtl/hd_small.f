@@ -28,4 +28,7 @@ rtl/hd_slicer_mul.sv
 rtl/hd_slicer_axis.sv
 rtl/hd_slicer.sv
 rtl/hd_out.sv
+rtl/hd_mon_log_rom.sv
+rtl/hd_mon_mer.sv
+rtl/hd_mon.sv
 rtl/hd_top.sv

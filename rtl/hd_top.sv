@@ -48,13 +48,42 @@ module hd_top
   ctap_t tap_rdata;
 
   // Clock enables
+  logic en_front;
   logic en_timing;
   logic en_feq;
   logic en_adapt;
   logic en_carrier;
   logic en_slicer;
   logic en_out;
+  logic en_acq;
+  logic en_mon;
   logic [NPATH-1:0][NBANK-1:0] bank_en;
+  logic [NPATH-1:0][NBANK-1:0] trim;
+  logic src_open;
+  logic feq_strobe;
+
+  // Sequencer and tap store outputs for power control
+  logic acq_track;
+  logic [NPOL-1:0][PWR_METRIC_W-1:0] acq_mse;
+  logic acq_mse_valid;
+  logic acq_restart;
+  logic [TAP_IDX_W-1:0] acq_restart_center;
+  logic [NPATH-1:0][NBANK-1:0][PWR_METRIC_W-1:0] bank_energy;
+
+  // Monitor
+  logic capture;
+  logic snapshot;
+  logic cap_rd;
+  logic [CAP_ADDR_W-1:0] cap_addr;
+  logic [CAP_WORD_W-1:0] cap_rdata;
+  logic cap_rvalid;
+  logic cap_busy;
+  logic snap_hold;
+  logic [NPOL-1:0][MER_W-1:0] mer;
+  logic [NPOL-1:0][MER_MEAN_W-1:0] mer_err;
+  logic [NPOL-1:0][MER_MEAN_W-1:0] mer_sig;
+  hw_event_t hw_event;
+  logic [NPOL-1:0] sat_mer;
 
   // Sample-rate datapath
   logic [NPOL-1:0] front_valid;
@@ -149,20 +178,59 @@ module hd_top
       .i_tap_rdata (tap_rdata)
   );
 
-  // Clock enables
+  // Sequencer-disabled defaults for power control
+  // hd_acq and the bank energies of hd_adapt are not there yet. No tracking means no trimming.
+  assign acq_track = 1'b0;
+  assign acq_mse = '0;
+  assign acq_mse_valid = 1'b0;
+  assign acq_restart = restart;
+  assign acq_restart_center = cfg.adapt.center;
+  assign bank_energy = '0;
+
+  // Register block monitor ports not there yet
+  assign capture = 1'b0;
+  assign snapshot = 1'b0;
+  assign cap_rd = 1'b0;
+  assign cap_addr = '0;
+
+  // Clock enables, idle mode and trimming
   hd_pwr u_pwr (
-      .i_clk       (i_clk),
-      .i_rst_n     (dp_rst_n),
-      .i_cfg       (cfg.pwr),
-      .i_idle      (idle),
-      .o_en_timing (en_timing),
-      .o_en_feq    (en_feq),
-      .o_en_adapt  (en_adapt),
-      .o_en_carrier(en_carrier),
-      .o_en_slicer (en_slicer),
-      .o_en_out    (en_out),
-      .o_bank_en   (bank_en)
+      .i_clk           (i_clk),
+      .i_rst_n         (dp_rst_n),
+      .i_cfg           (cfg.pwr),
+      .i_idle          (idle),
+      .i_hs_strobe     (hs_strobe),
+      .i_hs_last       (hs_last),
+      .o_src_open      (src_open),
+      .i_slot_valid    (slot_valid),
+      .i_slot_phase    (slot_phase),
+      .i_slot_count_lsb(slot_count[TRIM_ALIGN_W-1:0]),
+      .i_eq_valid      (eq_valid),
+      .i_rot_valid     (rot_valid),
+      .i_dec_valid     (dec_valid),
+      .i_err_valid     (err_valid),
+      .i_llr_valid     (llr_valid),
+      .i_track         (acq_track),
+      .i_mse           (acq_mse),
+      .i_mse_valid     (acq_mse_valid),
+      .i_restart       (acq_restart),
+      .i_restart_bank  (acq_restart_center[TAP_IDX_W-1:2]),
+      .i_bank_energy   (bank_energy),
+      .o_en_front      (en_front),
+      .o_en_timing     (en_timing),
+      .o_en_feq        (en_feq),
+      .o_en_adapt      (en_adapt),
+      .o_en_carrier    (en_carrier),
+      .o_en_slicer     (en_slicer),
+      .o_en_acq        (en_acq),
+      .o_en_mon        (en_mon),
+      .o_en_out        (en_out),
+      .o_bank_en       (bank_en),
+      .o_trim          (trim)
   );
+
+  // Gate the strobes into the equalizer staging
+  assign feq_strobe = hs_strobe & src_open;
 
   // Front end, one per polarization
   for (genvar p = 0; p < NPOL; p++) begin : g_front
@@ -211,7 +279,7 @@ module hd_top
       .i_test_en   (i_test_en),
       .i_en        (en_feq),
       .i_bank_en   (bank_en),
-      .i_hs_strobe (hs_strobe),
+      .i_hs_strobe (feq_strobe),
       .i_hs_last   (hs_last),
       .i_hs_data   (hs_data),
       .i_taps      (taps),
@@ -301,6 +369,45 @@ module hd_top
       .o_sat_err  (sat_dec_err)
   );
 
+  // Monitor
+  hd_mon u_mon (
+      .i_clk          (i_clk),
+      .i_rst_n        (dp_rst_n),
+      .i_test_en      (i_test_en),
+      .i_en           (en_mon),
+      .i_cfg          (cfg.mon),
+      .i_slot_valid   (slot_valid),
+      .i_slot_phase   (slot_phase),
+      .i_slot_count   (slot_count),
+      .i_taps         (taps),
+      .i_eq_valid     (eq_valid),
+      .i_eq_y         (eq_y),
+      .i_eq_count     (eq_meta.count),
+      .i_rot_valid    (rot_valid),
+      .i_rot_z        (rot_z),
+      .i_rot_count    (rot_meta.count),
+      .i_dec_valid    (dec_valid),
+      .i_dec          (dec),
+      .i_dec_err      (dec_err),
+      .i_dec_meta     (dec_meta),
+      .i_capture      (capture),
+      .i_snapshot     (snapshot),
+      .i_cap_rd       (cap_rd),
+      .i_cap_addr     (cap_addr),
+      .o_cap_rdata    (cap_rdata),
+      .o_cap_rvalid   (cap_rvalid),
+      .o_cap_busy     (cap_busy),
+      .o_snap_hold    (snap_hold),
+      .o_mer          (mer),
+      .o_mer_err      (mer_err),
+      .o_mer_sig      (mer_sig),
+      .o_capture_done (hw_event.capture_done),
+      .o_snapshot_done(hw_event.snapshot_done),
+      .o_sat          (sat_mer)
+  );
+
+  assign hw_event.acq_fail = 1'b0;
+
   // Output buffers, one per polarization
   for (genvar p = 0; p < NPOL; p++) begin : g_out
     hd_out u_out (
@@ -337,6 +444,15 @@ module hd_top
       status.in_power[p] = in_power[p];
       status.out_level[p] = out_level[p];
     end
+    for (int p = 0; p < NPOL; p++) begin
+      status.mer[p] = mer[p];
+      status.mer_err[p] = mer_err[p];
+      status.mer_sig[p] = mer_sig[p];
+    end
+    status.cap_busy = cap_busy;
+    for (int path = 0; path < NPATH; path++) begin
+      status.trim[path] = 16'(trim[path]);
+    end
     status.tim_integ = tim_integ;
     status.car_freq = car_freq;
     status.car_phase = car_phase;
@@ -357,6 +473,7 @@ module hd_top
       sat[SAT_LLR_H+p] = sat_llr[p];
       sat[SAT_ERR_H+p] = sat_car_err[p] | sat_dec_err[p];
       sat[OVF_OUT_H+p] = overflow[p];
+      sat[SAT_MER_H+p] = sat_mer[p];
     end
     for (int path = 0; path < NPATH; path++) begin
       sat[SAT_TAP_HH+path] = sat_tap[path];

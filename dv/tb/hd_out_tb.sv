@@ -40,36 +40,12 @@ module hd_out_tb;
   logic tready = 1'b0;
 
   // Unit outputs
-  logic en_timing;
-  logic en_feq;
-  logic en_adapt;
-  logic en_carrier;
-  logic en_slicer;
-  logic en_out;
-  logic [NPATH-1:0][NBANK-1:0] bank_en;
   logic tvalid;
   logic [M_TDATA_W-1:0] tdata;
   logic [M_TUSER_W-1:0] tuser;
   logic overflow;
   logic tag_done;
   logic [OUT_ADDR_W:0] level;
-
-  cfg_pwr_t pwr_cfg;
-  assign pwr_cfg = '0;
-
-  hd_pwr u_pwr (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n && !srst),
-      .i_cfg       (pwr_cfg),
-      .i_idle      (idle),
-      .o_en_timing (en_timing),
-      .o_en_feq    (en_feq),
-      .o_en_adapt  (en_adapt),
-      .o_en_carrier(en_carrier),
-      .o_en_slicer (en_slicer),
-      .o_en_out    (en_out),
-      .o_bank_en   (bank_en)
-  );
 
   hd_out #(
       .DEPTH(DEPTH)
@@ -186,11 +162,6 @@ module hd_out_tb;
       end
       if (rst_n && stall_last && (!tvalid || tdata != tdata_last || tuser != tuser_last)) begin
         $error("cycle %0d: offered beat changed or withdrawn", cycle);
-        errors++;
-      end
-      // Check that hd_pwr keeps every enable on, because idle mode is not built
-      if ({en_timing, en_feq, en_adapt, en_carrier, en_slicer, en_out} != '1 || bank_en != '1) begin
-        $error("cycle %0d: clock enable %0d, expected 1", cycle, en_out);
         errors++;
       end
     end

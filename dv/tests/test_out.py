@@ -13,7 +13,6 @@ SOURCES = [
     "rtl/hd_pkg.sv",
     "rtl/hd_clock_gate.sv",
     "rtl/hd_ram_sp.sv",
-    "rtl/hd_pwr.sv",
     "rtl/hd_out.sv",
     "dv/tb/hd_out_tb.sv",
 ]
