@@ -236,26 +236,19 @@ module hd_pwr
        i_err_valid || i_llr_valid) |-> unit_en_r);
 
   a_enable_between_slots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(unit_en_r) |-> !i_slot_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $changed(unit_en_r) |-> !i_slot_valid || $past(!i_rst_n));
 
   a_source_at_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
-      src_open_r
-  ) |-> $past(
-      pair_end
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $changed(src_open_r) |-> $past(pair_end || !i_rst_n));
 
   a_source_closed_gated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !unit_en_r |-> !src_open_r);
 
   a_trim_at_slot_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
-      trim_r
-  ) |-> $past(
-      slot_end
-  ) || $past(
-      !i_rst_n
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $changed(trim_r) |-> $past(slot_end || !i_rst_n));
 
   for (genvar q = 0; q < NPATH; q++) begin : g_check
     logic [NBANK-1:0] outer;

@@ -100,7 +100,7 @@ The table truncates the mantissa, so ``L`` can read low by at most
 0.011 in ``log2``, and the MER is within 0.04 dB of
 ``10 * log10(MER_SIG / MER_ERR)``.
 
-``o_mer``, ``o_mer_err`` and ``o_mer_sig`` change together, 11 cycles after
+``o_mer``, ``o_mer_err`` and ``o_mer_sig`` change together, 10 cycles after
 ``dec_valid`` of the closing symbol, and hold their values until the next
 window closes. All three are zero after either reset until the first window
 closes.
@@ -193,14 +193,16 @@ after ``o_snap_hold`` falls. ``o_snapshot_done`` is high in that same cycle.
 Host reads
 ----------
 
-A host read (``i_cap_rd``) returns the word at ``i_cap_addr``. It uses the RAM
-port in the first cycle in which no capture or snapshot write does, and
-``o_cap_rvalid`` follows two cycles after that. A capture writes at most once
-per slot, so a read completes 2 or 3 cycles after ``i_cap_rd``. The first
-snapshot write comes at least five cycles after the action, so a read issued
-up to three cycles after ``o_cap_busy`` rises completes before it. ``hd_regs``
-answers ``CAP_DATA_LO`` and ``CAP_DATA_HI`` with PSLVERR while
-``o_cap_busy`` is high and issues no read then.
+A host read (``i_cap_rd``) returns the word at ``i_cap_addr``. The request is
+registered, and it uses the RAM port in the first cycle in which no capture or
+snapshot write does. ``o_cap_rvalid`` follows two cycles after that, so a read
+completes 3 cycles after ``i_cap_rd``, or 4 when a write takes the port in
+the cycle after the request. A capture writes at most once per slot, and the
+first snapshot write comes at least five cycles after the action, so a read
+requested no later than two cycles after ``o_cap_busy`` rises still completes
+within 4 cycles. ``hd_regs`` answers ``CAP_DATA_LO`` and ``CAP_DATA_HI`` with
+PSLVERR while ``o_cap_busy`` is high and issues no read then. Host reads do not
+depend on ``i_en``, so they are answered in idle mode.
 
 Concurrent actions
 ------------------
@@ -208,8 +210,7 @@ Concurrent actions
 =========================================== =================================================
 Case                                        Outcome
 =========================================== =================================================
-``CAPTURE`` while a capture or snapshot     Ignored, no interrupt
-is in progress
+``CAPTURE`` while ``o_cap_busy`` is high    Ignored, no interrupt
 ``SNAPSHOT`` while updates are held         Ignored, no interrupt
 ``SNAPSHOT`` while a capture is in progress The capture stops without ``CAPTURE_DONE`` and
                                             the snapshot starts. Addresses 0 to

@@ -1,0 +1,272 @@
+"""Power control: idle drain and wake sequence, resets in idle, bank trimming and restore."""
+
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import simrun  # noqa: E402
+
+SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_pwr.sv", "dv/tb/hd_pwr_tb.sv"]
+
+# Cycles from an admitted pair to the output buffer write in the testbench's chain
+FLIGHT = 2 + 34 + 2
+RUN, CLOSE, DRAIN, IDLE, WAKE = range(5)
+ALIGN = 64
+DECISION_SLOT = 31
+
+
+def build(name):
+    define = "HD_SMALL" if name == "small" else "HD_LARGE"
+    return simrun.build(f"pwr_tb_{name}", "hd_pwr_tb", SOURCES, defines=[define])
+
+
+def run(build_name, mode, tmp_path, seed, strobe_gap=1):
+    binary = build(build_name)
+    dump = tmp_path / f"pwr_{build_name}_{mode}_{strobe_gap}.txt"
+    print(f"[test_pwr] {build_name} build, {mode}, strobe gap {strobe_gap}, seed {seed}",
+          flush=True)
+    simrun.run(binary, [f"+dump={dump}", f"+mode={mode}", f"+strobe_gap={strobe_gap}"], seed=seed)
+    recs = defaultdict(list)
+    for line in dump.read_text().splitlines():
+        fields = line.split()
+        recs[fields[0]].append(fields[1:])
+    assert not recs["X"], recs["X"][:5]
+    return recs
+
+
+def cycles_of(recs):
+    """Expand the change records of the idle run into per-cycle rows."""
+    rows = {}
+    for r in recs["C"]:
+        values = [int(x) for x in r]
+        rows[values[0]] = values[1:]
+    last = max(rows)
+    out = []
+    prev = None
+    for c in range(min(rows), last + 1):
+        if c in rows:
+            prev = rows[c]
+        else:
+            # Cycles without a record carry no strobe and no slot
+            prev = prev[:4] + [0, prev[5], 0] + prev[7:]
+        out.append((c, prev))
+    return out
+
+
+class IdleSequence:
+    """The idle state table of the power section, one step per cycle."""
+
+    def __init__(self, drain, wake):
+        self.drain, self.wake = drain, wake
+        self.reset()
+
+    def reset(self):
+        self.state, self.count, self.en, self.src = RUN, 0, 1, 1
+
+    def step(self, rst_n, idle, pair_end):
+        if not rst_n:
+            self.reset()
+            return
+        if self.state == RUN:
+            if idle:
+                self.state = CLOSE
+        elif self.state == CLOSE:
+            if not idle:
+                self.state = RUN
+            elif pair_end:
+                self.src, self.count, self.state = 0, 0, DRAIN
+        elif self.state == DRAIN:
+            if not idle:
+                self.count, self.state = 0, WAKE
+            elif self.count == self.drain - 1:
+                self.en, self.state = 0, IDLE
+            else:
+                self.count += 1
+        elif self.state == IDLE:
+            if not idle:
+                self.en, self.count, self.state = 1, 0, WAKE
+        elif self.state == WAKE:
+            if self.count != self.wake - 1:
+                self.count += 1
+            elif pair_end:
+                self.src, self.state = 1, RUN
+
+
+@pytest.mark.parametrize("build_name", ["large", "small"])
+@pytest.mark.parametrize("strobe_gap", [1, 19])
+def test_idle(build_name, strobe_gap, tmp_path):
+    recs = run(build_name, "idle", tmp_path, seed=11 + strobe_gap, strobe_gap=strobe_gap)
+    _, _, drain, wake = (int(x) for x in recs["G"][0])
+    seq = IdleSequence(drain, wake)
+    rows = cycles_of(recs)
+    entries = exits = resets_in_idle = 0
+    flight_end = -1
+    was_idle_en = False
+    started = False
+    for c, (rst_n, idle, en, src, strobe, last, _slot, busy, _phase) in rows:
+        # Registers hold random values until the first reset edge
+        if started:
+            assert (en, src) == (seq.en, seq.src), f"cycle {c}: enable {en} source {src}, " \
+                f"expected {seq.en} {seq.src} in state {seq.state}"
+        started = started or not rst_n
+
+        # Every admitted pair finds the enables up until it has left the chain
+        if rst_n and strobe and last and src:
+            flight_end = c + FLIGHT
+        if not rst_n:
+            flight_end = -1
+            if seq.state == IDLE or (was_idle_en and not en):
+                resets_in_idle += 1
+        elif c <= flight_end:
+            assert en, f"cycle {c}: enable low with a symbol in flight"
+        if busy:
+            assert en, f"cycle {c}: chain valid with the enable low"
+
+        if en == 0 and seq.en == 0 and not was_idle_en:
+            entries += 1
+        if was_idle_en and en:
+            exits += 1
+        was_idle_en = en == 0
+        seq.step(rst_n, idle, strobe and last)
+    assert entries >= 20 and exits >= 20, f"{entries} entries, {exits} exits"
+    assert resets_in_idle >= 1, "no reset landed in idle mode"
+    print(f"[test_pwr] {len(rows)} cycles, {entries} idle entries, {exits} exits, "
+          f"{resets_in_idle} reset cycles in idle", flush=True)
+
+
+class Trimming:
+    """The trimming rules of the power section."""
+
+    def __init__(self, npath, nbank):
+        self.npath, self.nbank = npath, nbank
+        self.reasons = defaultdict(int)
+
+    def reset(self, center):
+        self.trim = [0] * self.npath
+        self.window = 0
+        self.restart = 0
+        self.retrim = 0
+        self.probe = 0
+        self.ref = center // 4
+
+    def evaluate(self, energy, thresh):
+        new = []
+        for q in range(self.npath):
+            direct = q in (0, self.npath - 1)
+            stop = [energy[(q, b)] >= thresh or (direct and b == self.ref)
+                    for b in range(self.nbank)]
+            mask = self.trim[q]
+            for b in range(self.nbank):
+                if stop[b]:
+                    break
+                mask |= 1 << b
+            for b in reversed(range(self.nbank)):
+                if stop[b]:
+                    break
+                mask |= 1 << b
+            new.append(mask)
+        return new
+
+    def slot_end(self, rec, energy):
+        (_, count, track, trim_en, _center, thresh, release, probe_interval, retrim_windows,
+         mse0, mse1, mse_valid) = rec
+        any_trim = any(self.trim)
+        decision = (count % ALIGN) == DECISION_SLOT
+        probe_hit = any_trim and probe_interval != 0 and self.probe + 1 == probe_interval
+        leave = any_trim and (not track or not trim_en)
+        mse_high = max(mse0, mse1) > release
+        by_mse = decision and self.window and any_trim and mse_high
+        restore = self.restart or probe_hit or leave or by_mse
+        for name, hit in (("restart", self.restart), ("probe", probe_hit), ("leave", leave),
+                          ("mse", by_mse)):
+            if hit and restore:
+                self.reasons[name] += 1
+        window = self.window
+        if mse_valid:
+            self.window = 1
+        elif decision:
+            self.window = 0
+        self.restart = 0
+        if restore:
+            self.trim = [0] * self.npath
+            self.retrim = retrim_windows
+            self.probe = 0
+            return
+        if any_trim and self.probe != (1 << 24) - 1:
+            self.probe += 1
+        if decision and window:
+            if self.retrim:
+                self.retrim -= 1
+            elif trim_en and track:
+                new = self.evaluate(energy, thresh)
+                if new != self.trim:
+                    self.reasons["trim"] += 1
+                    if any(m == (1 << self.nbank) - 1 for m in new):
+                        self.reasons["whole path"] += 1
+                self.trim = new
+
+
+def split_mask(value, npath, nbank):
+    return [(value >> (q * nbank)) & ((1 << nbank) - 1) for q in range(npath)]
+
+
+@pytest.mark.parametrize("build_name", ["large", "small"])
+def test_trimming(build_name, tmp_path):
+    recs = run(build_name, "trim", tmp_path, seed=21)
+    npath, nbank, _, _ = (int(x) for x in recs["G"][0])
+    energy = defaultdict(dict)
+    for r in recs["N"]:
+        cycle, q, b, value = (int(x) for x in r)
+        energy[cycle][(q, b)] = value
+
+    events = []
+    for r in recs["L"]:
+        rec = [int(x) for x in r]
+        events.append((rec[0], 2, rec))
+    for r in recs["M"]:
+        events.append((int(r[0]), 1, None))
+    for r in recs["R"]:
+        events.append((int(r[0]), 0, int(r[1])))
+    seen = []
+    for r in recs["Q"]:
+        cycle, rst_n, value = int(r[0]), int(r[1]), int(r[2], 16)
+        seen.append((cycle, rst_n, split_mask(value, npath, nbank)))
+    resets = [c for c, rst_n, _ in seen if not rst_n]
+    for c in resets:
+        events.append((c, -1, None))
+    events.sort(key=lambda e: (e[0], e[1]))
+
+    model = Trimming(npath, nbank)
+    center = int(recs["L"][0][4])
+    model.reset(center)
+    expected = []
+    for cycle, kind, rec in events:
+        if kind == -1:
+            model.reset(center)
+            continue
+        if kind == 0:
+            model.restart = 1
+            model.ref = rec // 4
+            center = rec
+            continue
+        if kind == 1:
+            model.window = 1
+            continue
+        before = list(model.trim)
+        model.slot_end(rec, energy.get(cycle, {}))
+        if model.trim != before:
+            expected.append((cycle + 1, model.trim))
+
+    observed = [(c, m) for c, rst_n, m in seen if rst_n and c not in resets]
+    observed = [(c, m) for c, m in observed if not any(r <= c <= r + 1 for r in resets)]
+    expected = [(c, m) for c, m in expected if not any(r <= c <= r + 1 for r in resets)]
+    assert observed == expected, f"trim changes {observed[:6]}, expected {expected[:6]}"
+    for reason in ("trim", "whole path", "mse", "restart", "probe", "leave"):
+        if reason == "whole path" and npath == 1:
+            continue
+        assert model.reasons[reason] > 0, f"the run never exercised {reason}"
+    print(f"[test_pwr] {len(expected)} trim changes match, reasons {dict(model.reasons)}",
+          flush=True)
