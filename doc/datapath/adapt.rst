@@ -89,8 +89,9 @@ cycle S + f + 4, so
 
     W_{m+1} = update(W_m, error of symbol m - D_ADAPT, regressor of symbol m - D_ADAPT)
 
-at every symbol rate. The error of a symbol is ready 35 cycles after its slot starts in the large
-build (33 in the small build), before slot n + ``D_ADAPT`` can start.
+at every symbol rate. The derotated error of symbol n arrives 32 cycles after its slot starts in the
+large build (30 in the small build), and its scaled error is ready four cycles later, well before
+slot n + ``D_ADAPT`` can start.
 
 Error term
 ----------
@@ -154,9 +155,10 @@ n. With mantissa M (0 to 15) and shift s (0 to 31) the scaled error is, per part
     t   = e * M
     eps = sat18(floor((t * 2^16 + h) / 2^s)),  h = 2^(s-1) for s > 0, h = 0 for s = 0
 
-where sat18 clamps to -131072 and 131071. ``o_sat_err[p]`` is high for one cycle when either part of
-eps was clamped, once for every symbol whose mode is not ``EQ_HOLD``. A mantissa of 0 gives eps = 0,
-but the slot still counts as an update slot and leakage applies.
+where sat18 clamps to -131072 and 131071. ``o_sat_err[p]`` is high for one cycle, 4 cycles after the
+derotated error of the symbol arrives, when either part of eps was clamped. It is evaluated for every
+symbol whose mode is not ``EQ_HOLD``. A mantissa of 0 gives eps = 0, but the slot still counts as an
+update slot and leakage applies.
 
 In normalized units (signal and error divided by the 2,048 LSB RMS of the equalizer output), the
 update below corresponds to an LMS step of M * 2^(3-s). The reset steps are therefore 2^-9 for
@@ -176,7 +178,7 @@ error of output p and x = x_{q mod 2}(n - k/2), each part of tap k of path q is 
 where sat30 clamps to -2^29 and 2^29 - 1, the 18-bit tap range with all extra fraction bits kept.
 This is the gradient step w = w - mu * e * conj(x). ``LEAK_SHIFT`` is ``EQ_CTRL.LEAK_SHIFT`` of slot
 m, and ``LEAK_SHIFT`` = 0 turns leakage off. Leakage is computed on the whole accumulator, real and
-imaginary part separately. ``o_sat[q]`` is high for one cycle, in cycle S + 7, when at least one
+imaginary part separately. ``o_sat[q]`` is high for one cycle, in cycle S + 8, when at least one
 part of one tap of path q was clamped in the slot that started in cycle S.
 
 Update slots
@@ -207,7 +209,8 @@ In whitening the reference tap c is the centre of the latest restart (``i_restar
 ``NTAPS`` / 2 after a reset before any restart. In an update slot whose error symbol was in
 ``EQ_WHITEN``:
 
-* tap c of HH and VV is not changed, so the reference coefficient stays fixed,
+* tap c of HH and VV is not changed, so the reference coefficient stays fixed, even in a trimmed
+  bank,
 * every tap at an odd distance from c (k - c odd) is written with zero on every path,
 * every other tap is updated as above.
 
@@ -225,7 +228,7 @@ in one slot:
     E = floor((sum of re^2 + im^2 over taps 4b to 4b+3) / 2^14)
 
 with re and im the 18-bit taps. A unit tap gives 65,536, and the largest value is 2^23, so the 24-bit
-output is never clamped. The energy of W_m is shown from cycle S + 7 of slot m until cycle S' + 7 of
+output is never clamped. The energy of W_m is shown from cycle S + 6 of slot m until cycle S' + 6 of
 the next slot, which starts in cycle S'. After a reset the output is zero until the first slot
 completes.
 

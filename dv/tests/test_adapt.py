@@ -489,8 +489,11 @@ def run_engine(build, dump):
 
 def check_adapt(sim, name, lines, seed=1):
     """Run a stimulus, replay it on the model and compare taps, energies and saturation pulses."""
+    return compare_adapt(sim, name, run_stim(sim, name, lines, seed))
+
+
+def compare_adapt(sim, name, dump):
     build, _ = sim
-    dump = run_stim(sim, name, lines, seed)
     print(f"[adapt] {build.name} {name}: {len(dump['S'])} slots, replaying on hd_model.adapt", flush=True)
     slots, results, compared = run_engine(build, dump)
 
@@ -713,3 +716,20 @@ def test_trim_and_snapshot_hold(sim):
     dump, _, results = check_adapt(sim, "trim_snap", lines)
     trimmed = tap_acc(dump["T"][0])
     assert not trimmed[0][0, 0:4].any() and not trimmed[1][0, 0:4].any(), "trimmed bank not zero"
+
+
+@pytest.mark.xfail(strict=True, reason="hd_model.adapt zeroes the whitening reference tap in a trimmed "
+                   "bank, where the datapath document keeps it")
+def test_whiten_reference_in_trimmed_bank(sim):
+    build, _ = sim
+    rng = np.random.default_rng(170)
+    center = build.ntaps // 2 + 1
+    lines = start_lines(build, rng)
+    lines += [f"C 0 {center} 0", "Q 2", "I"]
+    lines += steps_lines(((9, 5), (12, 3), (12, 3), (14, 1), (18, 1))) + ["L 0 0 0", "A 1 0 0"]
+    lines += [f"T 0 {center // 4} 1", "Q 16"] + pause_dump()
+    dump = run_stim(sim, "whiten_trim_reference", lines)
+    seen = tap_acc(dump["T"][-1])
+    assert seen[0][0, center] == ONE << 12 and seen[1][0, center] == 0, "reference tap moved"
+    assert not seen[0][0, [k for k in range(4 * (center // 4), 4 * (center // 4) + 4) if k != center]].any()
+    compare_adapt(sim, "whiten_trim_reference", dump)
