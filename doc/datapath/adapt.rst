@@ -160,6 +160,11 @@ derotated error of the symbol arrives, when either part of eps was clamped. It i
 symbol whose mode is not ``EQ_HOLD``. A mantissa of 0 gives eps = 0, but the slot still counts as an
 update slot and leakage applies.
 
+The mode, the tracking flag and the step therefore belong to the error symbol. When ``i_mode``
+changes at symbol t, the slots up to t + ``D_ADAPT`` - 1 still apply errors and steps of the old
+mode, and slot t + ``D_ADAPT`` is the first to apply the new one. Leakage, decimation, freeze, trim
+and snapshot hold belong to the update slot.
+
 In normalized units (signal and error divided by the 2,048 LSB RMS of the equalizer output), the
 update below corresponds to an LMS step of M * 2^(3-s). The reset steps are therefore 2^-9 for
 whitening, 2^-11 for CMA and stop-and-go, 2^-13 for decision-directed and 2^-15 for tracking.

@@ -619,6 +619,22 @@ def test_saturation_count(sim):
     assert any(r["sat_err"].any() for r in results), "no scaled error saturation exercised"
 
 
+def test_saturation_one_tap(sim):
+    build, _ = sim
+    rng = np.random.default_rng(95)
+    shape = (build.npath, build.ntaps)
+    taps = (np.zeros(shape, np.int64), np.zeros(shape, np.int64))
+    tap = build.ntaps // 2 + 3
+    taps[0][0, tap], taps[1][0, tap] = TAP_MAX, TAP_MIN
+    # The clamped tap is written last, so the host address points at its phase during the run
+    lines = ["P 1", "V 3000 3000 300"] + write_lines(taps[0], taps[1], {(0, tap)})
+    lines += [f"W 0 {tap} {TAP_MAX} {TAP_MIN}", "Q 2", "B 1"]
+    lines += steps_lines(((12, 1), (14, 1), (14, 1), (10, 1), (18, 1))) + ["L 0 0 0", "A 4 0 0", "Q 40"]
+    lines += pause_dump()
+    _, _, results = check_adapt(sim, "saturation_one_tap", lines, seed=4)
+    assert sum(r["sat_tap"].any() for r in results) >= 3, "too few slots with a clamped tap"
+
+
 @pytest.mark.parametrize("decim", [1, 2, 8, 64])
 def test_decimation(sim, decim):
     build, _ = sim
