@@ -13,12 +13,10 @@ lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'out_tag_done'*"
 // The AGC freeze while locked acts in the front end, so hd_pwr does not read it
 lint_off -rule UNUSEDSIGNAL -file "*hd_pwr.sv" -match "*'i_cfg'*"
 
-// Monitor and power nets whose consumers (hd_acq, hd_front, the capture ports of hd_regs and the
-// snapshot hold of hd_adapt) are not built yet
+// Monitor and power nets whose consumers (hd_acq, the enable of hd_front and the capture ports of
+// hd_regs) are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'en_front'*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'en_acq'*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'cap_rdata'*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'cap_rvalid'*"
-lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'snap_hold'*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'hw_event'*"
-lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'acq_restart_center'*"

@@ -58,17 +58,12 @@ module hd_top
   logic en_acq;
   logic en_mon;
   logic [NPATH-1:0][NBANK-1:0] bank_en;
-  logic [NPATH-1:0][NBANK-1:0] trim;
   logic src_open;
   logic feq_strobe;
 
-  // Sequencer and tap store outputs for power control
-  logic acq_track;
+  // Sequencer metrics for power control
   logic [NPOL-1:0][PWR_METRIC_W-1:0] acq_mse;
   logic acq_mse_valid;
-  logic acq_restart;
-  logic [TAP_IDX_W-1:0] acq_restart_center;
-  logic [NPATH-1:0][NBANK-1:0][PWR_METRIC_W-1:0] bank_energy;
 
   // Monitor
   logic capture;
@@ -126,7 +121,6 @@ module hd_top
   logic acq_restart;
   logic [TAP_IDX_W-1:0] acq_restart_center;
   init_mode_e acq_restart_init;
-  logic snap_hold;
   logic [NPATH-1:0][NBANK-1:0] trim;
 
   logic rot_valid;
@@ -190,13 +184,9 @@ module hd_top
   );
 
   // Sequencer-disabled defaults for power control
-  // hd_acq and the bank energies of hd_adapt are not there yet. No tracking means no trimming.
-  assign acq_track = 1'b0;
+  // hd_acq is not there yet. No tracking means no trimming.
   assign acq_mse = '0;
   assign acq_mse_valid = 1'b0;
-  assign acq_restart = restart;
-  assign acq_restart_center = cfg.adapt.center;
-  assign bank_energy = '0;
 
   // Register block monitor ports not there yet
   assign capture = 1'b0;
@@ -306,14 +296,12 @@ module hd_top
       .o_sat       (sat_feq)
   );
 
-  // Sequencer-disabled defaults: host-forced mode, host restarts, no snapshot hold, no trimming
+  // Sequencer-disabled defaults: host-forced mode, host restarts
   assign eq_mode = cfg.adapt.mode;
   assign acq_track = 1'b0;
   assign acq_restart = restart;
   assign acq_restart_center = cfg.adapt.center;
   assign acq_restart_init = cfg.adapt.init_mode;
-  assign snap_hold = 1'b0;
-  assign trim = '0;
 
   // Tap store and adaptation
   hd_adapt u_adapt (
@@ -353,9 +341,9 @@ module hd_top
       .o_sat_err       (sat_upd_err)
   );
 
-  // Bank energy and scaled-error clamps until hd_pwr and the SAT_UPD_ERR counters take them
+  // Scaled-error clamps until the SAT_UPD_ERR counters take them
   logic unused_adapt_out;
-  assign unused_adapt_out = ^{bank_energy, sat_upd_err};
+  assign unused_adapt_out = ^sat_upd_err;
 
   // Carrier recovery
   hd_carrier u_carrier (

@@ -4,6 +4,7 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+import numpy as np
 import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -270,3 +271,70 @@ def test_trimming(build_name, tmp_path):
         assert model.reasons[reason] > 0, f"the run never exercised {reason}"
     print(f"[test_pwr] {len(expected)} trim changes match, reasons {dict(model.reasons)}",
           flush=True)
+
+
+def test_idle_top():
+    """Idle entry and exit in the whole block, with the sink ready, stalled and random."""
+    import test_top as top  # noqa: PLC0415
+
+    build = top.Build("large")
+    baud = 110e6
+    idle_bit = 1 << 3
+    sim = top.TopRun("idle_top", build, baud, order=0, esn0=30.0)
+    cfg = top.run_cfg(build, baud, order=0)
+    sim.preamble(cfg, top.centre_taps(build))
+    sim.wait_symbols(300)
+    rng = np.random.default_rng(7)
+    for round_no in range(9):
+        kind = round_no % 3
+        for pol in range(build.npol):
+            if kind == 1:
+                sim.add("HOLD", pol, 1)
+            else:
+                sim.add("HOLD", pol, 0)
+                sim.add("READY", pol, 1000 if kind == 0 else 500, 0, 1, 1)
+        sim.mark(f"idle on {kind}")
+        sim.w(top.CTRL, idle_bit)
+        sim.add("WAIT", int(rng.integers(300, 3000)))
+        sim.mark("idle off")
+        sim.w(top.CTRL, 0)
+        for pol in range(build.npol):
+            sim.add("HOLD", pol, 0)
+        sim.wait_symbols(int(rng.integers(100, 500)))
+    # The reset write clears IDLE, so idle mode is requested again right after it
+    sim.mark("software reset in idle")
+    sim.w(top.CTRL, idle_bit)
+    sim.add("WAIT", 500)
+    sim.add("SRST")
+    sim.w(top.CTRL, idle_bit)
+    sim.add("DPWAIT")
+    sim.add("WAIT", 500)
+    sim.mark("idle off")
+    sim.w(top.CTRL, 0)
+    sim.wait_symbols(500)
+    sim.finish()
+    records = sim.run()
+    top.check_invariants(records)
+
+    # Counts run on without a gap or a repeat inside each reset segment
+    total = 0
+    for pol in range(build.npol):
+        groups = top.beat_segments(records.beats[pol])
+        assert len(groups) == 2, f"pol {pol}: {len(groups)} count segments, expected 2"
+        for group in groups:
+            counts = [user & 0xFFFFFFFF for _, _, user in group]
+            gaps = [user >> 36 & 1 for _, _, user in group]
+            assert counts == list(range(counts[0], counts[0] + len(counts))), \
+                f"pol {pol}: symbol lost or repeated"
+            assert not any(gaps), f"pol {pol}: gap flag set"
+            total += len(counts)
+
+    # No symbol enters while idle holds with the sink always ready
+    ons = [c for c, text in records.event_values("MARK idle on 0")]
+    offs = [c for c, _ in records.event_values("MARK idle off")]
+    for on in ons:
+        off = min(c for c in offs if c > on)
+        inside = [b for b in records.beats[0] if on + 400 < b[0] < off]
+        assert not inside, f"beats during idle from cycle {on} to {off}"
+    assert len(ons) == 3
+    print(f"[test_pwr] {total} beats in order across {len(offs)} idle exits", flush=True)
