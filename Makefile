@@ -6,7 +6,8 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 TOP := hd_top
 
-.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth clean
+.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth power-enable \
+	power-toggle power-gating clean
 
 all: check
 
@@ -56,6 +57,15 @@ formal:
 
 synth:
 	$(MAKE) -C syn synth UNIT=$(UNIT)
+
+power-enable:
+	$(PYTHON) scripts/power.py enable
+
+power-toggle:
+	$(PYTHON) scripts/power.py toggle
+
+power-gating:
+	$(PYTHON) scripts/power.py gating
 
 clean:
 	rm -rf $(BUILD_DIR)
