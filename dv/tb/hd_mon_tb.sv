@@ -21,6 +21,7 @@ module hd_mon_tb;
   // Run settings
   int gap_min = 0;
   int gap_max = 1;
+  int unsigned max_cycles = 12_000_000;
   int fd;
 
   // Unit inputs, driven on the falling edge
@@ -319,6 +320,9 @@ module hd_mon_tb;
     int slot;
     int mer_value;
     cycle++;
+    if (cycle > max_cycles) begin
+      $fatal(1, "watchdog: %0d cycles without finishing", cycle);
+    end
     if (rst_n) begin
       slot = int'((cycle - 1) % SCHED);
       for (int p = 0; p < NPOL; p++) begin
@@ -415,6 +419,7 @@ module hd_mon_tb;
     if (!$value$plusargs("dump=%s", path)) path = "mon.txt";
     void'($value$plusargs("gap_min=%d", gap_min));
     void'($value$plusargs("gap_max=%d", gap_max));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
     fd = $fopen(path, "w");
     pol_v = (NPOL > 1) ? 1 : 0;
     $fdisplay(fd, "G %0d %0d %0d", NPOL, NPATH, NTAPS);

@@ -244,6 +244,9 @@ module hd_pwr_tb;
   always @(posedge clk) begin
     logic [7:0] flags;
     cycle++;
+    if (cycle > 2_000_000) begin
+      $fatal(1, "watchdog: %0d cycles without finishing", cycle);
+    end
     flags = {llr_valid | eq_valid | rot_valid | dec_valid | err_valid, slot_valid, hs_last,
              hs_strobe, src_open, en_feq, idle, rst_n};
     if (flags != last_flags || hs_strobe || slot_valid) begin
