@@ -268,7 +268,8 @@ symbol boundary after 16 cycles. The symbol count continues without a gap, so th
 idle mode carries the count after the last beat before it. Commits and control actions written in
 idle mode wait for the first slot after the exit.
 
-Entry takes about 70 cycles from the ``CTRL`` write, and the exit about 20 cycles. A hard or software
+Entry takes the time to the next symbol boundary plus 66 cycles from the ``CTRL`` write, and the
+exit 18 cycles plus the time to the next symbol boundary. A hard or software
 reset in idle mode resets the whole datapath as usual. When the software reset ends with
 ``CTRL.IDLE`` still 1, the block enters idle mode again.
 
