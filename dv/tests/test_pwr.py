@@ -316,11 +316,12 @@ def test_idle_top():
     records = sim.run()
     top.check_invariants(records)
 
-    # Counts run on without a gap or a repeat inside each reset segment
+    # Counts run on without a gap or a repeat inside each reset segment (the muted start, the
+    # stream after the start-up reset and the stream after the reset in idle mode)
     total = 0
     for pol in range(build.npol):
         groups = top.beat_segments(records.beats[pol])
-        assert len(groups) == 2, f"pol {pol}: {len(groups)} count segments, expected 2"
+        assert len(groups) == 3, f"pol {pol}: {len(groups)} count segments, expected 3"
         for group in groups:
             counts = [user & 0xFFFFFFFF for _, _, user in group]
             gaps = [user >> 36 & 1 for _, _, user in group]
