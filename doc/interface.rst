@@ -260,8 +260,8 @@ Idle mode
 
 ``CTRL.IDLE`` = 1 requests idle mode, and ``CTRL.IDLE`` = 0 ends it. On the request the block stops
 passing new symbols into the equalizer at the next symbol boundary, lets the symbols in flight run
-through to the output buffer and then stops the clocks of the datapath units, which keep all their
-state. No symbol is lost or repeated. The output stream keeps draining the buffer in idle mode, and
+through to the output buffer and then stops the clocks of the symbol-rate units, which keep all their
+state. Timing recovery keeps tracking the input. No symbol is lost or repeated. The output stream keeps draining the buffer in idle mode, and
 an offered beat is neither repeated nor withdrawn. Input samples that arrive in idle mode are
 discarded. At the exit the clocks start first, and symbols enter the equalizer again from the first
 symbol boundary after 16 cycles. The symbol count continues without a gap, so the first beat after

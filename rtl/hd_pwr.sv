@@ -217,9 +217,13 @@ module hd_pwr
     end
   end
 
+  // Keep the sample-rate units running in idle mode
+  // The NCO, loop filter and Farrow valid chain of hd_timing run on the free clock, so gating
+  // its Farrow data would feed frozen samples into the timing loop. Its strobes are blocked at
+  // the source instead, and the loop keeps tracking the input.
   assign o_src_open   = src_open_r;
-  assign o_en_front   = unit_en_r;
-  assign o_en_timing  = unit_en_r;
+  assign o_en_front   = 1'b1;
+  assign o_en_timing  = 1'b1;
   assign o_en_feq     = unit_en_r;
   assign o_en_adapt   = unit_en_r;
   assign o_en_carrier = unit_en_r;

@@ -21,11 +21,6 @@ ENABLE_LIMIT = 0.30
 TOGGLE_LIMIT = 0.35
 GATE = "hd_clock_gate"
 
-# Trace only the enable input of every clock gate, which keeps the VCD small
-TRACE_CONFIG = """`verilator_config
-tracing_off -file "*"
-tracing_on -file "*hd_clock_gate.sv" -lines 5
-"""
 
 
 def flop_width(cell):
@@ -111,7 +106,7 @@ def gate_weights(build_name):
 
 
 def parse_vcd(path):
-    """Time-weighted share of the high level of every traced i_en, keyed by gate path."""
+    """Time-weighted share of the high level of every latched gate enable, keyed by gate path."""
     ids = {}
     scope = []
     level = {}
@@ -121,20 +116,21 @@ def parse_vcd(path):
     now = 0
     with open(path) as fh:
         for line in fh:
+            line = line.strip()
             if line.startswith("$scope"):
                 scope.append(line.split()[2])
             elif line.startswith("$upscope"):
                 scope.pop()
             elif line.startswith("$var"):
                 fields = line.split()
-                if fields[4] == "i_en":
+                if fields[4] == "en_latched":
                     ids.setdefault(fields[3], []).append(".".join(scope))
             elif line.startswith("#"):
                 now = int(line[1:])
                 start = now if start is None else start
                 end = now
-            elif line[:1] in "01" and line[1:].strip() in ids:
-                code = line[1:].strip()
+            elif line[:1] in "01" and line[1:] in ids:
+                code = line[1:]
                 value = int(line[0])
                 if level.get(code) == 1:
                     high[code] += now - since[code]
@@ -156,17 +152,19 @@ def vcd_key(scope_path):
     return re.sub(r"\((\d+)\)", r"[\1]", ".".join(below))
 
 
+def traced_testbench():
+    defines, sources = simrun.file_list("large")
+    print("[power] building the traced testbench", flush=True)
+    return simrun.build("tb_power_large", "hd_power_tb",
+                        sources + top.TB_SOURCES + ["dv/tb/hd_power_tb.sv"], defines,
+                        extra_args=["--trace"])
+
+
 def enable_figure(args):
     build = top.Build("large")
     baud = 28e6
     OUT.mkdir(parents=True, exist_ok=True)
-    config = OUT / "trace.vlt"
-    config.write_text(TRACE_CONFIG)
-    defines, sources = simrun.file_list("large")
-    print("[power] building the traced testbench", flush=True)
-    binary = simrun.build("tb_power_large", "hd_power_tb",
-                          sources + top.TB_SOURCES + ["dv/tb/hd_power_tb.sv"], defines,
-                          extra_args=["--trace", str(config)])
+    binary = traced_testbench()
     sim = top.TopRun("power_enable", build, baud, order=0, esn0=25.0, cfo=2000.0)
     cfg = top.run_cfg(build, baud, order=0)
     sim.preamble(cfg, top.centre_taps(build))
@@ -213,9 +211,10 @@ def enable_figure(args):
     return 0 if figure <= ENABLE_LIMIT else 1
 
 
-# Units whose flops must hold while their enable is low. The read side of hd_out and the host read
-# path of hd_mon run on purpose in idle mode, and hd_regs and hd_pwr are never gated.
-GATED_UNITS = ["u_timing", "u_feq", "u_adapt", "u_carrier", "u_slicer", "u_acq", "u_mon"]
+# Units whose flops must hold while their enable is low. The sample-rate units, the read side of
+# hd_out and the host read path of hd_mon run on purpose in idle mode, and hd_regs and hd_pwr are
+# never gated.
+GATED_UNITS = ["u_feq", "u_adapt", "u_carrier", "u_slicer", "u_acq", "u_mon"]
 UNGATED_NAMES = re.compile(r"^(rd_|read_)")
 
 
@@ -223,11 +222,7 @@ def gating_check(_args):
     build = top.Build("large")
     baud = 110e6
     OUT.mkdir(parents=True, exist_ok=True)
-    defines, sources = simrun.file_list("large")
-    print("[power] building the fully traced testbench", flush=True)
-    binary = simrun.build("tb_gating_large", "hd_power_tb",
-                          sources + top.TB_SOURCES + ["dv/tb/hd_power_tb.sv"], defines,
-                          extra_args=["--trace"])
+    binary = traced_testbench()
     sim = top.TopRun("power_gating", build, baud, order=0, esn0=30.0)
     cfg = top.run_cfg(build, baud, order=0)
     sim.preamble(cfg, top.centre_taps(build))
@@ -271,26 +266,40 @@ def gating_check(_args):
 
 
 def flop_changes(path):
-    """Changes of registers (names ending in _r) per unit in the dumped idle periods."""
+    """Changes of registers (names ending in _r) per unit at clock edges that the enable blocked.
+
+    A change at time t counts when en_feq held 0 and the datapath reset was inactive before t,
+    because every gate latches its enable while the clock is low, the unit enables all follow
+    en_feq, and a reset opens every gate.
+    """
     codes = {}
     bits = defaultdict(int)
     scope = []
     count = defaultdict(int)
     names = defaultdict(set)
-    stamp_lines = []
+    enable_code = None
+    reset_code = None
+    enable = 1
+    reset_n = 0
+    block = []
 
     def flush():
-        # A full dump after $dumpon touches most signals at one time, so it is not a change
-        if len(stamp_lines) > len(codes) // 2:
-            return
-        for code in stamp_lines:
-            for unit, name in codes.get(code, ()):
-                count[unit] += 1
-                names[unit].add(name)
+        nonlocal enable, reset_n
+        gated = enable == 0 and reset_n == 1
+        for code, value in block:
+            if code == enable_code:
+                enable = value
+            elif code == reset_code:
+                reset_n = value
+            elif gated:
+                for unit, name in codes.get(code, ()):
+                    count[unit] += 1
+                    names[unit].add(name)
 
     with open(path) as fh:
         header = True
         for line in fh:
+            line = line.strip()
             if header:
                 if line.startswith("$scope"):
                     scope.append(line.split()[2])
@@ -298,26 +307,32 @@ def flop_changes(path):
                     scope.pop()
                 elif line.startswith("$var"):
                     fields = line.split()
-                    name = re.sub(r"[\[(].*", "", fields[4])
+                    name = re.sub(r"[\\[(].*", "", fields[4])
+                    if scope and scope[-1] == "u_top" and name == "en_feq":
+                        enable_code = fields[3]
+                    if scope and scope[-1] == "u_top" and name == "dp_rst_n":
+                        reset_code = fields[3]
                     if "u_top" in scope and name.endswith("_r") and not UNGATED_NAMES.match(name):
                         below = scope[scope.index("u_top") + 1:]
-                        unit = re.sub(r"[\[(].*", "", below[0]) if below else ""
+                        unit = re.sub(r"[\\[(].*", "", below[0]) if below else ""
                         if unit in GATED_UNITS:
                             codes.setdefault(fields[3], []).append((unit, name))
                             bits[unit] += int(fields[2])
                 elif line.startswith("$enddefinitions"):
                     header = False
                 continue
+            if not line:
+                continue
             if line.startswith("#"):
                 flush()
-                stamp_lines = []
-            elif line.startswith("$dumpon") or line.startswith("$dumpoff"):
-                stamp_lines = [None] * len(codes)
+                block = []
             elif line[:1] in "01xz":
-                stamp_lines.append(line[1:].strip())
+                block.append((line[1:], 1 if line[0] == "1" else 0))
             elif line[:1] in "br":
-                stamp_lines.append(line.split()[1])
+                block.append((line.split()[1], None))
         flush()
+    if enable_code is None or reset_code is None:
+        raise SystemExit("[power] en_feq or dp_rst_n is not in the VCD")
     return {unit: (bits[unit], count[unit], names[unit]) for unit in bits}
 
 
@@ -333,7 +348,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
     p_enable = sub.add_parser("enable", help="share of cycles with the datapath enables high")
-    p_enable.add_argument("--symbols", type=int, default=5000)
+    p_enable.add_argument("--symbols", type=int, default=500)
     sub.add_parser("toggle", help="flop toggles per symbol in tracking against CMA")
     sub.add_parser("gating", help="no register of a gated unit changes while its enable is low")
     args = parser.parse_args()

@@ -39,7 +39,7 @@ Port                      Dir    Description
 Idle mode
 ---------
 
-Idle mode stops the datapath clocks and keeps every register. Because the
+Idle mode stops the symbol-rate clocks and keeps every register. Because the
 valid chains of the symbol-rate units run on the free clock, an enable that
 falls while a symbol is in flight would lose it. ``hd_pwr`` therefore stops
 the source of new symbols first, waits until the pipeline is empty and only
@@ -62,7 +62,7 @@ State       Behaviour
             next cycle on, and the state goes to ``DRAIN``. Goes back to ``RUN``
             if ``i_idle`` falls first
 ``DRAIN``   Counts ``PWR_DRAIN_CYCLES`` (64) cycles with every enable still high,
-            then lowers the unit enables and goes to ``IDLE``. Goes to ``WAKE``
+            then lowers the symbol-rate enables and goes to ``IDLE``. Goes to ``WAKE``
             if ``i_idle`` falls first
 ``IDLE``    Unit enables low, source closed. Goes to ``WAKE`` when ``i_idle`` is low
 ``WAKE``    Unit enables high. Counts ``PWR_WAKE_CYCLES`` (16) cycles, then waits
@@ -73,9 +73,16 @@ State       Behaviour
 The last pair admitted before the close starts its slot two cycles after the
 close, and its last effect inside the datapath (the output buffer write, the
 adaptation error and the metric updates) is about 50 cycles later, so 64 drain
-cycles leave a margin. The 16 wake cycles let the 14 Farrow stages of the
-timing unit refill with current samples before a strobe is admitted again.
+cycles leave a margin. The 16 wake cycles cover the 14 Farrow stages of the
+timing unit, so the sequence also holds for a timing unit that stops with its
+enable.
 ``PWR_DRAIN_CYCLES`` and ``PWR_WAKE_CYCLES`` are in ``hd_pkg``.
+
+The sample-rate units keep running in idle mode, and ``o_en_front`` and
+``o_en_timing`` stay high. The NCO, the loop filter and the Farrow valid chain
+of ``hd_timing`` run on the free clock, so a low enable would only freeze the
+Farrow data and feed stale samples into the timing loop. With the source
+closed, the timing loop keeps tracking the input and its strobes go nowhere.
 
 The read side of ``hd_out`` (buffer reads, prefetch FIFO and output register)
 is never gated, so the output buffer keeps draining in idle mode and an
@@ -100,9 +107,11 @@ Gating check
 No symbol may reach a unit whose enable is low. Concurrent assertions in
 ``hd_pwr`` check this at every unit boundary: an admitted strobe, ``eq_valid``,
 ``rot_valid``, ``dec_valid``, ``err_valid`` and ``llr_valid`` are never high
-while the enable of the receiving unit is low. The rule that no flop of a unit
-toggles while its enable is low is checked on a Verilator VCD of the whole
-block (``make power-gating``).
+while the enable of the receiving unit is low. The rule that no register of a unit
+changes while its enable is low is checked on a Verilator VCD of the whole
+block (``make power-gating``) for ``hd_feq``, ``hd_adapt``, ``hd_carrier``,
+``hd_slicer`` and ``hd_mon`` (without its host read path), over three idle
+periods at 110 Mbaud.
 
 Bank enables and trimming
 -------------------------

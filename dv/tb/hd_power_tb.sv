@@ -19,18 +19,20 @@ module hd_power_tb;
       $dumpfile(vcd);
       $dumpvars(0, u_tb.u_top);
       $dumpoff;
+      while (u_tb.u_top.srst !== 1'b1) @(posedge u_tb.clk);
       forever begin
-        wait (u_tb.u_top.dp_rst_n === 1'b1 && u_tb.u_top.en_feq === 1'b0);
+        @(posedge u_tb.clk);
+        while (!(u_tb.u_top.dp_rst_n === 1'b1 && u_tb.u_top.en_feq === 1'b0)) @(posedge u_tb.clk);
         $dumpon;
         $display("POWER: enables low from cycle %0d", u_tb.cycle);
-        wait (u_tb.u_top.en_feq !== 1'b0 || u_tb.u_top.dp_rst_n !== 1'b1);
+        // Stop as soon as the exit is requested, before the enables rise
+        while (u_tb.u_top.idle === 1'b1 && u_tb.u_top.dp_rst_n === 1'b1) @(posedge u_tb.clk);
         $dumpoff;
       end
     end else begin
       // Dump the traced enables over one window after the start-up software reset
-      wait (u_tb.u_top.dp_rst_n === 1'b1);
-      wait (u_tb.u_top.dp_rst_n === 1'b0);
-      wait (u_tb.u_top.dp_rst_n === 1'b1);
+      while (u_tb.u_top.srst !== 1'b1) @(posedge u_tb.clk);
+      while (u_tb.u_top.dp_rst_n !== 1'b1) @(posedge u_tb.clk);
       repeat (settle) @(posedge u_tb.clk);
       $display("POWER: window of %0d cycles from cycle %0d", window, u_tb.cycle);
       $dumpfile(vcd);

@@ -254,9 +254,11 @@ module hd_pwr_tb;
                 src_open, hs_strobe, hs_last, slot_valid, flags[7], slot_phase);
     end
     last_flags = flags;
-    if ({en_front, en_timing, en_adapt, en_carrier, en_slicer, en_acq, en_mon, en_out} !=
-        {8{en_feq}}) begin
+    if ({en_adapt, en_carrier, en_slicer, en_acq, en_mon, en_out} != {6{en_feq}}) begin
       $fdisplay(fd, "X %0d unit enables differ", cycle - 1);
+    end
+    if ({en_front, en_timing} != 2'b11) begin
+      $fdisplay(fd, "X %0d sample-rate enable low", cycle - 1);
     end
     if (bank_en != ~trim) begin
       $fdisplay(fd, "X %0d bank enable is not the inverse of trim", cycle - 1);
