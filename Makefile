@@ -7,7 +7,7 @@ JOBS ?= $(shell nproc)
 TOP := hd_top
 
 .PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth accuracy test-accuracy clean target-acq \
-	target-robust
+	target-robust power-enable power-toggle power-gating
 
 all: check
 
@@ -70,6 +70,15 @@ synth:
 
 accuracy:
 	$(PYTHON) scripts/accuracy.py
+
+power-enable:
+	$(PYTHON) scripts/power.py enable
+
+power-toggle:
+	$(PYTHON) scripts/power.py toggle
+
+power-gating:
+	$(PYTHON) scripts/power.py gating
 
 clean:
 	rm -rf $(BUILD_DIR)

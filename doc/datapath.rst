@@ -24,3 +24,5 @@ Common conventions:
 .. include:: datapath/acq.rst
 .. include:: datapath/out.rst
 .. include:: datapath/accuracy.rst
+.. include:: datapath/mon.rst
+.. include:: datapath/pwr.rst

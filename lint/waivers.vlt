@@ -10,7 +10,7 @@ lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'front_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'out_tag_done'*"
 
-// Trimming configuration has no consumer until trimming is built
+// The AGC freeze while locked acts in the front end, so hd_pwr does not read it
 lint_off -rule UNUSEDSIGNAL -file "*hd_pwr.sv" -match "*'i_cfg'*"
 
 // The sequencer units read only their own fields of the committed set and never the tag of the output stream
@@ -21,3 +21,10 @@ lint_off -rule UNUSEDSIGNAL -file "*hd_acq.sv" -match "*'i_llr_meta'*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_acq_terms.sv" -match "*Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_acq_cmp.sv" -match "*'product_u'*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_acq_det.sv" -match "*'value'*"
+
+// Monitor and power nets whose consumers (the enable of hd_front and the capture ports of hd_regs)
+// are not built yet
+lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'en_front'*"
+lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'cap_rdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'cap_rvalid'*"
+lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'hw_event'*"

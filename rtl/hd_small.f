@@ -42,4 +42,7 @@ rtl/hd_acq_mse.sv
 rtl/hd_acq_seq.sv
 rtl/hd_acq.sv
 rtl/hd_out.sv
+rtl/hd_mon_log_rom.sv
+rtl/hd_mon_mer.sv
+rtl/hd_mon.sv
 rtl/hd_top.sv
