@@ -3,40 +3,40 @@
 module hd_adapt
   import hd_pkg::*;
 (
-    input  logic                                                  i_clk,
-    input  logic                                                  i_rst_n,
-    input  logic                                                  i_test_en,
-    input  logic                                                  i_en,
-    input  logic       [     NPATH-1:0][NBANK-1:0]                i_bank_en,
-    input  cfg_adapt_t                                            i_cfg,
-    input  order_t                                                i_order,
-    input  eq_mode_e                                              i_mode,
-    input  logic                                                  i_track,
-    input  logic       [     NPATH-1:0][NBANK-1:0]                i_trim,
-    input  logic                                                  i_snap_hold,
-    input  logic                                                  i_slot_start,
-    input  logic                                                  i_slot_valid,
-    input  logic       [           1:0]                           i_slot_phase,
-    input  symcnt_t                                               i_slot_count,
-    input  cplx_t      [      NPOL-1:0][NBANK-1:0]                i_reg_x,
-    input  logic                                                  i_y_valid,
-    input  cplx_t      [      NPOL-1:0]                           i_y,
-    input  meta_t                                                 i_y_meta,
-    input  logic                                                  i_err_valid,
-    input  cplx_t      [      NPOL-1:0]                           i_err,
-    input  meta_t                                                 i_err_meta,
-    input  logic                                                  i_restart,
-    input  logic       [ TAP_IDX_W-1:0]                           i_restart_center,
-    input  init_mode_e                                            i_restart_init,
-    input  logic                                                  i_tap_we,
-    input  logic       [PATH_IDX_W-1:0]                           i_tap_path,
-    input  logic       [ TAP_IDX_W-1:0]                           i_tap_idx,
-    input  ctap_t                                                 i_tap_wdata,
-    output ctap_t                                                 o_tap_rdata,
-    output ctap_t      [     NPATH-1:0][NTAPS-1:0]                o_taps,
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
+    input  logic                                                 i_test_en,
+    input  logic                                                 i_en,
+    input  logic       [     NPATH-1:0][NBANK-1:0]               i_bank_en,
+    input  cfg_adapt_t                                           i_cfg,
+    input  order_t                                               i_order,
+    input  eq_mode_e                                             i_mode,
+    input  logic                                                 i_track,
+    input  logic       [     NPATH-1:0][NBANK-1:0]               i_trim,
+    input  logic                                                 i_snap_hold,
+    input  logic                                                 i_slot_start,
+    input  logic                                                 i_slot_valid,
+    input  logic       [           1:0]                          i_slot_phase,
+    input  symcnt_t                                              i_slot_count,
+    input  cplx_t      [      NPOL-1:0][NBANK-1:0]               i_reg_x,
+    input  logic                                                 i_y_valid,
+    input  cplx_t      [      NPOL-1:0]                          i_y,
+    input  meta_t                                                i_y_meta,
+    input  logic                                                 i_err_valid,
+    input  cplx_t      [      NPOL-1:0]                          i_err,
+    input  meta_t                                                i_err_meta,
+    input  logic                                                 i_restart,
+    input  logic       [ TAP_IDX_W-1:0]                          i_restart_center,
+    input  init_mode_e                                           i_restart_init,
+    input  logic                                                 i_tap_we,
+    input  logic       [PATH_IDX_W-1:0]                          i_tap_path,
+    input  logic       [ TAP_IDX_W-1:0]                          i_tap_idx,
+    input  ctap_t                                                i_tap_wdata,
+    output ctap_t                                                o_tap_rdata,
+    output ctap_t      [     NPATH-1:0][NTAPS-1:0]               o_taps,
     output logic       [     NPATH-1:0][NBANK-1:0][ENERGY_W-1:0] o_bank_energy,
-    output logic       [     NPATH-1:0]                           o_sat,
-    output logic       [      NPOL-1:0]                           o_sat_err
+    output logic       [     NPATH-1:0]                          o_sat,
+    output logic       [      NPOL-1:0]                          o_sat_err
 );
 
   localparam int PATH_HH = 0;
@@ -268,7 +268,7 @@ module hd_adapt
   always_comb begin
     for (int path = 0; path < NPATH; path++) begin
       for (int bank = 0; bank < NBANK; bank++) begin
-        int k;
+        int   k;
         logic direct;
         k = FOLD * bank + int'(s1_phase_r);
         direct = (path == PATH_HH) || (path == PATH_VV);
@@ -519,8 +519,7 @@ module hd_adapt
       |row_we |-> i_slot_valid && i_slot_phase == 2'd3);
 
   a_slot_start_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_slot_start |-> phase0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_start |-> phase0);
 
   // Every unblanked slot finds the error of its symbol in time
   a_error_in_time :
@@ -529,8 +528,7 @@ module hd_adapt
 
   // No update write meets a restart write
   a_update_not_in_restart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      |row_we |-> !(|lane_written));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |row_we |-> !(|lane_written));
 
   // The reference taps keep their value in every cycle that writes a whitening update
   ctap_t [1:0] reference_seen_r;
@@ -545,7 +543,7 @@ module hd_adapt
 
   always_ff @(posedge i_clk) begin
     reference_seen_r <= reference_now;
-    whiten_write_r <= s3_vld_r & s3_whiten_r;
+    whiten_write_r   <= s3_vld_r & s3_whiten_r;
     reference_host_r <= (|row_we) | (i_tap_we & (i_tap_idx == center_r));
   end
 

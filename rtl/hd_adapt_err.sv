@@ -3,33 +3,33 @@
 module hd_adapt_err
   import hd_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_test_en,
-    input  logic                       i_en,
-    input  step_t                      i_step_whiten,
-    input  step_t                      i_step_cma,
-    input  step_t                      i_step_sag,
-    input  step_t                      i_step_dd,
-    input  step_t                      i_step_track,
-    input  order_t                     i_order,
-    input  eq_mode_e                   i_mode,
-    input  logic                       i_track,
-    input  logic                       i_slot_valid,
-    input  logic       [          1:0] i_slot_phase,
-    input  logic [ADAPT_SYM_IDX_W-1:0] i_slot_index,
-    input  logic                       i_y_valid,
-    input  cplx_t      [     NPOL-1:0] i_y,
-    input  logic [    ADAPT_TAG_W-1:0] i_y_count,
-    input  logic                       i_err_valid,
-    input  cplx_t      [     NPOL-1:0] i_err,
-    input  logic [    ADAPT_TAG_W-1:0] i_err_count,
-    input  logic [    ADAPT_TAG_W-1:0] i_read_count,
-    output logic                       o_read_valid,
-    output logic                       o_read_update,
-    output logic                       o_read_whiten,
-    output eps_t       [     NPOL-1:0] o_read_eps,
-    output logic       [     NPOL-1:0] o_sat
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_test_en,
+    input  logic                           i_en,
+    input  step_t                          i_step_whiten,
+    input  step_t                          i_step_cma,
+    input  step_t                          i_step_sag,
+    input  step_t                          i_step_dd,
+    input  step_t                          i_step_track,
+    input  order_t                         i_order,
+    input  eq_mode_e                       i_mode,
+    input  logic                           i_track,
+    input  logic                           i_slot_valid,
+    input  logic     [                1:0] i_slot_phase,
+    input  logic     [ADAPT_SYM_IDX_W-1:0] i_slot_index,
+    input  logic                           i_y_valid,
+    input  cplx_t    [           NPOL-1:0] i_y,
+    input  logic     [    ADAPT_TAG_W-1:0] i_y_count,
+    input  logic                           i_err_valid,
+    input  cplx_t    [           NPOL-1:0] i_err,
+    input  logic     [    ADAPT_TAG_W-1:0] i_err_count,
+    input  logic     [    ADAPT_TAG_W-1:0] i_read_count,
+    output logic                           o_read_valid,
+    output logic                           o_read_update,
+    output logic                           o_read_whiten,
+    output eps_t     [           NPOL-1:0] o_read_eps,
+    output logic     [           NPOL-1:0] o_sat
 );
 
   localparam int SYM_IDX_W = ADAPT_SYM_IDX_W;
@@ -491,8 +491,8 @@ module hd_adapt_err
     for (int p = 0; p < NPOL; p++) begin
       logic clip_re;
       logic clip_im;
-      u_r[p][0] <= shift_clamp(t_r[p][0], t_shift_r, clip_re);
-      u_r[p][1] <= shift_clamp(t_r[p][1], t_shift_r, clip_im);
+      u_r[p][0]   <= shift_clamp(t_r[p][0], t_shift_r, clip_re);
+      u_r[p][1]   <= shift_clamp(t_r[p][1], t_shift_r, clip_im);
       u_clip_r[p] <= clip_re | clip_im;
     end
     u_whiten_r <= t_whiten_r;
@@ -519,7 +519,7 @@ module hd_adapt_err
       logic clip_im;
       eps_new[p].re = round_eps(u_r[p][0], clip_re);
       eps_new[p].im = round_eps(u_r[p][1], clip_im);
-      eps_clip[p] = u_clip_r[p] | clip_re | clip_im;
+      eps_clip[p]   = u_clip_r[p] | clip_re | clip_im;
     end
   end
 
@@ -567,12 +567,10 @@ module hd_adapt_err
 `ifndef SYNTHESIS
   // Assertions
   a_symbol_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_y_valid |-> !a_vld_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_y_valid |-> !a_vld_r);
 
   a_error_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_err_valid |-> !r_vld_r && !t_vld_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_valid |-> !r_vld_r && !t_vld_r);
 
   // Count of the symbol in each queue entry
   logic [ADAPT_SYM_DEPTH-1:0][TAG_W-1:0] sym_tag_r;

@@ -3,30 +3,30 @@
 module hd_adapt_lane
   import hd_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_test_en,
-    input  logic                         i_en,
-    input  lane_op_e                     i_op,
-    input  cplx_t                        i_x,
-    input  eps_t                         i_eps,
-    input  logic     [              1:0] i_write_phase,
-    input  logic     [              3:0] i_leak_shift,
-    input  logic                         i_init_we,
-    input  ctap_t    [         FOLD-1:0] i_init_taps,
-    input  logic                         i_host_we,
-    input  logic     [              1:0] i_host_idx,
-    input  ctap_t                        i_host_data,
-    input  logic                         i_energy_run,
-    input  logic     [              1:0] i_energy_phase,
-    input  logic                         i_energy_sum,
-    input  logic                         i_energy_add,
-    input  logic                         i_energy_first,
-    input  logic                         i_energy_last,
-    output ctap_t    [         FOLD-1:0] o_taps,
-    output logic                         o_written,
-    output logic                         o_sat,
-    output logic     [ENERGY_W-1:0]      o_energy
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_test_en,
+    input  logic                    i_en,
+    input  lane_op_e                i_op,
+    input  cplx_t                   i_x,
+    input  eps_t                    i_eps,
+    input  logic     [         1:0] i_write_phase,
+    input  logic     [         3:0] i_leak_shift,
+    input  logic                    i_init_we,
+    input  ctap_t    [    FOLD-1:0] i_init_taps,
+    input  logic                    i_host_we,
+    input  logic     [         1:0] i_host_idx,
+    input  ctap_t                   i_host_data,
+    input  logic                    i_energy_run,
+    input  logic     [         1:0] i_energy_phase,
+    input  logic                    i_energy_sum,
+    input  logic                    i_energy_add,
+    input  logic                    i_energy_first,
+    input  logic                    i_energy_last,
+    output ctap_t    [    FOLD-1:0] o_taps,
+    output logic                    o_written,
+    output logic                    o_sat,
+    output logic     [ENERGY_W-1:0] o_energy
 );
 
   localparam int EXTRA_W = TAP_ACC_W - TAP_W;
@@ -91,11 +91,11 @@ module hd_adapt_lane
 
   // Operation pipeline
   hd_clock_gate u_gate_ctl (
-      .i_clk    (i_clk),
+      .i_clk(i_clk),
       .i_en     ((i_en & ((i_op != LANE_NONE) | (op2_r != LANE_NONE) | (op3_r != LANE_NONE)))
                  | ~i_rst_n),
       .i_test_en(i_test_en),
-      .o_clk    (clk_ctl)
+      .o_clk(clk_ctl)
   );
 
   always_ff @(posedge clk_ctl) begin

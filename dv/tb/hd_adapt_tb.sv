@@ -165,8 +165,8 @@ module hd_adapt_tb;
 
   // Draw output and error of a new symbol and schedule them
   task automatic schedule_symbol();
-    y_due[y_wr % QUEUE_DEPTH] = cycle + Y_LAT;
-    y_cnt[y_wr % QUEUE_DEPTH] = slot_count;
+    y_due[y_wr%QUEUE_DEPTH] = cycle + Y_LAT;
+    y_cnt[y_wr%QUEUE_DEPTH] = slot_count;
     for (int p = 0; p < NPOL; p++) begin
       smp_t y_re;
       smp_t y_im;
@@ -236,18 +236,18 @@ module hd_adapt_tb;
       end
     end else begin
       slot_count = symcnt_t'(slots);
-      slot_valid   <= 1'b1;
-      slot_start   <= 1'b1;
-      slot_phase   <= 2'd0;
-      restart      <= restart_req;
+      slot_valid <= 1'b1;
+      slot_start <= 1'b1;
+      slot_phase <= 2'd0;
+      restart    <= restart_req;
       restart_seen = restart_req;
-      restart_req  <= 1'b0;
-      slots        <= slots + 1;
-      mode         = next_mode;
-      track        = next_track;
-      order        = next_order;
-      trim         = next_trim;
-      snap_hold    = next_snap_hold;
+      restart_req <= 1'b0;
+      slots       <= slots + 1;
+      mode      = next_mode;
+      track     = next_track;
+      order     = next_order;
+      trim      = next_trim;
+      snap_hold = next_snap_hold;
       draw_regressor(0);
       schedule_symbol();
     end
