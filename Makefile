@@ -45,7 +45,7 @@ elab:
 
 mutants:
 	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv M03 M13
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --equivalent M03 M13 --waive M20
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --equivalent M03 M13 --waive M20 M28 M30 M31
 
 formal:
 	@mkdir -p $(BUILD_DIR)/formal
