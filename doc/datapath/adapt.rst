@@ -203,8 +203,8 @@ tap changes, except by a host write or a restart.
 
 The decimation counter is 0 after a reset and stays 0 in blanked slots. In every other slot m it
 advances to 0 if it is at or above ``EQ_CTRL.DECIM_M1`` of slot m, and to its value plus one
-otherwise. With N = ``DECIM_M1`` + 1, the first slot after a reset or restart blanking is an update
-slot, and then every N-th slot. The counter advances in every unblanked slot, whatever the mode,
+otherwise. With N = ``DECIM_M1`` + 1, the counter is 0 in the first slot after the blanking of a
+reset or restart, and then in every N-th slot. The counter advances in every unblanked slot, whatever the mode,
 freeze, trim and snapshot hold, so a dropped update is never deferred.
 
 Whitening
