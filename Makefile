@@ -6,7 +6,7 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 TOP := hd_top
 
-.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth clean
+.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth accuracy test-accuracy clean
 
 all: check
 
@@ -33,6 +33,9 @@ test:
 test-slow:
 	$(PYTHON) -m pytest -v -n $(JOBS) -m slow dv/tests
 
+test-accuracy:
+	$(PYTHON) -m pytest -v -s -m slow dv/tests/test_adapt_top.py -k accuracy
+
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
 	@for b in $(BUILDS); do \
@@ -56,6 +59,9 @@ formal:
 
 synth:
 	$(MAKE) -C syn synth UNIT=$(UNIT)
+
+accuracy:
+	$(PYTHON) scripts/accuracy.py
 
 clean:
 	rm -rf $(BUILD_DIR)
