@@ -734,8 +734,6 @@ def test_trim_and_snapshot_hold(sim):
     assert not trimmed[0][0, 0:4].any() and not trimmed[1][0, 0:4].any(), "trimmed bank not zero"
 
 
-@pytest.mark.xfail(strict=True, reason="hd_model.adapt zeroes the whitening reference tap in a trimmed "
-                   "bank, where the datapath document keeps it")
 def test_whiten_reference_in_trimmed_bank(sim):
     build, _ = sim
     rng = np.random.default_rng(170)
