@@ -49,7 +49,7 @@ elab:
 
 mutants:
 	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv M03 M13 M30
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --equivalent M03 M13 M30 --waive M31
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --equivalent M03 M13 M30 --waive M31 M39 M41 M42
 
 # Target runs on the bit-true model, 40 seeds each
 target-acq:

@@ -6,3 +6,9 @@ puts "worst setup slack (ps): [sta::worst_slack -max]"
 puts "total negative slack (ps): [sta::total_negative_slack -max]"
 report_checks -path_delay max -group_path_count 3 -fields {slew cap} -digits 1
 report_design_area
+
+# Time the data paths alone, because the reset input is not buffered before placement
+set_false_path -from [get_ports i_rst_n]
+puts "worst setup slack of the data paths (ps): [sta::worst_slack -max]"
+puts "total negative slack of the data paths (ps): [sta::total_negative_slack -max]"
+report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {slew cap} -digits 1
