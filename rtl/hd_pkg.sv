@@ -303,8 +303,14 @@ package hd_pkg;
   localparam int SAT_MER_V = 29;
   localparam int OVF_OUT_H = 30;
   localparam int OVF_OUT_V = 31;
+  localparam int SAT_DEC_ERR_H = 32;
+  localparam int SAT_DEC_ERR_V = 33;
+  localparam int SAT_UPD_ERR_H = 34;
+  localparam int SAT_UPD_ERR_V = 35;
+  localparam int SAT_CAR_FD_H = 36;
+  localparam int SAT_CAR_FD_V = 37;
 
-  localparam int NSAT = 32;
+  localparam int NSAT = 38;
 
   // Register map, byte offsets
   localparam int APB_ADDR_W = 12;
@@ -321,6 +327,7 @@ package hd_pkg;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h024;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h028;
   localparam logic [11:0] REG_SAT_SUMMARY = 12'h02C;
+  localparam logic [11:0] REG_SAT_SUMMARY_HI = 12'h030;
 
   localparam logic [11:0] REG_FRONT_CTRL = 12'h040;
   localparam logic [11:0] REG_AGC_TARGET = 12'h044;

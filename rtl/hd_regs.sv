@@ -19,19 +19,29 @@ module hd_regs
     output logic                     o_dp_rst_n,
     output logic                     o_srst,
     output logic                     o_idle,
+    output logic                     o_run,
     output cfg_t                     o_cfg,
     input  logic                     i_slot_start,
+    input  logic                     i_slot_valid,
+    input  logic    [           1:0] i_slot_phase,
     input  symcnt_t                  i_slot_count,
     output logic                     o_commit_arm,
     input  logic                     i_tag_done,
     output logic                     o_restart,
+    output logic                     o_capture,
+    output logic                     o_snapshot,
     input  status_t                  i_status,
+    input  hw_event_t                i_hw_event,
     input  logic    [      NSAT-1:0] i_sat,
     output logic                     o_tap_we,
     output logic    [PATH_IDX_W-1:0] o_tap_path,
     output logic    [ TAP_IDX_W-1:0] o_tap_idx,
     output ctap_t                    o_tap_wdata,
-    input  ctap_t                    i_tap_rdata
+    input  ctap_t                    i_tap_rdata,
+    output logic                     o_cap_rd,
+    output logic    [CAP_ADDR_W-1:0] o_cap_addr,
+    input  logic    [CAP_WORD_W-1:0] i_cap_rdata,
+    input  logic                     i_cap_rvalid
 );
 
   // Register fields
@@ -45,12 +55,23 @@ module hd_regs
   localparam int STATUS_IDLE_LSB = 1;
   localparam int STATUS_SRST_BUSY_LSB = 2;
   localparam int STATUS_RESTART_PENDING_LSB = 3;
+  localparam int STATUS_CAPTURE_PENDING_LSB = 4;
+  localparam int STATUS_SNAPSHOT_PENDING_LSB = 5;
   localparam int STATUS_LOCK_H_LSB = 8;
   localparam int STATUS_LOCK_V_LSB = 9;
 
   localparam int TAP_ADDR_INDEX_LSB = 0;
   localparam int TAP_ADDR_PATH_LSB = 8;
   localparam int TAP_ADDR_AUTO_INC_LSB = 16;
+
+  localparam int ACQ_STATUS_STATE_LSB = 0;
+  localparam int ACQ_STATUS_RESTARTS_LSB = 8;
+  localparam int ACQ_STATUS_LOCK_H_LSB = 16;
+  localparam int ACQ_STATUS_LOCK_V_LSB = 17;
+
+  localparam int CAP_ADDR_INDEX_LSB = 0;
+  localparam int CAP_ADDR_AUTO_INC_LSB = 16;
+  localparam int CAP_STATUS_BUSY_LSB = 0;
 
   localparam int BUILD_NTAPS_LSB = 0;
   localparam int BUILD_NBANK_LSB = 8;
@@ -61,7 +82,10 @@ module hd_regs
   localparam logic [APB_ADDR_W-1:0] ENTRY_STRIDE = 12'h004;
   localparam logic [APB_ADDR_W-1:0] SAT_BLOCK_END = REG_SAT_COUNT + 12'(4 * NSAT);
   localparam int SAT_INDEX_W = $clog2(NSAT);
+  localparam int SAT_LOW = 32;
   localparam int SRST_CNT_W = $clog2(SRST_CYCLES + 1);
+  localparam int CAP_HIGH_W = CAP_WORD_W - 32;
+  localparam int BANK_ENERGY_W = 24;
 
   function automatic logic [31:0] build_word();
     logic [31:0] word;
@@ -83,13 +107,14 @@ module hd_regs
 
   // APB phases
   logic ready_r;
+  logic cap_wait_r;
   logic decide;
   logic access;
   logic [APB_ADDR_W-1:0] offset;
   logic [31:0] wmask;
   logic [31:0] wbits;
 
-  assign o_pready = ready_r & i_rst_n;
+  assign o_pready = ready_r & ~cap_wait_r & i_rst_n;
   assign decide = i_psel & (~i_penable | ~ready_r) & i_rst_n;
   assign access = i_psel & i_penable & o_pready;
   assign offset = {i_paddr[APB_ADDR_W-1:2], 2'b00};
@@ -108,11 +133,15 @@ module hd_regs
   logic running_r;
   logic idle_r;
   logic restart_pending_r;
+  logic capture_pending_r;
+  logic snapshot_pending_r;
   logic srst_r;
   logic [SRST_CNT_W-1:0] srst_count_r;
   logic [1:0] commit_state_r;
   logic commit_at_r;
   logic commit_late_r;
+  logic commit_arm_r;
+  logic commit_off_target_r;
   symcnt_t commit_count_r;
   symcnt_t commit_done_r;
   symcnt_t action_count_r;
@@ -134,6 +163,12 @@ module hd_regs
   tap_t tap_hold_im_r;
   tap_t tap_write_im;
   logic tap_refused;
+
+  // Capture window state
+  logic [CAP_ADDR_W-1:0] cap_index_r;
+  logic cap_auto_r;
+  logic cap_rd_r;
+  logic [CAP_HIGH_W-1:0] cap_hold_hi_r;
 
   // Shadow and committed configuration
   logic shadow_hit;
@@ -177,9 +212,18 @@ module hd_regs
   );
 
   // Register words
+  logic [1:0] lock;
   logic [31:0] status_word;
   logic [31:0] commit_word;
   logic [31:0] tap_addr_word;
+  logic [31:0] acq_status_word;
+  logic [31:0] cap_addr_word;
+  logic [BANK_IDX_W-1:0] energy_bank;
+  logic [PATH_IDX_W-1:0] energy_path;
+
+  assign lock = (NPOL > 1) ? i_status.lock : {1'b0, i_status.lock[POL_H]};
+  assign energy_bank = tap_index_r[TAP_IDX_W-1-:BANK_IDX_W];
+  assign energy_path = (NPATH > 1) ? tap_path_r : '0;
 
   always_comb begin
     status_word = '0;
@@ -187,8 +231,10 @@ module hd_regs
     status_word[STATUS_IDLE_LSB] = idle_r;
     status_word[STATUS_SRST_BUSY_LSB] = srst_r;
     status_word[STATUS_RESTART_PENDING_LSB] = restart_pending_r;
-    status_word[STATUS_LOCK_H_LSB] = i_status.lock[POL_H];
-    status_word[STATUS_LOCK_V_LSB] = (NPOL > 1) ? i_status.lock[POL_V] : 1'b0;
+    status_word[STATUS_CAPTURE_PENDING_LSB] = capture_pending_r;
+    status_word[STATUS_SNAPSHOT_PENDING_LSB] = snapshot_pending_r;
+    status_word[STATUS_LOCK_H_LSB] = lock[POL_H];
+    status_word[STATUS_LOCK_V_LSB] = lock[POL_V];
 
     commit_word = '0;
     commit_word[COMMIT_AT_LSB] = commit_at_r;
@@ -200,6 +246,16 @@ module hd_regs
     tap_addr_word[TAP_ADDR_INDEX_LSB+:TAP_IDX_W] = tap_index_r;
     tap_addr_word[TAP_ADDR_PATH_LSB+:PATH_IDX_W] = tap_path_r;
     tap_addr_word[TAP_ADDR_AUTO_INC_LSB] = tap_auto_r;
+
+    acq_status_word = '0;
+    acq_status_word[ACQ_STATUS_STATE_LSB+:4] = i_status.acq_state;
+    acq_status_word[ACQ_STATUS_RESTARTS_LSB+:4] = i_status.acq_restarts;
+    acq_status_word[ACQ_STATUS_LOCK_H_LSB] = lock[POL_H];
+    acq_status_word[ACQ_STATUS_LOCK_V_LSB] = lock[POL_V];
+
+    cap_addr_word = '0;
+    cap_addr_word[CAP_ADDR_INDEX_LSB+:CAP_ADDR_W] = cap_index_r;
+    cap_addr_word[CAP_ADDR_AUTO_INC_LSB] = cap_auto_r;
   end
 
   // Status of polarization p, zero for V in the small build
@@ -207,20 +263,25 @@ module hd_regs
     return (pol < NPOL) ? value : '0;
   endfunction
 
+  // Trimmed banks of path q, zero for absent paths and banks
+  function automatic logic [31:0] trim_word(input logic [NBANK-1:0] value, input int path);
+    return (path < NPATH) ? 32'(value) : '0;
+  endfunction
+
   // Address decode and read data
   logic mapped;
-  logic implemented;
   logic writable;
+  logic cap_data;
   logic commit_pending;
   logic error;
   logic [31:0] read_data;
 
   assign commit_pending = (commit_state_r != COMMIT_IDLE);
   assign tap_refused = running_r & ~committed.adapt.freeze[tap_path_r];
+  assign cap_data = (offset == REG_CAP_DATA_LO) || (offset == REG_CAP_DATA_HI);
 
   always_comb begin
     mapped = 1'b1;
-    implemented = 1'b1;
     writable = 1'b0;
     read_data = '0;
     unique case (offset)
@@ -250,7 +311,8 @@ module hd_regs
         read_data[NIRQ-1:0] = irq_enable_r;
         writable = 1'b1;
       end
-      REG_SAT_SUMMARY: read_data = sat_nonzero;
+      REG_SAT_SUMMARY: read_data = sat_nonzero[SAT_LOW-1:0];
+      REG_SAT_SUMMARY_HI: read_data = 32'(sat_nonzero[NSAT-1:SAT_LOW]);
       REG_AGC_GAIN: read_data = pol_word(32'(i_status.agc_gain[0]), 0);
       REG_AGC_GAIN + ENTRY_STRIDE: read_data = pol_word(32'(i_status.agc_gain[1]), 1);
       REG_IQ_GAIN: read_data = pol_word(32'(i_status.iq_gain[0]), 0);
@@ -272,33 +334,36 @@ module hd_regs
         read_data = 32'(tap_hold_im_r);
         writable  = 1'b1;
       end
+      REG_BANK_ENERGY:
+      read_data = 32'(i_status.bank_energy[energy_path][energy_bank][BANK_ENERGY_W-1:0]);
       REG_CAR_FREQ: read_data = pol_word(32'(i_status.car_freq[0]), 0);
       REG_CAR_FREQ + ENTRY_STRIDE: read_data = pol_word(32'(i_status.car_freq[1]), 1);
       REG_CAR_PHASE: read_data = pol_word(32'(i_status.car_phase[0]), 0);
       REG_CAR_PHASE + ENTRY_STRIDE: read_data = pol_word(32'(i_status.car_phase[1]), 1);
+      REG_ACQ_STATUS: read_data = acq_status_word;
+      REG_ACQ_MSE: read_data = pol_word(32'(i_status.acq_mse[0]), 0);
+      REG_ACQ_MSE + ENTRY_STRIDE: read_data = pol_word(32'(i_status.acq_mse[1]), 1);
+      REG_ACQ_DISP: read_data = pol_word(32'(i_status.acq_disp[0]), 0);
+      REG_ACQ_DISP + ENTRY_STRIDE: read_data = pol_word(32'(i_status.acq_disp[1]), 1);
+      REG_MER: read_data = pol_word(32'(i_status.mer[0]), 0);
+      REG_MER + ENTRY_STRIDE: read_data = pol_word(32'(i_status.mer[1]), 1);
+      REG_MER_ERR: read_data = pol_word(i_status.mer_err[0], 0);
+      REG_MER_ERR + ENTRY_STRIDE: read_data = pol_word(i_status.mer_err[1], 1);
+      REG_MER_SIG: read_data = pol_word(i_status.mer_sig[0], 0);
+      REG_MER_SIG + ENTRY_STRIDE: read_data = pol_word(i_status.mer_sig[1], 1);
+      REG_CAP_ADDR: begin
+        read_data = cap_addr_word;
+        writable  = 1'b1;
+      end
+      REG_CAP_DATA_LO: read_data = '0;
+      REG_CAP_DATA_HI: read_data = 32'(cap_hold_hi_r);
+      REG_CAP_STATUS: read_data[CAP_STATUS_BUSY_LSB] = i_status.cap_busy;
+      REG_TRIM_MASK: read_data = trim_word(i_status.trim[0][NBANK-1:0], 0);
+      REG_TRIM_MASK + ENTRY_STRIDE: read_data = trim_word(i_status.trim[1][NBANK-1:0], 1);
+      REG_TRIM_MASK + 2 * ENTRY_STRIDE: read_data = trim_word(i_status.trim[2][NBANK-1:0], 2);
+      REG_TRIM_MASK + 3 * ENTRY_STRIDE: read_data = trim_word(i_status.trim[3][NBANK-1:0], 3);
       REG_OUT_LEVEL: read_data = pol_word(32'(i_status.out_level[0]), 0);
       REG_OUT_LEVEL + ENTRY_STRIDE: read_data = pol_word(32'(i_status.out_level[1]), 1);
-      REG_BANK_ENERGY,
-      REG_ACQ_STATUS,
-      REG_ACQ_MSE,
-      REG_ACQ_MSE + ENTRY_STRIDE,
-      REG_ACQ_DISP,
-      REG_ACQ_DISP + ENTRY_STRIDE,
-      REG_MER,
-      REG_MER + ENTRY_STRIDE,
-      REG_MER_ERR,
-      REG_MER_ERR + ENTRY_STRIDE,
-      REG_MER_SIG,
-      REG_MER_SIG + ENTRY_STRIDE,
-      REG_CAP_ADDR,
-      REG_CAP_DATA_LO,
-      REG_CAP_DATA_HI,
-      REG_CAP_STATUS,
-      REG_TRIM_MASK,
-      REG_TRIM_MASK + ENTRY_STRIDE,
-      REG_TRIM_MASK + 2 * ENTRY_STRIDE,
-      REG_TRIM_MASK + 3 * ENTRY_STRIDE:
-      implemented = 1'b0;
       default: begin
         if (shadow_hit) begin
           read_data = shadow_rdata;
@@ -315,7 +380,7 @@ module hd_regs
 
   // Error response, decided in the setup phase
   always_comb begin
-    error = ~mapped | ~implemented;
+    error = ~mapped | (cap_data & i_status.cap_busy);
     if (i_pwrite) begin
       if (!writable) begin
         error = 1'b1;
@@ -329,6 +394,11 @@ module hd_regs
     end
   end
 
+  // Start a capture word fetch in the setup phase of a CAP_DATA_LO read
+  logic cap_fetch;
+
+  assign cap_fetch = decide & ~i_pwrite & ~error & (offset == REG_CAP_DATA_LO);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rdata_r <= '0;
@@ -336,6 +406,8 @@ module hd_regs
     end else if (decide) begin
       rdata_r <= (i_pwrite || error) ? '0 : read_data;
       error_r <= error;
+    end else if (i_cap_rvalid) begin
+      rdata_r <= i_cap_rdata[31:0];
     end
   end
 
@@ -364,15 +436,30 @@ module hd_regs
   logic stop_request;
   logic srst_request;
   logic restart_request;
+  logic capture_request;
+  logic snapshot_request;
+  logic action_slot;
   logic restart_issue;
+  logic capture_issue;
+  logic snapshot_issue;
+  logic srst_nxt;
   logic [SRST_CNT_W-1:0] srst_count_nxt;
 
   assign start_request = ctrl_write & wbits[CTRL_START];
   assign stop_request = ctrl_write & wbits[CTRL_STOP];
   assign srst_request = ctrl_write & wbits[CTRL_SRST];
   assign restart_request = ctrl_write & wbits[CTRL_RESTART];
-  assign restart_issue = restart_pending_r & i_slot_start & ~srst_r;
+  assign capture_request = ctrl_write & wbits[CTRL_CAPTURE];
+  assign snapshot_request = ctrl_write & wbits[CTRL_SNAPSHOT];
+
+  // Issue pending actions together at a slot start outside a software reset
+  assign action_slot = i_slot_start & ~srst_r;
+  assign restart_issue = restart_pending_r & action_slot;
+  assign capture_issue = capture_pending_r & action_slot;
+  assign snapshot_issue = snapshot_pending_r & action_slot;
   assign o_restart = restart_issue;
+  assign o_capture = capture_issue;
+  assign o_snapshot = snapshot_issue;
 
   always_comb begin
     srst_count_nxt = srst_count_r;
@@ -383,11 +470,15 @@ module hd_regs
     end
   end
 
+  assign srst_nxt = (srst_count_nxt != '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       running_r <= 1'b0;
       idle_r <= 1'b0;
       restart_pending_r <= 1'b0;
+      capture_pending_r <= 1'b0;
+      snapshot_pending_r <= 1'b0;
       srst_count_r <= '0;
       srst_r <= 1'b0;
       action_count_r <= '0;
@@ -402,43 +493,81 @@ module hd_regs
         idle_r <= i_pwdata[CTRL_IDLE];
       end
 
-      // A request while one is pending merges with it
+      // Merge a request with a pending one of the same action
       if (restart_issue) begin
         restart_pending_r <= 1'b0;
       end else if (restart_request) begin
         restart_pending_r <= 1'b1;
       end
 
-      if (restart_issue) begin
+      if (capture_issue) begin
+        capture_pending_r <= 1'b0;
+      end else if (capture_request) begin
+        capture_pending_r <= 1'b1;
+      end
+
+      if (snapshot_issue) begin
+        snapshot_pending_r <= 1'b0;
+      end else if (snapshot_request) begin
+        snapshot_pending_r <= 1'b1;
+      end
+
+      if (restart_issue || capture_issue || snapshot_issue) begin
         action_count_r <= i_slot_count + 1'b1;
       end
 
       srst_count_r <= srst_count_nxt;
-      srst_r <= (srst_count_nxt != '0);
+      srst_r <= srst_nxt;
     end
   end
 
   assign o_srst = srst_r;
   assign o_dp_rst_n = i_rst_n & ~srst_r;
   assign o_idle = idle_r;
+  assign o_run = running_r;
 
   // Commit
   logic commit_request;
-  logic commit_due;
-  logic commit_late;
   logic commit_done;
+  logic commit_late;
+  logic [1:0] commit_state_nxt;
+  logic commit_at_nxt;
+  logic slot_last;
+  logic next_negative;
+  logic next_off_target;
   symcnt_t commit_distance;
 
   assign commit_request = commit_write & wbits[COMMIT_GO_LSB];
-  assign commit_distance = i_slot_count - commit_count_r;
-  assign commit_due = ~commit_at_r | ~commit_distance[CNT_W-1];
-  assign o_commit_arm = (commit_state_r == COMMIT_ARMED) & commit_due & ~srst_r;
-  assign commit_apply = o_commit_arm & i_slot_start;
-  assign commit_late = commit_apply & commit_at_r & (commit_distance != '0);
+  assign commit_apply = commit_arm_r & i_slot_start;
+  assign commit_late = commit_apply & commit_at_r & commit_off_target_r;
 
   // A software reset flushes the tagged symbol, so it completes an applied commit
   assign commit_done = ((commit_state_r == COMMIT_APPLIED) & i_tag_done)
                      | (srst_request & ((commit_state_r == COMMIT_APPLIED) | commit_apply));
+
+  always_comb begin
+    commit_state_nxt = commit_state_r;
+    if (commit_request) begin
+      commit_state_nxt = COMMIT_ARMED;
+    end else if (commit_done) begin
+      commit_state_nxt = COMMIT_IDLE;
+    end else if (commit_apply) begin
+      commit_state_nxt = COMMIT_APPLIED;
+    end
+
+    commit_at_nxt = commit_at_r;
+    if (commit_write && wmask[COMMIT_AT_LSB]) begin
+      commit_at_nxt = i_pwdata[COMMIT_AT_LSB];
+    end
+  end
+
+  // Check the count of the next slot one cycle ahead, so the arm is a flop. The count steps at
+  // the end of the last slot phase, so a slot that follows immediately has the shown count plus
+  // one. COMMIT_COUNT cannot change while a commit is armed, because such writes are refused.
+  assign slot_last = i_slot_valid & (i_slot_phase == 2'd3);
+  assign commit_distance = i_slot_count - commit_count_r;
+  assign next_negative = commit_distance[CNT_W-1] ^ (slot_last & (&commit_distance[CNT_W-2:0]));
+  assign next_off_target = slot_last ? ~(&commit_distance) : (|commit_distance);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -447,37 +576,36 @@ module hd_regs
       commit_late_r <= 1'b0;
       commit_count_r <= '0;
       commit_done_r <= '0;
+      commit_arm_r <= 1'b0;
+      commit_off_target_r <= 1'b0;
     end else begin
-      if (commit_write && wmask[COMMIT_AT_LSB]) begin
-        commit_at_r <= i_pwdata[COMMIT_AT_LSB];
-      end
+      commit_state_r <= commit_state_nxt;
+      commit_at_r <= commit_at_nxt;
+      commit_arm_r <= (commit_state_nxt == COMMIT_ARMED) & (~commit_at_nxt | ~next_negative)
+                    & ~srst_nxt;
+      commit_off_target_r <= next_off_target;
 
       if (write && offset == REG_COMMIT_COUNT) begin
         commit_count_r <= (commit_count_r & ~wmask) | wbits;
       end
 
       if (commit_request) begin
-        commit_state_r <= COMMIT_ARMED;
-        commit_late_r  <= 1'b0;
-      end else if (commit_done) begin
-        commit_state_r <= COMMIT_IDLE;
+        commit_late_r <= 1'b0;
       end else if (commit_apply) begin
-        commit_state_r <= COMMIT_APPLIED;
+        commit_late_r <= commit_late;
       end
 
       if (commit_apply) begin
         commit_done_r <= i_slot_count;
-        commit_late_r <= commit_late;
       end
     end
   end
 
+  assign o_commit_arm = commit_arm_r;
+
   // Interrupts
   logic [NIRQ-1:0] irq_set;
   logic [NIRQ-1:0] irq_clear;
-  logic [1:0] lock;
-
-  assign lock = (NPOL > 1) ? i_status.lock : {1'b0, i_status.lock[POL_H]};
 
   always_comb begin
     irq_set = '0;
@@ -487,6 +615,9 @@ module hd_regs
     irq_set[IRQ_COMMIT_LATE] = commit_late;
     irq_set[IRQ_LOCK] = |(lock & ~lock_r);
     irq_set[IRQ_LOSS] = |(~lock & lock_r);
+    irq_set[IRQ_ACQ_FAIL] = i_hw_event.acq_fail;
+    irq_set[IRQ_CAPTURE_DONE] = i_hw_event.capture_done;
+    irq_set[IRQ_SNAPSHOT_DONE] = i_hw_event.snapshot_done;
     irq_set[IRQ_SAT] = |i_sat;
 
     irq_clear = '0;
@@ -610,15 +741,50 @@ module hd_regs
     end
   end
 
+  // Capture window
+  logic [31:0] cap_addr_written;
+
+  assign cap_addr_written = (cap_addr_word & ~wmask) | wbits;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_index_r <= '0;
+      cap_auto_r <= 1'b0;
+      cap_rd_r <= 1'b0;
+      cap_wait_r <= 1'b0;
+      cap_hold_hi_r <= '0;
+    end else begin
+      if (write && offset == REG_CAP_ADDR) begin
+        cap_index_r <= cap_addr_written[CAP_ADDR_INDEX_LSB+:CAP_ADDR_W];
+        cap_auto_r  <= cap_addr_written[CAP_ADDR_AUTO_INC_LSB];
+      end else if (access && !i_pwrite && !error_r && offset == REG_CAP_DATA_HI && cap_auto_r) begin
+        cap_index_r <= cap_index_r + 1'b1;
+      end
+
+      // Hold PREADY low from the access phase until the word arrives
+      cap_rd_r <= cap_fetch;
+      if (cap_fetch) begin
+        cap_wait_r <= 1'b1;
+      end else if (i_cap_rvalid) begin
+        cap_wait_r <= 1'b0;
+      end
+
+      if (i_cap_rvalid) begin
+        cap_hold_hi_r <= i_cap_rdata[CAP_WORD_W-1:32];
+      end
+    end
+  end
+
+  assign o_cap_rd   = cap_rd_r;
+  assign o_cap_addr = cap_index_r;
+
   // Inputs read only in part
   logic unused;
   assign unused = ^{i_pprot, i_paddr[1:0]};
 
-  // Status of the acquisition, monitor and trimming, read once their registers are mapped
+  // Bank energies and trim masks above the build size
   logic unused_status;
-  assign unused_status = ^{i_status.acq_state, i_status.acq_restarts, i_status.acq_mse,
-                           i_status.acq_disp, i_status.mer, i_status.mer_err, i_status.mer_sig,
-                           i_status.cap_busy, i_status.trim, i_status.bank_energy};
+  assign unused_status = ^{i_status.trim, i_status.bank_energy};
 
 `ifndef SYNTHESIS
   // Previous cycle, kept explicitly for the checks
@@ -627,20 +793,30 @@ module hd_regs
   logic setup_prev_r;
   logic [APB_ADDR_W-1:0] paddr_prev_r;
   logic pwrite_prev_r;
+  logic [2:0] cap_wait_cycles_r;
+  symcnt_t slot_distance;
+  logic slot_due;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       srst_history_r <= '0;
       irq_set_prev_r <= '0;
-      setup_prev_r   <= 1'b0;
+      setup_prev_r <= 1'b0;
+      cap_wait_cycles_r <= '0;
     end else begin
       srst_history_r <= {srst_history_r[SRST_CYCLES-2:0], srst_request};
       irq_set_prev_r <= irq_set;
-      setup_prev_r   <= i_psel && !i_penable;
+      setup_prev_r <= i_psel && !i_penable;
+      cap_wait_cycles_r <= cap_wait_r ? cap_wait_cycles_r + 1'b1 : '0;
     end
     paddr_prev_r  <= i_paddr;
     pwrite_prev_r <= i_pwrite;
   end
+
+  // Due check of the shown count, as the arm would compute it in the slot itself
+  assign slot_distance = i_slot_count - commit_count_r;
+  assign slot_due = (commit_state_r == COMMIT_ARMED) && (!commit_at_r || !slot_distance[CNT_W-1])
+                 && !srst_r;
 
   a_pready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
@@ -676,8 +852,31 @@ module hd_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (commit_state_r != COMMIT_ARMED) |-> !o_commit_arm);
 
+  a_commit_arm_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_start |-> o_commit_arm == slot_due);
+
+  a_commit_late_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    commit_apply |-> commit_late == (commit_at_r && slot_distance != '0));
+
   a_restart_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restart |-> i_slot_start && !o_srst);
+
+  a_capture_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_capture |-> i_slot_start && !o_srst);
+
+  a_snapshot_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_snapshot |-> i_slot_start && !o_srst);
+
+  a_cap_rd_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cap_rd |-> i_psel && i_penable && !i_pwrite && offset == REG_CAP_DATA_LO && cap_wait_r);
+
+  a_cap_rvalid_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cap_rvalid |-> cap_wait_r && !o_cap_rd);
+
+  a_cap_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_wait_cycles_r <= 3'd5);
 
   a_tap_write_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

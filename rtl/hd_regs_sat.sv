@@ -32,34 +32,33 @@ module hd_regs_sat
       mask[SAT_ACQ_METRIC_V] = 1'b0;
       mask[SAT_MER_V] = 1'b0;
       mask[OVF_OUT_V] = 1'b0;
+      mask[SAT_DEC_ERR_V] = 1'b0;
+      mask[SAT_UPD_ERR_V] = 1'b0;
+      mask[SAT_CAR_FD_V] = 1'b0;
     end
     return mask;
   endfunction
 
   localparam logic [NSAT-1:0] SAT_PRESENT = present_mask();
-  localparam logic [CNT_W-1:0] COUNT_MAX = '1;
 
   for (genvar i = 0; i < NSAT; i++) begin : g_counter
     if (SAT_PRESENT[i]) begin : g_present
       logic [CNT_W-1:0] count_r;
       logic [CNT_W-1:0] count_nxt;
+      logic [CNT_W:0] carry;
+      logic step;
       logic nonzero_r;
-      logic nonzero_nxt;
+
+      // Ripple the increment carry, whose last bit marks the full count. The chain of 32 AND
+      // gates fits the cycle easily and is much smaller than a prefix adder and a compare.
+      assign carry[0] = 1'b1;
+      for (genvar b = 0; b < CNT_W; b++) begin : g_carry
+        assign carry[b+1] = carry[b] & count_r[b];
+      end
 
       // Clear wins, and the event of the clear cycle is counted
-      always_comb begin
-        count_nxt   = count_r;
-        nonzero_nxt = nonzero_r;
-        if (i_clear[i]) begin
-          count_nxt   = CNT_W'(i_event[i]);
-          nonzero_nxt = i_event[i];
-        end else if (i_event[i]) begin
-          nonzero_nxt = 1'b1;
-          if (count_r != COUNT_MAX) begin
-            count_nxt = count_r + 1'b1;
-          end
-        end
-      end
+      assign step = i_event[i] & ~carry[CNT_W];
+      assign count_nxt = i_clear[i] ? CNT_W'(i_event[i]) : count_r ^ ({CNT_W{step}} & carry[CNT_W-1:0]);
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
@@ -67,42 +66,12 @@ module hd_regs_sat
           nonzero_r <= 1'b0;
         end else begin
           count_r   <= count_nxt;
-          nonzero_r <= nonzero_nxt;
+          nonzero_r <= i_clear[i] ? i_event[i] : (nonzero_r | i_event[i]);
         end
       end
 
       assign o_count[i]   = count_r;
       assign o_nonzero[i] = nonzero_r;
-
-`ifndef SYNTHESIS
-      // Previous cycle, kept explicitly for the checks
-      logic [CNT_W-1:0] count_prev_r;
-      logic step_prev_r;
-      logic clear_prev_r;
-      logic event_prev_r;
-
-      always_ff @(posedge i_clk) begin
-        count_prev_r <= count_r;
-        step_prev_r  <= i_rst_n && !i_clear[i] && i_event[i] && count_r != COUNT_MAX;
-        clear_prev_r <= i_rst_n && i_clear[i];
-        event_prev_r <= i_event[i];
-      end
-
-      a_no_wrap :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (count_r == COUNT_MAX && !i_clear[i]) |=> (count_r == COUNT_MAX));
-
-      a_count_step :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        step_prev_r |-> (count_r == count_prev_r + 1'b1));
-
-      a_clear :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        clear_prev_r |-> (count_r == CNT_W'(event_prev_r)));
-
-      a_nonzero :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) nonzero_r == (count_r != '0));
-`endif
     end else begin : g_absent
       assign o_count[i]   = '0;
       assign o_nonzero[i] = 1'b0;
@@ -112,5 +81,48 @@ module hd_regs_sat
   // Events of absent counters are tied low at the top level
   logic unused_absent;
   assign unused_absent = ^(i_event & ~SAT_PRESENT) ^ ^(i_clear & ~SAT_PRESENT);
+
+`ifndef SYNTHESIS
+  localparam logic [CNT_W-1:0] COUNT_MAX = '1;
+
+  for (genvar i = 0; i < NSAT; i++) begin : g_check
+    if (SAT_PRESENT[i]) begin : g_present
+      // Previous cycle, kept explicitly for the checks
+      logic [CNT_W-1:0] count_prev_r;
+      logic step_prev_r;
+      logic clear_prev_r;
+      logic event_prev_r;
+
+      always_ff @(posedge i_clk) begin
+        count_prev_r <= o_count[i];
+        step_prev_r  <= i_rst_n && !i_clear[i] && i_event[i] && o_count[i] != COUNT_MAX;
+        clear_prev_r <= i_rst_n && i_clear[i];
+        event_prev_r <= i_event[i];
+      end
+
+      a_no_wrap :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_count[i] == COUNT_MAX && !i_clear[i]) |=> (o_count[i] == COUNT_MAX));
+
+      a_count_step :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        step_prev_r |-> (o_count[i] == count_prev_r + 1'b1));
+
+      a_clear :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        clear_prev_r |-> (o_count[i] == CNT_W'(event_prev_r)));
+
+      a_nonzero :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) o_nonzero[i] == (o_count[i] != '0));
+
+      a_hold :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!i_clear[i] && !i_event[i]) |=> (o_count[i] == count_prev_r));
+    end else begin : g_absent
+      a_absent_zero :
+      assert property (@(posedge i_clk) o_count[i] == '0 && !o_nonzero[i]);
+    end
+  end
+`endif
 
 endmodule

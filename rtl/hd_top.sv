@@ -39,6 +39,16 @@ module hd_top
   logic commit_arm;
   logic tag_done;
   logic restart;
+  logic run;
+  logic capture;
+  logic snapshot;
+  hw_event_t hw_event;
+
+  // Host capture access
+  logic cap_rd;
+  logic [CAP_ADDR_W-1:0] cap_addr;
+  logic [CAP_WORD_W-1:0] cap_rdata;
+  logic cap_rvalid;
 
   // Host tap access
   logic tap_we;
@@ -134,20 +144,37 @@ module hd_top
       .o_dp_rst_n  (dp_rst_n),
       .o_srst      (srst),
       .o_idle      (idle),
+      .o_run       (run),
       .o_cfg       (cfg),
       .i_slot_start(slot_start),
+      .i_slot_valid(slot_valid),
+      .i_slot_phase(slot_phase),
       .i_slot_count(slot_count),
       .o_commit_arm(commit_arm),
       .i_tag_done  (tag_done),
       .o_restart   (restart),
+      .o_capture   (capture),
+      .o_snapshot  (snapshot),
       .i_status    (status),
+      .i_hw_event  (hw_event),
       .i_sat       (sat),
       .o_tap_we    (tap_we),
       .o_tap_path  (tap_path),
       .o_tap_idx   (tap_idx),
       .o_tap_wdata (tap_wdata),
-      .i_tap_rdata (tap_rdata)
+      .i_tap_rdata (tap_rdata),
+      .o_cap_rd    (cap_rd),
+      .o_cap_addr  (cap_addr),
+      .i_cap_rdata (cap_rdata),
+      .i_cap_rvalid(cap_rvalid)
   );
+
+  // Sequencer and monitor side of the register block, tied off until those units are built
+  logic unused_regs;
+  assign unused_regs = ^{run, capture, snapshot, cap_rd, cap_addr};
+  assign hw_event = '0;
+  assign cap_rdata = '0;
+  assign cap_rvalid = 1'b0;
 
   // Clock enables
   hd_pwr u_pwr (
@@ -340,6 +367,9 @@ module hd_top
     status.tim_integ = tim_integ;
     status.car_freq = car_freq;
     status.car_phase = car_phase;
+
+    // Report a capture in progress until the monitor is built, so capture data reads fail
+    status.cap_busy = 1'b1;
   end
 
   // Saturation and overflow events
@@ -355,8 +385,13 @@ module hd_top
       sat[SAT_CAR_ROT_H+p] = sat_rot[p];
       sat[SAT_CAR_LOOP_H+p] = sat_car_loop[p];
       sat[SAT_LLR_H+p] = sat_llr[p];
-      sat[SAT_ERR_H+p] = sat_car_err[p] | sat_dec_err[p];
+      sat[SAT_ERR_H+p] = sat_car_err[p];
+      sat[SAT_DEC_ERR_H+p] = sat_dec_err[p];
       sat[OVF_OUT_H+p] = overflow[p];
+
+      // Update error and frequency detector clamps, until adaptation and carrier drive them
+      sat[SAT_UPD_ERR_H+p] = 1'b0;
+      sat[SAT_CAR_FD_H+p] = 1'b0;
     end
     for (int path = 0; path < NPATH; path++) begin
       sat[SAT_TAP_HH+path] = sat_tap[path];

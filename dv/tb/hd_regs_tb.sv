@@ -28,14 +28,24 @@ module hd_regs_tb;
   logic dp_rst_n;
   logic srst;
   logic idle;
+  logic run;
   cfg_t cfg;
   logic slot_start = 1'b0;
+  logic slot_valid = 1'b0;
+  logic [1:0] slot_phase = 2'd0;
   symcnt_t slot_count = '0;
   logic commit_arm;
   logic tag_done = 1'b0;
   logic restart;
+  logic capture;
+  logic snapshot;
   status_t status = '0;
+  hw_event_t hw_event = '0;
   logic [NSAT-1:0] sat = '0;
+  logic cap_rd;
+  logic [CAP_ADDR_W-1:0] cap_addr;
+  logic [CAP_WORD_W-1:0] cap_rdata = '0;
+  logic cap_rvalid = 1'b0;
   logic tap_we;
   logic [PATH_IDX_W-1:0] tap_path;
   logic [TAP_IDX_W-1:0] tap_idx;
@@ -59,19 +69,29 @@ module hd_regs_tb;
       .o_dp_rst_n  (dp_rst_n),
       .o_srst      (srst),
       .o_idle      (idle),
+      .o_run       (run),
       .o_cfg       (cfg),
       .i_slot_start(slot_start),
+      .i_slot_valid(slot_valid),
+      .i_slot_phase(slot_phase),
       .i_slot_count(slot_count),
       .o_commit_arm(commit_arm),
       .i_tag_done  (tag_done),
       .o_restart   (restart),
+      .o_capture   (capture),
+      .o_snapshot  (snapshot),
       .i_status    (status),
+      .i_hw_event  (hw_event),
       .i_sat       (sat),
       .o_tap_we    (tap_we),
       .o_tap_path  (tap_path),
       .o_tap_idx   (tap_idx),
       .o_tap_wdata (tap_wdata),
-      .i_tap_rdata (tap_rdata)
+      .i_tap_rdata (tap_rdata),
+      .o_cap_rd    (cap_rd),
+      .o_cap_addr  (cap_addr),
+      .i_cap_rdata (cap_rdata),
+      .i_cap_rvalid(cap_rvalid)
   );
 
   hd_apb_bfm #(
@@ -107,6 +127,33 @@ module hd_regs_tb;
     tap_rdata <= (int'(tap_path) < NPATH) ? taps[tap_path][tap_idx] : '0;
   end
 
+  // Capture RAM: a read answers after a delay of 1 to 4 cycles set by the script
+  logic [CAP_WORD_W-1:0] cap_mem[CAP_DEPTH];
+  int cap_delay = 1;
+  int cap_countdown = 0;
+  logic [CAP_ADDR_W-1:0] cap_pending_addr;
+
+  initial begin
+    for (int k = 0; k < CAP_DEPTH; k++) cap_mem[k] = '0;
+  end
+
+  always @(posedge clk) begin
+    cap_rvalid <= 1'b0;
+    if (cap_rd) begin
+      if (cap_countdown != 0) fail("capture read while one is outstanding");
+      log_line($sformatf("CAPRD %03h", cap_addr));
+      cap_pending_addr = cap_addr;
+      cap_countdown = cap_delay;
+    end
+    if (cap_countdown != 0) begin
+      cap_countdown--;
+      if (cap_countdown == 0) begin
+        cap_rvalid <= 1'b1;
+        cap_rdata  <= cap_mem[cap_pending_addr];
+      end
+    end
+  end
+
   // Records
   int log_fd = 0;
   int errors = 0;
@@ -122,10 +169,11 @@ module hd_regs_tb;
   endfunction
 
   // Output watch
-  logic dp_rst_n_q = 1'b1;
-  logic srst_q = 1'b0;
-  logic irq_q = 1'b0;
-  cfg_t cfg_q;
+  logic dp_rst_n_r = 1'b1;
+  logic srst_r = 1'b0;
+  logic irq_r = 1'b0;
+  logic run_r = 1'b0;
+  cfg_t cfg_r;
 
   function automatic string cfg_text(input cfg_t value);
     return $sformatf(
@@ -147,25 +195,28 @@ module hd_regs_tb;
   endfunction
 
   always @(posedge clk) begin
-    if (dp_rst_n !== dp_rst_n_q) log_line($sformatf("DPRST %0d", dp_rst_n));
-    if (srst !== srst_q) log_line($sformatf("SRSTOUT %0d", srst));
-    if (irq !== irq_q) log_line($sformatf("IRQ %0d", irq));
-    if (cfg !== cfg_q) log_line(cfg_text(cfg));
+    if (dp_rst_n !== dp_rst_n_r) log_line($sformatf("DPRST %0d", dp_rst_n));
+    if (srst !== srst_r) log_line($sformatf("SRSTOUT %0d", srst));
+    if (irq !== irq_r) log_line($sformatf("IRQ %0d", irq));
+    if (run !== run_r) log_line($sformatf("RUN %0d", run));
+    if (cfg !== cfg_r) log_line(cfg_text(cfg));
     if (slot_start)
-      log_line($sformatf("SLOT %0d arm %0d restart %0d", slot_count, commit_arm, restart));
-    else if (restart) log_line("RESTART outside slot start");
+      log_line($sformatf(
+               "SLOT %0d arm %0d restart %0d capture %0d snapshot %0d",
+               slot_count,
+               commit_arm,
+               restart,
+               capture,
+               snapshot
+               ));
+    else if (restart || capture || snapshot) log_line("ACTION outside slot start");
     if (!rst_n && pready) fail("PREADY high during reset");
-    dp_rst_n_q <= dp_rst_n;
-    srst_q <= srst;
-    irq_q <= irq;
-    cfg_q <= cfg;
+    dp_rst_n_r <= dp_rst_n;
+    srst_r <= srst;
+    irq_r <= irq;
+    run_r <= run;
+    cfg_r <= cfg;
   end
-
-  // Handshakes of the datapath outputs
-  a_restart_at_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) restart |-> slot_start);
-  a_dp_reset_in_hard_reset :
-  assert property (@(posedge clk) !rst_n |-> !dp_rst_n);
 
   always @(posedge clk) begin
     if ($test$plusargs("apb_trace") && cycle < 40)
@@ -185,12 +236,25 @@ module hd_regs_tb;
   end
 
   // Environment events
-  task automatic slot(input logic [31:0] count);
+  // Run slots back to back like the equalizer, whose count shows the next symbol from the
+  // cycle after the last phase of a slot
+  task automatic slots(input logic [31:0] count, input int number);
     slot_count <= count;
-    slot_start <= 1'b1;
     @(posedge clk);
-    slot_start <= 1'b0;
-    repeat (3) @(posedge clk);
+    for (int k = 0; k < number; k++) begin
+      slot_start <= 1'b1;
+      slot_valid <= 1'b1;
+      slot_phase <= 2'd0;
+      @(posedge clk);
+      slot_start <= 1'b0;
+      for (int phase = 1; phase < 4; phase++) begin
+        slot_phase <= 2'(phase);
+        @(posedge clk);
+      end
+      slot_count <= count + 32'(k) + 1;
+    end
+    slot_valid <= 1'b0;
+    slot_phase <= 2'd0;
   endtask
 
   task automatic pulse_tag();
@@ -223,18 +287,38 @@ module hd_regs_tb;
     else if (field == "car_phase") status.car_phase[index] = value[15:0];
     else if (field == "out_level") status.out_level[index] = value[OUT_ADDR_W:0];
     else if (field == "lock") status.lock = value[1:0];
+    else if (field == "acq_state") status.acq_state = acq_state_e'(value[3:0]);
+    else if (field == "acq_restarts") status.acq_restarts = value[3:0];
+    else if (field == "acq_mse") status.acq_mse[index] = value[23:0];
+    else if (field == "acq_disp") status.acq_disp[index] = value[23:0];
+    else if (field == "mer") status.mer[index] = value[15:0];
+    else if (field == "mer_err") status.mer_err[index] = value;
+    else if (field == "mer_sig") status.mer_sig[index] = value;
+    else if (field == "cap_busy") status.cap_busy = value[0];
+    else if (field == "trim") status.trim[index] = value[15:0];
+    else if (field == "bank_energy") status.bank_energy[index/16][index%16] = value[23:0];
     else fail($sformatf("unknown status field %s", field));
   endtask
 
   // Run one event step, from the script or scheduled beside a transfer
   task automatic event_step(input string op, input longint a, input longint b);
-    if (op == "SLOT") slot(a[31:0]);
+    if (op == "SLOT") slots(a[31:0], 1);
+    else if (op == "SLOTS") slots(a[31:0], int'(b));
     else if (op == "SLOTSTART") begin
       slot_count <= a[31:0];
+      @(posedge clk);
       slot_start <= 1'b1;
+      slot_valid <= 1'b1;
       @(posedge clk);
       slot_start <= 1'b0;
+      slot_valid <= 1'b0;
     end else if (op == "COUNT") slot_count <= a[31:0];
+    else if (op == "HWEVENT") begin
+      hw_event <= hw_event_t'(a[2:0]);
+      @(posedge clk);
+      hw_event <= '0;
+    end else if (op == "CAPDELAY") cap_delay = int'(a);
+    else if (op == "BUSY") status.cap_busy = a[0];
     else if (op == "TAGDONE") pulse_tag();
     else if (op == "SAT") begin
       pulse_sat(int'(a), (b == 0) ? 1 : b);
@@ -342,6 +426,8 @@ module hd_regs_tb;
       end else if (op == "MARK") begin
         $display("REGS TB: %s", line.substr(5, line.len() - 2));
         log_line(line.substr(0, line.len() - 2));
+      end else if (op == "CAPSET") begin
+        cap_mem[a] = {c[CAP_WORD_W-33:0], b[31:0]};
       end else if (op == "TAPSET") begin
         taps[a][b] = '{re: c[17:0], im: d[17:0]};
       end else if (op == "TAPCHECK") begin
@@ -371,6 +457,7 @@ module hd_regs_tb;
     else if (pin == "dp_rst_n") seen = 32'(dp_rst_n);
     else if (pin == "srst") seen = 32'(srst);
     else if (pin == "idle") seen = 32'(idle);
+    else if (pin == "run") seen = 32'(run);
     else if (pin == "commit_arm") seen = 32'(commit_arm);
     else if (pin == "order") seen = 32'(cfg.slicer.order);
     else if (pin == "car_loop_en") seen = 32'(cfg.carrier.loop_en);
@@ -393,7 +480,7 @@ module hd_regs_tb;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     if ($value$plusargs("max_kcycles=%d", kcycles)) max_cycles = longint'(kcycles) * 1024;
     log_fd = $fopen({outdir, "/regs_log.txt"}, "w");
-    cfg_q  = cfg;
+    cfg_r  = cfg;
     $display("REGS TB: build %s", BUILD_SMALL ? "small" : "large");
     rst_n <= 1'b0;
     repeat (8) @(posedge clk);
@@ -408,5 +495,18 @@ module hd_regs_tb;
     $display("REGS TB PASSED at cycle %0d", cycle);
     $finish;
   end
+
+  // Datapath handshakes
+  a_restart_at_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |-> slot_start);
+
+  a_capture_at_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) capture |-> slot_start);
+
+  a_snapshot_at_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot |-> slot_start);
+
+  a_dp_reset_in_hard_reset :
+  assert property (@(posedge clk) !rst_n |-> !dp_rst_n);
 
 endmodule

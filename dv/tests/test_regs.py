@@ -16,19 +16,31 @@ TB_SOURCES = ["dv/tb/hd_apb_bfm.sv", "dv/tb/hd_regs_tb.sv"]
 ID, BUILD, CTRL, STATUS = 0x000, 0x004, 0x008, 0x00C
 COMMIT, COMMIT_COUNT, COMMIT_DONE, ACTION_COUNT = 0x010, 0x014, 0x018, 0x01C
 SYMBOL_COUNT, IRQ_STATUS, IRQ_ENABLE, SAT_SUMMARY = 0x020, 0x024, 0x028, 0x02C
+SAT_SUMMARY_HI = 0x030
 FRONT_CTRL, AGC_TARGET, TIM_CTRL, TIM_INC = 0x040, 0x044, 0x080, 0x084
 EQ_CTRL, EQ_FREEZE = 0x100, 0x104
-TAP_ADDR, TAP_DATA_I, TAP_DATA_Q = 0x120, 0x124, 0x128
+TAP_ADDR, TAP_DATA_I, TAP_DATA_Q, BANK_ENERGY = 0x120, 0x124, 0x128, 0x12C
+ACQ_STATUS, ACQ_MSE, ACQ_DISP = 0x240, 0x244, 0x24C
+MER, MER_ERR, MER_SIG = 0x284, 0x28C, 0x294
+CAP_ADDR, CAP_DATA_LO, CAP_DATA_HI, CAP_STATUS = 0x2A0, 0x2A4, 0x2A8, 0x2AC
+TRIM_MASK = 0x2E0
 CAR_CTRL, CAR_FREQ_INIT, ORDER, LLR_SCALE = 0x180, 0x18C, 0x1C0, 0x1C4
 OUT_LEVEL, SAT_COUNT = 0x300, 0x400
 
 CTRL_START, CTRL_STOP, CTRL_SRST, CTRL_IDLE, CTRL_RESTART = 1, 2, 4, 8, 64
+CTRL_CAPTURE, CTRL_SNAPSHOT = 16, 32
+STATUS_RESTART_PENDING, STATUS_CAPTURE_PENDING, STATUS_SNAPSHOT_PENDING = 8, 16, 32
 COMMIT_GO, COMMIT_AT = 1, 2
 PENDING, TAGGED, LATE = 1 << 8, 1 << 9, 1 << 10
 IRQ_OVF_H, IRQ_OVF_V, IRQ_COMMIT_DONE, IRQ_COMMIT_LATE, IRQ_SAT = 1, 2, 4, 8, 1 << 9
+IRQ_LOCK, IRQ_LOSS, IRQ_ACQ_FAIL, IRQ_CAPTURE_DONE, IRQ_SNAPSHOT_DONE = 16, 32, 64, 128, 256
+HW_ACQ_FAIL, HW_CAPTURE_DONE, HW_SNAPSHOT_DONE = 4, 2, 1
 OVF_OUT_H = 30
+SAT_ERR_H, SAT_DEC_ERR_H, SAT_UPD_ERR_H, SAT_CAR_FD_H = 18, 32, 34, 36
+NSAT = 38
 SRST_CYCLES = 8
-V_EVENTS = {1, 3, 5, 7, 11, 13, 15, 16, 17, 19, 21, 23, 25, 27, 29, 31}
+V_EVENTS = {1, 3, 5, 7, 11, 13, 15, 16, 17, 19, 21, 23, 25, 27, 29, 31, 33, 35, 37}
+CAP_DEPTH = 4096
 
 
 def register_map(build):
@@ -37,10 +49,15 @@ def register_map(build):
     regs = [
         (ID, "RO", 0x48440001, 0xFFFFFFFF),
         (BUILD, "RO", 0x01410820 if small else 0x00541040, 0xFFFFFFFF),
-        (STATUS, "RO", 0, 0x30F),
+        (STATUS, "RO", 0, 0x33F),
         (COMMIT_DONE, "RO", 0, 0xFFFFFFFF),
         (ACTION_COUNT, "RO", 0, 0xFFFFFFFF),
         (SAT_SUMMARY, "RO", 0, 0xFFFFFFFF),
+        (SAT_SUMMARY_HI, "RO", 0, 0xFFFFFFFF),
+        (BANK_ENERGY, "RO", 0, 0xFFFFFFFF),
+        (ACQ_STATUS, "RO", 0, 0xFFFFFFFF),
+        (CAP_ADDR, "RW", 0, 0x10FFF),
+        (CAP_STATUS, "RO", 0, 0xFFFFFFFF),
         (COMMIT_COUNT, "RW", 0, 0xFFFFFFFF),
         (IRQ_ENABLE, "RW", 0, 0x3FF),
         (FRONT_CTRL, "RW", 0x0A61A1C1, 0x0FF3F3F1),
@@ -93,16 +110,21 @@ def register_map(build):
             (0x190 + 4 * p, access, 0, 0xFFFFFF * mask_v),
             (0x198 + 4 * p, access, 0, 0xFFFF * mask_v),
             (OUT_LEVEL + 4 * p, access, 0, 0xFFF * mask_v),
+            (ACQ_MSE + 4 * p, access, 0, 0xFFFFFFFF),
+            (ACQ_DISP + 4 * p, access, 0, 0xFFFFFFFF),
+            (MER + 4 * p, access, 0, 0xFFFFFFFF),
+            (MER_ERR + 4 * p, access, 0, 0xFFFFFFFF),
+            (MER_SIG + 4 * p, access, 0, 0xFFFFFFFF),
         ]
+    for q in range(4):
+        regs.append((TRIM_MASK + 4 * q, "ROV" if (small and q > 0) else "RO", 0, 0xFFFFFFFF))
     regs.append((0x088, "RO", 0, 0xFFFFFFFF))
     return regs
 
 
-NOT_IMPLEMENTED = [0x12C, 0x240, 0x244, 0x248, 0x24C, 0x250, 0x284, 0x288, 0x28C, 0x290, 0x294,
-                   0x298, 0x2A0, 0x2A4, 0x2A8, 0x2AC, 0x2E0, 0x2E4, 0x2E8, 0x2EC]
-UNMAPPED = [0x030, 0x03C, 0x070, 0x07C, 0x08C, 0x0FC, 0x11C, 0x130, 0x17C, 0x1A0, 0x1BC, 0x1DC,
-            0x1FC, 0x23C, 0x254, 0x27C, 0x29C, 0x2B0, 0x2D0, 0x2DC, 0x2F0, 0x308, 0x3FC, 0x480,
-            0x800, 0xFFC]
+UNMAPPED = [0x034, 0x03C, 0x070, 0x07C, 0x08C, 0x0FC, 0x11C, 0x130, 0x17C, 0x1A0, 0x1BC, 0x1DC,
+            0x1FC, 0x23C, 0x254, 0x27C, 0x29C, 0x2B0, 0x2D0, 0x2DC, 0x2F0, 0x308, 0x3FC, 0x498,
+            0x49C, 0x800, 0xFFC]
 
 
 class Script:
@@ -113,9 +135,14 @@ class Script:
         self.small = build == "small"
         self.ntaps = 32 if self.small else 64
         self.npath = 1 if self.small else 4
+        self.nbank = self.ntaps // 4
         self.lines = []
         self.srst_pulses = []
         self.wait_lines = {}
+        self.restarts = []
+        self.captures = []
+        self.snapshots = []
+        self.cap_reads = []
 
     def mark(self, text):
         self.lines.append(f"MARK {text}")
@@ -150,13 +177,13 @@ def sext18(value):
 def case_reset_and_access(s):
     regs = register_map(s.build)
 
-    # Read every reset value, NI and unmapped offset
+    # Read every reset value and unmapped offset
     s.mark("reset values")
     for offset, _, reset, mask in regs:
         s.r(offset, reset & mask)
-    for offset in NOT_IMPLEMENTED + UNMAPPED:
+    for offset in UNMAPPED:
         s.r(offset, 0, err=1)
-    for offset in NOT_IMPLEMENTED + UNMAPPED:
+    for offset in UNMAPPED:
         s.w(offset, 0xFFFFFFFF, err=1)
     s.r(SYMBOL_COUNT, 0)
     s.r(0x001, 0x48440001)
@@ -230,16 +257,17 @@ def case_reset_and_access(s):
 def case_irq_and_counters(s):
     s.mark("counters and interrupts")
 
-    # Every counter counts its event and the summary follows
-    for index in range(32):
+    # Every counter counts its own event and the summary follows
+    for index in range(NSAT):
         s.step("SAT", index, index + 1)
     summary = 0
-    for index in range(32):
+    for index in range(NSAT):
         expected = 0 if (s.small and index in V_EVENTS) else index + 1
         s.r(SAT_COUNT + 4 * index, expected)
         if expected:
             summary |= 1 << index
-    s.r(SAT_SUMMARY, summary)
+    s.r(SAT_SUMMARY, summary & 0xFFFFFFFF)
+    s.r(SAT_SUMMARY_HI, summary >> 32)
     s.r(IRQ_STATUS, IRQ_SAT | IRQ_OVF_H | (0 if s.small else IRQ_OVF_V), mask=0x3FF)
 
     # Clear needs a strobe, and a clear meeting an event reads 1
@@ -269,9 +297,24 @@ def case_irq_and_counters(s):
     s.w(SAT_COUNT + 4 * 9, 0)
     s.step("SAT", 9, 100000)
     s.r(SAT_COUNT + 4 * 9, 100000)
-    for index in range(32):
+    for index in range(NSAT):
         s.w(SAT_COUNT + 4 * index, 0)
     s.r(SAT_SUMMARY, 0)
+    s.r(SAT_SUMMARY_HI, 0)
+
+    # The carrier and slicer decision errors count apart, and a new counter sets the SAT interrupt
+    s.w(IRQ_STATUS, 0x3FF)
+    s.step("SAT", SAT_DEC_ERR_H, 3)
+    s.r(SAT_COUNT + 4 * SAT_DEC_ERR_H, 3)
+    s.r(SAT_COUNT + 4 * SAT_ERR_H, 0)
+    s.r(SAT_SUMMARY, 0)
+    s.r(SAT_SUMMARY_HI, 1 << (SAT_DEC_ERR_H - 32))
+    s.r(IRQ_STATUS, IRQ_SAT)
+    s.step("SAT", SAT_CAR_FD_H, 2)
+    s.r(SAT_SUMMARY_HI, (1 << (SAT_DEC_ERR_H - 32)) | (1 << (SAT_CAR_FD_H - 32)))
+    for index in (SAT_DEC_ERR_H, SAT_CAR_FD_H):
+        s.w(SAT_COUNT + 4 * index, 0)
+    s.r(SAT_SUMMARY_HI, 0)
 
     # W1C with and without a meeting event
     s.w(IRQ_STATUS, 0x3FF)
@@ -326,7 +369,7 @@ def case_commit(s):
 
     s.mark("commit write meeting a slot start")
     s.w(ORDER, 1)
-    s.at(1, "SLOTSTART", 102)
+    s.at(0, "SLOTSTART", 102)
     s.w(COMMIT, COMMIT_GO)
     s.expect("order", 3)
     s.step("WAIT", 3)
@@ -389,7 +432,7 @@ def case_commit(s):
     s.w(COMMIT, COMMIT_GO | COMMIT_AT)
     s.r(COMMIT, PENDING | COMMIT_AT)
     s.w(ORDER, 3)
-    s.at(1, "SLOTSTART", 400)
+    s.at(0, "SLOTSTART", 400)
     s.w(ORDER, 0)
     s.step("WAIT", 2)
     s.expect("order", 3)
@@ -433,7 +476,7 @@ def case_commit(s):
     s.mark("software reset in the cycle of the commit slot")
     s.w(ORDER, 3)
     s.w(COMMIT, COMMIT_GO)
-    s.at(1, "SLOTSTART", 700)
+    s.at(0, "SLOTSTART", 700)
     s.w(CTRL, CTRL_SRST)
     s.srst_pulses.append(SRST_CYCLES)
     s.r(COMMIT, 0)
@@ -443,22 +486,264 @@ def case_commit(s):
     s.step("WAIT", 10)
 
 
+def case_commit_timing(s):
+    s.mark("commit write in the cycle before a slot start")
+    s.w(IRQ_STATUS, 0x3FF)
+    s.w(ORDER, 2)
+    s.at(1, "SLOTSTART", 800)
+    s.w(COMMIT, COMMIT_GO)
+    s.step("WAIT", 2)
+    s.expect("order", 2)
+    s.r(COMMIT_DONE, 800)
+    s.r(COMMIT, PENDING | TAGGED)
+    s.step("TAGDONE")
+
+    s.mark("commit target on the second of two slots back to back")
+    s.w(ORDER, 3)
+    s.w(COMMIT_COUNT, 811)
+    s.w(COMMIT, COMMIT_GO | COMMIT_AT)
+    s.step("SLOTS", 810, 2)
+    s.expect("order", 3)
+    s.r(COMMIT_DONE, 811)
+    s.r(COMMIT, PENDING | TAGGED | COMMIT_AT)
+    s.step("TAGDONE")
+
+    # The next slot is half the count range away, so it is not due and the commit waits
+    s.mark("commit requested in a slot, followed by one half the count range away")
+    target = 0x900
+    s.w(ORDER, 4)
+    s.w(COMMIT_COUNT, target)
+    s.at(0, "SLOTS", target + 0x7FFFFFFF, 2)
+    s.w(COMMIT, COMMIT_GO | COMMIT_AT)
+    s.step("WAIT", 10)
+    s.expect("order", 3)
+    s.r(COMMIT, PENDING | COMMIT_AT)
+    s.step("SLOT", target)
+    s.expect("order", 4)
+    s.r(COMMIT_DONE, target)
+    s.r(COMMIT, PENDING | TAGGED | COMMIT_AT)
+    s.step("TAGDONE")
+    s.r(IRQ_STATUS, IRQ_COMMIT_DONE)
+    s.w(IRQ_STATUS, 0x3FF)
+
+    s.mark("late commit on a slot that follows another")
+    s.w(ORDER, 1)
+    s.w(COMMIT_COUNT, 0x950)
+    s.at(0, "SLOTS", 0x95F, 2)
+    s.w(COMMIT, COMMIT_GO | COMMIT_AT)
+    s.step("WAIT", 10)
+    s.r(COMMIT_DONE, 0x960)
+    s.r(COMMIT, PENDING | TAGGED | LATE | COMMIT_AT)
+    s.step("TAGDONE")
+    s.r(IRQ_STATUS, IRQ_COMMIT_DONE | IRQ_COMMIT_LATE)
+    s.w(IRQ_STATUS, 0x3FF)
+
+
+def case_actions(s):
+    s.mark("capture and snapshot actions")
+    s.w(CTRL, CTRL_CAPTURE)
+    s.r(STATUS, STATUS_CAPTURE_PENDING, mask=0x3F)
+    s.w(CTRL, CTRL_CAPTURE)
+    s.step("SLOT", 3000)
+    s.captures.append(3000)
+    s.r(ACTION_COUNT, 3001)
+    s.r(STATUS, 0, mask=0x3F)
+    s.step("SLOT", 3001)
+    s.w(CTRL, CTRL_SNAPSHOT)
+    s.r(STATUS, STATUS_SNAPSHOT_PENDING, mask=0x3F)
+    s.step("SLOT", 3100)
+    s.snapshots.append(3100)
+    s.r(ACTION_COUNT, 3101)
+    s.r(STATUS, 0, mask=0x3F)
+
+    s.mark("three actions issued at one slot")
+    s.w(CTRL, CTRL_RESTART | CTRL_CAPTURE | CTRL_SNAPSHOT)
+    s.r(STATUS, STATUS_RESTART_PENDING | STATUS_CAPTURE_PENDING | STATUS_SNAPSHOT_PENDING, mask=0x3F)
+    s.step("SLOT", 3200)
+    s.restarts.append(3200)
+    s.captures.append(3200)
+    s.snapshots.append(3200)
+    s.r(ACTION_COUNT, 3201)
+    s.r(STATUS, 0, mask=0x3F)
+
+    s.mark("capture write meeting a slot start")
+    s.at(0, "SLOTSTART", 3300)
+    s.w(CTRL, CTRL_CAPTURE)
+    s.r(STATUS, STATUS_CAPTURE_PENDING, mask=0x3F)
+    s.r(ACTION_COUNT, 3201)
+    s.step("WAIT", 3)
+    s.step("SLOT", 3301)
+    s.captures.append(3301)
+    s.r(ACTION_COUNT, 3302)
+
+    s.mark("snapshot pending across a software reset")
+    s.w(CTRL, CTRL_SNAPSHOT)
+    s.w(CTRL, CTRL_SRST)
+    s.srst_pulses.append(SRST_CYCLES)
+    s.step("SLOTSTART", 3400)
+    s.r(STATUS, STATUS_SNAPSHOT_PENDING | 0x4, mask=0x3F)
+    s.step("WAIT", 10)
+    s.r(ACTION_COUNT, 3302)
+    s.step("SLOT", 0)
+    s.snapshots.append(0)
+    s.r(ACTION_COUNT, 1)
+    s.r(STATUS, 0, mask=0x3F)
+
+    s.mark("hardware event interrupts")
+    s.w(IRQ_STATUS, 0x3FF)
+    for event, bit in ((HW_ACQ_FAIL, IRQ_ACQ_FAIL), (HW_CAPTURE_DONE, IRQ_CAPTURE_DONE),
+                       (HW_SNAPSHOT_DONE, IRQ_SNAPSHOT_DONE)):
+        s.step("HWEVENT", event)
+        s.r(IRQ_STATUS, bit)
+        s.expect("irq", 0)
+        s.w(IRQ_ENABLE, bit)
+        s.expect("irq", 1)
+        s.w(IRQ_ENABLE, 0x3FF & ~bit)
+        s.expect("irq", 0)
+        s.at(1, "HWEVENT", event)
+        s.w(IRQ_STATUS, bit)
+        s.r(IRQ_STATUS, bit)
+        s.w(IRQ_STATUS, bit)
+        s.r(IRQ_STATUS, 0)
+        s.w(IRQ_ENABLE, 0)
+    s.step("HWEVENT", HW_ACQ_FAIL | HW_CAPTURE_DONE | HW_SNAPSHOT_DONE)
+    s.r(IRQ_STATUS, IRQ_ACQ_FAIL | IRQ_CAPTURE_DONE | IRQ_SNAPSHOT_DONE)
+    s.w(IRQ_STATUS, 0x3FF)
+
+
+def case_status_new(s):
+    s.mark("acquisition, monitor and trimming status")
+    npol = 1 if s.small else 2
+    s.status("acq_state", 0, 6)
+    s.status("acq_restarts", 0, 0xA)
+    s.r(ACQ_STATUS, 0x00000A06)
+    s.status("lock", 0, 3)
+    s.r(ACQ_STATUS, 0x00010A06 if s.small else 0x00030A06)
+    s.r(STATUS, 0x100 if s.small else 0x300, mask=0x300)
+    s.status("lock", 0, 2)
+    s.r(ACQ_STATUS, 0x00000A06 if s.small else 0x00020A06)
+    s.status("lock", 0, 0)
+    s.status("acq_state", 0, 0)
+    s.status("acq_restarts", 0, 0)
+    s.r(ACQ_STATUS, 0)
+    s.w(IRQ_STATUS, 0x3FF)
+    values = {"acq_mse": (ACQ_MSE, 0xABCDEF, 0xFFFFFF), "acq_disp": (ACQ_DISP, 0x123456, 0xFFFFFF),
+              "mer": (MER, 0x9876, 0xFFFF), "mer_err": (MER_ERR, 0xFEDCBA98, 0xFFFFFFFF),
+              "mer_sig": (MER_SIG, 0x76543210, 0xFFFFFFFF)}
+    for field, (base, value, mask) in values.items():
+        for p in range(2):
+            data = (value ^ (0x5A5A5A5A * p)) & mask
+            s.status(field, p, data)
+            s.r(base + 4 * p, data if p < npol else 0)
+            s.status(field, p, 0)
+            s.r(base + 4 * p, 0)
+    for q in range(4):
+        data = (0xC35A + 0x1111 * q) & 0xFFFF
+        s.status("trim", q, data)
+        s.r(TRIM_MASK + 4 * q, data & ((1 << s.nbank) - 1) if q < s.npath else 0)
+        s.status("trim", q, 0)
+    s.r(CAP_STATUS, 0)
+    s.step("BUSY", 1)
+    s.r(CAP_STATUS, 1)
+    s.step("BUSY", 0)
+
+    s.mark("bank energy of the addressed bank")
+    energy = {}
+    for path in range(4):
+        for bank in range(16):
+            energy[(path, bank)] = (0x10000 * path + 0x111 * bank + 0x800001) & 0xFFFFFF
+            s.status("bank_energy", 16 * path + bank, energy[(path, bank)])
+    index_mask = s.ntaps - 1
+    for path, index in ((0, 0), (0, 3), (0, 4), (0, 31), (1, 17), (2, 40), (3, 63), (3, 37)):
+        s.w(TAP_ADDR, (path << 8) | index)
+        stored_path = path if not s.small else 0
+        stored_index = index & index_mask
+        s.r(BANK_ENERGY, energy[(stored_path, stored_index // 4)])
+    s.w(TAP_ADDR, 0)
+    for path in range(4):
+        for bank in range(16):
+            s.status("bank_energy", 16 * path + bank, 0)
+
+
+def case_capture(s):
+    s.mark("capture reads with every response delay")
+    words = {0: (0x89ABCDEF, 0x5), 1: (0x01234567, 0xA), 2: (0x00000000, 0xF),
+             0x7FF: (0xFFFFFFFF, 0x0), 0xFFF: (0xDEADBEEF, 0x9)}
+    for addr, (low, high) in words.items():
+        s.lines.append(f"CAPSET {addr:x} {low:x} {high:x}")
+    for delay in (1, 2, 3, 4):
+        s.step("CAPDELAY", delay)
+        for addr in (0, 0x7FF):
+            s.w(CAP_ADDR, addr)
+            s.r(CAP_DATA_LO, words[addr][0])
+            s.wait_lines[len(s.lines)] = delay + 1
+            s.cap_reads.append(addr)
+            s.r(CAP_DATA_HI, words[addr][1])
+            s.r(CAP_ADDR, addr)
+    s.step("CAPDELAY", 1)
+
+    s.mark("capture address auto increment and wrap")
+    s.w(CAP_ADDR, (1 << 16) | 0xFFF)
+    s.r(CAP_DATA_LO, words[0xFFF][0])
+    s.wait_lines[len(s.lines)] = 2
+    s.cap_reads.append(0xFFF)
+    s.r(CAP_ADDR, (1 << 16) | 0xFFF)
+    s.r(CAP_DATA_HI, words[0xFFF][1])
+    s.r(CAP_ADDR, 1 << 16)
+    for addr in (0, 1, 2):
+        s.r(CAP_DATA_LO, words[addr][0])
+        s.wait_lines[len(s.lines)] = 2
+        s.cap_reads.append(addr)
+        s.r(CAP_DATA_HI, words[addr][1])
+    s.r(CAP_ADDR, (1 << 16) | 3)
+    s.w(CAP_ADDR, 0xFFFF0005, strb=0x1)
+    s.r(CAP_ADDR, (1 << 16) | 5)
+    s.w(CAP_ADDR, 1)
+
+    s.mark("capture data while a capture runs")
+    s.step("BUSY", 1)
+    s.r(CAP_DATA_LO, 0, err=1)
+    s.r(CAP_DATA_HI, 0, err=1)
+    s.w(CAP_ADDR, (1 << 16) | 1)
+    s.r(CAP_DATA_HI, 0, err=1)
+    s.r(CAP_ADDR, (1 << 16) | 1)
+    s.step("BUSY", 0)
+    for offset in (CAP_DATA_LO, CAP_DATA_HI):
+        s.w(offset, 0xFFFFFFFF, err=1)
+    s.r(CAP_ADDR, (1 << 16) | 1)
+
+    s.mark("capture starting while a capture read waits")
+    s.step("CAPDELAY", 4)
+    s.at(2, "BUSY", 1)
+    s.r(CAP_DATA_LO, words[1][0])
+    s.wait_lines[len(s.lines)] = 5
+    s.cap_reads.append(1)
+    s.r(CAP_DATA_HI, 0, err=1)
+    s.step("BUSY", 0)
+    s.r(CAP_DATA_HI, words[1][1])
+    s.r(CAP_ADDR, (1 << 16) | 2)
+    s.step("CAPDELAY", 1)
+    s.w(CAP_ADDR, 0)
+
+
 def case_restart(s):
     s.mark("restart action count")
     s.w(CTRL, CTRL_RESTART)
     s.r(STATUS, 0x8, mask=0xF)
     s.w(CTRL, CTRL_RESTART)
     s.step("SLOT", 1000)
+    s.restarts.append(1000)
     s.r(ACTION_COUNT, 1001)
     s.r(STATUS, 0, mask=0xF)
     s.step("SLOT", 1001)
     s.r(ACTION_COUNT, 1001)
-    s.at(1, "SLOTSTART", 1100)
+    s.at(0, "SLOTSTART", 1100)
     s.w(CTRL, CTRL_RESTART)
     s.r(STATUS, 0x8, mask=0xF)
     s.r(ACTION_COUNT, 1001)
     s.step("WAIT", 3)
     s.step("SLOT", 1101)
+    s.restarts.append(1101)
     s.r(ACTION_COUNT, 1102)
     s.w(CTRL, CTRL_RESTART)
     s.w(CTRL, CTRL_SRST)
@@ -466,6 +751,7 @@ def case_restart(s):
     s.r(STATUS, 0xC, mask=0xF)
     s.step("WAIT", 10)
     s.step("SLOT", 0)
+    s.restarts.append(0)
     s.r(ACTION_COUNT, 1)
     s.r(STATUS, 0, mask=0xF)
 
@@ -474,6 +760,7 @@ def case_software_reset(s):
     s.mark("software reset timing")
     s.w(CTRL, CTRL_START | CTRL_IDLE)
     s.r(STATUS, 0x3, mask=0xF)
+    s.expect("run", 1)
     s.r(CTRL, CTRL_IDLE)
     s.expect("idle", 1)
     s.w(CTRL, CTRL_SRST | CTRL_IDLE)
@@ -498,8 +785,12 @@ def case_software_reset(s):
     s.expect("dp_rst_n", 1)
 
     s.mark("start and stop in one write")
+    s.expect("run", 0)
+    s.w(CTRL, CTRL_START)
+    s.expect("run", 1)
     s.w(CTRL, CTRL_START | CTRL_STOP)
     s.r(STATUS, 0, mask=0x1)
+    s.expect("run", 0)
     s.w(CTRL, CTRL_START | CTRL_SRST)
     s.srst_pulses.append(SRST_CYCLES)
     s.r(STATUS, 0, mask=0x1)
@@ -605,8 +896,9 @@ def case_hard_reset(s):
     s.r(ORDER, 0)
 
 
-CASES = [case_reset_and_access, case_commit, case_restart, case_software_reset, case_taps,
-         case_hard_reset, case_irq_and_counters]
+CASES = [case_reset_and_access, case_commit, case_commit_timing, case_restart, case_actions,
+         case_status_new, case_capture, case_software_reset, case_taps, case_hard_reset,
+         case_irq_and_counters]
 
 
 def build_regs(build):
@@ -627,7 +919,8 @@ def check_log(script, log_text):
     problems = []
     hard_release = []
     pulses = []
-    restarts = []
+    actions = {"restart": [], "capture": [], "snapshot": []}
+    cap_reads = []
     low_at = None
     for line in log_text.splitlines():
         words = line.split()
@@ -640,10 +933,14 @@ def check_log(script, log_text):
             elif low_at is not None:
                 pulses.append((low_at, cycle))
                 low_at = None
-        elif words[1] == "SLOT" and words[6] == "1":
-            restarts.append(int(words[2]))
-        elif words[1] == "RESTART":
-            problems.append(f"cycle {cycle}: restart pulse outside a slot start")
+        elif words[1] == "SLOT":
+            for name in actions:
+                if words[words.index(name) + 1] == "1":
+                    actions[name].append(int(words[2]))
+        elif words[1] == "ACTION":
+            problems.append(f"cycle {cycle}: action pulse outside a slot start")
+        elif words[1] == "CAPRD":
+            cap_reads.append(int(words[2], 16))
         elif words[1] in ("R", "W"):
             waits = int(words[words.index("waits") + 1])
             line_no = int(words[words.index("line") + 1])
@@ -657,8 +954,12 @@ def check_log(script, log_text):
             and start > hard_release[0]]
     if soft != script.srst_pulses:
         problems.append(f"software reset lengths {soft}, expected {script.srst_pulses}")
-    if restarts != [1000, 1101, 0]:
-        problems.append(f"restarts issued at slot counts {restarts}, expected [1000, 1101, 0]")
+    expected = {"restart": script.restarts, "capture": script.captures, "snapshot": script.snapshots}
+    for name, counts in actions.items():
+        if counts != expected[name]:
+            problems.append(f"{name} issued at slot counts {counts}, expected {expected[name]}")
+    if cap_reads != script.cap_reads:
+        problems.append(f"capture words fetched {cap_reads}, expected {script.cap_reads}")
     return problems
 
 
