@@ -89,8 +89,9 @@ polarizations even after a long stall of TREADY.
 Register bus
 ------------
 
-The register block is an APB4 slave with zero wait states. A transfer takes two cycles (setup and
-access phase), and back-to-back transfers are accepted.
+The register block is an APB4 slave with zero wait states, except for a ``CAP_DATA_LO`` read (see
+`Capture access`_). A transfer takes two cycles (setup and access phase), and back-to-back transfers
+are accepted.
 
 * PREADY is low while ``i_rst_n`` is low and in the first cycle after ``i_rst_n`` rises. A transfer
   whose access phase falls in that time is extended until PREADY is high. After that PREADY is
@@ -111,8 +112,9 @@ access phase), and back-to-back transfers are accepted.
 Access                                                   Response
 =======================================================  =====================================
 Read or write of an offset not in the register map       PSLVERR
-Read or write of a register marked NI                    PSLVERR
 Write to a register marked RO                            PSLVERR
+Read of ``CAP_DATA_LO`` or ``CAP_DATA_HI`` while         PSLVERR
+``CAP_STATUS.BUSY`` = 1
 Write to ``COMMIT`` or ``COMMIT_COUNT`` while a commit   PSLVERR
 is pending
 Write to ``TAP_DATA_Q`` that the tap store refuses       PSLVERR
@@ -124,14 +126,14 @@ address of a word selects that word. Bits that are not listed in a field table r
 ignore writes. A field narrower than 32 bits is zero-extended on read, even when it holds a signed
 value, except for the tap data registers.
 
-In the small build every implemented entry of polarization V (and of paths HV, VH and VV) reads as
-zero and ignores writes. Such a write answers as it would in the large build, so a write to a
-read-only entry answers PSLVERR. This covers the second entry of every per-polarization
-register, the counters of V events, ``EQ_FREEZE`` bits 3 to 1, ``TAP_ADDR.PATH``,
-``MON_CTRL.CAP_POL`` and ``STATUS.LOCK_V``. The most significant bit of ``EQ_CTRL.CENTER``,
-``TAP_ADDR.INDEX`` and each ``ACQ_CENTER`` entry also reads as zero there, because the small build
-has 32 taps per path. The ten interrupt bits are kept in both builds, and registers marked NI answer
-PSLVERR in both builds.
+In the small build every entry of polarization V (and of paths HV, VH and VV) reads as zero and
+ignores writes. Such a write answers as it would in the large build, so a write to a read-only entry
+answers PSLVERR. This covers the second entry of every per-polarization register, ``TRIM_MASK[1]``
+to ``TRIM_MASK[3]``, the counters of V events, ``EQ_FREEZE`` bits 3 to 1, ``TAP_ADDR.PATH``,
+``MON_CTRL.CAP_POL``, ``STATUS.LOCK_V`` and ``ACQ_STATUS.LOCK_V``. The most significant bit of
+``EQ_CTRL.CENTER``, ``TAP_ADDR.INDEX`` and each ``ACQ_CENTER`` entry also reads as zero there,
+because the small build has 32 taps per path, and ``TRIM_MASK[0]`` has 8 bits for its 8 banks. The
+ten interrupt bits are kept in both builds.
 
 Configuration and commit
 ------------------------
@@ -171,21 +173,25 @@ registers show the live value.
 Control actions
 ---------------
 
-Actions that reach the symbol datapath are issued at a slot start, and the block records in
-``ACTION_COUNT`` the count of the first symbol that sees the action. In this release ``CTRL.RESTART``
-is the only such action. Writing ``RESTART`` = 1 makes a restart pending (``STATUS.RESTART_PENDING``).
-At the next slot start, which is at the earliest in the cycle after the access phase, the restart is
-issued to the tap store and ``ACTION_COUNT`` is loaded with ``n + 1``, where ``n`` is the count of
-that slot. The filter has already read its taps for symbol ``n`` when they are rewritten, so symbol
-``n + 1`` is the first one filtered with the restarted taps. The tap store initializes the taps as set
-by ``EQ_CTRL.INIT_MODE`` and ``EQ_CTRL.CENTER`` as committed for symbol ``n``, so a commit applied
-at the same slot start is included.
+Three actions reach the symbol datapath: ``CTRL.RESTART`` (tap restart), ``CTRL.CAPTURE`` (capture
+into the capture RAM) and ``CTRL.SNAPSHOT`` (tap snapshot). Writing one of them with 1 makes it
+pending, which ``STATUS.RESTART_PENDING``, ``STATUS.CAPTURE_PENDING`` and
+``STATUS.SNAPSHOT_PENDING`` show. At the next slot start, which is at the earliest in the cycle after
+the access phase, every pending action is issued and ``ACTION_COUNT`` is loaded with ``n + 1``,
+where ``n`` is the count of that slot. Actions that are pending together are issued at the same slot
+start. No action is issued during a software reset.
+
+For a restart, the filter has already read its taps for symbol ``n`` when they are rewritten, so
+symbol ``n + 1`` is the first one filtered with the restarted taps. The tap store initializes the
+taps as set by ``EQ_CTRL.INIT_MODE`` and ``EQ_CTRL.CENTER`` as committed for symbol ``n``, so a
+commit applied at the same slot start is included. The capture and the snapshot are handled by the
+monitor, which sets ``IRQ_STATUS.CAPTURE_DONE`` or ``IRQ_STATUS.SNAPSHOT_DONE`` when it has
+finished.
 
 ``CTRL.START`` and ``CTRL.STOP`` set and clear the sequencer running flag (``STATUS.RUNNING``). The
-flag decides whether the tap store accepts host writes (see `Tap access`_). In this release it has no
-other effect and does not load ``ACTION_COUNT``. ``CTRL.IDLE`` is stored and shown in
-``STATUS.IDLE``, but idle mode is not built yet and the clock enables stay on. ``CTRL.CAPTURE`` and ``CTRL.SNAPSHOT`` belong to the monitor, which is not built yet,
-and have no effect.
+flag decides whether the tap store accepts host writes (see `Tap access`_) and runs the acquisition
+sequencer. It does not load ``ACTION_COUNT``. ``CTRL.IDLE`` is stored and shown in ``STATUS.IDLE``,
+but idle mode is not built yet and the clock enables stay on.
 
 Tap access
 ----------
@@ -219,6 +225,24 @@ is updated at the end of the access phase, so a tap read whose setup phase follo
 already sees the new tap. The tap write is issued in the setup phase of the ``TAP_DATA_Q`` write, so a
 read of the same tap that follows immediately returns the written value.
 
+Capture access
+--------------
+
+The capture RAM holds 4096 words of 36 bits and is read through a window of three registers.
+``CAP_ADDR`` selects the word. A read of ``CAP_DATA_LO`` fetches the word from the RAM, returns its
+bits 31 to 0 and stores bits 35 to 32. The next read of ``CAP_DATA_HI`` returns the stored bits, so
+both halves belong to the same word. When ``CAP_ADDR.AUTO_INC`` is 1, the address advances after
+every ``CAP_DATA_HI`` read that answers OKAY, and it wraps from 4095 to 0.
+
+The fetch adds wait states to the ``CAP_DATA_LO`` read. The request leaves the register block in the
+first cycle of the access phase, and PREADY stays low until the data have arrived and been
+registered. The RAM answers 1 to 4 cycles after the request, so the read has 2 to 5 wait states.
+Every other register, ``CAP_DATA_HI`` included, answers without wait states.
+
+While a capture or a snapshot runs (``CAP_STATUS.BUSY`` = 1), reads of ``CAP_DATA_LO`` and
+``CAP_DATA_HI`` answer PSLVERR, return zero and leave the address unchanged. The check uses the state
+in the setup phase.
+
 Interrupts
 ----------
 
@@ -234,10 +258,10 @@ COMMIT_DONE     2    A commit completed (tagged symbol at the output buffer, or 
 COMMIT_LATE     3    A commit in ``AT`` mode was applied after its target count
 LOCK            4    A lock flag of either polarization went from 0 to 1. Not set in this release
 LOSS            5    A lock flag of either polarization went from 1 to 0. Not set in this release
-ACQ_FAIL        6    Acquisition gave up. Not set in this release
-CAPTURE_DONE    7    Capture complete. Not set in this release
-SNAPSHOT_DONE   8    Snapshot complete. Not set in this release
-SAT             9    Any of the 32 saturation and overflow events of ``SAT_COUNT``
+ACQ_FAIL        6    The sequencer gave up acquisition. Not set in this release
+CAPTURE_DONE    7    The monitor finished a capture. Not set in this release
+SNAPSHOT_DONE   8    The monitor finished a snapshot. Not set in this release
+SAT             9    Any of the 38 saturation and overflow events of ``SAT_COUNT``
 ==============  ===  ===========================================================================
 
 Saturation counters
@@ -246,7 +270,8 @@ Saturation counters
 Every saturation and overflow point of the datapath has a 32-bit counter ``SAT_COUNT[i]`` at offset
 ``0x400 + 4i``. The counter advances by one in every cycle in which its event occurs (at most once
 per sample or symbol of the unit) and stops at ``2^32 - 1``. A write of any value with at least one
-strobe set clears it. ``SAT_SUMMARY`` bit ``i`` is 1 while ``SAT_COUNT[i]`` is not zero.
+strobe set clears it. ``SAT_SUMMARY`` bit ``i`` is 1 while ``SAT_COUNT[i]`` is not zero, for
+counters 0 to 31, and ``SAT_SUMMARY_HI`` bit ``i - 32`` does the same for counters 32 to 37.
 
 =====  ==================  ============================================
 Index  Name                Event
@@ -269,8 +294,8 @@ Index  Name                Event
 15     SAT_TAP_HV          Tap update or restart saturated, path HV
 16     SAT_TAP_VH          Tap update or restart saturated, path VH
 17     SAT_TAP_VV          Tap update or restart saturated, path VV
-18     SAT_ERR_H           Error signal saturated, H
-19     SAT_ERR_V           Error signal saturated, V
+18     SAT_ERR_H           Derotated decision error clamped, carrier, H
+19     SAT_ERR_V           Derotated decision error clamped, carrier, V
 20     SAT_CAR_ROT_H       Rotator output saturated, H
 21     SAT_CAR_ROT_V       Rotator output saturated, V
 22     SAT_CAR_LOOP_H      Carrier loop saturated, H
@@ -283,7 +308,15 @@ Index  Name                Event
 29     SAT_MER_V           MER accumulator saturated, V
 30     OVF_OUT_H           Symbol dropped at the output buffer, H
 31     OVF_OUT_V           Symbol dropped at the output buffer, V
+32     SAT_DEC_ERR_H       Decision error clamped, slicer, H
+33     SAT_DEC_ERR_V       Decision error clamped, slicer, V
+34     SAT_UPD_ERR_H       Adaptation error clamped after step scaling, H
+35     SAT_UPD_ERR_V       Adaptation error clamped after step scaling, V
+36     SAT_CAR_FD_H        Frequency detector output clamped, H
+37     SAT_CAR_FD_V        Frequency detector output clamped, V
 =====  ==================  ============================================
+
+In this release nothing drives counters 34 to 37, so they stay at zero.
 
 Resets
 ------
@@ -343,13 +376,20 @@ Interrupt event and W1C of the same bit in one cycle          The event wins and
 ``COMMIT`` written while a commit is pending                  PSLVERR, nothing changes
 ``COMMIT_COUNT`` written while a commit is pending            PSLVERR, nothing changes
 ``COMMIT`` write and a slot start in one cycle                The commit is applied at a later slot start
+``COMMIT`` write in the cycle before a slot start             The commit is applied at that slot start
 Shadow write in the cycle in which a commit is applied        The shadow takes the value, the commit does not
                                                               include it
 Shadow write while a commit is pending, before it is applied  The commit includes it
 ``SRST`` write after the commit was applied, or in the cycle  The commit completes (``IRQ_STATUS.COMMIT_DONE``)
 in which it is applied
 ``SRST`` write while the commit waits for its slot            The commit stays pending
-``RESTART`` written while a restart is pending                One restart is issued
+``RESTART``, ``CAPTURE`` or ``SNAPSHOT`` written while the    One action is issued
+same action is pending
+Action write and a slot start in one cycle                    The action is issued at a later slot start
+Several actions pending at one slot start                     All are issued in the same cycle, and
+                                                              ``ACTION_COUNT`` is loaded once
+``SRST`` write while an action is pending                     The action stays pending and is issued at
+                                                              the first slot start after the reset
 ``SRST`` write while a software reset runs                    The 8 reset cycles start again
 ``START`` and ``STOP`` in one write                           The sequencer is stopped
 ``TAP_DATA_Q`` write while the path adapts (running, not      PSLVERR, tap, staging and address unchanged
@@ -361,19 +401,11 @@ Host tap write and an adaptation update of that tap           Defined by the tap
                                                               cycle
 Commit applied between the setup and the access phase of a    The check uses the committed ``EQ_FREEZE`` of the
 ``TAP_DATA_Q`` write                                          setup phase
+``CAP_DATA_LO`` or ``CAP_DATA_HI`` read while a capture or    PSLVERR, the address is unchanged
+snapshot runs
+Capture or snapshot starting while a ``CAP_DATA_LO`` read     The read completes with the fetched word
+waits for its word
 ============================================================  ===================================================
-
-The capture RAM of the monitor follows one rule when it is built: a ``CAP_DATA_LO`` or ``CAP_DATA_HI``
-read while a capture runs answers PSLVERR. Until then every capture register answers PSLVERR.
-
-Registers not implemented yet
------------------------------
-
-The acquisition status and metrics, the monitor (MER and capture), the trimming status and the bank
-energy readout belong to units that come in a later release. Their registers are in the map below
-and marked NI, and every read or write of them answers PSLVERR. Their configuration fields
-(``ACQ_*`` shadows, ``MON_CTRL``, ``PWR_CTRL`` and the trimming thresholds) are implemented, so you
-can already write, read and commit them.
 
 Register block connections
 --------------------------
@@ -390,19 +422,30 @@ Signal               Direction  Behaviour
                                 and in the 8 cycles after the access phase of a ``CTRL.SRST`` write.
 ``o_srst``           out        High in those 8 cycles only (registered).
 ``o_idle``           out        ``CTRL.IDLE`` (registered).
+``o_run``            out        ``STATUS.RUNNING`` (registered).
 ``o_cfg``            out        Committed set (``cfg_t``, registered). It changes in the cycle after a
                                 commit is applied.
 ``i_slot_start``     in         First cycle of an equalizer slot.
-``i_slot_count``     in         Count of the symbol of the slot.
-``o_commit_arm``     out        Combinational. High while a commit is pending, not yet applied, due for
-                                ``i_slot_count`` and no software reset is in progress. The commit is
-                                applied in a cycle with ``i_slot_start`` and ``o_commit_arm`` both high.
+``i_slot_valid``,    in         Slot in progress and its phase (0 to 3). The last phase tells that a
+``i_slot_phase``                slot starting in the next cycle has the count ``i_slot_count + 1``.
+``i_slot_count``     in         Count of the symbol of the slot, and between slots the count of the next
+                                one. It steps at the end of phase 3.
+``o_commit_arm``     out        Registered. In a cycle with ``i_slot_start`` it is high when a commit is
+                                pending, not yet applied, due for the count of that slot and no software
+                                reset is in progress. The check is made in the cycle before, from the
+                                count that the slot will have. The commit is applied in a cycle with
+                                ``i_slot_start`` and ``o_commit_arm`` both high. In other cycles the
+                                value has no meaning.
 ``i_tag_done``       in         The tagged symbol reached the output buffer. It completes an applied
                                 commit and is ignored otherwise.
-``o_restart``        out        Combinational. High in the cycle with ``i_slot_start`` in which a pending
-                                restart is issued (never during a software reset).
+``o_restart``,       out        Combinational. High in the cycle with ``i_slot_start`` in which a pending
+``o_capture``,                  action is issued (never during a software reset).
+``o_snapshot``
 ``i_status``         in         Live status for the read-only registers. ``lock`` also sets the LOCK
-                                and LOSS interrupts one cycle after it changes.
+                                and LOSS interrupts one cycle after it changes. ``cap_busy`` makes
+                                capture data reads answer PSLVERR.
+``i_hw_event``       in         One-cycle pulses (``hw_event_t``) that set ``ACQ_FAIL``,
+                                ``CAPTURE_DONE`` and ``SNAPSHOT_DONE`` in ``IRQ_STATUS``.
 ``i_sat``            in         One bit per counter, counted in every cycle in which it is high.
 ``o_tap_path``,      out        Combinational. The tap address that ``TAP_ADDR`` holds from the next
 ``o_tap_idx``                   cycle on, so the tap store can register the addressed tap in time.
@@ -412,6 +455,10 @@ Signal               Direction  Behaviour
 ``o_tap_wdata``                 ``TAP_DATA_Q`` write with at least one strobe set. ``re`` is the staged
                                 real part, ``im`` the written imaginary part merged by strobes into the
                                 staged one. ``o_tap_path`` and ``o_tap_idx`` give the addressed tap.
+``o_cap_rd``,        out        Registered. One-cycle read request of capture word ``o_cap_addr`` in the
+``o_cap_addr``                  first access cycle of a ``CAP_DATA_LO`` read.
+``i_cap_rdata``,     in         The requested word, with a one-cycle ``i_cap_rvalid`` pulse 1 to 4
+``i_cap_rvalid``                cycles after ``o_cap_rd``. PREADY rises in the cycle after the pulse.
 ===================  =========  ==========================================================================
 
 The register fields map to the members of ``cfg_t`` by name: field ``FIELD`` of a register of unit
@@ -440,8 +487,8 @@ named differently.
 Register map
 ------------
 
-Access codes: RO is read-only, RW is read and write, W1C is write 1 to clear, WO is an action bit that
-acts when written with 1 and reads as zero, NI is not implemented. ``[p]`` is a polarization at
+Access codes: RO is read-only, RW is read and write, W1C is write 1 to clear, and WO is an action bit
+that acts when written with 1 and reads as zero. ``[p]`` is a polarization at
 ``base + 4p``, ``[q]`` a path at ``base + 4q`` and ``[i]`` a counter at ``base + 4i``. The reset
 column gives the large build. The small build differs in ``BUILD``, ``EQ_CTRL``, ``ACQ_CENTER0`` and
 ``ACQ_CENTER1``, as given in their field tables.
@@ -460,7 +507,8 @@ Offset  Register            Access  Update     Reset       Content
 0x020   SYMBOL_COUNT        RO      --         --          Count of the current equalizer slot
 0x024   IRQ_STATUS          W1C     immediate  0x00000000  Interrupt status
 0x028   IRQ_ENABLE          RW      immediate  0x00000000  Interrupt enable
-0x02C   SAT_SUMMARY         RO      --         0x00000000  Non-zero saturation counters
+0x02C   SAT_SUMMARY         RO      --         0x00000000  Non-zero saturation counters 0 to 31
+0x030   SAT_SUMMARY_HI      RO      --         0x00000000  Non-zero saturation counters 32 to 37
 0x040   FRONT_CTRL          RW      shadowed   0x0A61A1C1  Front end control
 0x044   AGC_TARGET          RW      shadowed   0x00400000  AGC target power
 0x048   IQ_GAIN_OVR         RW      shadowed   0x00000000  IQ gain override
@@ -482,7 +530,7 @@ Offset  Register            Access  Update     Reset       Content
 0x120   TAP_ADDR            RW      immediate  0x00000000  Tap window address
 0x124   TAP_DATA_I          RW      immediate  0x00000000  Tap real part
 0x128   TAP_DATA_Q          RW      immediate  0x00000000  Tap imaginary part
-0x12C   BANK_ENERGY         NI      --         --          Bank energy readout
+0x12C   BANK_ENERGY         RO      --         --          Energy of the addressed bank
 0x180   CAR_CTRL            RW      shadowed   0x00000001  Carrier loop control
 0x184   CAR_GAIN            RW      shadowed   0x00710001  Carrier loop gains
 0x188   CAR_FD              RW      shadowed   0x00A10840  Frequency detector settings
@@ -511,27 +559,27 @@ Offset  Register            Access  Update     Reset       Content
 0x230   ACQ_DET_FRAC        RW      shadowed   0x00008000  Detection fraction
 0x234   ACQ_CENTER0         RW      shadowed   0x18241C20  Restart centers 0 to 3
 0x238   ACQ_CENTER1         RW      shadowed   0x102C1428  Restart centers 4 to 7
-0x240   ACQ_STATUS          NI      --         --          Acquisition state
-0x244   ACQ_MSE[p]          NI      --         --          Acquisition MSE
-0x24C   ACQ_DISP[p]         NI      --         --          Acquisition dispersion
+0x240   ACQ_STATUS          RO      --         --          Acquisition state
+0x244   ACQ_MSE[p]          RO      --         --          Acquisition MSE
+0x24C   ACQ_DISP[p]         RO      --         --          Acquisition dispersion
 0x280   MON_CTRL            RW      shadowed   0x0000000A  Monitor control
-0x284   MER[p]              NI      --         --          MER
-0x28C   MER_ERR[p]          NI      --         --          MER error power
-0x294   MER_SIG[p]          NI      --         --          MER signal power
-0x2A0   CAP_ADDR            NI      --         --          Capture read address
-0x2A4   CAP_DATA_LO         NI      --         --          Capture data, low word
-0x2A8   CAP_DATA_HI         NI      --         --          Capture data, high word
-0x2AC   CAP_STATUS          NI      --         --          Capture state
+0x284   MER[p]              RO      --         --          MER
+0x28C   MER_ERR[p]          RO      --         --          MER error power
+0x294   MER_SIG[p]          RO      --         --          MER signal power
+0x2A0   CAP_ADDR            RW      immediate  0x00000000  Capture read address
+0x2A4   CAP_DATA_LO         RO      --         --          Capture data, low word
+0x2A8   CAP_DATA_HI         RO      --         --          Capture data, high bits
+0x2AC   CAP_STATUS          RO      --         --          Capture state
 0x2C0   PWR_CTRL            RW      shadowed   0x00000400  Power control
 0x2C4   TRIM_THRESH         RW      shadowed   0x00000100  Bank trimming threshold
 0x2C8   RELEASE_MSE         RW      shadowed   0x000147AE  Trimming release threshold
 0x2CC   PROBE_INTERVAL      RW      shadowed   0x00010000  Trimming probe interval
-0x2E0   TRIM_MASK[q]        NI      --         --          Trimmed banks of a path
+0x2E0   TRIM_MASK[q]        RO      --         --          Trimmed banks of a path
 0x300   OUT_LEVEL[p]        RO      --         --          Output buffer fill level
 0x400   SAT_COUNT[i]        RW      immediate  0x00000000  Saturation and overflow counters
 ======  ==================  ======  =========  ==========  ========================================
 
-Every other offset answers PSLVERR. ``SAT_COUNT`` covers ``0x400`` to ``0x47C``.
+Every other offset answers PSLVERR. ``SAT_COUNT`` covers ``0x400`` to ``0x494``.
 
 Fields
 ------
@@ -574,8 +622,8 @@ Bits   Field       Access  Reset       Description
 1      STOP        WO      0           Clear the sequencer running flag
 2      SRST        WO      0           Start a software reset of the datapath
 3      IDLE        RW      0           Idle request (no effect in this release)
-4      CAPTURE     WO      0           Start a capture (no effect in this release)
-5      SNAPSHOT    WO      0           Take a snapshot (no effect in this release)
+4      CAPTURE     WO      0           Request a capture at the next slot
+5      SNAPSHOT    WO      0           Request a tap snapshot at the next slot
 6      RESTART     WO      0           Request a tap restart at the next slot
 =====  ==========  ======  ==========  ================================================
 
@@ -586,16 +634,18 @@ Bits   Field       Access  Reset       Description
 STATUS (0x00C)
 ~~~~~~~~~~~~~~
 
-=====  ===============  ======  ==========  ================================================
-Bits   Field            Access  Reset       Description
-=====  ===============  ======  ==========  ================================================
-0      RUNNING          RO      0           Sequencer running flag
-1      IDLE             RO      0           Copy of ``CTRL.IDLE``
-2      SRST_BUSY        RO      0           Software reset in progress
-3      RESTART_PENDING  RO      0           A restart waits for its slot
-8      LOCK_H           RO      0           Lock flag of polarization H (0 in this release)
-9      LOCK_V           RO      0           Lock flag of polarization V (0 in this release)
-=====  ===============  ======  ==========  ================================================
+=====  ================  ======  ==========  ================================================
+Bits   Field             Access  Reset       Description
+=====  ================  ======  ==========  ================================================
+0      RUNNING           RO      0           Sequencer running flag
+1      IDLE              RO      0           Copy of ``CTRL.IDLE``
+2      SRST_BUSY         RO      0           Software reset in progress
+3      RESTART_PENDING   RO      0           A restart waits for its slot
+4      CAPTURE_PENDING   RO      0           A capture waits for its slot
+5      SNAPSHOT_PENDING  RO      0           A snapshot waits for its slot
+8      LOCK_H            RO      0           Lock flag of polarization H (0 in this release)
+9      LOCK_V            RO      0           Lock flag of polarization V (0 in this release)
+=====  ================  ======  ==========  ================================================
 
 COMMIT (0x010)
 ~~~~~~~~~~~~~~
@@ -679,6 +729,15 @@ SAT_SUMMARY (0x02C)
 Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
 31:0   NONZERO     RO      0           Bit ``i`` is 1 while ``SAT_COUNT[i]`` is not zero
+=====  ==========  ======  ==========  ================================================
+
+SAT_SUMMARY_HI (0x030)
+~~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+5:0    NONZERO     RO      0           Bit ``i`` is 1 while ``SAT_COUNT[32 + i]`` is not zero
 =====  ==========  ======  ==========  ================================================
 
 FRONT_CTRL (0x040)
@@ -866,6 +925,20 @@ Bits   Field       Access  Reset       Description
 The staging registers are not readable. The reset value applies to the staging registers and to the
 stored imaginary part.
 
+BANK_ENERGY (0x12C)
+~~~~~~~~~~~~~~~~~~~
+
+The register shows the energy of the bank of four taps that holds the tap addressed by
+``TAP_ADDR``, which is bank ``TAP_ADDR.INDEX / 4`` of path ``TAP_ADDR.PATH``. The energy is
+the sum of the squared real and imaginary parts of the four taps, shifted right by 14 and
+saturated to 24 bits, so a single unit tap gives 65536. The adaptation updates it once per slot.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+23:0   ENERGY      RO      --          Energy of the addressed bank
+=====  ==========  ======  ==========  ================================================
+
 CAR_CTRL (0x180)
 ~~~~~~~~~~~~~~~~
 
@@ -995,6 +1068,43 @@ Bits   Field       Access  Reset       Description
 29:24  ENTRY3      RW      --          Entry 3 (or 7)
 =====  ==========  ======  ==========  ================================================
 
+ACQ_STATUS (0x240)
+~~~~~~~~~~~~~~~~~~
+
+The state codes are 0 idle, 1 settle, 2 whiten, 3 CMA, 4 SAG, 5 decision-directed, 6 locked
+and 7 holdoff.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    STATE       RO      --          Sequencer state
+11:8   RESTARTS    RO      --          Restarts of the sequencer since it was started
+16     LOCK_H      RO      0           Lock flag of polarization H, as ``STATUS.LOCK_H``
+17     LOCK_V      RO      0           Lock flag of polarization V, as ``STATUS.LOCK_V``
+=====  ==========  ======  ==========  ================================================
+
+ACQ_MSE (0x244 + 4p)
+~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+23:0   MSE         RO      --          Mean squared error of the last completed metric
+                                       window of polarization ``p``, in the units of
+                                       ``ACQ_MSE_LOCK``
+=====  ==========  ======  ==========  ================================================
+
+ACQ_DISP (0x24C + 4p)
+~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+23:0   DISP        RO      --          Dispersion of the last completed metric window
+                                       of polarization ``p``, in the units of
+                                       ``ACQ_DISP_OPEN``
+=====  ==========  ======  ==========  ================================================
+
 MON_CTRL (0x280)
 ~~~~~~~~~~~~~~~~
 
@@ -1005,6 +1115,75 @@ Bits   Field       Access  Reset       Description
 4      CAP_POL     RW      0           Polarization to capture
 9:8    CAP_POINT   RW      0           Datapath point to capture
 =====  ==========  ======  ==========  ================================================
+
+MER (0x284 + 4p)
+~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+15:0   VALUE       RO      --          MER of polarization ``p`` over the last window
+=====  ==========  ======  ==========  ================================================
+
+MER_ERR (0x28C + 4p)
+~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+31:0   POWER       RO      --          Error power of polarization ``p`` over that window
+=====  ==========  ======  ==========  ================================================
+
+MER_SIG (0x294 + 4p)
+~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+31:0   POWER       RO      --          Signal power of polarization ``p`` over that window
+=====  ==========  ======  ==========  ================================================
+
+CAP_ADDR (0x2A0)
+~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+11:0   INDEX       RW      0           Capture word to read, 0 to 4095
+16     AUTO_INC    RW      0           Advance the address after each ``CAP_DATA_HI`` read
+=====  ==========  ======  ==========  ================================================
+
+CAP_DATA_LO (0x2A4)
+~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+31:0   DATA        RO      --          Bits 31 to 0 of the addressed capture word. The
+                                       read fetches the word and adds wait states.
+=====  ==========  ======  ==========  ================================================
+
+CAP_DATA_HI (0x2A8)
+~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    DATA        RO      0           Bits 35 to 32 of the word fetched by the last
+                                       ``CAP_DATA_LO`` read
+=====  ==========  ======  ==========  ================================================
+
+CAP_STATUS (0x2AC)
+~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+0      BUSY        RO      --          A capture or snapshot is in progress, and capture
+                                       data reads answer PSLVERR
+=====  ==========  ======  ==========  ================================================
+
+The monitor is not built in this release, and ``BUSY`` reads as 1.
 
 PWR_CTRL (0x2C0)
 ~~~~~~~~~~~~~~~~
@@ -1021,6 +1200,16 @@ TRIM_THRESH, RELEASE_MSE, PROBE_INTERVAL (0x2C4 to 0x2CC)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each holds one 24-bit unsigned field ``VALUE`` in bits 23:0.
+
+TRIM_MASK (0x2E0 + 4q)
+~~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+15:0   BANKS       RO      --          Bit ``b`` is 1 while bank ``b`` of path ``q`` is
+                                       trimmed (bits 7:0 in the small build)
+=====  ==========  ======  ==========  ================================================
 
 OUT_LEVEL (0x300 + 4p)
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -7,7 +7,7 @@
 #define HD_ID_VALUE                           0x48440001u
 #define HD_ID_VALUE_LSB                       0u
 #define HD_ID_VALUE_MASK                      0xFFFFFFFFu
-#define HD_NSAT                               32u
+#define HD_NSAT                               38u
 #define HD_NIRQ                               10u
 #define HD_SRST_CYCLES                        8u
 #define HD_NTAPS_LARGE                        64u
@@ -26,6 +26,7 @@
 #define HD_REG_IRQ_STATUS                     0x024u
 #define HD_REG_IRQ_ENABLE                     0x028u
 #define HD_REG_SAT_SUMMARY                    0x02Cu
+#define HD_REG_SAT_SUMMARY_HI                 0x030u
 #define HD_REG_FRONT_CTRL                     0x040u
 #define HD_REG_AGC_TARGET                     0x044u
 #define HD_REG_IQ_GAIN_OVR                    0x048u
@@ -134,6 +135,10 @@
 #define HD_STATUS_SRST_BUSY_MASK              0x00000004u
 #define HD_STATUS_RESTART_PENDING_LSB         3u
 #define HD_STATUS_RESTART_PENDING_MASK        0x00000008u
+#define HD_STATUS_CAPTURE_PENDING_LSB         4u
+#define HD_STATUS_CAPTURE_PENDING_MASK        0x00000010u
+#define HD_STATUS_SNAPSHOT_PENDING_LSB        5u
+#define HD_STATUS_SNAPSHOT_PENDING_MASK       0x00000020u
 #define HD_STATUS_LOCK_H_LSB                  8u
 #define HD_STATUS_LOCK_H_MASK                 0x00000100u
 #define HD_STATUS_LOCK_V_LSB                  9u
@@ -188,10 +193,13 @@
 #define HD_IRQ_STATUS_RESET                   0x00000000u
 #define HD_IRQ_ENABLE_RESET                   0x00000000u
 
-/* SAT_SUMMARY */
+/* SAT_SUMMARY and SAT_SUMMARY_HI */
 #define HD_SAT_SUMMARY_NONZERO_LSB            0u
 #define HD_SAT_SUMMARY_NONZERO_MASK           0xFFFFFFFFu
 #define HD_SAT_SUMMARY_RESET                  0x00000000u
+#define HD_SAT_SUMMARY_HI_NONZERO_LSB         0u
+#define HD_SAT_SUMMARY_HI_NONZERO_MASK        0x0000003Fu
+#define HD_SAT_SUMMARY_HI_RESET               0x00000000u
 
 /* FRONT_CTRL */
 #define HD_FRONT_CTRL_DC_EN_LSB               0u
@@ -293,6 +301,8 @@
 #define HD_TAP_DATA_Q_DATA_LSB                0u
 #define HD_TAP_DATA_Q_DATA_MASK               0x0003FFFFu
 #define HD_TAP_DATA_Q_RESET                   0x00000000u
+#define HD_BANK_ENERGY_ENERGY_LSB             0u
+#define HD_BANK_ENERGY_ENERGY_MASK            0x00FFFFFFu
 
 /* Equalizer paths */
 #define HD_PATH_HH                            0u
@@ -392,6 +402,28 @@
 #define HD_ACQ_CENTER1_RESET_LARGE            0x102C1428u
 #define HD_ACQ_CENTER0_RESET_SMALL            0x0C120E10u
 #define HD_ACQ_CENTER1_RESET_SMALL            0x08160A14u
+#define HD_ACQ_STATUS_STATE_LSB               0u
+#define HD_ACQ_STATUS_STATE_MASK              0x0000000Fu
+#define HD_ACQ_STATUS_RESTARTS_LSB            8u
+#define HD_ACQ_STATUS_RESTARTS_MASK           0x00000F00u
+#define HD_ACQ_STATUS_LOCK_H_LSB              16u
+#define HD_ACQ_STATUS_LOCK_H_MASK             0x00010000u
+#define HD_ACQ_STATUS_LOCK_V_LSB              17u
+#define HD_ACQ_STATUS_LOCK_V_MASK             0x00020000u
+#define HD_ACQ_MSE_MSE_LSB                    0u
+#define HD_ACQ_MSE_MSE_MASK                   0x00FFFFFFu
+#define HD_ACQ_DISP_DISP_LSB                  0u
+#define HD_ACQ_DISP_DISP_MASK                 0x00FFFFFFu
+
+/* Acquisition states */
+#define HD_ACQ_IDLE                           0u
+#define HD_ACQ_SETTLE                         1u
+#define HD_ACQ_WHITEN                         2u
+#define HD_ACQ_CMA                            3u
+#define HD_ACQ_SAG                            4u
+#define HD_ACQ_DD                             5u
+#define HD_ACQ_LOCKED                         6u
+#define HD_ACQ_HOLDOFF                        7u
 
 /* Monitor */
 #define HD_MON_CTRL_MER_WIN_LSB               0u
@@ -401,6 +433,23 @@
 #define HD_MON_CTRL_CAP_POINT_LSB             8u
 #define HD_MON_CTRL_CAP_POINT_MASK            0x00000300u
 #define HD_MON_CTRL_RESET                     0x0000000Au
+#define HD_MER_VALUE_LSB                      0u
+#define HD_MER_VALUE_MASK                     0x0000FFFFu
+#define HD_MER_ERR_POWER_LSB                  0u
+#define HD_MER_ERR_POWER_MASK                 0xFFFFFFFFu
+#define HD_MER_SIG_POWER_LSB                  0u
+#define HD_MER_SIG_POWER_MASK                 0xFFFFFFFFu
+#define HD_CAP_ADDR_INDEX_LSB                 0u
+#define HD_CAP_ADDR_INDEX_MASK                0x00000FFFu
+#define HD_CAP_ADDR_AUTO_INC_LSB              16u
+#define HD_CAP_ADDR_AUTO_INC_MASK             0x00010000u
+#define HD_CAP_ADDR_RESET                     0x00000000u
+#define HD_CAP_DATA_LO_DATA_LSB               0u
+#define HD_CAP_DATA_LO_DATA_MASK              0xFFFFFFFFu
+#define HD_CAP_DATA_HI_DATA_LSB               0u
+#define HD_CAP_DATA_HI_DATA_MASK              0x0000000Fu
+#define HD_CAP_STATUS_BUSY_LSB                0u
+#define HD_CAP_STATUS_BUSY_MASK               0x00000001u
 
 /* Power */
 #define HD_PWR_CTRL_TRIM_EN_LSB               0u
@@ -413,6 +462,8 @@
 #define HD_TRIM_THRESH_RESET                  0x00000100u
 #define HD_RELEASE_MSE_RESET                  0x000147AEu
 #define HD_PROBE_INTERVAL_RESET               0x00010000u
+#define HD_TRIM_MASK_BANKS_LSB                0u
+#define HD_TRIM_MASK_BANKS_MASK               0x0000FFFFu
 
 /* Output level and saturation counters */
 #define HD_OUT_LEVEL_LEVEL_LSB                0u
@@ -454,5 +505,11 @@
 #define HD_SAT_MER_V                          29u
 #define HD_OVF_OUT_H                          30u
 #define HD_OVF_OUT_V                          31u
+#define HD_SAT_DEC_ERR_H                      32u
+#define HD_SAT_DEC_ERR_V                      33u
+#define HD_SAT_UPD_ERR_H                      34u
+#define HD_SAT_UPD_ERR_V                      35u
+#define HD_SAT_CAR_FD_H                       36u
+#define HD_SAT_CAR_FD_V                       37u
 
 #endif /* HD_REGS_H */
