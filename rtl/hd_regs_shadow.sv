@@ -525,16 +525,17 @@ module hd_regs_shadow
   cfg_t shadow_r;
   cfg_t shadow_nxt;
   cfg_t committed_r;
-  cfg_t write_value;
-  cfg_t write_select;
+  logic [31:0] shadow_word;
 
-  assign o_rdata = o_hit ? pack_word(shadow_r, index) : '0;
+  assign shadow_word = pack_word(shadow_r, index);
+  assign o_rdata = o_hit ? shadow_word : '0;
 
-  // Map the strobes onto the fields like the data, so that each written bit is taken from the
-  // bus directly and the read multiplexer stays off the write path
-  assign write_value  = unpack_word('0, index, i_wdata);
-  assign write_select = (i_write && o_hit) ? unpack_word('0, index, i_wmask) : '0;
-  assign shadow_nxt   = (shadow_r & ~write_select) | (write_value & write_select);
+  always_comb begin
+    shadow_nxt = shadow_r;
+    if (i_write && o_hit) begin
+      shadow_nxt = unpack_word(shadow_r, index, (shadow_word & ~i_wmask) | (i_wdata & i_wmask));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

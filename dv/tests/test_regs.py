@@ -551,10 +551,12 @@ def case_actions(s):
     s.step("SLOT", 3001)
     s.w(CTRL, CTRL_SNAPSHOT)
     s.r(STATUS, STATUS_SNAPSHOT_PENDING, mask=0x3F)
+    s.w(CTRL, CTRL_SNAPSHOT)
     s.step("SLOT", 3100)
     s.snapshots.append(3100)
     s.r(ACTION_COUNT, 3101)
     s.r(STATUS, 0, mask=0x3F)
+    s.step("SLOT", 3101)
 
     s.mark("three actions issued at one slot")
     s.w(CTRL, CTRL_RESTART | CTRL_CAPTURE | CTRL_SNAPSHOT)
