@@ -44,7 +44,8 @@ Wire load              None, the netlist is not placed
 The I/O budget assumes that ports are registered on both sides. A path that runs combinationally
 from an input port to an output port therefore gets only 417 ps in a unit run. In the block such a
 path ends in a register of the neighbouring unit and has most of the cycle. ``hd_regs`` has several
-ports of this kind (``o_commit_arm``, ``o_restart``, ``o_tap_we``, ``o_tap_idx``, ``o_tap_path``).
+ports of this kind (``o_restart``, ``o_capture``, ``o_snapshot``, ``o_tap_we``, ``o_tap_idx``,
+``o_tap_path``).
 
 Results
 -------
@@ -64,12 +65,12 @@ depth of the worst path is counted in cells, buffers included.
      - Slack (ps)
      - Worst path
    * - ``hd_regs``
-     - 19,442
-     - 2,572
-     - 2,864
-     - -96
-     - ``i_slot_count`` to ``o_commit_arm`` through the 32-bit distance to ``COMMIT_COUNT`` and
-       the due check, 12 cells
+     - 24,406
+     - 3,082
+     - 3,085
+     - 94
+     - ``i_paddr`` to ``o_tap_we`` through the address decode of ``TAP_DATA_Q`` and the refusal
+       check, 6 cells
    * - ``hd_front``
      - 25,210
      - 3,183
@@ -112,11 +113,16 @@ depth of the worst path is counted in cells, buffers included.
      - ``unit_en_r`` to ``o_en_carrier``, one buffer. The bank enables are constant and are
        tied off.
 
-``hd_regs`` fails timing only on ``o_commit_arm``, which is combinational from ``i_slot_count``
-as the interface requires, so it gets the 417 ps of a port-to-port path. The same compare reaches
-the 785 committed flops through the commit strobe with 381 ps of slack. The margin of this path
-moved by more than 100 ps between runs when other logic of the unit changed, so a single passing
-run would not show that it is fixed.
+The ``hd_regs`` row was measured with ``make synth UNIT=hd_regs``. Before the commit arm was
+registered, the same target gave 19,377 cells, 2,864 flops, an area of 2,565 and a slack of -63 ps,
+on the path from ``i_slot_count`` to ``o_commit_arm`` through the distance to ``COMMIT_COUNT``
+(11 cells). ``o_commit_arm`` is now a flop, and the due check ends in it one cycle before the slot
+start, so the worst paths left are the port-to-port outputs listed under Constraints. The unit grew
+by 5,029 cells with the registers it gained at the same time. The read multiplexer of the new
+status registers and bank energies, the capture window and the new actions account for 4,178 of
+them, and the six new saturation counters for the other 851. The counters now saturate on the carry
+of their increment instead of a separate compare, which brought one counter from about 214 to 202
+cells.
 
 No unit contains a latch, and Yosys and OpenSTA report no multiply driven net and no
 combinational loop. The clock gates are the only latch-based cells.

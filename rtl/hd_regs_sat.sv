@@ -49,8 +49,7 @@ module hd_regs_sat
       logic step;
       logic nonzero_r;
 
-      // Ripple the increment carry, whose last bit marks the full count. The chain of 32 AND
-      // gates fits the cycle easily and is much smaller than a prefix adder and a compare.
+      // Ripple the increment carry, whose last bit marks the full count and replaces a compare
       assign carry[0] = 1'b1;
       for (genvar b = 0; b < CNT_W; b++) begin : g_carry
         assign carry[b+1] = carry[b] & count_r[b];

@@ -559,7 +559,9 @@ module hd_regs_shadow
 `ifndef SYNTHESIS
   // Reset, write and small-build state
   a_write_only_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && o_hit) |=> $stable(shadow_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && o_hit) |=> $stable(
+      shadow_r
+  ));
 
   a_committed_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_apply |=> $stable(committed_r));

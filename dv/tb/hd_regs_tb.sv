@@ -127,7 +127,7 @@ module hd_regs_tb;
     tap_rdata <= (int'(tap_path) < NPATH) ? taps[tap_path][tap_idx] : '0;
   end
 
-  // Capture RAM: a read answers after a delay of 1 to 4 cycles set by the script
+  // Capture RAM model with a response delay of 1 to 4 cycles set by the script
   logic [CAP_WORD_W-1:0] cap_mem[CAP_DEPTH];
   int cap_delay = 1;
   int cap_countdown = 0;
