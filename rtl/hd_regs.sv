@@ -194,20 +194,26 @@ module hd_regs
 
   // Saturation counters
   logic sat_hit;
+  logic sat_read;
   logic [SAT_INDEX_W-1:0] sat_index;
   logic [NSAT-1:0] sat_clear;
-  logic [NSAT-1:0][CNT_W-1:0] sat_count;
+  logic [CNT_W-1:0] sat_read_count;
   logic [NSAT-1:0] sat_nonzero;
 
   assign sat_hit   = (offset >= REG_SAT_COUNT) && (offset < SAT_BLOCK_END);
   assign sat_index = offset[2+:SAT_INDEX_W];
+
+  // Steer the shared counter multiplexer with the top address bits only, which arrive early
+  assign sat_read  = i_psel & (~i_penable | ~ready_r) & (offset[APB_ADDR_W-1-:2] == 2'b01);
 
   hd_regs_sat u_sat (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_event  (i_sat),
       .i_clear  (sat_clear),
-      .o_count  (sat_count),
+      .i_read   (sat_read),
+      .i_index  (sat_index),
+      .o_count  (sat_read_count),
       .o_nonzero(sat_nonzero)
   );
 
@@ -369,7 +375,7 @@ module hd_regs
           read_data = shadow_rdata;
           writable  = 1'b1;
         end else if (sat_hit) begin
-          read_data = sat_count[sat_index];
+          read_data = sat_read_count;
           writable  = 1'b1;
         end else begin
           mapped = 1'b0;

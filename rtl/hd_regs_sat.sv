@@ -3,13 +3,22 @@
 module hd_regs_sat
   import hd_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic [NSAT-1:0]            i_event,
-    input  logic [NSAT-1:0]            i_clear,
-    output logic [NSAT-1:0][CNT_W-1:0] o_count,
-    output logic [NSAT-1:0]            o_nonzero
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic [        NSAT-1:0] i_event,
+    input  logic [        NSAT-1:0] i_clear,
+    input  logic                    i_read,
+    input  logic [$clog2(NSAT)-1:0] i_index,
+    output logic [       CNT_W-1:0] o_count,
+    output logic [        NSAT-1:0] o_nonzero
 );
+
+  // Each counter keeps its own low bits and a carry into its high bits. One shared incrementer
+  // moves the carries into the high bits, visiting the counters in turn in every cycle without a
+  // host read. A host read takes the same multiplexer and adds a pending carry on the way out.
+  localparam int INDEX_W = $clog2(NSAT);
+  localparam int LOW_W = 7;
+  localparam int HIGH_W = CNT_W - LOW_W;
 
   // Counters of polarization V and of paths HV, VH, VV exist in the large build only
   function automatic logic [NSAT-1:0] present_mask();
@@ -41,85 +50,151 @@ module hd_regs_sat
 
   localparam logic [NSAT-1:0] SAT_PRESENT = present_mask();
 
+  // Counter state
+  logic [NSAT-1:0][LOW_W-1:0] low;
+  logic [NSAT-1:0][HIGH_W-1:0] high;
+  logic [NSAT-1:0] carry;
+  logic [INDEX_W-1:0] visit_r;
+  logic [INDEX_W-1:0] pick;
+  logic [HIGH_W-1:0] high_sum;
+  logic high_full;
+  logic [NSAT-1:0] settle;
+
+  // Pick the counter of the host read, otherwise the one visited
+  assign pick = i_read ? i_index : visit_r;
+  assign high_sum = high[pick] + HIGH_W'(carry[pick]);
+  assign high_full = &high_sum;
+  assign o_count = {high_sum, low[pick]};
+
+  always_comb begin
+    settle = '0;
+    if (!i_read) begin
+      settle[visit_r] = carry[visit_r];
+    end
+  end
+
+  // Visit every counter once in NSAT cycles without a read. Reads every other cycle stretch
+  // that to 2 NSAT cycles, still less than the 2^LOW_W events between two carries.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      visit_r <= '0;
+    end else if (!i_read) begin
+      visit_r <= (visit_r == INDEX_W'(NSAT - 1)) ? '0 : visit_r + 1'b1;
+    end
+  end
+
   for (genvar i = 0; i < NSAT; i++) begin : g_counter
     if (SAT_PRESENT[i]) begin : g_present
-      logic [CNT_W-1:0] count_r;
-      logic [CNT_W-1:0] count_nxt;
-      logic [CNT_W:0] carry;
-      logic step;
+      logic [LOW_W-1:0] low_r;
+      logic [HIGH_W-1:0] high_r;
+      logic carry_r;
+      logic full_r;
       logic nonzero_r;
+      logic wrap;
+      logic step;
 
-      // Ripple the increment carry, whose last bit marks the full count and replaces a compare
-      assign carry[0] = 1'b1;
-      for (genvar b = 0; b < CNT_W; b++) begin : g_carry
-        assign carry[b+1] = carry[b] & count_r[b];
-      end
+      // Hold at the full count once the high bits are all ones
+      assign wrap = &low_r;
+      assign step = i_event[i] & ~(wrap & full_r);
 
       // Clear wins, and the event of the clear cycle is counted
-      assign step = i_event[i] & ~carry[CNT_W];
-      assign count_nxt = i_clear[i] ? CNT_W'(i_event[i]) : count_r ^ ({CNT_W{step}} & carry[CNT_W-1:0]);
-
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
-          count_r   <= '0;
+          low_r <= '0;
+          high_r <= '0;
+          carry_r <= 1'b0;
+          full_r <= 1'b0;
           nonzero_r <= 1'b0;
+        end else if (i_clear[i]) begin
+          low_r <= LOW_W'(i_event[i]);
+          high_r <= '0;
+          carry_r <= 1'b0;
+          full_r <= 1'b0;
+          nonzero_r <= i_event[i];
         end else begin
-          count_r   <= count_nxt;
-          nonzero_r <= i_clear[i] ? i_event[i] : (nonzero_r | i_event[i]);
+          if (step) begin
+            low_r <= low_r + 1'b1;
+          end
+
+          if (step && wrap) begin
+            carry_r <= 1'b1;
+          end else if (settle[i]) begin
+            carry_r <= 1'b0;
+          end
+
+          if (settle[i]) begin
+            high_r <= high_sum;
+            full_r <= high_full;
+          end
+
+          nonzero_r <= nonzero_r | i_event[i];
         end
       end
 
-      assign o_count[i]   = count_r;
+      assign low[i] = low_r;
+      assign high[i] = high_r;
+      assign carry[i] = carry_r;
       assign o_nonzero[i] = nonzero_r;
     end else begin : g_absent
-      assign o_count[i]   = '0;
+      assign low[i] = '0;
+      assign high[i] = '0;
+      assign carry[i] = 1'b0;
       assign o_nonzero[i] = 1'b0;
     end
   end
 
   // Events of absent counters are tied low at the top level
   logic unused_absent;
-  assign unused_absent = ^(i_event & ~SAT_PRESENT) ^ ^(i_clear & ~SAT_PRESENT);
+  assign unused_absent = ^(i_event & ~SAT_PRESENT) ^ ^(i_clear & ~SAT_PRESENT)
+                       ^ ^(settle & ~SAT_PRESENT);
 
 `ifndef SYNTHESIS
   localparam logic [CNT_W-1:0] COUNT_MAX = '1;
 
+  a_visit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) visit_r < INDEX_W'(NSAT));
+
   for (genvar i = 0; i < NSAT; i++) begin : g_check
     if (SAT_PRESENT[i]) begin : g_present
-      // Previous cycle, kept explicitly for the checks
-      logic [CNT_W-1:0] count_prev_r;
-      logic step_prev_r;
-      logic clear_prev_r;
-      logic event_prev_r;
+      // Reference count, kept in full width beside the split one
+      logic [CNT_W-1:0] model_r;
+      logic [CNT_W-1:0] value;
 
       always_ff @(posedge i_clk) begin
-        count_prev_r <= o_count[i];
-        step_prev_r  <= i_rst_n && !i_clear[i] && i_event[i] && o_count[i] != COUNT_MAX;
-        clear_prev_r <= i_rst_n && i_clear[i];
-        event_prev_r <= i_event[i];
+        if (!i_rst_n || i_clear[i]) begin
+          model_r <= CNT_W'(i_rst_n & i_event[i]);
+        end else if (i_event[i] && model_r != COUNT_MAX) begin
+          model_r <= model_r + 1'b1;
+        end
       end
 
-      a_no_wrap :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (o_count[i] == COUNT_MAX && !i_clear[i]) |=> (o_count[i] == COUNT_MAX));
+      assign value = {
+        g_counter[i].g_present.high_r + HIGH_W'(g_counter[i].g_present.carry_r),
+        g_counter[i].g_present.low_r
+      };
 
-      a_count_step :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        step_prev_r |-> (o_count[i] == count_prev_r + 1'b1));
+      a_value :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) value == model_r);
 
-      a_clear :
+      a_read_value :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        clear_prev_r |-> (o_count[i] == CNT_W'(event_prev_r)));
+        (i_read && i_index == INDEX_W'(i)) |-> o_count == model_r);
+
+      a_one_carry :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (g_counter[i].g_present.wrap && i_event[i] && !i_clear[i])
+        |-> !g_counter[i].g_present.carry_r);
+
+      a_full :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_counter[i].g_present.full_r == (&g_counter[i].g_present.high_r));
 
       a_nonzero :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) o_nonzero[i] == (o_count[i] != '0));
-
-      a_hold :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (!i_clear[i] && !i_event[i]) |=> (o_count[i] == count_prev_r));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) o_nonzero[i] == (model_r != '0));
     end else begin : g_absent
-      a_absent_zero :
-      assert property (@(posedge i_clk) o_count[i] == '0 && !o_nonzero[i]);
+      a_absent_read :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_read && i_index == INDEX_W'(i)) |-> o_count == '0 && !o_nonzero[i]);
     end
   end
 `endif
