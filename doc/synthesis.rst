@@ -65,12 +65,12 @@ depth of the worst path is counted in cells, buffers included.
      - Slack (ps)
      - Worst path
    * - ``hd_regs``
-     - 24,406
-     - 3,082
-     - 3,085
-     - 94
+     - 23,367
+     - 2,984
+     - 3,167
+     - 124
      - ``i_paddr`` to ``o_tap_we`` through the address decode of ``TAP_DATA_Q`` and the refusal
-       check, 6 cells
+       check, 8 cells
    * - ``hd_front``
      - 25,210
      - 3,183
@@ -116,13 +116,14 @@ depth of the worst path is counted in cells, buffers included.
 The ``hd_regs`` row was measured with ``make synth UNIT=hd_regs``. Before the commit arm was
 registered, the same target gave 19,377 cells, 2,864 flops, an area of 2,565 and a slack of -63 ps,
 on the path from ``i_slot_count`` to ``o_commit_arm`` through the distance to ``COMMIT_COUNT``
-(11 cells). ``o_commit_arm`` is now a flop, and the due check ends in it one cycle before the slot
-start, so the worst paths left are the port-to-port outputs listed under Constraints. The unit grew
-by 5,029 cells with the registers it gained at the same time. The read multiplexer of the new
-status registers and bank energies, the capture window and the new actions account for 4,178 of
-them, and the six new saturation counters for the other 851. The counters now saturate on the carry
-of their increment instead of a separate compare, which brought one counter from about 214 to 202
-cells.
+(11 cells). ``o_commit_arm`` is now a flop whose worst input path has 669 ps of slack, and the
+worst paths left are the port-to-port outputs listed under Constraints. The next worst path, with
+146 ps, runs from ``i_psel`` through the shared counter multiplexer into ``o_prdata`` (26 cells).
+
+The unit gained 21 registers and six saturation counters in the same change. With a 32-bit
+incrementer in every counter it came to 24,406 cells and 3,085 flops. Sharing one incrementer among
+the counters, which keep seven low bits and a pending carry each, brought it to the figures in the
+table. The counter block, now including the counter read multiplexer, has 9,109 cells.
 
 No unit contains a latch, and Yosys and OpenSTA report no multiply driven net and no
 combinational loop. The clock gates are the only latch-based cells.

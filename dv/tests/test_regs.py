@@ -297,6 +297,15 @@ def case_irq_and_counters(s):
     s.w(SAT_COUNT + 4 * 9, 0)
     s.step("SAT", 9, 100000)
     s.r(SAT_COUNT + 4 * 9, 100000)
+
+    # Back-to-back counter reads during a run of events hold off the carry visits as much as the
+    # bus can. The register block checks every value read against its reference count.
+    s.w(SAT_COUNT + 4 * 9, 0)
+    s.at(0, "SAT", 9, 3000)
+    for index in range(500):
+        s.r(SAT_COUNT + 4 * ((9, 37, 0)[index % 3]), 0, mask=0)
+    s.step("WAIT", 2500)
+    s.r(SAT_COUNT + 4 * 9, 3000)
     for index in range(NSAT):
         s.w(SAT_COUNT + 4 * index, 0)
     s.r(SAT_SUMMARY, 0)
@@ -904,10 +913,11 @@ CASES = [case_reset_and_access, case_commit, case_commit_timing, case_restart, c
 
 
 def build_regs(build):
-    defines, sources = simrun.file_list(build)
-    extra = sorted(p.relative_to(simrun.ROOT).as_posix() for p in (simrun.ROOT / "rtl").glob("hd_regs_*.sv"))
-    extra = [e for e in extra if e not in sources]
-    srcs = ["rtl/hd_pkg.sv"] + extra + ["rtl/hd_regs.sv"] + TB_SOURCES
+    defines, _ = simrun.file_list(build)
+
+    # List the submodules too, so that a change in one of them rebuilds the testbench
+    parts = sorted(p.relative_to(simrun.ROOT).as_posix() for p in (simrun.ROOT / "rtl").glob("hd_regs_*.sv"))
+    srcs = ["rtl/hd_pkg.sv"] + parts + ["rtl/hd_regs.sv"] + TB_SOURCES
 
     # Serialize the build, because parallel test workers share the build folder
     simrun.BUILD.mkdir(parents=True, exist_ok=True)
