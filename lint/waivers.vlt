@@ -22,9 +22,5 @@ lint_off -rule UNUSEDSIGNAL -file "*hd_acq_terms.sv" -match "*Bits of signal are
 lint_off -rule UNUSEDSIGNAL -file "*hd_acq_cmp.sv" -match "*'product_u'*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_acq_det.sv" -match "*'value'*"
 
-// Monitor and power nets whose consumers (the enable of hd_front and the capture ports of hd_regs)
-// are not built yet
+// The front end has no clock enable yet, so power control's enable for it has no consumer
 lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'en_front'*"
-lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'cap_rdata'*"
-lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'cap_rvalid'*"
-lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'hw_event'*"

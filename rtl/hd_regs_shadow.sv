@@ -557,7 +557,15 @@ module hd_regs_shadow
   assign o_cfg = committed_r;
 
 `ifndef SYNTHESIS
-  // Reset and small-build state
+  // Reset, write and small-build state
+  a_write_only_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && o_hit) |=> $stable(
+      shadow_r
+  ));
+
+  a_committed_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_apply |=> $stable(committed_r));
+
   a_reset_state :
   assert property (@(posedge i_clk) !i_rst_n |=> (shadow_r == CFG_RESET && committed_r == CFG_RESET));
 

@@ -39,6 +39,16 @@ module hd_top
   logic commit_arm;
   logic tag_done;
   logic restart;
+  logic run;
+  logic capture;
+  logic snapshot;
+  hw_event_t hw_event;
+
+  // Host capture access
+  logic cap_rd;
+  logic [CAP_ADDR_W-1:0] cap_addr;
+  logic [CAP_WORD_W-1:0] cap_rdata;
+  logic cap_rvalid;
 
   // Host tap access
   logic tap_we;
@@ -62,18 +72,11 @@ module hd_top
   logic feq_strobe;
 
   // Monitor
-  logic capture;
-  logic snapshot;
-  logic cap_rd;
-  logic [CAP_ADDR_W-1:0] cap_addr;
-  logic [CAP_WORD_W-1:0] cap_rdata;
-  logic cap_rvalid;
   logic cap_busy;
   logic snap_hold;
   logic [NPOL-1:0][MER_W-1:0] mer;
   logic [NPOL-1:0][MER_MEAN_W-1:0] mer_err;
   logic [NPOL-1:0][MER_MEAN_W-1:0] mer_sig;
-  hw_event_t hw_event;
   logic [NPOL-1:0] sat_mer;
 
   // Sample-rate datapath
@@ -145,7 +148,6 @@ module hd_top
   logic [NPOL-1:0] sat_dec_err;
 
   // Acquisition sequencer
-  logic run;
   logic [NPOL-1:0] acq_lock;
   logic [NPOL-1:0] acq_lock_slot;
   logic [NPOL-1:0][PWR_METRIC_W-1:0] acq_mse;
@@ -178,26 +180,30 @@ module hd_top
       .o_dp_rst_n  (dp_rst_n),
       .o_srst      (srst),
       .o_idle      (idle),
+      .o_run       (run),
       .o_cfg       (cfg),
       .i_slot_start(slot_start),
+      .i_slot_valid(slot_valid),
+      .i_slot_phase(slot_phase),
       .i_slot_count(slot_count),
       .o_commit_arm(commit_arm),
       .i_tag_done  (tag_done),
       .o_restart   (restart),
+      .o_capture   (capture),
+      .o_snapshot  (snapshot),
       .i_status    (status),
+      .i_hw_event  (hw_event),
       .i_sat       (sat),
       .o_tap_we    (tap_we),
       .o_tap_path  (tap_path),
       .o_tap_idx   (tap_idx),
       .o_tap_wdata (tap_wdata),
-      .i_tap_rdata (tap_rdata)
+      .i_tap_rdata (tap_rdata),
+      .o_cap_rd    (cap_rd),
+      .o_cap_addr  (cap_addr),
+      .i_cap_rdata (cap_rdata),
+      .i_cap_rvalid(cap_rvalid)
   );
-
-  // Register block monitor ports not there yet
-  assign capture = 1'b0;
-  assign snapshot = 1'b0;
-  assign cap_rd = 1'b0;
-  assign cap_addr = '0;
 
   // Clock enables, idle mode and trimming
   hd_pwr u_pwr (
@@ -340,10 +346,6 @@ module hd_top
       .o_sat_err       (sat_upd_err)
   );
 
-  // Scaled-error clamps until the SAT_UPD_ERR counters take them
-  logic unused_adapt_out;
-  assign unused_adapt_out = ^sat_upd_err;
-
   // Carrier recovery
   hd_carrier u_carrier (
       .i_clk       (i_clk),
@@ -377,11 +379,6 @@ module hd_top
       .o_sat_fd    (sat_car_fd)
   );
 
-  // Frequency detector clamp, left open until it has its own saturation counter
-  logic unused_sat_car_fd;
-
-  assign unused_sat_car_fd = ^sat_car_fd;
-
   // Slicer and soft demapper
   hd_slicer u_slicer (
       .i_clk      (i_clk),
@@ -403,9 +400,6 @@ module hd_top
       .o_sat      (sat_llr),
       .o_sat_err  (sat_dec_err)
   );
-
-  // Running flag until hd_regs drives it
-  assign run = 1'b1;
 
   // Acquisition sequencer
   hd_acq u_acq (
@@ -555,10 +549,13 @@ module hd_top
       sat[SAT_CAR_ROT_H+p] = sat_rot[p];
       sat[SAT_CAR_LOOP_H+p] = sat_car_loop[p];
       sat[SAT_LLR_H+p] = sat_llr[p];
-      sat[SAT_ERR_H+p] = sat_car_err[p] | sat_dec_err[p];
+      sat[SAT_ERR_H+p] = sat_car_err[p];
+      sat[SAT_DEC_ERR_H+p] = sat_dec_err[p];
       sat[OVF_OUT_H+p] = overflow[p];
       sat[SAT_ACQ_METRIC_H+p] = sat_acq[p];
       sat[SAT_MER_H+p] = sat_mer[p];
+      sat[SAT_UPD_ERR_H+p] = sat_upd_err[p];
+      sat[SAT_CAR_FD_H+p] = sat_car_fd[p];
     end
     for (int path = 0; path < NPATH; path++) begin
       sat[SAT_TAP_HH+path] = sat_tap[path];
