@@ -30,8 +30,8 @@ MER_TARGET = 39.0
 # Averaging gain committed at least 400 symbols before the hand-off
 HANDOFF_KF = (8, 10)
 
-FD_RTL_CASE = "the ring-based frequency detector is not in the RTL of branch carrier yet, and the chain model " \
-              "takes no sequencer input yet"
+FD_RTL_CASE = "the chain model takes no sequencer input yet, so the detector selection cannot be modelled " \
+              "in the closed loop; the frequency detector is on branch carrier, not on main"
 
 
 def report(text):
