@@ -311,11 +311,16 @@ Pass is a DD lock within 60,000 symbols in at least 38 of 40 seeds. It prints a 
 and level with the linear MMSE bound of each channel and lists the misses. The run sets
 ``ACQ_MSE_LOCK`` to 6,291 (0.15 % of the symbol energy) and ``ACQ_MSE_LOSS`` to 12,583, because a
 point spread evenly over a grid cell already has an MSE of 1/(M - 1) of the symbol energy (0.39 % at
-256-QAM), so the 1 % reset value would declare lock on any signal. ``make target-robust`` runs 40 seeds for each misconvergence case
-(PN reset periods 63, 255 and 256, and the CW tone) and passes with at most one false lock per
-case and a correct lock within 200,000 symbols after the data turns independent. Both targets run
-the bit-true model for the 40 seeds. A seed's setup counts as shown on the RTL when the scenario
-tests above are bit-exact for the same stimulus.
+256-QAM), so the 1 % reset value would declare lock on any signal.
+
+``make target-robust`` runs 40 seeds for each misconvergence case at 16-QAM, 110 Mbaud and 30 dB on
+a flat channel. The PN reset cases (periods 63, 255 and 256) send periodic data for 30,000 symbols
+and then independent data, and the tone case sends independent data with a CW tone 10 dB above the
+signal throughout. A case passes with at most one false lock in 40 seeds and a correct lock within
+200,000 symbols after the data turns independent.
+
+Both targets run the bit-true model for the 40 seeds. A seed's setup counts as shown on the RTL
+when the scenario tests above are bit-exact for the same stimulus.
 
 Register block test
 -------------------
