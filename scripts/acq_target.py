@@ -65,7 +65,7 @@ def draw_symbols(count, order, rng, period=0, iid_from=None):
     return index
 
 
-def samples(index, order, echoes, cfo, esn0, rng, tone_db=None):
+def samples(index, order, echoes, cfo, esn0, rng, tone_db=None, amplitude=AMPLITUDE):
     """Input samples of both polarizations at 480 Msps, quantized to 14 bits."""
     levels = qam.num_levels(order)
     count = index.shape[2]
@@ -83,7 +83,7 @@ def samples(index, order, echoes, cfo, esn0, rng, tone_db=None):
                                                             / SAMPLE_RATE)
         sigma = math.sqrt(SAMPLE_RATE / BAUD / 10 ** (esn0 / 10) / 2)
         wave += sigma * (rng.standard_normal(nsamples) + 1j * rng.standard_normal(nsamples))
-        part_re, part_im = signal.quantize(wave * AMPLITUDE)
+        part_re, part_im = signal.quantize(wave * amplitude)
         re.append(part_re)
         im.append(part_im)
     return np.array(re), np.array(im)
@@ -121,9 +121,11 @@ def judge_model(result, index, order, rate, from_count=0):
     return first, false_windows
 
 
-def model_run(re, im, order):
+def model_run(re, im, order, **acq_fields):
     valid = np.ones(re.shape, bool)
-    return chain.run(re, im, valid, run_cfg(order), centre_taps(), build="large", sequencer=True)
+    cfg = run_cfg(order)
+    cfg["acq"].update(acq_fields)
+    return chain.run(re, im, valid, cfg, centre_taps(), build="large", sequencer=True)
 
 
 def target_acq(seeds):
@@ -160,7 +162,9 @@ def target_acq(seeds):
     return locked >= 38 and len(seeds) == SEEDS
 
 
-ROBUST_CASES = {"pn63": {"period": 63}, "pn255": {"period": 255}, "pn256": {"period": 256}, "tone": {"tone_db": 10.0}}
+# The tone case whitens first and lowers the level so that tone and signal stay inside 14 bits
+ROBUST_CASES = {"pn63": {"period": 63}, "pn255": {"period": 255}, "pn256": {"period": 256},
+                "tone": {"tone_db": 10.0, "amplitude": 700.0, "t_whiten": 8000}}
 
 
 def target_robust(seeds, cases, periodic_symbols=30000):
@@ -177,8 +181,9 @@ def target_robust(seeds, cases, periodic_symbols=30000):
             period = spec.get("period", 0)
             index = draw_symbols(count, order, rng, period=period, iid_from=periodic_symbols if period else None)
             start = time.time()
-            re, im = samples(index, order, [(0.0, 1.0)], 0.0, 30.0, rng, tone_db=spec.get("tone_db"))
-            result = model_run(re, im, order)
+            re, im = samples(index, order, [(0.0, 1.0)], 0.0, 30.0, rng, tone_db=spec.get("tone_db"),
+                             amplitude=spec.get("amplitude", AMPLITUDE))
+            result = model_run(re, im, order, t_whiten=spec.get("t_whiten", TARGET_ACQ["t_whiten"]))
             first, false_windows = judge_model(result, index, order, JUDGE_RATE[order])
             switch = periodic_symbols if period else 0
             correct, _ = judge_model(result, index, order, JUDGE_RATE[order], from_count=switch)
