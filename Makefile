@@ -6,7 +6,8 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 TOP := hd_top
 
-.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth accuracy clean target-acq target-robust
+.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth accuracy test-accuracy clean target-acq \
+	target-robust
 
 all: check
 
@@ -32,6 +33,9 @@ test:
 
 test-slow:
 	$(PYTHON) -m pytest -v -n $(JOBS) -m slow dv/tests
+
+test-accuracy:
+	$(PYTHON) -m pytest -v -s -m slow dv/tests/test_adapt_top.py -k accuracy
 
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
