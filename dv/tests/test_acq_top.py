@@ -220,8 +220,8 @@ def test_scenario_stimulus():
 
 # Acquisition on independent data
 
-ACQ_RTL_CASE = ("hd_acq evaluates windows that do not lie inside the state and fails a_det_window_ready "
-                "(case vacq-3); the chain model takes no sequencer yet")
+ACQ_RTL_CASE = ("hd_acq is not merged yet, and its present version evaluates metric windows that do not lie "
+                "inside the state and fails a_det_window_ready at the top level")
 
 
 @pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)

@@ -30,8 +30,8 @@ MER_TARGET = 39.0
 # Averaging gain committed at least 400 symbols before the hand-off
 HANDOFF_KF = (8, 10)
 
-FD_RTL_CASE = "the chain model takes no sequencer input yet, so the detector selection cannot be modelled " \
-              "in the closed loop; the frequency detector is on branch carrier, not on main"
+FD_RTL_CASE = "the ring-based frequency detector of hd_carrier is not merged yet; with it the test passes, and " \
+              "this mark must go"
 
 
 def report(text):
