@@ -168,10 +168,11 @@ Acquisition
 The acquisition tests (``dv/tests/test_acq_top.py``) run the sequencer at the top level on the
 channels where blind equalization is known to fail, and the carrier tests
 (``dv/tests/test_carrier_top.py``) check the frequency detector and the hand-off to the DD detector.
-Each scenario writes ``CTRL.START`` before the software reset that starts the stream, so
-``STATUS.RUNNING`` is already 1 in the first step after the datapath reset and the model can run
-the sequencer from symbol 0. The host reads ``ACQ_STATUS`` every 2,000 symbols, and the test prints
-the trace.
+A software reset clears ``STATUS.RUNNING``, and the slot in which a later ``CTRL.START`` takes effect
+is known only to a cycle. Each scenario therefore starts the stream with ``ACQ_CTRL.SEQ_EN`` = 0,
+writes ``CTRL.START`` after the software reset, and then commits ``SEQ_EN`` = 1. The model turns the
+sequencer on at the tagged symbol read from ``COMMIT_DONE``. The host reads ``ACQ_STATUS`` every 2,000
+symbols, and the test prints the trace.
 
 Unless a test says otherwise, the scenarios use 16-QAM at 110 Mbaud and an Es/N0 of 30 dB with these
 sequencer settings:
@@ -267,8 +268,8 @@ Scenarios
      - The first QPSK beat has exactly the target count, the lock flag stays set from the commit on,
        and the output invariants hold (no symbol lost or repeated)
    * - ``test_acq_resets_under_traffic``
-     - Random taps, lock, software reset in mid-traffic, lock again, hard reset in mid-traffic, each
-       followed by an APB access in the first cycle after it
+     - Random taps, lock, software reset in mid-traffic, ``CTRL.START`` again, lock again, hard reset
+       in mid-traffic, each reset followed by an APB access in the first cycle after it
      - Lock before each reset, ``ACQ_STATUS`` shows IDLE or SETTLE after the software reset, and after
        the hard reset the sequencer is off (``ACQ_STATUS.STATE`` 0, no lock)
    * - ``test_acq_fail_holdoff_and_retry``

@@ -61,7 +61,12 @@ def acq_writes(fields):
 
 
 class Scenario:
-    """One acquisition run: the sequencer is started before the software reset that starts the stream."""
+    """One acquisition run.
+
+    A software reset clears STATUS.RUNNING, and the slot in which a later CTRL.START takes effect is
+    not known to the model. So the run starts with SEQ_EN = 0, writes CTRL.START after the reset, and
+    then commits SEQ_EN = 1, whose tagged symbol is read from COMMIT_DONE.
+    """
 
     def __init__(self, name, order=1, esn0=30.0, baud=BAUD, seed=1, **fields):
         self.build = top.Build("large")
@@ -77,16 +82,25 @@ class Scenario:
         sim = self.sim
         sim.mark("configure")
         sim.program(self.cfg)
-        for addr, value in acq_writes(self.cfg["acq"]):
+        for addr, value in acq_writes(dict(self.cfg["acq"], seq_en=0)):
             sim.w(addr, value)
         sim.load_taps(self.taps)
         sim.commit_wait()
-        sim.w(top.CTRL, CTRL_START)
         sim.add("WAIT", int(2 * (self.build.ntaps + 24) * SAMPLE_RATE / self.baud) + 400)
         sim.mark("start")
         sim.add("MUTE", 0)
         sim.add("SRST")
         sim.add("DPWAIT")
+
+        # Run, then hand the mode to the sequencer at a tagged symbol
+        sim.w(top.CTRL, CTRL_START)
+        sim.w(ACQ_CTRL, acq_writes(self.cfg["acq"])[0][1])
+        sim.commit_wait()
+
+    def actions(self, records):
+        """Commits after the start as the model takes them: the sequencer turned on at its tagged symbol."""
+        tagged = records.reads(top.COMMIT_DONE)[1]
+        return [("commit", tagged, {"acq": {"seq_en": 1}})]
 
     def symbols(self, count, every=2000):
         """Wait, reading the sequencer status every few thousand symbols."""
@@ -155,8 +169,9 @@ def model_beats(scenario, records, symbols):
         raise AssertionError("chain.run has no sequencer input, so the scenario cannot be checked bit for bit")
     start, end = records.segments()[-1]
     end = min(end, start + int((symbols + 200) * SAMPLE_RATE / scenario.baud))
+    cfg = dict(scenario.cfg, acq=dict(scenario.cfg["acq"], seq_en=0))
     return chain.run(records.re[:, start:end], records.im[:, start:end], records.valid[:, start:end].astype(bool),
-                     scenario.cfg, scenario.taps, build="large", sequencer=True)
+                     cfg, scenario.taps, actions=scenario.actions(records), build="large", sequencer=True)
 
 
 def check_exact(scenario, records, symbols=12000):
@@ -417,6 +432,7 @@ def test_acq_resets_under_traffic():
     scenario.sim.add("DPWAIT")
     scenario.sim.r(0x000, top.ID_VALUE)
     scenario.sim.d(ACQ_STATUS)
+    scenario.sim.w(top.CTRL, CTRL_START)
     scenario.symbols(14000)
 
     # Hard reset alone: registers return to reset, so the sequencer is off until programmed again
