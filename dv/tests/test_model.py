@@ -1758,3 +1758,14 @@ def test_sequencer_disabled_follows_the_host_mode():
     first = [np.flatnonzero(restarted["carrier"]["phi"][p] != held["carrier"]["phi"][p])[0] for p in range(2)]
     assert first == [1200, 1200] and restarted["restarts"][0][0] == held["restarts"][0][0] == 1200
     report("sequencer disabled: host mode passed through, the restart also restarts the carrier at 1200")
+
+
+def test_acq_commit_at_the_current_slot():
+    sequencer = acq.Sequencer({"acq": {"seq_en": 0}, "adapt": {"mode": acq.EQ_CMA}}, "large")
+    assert sequencer.controls(0).eq_mode == acq.EQ_CMA
+    sequencer.commit(0, {"acq": {"seq_en": 1}, "adapt": {"mode": acq.EQ_DD}})
+    assert sequencer.controls(0).eq_mode == acq.EQ_DD
+    zeros = np.zeros(2, complex)
+    assert sequencer.step(0, zeros, zeros, zeros, unit_taps()).state == acq.SETTLE
+    with pytest.raises(ValueError):
+        sequencer.commit(0, {"acq": {"seq_en": 0}})

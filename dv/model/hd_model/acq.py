@@ -234,7 +234,25 @@ class Sequencer:
 
     # Announcements
     def commit(self, symbol, update):
-        self.commits[int(symbol)] = _merge(self.commits.get(int(symbol), {}), update)
+        """Committed fields tagged to symbol, announced before the step of symbol - 1.
+
+        A commit for the slot the model stands at takes effect at once, as its controls already
+        follow the committed set.
+        """
+        symbol = int(symbol)
+        if symbol < self.next_symbol:
+            raise ValueError(f"commit for symbol {symbol} announced after its slot")
+        if symbol == self.next_symbol:
+            self.active = _merge(self.active, update)
+            self.current = self._outputs(symbol, self.active, self.current.acq_fail, self._pending_restart(),
+                                         self.current.mse_valid, self.current.sat[: self.spec.npol])
+            return
+        self.commits[symbol] = _merge(self.commits.get(symbol, {}), update)
+
+    def _pending_restart(self):
+        if self.current.restart and self.next_symbol not in self.host:
+            return (self.current.restart_center, self.current.restart_init)
+        return None
 
     def host_restart(self, symbol):
         """CTRL.RESTART pulse in the slot of symbol (ACTION_COUNT - 1)."""
@@ -463,9 +481,6 @@ def run(y, d, e, taps, cfg, actions=None, build="large", run=None, idle=None):
             sequencer.host_restart(action[1])
         else:
             raise ValueError(f"unknown action {action[0]}")
-    if 0 in sequencer.commits:
-        sequencer.active = _merge(sequencer.active, sequencer.commits.pop(0))
-        sequencer.current = sequencer._outputs(0, sequencer.active, False, None, False, (False,) * spec.npol)
 
     entries = [sequencer.controls(0)]
     segment = 0
