@@ -251,16 +251,18 @@ Scenarios
        whitening for 8,000 symbols
      - No false lock, both polarizations lock within 200,000 symbols
    * - ``test_acq_both_outputs_on_one_polarization``
-     - One polarization leaks into the other port with a gain of 1.4 and the reverse path is
+     - One polarization leaks into the other port with a gain of 3 and the reverse path is
        zero, once for H and once for V, so CMA from a centre spike pulls both outputs onto one
        polarization
      - At least one restart, no output locks on the wrong polarization, both lock
    * - ``test_acq_echo_beyond_span``
-     - Echo of -6 dB at 40 symbols, beyond the 32-symbol span, two restarts allowed
+     - Echo of -6 dB at 40 symbols, beyond the 32-symbol span, two restarts allowed, run for the
+       verdict bound plus 4,000 symbols
      - No false lock. An attempt that does not lock ends with ``ACQ_FAIL``
    * - ``test_acq_deep_fade_loss_and_reacquisition``
      - Lock, then a 25 dB flat fade of 12,000 symbols
-     - Lock before the fade, loss during it, lock again after it, no false lock
+     - Lock before the fade, loss within LOSS_WINDOWS + 2 windows of its start, lock again after it, no
+       false lock outside the stretch from the start of the fade to the declared loss
    * - ``test_acq_order_switch_in_tracking``
      - Lock at 4096-QAM and 42 dB with ``ACQ_MSE_LOCK`` 600, then an order change to QPSK committed at
        the count of the last beat plus 3,000, with the transmitter switched about 1,000 symbols

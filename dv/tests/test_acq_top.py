@@ -150,12 +150,16 @@ def lock_counts(beats):
     return None
 
 
-def judge_locks(records, order, from_count=0):
-    """Verdict of every locked stretch per polarization, beats from from_count on."""
+def judge_locks(records, order, from_count=0, skip=None):
+    """Verdict of every locked stretch per polarization, beats from from_count on.
+
+    skip is a (first, end) range of counts left out, for a stretch where wrong decisions are expected.
+    """
     sent = sent_symbols(records)
     verdicts = []
     for pol in range(2):
-        beats = [beat for beat in top.beat_segments(records.beats[pol])[-1] if (beat[2] & 0xFFFFFFFF) >= from_count]
+        beats = [beat for beat in top.beat_segments(records.beats[pol])[-1] if (beat[2] & 0xFFFFFFFF) >= from_count
+                 and not (skip and skip[0] <= (beat[2] & 0xFFFFFFFF) < skip[1])]
         verdict = judge.lock_verdict(sent[pol], beats, rate=JUDGE_RATE[order])
         report(f"  pol {pol}: first lock {verdict['first_lock']}, {verdict['windows']} locked windows, "
                f"{verdict['false_windows']} above rate {JUDGE_RATE[order]}, worst {verdict['worst_rate']:.3f}")
@@ -311,7 +315,7 @@ def test_acq_both_outputs_on_one_polarization(source):
     # Let the chosen polarization leak strongly into the other receiver port, so CMA from a centre
     # spike pulls the other output onto it
     scenario = Scenario(f"acq_butterfly_{source}", order=1)
-    scenario.sim.plusargs.update({"xpol_re": 1.4, "xpol_into_h": 0.0 if source == "h" else 1.0,
+    scenario.sim.plusargs.update({"xpol_re": 3.0, "xpol_into_h": 0.0 if source == "h" else 1.0,
                                   "xpol_into_v": 1.0 if source == "h" else 0.0})
     scenario.start()
     scenario.symbols(30000)
@@ -334,7 +338,7 @@ def test_acq_echo_beyond_span():
     channel.write_channel(path / "channel.txt", channel.echo_channel([(0.0, 1.0), (40.0, 0.5)], BAUD))
     scenario.sim.plusargs["channel"] = path / "channel.txt"
     scenario.start()
-    scenario.symbols(60000)
+    scenario.symbols(acq.verdict_bound(scenario.cfg["acq"]) + 4000)
     records = scenario.run()
     top.check_invariants(records)
 
@@ -362,7 +366,11 @@ def test_acq_deep_fade_loss_and_reacquisition():
     again = np.flatnonzero(lock[lost:])
     report(f"locked at {first}, lost at {lost}, locked again at {lost + again[0] if again.size else None}")
     assert first < 20000 and lost < 35000 and again.size
-    verdicts = judge_locks(records, 1)
+
+    # Decisions inside the fade are wrong until LOSS_WINDOWS bad windows have passed, as specified
+    fade_start = switch_count(records, BAUD, 22000)
+    assert fade_start <= lost <= fade_start + (3 + 2) * 1024 + acq.ACQ_DELAY
+    verdicts = judge_locks(records, 1, skip=(fade_start, lost))
     assert all(v["false_windows"] == 0 for v in verdicts)
 
 
