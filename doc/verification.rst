@@ -275,8 +275,8 @@ Scenarios
      - Lock before each reset, ``ACQ_STATUS`` shows IDLE or SETTLE after the software reset, and after
        the hard reset the sequencer is off (``ACQ_STATUS.STATE`` 0, no lock)
    * - ``test_acq_fail_holdoff_and_retry``
-     - No signal for 30,000 symbols, then independent data, two restarts allowed, hold-off 2,000
-       symbols
+     - No signal for 30,000 symbols, then independent data, two restarts allowed, ``ACQ_T_CMA`` and
+       ``ACQ_T_SAG`` 3,000, ``ACQ_T_DD`` 5,000 and hold-off 2,000 symbols
      - ``HOLDOFF`` is reached and left again, ``IRQ_STATUS.ACQ_FAIL`` is set, the final lock is not
        false
 
