@@ -262,7 +262,8 @@ Scenarios
    * - ``test_acq_deep_fade_loss_and_reacquisition``
      - Lock, then a 25 dB flat fade of 12,000 symbols
      - Lock before the fade, loss within LOSS_WINDOWS + 2 windows of its start, lock again after it, no
-       false lock outside the stretch from the start of the fade to the declared loss
+       false lock outside the stretch from 200 symbols before the fade to 200 symbols after the
+       declared loss
    * - ``test_acq_order_switch_in_tracking``
      - Lock at 4096-QAM and 42 dB with ``ACQ_MSE_LOCK`` 600, then an order change to QPSK committed at
        the count of the last beat plus 3,000, with the transmitter switched about 1,000 symbols
