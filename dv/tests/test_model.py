@@ -1769,3 +1769,20 @@ def test_acq_commit_at_the_current_slot():
     assert sequencer.step(0, zeros, zeros, zeros, unit_taps()).state == acq.SETTLE
     with pytest.raises(ValueError):
         sequencer.commit(0, {"acq": {"seq_en": 0}})
+
+
+def test_judge_relock_on_another_quarter_turn():
+    from hd_model import judge
+    rng = np.random.default_rng(64)
+    sent = {"index": np.arange(12000), "order": np.full(12000, 1), "i": rng.integers(0, 4, 12000),
+            "q": rng.integers(0, 4, 12000)}
+    count = np.arange(10000)
+    index_i, index_q = sent["i"][count + 500].copy(), sent["q"][count + 500].copy()
+    index_i[6000:], index_q[6000:] = judge.rotate_indices(index_i[6000:], index_q[6000:], 1, 1)
+    labels = [list(qam.indices_to_bits(i, q, 1)) for i, q in zip(index_i, index_q)]
+    tdata = out.pack_tdata([[-5 if bit else 5 for bit in row] for row in labels])
+    lock = ((count < 5000) | (count >= 6000)).astype(np.int64)
+    beats = list(zip(count, tdata, out.pack_tuser(count, 1, lock, 0)))
+    verdict = judge.lock_verdict(sent, beats, window=1000)
+    report(f"relock on another quarter turn: {verdict}")
+    assert verdict["windows"] == 9 and verdict["false_windows"] == 0

@@ -198,7 +198,7 @@ def lock_verdict(tx, beats, window=2048, rate=DEFAULT_RATE):
     """Judge every stretch of beats with the lock flag set.
 
     The decisions of each window of locked beats are compared with the transmitted symbols,
-    after the offset and quarter turn found over the locked beats. Returns a dict with
+    after the offset and quarter turn found over their own stretch of consecutive locked beats. Returns a dict with
     'locked' (any lock), 'first_lock' (count of the first locked beat or None), 'false_windows'
     (windows above rate), 'windows', 'worst_rate', 'offset' and 'turns'.
     """
@@ -211,16 +211,22 @@ def lock_verdict(tx, beats, window=2048, rate=DEFAULT_RATE):
     rows = np.flatnonzero(locked)
     result["first_lock"] = int(rx["count"][rows[0]])
     order = int(rx["order"][rows[0]])
-    offset, turns = align(tx, rx["count"][rows], rx["i"][rows], rx["q"][rows], order)
-    errors = decision_errors(tx, rx["count"][rows], rx["i"][rows], rx["q"][rows], order, offset, turns)
-    result["offset"], result["turns"] = offset, turns
-    for start in range(0, rows.size, window):
-        chunk = errors[start:start + window]
-        if chunk.size < window // 4:
-            break
-        share = float(chunk.mean())
-        result["windows"] += 1
-        result["worst_rate"] = max(result["worst_rate"], share)
-        if share > rate:
-            result["false_windows"] += 1
+
+    # Resolve the phase ambiguity once per locked stretch, because a new lock may take another quarter turn
+    breaks = np.flatnonzero(np.diff(rows) > 1) + 1
+    for stretch in np.split(rows, breaks):
+        offset, turns = align(tx, rx["count"][stretch], rx["i"][stretch], rx["q"][stretch], order)
+        errors = decision_errors(tx, rx["count"][stretch], rx["i"][stretch], rx["q"][stretch], order, offset,
+                                 turns)
+        if result["offset"] is None:
+            result["offset"], result["turns"] = offset, turns
+        for start in range(0, stretch.size, window):
+            chunk = errors[start:start + window]
+            if chunk.size < window // 4:
+                break
+            share = float(chunk.mean())
+            result["windows"] += 1
+            result["worst_rate"] = max(result["worst_rate"], share)
+            if share > rate:
+                result["false_windows"] += 1
     return result
