@@ -1778,7 +1778,8 @@ def test_judge_relock_on_another_quarter_turn():
             "q": rng.integers(0, 4, 12000)}
     count = np.arange(10000)
     index_i, index_q = sent["i"][count + 500].copy(), sent["q"][count + 500].copy()
-    index_i[6000:], index_q[6000:] = judge.rotate_indices(index_i[6000:], index_q[6000:], 1, 1)
+    turned_i, turned_q = judge.rotate_indices(index_i[6000:].copy(), index_q[6000:].copy(), 1, 1)
+    index_i[6000:], index_q[6000:] = turned_i, turned_q
     labels = [list(qam.indices_to_bits(i, q, 1)) for i, q in zip(index_i, index_q)]
     tdata = out.pack_tdata([[-5 if bit else 5 for bit in row] for row in labels])
     lock = ((count < 5000) | (count >= 6000)).astype(np.int64)
