@@ -7,7 +7,7 @@ JOBS ?= $(shell nproc)
 TOP := hd_top
 
 .PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth accuracy test-accuracy clean target-acq \
-	target-robust
+	target-robust power-enable power-toggle power-gating
 
 all: check
 
@@ -48,8 +48,8 @@ elab:
 	done
 
 mutants:
-	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv M03 M13
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --equivalent M03 M13 --waive M20
+	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv M03 M13 M30
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --equivalent M03 M13 M30 --waive M31 M39 M41 M42
 
 # Target runs on the bit-true model, 40 seeds each
 target-acq:
@@ -70,6 +70,15 @@ synth:
 
 accuracy:
 	$(PYTHON) scripts/accuracy.py
+
+power-enable:
+	$(PYTHON) scripts/power.py enable
+
+power-toggle:
+	$(PYTHON) scripts/power.py toggle
+
+power-gating:
+	$(PYTHON) scripts/power.py gating
 
 clean:
 	rm -rf $(BUILD_DIR)

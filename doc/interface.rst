@@ -78,7 +78,7 @@ TUSER      Field        Content
 =========  ===========  ===========================================================================
 31:0       COUNT        Symbol count, all 32 bits. The first symbol after either reset has count 0.
 34:32      ORDER        Order code of the symbol (0 = QPSK to 5 = 4096-QAM)
-35         LOCK         Lock flag of the polarization when the symbol was written to the buffer (0 in this release)
+35         LOCK         Lock flag of the polarization in the symbol slot of this symbol
 36         GAP          Set on the first beat after one or more dropped symbols
 39:37      --           Zero
 =========  ===========  ===========================================================================
@@ -182,8 +182,9 @@ by ``EQ_CTRL.INIT_MODE`` and ``EQ_CTRL.CENTER`` as committed for symbol ``n``, s
 at the same slot start is included.
 
 ``CTRL.START`` and ``CTRL.STOP`` set and clear the sequencer running flag (``STATUS.RUNNING``). The
-flag decides whether the tap store accepts host writes (see `Tap access`_). In this release it has no
-other effect and does not load ``ACTION_COUNT``. ``CTRL.IDLE`` is stored and shown in
+flag decides whether the tap store accepts host writes (see `Tap access`_) and lets the
+acquisition sequencer run when ``ACQ_CTRL.SEQ_EN`` is 1 (see `Acquisition`_). It does not load
+``ACTION_COUNT``. ``CTRL.IDLE`` is stored and shown in
 ``STATUS.IDLE``, but idle mode is not built yet and the clock enables stay on. ``CTRL.CAPTURE`` and ``CTRL.SNAPSHOT`` belong to the monitor, which is not built yet,
 and have no effect.
 
@@ -219,6 +220,95 @@ is updated at the end of the access phase, so a tap read whose setup phase follo
 already sees the new tap. The tap write is issued in the setup phase of the ``TAP_DATA_Q`` write, so a
 read of the same tap that follows immediately returns the written value.
 
+Acquisition
+-----------
+
+The acquisition sequencer runs while ``ACQ_CTRL.SEQ_EN`` is 1 and ``STATUS.RUNNING`` is 1. It sets
+the equalizer mode, the carrier detector and the tap restarts on its own, and declares lock per
+polarization. Each attempt passes through the states SETTLE, WHITEN, CMA, SAG and DD and ends in
+LOCKED or, after ``ACQ_CTRL.MAX_RESTARTS`` counted restarts, in HOLDOFF with the ACQ_FAIL interrupt.
+With ``AUTO_RETRY`` = 1 a new attempt starts when ``ACQ_T_HOLDOFF`` has passed. The states, metrics,
+detectors and the verdict bound are given in the datapath document, section "Acquisition sequencer
+(hd_acq)".
+
+The lock flags appear in ``STATUS.LOCK_H`` and ``STATUS.LOCK_V`` as soon as the sequencer changes
+them, and each change sets the LOCK or LOSS interrupt one cycle later. The TUSER lock bit of a beat
+is the flag of that symbol's own slot, so the first beat with the bit set is the first symbol
+filtered after lock was declared. While ``SEQ_EN`` is 0 the flags stay 0 and ``EQ_CTRL.MODE``,
+``CAR_CTRL.FD_EN`` and ``CTRL.RESTART`` act directly, as without a sequencer. A ``CTRL.RESTART``
+also reaches the taps while the sequencer runs, and it leaves the sequencer state unchanged.
+
+After idle mode the sequencer confirms lock in DD before it reports LOCKED again, so you see LOSS
+and then LOCK around an idle period that starts in LOCKED.
+
+Monitor
+-------
+
+The monitor measures the MER of each polarization over windows of ``2^MER_WIN`` symbols of the
+slicer output. ``MER[p]`` holds the MER in units of 1/256 dB as a signed 16-bit value, and
+``MER_ERR[p]`` and ``MER_SIG[p]`` hold the mean error power and the mean decision power of the same
+window in LSB squared. The three registers change together when a window closes and are zero after
+either reset until the first window closes. The arithmetic is in the monitor section of the datapath
+description. A change of ``MON_CTRL.MER_WIN`` takes effect at the symbol tagged by its commit.
+
+Capture
+-------
+
+The capture RAM holds 4,096 words of 36 bits. You fill it in one of two ways:
+
+* ``CTRL.CAPTURE`` records 4,096 consecutive symbols of polarization ``MON_CTRL.CAP_POL`` at point
+  ``MON_CTRL.CAP_POINT`` (0 equalizer output, 1 rotator output, 2 slicer error, 3 decision). The
+  first symbol recorded is the one whose count ``ACTION_COUNT`` shows, and symbol
+  ``ACTION_COUNT + a`` goes to address ``a``. The word holds the real part in bits 31:16, the
+  imaginary part in bits 15:0 and bits 3 to 0 of the symbol count in bits 35:32.
+* ``CTRL.SNAPSHOT`` copies every tap. Tap ``k`` of path ``q`` goes to address ``q * NTAPS + k``,
+  with the real part in bits 35:18 and the imaginary part in bits 17:0 (18-bit Q2.15 each). Tap
+  updates are held in the 64 slots (32 in the small build) that follow the slot of the action, so
+  every copied tap belongs to the same set and the symbols filtered in those slots all use it.
+  Updates due in those slots are dropped.
+
+Both actions take the committed ``MON_CTRL`` as it stands when the action is issued.
+``STATUS.CAP_BUSY`` is 1 from the cycle after the action until the last word is written, and then
+``IRQ_STATUS.CAPTURE_DONE`` or ``IRQ_STATUS.SNAPSHOT_DONE`` is set. At 110 Mbaud a capture takes about
+17,900 cycles and a snapshot about 290 cycles.
+
+To read the RAM, you write ``CAP_ADDR`` and then read ``CAP_DATA_LO`` (bits 31:0) and
+``CAP_DATA_HI`` (bits 35:32). Each data read waits for the RAM, so PREADY stays low for up to four
+cycles. A data read answers PSLVERR while ``STATUS.CAP_BUSY`` is 1. Reads work in idle mode. The RAM
+is not reset, so a word that neither a capture nor a snapshot wrote since power-up is undefined.
+
+Idle mode
+---------
+
+``CTRL.IDLE`` = 1 requests idle mode, and ``CTRL.IDLE`` = 0 ends it. On the request the block stops
+passing new symbols into the equalizer at the next symbol boundary, lets the symbols in flight run
+through to the output buffer and then stops the clocks of the symbol-rate units, which keep all their
+state. Timing recovery keeps tracking the input. No symbol is lost or repeated. The output stream keeps draining the buffer in idle mode, and
+an offered beat is neither repeated nor withdrawn. Input samples that arrive in idle mode are
+discarded. At the exit the clocks start first, and symbols enter the equalizer again from the first
+symbol boundary after 16 cycles. The symbol count continues without a gap, so the first beat after
+idle mode carries the count after the last beat before it. Commits and control actions written in
+idle mode wait for the first slot after the exit.
+
+Entry takes the time to the next symbol boundary plus 66 cycles from the ``CTRL`` write, and the
+exit 18 cycles plus the time to the next symbol boundary. A hard or software
+reset in idle mode resets the whole datapath as usual. When the software reset ends with
+``CTRL.IDLE`` still 1, the block enters idle mode again.
+
+Trimming
+--------
+
+In tracking, with ``PWR_CTRL.TRIM_EN`` = 1, the block switches off outer tap banks whose energy is
+below ``TRIM_THRESH``, working inward from both ends of each path. The bank that holds the centre tap
+of a direct path is never trimmed. A trimmed bank has zero taps, is not updated and its clocks stop.
+``TRIM_MASK[q]`` shows the trimmed banks of path ``q`` (bit ``b`` for bank ``b``, taps ``4b`` to
+``4b + 3``). Every bank is restored when the MSE of either polarization rises above
+``RELEASE_MSE``, at every restart, when the block leaves tracking, and every ``PROBE_INTERVAL``
+symbols while any bank is trimmed. After a restore trimming waits ``PWR_CTRL.RETRIM_WINDOWS``
+metric windows before it is evaluated again. ``RELEASE_MSE`` should be set below
+``ACQ_MSE_LOSS`` so that a restore comes before loss of lock. Trimming decisions are made once every
+64 symbols, and the rules are in the power section of the datapath description.
+
 Interrupts
 ----------
 
@@ -232,9 +322,9 @@ OVF_H           0    A symbol of polarization H was dropped at the output buffer
 OVF_V           1    A symbol of polarization V was dropped at the output buffer
 COMMIT_DONE     2    A commit completed (tagged symbol at the output buffer, or software reset)
 COMMIT_LATE     3    A commit in ``AT`` mode was applied after its target count
-LOCK            4    A lock flag of either polarization went from 0 to 1. Not set in this release
-LOSS            5    A lock flag of either polarization went from 1 to 0. Not set in this release
-ACQ_FAIL        6    Acquisition gave up. Not set in this release
+LOCK            4    A lock flag of either polarization went from 0 to 1
+LOSS            5    A lock flag of either polarization went from 1 to 0
+ACQ_FAIL        6    An acquisition attempt reached ``ACQ_CTRL.MAX_RESTARTS`` and gave up
 CAPTURE_DONE    7    Capture complete. Not set in this release
 SNAPSHOT_DONE   8    Snapshot complete. Not set in this release
 SAT             9    Any of the 32 saturation and overflow events of ``SAT_COUNT``
@@ -363,10 +453,21 @@ slot
                                                               cycle
 Commit applied between the setup and the access phase of a    The check uses the committed ``EQ_FREEZE`` of the
 ``TAP_DATA_Q`` write                                          setup phase
+``CAP_DATA_LO`` or ``CAP_DATA_HI`` read while                 PSLVERR, no RAM read is issued
+``STATUS.CAP_BUSY`` is 1
+Capture data read whose setup phase is in the cycle of a      The read returns the word as it was before the
+``CAPTURE`` or ``SNAPSHOT`` action                            capture or snapshot writes it
+``CAPTURE`` written while a capture or snapshot runs          Ignored, ``CAPTURE_DONE`` is not set
+``SNAPSHOT`` written while a snapshot holds updates           Ignored, ``SNAPSHOT_DONE`` is not set
+``SNAPSHOT`` written while a capture runs                     The capture stops without ``CAPTURE_DONE`` and
+                                                              the snapshot runs
+``CAPTURE`` and ``SNAPSHOT`` in one write                     The snapshot runs and the capture is ignored
+``RESTART`` or a tap write while a snapshot runs              Words copied after the write show the new taps
+Commit of a new ``MON_CTRL`` while a capture runs             The running capture keeps its point and
+                                                              polarization
+``IDLE`` set while a capture or snapshot runs                 The capture or snapshot continues after the exit
+                                                              from idle mode, with the same symbols
 ============================================================  ===================================================
-
-The capture RAM of the monitor follows one rule when it is built: a ``CAP_DATA_LO`` or ``CAP_DATA_HI``
-read while a capture runs answers PSLVERR. Until then every capture register answers PSLVERR.
 
 Registers not implemented yet
 -----------------------------
@@ -595,8 +696,8 @@ Bits   Field            Access  Reset       Description
 1      IDLE             RO      0           Copy of ``CTRL.IDLE``
 2      SRST_BUSY        RO      0           Software reset in progress
 3      RESTART_PENDING  RO      0           A restart waits for its slot
-8      LOCK_H           RO      0           Lock flag of polarization H (0 in this release)
-9      LOCK_V           RO      0           Lock flag of polarization V (0 in this release)
+8      LOCK_H           RO      0           Lock flag of polarization H
+9      LOCK_V           RO      0           Lock flag of polarization V
 =====  ===============  ======  ==========  ================================================
 
 COMMIT (0x010)
@@ -897,8 +998,8 @@ CAR_FD (0x188)
 =====  ===========  ======  ==========  ================================================
 Bits   Field        Access  Reset       Description
 =====  ===========  ======  ==========  ================================================
-7:0    FD_SPAN      RW      64          Frequency detector span
-15:8   FD_RING_TOL  RW      8           Frequency detector ring tolerance
+7:0    FD_SPAN      RW      64          Largest pair distance in symbols, above 16 acts as 16
+15:8   FD_RING_TOL  RW      8           Ring window, in 1/64 of the squared half level spacing
 19:16  KF_MANT      RW      1           Frequency gain mantissa
 24:20  KF_SHIFT     RW      10          Frequency gain shift
 =====  ===========  ======  ==========  ================================================
@@ -959,12 +1060,12 @@ ACQ_CTRL (0x200)
 =====  ============  ======  ==========  ================================================
 Bits   Field         Access  Reset       Description
 =====  ============  ======  ==========  ================================================
-0      SEQ_EN        RW      0           Acquisition sequencer enable
-1      AUTO_RETRY    RW      1           Restart automatically after a failure
-7:4    MAX_RESTARTS  RW      8           Restarts before the sequencer gives up
-11:8   METRIC_WIN    RW      10          Metric window, ``2^METRIC_WIN`` symbols
-15:12  LOCK_WINDOWS  RW      3           Good windows needed for lock
-19:16  LOSS_WINDOWS  RW      3           Bad windows needed for loss
+0      SEQ_EN        RW      0           1 lets the sequencer drive the mode, 0 passes the host mode
+1      AUTO_RETRY    RW      1           Start a new attempt after the holdoff
+7:4    MAX_RESTARTS  RW      8           Counted restarts per attempt before ACQ_FAIL
+11:8   METRIC_WIN    RW      10          Metric window, ``2^max(METRIC_WIN, 5)`` symbols
+15:12  LOCK_WINDOWS  RW      3           Consecutive good windows for lock (0 counts as 1)
+19:16  LOSS_WINDOWS  RW      3           Consecutive bad windows for loss (0 counts as 1)
 =====  ============  ======  ==========  ================================================
 
 ACQ_T_SETTLE to ACQ_DISP_OPEN (0x204 to 0x224)
@@ -972,19 +1073,27 @@ ACQ_T_SETTLE to ACQ_DISP_OPEN (0x204 to 0x224)
 
 Each of the nine registers ``ACQ_T_SETTLE``, ``ACQ_T_WHITEN``, ``ACQ_T_CMA``, ``ACQ_T_SAG``,
 ``ACQ_T_DD``, ``ACQ_T_HOLDOFF``, ``ACQ_MSE_LOCK``, ``ACQ_MSE_LOSS`` and ``ACQ_DISP_OPEN`` holds one
-24-bit unsigned field ``VALUE`` in bits 23:0. Times are in symbols and thresholds in the units of the
-acquisition metrics. The reset values are in the register map.
+24-bit unsigned field ``VALUE`` in bits 23:0. Times are state limits in symbol slots, and a limit of 0
+acts as 1. ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS`` are in squared LSBs of the 16-bit symbol scale, whose
+mean symbol energy is 2^22. Both must stay below 2^22 / (M - 1) for an order of M points, because a
+random signal reaches that MSE (the reset values suit QPSK and 16-QAM). ``ACQ_DISP_OPEN`` is the normalized ring dispersion below which the eye
+counts as open, with 1.0 = 2^24. The reset values are in the register map.
 
 ACQ_KURT_FRAC, ACQ_LINE_FRAC, ACQ_DET_FRAC (0x228 to 0x230)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each holds one 16-bit unsigned fraction ``VALUE`` in bits 15:0 (1.0 = 65536).
+Each holds one 16-bit unsigned fraction ``VALUE`` in bits 15:0 (1.0 = 65536). ``ACQ_KURT_FRAC`` is the
+fraction of the order's excess kurtosis below which a single fuzzy ring is detected, ``ACQ_LINE_FRAC``
+the fraction of the mean symbol energy above which the lag-one autocorrelation counts as a spectral
+line, and ``ACQ_DET_FRAC`` the fraction of the product of the squared row norms below which the
+squared determinant of the butterfly counts as singular. A value of 0 turns the detector off.
 
 ACQ_CENTER0 (0x234) and ACQ_CENTER1 (0x238)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The two registers hold the list of eight center taps that the sequencer tries in turn, entries 0 to 3
-in ``ACQ_CENTER0`` and 4 to 7 in ``ACQ_CENTER1``. The large build resets the list to 32, 28, 36, 24,
+in ``ACQ_CENTER0`` and 4 to 7 in ``ACQ_CENTER1``. Every attempt starts at entry 0, and after entry 7
+the list wraps to entry 0. The large build resets the list to 32, 28, 36, 24,
 40, 20, 44, 16 (0x18241C20 and 0x102C1428). The small build resets it to 16, 14, 18, 12, 20, 10, 22,
 8 (0x0C120E10 and 0x08160A14).
 
@@ -1005,7 +1114,8 @@ Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
 3:0    MER_WIN     RW      10          MER window, ``2^MER_WIN`` symbols
 4      CAP_POL     RW      0           Polarization to capture
-9:8    CAP_POINT   RW      0           Datapath point to capture
+9:8    CAP_POINT   RW      0           Point to capture: 0 equalizer, 1 rotator, 2 slicer
+                                       error, 3 decision
 =====  ==========  ======  ==========  ================================================
 
 PWR_CTRL (0x2C0)

@@ -25,11 +25,25 @@ rtl/hd_adapt_lane.sv
 rtl/hd_adapt.sv
 rtl/hd_sincos_rom.sv
 rtl/hd_carrier_mul.sv
+rtl/hd_carrier_fd.sv
+rtl/hd_carrier_rot.sv
+rtl/hd_carrier_err.sv
 rtl/hd_carrier_loop.sv
 rtl/hd_carrier.sv
 rtl/hd_slicer_mul.sv
 rtl/hd_slicer_axis.sv
 rtl/hd_slicer_llr.sv
 rtl/hd_slicer.sv
+rtl/hd_acq_mul.sv
+rtl/hd_acq_terms.sv
+rtl/hd_acq_avg.sv
+rtl/hd_acq_cmp.sv
+rtl/hd_acq_mse.sv
+rtl/hd_acq_det.sv
+rtl/hd_acq_seq.sv
+rtl/hd_acq.sv
 rtl/hd_out.sv
+rtl/hd_mon_log_rom.sv
+rtl/hd_mon_mer.sv
+rtl/hd_mon.sv
 rtl/hd_top.sv

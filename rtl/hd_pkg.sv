@@ -67,6 +67,44 @@ package hd_pkg;
   // RAM macro mapping threshold, in bits
   localparam int RAM_MACRO_MIN_BITS = 4096;
 
+  // Monitor
+  localparam int MER_WIN_W = 4;
+  localparam int MER_ACC_W = 40;
+  localparam int MER_MEAN_W = 32;
+  localparam int MER_LOG_IDX_W = 7;
+  localparam int MER_LOG_FRAC = 12;
+  localparam int MER_LOG_W = 5 + MER_LOG_FRAC;
+  localparam int MER_DB_K = 12330;
+  localparam int MER_DB_SHIFT = 16;
+  localparam int MER_W = 16;
+  localparam int CAP_POINT_EQ = 0;
+  localparam int CAP_POINT_ROT = 1;
+  localparam int CAP_POINT_ERR = 2;
+  localparam int CAP_POINT_DEC = 3;
+  localparam int CAP_COUNT_W = CAP_WORD_W - 2 * SMP_W;
+  localparam int SNAP_SLOTS = BUILD_SMALL ? 32 : 64;
+  localparam int SNAP_WORDS = NPATH * NTAPS;
+  localparam int SNAP_COPY_SLOTS = SNAP_WORDS / FOLD;
+  localparam int SNAP_SLOT_W = $clog2(SNAP_SLOTS);
+
+  // Power control
+  localparam int PWR_DRAIN_CYCLES = 64;
+  localparam int PWR_WAKE_CYCLES = 16;
+  localparam int PWR_CYCLE_W = 7;
+  localparam int TRIM_ALIGN_W = 6;
+  localparam logic [TRIM_ALIGN_W-1:0] TRIM_DECISION_SLOT = 6'd31;
+  localparam int PWR_METRIC_W = 24;
+  localparam int PROBE_W = 24;
+  localparam int RETRIM_W = 4;
+
+  typedef enum logic [2:0] {
+    PWR_RUN   = 3'd0,
+    PWR_CLOSE = 3'd1,
+    PWR_DRAIN = 3'd2,
+    PWR_IDLE  = 3'd3,
+    PWR_WAKE  = 3'd4
+  } pwr_state_e;
+
   // Sample and symbol types
   typedef logic signed [IN_W-1:0] in_t;
   typedef logic signed [SMP_W-1:0] smp_t;
@@ -107,6 +145,62 @@ package hd_pkg;
 
   // Half level spacing per order, mean symbol energy about 2^22
   localparam int LEVEL_A[6] = '{1448, 648, 316, 157, 78, 39};
+
+  // Carrier frequency detector rings, smallest first, level 0 ends a row
+  localparam int CAR_NRING = 8;
+  localparam int CAR_RING_GAIN_W = 16;
+  localparam int CAR_RING_W_W = 23;
+  localparam int CAR_RING_LEVEL[6][CAR_NRING] = '{
+      '{1, 0, 0, 0, 0, 0, 0, 0},
+      '{1, 3, 0, 0, 0, 0, 0, 0},
+      '{1, 3, 7, 0, 0, 0, 0, 0},
+      '{1, 3, 7, 9, 11, 13, 15, 0},
+      '{1, 3, 7, 9, 11, 19, 21, 23},
+      '{1, 3, 7, 9, 11, 19, 21, 23}
+  };
+  localparam int CAR_RING_GAIN[6][CAR_NRING] = '{
+      '{1024, 0, 0, 0, 0, 0, 0, 0},
+      '{2288, 763, 0, 0, 0, 0, 0, 0},
+      '{4693, 1564, 670, 0, 0, 0, 0, 0},
+      '{9445, 3148, 1349, 1049, 859, 727, 630, 0},
+      '{19012, 6337, 2716, 2112, 1728, 1001, 905, 827},
+      '{38023, 12674, 5432, 4225, 3457, 2001, 1811, 1653}
+  };
+
+  // Carrier pair reciprocals, index 0 unused
+  localparam int CAR_FD_SPAN_MAX = 16;
+  localparam int CAR_FD_AGE_NONE = 31;
+  localparam int CAR_FD_RECIP[CAR_FD_SPAN_MAX+1] = '{
+      0, 4096, 2048, 1365, 1024, 819, 683, 585, 512, 455, 410, 372, 341, 315, 293, 273, 256
+  };
+
+  // Carrier phase, table and detector widths, frequency detector stages
+  localparam int CAR_PHASE_W = 24;
+  localparam int CAR_TRIG_W = 17;
+  localparam int CAR_PD_W = 24;
+  localparam int CAR_PE_W = 19;
+  localparam int CAR_FD_W = 18;
+  localparam int CAR_FD_EN = 7;
+  localparam int CAR_FD_PUSH = 22;
+
+  function automatic int car_ring_level(input order_t order, input logic [2:0] ring);
+    return (order > ORDER_4096) ? 0 : CAR_RING_LEVEL[order][ring];
+  endfunction
+
+  function automatic int car_ring_gain(input order_t order, input logic [2:0] ring);
+    return (order > ORDER_4096) ? 0 : CAR_RING_GAIN[order][ring];
+  endfunction
+
+  function automatic int car_ring_energy(input order_t order, input logic [2:0] ring);
+    int level;
+    level = car_ring_level(order, ring);
+    return 2 * level * level * LEVEL_A[(order > ORDER_4096) ? 0 : order]
+        * LEVEL_A[(order > ORDER_4096) ? 0 : order];
+  endfunction
+
+  function automatic int car_fd_recip(input logic [4:0] age);
+    return (age > 5'(CAR_FD_SPAN_MAX)) ? 0 : CAR_FD_RECIP[age];
+  endfunction
 
   // Equalizer modes
   typedef enum logic [2:0] {
@@ -165,6 +259,23 @@ package hd_pkg;
     ACQ_LOCKED  = 4'd6,
     ACQ_HOLDOFF = 4'd7
   } acq_state_e;
+
+  // Acquisition sequencer
+  localparam int ACQ_DELAY = 32;
+  localparam int ACQ_WIN_MIN = 5;
+  localparam int ACQ_HIST = 32;
+  localparam int ACQ_METRIC_W = 24;
+  localparam int ACQ_TERM_W = 16;
+  localparam int ACQ_CORR_W = 17;
+  localparam int ACQ_COUNT_W = 4;
+  localparam int ACQ_LIST_W = 3;
+
+  // Ring grid and excess kurtosis per order, see the sequencer specification
+  localparam int ACQ_RING_G[6] = '{16773632, 3359232, 798848, 197192, 48672, 12168};
+  localparam int ACQ_RING_B[6] = '{4193408, 839808, 199712, 49298, 12168, 3042};
+  localparam int ACQ_RING_RINV[6] = '{256, 1278, 5376, 21780, 88243, 352972};
+  localparam int ACQ_RING_J[6] = '{0, 2, 12, 56, 240, 992};
+  localparam int ACQ_KURT_X[6] = '{0, 20972, 24966, 25906, 26138, 26195};
 
   // Committed configuration, one sub-structure per unit
   typedef struct packed {

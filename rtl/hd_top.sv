@@ -48,13 +48,33 @@ module hd_top
   ctap_t tap_rdata;
 
   // Clock enables
+  logic en_front;
   logic en_timing;
   logic en_feq;
   logic en_adapt;
   logic en_carrier;
   logic en_slicer;
   logic en_out;
+  logic en_acq;
+  logic en_mon;
   logic [NPATH-1:0][NBANK-1:0] bank_en;
+  logic src_open;
+  logic feq_strobe;
+
+  // Monitor
+  logic capture;
+  logic snapshot;
+  logic cap_rd;
+  logic [CAP_ADDR_W-1:0] cap_addr;
+  logic [CAP_WORD_W-1:0] cap_rdata;
+  logic cap_rvalid;
+  logic cap_busy;
+  logic snap_hold;
+  logic [NPOL-1:0][MER_W-1:0] mer;
+  logic [NPOL-1:0][MER_MEAN_W-1:0] mer_err;
+  logic [NPOL-1:0][MER_MEAN_W-1:0] mer_sig;
+  hw_event_t hw_event;
+  logic [NPOL-1:0] sat_mer;
 
   // Sample-rate datapath
   logic [NPOL-1:0] front_valid;
@@ -97,7 +117,6 @@ module hd_top
   logic acq_restart;
   logic [TAP_IDX_W-1:0] acq_restart_center;
   init_mode_e acq_restart_init;
-  logic snap_hold;
   logic [NPATH-1:0][NBANK-1:0] trim;
 
   logic rot_valid;
@@ -111,6 +130,8 @@ module hd_top
   logic [NPOL-1:0] sat_rot;
   logic [NPOL-1:0] sat_car_loop;
   logic [NPOL-1:0] sat_car_err;
+  logic [NPOL-1:0] sat_car_fd;
+  logic car_fd_mode;
 
   logic dec_valid;
   cplx_t [NPOL-1:0] dec;
@@ -122,6 +143,18 @@ module hd_top
   meta_t llr_meta;
   logic [NPOL-1:0] sat_llr;
   logic [NPOL-1:0] sat_dec_err;
+
+  // Acquisition sequencer
+  logic run;
+  logic [NPOL-1:0] acq_lock;
+  logic [NPOL-1:0] acq_lock_slot;
+  logic [NPOL-1:0][PWR_METRIC_W-1:0] acq_mse;
+  logic acq_mse_valid;
+  logic [NPOL-1:0][23:0] acq_disp;
+  acq_state_e acq_state;
+  logic [3:0] acq_restarts;
+  logic acq_fail;
+  logic [NPOL-1:0] sat_acq;
 
   logic [NPOL-1:0] overflow;
   logic [NPOL-1:0] out_tag_done;
@@ -160,20 +193,50 @@ module hd_top
       .i_tap_rdata (tap_rdata)
   );
 
-  // Clock enables
+  // Register block monitor ports not there yet
+  assign capture = 1'b0;
+  assign snapshot = 1'b0;
+  assign cap_rd = 1'b0;
+  assign cap_addr = '0;
+
+  // Clock enables, idle mode and trimming
   hd_pwr u_pwr (
-      .i_clk       (i_clk),
-      .i_rst_n     (dp_rst_n),
-      .i_cfg       (cfg.pwr),
-      .i_idle      (idle),
-      .o_en_timing (en_timing),
-      .o_en_feq    (en_feq),
-      .o_en_adapt  (en_adapt),
-      .o_en_carrier(en_carrier),
-      .o_en_slicer (en_slicer),
-      .o_en_out    (en_out),
-      .o_bank_en   (bank_en)
+      .i_clk           (i_clk),
+      .i_rst_n         (dp_rst_n),
+      .i_cfg           (cfg.pwr),
+      .i_idle          (idle),
+      .i_hs_strobe     (hs_strobe),
+      .i_hs_last       (hs_last),
+      .o_src_open      (src_open),
+      .i_slot_valid    (slot_valid),
+      .i_slot_phase    (slot_phase),
+      .i_slot_count_lsb(slot_count[TRIM_ALIGN_W-1:0]),
+      .i_eq_valid      (eq_valid),
+      .i_rot_valid     (rot_valid),
+      .i_dec_valid     (dec_valid),
+      .i_err_valid     (err_valid),
+      .i_llr_valid     (llr_valid),
+      .i_track         (acq_track),
+      .i_mse           (acq_mse),
+      .i_mse_valid     (acq_mse_valid),
+      .i_restart       (acq_restart),
+      .i_restart_bank  (acq_restart_center[TAP_IDX_W-1:2]),
+      .i_bank_energy   (bank_energy),
+      .o_en_front      (en_front),
+      .o_en_timing     (en_timing),
+      .o_en_feq        (en_feq),
+      .o_en_adapt      (en_adapt),
+      .o_en_carrier    (en_carrier),
+      .o_en_slicer     (en_slicer),
+      .o_en_acq        (en_acq),
+      .o_en_mon        (en_mon),
+      .o_en_out        (en_out),
+      .o_bank_en       (bank_en),
+      .o_trim          (trim)
   );
+
+  // Gate the strobes into the equalizer staging
+  assign feq_strobe = hs_strobe & src_open;
 
   // Front end, one per polarization
   for (genvar p = 0; p < NPOL; p++) begin : g_front
@@ -222,7 +285,7 @@ module hd_top
       .i_test_en   (i_test_en),
       .i_en        (en_feq),
       .i_bank_en   (bank_en),
-      .i_hs_strobe (hs_strobe),
+      .i_hs_strobe (feq_strobe),
       .i_hs_last   (hs_last),
       .i_hs_data   (hs_data),
       .i_taps      (taps),
@@ -238,14 +301,6 @@ module hd_top
       .o_sat       (sat_feq)
   );
 
-  // Sequencer-disabled defaults: host-forced mode, host restarts, no snapshot hold, no trimming
-  assign eq_mode = cfg.adapt.mode;
-  assign acq_track = 1'b0;
-  assign acq_restart = restart;
-  assign acq_restart_center = cfg.adapt.center;
-  assign acq_restart_init = cfg.adapt.init_mode;
-  assign snap_hold = 1'b0;
-  assign trim = '0;
 
   // Tap store and adaptation
   hd_adapt u_adapt (
@@ -285,36 +340,47 @@ module hd_top
       .o_sat_err       (sat_upd_err)
   );
 
-  // Bank energy and scaled-error clamps until hd_pwr and the SAT_UPD_ERR counters take them
+  // Scaled-error clamps until the SAT_UPD_ERR counters take them
   logic unused_adapt_out;
-  assign unused_adapt_out = ^{bank_energy, sat_upd_err};
+  assign unused_adapt_out = ^sat_upd_err;
 
   // Carrier recovery
   hd_carrier u_carrier (
-      .i_clk      (i_clk),
-      .i_rst_n    (dp_rst_n),
-      .i_test_en  (i_test_en),
-      .i_en       (en_carrier),
-      .i_cfg      (cfg.carrier),
-      .i_valid    (eq_valid),
-      .i_y        (eq_y),
-      .i_meta     (eq_meta),
-      .o_valid    (rot_valid),
-      .o_z        (rot_z),
-      .o_meta     (rot_meta),
-      .i_dec_valid(dec_valid),
-      .i_dec      (dec),
-      .i_dec_err  (dec_err),
-      .i_dec_meta (dec_meta),
-      .o_err_valid(err_valid),
-      .o_err      (err),
-      .o_err_meta (err_meta),
-      .o_freq     (car_freq),
-      .o_phase    (car_phase),
-      .o_sat_rot  (sat_rot),
-      .o_sat_loop (sat_car_loop),
-      .o_sat_err  (sat_car_err)
+      .i_clk       (i_clk),
+      .i_rst_n     (dp_rst_n),
+      .i_test_en   (i_test_en),
+      .i_en        (en_carrier),
+      .i_cfg       (cfg.carrier),
+      .i_order     (cfg.slicer.order),
+      .i_slot_start(slot_start),
+      .i_slot_count(slot_count),
+      .i_fd_mode   (car_fd_mode),
+      .i_restart   (acq_restart),
+      .i_valid     (eq_valid),
+      .i_y         (eq_y),
+      .i_meta      (eq_meta),
+      .o_valid     (rot_valid),
+      .o_z         (rot_z),
+      .o_meta      (rot_meta),
+      .i_dec_valid (dec_valid),
+      .i_dec       (dec),
+      .i_dec_err   (dec_err),
+      .i_dec_meta  (dec_meta),
+      .o_err_valid (err_valid),
+      .o_err       (err),
+      .o_err_meta  (err_meta),
+      .o_freq      (car_freq),
+      .o_phase     (car_phase),
+      .o_sat_rot   (sat_rot),
+      .o_sat_loop  (sat_car_loop),
+      .o_sat_err   (sat_car_err),
+      .o_sat_fd    (sat_car_fd)
   );
+
+  // Frequency detector clamp, left open until it has its own saturation counter
+  logic unused_sat_car_fd;
+
+  assign unused_sat_car_fd = ^sat_car_fd;
 
   // Slicer and soft demapper
   hd_slicer u_slicer (
@@ -338,6 +404,89 @@ module hd_top
       .o_sat_err  (sat_dec_err)
   );
 
+  // Running flag until hd_regs drives it
+  assign run = 1'b1;
+
+  // Acquisition sequencer
+  hd_acq u_acq (
+      .i_clk           (i_clk),
+      .i_rst_n         (dp_rst_n),
+      .i_test_en       (i_test_en),
+      .i_en            (en_acq),
+      .i_cfg           (cfg),
+      .i_run           (run),
+      .i_idle          (idle),
+      .i_host_restart  (restart),
+      .i_slot_start    (slot_start),
+      .i_slot_valid    (slot_valid),
+      .i_slot_phase    (slot_phase),
+      .i_slot_count    (slot_count),
+      .i_taps          (taps),
+      .i_eq_valid      (eq_valid),
+      .i_eq_y          (eq_y),
+      .i_eq_meta       (eq_meta),
+      .i_dec_valid     (dec_valid),
+      .i_dec_err       (dec_err),
+      .i_dec_meta      (dec_meta),
+      .i_llr_valid     (llr_valid),
+      .i_llr_meta      (llr_meta),
+      .o_eq_mode       (eq_mode),
+      .o_track         (acq_track),
+      .o_fd_mode       (car_fd_mode),
+      .o_restart       (acq_restart),
+      .o_restart_center(acq_restart_center),
+      .o_restart_init  (acq_restart_init),
+      .o_lock          (acq_lock_slot),
+      .o_lock_stream   (acq_lock),
+      .o_mse           (acq_mse),
+      .o_mse_valid     (acq_mse_valid),
+      .o_disp          (acq_disp),
+      .o_state         (acq_state),
+      .o_restarts      (acq_restarts),
+      .o_fail          (acq_fail),
+      .o_sat           (sat_acq)
+  );
+
+
+  // Monitor
+  hd_mon u_mon (
+      .i_clk          (i_clk),
+      .i_rst_n        (dp_rst_n),
+      .i_test_en      (i_test_en),
+      .i_en           (en_mon),
+      .i_cfg          (cfg.mon),
+      .i_slot_valid   (slot_valid),
+      .i_slot_phase   (slot_phase),
+      .i_slot_count   (slot_count),
+      .i_taps         (taps),
+      .i_eq_valid     (eq_valid),
+      .i_eq_y         (eq_y),
+      .i_eq_count     (eq_meta.count),
+      .i_rot_valid    (rot_valid),
+      .i_rot_z        (rot_z),
+      .i_rot_count    (rot_meta.count),
+      .i_dec_valid    (dec_valid),
+      .i_dec          (dec),
+      .i_dec_err      (dec_err),
+      .i_dec_meta     (dec_meta),
+      .i_capture      (capture),
+      .i_snapshot     (snapshot),
+      .i_cap_rd       (cap_rd),
+      .i_cap_addr     (cap_addr),
+      .o_cap_rdata    (cap_rdata),
+      .o_cap_rvalid   (cap_rvalid),
+      .o_cap_busy     (cap_busy),
+      .o_snap_hold    (snap_hold),
+      .o_mer          (mer),
+      .o_mer_err      (mer_err),
+      .o_mer_sig      (mer_sig),
+      .o_capture_done (hw_event.capture_done),
+      .o_snapshot_done(hw_event.snapshot_done),
+      .o_sat          (sat_mer)
+  );
+
+  assign hw_event.acq_fail = acq_fail;
+
   // Output buffers, one per polarization
   for (genvar p = 0; p < NPOL; p++) begin : g_out
     hd_out u_out (
@@ -349,7 +498,7 @@ module hd_top
         .i_valid   (llr_valid),
         .i_llr     (llr[p]),
         .i_order   (llr_order),
-        .i_lock    (status.lock[p]),
+        .i_lock    (acq_lock[p]),
         .i_meta    (llr_meta),
         .o_tvalid  (o_m_axis_tvalid[p]),
         .i_tready  (i_m_axis_tready[p]),
@@ -373,6 +522,20 @@ module hd_top
       status.iq_phase[p] = iq_phase[p];
       status.in_power[p] = in_power[p];
       status.out_level[p] = out_level[p];
+      status.lock[p] = acq_lock_slot[p];
+      status.acq_mse[p] = acq_mse[p];
+      status.acq_disp[p] = acq_disp[p];
+    end
+    status.acq_state = acq_state;
+    status.acq_restarts = acq_restarts;
+    for (int p = 0; p < NPOL; p++) begin
+      status.mer[p] = mer[p];
+      status.mer_err[p] = mer_err[p];
+      status.mer_sig[p] = mer_sig[p];
+    end
+    status.cap_busy = cap_busy;
+    for (int path = 0; path < NPATH; path++) begin
+      status.trim[path] = 16'(trim[path]);
     end
     status.tim_integ = tim_integ;
     status.car_freq = car_freq;
@@ -394,6 +557,8 @@ module hd_top
       sat[SAT_LLR_H+p] = sat_llr[p];
       sat[SAT_ERR_H+p] = sat_car_err[p] | sat_dec_err[p];
       sat[OVF_OUT_H+p] = overflow[p];
+      sat[SAT_ACQ_METRIC_H+p] = sat_acq[p];
+      sat[SAT_MER_H+p] = sat_mer[p];
     end
     for (int path = 0; path < NPATH; path++) begin
       sat[SAT_TAP_HH+path] = sat_tap[path];
