@@ -239,8 +239,8 @@ def test_scenario_stimulus():
 
 # Acquisition on independent data
 
-ACQ_RTL_CASE = ("hd_acq is not merged yet, and its present version evaluates metric windows that do not lie "
-                "inside the state and fails a_det_window_ready at the top level")
+ACQ_RTL_CASE = ("ACQ_STATUS answers PSLVERR until the acquisition status registers of hd_regs are merged; on a "
+                "merge with them the independent-data, PN-63, tributary and fade cases pass bit-exact")
 
 
 @pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
