@@ -168,10 +168,11 @@ Acquisition
 The acquisition tests (``dv/tests/test_acq_top.py``) run the sequencer at the top level on the
 channels where blind equalization is known to fail, and the carrier tests
 (``dv/tests/test_carrier_top.py``) check the frequency detector and the hand-off to the DD detector.
-Each scenario writes ``CTRL.START`` before the software reset that starts the stream, so
-``STATUS.RUNNING`` is already 1 in the first step after the datapath reset and the model can run
-the sequencer from symbol 0. The host reads ``ACQ_STATUS`` every 2,000 symbols, and the test prints
-the trace.
+A software reset clears ``STATUS.RUNNING``, and the slot in which a later ``CTRL.START`` takes effect
+is known only to a cycle. Each scenario therefore starts the stream with ``ACQ_CTRL.SEQ_EN`` = 0,
+writes ``CTRL.START`` after the software reset, and then commits ``SEQ_EN`` = 1. The model turns the
+sequencer on at the tagged symbol read from ``COMMIT_DONE``. The host reads ``ACQ_STATUS`` every 2,000
+symbols, and the test prints the trace.
 
 Unless a test says otherwise, the scenarios use 16-QAM at 110 Mbaud and an Es/N0 of 30 dB with these
 sequencer settings:
@@ -250,16 +251,19 @@ Scenarios
        whitening for 8,000 symbols
      - No false lock, both polarizations lock within 200,000 symbols
    * - ``test_acq_both_outputs_on_one_polarization``
-     - One polarization leaks into the other port with a gain of 1.4 and the reverse path is
+     - One polarization leaks into the other port with a gain of 3 and the reverse path is
        zero, once for H and once for V, so CMA from a centre spike pulls both outputs onto one
        polarization
      - At least one restart, no output locks on the wrong polarization, both lock
    * - ``test_acq_echo_beyond_span``
-     - Echo of -6 dB at 40 symbols, beyond the 32-symbol span, two restarts allowed
+     - Echo of -6 dB at 40 symbols, beyond the 32-symbol span, two restarts allowed, run for the
+       verdict bound plus 4,000 symbols
      - No false lock. An attempt that does not lock ends with ``ACQ_FAIL``
    * - ``test_acq_deep_fade_loss_and_reacquisition``
      - Lock, then a 25 dB flat fade of 12,000 symbols
-     - Lock before the fade, loss during it, lock again after it, no false lock
+     - Lock before the fade, loss within LOSS_WINDOWS + 2 windows of its start, lock again after it, no
+       false lock outside the stretch from 200 symbols before the fade to 200 symbols after the
+       declared loss
    * - ``test_acq_order_switch_in_tracking``
      - Lock at 4096-QAM and 42 dB with ``ACQ_MSE_LOCK`` 600, then an order change to QPSK committed at
        the count of the last beat plus 3,000, with the transmitter switched about 1,000 symbols
@@ -267,13 +271,13 @@ Scenarios
      - The first QPSK beat has exactly the target count, the lock flag stays set from the commit on,
        and the output invariants hold (no symbol lost or repeated)
    * - ``test_acq_resets_under_traffic``
-     - Random taps, lock, software reset in mid-traffic, lock again, hard reset in mid-traffic, each
-       followed by an APB access in the first cycle after it
+     - Random taps, lock, software reset in mid-traffic, ``CTRL.START`` again, lock again, hard reset
+       in mid-traffic, each reset followed by an APB access in the first cycle after it
      - Lock before each reset, ``ACQ_STATUS`` shows IDLE or SETTLE after the software reset, and after
        the hard reset the sequencer is off (``ACQ_STATUS.STATE`` 0, no lock)
    * - ``test_acq_fail_holdoff_and_retry``
-     - No signal for 30,000 symbols, then independent data, two restarts allowed, hold-off 2,000
-       symbols
+     - No signal for 30,000 symbols, then independent data, two restarts allowed, ``ACQ_T_CMA`` and
+       ``ACQ_T_SAG`` 3,000, ``ACQ_T_DD`` 5,000 and hold-off 2,000 symbols
      - ``HOLDOFF`` is reached and left again, ``IRQ_STATUS.ACQ_FAIL`` is set, the final lock is not
        false
 
@@ -311,11 +315,16 @@ Pass is a DD lock within 60,000 symbols in at least 38 of 40 seeds. It prints a 
 and level with the linear MMSE bound of each channel and lists the misses. The run sets
 ``ACQ_MSE_LOCK`` to 6,291 (0.15 % of the symbol energy) and ``ACQ_MSE_LOSS`` to 12,583, because a
 point spread evenly over a grid cell already has an MSE of 1/(M - 1) of the symbol energy (0.39 % at
-256-QAM), so the 1 % reset value would declare lock on any signal. ``make target-robust`` runs 40 seeds for each misconvergence case
-(PN reset periods 63, 255 and 256, and the CW tone) and passes with at most one false lock per
-case and a correct lock within 200,000 symbols after the data turns independent. Both targets run
-the bit-true model for the 40 seeds. A seed's setup counts as shown on the RTL when the scenario
-tests above are bit-exact for the same stimulus.
+256-QAM), so the 1 % reset value would declare lock on any signal.
+
+``make target-robust`` runs 40 seeds for each misconvergence case at 16-QAM, 110 Mbaud and 30 dB on
+a flat channel. The PN reset cases (periods 63, 255 and 256) send periodic data for 30,000 symbols
+and then independent data, and the tone case sends independent data with a CW tone 10 dB above the
+signal throughout. A case passes with at most one false lock in 40 seeds and a correct lock within
+200,000 symbols after the data turns independent.
+
+Both targets run the bit-true model for the 40 seeds. A seed's setup counts as shown on the RTL
+when the scenario tests above are bit-exact for the same stimulus.
 
 Register block test
 -------------------

@@ -61,7 +61,12 @@ def acq_writes(fields):
 
 
 class Scenario:
-    """One acquisition run: the sequencer is started before the software reset that starts the stream."""
+    """One acquisition run.
+
+    A software reset clears STATUS.RUNNING, and the slot in which a later CTRL.START takes effect is
+    not known to the model. So the run starts with SEQ_EN = 0, writes CTRL.START after the reset, and
+    then commits SEQ_EN = 1, whose tagged symbol is read from COMMIT_DONE.
+    """
 
     def __init__(self, name, order=1, esn0=30.0, baud=BAUD, seed=1, **fields):
         self.build = top.Build("large")
@@ -77,16 +82,25 @@ class Scenario:
         sim = self.sim
         sim.mark("configure")
         sim.program(self.cfg)
-        for addr, value in acq_writes(self.cfg["acq"]):
+        for addr, value in acq_writes(dict(self.cfg["acq"], seq_en=0)):
             sim.w(addr, value)
         sim.load_taps(self.taps)
         sim.commit_wait()
-        sim.w(top.CTRL, CTRL_START)
         sim.add("WAIT", int(2 * (self.build.ntaps + 24) * SAMPLE_RATE / self.baud) + 400)
         sim.mark("start")
         sim.add("MUTE", 0)
         sim.add("SRST")
         sim.add("DPWAIT")
+
+        # Run, then hand the mode to the sequencer at a tagged symbol
+        sim.w(top.CTRL, CTRL_START)
+        sim.w(ACQ_CTRL, acq_writes(self.cfg["acq"])[0][1])
+        sim.commit_wait()
+
+    def actions(self, records):
+        """Commits after the start as the model takes them: the sequencer turned on at its tagged symbol."""
+        tagged = records.reads(top.COMMIT_DONE)[1]
+        return [("commit", tagged, {"acq": {"seq_en": 1}})]
 
     def symbols(self, count, every=2000):
         """Wait, reading the sequencer status every few thousand symbols."""
@@ -136,12 +150,16 @@ def lock_counts(beats):
     return None
 
 
-def judge_locks(records, order, from_count=0):
-    """Verdict of every locked stretch per polarization, beats from from_count on."""
+def judge_locks(records, order, from_count=0, skip=None):
+    """Verdict of every locked stretch per polarization, beats from from_count on.
+
+    skip is a (first, end) range of counts left out, for a stretch where wrong decisions are expected.
+    """
     sent = sent_symbols(records)
     verdicts = []
     for pol in range(2):
-        beats = [beat for beat in top.beat_segments(records.beats[pol])[-1] if (beat[2] & 0xFFFFFFFF) >= from_count]
+        beats = [beat for beat in top.beat_segments(records.beats[pol])[-1] if (beat[2] & 0xFFFFFFFF) >= from_count
+                 and not (skip and skip[0] <= (beat[2] & 0xFFFFFFFF) < skip[1])]
         verdict = judge.lock_verdict(sent[pol], beats, rate=JUDGE_RATE[order])
         report(f"  pol {pol}: first lock {verdict['first_lock']}, {verdict['windows']} locked windows, "
                f"{verdict['false_windows']} above rate {JUDGE_RATE[order]}, worst {verdict['worst_rate']:.3f}")
@@ -155,8 +173,9 @@ def model_beats(scenario, records, symbols):
         raise AssertionError("chain.run has no sequencer input, so the scenario cannot be checked bit for bit")
     start, end = records.segments()[-1]
     end = min(end, start + int((symbols + 200) * SAMPLE_RATE / scenario.baud))
+    cfg = dict(scenario.cfg, acq=dict(scenario.cfg["acq"], seq_en=0))
     return chain.run(records.re[:, start:end], records.im[:, start:end], records.valid[:, start:end].astype(bool),
-                     scenario.cfg, scenario.taps, build="large", sequencer=True)
+                     cfg, scenario.taps, actions=scenario.actions(records), build="large", sequencer=True)
 
 
 def check_exact(scenario, records, symbols=12000):
@@ -220,8 +239,8 @@ def test_scenario_stimulus():
 
 # Acquisition on independent data
 
-ACQ_RTL_CASE = ("hd_acq evaluates windows that do not lie inside the state and fails a_det_window_ready "
-                "(case vacq-3); the chain model takes no sequencer yet")
+ACQ_RTL_CASE = ("ACQ_STATUS answers PSLVERR until the acquisition status registers of hd_regs are merged; on a "
+                "merge with them the independent-data, PN-63, tributary and fade cases pass bit-exact")
 
 
 @pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
@@ -290,13 +309,14 @@ def test_acq_cw_tone():
 
 # Both butterfly outputs on one polarization
 
-@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
+@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE + "; on a merge with hd_acq the leak does not pull both outputs "
+                   "onto one polarization (CMA separates them and no restart is seen), so the stimulus needs work")
 @pytest.mark.parametrize("source", ["h", "v"])
 def test_acq_both_outputs_on_one_polarization(source):
     # Let the chosen polarization leak strongly into the other receiver port, so CMA from a centre
     # spike pulls the other output onto it
     scenario = Scenario(f"acq_butterfly_{source}", order=1)
-    scenario.sim.plusargs.update({"xpol_re": 1.4, "xpol_into_h": 0.0 if source == "h" else 1.0,
+    scenario.sim.plusargs.update({"xpol_re": 3.0, "xpol_into_h": 0.0 if source == "h" else 1.0,
                                   "xpol_into_v": 1.0 if source == "h" else 0.0})
     scenario.start()
     scenario.symbols(30000)
@@ -311,7 +331,8 @@ def test_acq_both_outputs_on_one_polarization(source):
 
 # Echo beyond the equalizer span
 
-@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
+@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE + "; hw_event.acq_fail is not connected at the top level, so "
+                   "IRQ_STATUS.ACQ_FAIL never sets")
 def test_acq_echo_beyond_span():
     scenario = Scenario("acq_echo_40", order=1, max_restarts=2)
     path = top.simrun.BUILD / "tb_top_large" / "acq_echo_40"
@@ -319,7 +340,7 @@ def test_acq_echo_beyond_span():
     channel.write_channel(path / "channel.txt", channel.echo_channel([(0.0, 1.0), (40.0, 0.5)], BAUD))
     scenario.sim.plusargs["channel"] = path / "channel.txt"
     scenario.start()
-    scenario.symbols(60000)
+    scenario.symbols(acq.verdict_bound(scenario.cfg["acq"]) + 4000)
     records = scenario.run()
     top.check_invariants(records)
 
@@ -347,14 +368,20 @@ def test_acq_deep_fade_loss_and_reacquisition():
     again = np.flatnonzero(lock[lost:])
     report(f"locked at {first}, lost at {lost}, locked again at {lost + again[0] if again.size else None}")
     assert first < 20000 and lost < 35000 and again.size
-    verdicts = judge_locks(records, 1)
+
+    # Decisions inside the fade are wrong until LOSS_WINDOWS bad windows have passed, as specified
+    fade_start = switch_count(records, BAUD, 22000)
+    assert fade_start <= lost <= fade_start + (3 + 2) * 1024 + acq.ACQ_DELAY
+    verdicts = judge_locks(records, 1, skip=(fade_start - 200, lost + 200))
     assert all(v["false_windows"] == 0 for v in verdicts)
 
 
-@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
+@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE + "; hw_event.acq_fail is not connected at the top level, so "
+                   "IRQ_STATUS.ACQ_FAIL never sets")
 def test_acq_fail_holdoff_and_retry():
     # Send no signal at first, so every attempt ends at the restart bound
-    scenario = Scenario("acq_fail", order=1, max_restarts=2, t_cma=3000, t_sag=3000, t_dd=3000, t_holdoff=2000)
+    # DD needs a window inside the state and two more to lock, so it gets 5,000 slots
+    scenario = Scenario("acq_fail", order=1, max_restarts=2, t_cma=3000, t_sag=3000, t_dd=5000, t_holdoff=2000)
     scenario.sim.plusargs.update({"tx_mode_h": 2, "tx_mode_v": 2, "iid_from": 30000})
     scenario.start()
     scenario.symbols(26000, every=1000)
@@ -417,6 +444,7 @@ def test_acq_resets_under_traffic():
     scenario.sim.add("DPWAIT")
     scenario.sim.r(0x000, top.ID_VALUE)
     scenario.sim.d(ACQ_STATUS)
+    scenario.sim.w(top.CTRL, CTRL_START)
     scenario.symbols(14000)
 
     # Hard reset alone: registers return to reset, so the sequencer is off until programmed again

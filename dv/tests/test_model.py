@@ -1758,3 +1758,32 @@ def test_sequencer_disabled_follows_the_host_mode():
     first = [np.flatnonzero(restarted["carrier"]["phi"][p] != held["carrier"]["phi"][p])[0] for p in range(2)]
     assert first == [1200, 1200] and restarted["restarts"][0][0] == held["restarts"][0][0] == 1200
     report("sequencer disabled: host mode passed through, the restart also restarts the carrier at 1200")
+
+
+def test_acq_commit_at_the_current_slot():
+    sequencer = acq.Sequencer({"acq": {"seq_en": 0}, "adapt": {"mode": acq.EQ_CMA}}, "large")
+    assert sequencer.controls(0).eq_mode == acq.EQ_CMA
+    sequencer.commit(0, {"acq": {"seq_en": 1}, "adapt": {"mode": acq.EQ_DD}})
+    assert sequencer.controls(0).eq_mode == acq.EQ_DD
+    zeros = np.zeros(2, complex)
+    assert sequencer.step(0, zeros, zeros, zeros, unit_taps()).state == acq.SETTLE
+    with pytest.raises(ValueError):
+        sequencer.commit(0, {"acq": {"seq_en": 0}})
+
+
+def test_judge_relock_on_another_quarter_turn():
+    from hd_model import judge
+    rng = np.random.default_rng(64)
+    sent = {"index": np.arange(12000), "order": np.full(12000, 1), "i": rng.integers(0, 4, 12000),
+            "q": rng.integers(0, 4, 12000)}
+    count = np.arange(10000)
+    index_i, index_q = sent["i"][count + 500].copy(), sent["q"][count + 500].copy()
+    turned_i, turned_q = judge.rotate_indices(index_i[6000:].copy(), index_q[6000:].copy(), 1, 1)
+    index_i[6000:], index_q[6000:] = turned_i, turned_q
+    labels = [list(qam.indices_to_bits(i, q, 1)) for i, q in zip(index_i, index_q)]
+    tdata = out.pack_tdata([[-5 if bit else 5 for bit in row] for row in labels])
+    lock = ((count < 5000) | (count >= 6000)).astype(np.int64)
+    beats = list(zip(count, tdata, out.pack_tuser(count, 1, lock, 0)))
+    verdict = judge.lock_verdict(sent, beats, window=1000)
+    report(f"relock on another quarter turn: {verdict}")
+    assert verdict["windows"] == 9 and verdict["false_windows"] == 0
