@@ -239,11 +239,6 @@ def test_scenario_stimulus():
 
 # Acquisition on independent data
 
-ACQ_RTL_CASE = ("ACQ_STATUS answers PSLVERR until the acquisition status registers of hd_regs are merged; on a "
-                "merge with them the independent-data, PN-63, tributary and fade cases pass bit-exact")
-
-
-@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
 @pytest.mark.parametrize("baud", [BAUD, 60e6], ids=["110M", "60M_integer_ratio"])
 def test_acq_iid_lock(baud):
     scenario = Scenario(f"acq_iid_{int(baud / 1e6)}M", order=1, baud=baud)
@@ -268,7 +263,6 @@ MISCONVERGENCE = {
 }
 
 
-@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
 @pytest.mark.parametrize("case", list(MISCONVERGENCE))
 def test_acq_misconvergence_then_iid(case):
     scenario = Scenario(f"acq_{case}", order=1)
@@ -292,7 +286,6 @@ def test_acq_misconvergence_then_iid(case):
     check_exact(scenario, records, 12000)
 
 
-@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
 def test_acq_cw_tone():
     scenario = Scenario("acq_tone", order=1, t_whiten=8000)
     scenario.sim.plusargs["amplitude"] = 700.0
@@ -309,7 +302,7 @@ def test_acq_cw_tone():
 
 # Both butterfly outputs on one polarization
 
-@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE + "; on a merge with hd_acq the leak does not pull both outputs "
+@pytest.mark.xfail(strict=True, reason="the leak does not pull both outputs "
                    "onto one polarization (CMA separates them and no restart is seen), so the stimulus needs work")
 @pytest.mark.parametrize("source", ["h", "v"])
 def test_acq_both_outputs_on_one_polarization(source):
@@ -331,8 +324,6 @@ def test_acq_both_outputs_on_one_polarization(source):
 
 # Echo beyond the equalizer span
 
-@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE + "; hw_event.acq_fail is not connected at the top level, so "
-                   "IRQ_STATUS.ACQ_FAIL never sets")
 def test_acq_echo_beyond_span():
     scenario = Scenario("acq_echo_40", order=1, max_restarts=2)
     path = top.simrun.BUILD / "tb_top_large" / "acq_echo_40"
@@ -354,7 +345,6 @@ def test_acq_echo_beyond_span():
 
 # Loss of lock in a deep fade, restart bound and hold-off
 
-@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
 def test_acq_deep_fade_loss_and_reacquisition():
     scenario = Scenario("acq_fade", order=1, esn0=30.0)
     scenario.sim.plusargs["fade"] = "22000:12000:25"
@@ -376,8 +366,6 @@ def test_acq_deep_fade_loss_and_reacquisition():
     assert all(v["false_windows"] == 0 for v in verdicts)
 
 
-@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE + "; hw_event.acq_fail is not connected at the top level, so "
-                   "IRQ_STATUS.ACQ_FAIL never sets")
 def test_acq_fail_holdoff_and_retry():
     # Send no signal at first, so every attempt ends at the restart bound
     # DD needs a window inside the state and two more to lock, so it gets 5,000 slots
@@ -399,7 +387,7 @@ def test_acq_fail_holdoff_and_retry():
 
 # Order change while tracking
 
-@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE + "; at 42 dB the chain reaches about 34 dB with fixed taps, "
+@pytest.mark.xfail(strict=True, reason="at 42 dB the chain reaches about 34 dB with fixed taps, "
                    "short of a 4096-QAM lock threshold below 1/(M - 1) of the symbol energy")
 def test_acq_order_switch_in_tracking():
     # Lock at 4096-QAM, then switch to QPSK at a count taken from TUSER plus 3,000
@@ -430,7 +418,6 @@ def test_acq_order_switch_in_tracking():
 
 # Resets under traffic with the sequencer running
 
-@pytest.mark.xfail(strict=True, reason=ACQ_RTL_CASE)
 def test_acq_resets_under_traffic():
     rng = np.random.default_rng(11)
     scenario = Scenario("acq_resets", order=1)

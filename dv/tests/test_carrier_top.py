@@ -30,10 +30,6 @@ MER_TARGET = 39.0
 # Averaging gain committed at least 400 symbols before the hand-off
 HANDOFF_KF = (8, 10)
 
-FD_RTL_CASE = "the ring-based frequency detector of hd_carrier is not merged yet; with it the test passes, and " \
-              "this mark must go"
-
-
 def report(text):
     print(f"[carrier] {text}", flush=True)
 
@@ -54,7 +50,6 @@ def mer_db(z, d):
 
 # Frequency pull-in with the equalizer in CMA, then hand-off to DD
 
-@pytest.mark.xfail(strict=True, reason=FD_RTL_CASE)
 @pytest.mark.parametrize("baud", [110e6, 6e6], ids=["110M", "6M"])
 @pytest.mark.parametrize("offset", [0.01, -0.01], ids=["plus1pct", "minus1pct"])
 def test_fd_pull_in_cma_then_dd(baud, offset):
