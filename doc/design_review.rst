@@ -22,14 +22,16 @@ severity, the change it led to and the test or run that covers it. A case withou
        about 23 dB, so part of the acquisition target's channel set cannot lock correctly.
      - None in the first release. The target stands and is measured as stated, with a table by echo
        delay and level. The decision-feedback section of the later work is the remedy.
-     - No test yet. The adaptation modes and the acquisition sequencer are not built.
+     - ``make target-acq`` on the bit-true model. A partial run locked none of 12 seeds within
+       60,000 symbols, and the 40-seed run with its table by echo delay and level has not been run.
    * - R2
      - high
      - Locked at 4096-QAM with the cross-path banks trimmed, a rain fade lowers the cross-polar
        discrimination. A trimmed bank reports zero energy, so it never comes back.
      - All banks are restored when the MSE rises above a release threshold, on restart and at a
        probe interval, and trimming is evaluated again later.
-     - No test yet. Trimming is not built.
+     - ``test_pwr.py::test_trimming`` at unit level (trim from both ends, restore on MSE, restart and
+       probe). The top-level rain-fade test is not written yet.
    * - R3
      - high
      - An order change must name a symbol count, but under backpressure up to 2,048 symbols sit in the
@@ -43,8 +45,8 @@ severity, the change it led to and the test or run that covers it. A case withou
        beat in every cycle of idle.
      - The read side of hd_out is clocked only on a handshake or a load and is never stopped by idle
        or slot gating.
-     - ``test_out.py::test_idle`` at unit level. The top-level idle test waits for idle mode, which
-       is not built.
+     - ``test_out.py::test_idle`` at unit level, ``test_pwr.py::test_idle_top`` and
+       ``test_mon_top.py::test_idle_with_offered_beat`` with TREADY high, low and random.
    * - R5
      - high
      - A software reset lands while a commit tag is between two units. The later unit stays on the old
@@ -59,16 +61,17 @@ severity, the change it led to and the test or run that covers it. A case withou
        reference tap by an odd number of half symbols, so the V output sampled between symbols.
      - The V row is reflected about the reference tap, W_VV[k] = conj(W_HH[2c-k]) and
        W_VH[k] = -conj(W_HV[2c-k]), computed from the H row before anything is written.
-     - ``test_adapt.py::test_init_mode`` and ``test_reflect_spike`` against the model. The
-       top-level detection and restart wait for the sequencer.
+     - ``test_adapt.py::test_init_mode`` and ``test_reflect_spike`` against the model.
+       ``test_acq_top.py::test_acq_both_outputs_on_one_polarization`` is an expected failure, because
+       its stimulus does not yet pull both outputs onto one polarization.
    * - R7
      - medium
      - A tap snapshot held updates for a number of cycles started from an APB write, so the taps
        depended on the symbol rate and the APB timing and bit-true comparison failed.
      - Every control action that reaches the symbol datapath acts at a symbol boundary whose count is
        latched. A snapshot holds updates for exactly 64 slots (32 in the small build).
-     - No test of the snapshot yet, because it is not built. The latched count of a control action
-       is tested with RESTART in ``test_regs.py::test_regs``.
+     - ``test_mon.py::test_monitor`` at two symbol rates and ``test_mon_top.py::test_snapshot_during_cma``
+       at 110 and 6 Mbaud, bit-exact before and after the snapshot.
    * - R8
      - medium
      - With the buffer full, the gap flag went on the next beat sent, which was written about 2,050
@@ -81,7 +84,8 @@ severity, the change it led to and the test or run that covers it. A case withou
        acquisition, above the 35 percent target, and the flop count was low.
      - Filter registers are placed for toggles as well as timing, a per-unit toggle budget is kept in
        the specification, the measurement channels are stated and the flop budget is about 110,000.
-     - No test yet. The power measurement needs the adaptation modes.
+     - ``make power-toggle`` is not measured yet, because it needs a tracking run of 20,000 symbols
+       with a full VCD. ``make power-enable`` gave 11.5 percent at 28 Mbaud against 30 percent.
    * - R10
      - medium
      - Nested absolute values are not max-log LLRs. For the sign bit of 8-PAM the max-log values are
@@ -110,8 +114,8 @@ severity, the change it led to and the test or run that covers it. A case withou
        cancels most of the wanted signal before CMA starts.
      - In whitening only taps at an even distance from the reference tap adapt. The others are held
        at zero and released on entry to CMA.
-     - No test yet, because whitening is not built. The rule is in the adaptation section of the
-       datapath document and the case is in the test plan.
+     - ``test_adapt.py::test_whiten_then_cma`` (reference fixed, odd taps held at zero and released)
+       and ``test_adapt_top.py::test_whiten_notches_tone`` with a tone 10 dB above the data.
    * - S4
      - medium
      - A 16-bit symbol count in TUSER is ambiguous after an output stall longer than 65,536 symbols,

@@ -73,13 +73,15 @@ model that starts from empty lines, so the first symbols and the carrier loop th
 covered too. If the line is ever kept across a reset, these tests fail on the first symbols after
 it, and the comparison must then be limited to the symbols that the model marks as defined.
 
-Below 50 Mbaud the noise is limited to 1.5 times the symbol rate by a filter file, as the tuner
-filter in front of the converter does. The timing unit has no decimation filter, so white noise over
-the whole 480 MHz band would fold into the half-symbol samples and lower the MER by about
-``10 log10(240 MHz / symbol rate)``.
+At every symbol rate the noise is limited to 1.5 times the symbol rate by a filter file, as the
+tuner filter in front of the converter does. The timing unit has no decimation filter, so white noise
+over the whole 480 MHz band would fold into the half-symbol samples and lower the MER by about
+``10 log10(240 MHz / symbol rate)`` (3.4 dB at 110 Mbaud).
 
-MER is reported from the bit-true decisions (second half of the run) and from the floating-point
-chain ``hd_model.floatchain`` on the same samples.
+MER is taken at the rotator output against the decisions, over the same symbols (the second half of
+the run unless a test says otherwise), both for the bit-true chain and for the floating-point chain
+``hd_model.floatchain`` on the same input samples. ``test_qpsk_rates`` and ``test_every_order`` fail
+when the bit-true MER is more than 1 dB below the floating-point one.
 
 Tests
 -----
@@ -95,12 +97,15 @@ Tests
    * - ``test_qpsk_rates``
      - QPSK at 110, 28 and 6 Mbaud, +200, -200 and +200 ppm, 2 kHz carrier offset, Es/N0 25 dB, flat
        channel, matched-filter taps loaded over APB, timing and carrier loops closed. Beats bit-exact,
-       MER above 12 dB. The small build runs the 110 Mbaud case.
+       MER above 12 dB and at most 1 dB below the floating-point chain. The small build runs the
+       110 Mbaud case.
      - both
      - CI
    * - ``test_every_order``
-     - Order codes 0 to 5 at 110 Mbaud, flat channel, fixed taps. Beats bit-exact, TUSER order is the
-       effective code (code 5 gives 4 in the small build).
+     - Order codes 0 to 5 at 110 Mbaud, Es/N0 40 dB, flat channel, fixed taps, 4,500 symbols. The
+       carrier loop is closed by a commit after 1,500 symbols, once the AGC and timing have settled.
+       Beats bit-exact, TUSER order is the effective code (code 5 gives 4 in the small build), MER at
+       most 1 dB below the floating-point chain over the last 40 % of the run.
      - both
      - CI
    * - ``test_backpressure_order_change``
@@ -143,6 +148,34 @@ Tests
        read back over APB must equal ``adapt.init_taps`` (``INIT_KEEP_V``, including a saturated
        negation), and the beats across the restart are bit-exact with ``ACTION_COUNT``.
      - large
+     - CI
+   * - ``test_4096_accuracy``
+     - 4096-QAM at 110 Mbaud, Es/N0 42 dB, flat channel, matched-filter taps, 12,000 symbols. Beats
+       bit-exact, MER at least 39 dB and at most 0.3 dB below the floating-point chain. Expected to
+       fail (see the accuracy section of the datapath description).
+     - large
+     - CI
+   * - ``test_adapt_top.py``
+     - ``test_mode_sequence_bit_exact``: 256-QAM, two-ray echo -6 dB at 3 symbols, 0.2 % carrier
+       offset, WHITEN, CMA, SAG and DD committed in turn, beats and final taps bit-exact.
+       ``test_whiten_notches_tone``: whitening against a tone 10 dB above the data, the tone is
+       notched, the reference taps stay at 2^15 and the odd-distance taps at zero.
+       ``test_small_cma_then_dd``: 1024-QAM, CMA then DD (expected to fail, see its reason).
+       ``test_echo_256qam_converges`` and ``test_accuracy_4096qam`` (``make test-accuracy``) are slow
+       and expected to fail.
+     - both
+     - CI, slow
+   * - ``test_mon_top.py``
+     - MER registers against the model's windows, a capture read word for word, a tap snapshot during
+       CMA at 110 and 6 Mbaud with beats bit-exact before and after, and idle entry and exit with
+       TREADY high, low and random while a beat is offered.
+     - large
+     - CI
+   * - ``test_pwr.py``
+     - Power control alone: idle drain and restart at several strobe gaps, trimming and restore, and
+       ``test_idle_top``, ten idle exits at the top level with beats in order and a software reset
+       in idle mode.
+     - both
      - CI
    * - ``test_regs``
      - Register block alone (``hd_regs_tb``): reset values and access types of every register, NI and
@@ -395,7 +428,7 @@ Review cases
    * - S3
      - In whitening only taps at an even distance from the reference tap adapt, the others stay at
        zero and are released on entry to CMA
-     - No test. Whitening is not built.
+     - ``test_adapt.py::test_whiten_then_cma``, ``test_adapt_top.py::test_whiten_notches_tone``
    * - S4
      - 70,000-symbol stall at 110 Mbaud, full 32-bit count on the gap beat
      - ``test_long_stall_reduced`` in CI, ``test_long_stall_full`` slow
@@ -406,8 +439,6 @@ Review cases
 Limits
 ------
 
-The adaptation modes, the acquisition sequencer, the monitor and trimming are not built, so the
-top-level tests hold the taps (``EQ_CTRL.MODE`` = hold) and do not cover lock detection, whitening,
-CMA or decision-directed tracking. The lock flag in TUSER is compared with the model value 0. Echo
-profiles, phase noise, tones and cross-polar coupling are available in the models but are not used
-by the tests in CI, because a fixed equalizer cannot open the eye on such channels.
+The top-level rain-fade test of trimming (design review R2) and the toggle figure of the power
+target are not written yet. The acquisition target and the robustness target have only been run on a
+few seeds of the bit-true model, as the README states.

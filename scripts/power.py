@@ -337,10 +337,9 @@ def flop_changes(path):
 
 
 def toggle_figure(_args):
-    # Tracking mode is entered only by the sequencer, so this run fails until hd_acq is built
-    print("[power] the toggle figure compares tracking with CMA acquisition. Tracking is entered "
-          "by the acquisition sequencer (hd_acq), which is not built, so nothing was measured.",
-          flush=True)
+    # Fail until the tracking and CMA runs with a full VCD are written
+    print("[power] the toggle figure needs a 20,000-symbol tracking run after a sequencer lock and a "
+          "CMA run, both with a full VCD; that run is not written, so nothing was measured.", flush=True)
     return 1
 
 

@@ -155,8 +155,6 @@ arrays are built from flops.
 Clock enables
 -------------
 
-``hd_pwr`` registers every enable. Idle mode and trimming are not built yet,
-so every unit enable (``o_en_*``) and every tap bank enable (``o_bank_en``) is
-high, and ``i_idle`` and ``trim_en`` have no effect. Idle mode must drain the
-symbol pipelines before it lowers an enable, because the valid chains of the
-symbol-rate units keep running while their data stages are gated.
+``i_en`` comes from ``hd_pwr``, which lowers it only after the symbol
+pipelines have drained in idle mode (see the power control section). The read
+side of the buffer is never gated by it.

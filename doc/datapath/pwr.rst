@@ -200,8 +200,8 @@ The enable figure weights each clock gate by the number of flops it clocks and
 averages over every cycle of the run. ``hd_front`` and the input delay line of
 the interpolator run at the sample rate by nature and are left out.
 
-The runs in this release gave these results (large build, QPSK, fixed taps
-with the update engine in hold):
+The runs gave these results (large build, QPSK, fixed taps with the update
+engine in hold). They were made before ``hd_acq`` was connected.
 
 ==================  ================================================  ==============================
 Target              Run                                               Result
@@ -209,11 +209,11 @@ Target              Run                                               Result
 ``power-enable``    500 symbols at 28 Mbaud, 814 clock gates          11.5% (limit 30%)
 ``power-gating``    Three idle periods of 3,000 cycles at 110 Mbaud   No register of the five units
                                                                       changed
-``power-toggle``    Not run, because tracking mode is entered only    Not measured
-                    by the acquisition sequencer, which is not built
+``power-toggle``    Not run. It needs a tracking run of 20,000        Not measured
+                    symbols with a full VCD
 ==================  ================================================  ==============================
 
 Per unit, the enables of the enable run were high in 20.9% of the cycles
 in ``hd_feq``, 11.7% in the interpolator of ``hd_timing``, 5.8% in
 ``hd_adapt`` and ``hd_carrier``, 5.7% in ``hd_slicer``, 4.0% in ``hd_mon`` and
-2.9% in ``hd_out``. ``hd_acq`` is not built and is not included.
+2.9% in ``hd_out``. ``hd_acq`` was not yet connected and is not included.

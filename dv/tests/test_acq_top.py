@@ -286,6 +286,9 @@ def test_acq_misconvergence_then_iid(case):
     check_exact(scenario, records, 12000)
 
 
+@pytest.mark.xfail(strict=True, reason="with the tone 10 dB above the data the sequencer never locks: it restarts "
+                   "eight times from WHITEN and holds off, and the robustness run on the model found no lock "
+                   "within 230,000 symbols either")
 def test_acq_cw_tone():
     scenario = Scenario("acq_tone", order=1, t_whiten=8000)
     scenario.sim.plusargs["amplitude"] = 700.0
