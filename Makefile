@@ -62,7 +62,7 @@ formal:
 	@mkdir -p $(BUILD_DIR)/formal
 	@for f in formal/*.sby; do \
 	  echo "[formal] $$f"; \
-	  sby -f -d $(BUILD_DIR)/formal/$$(basename $$f .sby) $$f || exit 1; \
+	  (cd formal && sby -f --prefix ../$(BUILD_DIR)/formal/$$(basename $$f .sby) $$(basename $$f)) || exit 1; \
 	done
 
 synth:

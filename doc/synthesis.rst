@@ -77,41 +77,58 @@ depth of the worst path is counted in cells, buffers included.
      - 1,696
      - 884
      - ``i_valid`` to ``xs_im_r`` through the zeroing of a gap sample and the DC input shift,
-       9 cells
+       9 cells. Measured before the DC estimate and the AGC log gain were widened.
    * - ``hd_timing``
-     - 69,811
-     - 9,430
-     - 6,732
-     - 187
+     - 62,545
+     - 8,200
+     - 5,148
+     - 70
      - ``i_cfg`` (integral gain) to ``u_loop/integ_mul_r`` through the integral gain product
-       of the loop filter, 23 cells
+       of the loop filter
    * - ``hd_carrier``
-     - 62,856
-     - 7,868
-     - 3,988
-     - 95
-     - ``i_valid`` to ``g_pol[0].u_loop/prop_gain_r1`` through the gain select of a tagged
-       symbol and the proportional gain product, 25 cells
+     - 81,059
+     - 10,241
+     - 5,639
+     - 21
+     - ``i_meta`` (tag) through the gain select to ``integ_gain_r1``
    * - ``hd_slicer``
-     - 108,245
-     - 13,849
-     - 6,147
-     - 2
-     - ``i_cfg`` (order) to ``g_pol[0].u_axis_im/offset_r1`` through the order limit, half
-       span, offset add and clamp of the first axis stage, 28 cells
+     - 42,795
+     - 5,675
+     - 3,586
+     - 197
+     - ``i_cfg`` (order) to the offset register of the first axis stage
+   * - ``hd_acq``
+     - not counted
+     - 12,397
+     - about 7,600
+     - 0.2
+     - Not recorded
+   * - ``hd_adapt_lane`` (one of 64)
+     - 15,115
+     - 1,833
+     - not counted
+     - -147
+     - ``i_write_phase`` (a register of ``hd_adapt`` in the block) through the write select,
+       charged 833 ps of input delay in the unit run
+   * - ``hd_adapt_err``
+     - 33,638
+     - 4,329
+     - not counted
+     - -34
+     - ``i_read_count`` to ``o_read_eps``, port to port
    * - ``hd_out``
      - 1,869
      - 10,419
      - 703
      - 358
      - ``i_rst_n`` to ``o_tvalid``, 2 cells. The three RAM macros take 10,062 of the area.
-   * - ``hd_pwr``
-     - 72
-     - 5.6
-     - 1
-     - 1,120
-     - ``unit_en_r`` to ``o_en_carrier``, one buffer. The bank enables are constant and are
-       tied off.
+
+The ``hd_timing`` figure before the reciprocal became sequential was 69,628 cells and 6,732 flops
+with 70 ps of slack, the sequential divider alone went from 7,515 cells to 905, and the shared mu
+multiplier saved another 2,700 cells. ``hd_slicer`` was 108,245 cells and 6,147 flops with 2 ps of
+slack before its LLR multipliers were shared over the slot. ``hd_carrier`` was 62,856 cells without
+the frequency detector, and 121,786 cells with -92 ps once the detector was added and before its
+once-per-symbol arithmetic was folded.
 
 The ``hd_regs`` row was measured with ``make synth UNIT=hd_regs``. Before the commit arm was
 registered, the same target gave 19,377 cells, 2,864 flops, an area of 2,565 and a slack of -63 ps,
@@ -128,6 +145,29 @@ table. The counter block, now including the counter read multiplexer, has 9,109 
 No unit contains a latch, and Yosys and OpenSTA report no multiply driven net and no
 combinational loop. The clock gates are the only latch-based cells.
 
+Whole block
+-----------
+
+``make synth UNIT=hd_top`` was run on the large build as it stood at the start of this release's
+work, before the adaptation engine, the sequencer, the monitor and the frequency detector were added.
+It took about 110 minutes and stayed within the machine's 24 GB.
+
+=================================  ==========================================================
+Item                               Result
+=================================  ==========================================================
+Cells                              1,180,719
+Flops                              78,866
+Clock gates                        332
+RAM macros                         6 (``fakeram7_2048x39``, two output buffers)
+Area                               170,412 square micrometres, of which 28,747 sequential
+Worst setup slack, data paths      342 ps, no failing endpoint
+Worst setup slack, all paths       -205 ps, from ``i_rst_n`` into the tap store enables
+=================================  ==========================================================
+
+The reset input is not buffered before placement, so the paths that start at it are reported apart
+(``syn/report_timing.tcl`` times them first and then the data paths alone). The same run on the
+integrated RTL had not finished at the time of this release.
+
 What is not covered
 -------------------
 
@@ -139,9 +179,7 @@ numbers, because the following was not run:
 * Hold analysis. The BC libraries are loaded, but no hold check is reported.
 * Any corner other than WC for setup.
 * The small build (``HD_SMALL``).
-* ``hd_feq`` and ``hd_adapt``. Both runs were stopped in the ABC mapping step, ``hd_feq`` after
-  11 minutes with 6 of its 64 ``hd_feq_lane`` instances mapped, and ``hd_adapt`` after 17 minutes
-  in ``hd_adapt_energy``. At that rate each of them needs well over half an hour.
-* ``hd_top`` as a whole. The measured units, with the front end counted once per polarization,
-  add up to about 313,000 cells, and the flow maps roughly 9,000 cells a minute. The block
-  therefore cannot finish within 30 minutes even without ``hd_feq`` and ``hd_adapt``.
+* ``hd_feq``, ``hd_adapt``, ``hd_mon`` and ``hd_pwr`` on their own. The unit run of ``hd_adapt`` was
+  stopped after 78 minutes in the ABC mapping step. Only one ``hd_adapt_lane`` and ``hd_adapt_err``
+  have figures, and their worst paths start at input ports.
+* ``hd_top`` on the integrated RTL (see Whole block).
