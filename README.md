@@ -134,7 +134,9 @@ Formal: `make formal` proves that the elastic buffer keeps order and loses nothi
 drops at a buffer depth of 4 (`formal/hd_out_order.sby`), and checks the sequencer's verdict bound
 to a depth of 50 cycles at one-bit timers (`formal/hd_acq_bound.sby`, bounded).
 
-Mutants: MUTANT_LINE
+Mutants: `make mutants` applies the 37 one-line mutants of `dv/mutants.tsv`, which are deliberate test
+bugs, to copies of the repository: 30 are caught by their tests, three survivors are proved
+equivalent with eqy, and four are waived with their reasons (see known issues).
 
 ## Known issues
 
