@@ -75,8 +75,8 @@ Longer runs have their own targets:
 Every figure below names the target or test that measured it. Nothing here was placed or routed,
 and `make pnr` has not been run.
 
-Tests. `make test` runs 428 tests (unit and top level, both builds, random initial state, assertions
-on) in about 10 minutes on 8 cores: 421 pass and 7 are expected failures, each with its reason in
+Tests. `make test` runs 427 tests (unit and top level, both builds, random initial state, assertions
+on) in about 10 minutes on 8 cores: 420 pass and 7 are expected failures, each with its reason in
 the test and in the known issues below. The top-level runs compare every beat bit for bit with the
 closed-loop model (equalizer, carrier, slicer, adaptation and sequencer stepped one symbol at a time).
 
