@@ -322,6 +322,10 @@ module hd_out
   a_valid_en :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid -> i_en);
 
+  // Hold the write side while disabled
+  a_word_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_en |=> $stable(word_r));
+
   // Flag a gap only after a drop
   a_gap_pend :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
