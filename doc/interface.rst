@@ -304,18 +304,21 @@ Idle mode
 
 ``CTRL.IDLE`` = 1 requests idle mode, and ``CTRL.IDLE`` = 0 ends it. On the request the block stops
 passing new symbols into the equalizer at the next symbol boundary, lets the symbols in flight run
-through to the output buffer and then stops the clocks of the symbol-rate units, which keep all their
-state. Timing recovery keeps tracking the input. No symbol is lost or repeated. The output stream keeps draining the buffer in idle mode, and
-an offered beat is neither repeated nor withdrawn. Input samples that arrive in idle mode are
-discarded. At the exit the clocks start first, and symbols enter the equalizer again from the first
-symbol boundary after 16 cycles. The symbol count continues without a gap, so the first beat after
-idle mode carries the count after the last beat before it. Commits and control actions written in
-idle mode wait for the first slot after the exit.
+through to the output buffer, stops the clocks of the symbol-rate units and then those of the front
+end and timing recovery. Every unit keeps all its state. No symbol is lost or repeated. The output
+stream keeps draining the buffer in idle mode, and an offered beat is neither repeated nor withdrawn.
+Input samples that arrive while the front end is stopped are lost (the inputs have no TREADY) and are
+not counted as gaps. The front end and timing recovery continue after the exit as if those samples
+had never arrived. At the exit the clocks of the front end and timing recovery start first, then
+those of the symbol-rate units, and symbols enter the equalizer again from the first symbol boundary
+after 16 cycles. The symbol count continues without a gap, so the first beat after idle mode carries
+the count after the last beat before it. Commits and control actions written in idle mode wait for
+the first slot after the exit.
 
-Entry takes the time to the next symbol boundary plus 66 cycles from the ``CTRL`` write, and the
-exit 18 cycles plus the time to the next symbol boundary. A hard or software
-reset in idle mode resets the whole datapath as usual. When the software reset ends with
-``CTRL.IDLE`` still 1, the block enters idle mode again.
+Entry takes the time to the next symbol boundary plus 67 cycles from the ``CTRL`` write, and the
+exit 19 cycles plus the time to the next symbol boundary. A hard or software reset in idle mode
+resets the whole datapath as usual, because every clock gate opens while the reset is asserted.
+When the software reset ends with ``CTRL.IDLE`` still 1, the block enters idle mode again.
 
 Trimming
 --------

@@ -2,9 +2,9 @@ Front end
 =========
 
 The front end (``hd_front``) conditions the received samples of one polarization before timing
-recovery. One instance is placed per polarization. It runs on every clock cycle at the sample rate,
-so sample *n* is the input of cycle *n* after the datapath reset is released (the first cycle is 0),
-whether or not the input stream carried data in that cycle. Three stages are placed in series:
+recovery. One instance is placed per polarization. It runs on every clock cycle with its enable high,
+so sample *n* is the input of the *n*-th such cycle after the datapath reset is released (the first
+cycle is 0), whether or not the input stream carried data in that cycle. Three stages are placed in series:
 
 1. DC removal on I and Q.
 2. IQ gain and phase imbalance correction with a blind estimator.
@@ -25,6 +25,9 @@ Ports
    * - Port
      - Width
      - Meaning
+   * - ``i_en``
+     - 1
+     - Unit enable from ``hd_pwr``. Low stops every register, and the input of that cycle is lost.
    * - ``i_valid``
      - 1
      - Input TVALID. A cycle with ``i_valid`` low is processed as a zero sample on both axes.
@@ -33,7 +36,7 @@ Ports
      - Input I and Q, two's complement.
    * - ``o_valid``
      - 1
-     - Low during reset and the pipeline fill, then high every cycle.
+     - Low during reset and the pipeline fill, then high in every cycle with ``i_en`` high.
    * - ``o_data``
      - 2 x 16
      - Output sample ``y`` (``re`` = I, ``im`` = Q), two's complement.
@@ -386,3 +389,16 @@ AGC disabled or frozen, or the IQ estimator disabled or overridden, the accumula
 A long run of ``o_sat_agc`` with the gain code at -8192 or 16383 means that the input is outside the
 AGC range. Because the limit of the loop error is also flagged, ``o_sat_agc`` is high while an AGC
 that is still acquiring sees more than two to three times the target power.
+
+Clock enable
+------------
+
+Every register of the unit, the multipliers included, runs on one clock gated by
+``i_en | ~i_rst_n``, so a reset reaches every register even with ``i_en`` low. With ``i_en``
+low the unit holds its whole state and the input sample of that cycle is not registered. After the
+enable returns, the unit continues as if the samples of the stopped cycles had never arrived.
+``hd_pwr`` lowers ``i_en`` only in idle mode.
+
+``o_valid`` and the four flags are ANDed with ``i_en``, so an output sample held by a stop is
+counted once, in the first cycle with ``i_en`` high. The status outputs (``o_agc_gain``,
+``o_iq_gain``, ``o_iq_phase``, ``o_power``) hold their values while the unit is stopped.

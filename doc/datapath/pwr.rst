@@ -39,20 +39,21 @@ Port                      Dir    Description
 Idle mode
 ---------
 
-Idle mode stops the symbol-rate clocks and keeps every register. Because the
-valid chains of the symbol-rate units run on the free clock, an enable that
-falls while a symbol is in flight would lose it. ``hd_pwr`` therefore stops
-the source of new symbols first, waits until the pipeline is empty and only
-then lowers the enables. On exit it raises the enables first and opens the
-source last.
+Idle mode stops the clock of every datapath unit and keeps every register. The
+valid chains of the symbol-rate units run on the free clock, so an enable that
+fell while a symbol was in flight would lose it. ``hd_pwr`` therefore closes the
+source of new symbols first, waits until the symbol-rate pipeline is empty,
+lowers the symbol-rate enables and then, one cycle later, the sample-rate
+enables (``o_en_front`` and ``o_en_timing``). On exit the sample-rate enables
+rise first, the symbol-rate enables one cycle later, and the source opens last.
 
 The source is the path from the timing unit to the equalizer staging
 register. In ``hd_top`` the strobe into ``hd_feq`` is ``hs_strobe`` ANDed
-with ``o_src_open``. The source always closes and opens at a pair boundary,
-in the cycle after a strobe with ``hs_last`` high, so a symbol pair is never
-split. Pairs that arrive while the source is closed are discarded, so the
-input samples of that time produce no symbols. The symbol count continues
-without a gap, and the first symbol after idle mode has the next count.
+with ``o_src_open``. The source always closes and opens in the cycle after a
+strobe with ``hs_last`` high, so a symbol pair is never split. Pairs that the
+timing unit emits while the source is closed are discarded. The symbol count
+continues without a gap, and the first symbol after idle mode has the next
+count.
 
 ==========  ========================================================================
 State       Behaviour
@@ -62,27 +63,24 @@ State       Behaviour
             next cycle on, and the state goes to ``DRAIN``. Goes back to ``RUN``
             if ``i_idle`` falls first
 ``DRAIN``   Counts ``PWR_DRAIN_CYCLES`` (64) cycles with every enable still high,
-            then lowers the symbol-rate enables and goes to ``IDLE``. Goes to ``WAKE``
-            if ``i_idle`` falls first
-``IDLE``    Unit enables low, source closed. Goes to ``WAKE`` when ``i_idle`` is low
-``WAKE``    Unit enables high. Counts ``PWR_WAKE_CYCLES`` (16) cycles, then waits
-            for a strobe with ``hs_last`` high. The source is open from the next
-            cycle on, and the state goes to ``RUN``
+            then lowers the symbol-rate enables and goes to ``STOP``. Goes to
+            ``WAKE`` if ``i_idle`` falls first
+``STOP``    Lowers the sample-rate enables and goes to ``IDLE``
+``IDLE``    Every unit enable low, source closed. Goes to ``START`` when ``i_idle``
+            is low, raising the sample-rate enables
+``START``   Raises the symbol-rate enables and goes to ``WAKE``
+``WAKE``    Every unit enable high. Counts ``PWR_WAKE_CYCLES`` (16) cycles, then
+            waits for a strobe with ``hs_last`` high. The source is open from the
+            next cycle on, and the state goes to ``RUN``
 ==========  ========================================================================
 
 The last pair admitted before the close starts its slot two cycles after the
 close, and its last effect inside the datapath (the output buffer write, the
 adaptation error and the metric updates) is about 50 cycles later, so 64 drain
-cycles leave a margin. The 16 wake cycles cover the 14 Farrow stages of the
-timing unit, so the sequence also holds for a timing unit that stops with its
-enable.
-``PWR_DRAIN_CYCLES`` and ``PWR_WAKE_CYCLES`` are in ``hd_pkg``.
-
-The sample-rate units keep running in idle mode, and ``o_en_front`` and
-``o_en_timing`` stay high. The NCO, the loop filter and the Farrow valid chain
-of ``hd_timing`` run on the free clock, so a low enable would only freeze the
-Farrow data and feed stale samples into the timing loop. With the source
-closed, the timing loop keeps tracking the input and its strobes go nowhere.
+cycles leave a margin. ``PWR_DRAIN_CYCLES`` and ``PWR_WAKE_CYCLES`` are in
+``hd_pkg``. Entry takes the time to the next pair boundary plus 67 cycles from
+the ``CTRL`` write, and the exit takes 19 cycles plus the time to the next pair
+boundary.
 
 The read side of ``hd_out`` (buffer reads, prefetch FIFO and output register)
 is never gated, so the output buffer keeps draining in idle mode and an
@@ -90,16 +88,51 @@ offered beat is neither repeated nor withdrawn. ``en_out`` gates only its
 write side. Commits and control actions wait for the next slot start, which
 comes after the exit.
 
-The sequencer sees ``i_idle`` as well and checks lock again after the exit
-before it reports LOCKED.
+Input samples in idle mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The input streams have no TREADY, so the block cannot hold the source back. An
+input sample presented in a cycle in which ``o_en_front`` is low is not
+registered and is lost, whatever TVALID is, and it is not counted as a gap.
+``hd_front`` and ``hd_timing`` stop and restart on the same clock edge and carry
+no state outside their gated clocks, so together they behave exactly as if the
+lost samples had never arrived. The DC, IQ and AGC estimators, the NCO phase and
+increment, the reciprocal divider, the loop filter and the Farrow pipeline all
+continue from their values at the stop.
+
+Number the input samples by the cycles after reset in which ``o_en_front`` is
+high. This sample index is the one the front end and timing sections use, and
+the bit-true model runs the two units on it. A strobe of sample index ``m``
+appears in the cycle that carries index ``m``. The pairs discarded by the closed
+source are dropped after the timing unit, before the symbol count.
+
+Every event output of the two units (strobes, ``o_valid``, gap and saturation
+flags) is ANDed with the unit enable, so a held output is seen by
+``hd_feq``, ``hd_pwr`` and the event counters once, in the cycle in which its
+unit runs.
+
+Lock after idle mode
+~~~~~~~~~~~~~~~~~~~~
+
+The timing loop restarts from the phase and the integrator it had at the stop,
+while the channel may have moved during idle mode. The sequencer sees ``i_idle``
+as well. If it was in LOCKED it goes back to DD with the lock flags clear at its
+next step and reports LOCKED again only after its lock windows have passed on
+symbols from after the exit, so the timing loop has had those windows to settle.
 
 Resets in idle mode
 ~~~~~~~~~~~~~~~~~~~
 
-A hard or software reset returns the state to ``RUN`` and holds every enable
-high while the reset is active, so every register behind a clock gate is
-reset. If ``CTRL.IDLE`` is still set when a software reset ends, the block
-enters idle mode again through ``CLOSE`` and ``DRAIN``.
+A synchronous reset does not reach a flop whose clock gate is closed, and the
+enables of ``hd_pwr`` are registers that the reset raises only at its first
+edge. Every clock gate of the datapath therefore ORs its enable with the
+inverted datapath reset (``| ~i_rst_n``), so the gates open in every cycle in
+which the reset is asserted and the first reset edge reaches every flop. The
+reset also returns the state to ``RUN`` and raises every enable. If
+``CTRL.IDLE`` is still set when a software reset ends, the block enters idle
+mode again through ``CLOSE`` and ``DRAIN``. Assertions in ``hd_front`` and
+``hd_timing`` check after each reset edge that their control state holds its
+reset value, and ``hd_pwr`` checks that every enable is high after it.
 
 Gating check
 ~~~~~~~~~~~~
@@ -107,11 +140,17 @@ Gating check
 No symbol may reach a unit whose enable is low. Concurrent assertions in
 ``hd_pwr`` check this at every unit boundary: an admitted strobe, ``eq_valid``,
 ``rot_valid``, ``dec_valid``, ``err_valid`` and ``llr_valid`` are never high
-while the enable of the receiving unit is low. The rule that no register of a unit
-changes while its enable is low is checked on a Verilator VCD of the whole
-block (``make power-gating``) for ``hd_feq``, ``hd_adapt``, ``hd_carrier``,
-``hd_slicer`` and ``hd_mon`` (without its host read path), over three idle
-periods at 110 Mbaud.
+while the enable of the receiving unit is low. They also check the order of
+the enables: the sample-rate enables fall only when the symbol-rate enables
+were already low, and the symbol-rate enables rise only when the sample-rate
+enables were already high.
+
+The rule that no register of a unit changes while its enable is low is
+checked in two ways. ``hd_front`` and ``hd_timing`` carry an assertion that
+every register of the unit is stable in the cycle after one with the enable
+low. A Verilator VCD of the whole block (``make power-gating``) checks
+``hd_feq``, ``hd_adapt``, ``hd_carrier``, ``hd_slicer`` and ``hd_mon`` (without
+its host read path) over three idle periods at 110 Mbaud.
 
 Bank enables and trimming
 -------------------------

@@ -26,6 +26,9 @@ Interface
    * - Port
      - Width
      - Description
+   * - ``i_en``
+     - 1
+     - Unit enable from ``hd_pwr``. Low stops every register of the unit.
    * - ``i_valid``
      - 1
      - Input sample valid, high from sample 11 on. Only an assertion reads it.
@@ -84,7 +87,8 @@ Sample index and start
 ----------------------
 
 Sample ``m`` is the input presented in the ``m``-th cycle after reset, counting
-from 0 at the first cycle with ``i_rst_n`` high, whatever ``i_valid`` is. The
+from 0 at the first cycle with ``i_rst_n`` high, whatever ``i_valid`` is.
+Cycles with ``i_en`` low are not counted (see `Power`_). The
 output strobe cycles given below use the same index. The unit expects
 ``i_valid`` high from sample 32 on, and an assertion checks this. The front end
 asserts it from sample 11.
@@ -334,9 +338,17 @@ Reset state
 Power
 -----
 
-The Farrow pipeline runs only on strobes. Each of its stages sits behind a clock
+The whole unit runs on a clock gated by ``i_en | ~i_rst_n``. The Farrow
+pipeline runs only on strobes, and each of its stages sits behind a second clock
 gate enabled by ``(i_en & stage valid) | ~i_rst_n``. The NCO, the divider, the
-loop and the input delay line are clocked in every cycle.
+loop and the input delay line are clocked in every cycle with ``i_en`` high.
 
-Keep ``i_en`` high while the unit runs. With ``i_en`` low the strobes keep their
-timing, but the Farrow stages hold, so ``o_data`` and the loop see stale samples.
+With ``i_en`` low every register holds, so the unit stops as a whole and
+continues from the same state. An input sample presented in a cycle with
+``i_en`` low is not taken, and the sample index of `Sample index and start`_
+counts only the cycles with ``i_en`` high. ``o_strobe``, ``o_last``,
+``o_sat_nco``, ``o_sat_loop`` and ``o_sat_farrow`` are ANDed with ``i_en``, so
+a strobe held by a stop is seen once, in the first cycle with ``i_en`` high.
+``o_integ`` holds its value. The assertion on ``i_valid`` applies only in cycles
+with ``i_en`` high. ``hd_pwr`` lowers ``i_en`` in idle mode, in the same cycles
+as the front end enable.
