@@ -5,6 +5,8 @@ module hd_front
 (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  logic                  i_test_en,
+    input  logic                  i_en,
     input  cfg_front_t            i_cfg,
     input  logic                  i_valid,
     input  logic       [IN_W-1:0] i_re,
@@ -79,10 +81,21 @@ module hd_front
     return (value > 25'sd32767) || (value < -25'sd32768);
   endfunction
 
+  // Gate the unit clock
+  // Open the gate while reset is asserted, so that a reset in idle mode reaches every flop.
+  logic clk_unit;
+
+  hd_clock_gate u_gate_unit (
+      .i_clk    (i_clk),
+      .i_en     (i_en | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_unit)
+  );
+
   // Register the configuration, because the loops below cannot absorb an input delay
   cfg_front_t cfg_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     cfg_r <= i_cfg;
   end
 
@@ -96,7 +109,7 @@ module hd_front
     gap_nxt  = {gap_r[LAT-1:1], ~i_valid};
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     if (!i_rst_n) begin
       fill_r <= '0;
     end else begin
@@ -104,7 +117,7 @@ module hd_front
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     gap_r <= gap_nxt;
   end
 
@@ -125,7 +138,7 @@ module hd_front
     xs_im_nxt = $signed({x_im_nxt, {DC_FRAC{1'b0}}}) >>> dc_shift;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     x_re_r  <= x_re_nxt;
     x_im_r  <= x_im_nxt;
     xs_re_r <= xs_re_nxt;
@@ -157,7 +170,7 @@ module hd_front
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     if (!i_rst_n) begin
       dc_re_r <= '0;
       dc_im_r <= '0;
@@ -176,7 +189,7 @@ module hd_front
     dcr_im_nxt = word_t'(((DC_W + 1)'(dc_im_r) + (DC_W + 1)'(1 <<< (DC_FRAC - 3))) >>> (DC_FRAC - 2));
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     x2_re_r  <= x_re_r;
     x2_im_r  <= x_im_r;
     dcr_re_r <= dcr_re_nxt;
@@ -196,7 +209,7 @@ module hd_front
     sat_dc_nxt = over_word(d_re_raw) | over_word(d_im_raw);
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     d_re_r   <= d_re_nxt;
     d_im_r   <= d_im_nxt;
     sat_dc_r <= sat_dc_nxt;
@@ -218,7 +231,7 @@ module hd_front
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     coef_g_r <= coef_g_nxt;
     coef_p_r <= coef_p_nxt;
   end
@@ -230,7 +243,7 @@ module hd_front
       .A_W(SMP_W),
       .B_W(SMP_W)
   ) u_mul_g (
-      .i_clk(i_clk),
+      .i_clk(clk_unit),
       .i_rst_n(i_rst_n),
       .i_a(coef_g_r),
       .i_b(d_im_r),
@@ -241,7 +254,7 @@ module hd_front
       .A_W(SMP_W),
       .B_W(SMP_W)
   ) u_mul_p (
-      .i_clk(i_clk),
+      .i_clk(clk_unit),
       .i_rst_n(i_rst_n),
       .i_a(coef_p_r),
       .i_b(d_re_r),
@@ -250,7 +263,7 @@ module hd_front
 
   word_t d4_re_r, d4_im_r, d5_re_r, d5_im_r, d6_re_r, d6_im_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     d4_re_r <= d_re_r;
     d4_im_r <= d_im_r;
     d5_re_r <= d4_re_r;
@@ -266,7 +279,7 @@ module hd_front
     corr_nxt = (2 * SMP_W + 1)'(prod_g) + (2 * SMP_W + 1)'(prod_p) + (2 * SMP_W + 1)'(1 <<< 14);
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     corr_r <= corr_nxt;
   end
 
@@ -282,7 +295,7 @@ module hd_front
     sat_uq_nxt = over_word(u_im_raw);
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     u_re_r   <= u_re_nxt;
     u_im_r   <= u_im_nxt;
     sat_uq_r <= sat_uq_nxt;
@@ -295,7 +308,7 @@ module hd_front
       .A_W(SMP_W),
       .B_W(SMP_W)
   ) u_mul_sq_re (
-      .i_clk(i_clk),
+      .i_clk(clk_unit),
       .i_rst_n(i_rst_n),
       .i_a(u_re_r),
       .i_b(u_re_r),
@@ -306,7 +319,7 @@ module hd_front
       .A_W(SMP_W),
       .B_W(SMP_W)
   ) u_mul_sq_im (
-      .i_clk(i_clk),
+      .i_clk(clk_unit),
       .i_rst_n(i_rst_n),
       .i_a(u_im_r),
       .i_b(u_im_r),
@@ -317,7 +330,7 @@ module hd_front
       .A_W(SMP_W),
       .B_W(SMP_W)
   ) u_mul_cross (
-      .i_clk(i_clk),
+      .i_clk(clk_unit),
       .i_rst_n(i_rst_n),
       .i_a(u_re_r),
       .i_b(u_im_r),
@@ -332,7 +345,7 @@ module hd_front
     err_p_nxt = (2 * SMP_W + 1)'(prod_cross) >>> cfg_r.iq_step;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     err_g_r <= err_g_nxt;
     err_p_r <= err_p_nxt;
   end
@@ -364,7 +377,7 @@ module hd_front
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     if (!i_rst_n) begin
       acc_g_r   <= '0;
       acc_p_r   <= '0;
@@ -388,7 +401,7 @@ module hd_front
     shift_nxt = 5'd12 - $unsigned(gain_code[SMP_W-1:GAIN_FRAC]);
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     mant_r   <= mant_nxt;
     shift_r  <= shift_nxt;
     shift8_r <= shift_r;
@@ -401,7 +414,7 @@ module hd_front
       .A_W(SMP_W),
       .B_W(MANT_W)
   ) u_mul_agc_re (
-      .i_clk(i_clk),
+      .i_clk(clk_unit),
       .i_rst_n(i_rst_n),
       .i_a(u_re_r),
       .i_b(mant_r),
@@ -412,7 +425,7 @@ module hd_front
       .A_W(SMP_W),
       .B_W(MANT_W)
   ) u_mul_agc_im (
-      .i_clk(i_clk),
+      .i_clk(clk_unit),
       .i_rst_n(i_rst_n),
       .i_a(u_im_r),
       .i_b(mant_r),
@@ -427,7 +440,7 @@ module hd_front
     half_im_nxt = 25'(agc_im >>> shift9_r);
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     half_re_r <= half_re_nxt;
     half_im_r <= half_im_nxt;
   end
@@ -445,7 +458,7 @@ module hd_front
     sat_y_nxt = over_word(y_re_raw) | over_word(y_im_raw);
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     y_re_r  <= y_re_nxt;
     y_im_r  <= y_im_nxt;
     sat_y_r <= sat_y_nxt;
@@ -458,7 +471,7 @@ module hd_front
       .A_W(SMP_W),
       .B_W(SMP_W)
   ) u_mul_pwr_re (
-      .i_clk(i_clk),
+      .i_clk(clk_unit),
       .i_rst_n(i_rst_n),
       .i_a(y_re_r),
       .i_b(y_re_r),
@@ -469,7 +482,7 @@ module hd_front
       .A_W(SMP_W),
       .B_W(SMP_W)
   ) u_mul_pwr_im (
-      .i_clk(i_clk),
+      .i_clk(clk_unit),
       .i_rst_n(i_rst_n),
       .i_a(y_im_r),
       .i_b(y_im_r),
@@ -485,7 +498,7 @@ module hd_front
     pwr_nxt = {pwr_sum, {PWR_FRAC{1'b0}}} >> cfg_r.agc_win;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     pwr_r <= pwr_nxt;
   end
 
@@ -498,7 +511,7 @@ module hd_front
     pacc_nxt = fill_r[ST_PWR_UPD] ? pacc_sum : pacc_r;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     if (!i_rst_n) begin
       pacc_r <= '0;
     end else begin
@@ -515,7 +528,7 @@ module hd_front
     pmean_nxt   = sat_pwr_nxt ? PWR_MAX : pacc_r[PWR_FRAC+:PWR_W];
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     if (!i_rst_n) begin
       pmean_r   <= '0;
       sat_pwr_r <= 1'b0;
@@ -529,7 +542,7 @@ module hd_front
   logic signed [DIFF_W-1:0] diff_r;
   logic [4:0] octave_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     diff_r   <= $signed({1'b0, cfg_r.agc_target}) - $signed({1'b0, pmean_r});
     octave_r <= octave_of(cfg_r.agc_target);
   end
@@ -547,7 +560,7 @@ module hd_front
     agc_err_nxt = (LG_W + 3)'(agc_err) <<< (4'd15 - cfg_r.agc_step);
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     agc_err_r <= agc_err_nxt;
     sat_err_r <= sat_err_nxt;
   end
@@ -572,7 +585,7 @@ module hd_front
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     if (!i_rst_n) begin
       lg_r     <= '0;
       sat_lg_r <= 1'b0;
@@ -587,49 +600,71 @@ module hd_front
   logic [LAT:ST_DC+1] sat_dc_pipe_r;
   logic [LAT:ST_IQ+1] sat_uq_pipe_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     sat_dc_pipe_r <= {sat_dc_pipe_r[LAT-1:ST_DC+1], sat_dc_r};
     sat_uq_pipe_r <= {sat_uq_pipe_r[LAT-1:ST_IQ+1], sat_uq_r};
   end
 
   always_comb begin
-    o_valid    = fill_r[LAT];
+    o_valid    = fill_r[LAT] & i_en;
     o_data.re  = y_re_r;
     o_data.im  = y_im_r;
     o_agc_gain = $unsigned(gain_code);
     o_iq_gain  = acc_g_r[IQ_ACC_W-1-:SMP_W];
     o_iq_phase = acc_p_r[IQ_ACC_W-1-:SMP_W];
     o_power    = pmean_r;
-    o_in_gap   = fill_r[LAT] & gap_r[LAT];
-    o_sat_dc   = fill_r[LAT] & sat_dc_pipe_r[LAT];
-    o_sat_iq   = fill_r[LAT] & (sat_uq_pipe_r[LAT] | sat_acc_r);
-    o_sat_agc  = fill_r[LAT] & (sat_y_r | sat_lg_r | sat_pwr_r);
+    o_in_gap   = o_valid & gap_r[LAT];
+    o_sat_dc   = o_valid & sat_dc_pipe_r[LAT];
+    o_sat_iq   = o_valid & (sat_uq_pipe_r[LAT] | sat_acc_r);
+    o_sat_agc  = o_valid & (sat_y_r | sat_lg_r | sat_pwr_r);
   end
 
   // Keep the output valid once filled
   a_valid_continuous :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |=> o_valid);
+  assert property (@(posedge clk_unit) disable iff (!i_rst_n) o_valid |=> o_valid);
 
   // Raise flags only with valid samples
   a_flags_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge clk_unit) disable iff (!i_rst_n)
       (o_sat_dc | o_sat_iq | o_sat_agc | o_in_gap) |-> o_valid);
 
   // Keep the DC estimate in the input range
   a_dc_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dc_re_r <= DC_MAX && dc_im_r <= DC_MAX);
+  assert property (@(posedge clk_unit) disable iff (!i_rst_n) dc_re_r <= DC_MAX && dc_im_r <= DC_MAX);
 
   // Keep the log gain in range
   a_gain_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge clk_unit) disable iff (!i_rst_n)
       (LG_W + 3)'(lg_r) >= LG_MIN && (LG_W + 3)'(lg_r) <= LG_MAX);
 
   // Keep the power mean below 2^39
   a_pwr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pacc_r <= PWR_ACC_MAX);
+  assert property (@(posedge clk_unit) disable iff (!i_rst_n) pacc_r <= PWR_ACC_MAX);
 
   // Keep the gain shift in range
   a_shift_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) shift_r >= 5'd5 && shift_r <= 5'd16);
+  assert property (@(posedge clk_unit) disable iff (!i_rst_n) shift_r >= 5'd5 && shift_r <= 5'd16);
+
+  // Hold every register while the enable is low
+  // verilog_format: off
+  let unit_state = {
+      cfg_r, fill_r, gap_r, x_re_r, x_im_r, xs_re_r, xs_im_r, dc_re_r, dc_im_r, x2_re_r, x2_im_r,
+      dcr_re_r, dcr_im_r, d_re_r, d_im_r, sat_dc_r, coef_g_r, coef_p_r, prod_g, prod_p, d4_re_r,
+      d4_im_r, d5_re_r, d5_im_r, d6_re_r, d6_im_r, corr_r, u_re_r, u_im_r, sat_uq_r, sq_re, sq_im,
+      prod_cross, err_g_r, err_p_r, acc_g_r, acc_p_r, sat_acc_r, mant_r, shift_r, shift8_r,
+      shift9_r, agc_re, agc_im, half_re_r, half_im_r, y_re_r, y_im_r, sat_y_r, pwr_re, pwr_im,
+      pwr_r, pacc_r, pmean_r, sat_pwr_r, diff_r, octave_r, agc_err_r, sat_err_r, lg_r, sat_lg_r,
+      sat_dc_pipe_r, sat_uq_pipe_r
+  };
+  // verilog_format: on
+
+  a_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_en |=> $stable(unit_state));
+
+  // Reach the estimators with a reset whatever the enable
+  a_reset_reaches :
+  assert property (@(posedge i_clk)
+      !i_rst_n |=> (fill_r == '0) && (dc_re_r == '0) && (dc_im_r == '0) && (acc_g_r == '0) &&
+                   (acc_p_r == '0) && (pacc_r == '0) && (pmean_r == '0) && (lg_r == '0));
 
 endmodule

@@ -102,7 +102,9 @@ package hd_pkg;
     PWR_CLOSE = 3'd1,
     PWR_DRAIN = 3'd2,
     PWR_IDLE  = 3'd3,
-    PWR_WAKE  = 3'd4
+    PWR_WAKE  = 3'd4,
+    PWR_STOP  = 3'd5,
+    PWR_START = 3'd6
   } pwr_state_e;
 
   // Sample and symbol types

@@ -41,6 +41,7 @@ module hd_pwr
   pwr_state_e state_r;
   logic [PWR_CYCLE_W-1:0] cycle_r;
   logic unit_en_r;
+  logic sample_en_r;
   logic src_open_r;
   logic pair_end;
 
@@ -66,10 +67,11 @@ module hd_pwr
   // Enables only change while no slot runs, because the units' valid chains are not gated.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= PWR_RUN;
-      cycle_r    <= '0;
-      unit_en_r  <= 1'b1;
-      src_open_r <= 1'b1;
+      state_r     <= PWR_RUN;
+      cycle_r     <= '0;
+      unit_en_r   <= 1'b1;
+      sample_en_r <= 1'b1;
+      src_open_r  <= 1'b1;
     end else begin
       case (state_r)
         PWR_RUN: begin
@@ -92,17 +94,25 @@ module hd_pwr
             state_r <= PWR_WAKE;
           end else if (cycle_r == PWR_CYCLE_W'(PWR_DRAIN_CYCLES - 1)) begin
             unit_en_r <= 1'b0;
-            state_r   <= PWR_IDLE;
+            state_r   <= PWR_STOP;
           end else begin
             cycle_r <= cycle_r + 1'b1;
           end
         end
+        PWR_STOP: begin
+          sample_en_r <= 1'b0;
+          state_r     <= PWR_IDLE;
+        end
         PWR_IDLE: begin
           if (!i_idle) begin
-            unit_en_r <= 1'b1;
-            cycle_r   <= '0;
-            state_r   <= PWR_WAKE;
+            sample_en_r <= 1'b1;
+            state_r     <= PWR_START;
           end
+        end
+        PWR_START: begin
+          unit_en_r <= 1'b1;
+          cycle_r   <= '0;
+          state_r   <= PWR_WAKE;
         end
         PWR_WAKE: begin
           if (cycle_r != PWR_CYCLE_W'(PWR_WAKE_CYCLES - 1)) begin
@@ -217,13 +227,10 @@ module hd_pwr
     end
   end
 
-  // Keep the sample-rate units running in idle mode
-  // The NCO, loop filter and Farrow valid chain of hd_timing run on the free clock, so gating
-  // its Farrow data would feed frozen samples into the timing loop. Its strobes are blocked at
-  // the source instead, and the loop keeps tracking the input.
+  // Drive the enables
   assign o_src_open   = src_open_r;
-  assign o_en_front   = 1'b1;
-  assign o_en_timing  = 1'b1;
+  assign o_en_front   = sample_en_r;
+  assign o_en_timing  = sample_en_r;
   assign o_en_feq     = unit_en_r;
   assign o_en_adapt   = unit_en_r;
   assign o_en_carrier = unit_en_r;
@@ -249,6 +256,20 @@ module hd_pwr
 
   a_source_closed_gated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !unit_en_r |-> !src_open_r);
+
+  a_sample_stops_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sample_en_r |-> !unit_en_r);
+
+  a_sample_stops_after :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $fell(sample_en_r) |-> $past(!unit_en_r));
+
+  a_sample_starts_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $rose(unit_en_r) |-> $past(sample_en_r) || $past(!i_rst_n));
+
+  a_enables_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> unit_en_r && sample_en_r && src_open_r);
 
   a_trim_at_slot_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -35,7 +35,9 @@ module hd_timing
   localparam int STAGES = 14;
   localparam logic [PHASE_W-1:0] INC_MAX = 32'h8000_0000;
 
-  // Start and NCO state
+  // Unit clock and start state
+  logic clk_unit;
+  logic sat_loop;
   logic [START_W-1:0] start_cnt_r;
   logic running;
   logic [PHASE_W-1:0] acc_r;
@@ -75,11 +77,20 @@ module hd_timing
   logic last_r;
   logic [NPOL-1:0][1:0] lane_sat;
 
+  // Gate the unit clock
+  // Open the gate while reset is asserted, so that a reset in idle mode reaches every flop.
+  hd_clock_gate u_gate_unit (
+      .i_clk    (i_clk),
+      .i_en     (i_en | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_unit)
+  );
+
   // Start the NCO once the first reciprocal is ready
   // Cycles are counted rather than valid samples, so the front end latency does not move the sample index.
   assign running = (start_cnt_r == START_W'(START_SAMPLES));
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     if (!i_rst_n) begin
       start_cnt_r <= '0;
     end else if (!running) begin
@@ -90,7 +101,7 @@ module hd_timing
   // Total increment
   assign inc_diff = $signed(INC_DIFF_W'({1'b0, i_cfg.inc})) - INC_DIFF_W'(loop_u);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     if (!i_rst_n) begin
       inc_r     <= '0;
       inc_sat_r <= 1'b0;
@@ -109,7 +120,7 @@ module hd_timing
   // Phase accumulator
   assign acc_sum = {1'b0, acc_r} + {1'b0, inc_r};
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     if (!i_rst_n) begin
       acc_r  <= '0;
       wrap_r <= 1'b0;
@@ -121,13 +132,13 @@ module hd_timing
     end
   end
 
-  assign o_sat_nco = inc_sat_r & running;
+  assign o_sat_nco = inc_sat_r & running & i_en;
 
   // Reciprocal of the programmed increment
   hd_timing_recip #(
       .RECIP_W(RECIP_W)
   ) u_recip (
-      .i_clk  (i_clk),
+      .i_clk  (clk_unit),
       .i_rst_n(i_rst_n),
       .i_inc  (i_cfg.inc),
       .o_recip(recip)
@@ -144,7 +155,7 @@ module hd_timing
   assign mu_mul_b = wrap_r ? recip : recip_hold_r;
   assign mu_mul_p = (RES_W - RES_HALF + RECIP_W)'(mu_mul_a) * (RES_W - RES_HALF + RECIP_W)'(mu_mul_b);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     if (wrap_r) begin
       mu_pp_hi_r   <= mu_mul_p;
       res_low_r    <= res_top[RES_HALF-1:0];
@@ -165,7 +176,7 @@ module hd_timing
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     if (!i_rst_n) begin
       mu_pp_vld_r   <= 1'b0;
       mu_prod_vld_r <= 1'b0;
@@ -178,7 +189,7 @@ module hd_timing
   end
 
   // Input delay line
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     delay_r[0] <= i_data;
     for (int k = 1; k < DELAY; k++) begin
       delay_r[k] <= delay_r[k-1];
@@ -186,7 +197,7 @@ module hd_timing
   end
 
   // Farrow stage valid bits
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     if (!i_rst_n) begin
       stage_vld_r <= '0;
     end else begin
@@ -264,7 +275,7 @@ module hd_timing
   end
 
   // Pair phase, mid-symbol first
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_unit) begin
     if (!i_rst_n) begin
       half_r <= 1'b0;
       last_r <= 1'b0;
@@ -274,14 +285,14 @@ module hd_timing
     end
   end
 
-  assign o_strobe = stage_vld_r[STAGES];
+  assign o_strobe = stage_vld_r[STAGES] & i_en;
   assign o_last   = stage_vld_r[STAGES] & last_r;
 
   // Detector and loop filter
   hd_timing_loop #(
       .U_W(U_W)
   ) u_loop (
-      .i_clk     (i_clk),
+      .i_clk     (clk_unit),
       .i_rst_n   (i_rst_n),
       .i_loop_en (i_cfg.loop_en),
       .i_freeze  (i_cfg.freeze),
@@ -292,14 +303,21 @@ module hd_timing
       .i_data    (o_data),
       .o_u       (loop_u),
       .o_integ   (o_integ),
-      .o_sat_loop(o_sat_loop)
+      .o_sat_loop(sat_loop)
   );
+
+  assign o_sat_loop = sat_loop & i_en;
 
   // Assertions
 `ifndef SYNTHESIS
   logic last_prev_r;
+  cplx_t [NPOL-1:0] delay_first;
+  cplx_t [NPOL-1:0] delay_last;
 
-  always_ff @(posedge i_clk) begin
+  assign delay_first = delay_r[0];
+  assign delay_last  = delay_r[DELAY-1];
+
+  always_ff @(posedge clk_unit) begin
     if (!i_rst_n) begin
       last_prev_r <= 1'b1;
     end else if (o_strobe) begin
@@ -308,24 +326,47 @@ module hd_timing
   end
 
   a_strobe_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_strobe |=> !o_strobe)
+  assert property (@(posedge clk_unit) disable iff (!i_rst_n) o_strobe |=> !o_strobe)
   else $error("hd_timing: strobes less than two cycles apart");
 
   a_last_alternates :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_strobe |-> (o_last != last_prev_r))
+  assert property (@(posedge clk_unit) disable iff (!i_rst_n) o_strobe |-> (o_last != last_prev_r))
   else $error("hd_timing: o_last does not alternate");
 
   a_inc_clamp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inc_r <= INC_MAX)
+  assert property (@(posedge clk_unit) disable iff (!i_rst_n) inc_r <= INC_MAX)
   else $error("hd_timing: increment above the clamp");
 
   a_wrap_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wrap_r |=> !wrap_r)
+  assert property (@(posedge clk_unit) disable iff (!i_rst_n) wrap_r |=> !wrap_r)
   else $error("hd_timing: wraps in consecutive cycles share the mu multiplier");
 
   a_valid_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) running |-> i_valid)
+  assert property (@(posedge clk_unit) disable iff (!i_rst_n) running |-> i_valid)
   else $error("hd_timing: input gap while the NCO runs");
+
+  a_stages_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_en |-> stage_en == '0)
+  else $error("hd_timing: Farrow stage gate open with the unit enable low");
+
+  // Hold every register while the enable is low
+  // verilog_format: off
+  let unit_state = {
+      start_cnt_r, acc_r, inc_r, inc_sat_r, wrap_r, recip, mu_pp_vld_r, mu_prod_vld_r, mu_vld_r,
+      mu_r, stage_vld_r, half_r, last_r, delay_first, delay_last, loop_u, o_integ, o_data
+  };
+  // verilog_format: on
+
+  a_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_en |=> $stable(unit_state))
+  else $error("hd_timing: state changed with the unit enable low");
+
+  a_reset_reaches :
+  assert property (@(posedge i_clk)
+      !i_rst_n |=> (start_cnt_r == '0) && (acc_r == '0) && (inc_r == '0) && !wrap_r &&
+                   (stage_vld_r == '0) && !mu_vld_r && !half_r && (loop_u == '0) &&
+                   (o_integ == '0))
+  else $error("hd_timing: reset did not reach the unit");
 `endif
 
 endmodule

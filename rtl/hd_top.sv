@@ -249,6 +249,8 @@ module hd_top
     hd_front u_front (
         .i_clk     (i_clk),
         .i_rst_n   (dp_rst_n),
+        .i_test_en (i_test_en),
+        .i_en      (en_front),
         .i_cfg     (cfg.front),
         .i_valid   (i_s_axis_tvalid[p]),
         .i_re      (i_s_axis_tdata[p][IN_W-1:0]),
