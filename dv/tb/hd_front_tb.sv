@@ -12,6 +12,7 @@ module hd_front_tb;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   cfg_front_t cfg;
+  logic in_en;
   logic in_valid;
   logic [IN_W-1:0] in_re;
   logic [IN_W-1:0] in_im;
@@ -32,12 +33,16 @@ module hd_front_tb;
   int num_out;
   int cycle;
   int max_cycles;
+  int with_en;
+  int reset_en;
 
   always #1 clk = ~clk;
 
   hd_front u_dut (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
+      .i_test_en (1'b0),
+      .i_en      (in_en),
       .i_cfg     (cfg),
       .i_valid   (in_valid),
       .i_re      (in_re),
@@ -76,23 +81,27 @@ module hd_front_tb;
   endtask
 
   // Drive the next stimulus line, or a gap cycle once the file is exhausted
+  // A fourth column, when present, is the unit enable of that cycle.
   task automatic drive_next(output bit exhausted);
     longint fields[];
     exhausted = 1'b1;
+    in_en    <= 1'b1;
     in_valid <= 1'b0;
     in_re    <= '0;
     in_im    <= '0;
-    if (read_ints(stim_fd, 3, fields)) begin
+    if (read_ints(stim_fd, with_en ? 4 : 3, fields)) begin
       exhausted = 1'b0;
       in_valid <= 1'(fields[0]);
       in_re    <= IN_W'(fields[1]);
       in_im    <= IN_W'(fields[2]);
+      if (with_en != 0) in_en <= 1'(fields[3]);
       num_in++;
     end
   endtask
 
   // Drive a gap cycle without consuming stimulus
   task automatic drive_gap();
+    in_en    <= 1'(reset_en);
     in_valid <= 1'b0;
     in_re    <= '0;
     in_im    <= '0;
@@ -112,7 +121,8 @@ module hd_front_tb;
                int'($signed(agc_gain)),
                int'($signed(iq_gain)),
                int'($signed(iq_phase)),
-               int'(power)
+               int'(power),
+               int'(in_en)
                });
   endtask
 
@@ -126,6 +136,8 @@ module hd_front_tb;
     if (total <= 0) $fatal(1, "[tb] missing +nsamp=<samples>");
     reset_at   = arg_int("reset_at", -1);
     reset_len  = arg_int("reset_len", 8);
+    with_en    = arg_int("with_en", 0);
+    reset_en   = arg_int("reset_en", 1);
     max_cycles = arg_int("max_cycles", total + reset_len + 200);
     load_cfg();
     stim_fd = open_arg("hd_front_tb", "stim", "r");
@@ -134,6 +146,7 @@ module hd_front_tb;
     num_out = 0;
     cycle = 0;
     drain = -1;
+    in_en = 1'b1;
     in_valid = 1'b0;
     in_re = '0;
     in_im = '0;
@@ -142,11 +155,8 @@ module hd_front_tb;
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n <= 1'b1;
 
-    // Sample and drive on the falling edge, until the last sample has left the pipeline
+    // Drive on the falling edge and record the outputs seen by the next rising edge
     forever begin
-      dump_cycle();
-      if (out_valid) num_out++;
-      if (drain == 0) break;
       if (cycle == reset_at) begin
         rst_n <= 1'b0;
         $display("[tb] reset at cycle %0d for %0d cycles", cycle, reset_len);
@@ -158,6 +168,10 @@ module hd_front_tb;
         drive_next(exhausted);
         if (exhausted && drain < 0) drain = LAT - 1;
       end
+      #0.5;
+      dump_cycle();
+      if (out_valid) num_out++;
+      if (drain == 0) break;
       @(negedge clk);
       cycle++;
       if (drain > 0) drain--;

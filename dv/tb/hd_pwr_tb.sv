@@ -172,8 +172,10 @@ module hd_pwr_tb;
       due_llr = '0;
       due_mse = '0;
     end else begin
-      // Half-symbol strobes keep coming, as the timing unit keeps its NCO running
-      if (strobe_wait > 0) begin
+      // Half-symbol strobes come while the timing unit runs
+      if (!en_timing) begin
+        hs_strobe = 1'b0;
+      end else if (strobe_wait > 0) begin
         strobe_wait--;
       end else begin
         hs_strobe = 1'b1;
@@ -240,25 +242,25 @@ module hd_pwr_tb;
   end
 
   // Record every cycle that matters
-  logic [7:0] last_flags = '0;
+  logic [8:0] last_flags = '0;
   always @(posedge clk) begin
-    logic [7:0] flags;
+    logic [8:0] flags;
     cycle++;
     if (cycle > 2_000_000) begin
       $fatal(1, "watchdog: %0d cycles without finishing", cycle);
     end
-    flags = {llr_valid | eq_valid | rot_valid | dec_valid | err_valid, slot_valid, hs_last,
-             hs_strobe, src_open, en_feq, idle, rst_n};
+    flags = {en_front, llr_valid | eq_valid | rot_valid | dec_valid | err_valid, slot_valid,
+             hs_last, hs_strobe, src_open, en_feq, idle, rst_n};
     if (flags != last_flags || hs_strobe || slot_valid) begin
-      $fdisplay(fd, "C %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle - 1, rst_n, idle, en_feq,
-                src_open, hs_strobe, hs_last, slot_valid, flags[7], slot_phase);
+      $fdisplay(fd, "C %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle - 1, rst_n, idle, en_feq,
+                src_open, hs_strobe, hs_last, slot_valid, flags[7], slot_phase, en_front);
     end
     last_flags = flags;
     if ({en_adapt, en_carrier, en_slicer, en_acq, en_mon, en_out} != {6{en_feq}}) begin
       $fdisplay(fd, "X %0d unit enables differ", cycle - 1);
     end
-    if ({en_front, en_timing} != 2'b11) begin
-      $fdisplay(fd, "X %0d sample-rate enable low", cycle - 1);
+    if (en_front != en_timing) begin
+      $fdisplay(fd, "X %0d sample-rate enables differ", cycle - 1);
     end
     if (bank_en != ~trim) begin
       $fdisplay(fd, "X %0d bank enable is not the inverse of trim", cycle - 1);

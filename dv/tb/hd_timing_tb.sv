@@ -11,6 +11,7 @@ module hd_timing_tb;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic en = 1'b1;
   logic valid = 1'b0;
   cfg_timing_t cfg;
   cfg_timing_t cfg_next;
@@ -33,6 +34,7 @@ module hd_timing_tb;
   int reset_at;
   int reset_len;
   int valid_at;
+  int with_en;
   int strobes;
   int sat_nco_count;
   int sat_loop_count;
@@ -44,7 +46,7 @@ module hd_timing_tb;
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_test_en   (1'b0),
-      .i_en        (1'b1),
+      .i_en        (en),
       .i_cfg       (cfg),
       .i_valid     (valid),
       .i_data      (data_in),
@@ -83,7 +85,9 @@ module hd_timing_tb;
     reset_at   = -1;
     reset_len  = 8;
     valid_at   = 0;
+    with_en    = 0;
     void'($value$plusargs("valid_at=%d", valid_at));
+    void'($value$plusargs("with_en=%d", with_en));
     max_cycles = 2_000_000;
     void'($value$plusargs("change_at=%d", change_at));
     void'($value$plusargs("change2_at=%d", change2_at));
@@ -99,9 +103,11 @@ module hd_timing_tb;
   endtask
 
   // Fetch one input sample, false at the end of the file
+  // A fifth column, when present, is the unit enable of that cycle.
   task automatic next_sample(output bit ok);
     longint values[];
-    ok = read_ints(in_fd, 4, values);
+    en = 1'b1;
+    ok = read_ints(in_fd, with_en ? 5 : 4, values);
     if (!ok) begin
       data_in = '0;
       return;
@@ -110,6 +116,7 @@ module hd_timing_tb;
       data_in[p].re = smp_t'(values[2*p]);
       data_in[p].im = smp_t'(values[2*p+1]);
     end
+    if (with_en != 0) en = values[4][0];
   endtask
 
   // Record the outputs of the current cycle
@@ -171,6 +178,9 @@ module hd_timing_tb;
       valid = (cycle >= valid_at);
       next_sample(ok);
       if (!ok) drain++;
+
+      // Let the enable reach the outputs before they are recorded
+      #0.5;
       record_cycle();
       @(negedge clk);
       cycle++;

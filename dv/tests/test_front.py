@@ -16,8 +16,8 @@ NAME = "front_tb"
 LAT = 11
 IN_MIN, IN_MAX = -8192, 8191
 TARGET = 1 << 22
-SOURCES = ["rtl/hd_pkg.sv", "dv/tb/hd_tb_pkg.sv", "rtl/hd_front_mul.sv", "rtl/hd_front.sv",
-           "dv/tb/hd_front_tb.sv"]
+SOURCES = ["rtl/hd_pkg.sv", "dv/tb/hd_tb_pkg.sv", "rtl/hd_clock_gate.sv", "rtl/hd_front_mul.sv",
+           "rtl/hd_front.sv", "dv/tb/hd_front_tb.sv"]
 
 DEFAULT_CFG = {
     "dc_en": 1,
@@ -35,7 +35,8 @@ DEFAULT_CFG = {
 }
 
 COLUMNS = ["cycle", "valid", "re", "im", "sat_dc", "sat_iq", "sat_agc", "in_gap",
-           "agc_gain", "iq_gain", "iq_phase", "power"]
+           "agc_gain", "iq_gain", "iq_phase", "power", "en"]
+HELD = ["re", "im", "agc_gain", "iq_gain", "iq_phase", "power"]
 COMPARED = ["re", "im", "sat_dc", "sat_iq", "sat_agc", "in_gap", "agc_gain", "iq_gain",
             "iq_phase", "power"]
 
@@ -74,14 +75,20 @@ def binary():
     return simrun.build(NAME, "hd_front_tb", SOURCES, defines=defines)
 
 
-def simulate(binary, case, valid, re, im, cfg, extra=(), seed=1):
-    """Run the testbench on one stimulus and return the dump as a dict of arrays."""
+def simulate(binary, case, valid, re, im, cfg, extra=(), seed=1, enable=None):
+    """Run the testbench on one stimulus and return the dump as a dict of arrays.
+
+    enable: the unit enable per stimulus line, high throughout when None.
+    """
     out_dir = simrun.BUILD / NAME / "cases"
     out_dir.mkdir(parents=True, exist_ok=True)
     stim = out_dir / f"{case}.stim"
     dump = out_dir / f"{case}.dump"
-    np.savetxt(stim, np.column_stack([valid, re, im]), fmt="%d")
+    columns = [valid, re, im] if enable is None else [valid, re, im, enable]
+    np.savetxt(stim, np.column_stack(columns), fmt="%d")
     args = [f"+stim={stim}", f"+dump={dump}", f"+nsamp={len(re)}"]
+    if enable is not None:
+        args.append("+with_en=1")
     args += [f"+{key}={int(value)}" for key, value in cfg.items()]
     args += list(extra)
     print(f"[front] {case}: simulating {len(re)} samples (seed {seed})", flush=True)
@@ -458,3 +465,79 @@ def test_iq_estimate_limit(binary):
     assert out["iq_gain"][-1] == 32767, "gain estimate did not reach its limit"
     assert out["sat_iq"][-100:].all(), "the estimate limit is not flagged"
     compare_with_model("iq_limit", dump, valid, re, im, cfg)
+
+
+# ---------------------------------------------------------------------------
+# Clock enable
+
+def stop_pattern(n, rng, count, longest, tail=500):
+    """Enable per stimulus line with `count` random stops of 1 to `longest` cycles, high at the end."""
+    enable = np.ones(n, np.int64)
+    for start in rng.choice(np.arange(100, n - tail - longest), count, replace=False):
+        enable[start:start + int(rng.integers(1, longest + 1))] = 0
+    return enable
+
+
+def check_stopped(case, dump, reset=None):
+    """Outputs low and every held value unchanged across each cycle with the enable low, except
+    the cycles of a reset given as (first cycle, length)."""
+    en = dump["en"]
+    for flag in ("valid", "sat_dc", "sat_iq", "sat_agc", "in_gap"):
+        assert not dump[flag][en == 0].any(), f"{case}: {flag} high with the enable low"
+    stopped = np.flatnonzero(en[:-1] == 0)
+    if reset is not None:
+        cycle = dump["cycle"][stopped]
+        stopped = stopped[(cycle < reset[0]) | (cycle >= reset[0] + reset[1])]
+    for name in HELD:
+        moved = np.flatnonzero(dump[name][stopped + 1] != dump[name][stopped])
+        assert moved.size == 0, f"{case}: {name} changed after the stopped cycle {dump['cycle'][stopped[moved[0]]]}"
+    print(f"[front] {case}: {stopped.size} stopped cycles hold every output", flush=True)
+
+
+def test_enable_stops(binary):
+    """Stops of 1 to 300 cycles: the samples of the stopped cycles are lost and the output matches the
+    model run on the other samples, with every output held while stopped."""
+    rng = np.random.default_rng(22)
+    n = 20000
+    re, im = impair(qam16(rng, n, 1200.0), gain=1.06, phase_deg=3.0, dc=300 - 200j)
+    valid = (rng.random(n) > 0.05).astype(np.int64)
+    enable = stop_pattern(n, rng, 40, 300)
+    cfg = dict(DEFAULT_CFG)
+    dump = simulate(binary, "enable_stops", valid, re, im, cfg, enable=enable)
+    kept = enable == 1
+    print(f"[front] enable_stops: {n - kept.sum()} of {n} samples fall in stops", flush=True)
+    check_stopped("enable_stops", dump)
+    assert np.count_nonzero(dump["valid"]) == kept.sum(), "output count differs from the samples taken"
+    compare_with_model("enable_stops", dump, valid[kept], re[kept], im[kept], cfg)
+
+
+def test_reset_while_stopped(binary):
+    """A reset with the enable low clears every estimator; the run after the stop matches a fresh
+    model run on the samples taken after it."""
+    rng = np.random.default_rng(23)
+    n, reset_at, reset_len = 8000, 4000, 8
+    re, im = impair(qam16(rng, n, 700.0), gain=1.08, phase_deg=4.0, dc=500 - 350j)
+    valid = (rng.random(n) > 0.03).astype(np.int64)
+    enable = np.ones(n, np.int64)
+    enable[3900:4300] = 0
+    cfg = dict(DEFAULT_CFG)
+    dump = simulate(binary, "reset_stopped", valid, re, im, cfg, enable=enable,
+                    extra=[f"+reset_at={reset_at}", f"+reset_len={reset_len}", "+reset_en=0"])
+    cycle = dump["cycle"]
+    check_stopped("reset_stopped", dump, reset=(reset_at, reset_len))
+
+    # Check that the estimators moved before the reset and were cleared by it
+    status = ("agc_gain", "iq_gain", "iq_phase", "power")
+    held = {name: dump[name][cycle == reset_at][0] for name in status}
+    cleared = {name: dump[name][cycle == reset_at + 1][0] for name in status}
+    print(f"[front] reset_stopped: status {held} before the reset, {cleared} after", flush=True)
+    assert all(held.values()), "an estimator is still at zero before the reset"
+    assert not any(cleared.values()), "the reset did not reach the stopped unit"
+
+    before = {k: v[cycle <= reset_at] for k, v in dump.items()}
+    after = {k: v[cycle >= reset_at + reset_len] for k, v in dump.items()}
+    compare_with_model("reset_stopped_before", before, valid[:3900], re[:3900], im[:3900], cfg)
+    kept = enable[reset_at:] == 1
+    assert np.count_nonzero(after["valid"]) == kept.sum()
+    compare_with_model("reset_stopped_after", after, valid[reset_at:][kept], re[reset_at:][kept],
+                       im[reset_at:][kept], cfg)

@@ -14,7 +14,7 @@ SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_pwr.sv", "dv/tb/hd_pwr_tb.sv"]
 
 # Cycles from an admitted pair to the output buffer write in the testbench's chain
 FLIGHT = 2 + 34 + 2
-RUN, CLOSE, DRAIN, IDLE, WAKE = range(5)
+RUN, CLOSE, DRAIN, STOP, IDLE, START, WAKE = range(7)
 ALIGN = 64
 DECISION_SLOT = 31
 
@@ -65,7 +65,7 @@ class IdleSequence:
         self.reset()
 
     def reset(self):
-        self.state, self.count, self.en, self.src = RUN, 0, 1, 1
+        self.state, self.count, self.en, self.sample_en, self.src = RUN, 0, 1, 1, 1
 
     def step(self, rst_n, idle, pair_end):
         if not rst_n:
@@ -83,12 +83,16 @@ class IdleSequence:
             if not idle:
                 self.count, self.state = 0, WAKE
             elif self.count == self.drain - 1:
-                self.en, self.state = 0, IDLE
+                self.en, self.state = 0, STOP
             else:
                 self.count += 1
+        elif self.state == STOP:
+            self.sample_en, self.state = 0, IDLE
         elif self.state == IDLE:
             if not idle:
-                self.en, self.count, self.state = 1, 0, WAKE
+                self.sample_en, self.state = 1, START
+        elif self.state == START:
+            self.en, self.count, self.state = 1, 0, WAKE
         elif self.state == WAKE:
             if self.count != self.wake - 1:
                 self.count += 1
@@ -107,12 +111,21 @@ def test_idle(build_name, strobe_gap, tmp_path):
     flight_end = -1
     was_idle_en = False
     started = False
-    for c, (rst_n, idle, en, src, strobe, last, _slot, busy, _phase) in rows:
+    previous = None
+    for c, (rst_n, idle, en, src, strobe, last, _slot, busy, _phase, sample_en) in rows:
         # Registers hold random values until the first reset edge
         if started:
-            assert (en, src) == (seq.en, seq.src), f"cycle {c}: enable {en} source {src}, " \
-                f"expected {seq.en} {seq.src} in state {seq.state}"
+            assert (en, sample_en, src) == (seq.en, seq.sample_en, seq.src), \
+                f"cycle {c}: enables {en} {sample_en} source {src}, expected {seq.en} " \
+                f"{seq.sample_en} {seq.src} in state {seq.state}"
+
+            # Stop the sample-rate units after the symbol-rate units and start them before, except
+            # at a reset edge, which raises both
+            assert en <= sample_en, f"cycle {c}: symbol-rate enable high without the sample rate"
+            if previous is not None and previous[2] and previous[1] != sample_en:
+                assert previous[0] == 0, f"cycle {c}: sample-rate enable moved with the symbol rate high"
         started = started or not rst_n
+        previous = (en, sample_en, rst_n)
 
         # Every admitted pair finds the enables up until it has left the chain
         if rst_n and strobe and last and src:

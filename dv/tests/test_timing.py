@@ -96,12 +96,20 @@ def config_args(cfg, suffix=""):
             f"+ki_mant{suffix}={ki[0]}", f"+ki_shift{suffix}={ki[1]}"]
 
 
-def simulate(binaries, name, x, cfg, build="large", extra=()):
-    """Run the testbench on x (pol, re/im, sample) and parse its dump."""
+def simulate(binaries, name, x, cfg, build="large", extra=(), enable=None):
+    """Run the testbench on x (pol, re/im, sample) and parse its dump.
+
+    enable: the unit enable per input sample, high throughout when None.
+    """
     folder = WORK / name
     folder.mkdir(parents=True, exist_ok=True)
-    np.savetxt(folder / "in.txt", x.transpose(2, 0, 1).reshape(x.shape[2], 4), fmt="%d")
+    rows = x.transpose(2, 0, 1).reshape(x.shape[2], 4)
+    if enable is not None:
+        rows = np.column_stack([rows, enable])
+    np.savetxt(folder / "in.txt", rows, fmt="%d")
     args = [f"+in={folder / 'in.txt'}", f"+out={folder / 'out.txt'}", f"+max_cycles={x.shape[2] + 1000}"]
+    if enable is not None:
+        args.append("+with_en=1")
     args += config_args(cfg) + list(extra)
     simrun.run(binaries[build], args)
     strobes, integ_changes, sat_loop_cycles, counts = [], [], [], None
@@ -499,3 +507,74 @@ def test_lock_long(request, binaries, baud, ppm):
     check_protocol(rtl)
     compare(rtl, reference(x, cfg, rtl["cycles"]))
     check_lock(rtl, baud, ppm, cfg)
+
+
+# Clock enable
+
+def stop_pattern(count, rng, stops, longest, tail=500):
+    """Enable per input sample with random stops of 1 to `longest` cycles, high at the end."""
+    enable = np.ones(count, np.int64)
+    for start in rng.choice(np.arange(100, count - tail - longest), stops, replace=False):
+        enable[start:start + int(rng.integers(1, longest + 1))] = 0
+    return enable
+
+
+def running_index(rtl, enable, first=0):
+    """A dump from cycle `first` on, on the sample index that counts only cycles with the enable high.
+
+    Checks on the way that no strobe comes in a stopped cycle and that o_integ holds across one.
+    """
+    cycles = rtl["cycles"]
+    full = np.ones(cycles, np.int64)
+    full[:enable.size] = enable
+    rows = rtl["strobes"]
+    assert np.all(full[rows[:, 0]] == 1), "strobe in a cycle with the enable low"
+    stopped = np.flatnonzero(full[first:-1] == 0) + first
+    held = rtl["integ"][stopped + 1] == rtl["integ"][stopped]
+    assert held.all(), f"o_integ changed after the stopped cycle {stopped[~held][0]}"
+    index = np.cumsum(full[first:]) - 1
+    kept = full[first:] == 1
+    rows = rows[rows[:, 0] >= first].copy()
+    rows[:, 0] = index[rows[:, 0] - first]
+    log(f"  {stopped.size} stopped cycles, {int(kept.sum())} cycles running")
+    return {"strobes": rows, "integ": rtl["integ"][first:][kept], "cycles": int(kept.sum()),
+            "sat_nco": rtl.get("sat_nco"), "sat_loop": rtl.get("sat_loop")}
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_enable_stops(binaries, build):
+    log(f"{build}: stops of 1 to 400 cycles in a locked 28 Mbaud run")
+    rng = np.random.default_rng(71)
+    x = qpsk(40000, 28e6, 200, 72)
+    enable = stop_pattern(x.shape[2], rng, 40, 400)
+    cfg = dict(BASE_28M)
+    rtl = simulate(binaries, f"enable_stops_{build}", x, cfg, build=build, enable=enable)
+    running = running_index(rtl, enable)
+    check_protocol(running)
+    kept = enable == 1
+    compare(running, reference(x[:, :, kept], cfg, running["cycles"], build=build))
+
+
+def test_reset_while_stopped(binaries):
+    log("datapath reset with the enable low in the middle of a locked run")
+    x = qpsk(40000, 28e6, -200, 73)
+    cfg = dict(BASE_28M)
+    reset_at, reset_len = 20011, 8
+    enable = np.ones(x.shape[2], np.int64)
+    enable[reset_at - 150:reset_at + 250] = 0
+    rtl = simulate(binaries, "reset_stopped", x, cfg, enable=enable,
+                   extra=[f"+reset_at={reset_at}", f"+reset_len={reset_len}"])
+    log(f"  o_integ {rtl['integ'][reset_at]} before the reset, {rtl['integ'][reset_at + 1]} after")
+    assert rtl["integ"][reset_at] != 0, "integrator still at zero before the reset"
+    assert rtl["integ"][reset_at + 1] == 0, "the reset did not reach the stopped unit"
+
+    before = running_index(window(rtl, 0, reset_at), enable[:reset_at])
+    check_protocol(before)
+    compare(before, reference(x[:, :, :reset_at][:, :, enable[:reset_at] == 1], cfg, before["cycles"]),
+            counts=False)
+
+    restart = reset_at + reset_len
+    after = running_index(rtl, enable, first=restart)
+    check_protocol(after)
+    kept = enable[restart:] == 1
+    compare(after, reference(x[:, :, restart:][:, :, kept], cfg, after["cycles"]), counts=False)
