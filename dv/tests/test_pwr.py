@@ -17,6 +17,8 @@ FLIGHT = 2 + 34 + 2
 RUN, CLOSE, DRAIN, STOP, IDLE, START, WAKE = range(7)
 ALIGN = 64
 DECISION_SLOT = 31
+IN_POWER = 0x068
+TIM_INTEG = 0x088
 
 
 def build(name):
@@ -308,12 +310,25 @@ def test_idle_top():
                 sim.add("READY", pol, 1000 if kind == 0 else 500, 0, 1, 1)
         sim.mark(f"idle on {kind}")
         sim.w(top.CTRL, idle_bit)
-        sim.add("WAIT", int(rng.integers(300, 3000)))
+
+        # Read the sample-rate status twice once the units have stopped, and twice while running
+        hold = int(rng.integers(300, 3000))
+        sim.add("WAIT", 200)
+        for _ in range(2):
+            sim.d(TIM_INTEG)
+            sim.d(IN_POWER)
+        sim.add("WAIT", hold - 200)
+        for _ in range(2):
+            sim.d(TIM_INTEG)
+            sim.d(IN_POWER)
         sim.mark("idle off")
         sim.w(top.CTRL, 0)
         for pol in range(build.npol):
             sim.add("HOLD", pol, 0)
         sim.wait_symbols(int(rng.integers(100, 500)))
+        sim.d(IN_POWER)
+        sim.add("WAIT", 50)
+        sim.d(IN_POWER)
     # The reset write clears IDLE, so idle mode is requested again right after it
     sim.mark("software reset in idle")
     sim.w(top.CTRL, idle_bit)
@@ -351,4 +366,17 @@ def test_idle_top():
         inside = [b for b in records.beats[0] if on + 400 < b[0] < off]
         assert not inside, f"beats during idle from cycle {on} to {off}"
     assert len(ons) == 3
-    print(f"[test_pwr] {total} beats in order across {len(offs)} idle exits", flush=True)
+
+    # The front end and timing unit hold their state through idle mode and move while running
+    integ = records.reads(TIM_INTEG)
+    power = records.reads(IN_POWER)
+    assert len(integ) == 36 and len(power) == 54, f"{len(integ)} and {len(power)} status reads"
+    idle_power = [power[6 * k:6 * k + 4] for k in range(9)]
+    run_power = [power[6 * k + 4:6 * k + 6] for k in range(9)]
+    for round_no in range(9):
+        assert len(set(integ[4 * round_no:4 * round_no + 4])) == 1, f"round {round_no}: integrator moved in idle mode"
+        assert len(set(idle_power[round_no])) == 1, f"round {round_no}: input power moved in idle mode"
+    moving = sum(a != b for a, b in run_power)
+    assert moving >= 7, f"input power moved in only {moving} of 9 running pairs of reads"
+    print(f"[test_pwr] {total} beats in order across {len(offs)} idle exits, status held in 9 idle "
+          f"periods and moving in {moving} of 9 running periods", flush=True)

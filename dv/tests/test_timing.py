@@ -555,6 +555,32 @@ def test_enable_stops(binaries, build):
     compare(running, reference(x[:, :, kept], cfg, running["cycles"], build=build))
 
 
+def test_saturation_with_stops(binaries):
+    log("full-scale noise with large gains, stops starting on loop clamps: each clamp counted once")
+    rng = np.random.default_rng(74)
+    taken = noise(12000, 75)
+    cfg = {"inc": 0x3000_0000, "loop_en": 1, "kp": (15, 0), "ki": (15, 0)}
+    ref = reference(taken, cfg, taken.shape[2])
+    clamps = ref["sat_loop_cycles"]
+    assert clamps.size >= 8, "stimulus did not saturate the loop"
+
+    # Insert a stop just before every other clamp of the run without stops, on lost samples of its own
+    pieces, lost, position = [], [], 0
+    for index in clamps[::2]:
+        pieces += [np.ones(index - position, np.int64), np.zeros(int(rng.integers(1, 60)), np.int64)]
+        position = index
+    pieces.append(np.ones(taken.shape[2] - position, np.int64))
+    enable = np.concatenate(pieces)
+    x = noise(enable.size, 76)
+    x[:, :, enable == 1] = taken
+    log(f"  {clamps.size} loop clamps, {len(clamps[::2])} stops")
+
+    rtl = simulate(binaries, "saturation_stops", x, cfg, enable=enable)
+    running = running_index(rtl, enable)
+    check_protocol(running)
+    compare(running, reference(taken, cfg, running["cycles"]))
+
+
 def test_reset_while_stopped(binaries):
     log("datapath reset with the enable low in the middle of a locked run")
     x = qpsk(40000, 28e6, -200, 73)
