@@ -336,8 +336,9 @@ Loop delays
 Latency and reset
 ~~~~~~~~~~~~~~~~~
 
-Sample *n* presented at the input in cycle *c* appears on ``o_data`` in cycle *c* + 11. After the
-reset is released, ``o_valid`` goes high in the 12th cycle (with sample 0) and stays high. The
+Sample *n* presented at the input in cycle *c* appears on ``o_data`` in cycle *c* + 11, where only
+cycles with ``i_en`` high are counted. After the reset is released, ``o_valid`` goes high in the 12th
+such cycle (with sample 0) and stays high while ``i_en`` is high. The
 estimators ``dc``, ``acc_g``, ``acc_p``, ``pacc`` and ``lg`` are reset to zero. Pipeline data is not
 reset, and every flag is low while ``o_valid`` is low.
 
