@@ -676,8 +676,8 @@ Offset  Register            Access  Update     Reset       Content
 0x2A8   CAP_DATA_HI         RO      --         --          Capture data, high bits
 0x2AC   CAP_STATUS          RO      --         --          Capture state
 0x2C0   PWR_CTRL            RW      shadowed   0x00000400  Power control
-0x2C4   TRIM_THRESH         RW      shadowed   0x00000100  Bank trimming threshold
-0x2C8   RELEASE_MSE         RW      shadowed   0x000147AE  Trimming release threshold
+0x2C4   TRIM_THRESH         RW      shadowed   0x00000020  Bank trimming threshold
+0x2C8   RELEASE_MSE         RW      shadowed   0x00008000  Trimming release threshold
 0x2CC   PROBE_INTERVAL      RW      shadowed   0x00010000  Trimming probe interval
 0x2E0   TRIM_MASK[q]        RO      --         --          Trimmed banks of a path
 0x300   OUT_LEVEL[p]        RO      --         --          Output buffer fill level

@@ -195,8 +195,8 @@ module hd_regs_shadow
 
     c.mon.mer_win = 4'd10;
 
-    c.pwr.trim_thresh = 24'd256;
-    c.pwr.release_mse = 24'd83886;
+    c.pwr.trim_thresh = 24'd32;
+    c.pwr.release_mse = 24'd32768;
     c.pwr.probe_interval = 24'd65536;
     c.pwr.retrim_windows = 4'd4;
     return c;

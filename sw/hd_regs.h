@@ -459,8 +459,8 @@
 #define HD_PWR_CTRL_RETRIM_WINDOWS_LSB        8u
 #define HD_PWR_CTRL_RETRIM_WINDOWS_MASK       0x00000F00u
 #define HD_PWR_CTRL_RESET                     0x00000400u
-#define HD_TRIM_THRESH_RESET                  0x00000100u
-#define HD_RELEASE_MSE_RESET                  0x000147AEu
+#define HD_TRIM_THRESH_RESET                  0x00000020u
+#define HD_RELEASE_MSE_RESET                  0x00008000u
 #define HD_PROBE_INTERVAL_RESET               0x00010000u
 #define HD_TRIM_MASK_BANKS_LSB                0u
 #define HD_TRIM_MASK_BANKS_MASK               0x0000FFFFu
