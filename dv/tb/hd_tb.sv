@@ -282,9 +282,9 @@ module hd_tb;
   endtask
 
   // Software reset through CTRL.SRST
-  task automatic soft_reset();
+  task automatic soft_reset(input logic [31:0] extra = '0);
     log_event("SRST");
-    u_apb.write(REG_CTRL, SRST_WORD);
+    u_apb.write(REG_CTRL, SRST_WORD | extra);
     note_reset(1'b0);
   endtask
 
@@ -384,7 +384,7 @@ module hd_tb;
       else if (op == "TAG") wait_tag();
       else if (op == "FLIGHT") measure_tag(flight);
       else if (op == "HRST") hard_reset(int'(a));
-      else if (op == "SRST") soft_reset();
+      else if (op == "SRST") soft_reset(a[31:0]);
       else if (op == "DPWAIT") wait_datapath_release();
       else if (op == "WCOUNT") begin
         log_event($sformatf("WCOUNT base %0d offset %0d", seen_count, b));
@@ -392,7 +392,7 @@ module hd_tb;
       end else if (op == "READY") g_sink_set(int'(a), int'(b), int'(c), int'(d), int'(e));
       else if (op == "HOLD") g_sink_hold(int'(a), b[0]);
       else if (op == "TXORDER") g_tx_order(int'(a));
-      else if (op == "POLL") poll(a[APB_ADDR_W-1:0], b[31:0], c[31:0]);
+      else if (op == "POLL") poll(a[APB_ADDR_W-1:0], b[31:0], c[31:0], (d > 0) ? int'(d) : 200000);
       else if (op == "MUTE") begin
         log_event($sformatf("MUTE %0d", a));
         u_chan.mute = a[0];
@@ -415,14 +415,14 @@ module hd_tb;
 
   // Read until the masked value matches
   task automatic poll(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] mask,
-                      input logic [31:0] value);
+                      input logic [31:0] value, input int limit);
     logic [31:0] data;
     int tries;
     tries = 0;
     do begin
       u_apb.read(addr, data);
       tries++;
-      if (tries > 200000) begin
+      if (tries > limit) begin
         fail($sformatf(
              "poll of 0x%03h for 0x%08h mask 0x%08h timed out, last 0x%08h", addr, value, mask, data
              ));
@@ -456,6 +456,28 @@ module hd_tb;
     g_tx[0].u_tx.order = order;
     if (NPOL > 1) g_tx[NPOL-1].u_tx.order = order;
   endtask
+
+  // Record the idle request, the source and the unit enables on request
+  int power_fd = 0;
+
+  initial begin
+    string power_dir;
+    power_dir = ".";
+    void'($value$plusargs("outdir=%s", power_dir));
+    if ($test$plusargs("power_record")) begin
+      power_fd = $fopen({power_dir, "/power.txt"}, "w");
+      if (power_fd == 0) $fatal(1, "cannot open the power record in %s", power_dir);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (power_fd != 0 && run)
+      $fwrite(power_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, u_top.idle,
+              u_top.src_open, u_top.en_front, u_top.en_timing, u_top.en_feq, u_top.en_adapt,
+              u_top.en_carrier, u_top.en_slicer, u_top.en_acq, u_top.en_mon, u_top.en_out);
+  end
+
+  final if (power_fd != 0) $fclose(power_fd);
 
   // Main sequence
   initial begin
