@@ -114,7 +114,8 @@ def tap_schedule(initial, cfg_sets, restarts, tap_writes, nsym, build="large"):
     return segments, events
 
 
-def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(), keep=(), sequencer=False):
+def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(), keep=(), sequencer=False,
+        power=None):
     """Whole chain, input samples to output beats per polarization.
 
     re, im, valid: arrays (NPOL, nsamples) of the input samples in every cycle after the datapath
@@ -131,6 +132,9 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     (cfg.adapt steps as (mant, shift), like every other step in the chain).
     sequencer: drive the closed loop from acq.Sequencer (cfg['acq'] holds cfg_acq_t), with the TUSER
     lock bit from the sequencer instead of `lock`.
+    power: idle.Power of the stretch for a run with idle mode. The front end and timing unit then
+    run on the samples taken, their strobes are given in cycles and the pairs of a closed source
+    are dropped before the symbol count.
     Returns a dict: 'tdata', 'tuser' (lists per polarization of integers), the unit results
     'front', 'timing', 'feq', 'carrier', 'restarts', 'slot_start', 'switch_cycle', and 'adapt'
     (the adaptation records of closed_loop, None without adaptation).
@@ -139,6 +143,8 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     re = np.atleast_2d(as_int(re))[: spec.npol]
     im = np.atleast_2d(as_int(im))[: spec.npol]
     valid = np.atleast_2d(np.asarray(valid, bool))[: spec.npol]
+    if power is not None:
+        re, im, valid = power.take(re, im, valid)
     commits, restarts, tap_writes = _normalize_actions(actions)
     cfg_sets = committed_sets(cfg, commits)
     base = cfg_sets[0][1]
@@ -150,11 +156,14 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
         timing_cfg = [(0, base["timing"])]
         for symbol, full in cfg_sets[1:]:
             if symbol in switch:
-                front_cfg.append((switch[symbol] + FRONT_REGISTER, full["front"]))
-                timing_cfg.append((switch[symbol], full["timing"]))
+                at = switch[symbol] if power is None else power.sample_at(switch[symbol])
+                front_cfg.append((at + FRONT_REGISTER, full["front"]))
+                timing_cfg.append((at, full["timing"]))
         fronts = [front.run(re[pol], im[pol], valid[pol], front_cfg) for pol in range(spec.npol)]
         x_re, x_im = zip(*(timing.align_front(f["y_re"], f["y_im"]) for f in fronts))
         tim = timing.run(np.array(x_re), np.array(x_im), timing_cfg, spec)
+        if power is not None:
+            tim = power.admit(tim)
         slot_start = tim["strobe_cycle"][1::2] + feq.SLOT_DELAY
         new_switch = {s: int(slot_start[s]) + 1 for s, _ in cfg_sets[1:] if s < slot_start.size}
         if new_switch == switch:
@@ -168,7 +177,8 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     if sequencer or adaptive(cfg_sets):
         # Close the adaptation and carrier loops symbol by symbol
         filtered, loop, engine = closed_loop(tim["z_re"], tim["z_im"], tim["last"], cfg_sets, commits, restarts,
-                                             tap_writes, taps, spec, holds, keep, sequencer)
+                                             tap_writes, taps, spec, holds, keep, sequencer,
+                                             None if power is None else power.step_idle(slot_start))
         filtered["slot_start"] = slot_start
         events = engine["restarts"]
         if sequencer:
@@ -248,7 +258,7 @@ def regressor_pair(streams, n, spec):
 
 
 def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, taps, spec, holds=(), keep=(),
-                sequencer=False):
+                sequencer=False, idle=None):
     """Filter, carrier, slicer and tap updates stepped one symbol at a time.
 
     The error of symbol n updates the taps in the slot of symbol n + D_ADAPT with the regressor of
@@ -257,6 +267,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     hd_acq. With it, mode, tracking, detector selection, restarts and lock come from acq.Sequencer.
     holds: (first slot, slot count) pairs in which no update is applied (tap snapshots).
     keep: slots whose taps W_m are kept in the records.
+    idle: per step, CTRL.IDLE was high since the step before (None for never).
     Returns (filtered, loop, records) in the layouts of feq.run and carrier.run, and a dict with the
     per-slot results of the engine: 'updated' (nsym,), 'sat_tap' (nsym, NPATH), 'sat_err'
     (NPOL, nsym), 'taps' {slot: complex taps}, 'final' (complex taps after the last slot),
@@ -362,7 +373,8 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         # Let the sequencer see this symbol
         if seq is not None:
             seq.step(n, y_re[:, n] + 1j * y_im[:, n], np.array(step["d_re"]) + 1j * np.array(step["d_im"]),
-                     np.array(step["e_re"]) + 1j * np.array(step["e_im"]), w)
+                     np.array(step["e_re"]) + 1j * np.array(step["e_im"]), w,
+                     idle=idle is not None and bool(idle[n]))
 
     filtered = {
         "y": y_re.astype(float) + 1j * y_im.astype(float),
