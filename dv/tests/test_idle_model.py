@@ -33,24 +33,30 @@ def request(count, periods):
 
 # State table
 
-def test_entry_and_exit_cycles():
-    """Source, symbol-rate and sample-rate enables around one idle period with boundaries every 9 cycles."""
+@pytest.mark.parametrize("write,leave", [(49, 299), (50, 300), (55, 307)])
+def test_entry_and_exit_cycles(write, leave):
+    """Enables and source around one idle period with boundaries every 9 cycles.
+
+    CTRL.IDLE is registered, so the request reaches hd_pwr in the cycle after the write. Entry takes
+    67 cycles from the write to the symbol-rate stop plus the wait for a boundary, and the exit 19
+    cycles to the open source plus the wait.
+    """
     boundaries = np.arange(3, 600, 9)
-    level = request(600, [(50, 300)])
+    level = request(600, [(write + 1, leave + 1)])
     seq = idle.sequence(level, boundaries)
 
-    # Close after the first boundary seen in CLOSE, drain 64 cycles, then stop symbol rate and sample rate
-    close = boundaries[boundaries >= 51][0]
+    # Close after the first boundary taken, drain 64 cycles, then stop symbol rate and sample rate
+    close = boundaries[boundaries >= write + 2][0]
     assert list(falls(seq["src_open"])) == [close + 1]
-    assert list(falls(seq["en_symbol"])) == [close + 1 + idle.DRAIN_CYCLES]
+    assert list(falls(seq["en_symbol"])) == [write + 67 + close - (write + 2)]
     assert list(falls(seq["en_front"])) == [close + 2 + idle.DRAIN_CYCLES]
 
-    # Sample rate first, symbol rate next, then the source at the first boundary after 16 wake cycles
-    assert list(rises(seq["en_front"])) == [301]
-    assert list(rises(seq["en_symbol"])) == [302]
-    opened = boundaries[boundaries >= 302 + idle.WAKE_CYCLES][0]
-    assert list(rises(seq["src_open"])) == [opened + 1]
-    report(f"closed at {close + 1}, stopped at {close + 66}, started at 301, opened at {opened + 1}")
+    # Sample rate first, symbol rate next, then the source at the first boundary after the wake count
+    assert list(rises(seq["en_front"])) == [leave + 2]
+    assert list(rises(seq["en_symbol"])) == [leave + 3]
+    opened = boundaries[boundaries >= leave + 18][0]
+    assert list(rises(seq["src_open"])) == [leave + 19 + opened - (leave + 18)]
+    report(f"write {write}: closed at {close + 1}, stopped at {close + 66}; write {leave}: opened at {opened + 1}")
 
 
 def test_request_withdrawn():
@@ -62,7 +68,7 @@ def test_request_withdrawn():
     seq = idle.sequence(request(800, [(100, 150)]), boundaries)
     assert seq["en_front"].all() and seq["en_symbol"].all()
     assert list(falls(seq["src_open"])) == [boundaries[boundaries >= 101][0] + 1]
-    assert list(rises(seq["src_open"])) == [boundaries[boundaries >= 151 + idle.WAKE_CYCLES][0] + 1]
+    assert list(rises(seq["src_open"])) == [boundaries[boundaries >= 150 + idle.WAKE_CYCLES][0] + 1]
 
 
 def test_random_requests_keep_order():

@@ -66,7 +66,9 @@ def sequence(idle, on_time, count=None):
             en_symbol = True
             state, counter = WAKE, 0
         elif state == WAKE:
-            if counter < WAKE_CYCLES:
+            # Take a boundary from the last counted cycle on, which gives the exit of 19 cycles plus
+            # the wait for the boundary, as DRAIN acts in its last counted cycle
+            if counter < WAKE_CYCLES - 1:
                 counter += 1
             elif boundary[t]:
                 source = True
