@@ -8,7 +8,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
-from hd_model import chain, idle, out  # noqa: E402
+from hd_model import acq, chain, idle, out  # noqa: E402
 from test_model import base_cfg, centre_taps, clean_input  # noqa: E402
 
 
@@ -187,3 +187,32 @@ def test_settle_matches_single_pass(stream):
     power = idle.settle(level, emitted_by(re, im, valid, cfg))
     again = idle.Power.predicted(level, emitted_by(re, im, valid, cfg)(power))
     assert np.array_equal(again.en_front, power.en_front) and np.array_equal(again.src_open, power.src_open)
+
+
+def test_sequencer_confirms_lock_after_idle():
+    """An idle period in LOCKED: DD with clear flags from the first step that saw the request, and
+    LOCKED again only after the lock windows on symbols from after the exit."""
+    re, im, valid = clean_input(0, 4600, 0.625, 20)
+    plain_cfg = base_cfg(0, loop=1)
+    cfg = base_cfg(0, loop=1)
+    cfg["adapt"] = {"init_mode": 0, "center": 32}
+    cfg["acq"] = dict(acq.DEFAULT_ACQ, seq_en=1, metric_win=8, t_settle=300, t_whiten=1, lock_windows=3,
+                      center_list=list(acq.DEFAULT_CENTERS["large"]))
+    level = request(re.shape[1], [(22000, 23000)])
+    power = idle.settle(level, emitted_by(re, im, valid, plain_cfg))
+    result = chain.run(re, im, valid, cfg, centre_taps(), sequencer=True, power=power)
+    free = chain.run(re, im, valid, cfg, centre_taps(), sequencer=True)
+    states = result["adapt"]["states"]
+    locks = np.array([out.unpack_tuser(word)["lock"] for word in result["tuser"][0]])
+
+    # The state of slot n + 1 is decided by the step of n
+    first = int(np.flatnonzero(power.step_idle(result["slot_start"]))[0])
+    assert states[first] == acq.LOCKED and locks[first] == 1
+    assert states[first + 1] == acq.DD and locks[first + 1] == 0
+    assert result["tdata"][0][: first + 1] == free["tdata"][0][: first + 1]
+
+    window = 1 << cfg["acq"]["metric_win"]
+    relock = first + 1 + int(np.flatnonzero(states[first + 1:] == acq.LOCKED)[0])
+    report(f"idle seen at the step of {first}, LOCKED again at slot {relock}")
+    assert relock - first > cfg["acq"]["lock_windows"] * window
+    assert locks[relock] == 1 and not locks[first + 1: relock].any()

@@ -20,6 +20,7 @@ CTRL_IDLE = 1 << 3
 STATUS_RUNNING, STATUS_IDLE = 1 << 0, 1 << 1
 ACQ_STATE_MASK = 0xF
 ACQ_LOCK_MASK = 0x30000
+SYMBOL_UNITS = ("feq", "adapt", "carrier", "slicer", "acq", "mon", "out")
 
 # Short windows, so that lock and every confirmation after idle mode take a few hundred symbols
 IDLE_ACQ = {"metric_win": 8, "t_settle": 600, "t_whiten": 1, "lock_windows": 3}
@@ -71,19 +72,22 @@ class IdleRun(top.TopRun):
         # Align the power record with the input record, which closes a cycle earlier
         table = np.loadtxt(run_dir / "power.txt", dtype=np.int64, ndmin=2)[: records.cycle.size]
         assert np.array_equal(table[:, 0], records.cycle), "power and input records cover different cycles"
-        records.idle, records.en_front, records.en_feq, records.src_open = (table[:, k].astype(bool)
-                                                                            for k in range(1, 5))
+        records.idle, records.src_open, records.en_front, records.en_timing = (table[:, k].astype(bool)
+                                                                               for k in range(1, 5))
+        records.en_symbol = {name: table[:, 5 + k].astype(bool) for k, name in enumerate(SYMBOL_UNITS)}
+        records.en_feq = records.en_symbol["feq"]
         return records
-
-
-def acq_reads(records):
-    return [(int(words[0]), int(words[2], 16)) for words in records.apb if int(words[1], 16) == ACQ_STATUS]
 
 
 def edges(level):
     """Cycles where a level rises and falls."""
     step = np.diff(level.astype(np.int64))
     return np.flatnonzero(step == 1) + 1, np.flatnonzero(step == -1) + 1
+
+
+def stretch_power(records, span):
+    start, end = span
+    return idle.Power(records.idle[start:end], records.en_front[start:end], records.src_open[start:end])
 
 
 def check_power(records, span, result, label):
@@ -94,17 +98,20 @@ def check_power(records, span, result, label):
     those strobes is also the model's own prediction.
     """
     start, end = span
-    power = idle.Power(records.idle[start:end], records.en_front[start:end], records.src_open[start:end])
+    power = stretch_power(records, span)
     on_time = power.on_time(result["timing"])
     want = idle.sequence(power.idle, on_time)
-    for name, got in (("en_front", power.en_front), ("en_symbol", records.en_feq[start:end]),
-                      ("src_open", power.src_open)):
-        differ = np.flatnonzero(want[name] != got)
+    recorded = [("en_front", "en_front", power.en_front),
+                ("en_timing", "en_front", records.en_timing[start:end])]
+    recorded += [(f"en_{unit}", "en_symbol", level[start:end]) for unit, level in records.en_symbol.items()]
+    recorded.append(("src_open", "src_open", power.src_open))
+    for name, rule, got in recorded:
+        differ = np.flatnonzero(want[rule] != got)
         if differ.size:
             cycle = int(differ[0])
             state = idle.STATE_NAMES[want["state"][cycle]]
             raise AssertionError(f"{label}: {name} is {int(got[cycle])} in cycle {cycle} of the stretch, "
-                                 f"the state table gives {int(want[name][cycle])} in {state}")
+                                 f"the state table gives {int(want[rule][cycle])} in {state}")
     report(f"  {label}: enables and source follow the state table over {end - start} cycles")
     return power, on_time, want
 
@@ -188,7 +195,7 @@ class IdleScenario:
 
 @pytest.mark.parametrize("baud", [110e6, 28e6], ids=["110M", "28M"])
 def test_idle_periods_and_resets(baud):
-    """Four idle periods in lock, a software and a hard reset in idle mode, every beat against the model."""
+    """Idle periods in lock, a software and a hard reset in idle mode, every beat against the model."""
     scenario = IdleScenario(f"idle_{int(baud / 1e6)}M", baud)
     sim = scenario.sim
     scenario.start()
@@ -234,19 +241,28 @@ def test_idle_periods_and_resets(baud):
     report(f"datapath stretches {spans}")
     assert len(spans) == 4, f"expected the muted start and three stretches, found {len(spans)}"
     groups = [top.beat_segments(beats)[-3:] for beats in records.beats]
+
+    # Both resets came in idle mode, and every enable is high from the first reset edge on
+    for name, (_, end), (start, _) in (("software", spans[1], spans[2]), ("hard", spans[2], spans[3])):
+        assert not records.en_front[end - 1] and not records.en_feq[end - 1], \
+            f"the {name} reset came outside idle mode"
+        levels = [records.en_front, records.en_timing] + list(records.en_symbol.values())
+        assert all(level[end + 1:start].all() for level in levels), f"an enable is low during the {name} reset"
+        report(f"{name} reset in idle mode for {start - end} cycles")
     assert all(len(group) == 3 for group in groups), "expected three count sequences after the start"
 
     # Stretch with the idle periods: model with the sequencer and the recorded idle request
     span = spans[1]
-    power = idle.Power(*(level[span[0]:span[1]] for level in (records.idle, records.en_front, records.src_open)))
-    result = model_stretch(records, span, scenario.cfg, scenario.taps, scenario.actions(records), power)
+    result = model_stretch(records, span, scenario.cfg, scenario.taps, scenario.actions(records),
+                           stretch_power(records, span))
     power, on_time, want = check_power(records, span, result, "idle periods")
     entry, leave = (values[: len(PERIODS)] for values in phases(power, on_time, want))
     report(f"  entry phases {entry}")
     report(f"  exit states and phases {leave}")
     assert len(entry) == len(PERIODS) and len(leave) == len(PERIODS)
     assert {state for state, _ in leave} == {"IDLE", "DRAIN"}, "the exits did not leave both IDLE and DRAIN"
-    assert len(set(entry)) >= 3 and len({phase for _, phase in leave}) >= 3, "idle periods did not cover several phases"
+    assert len(set(entry)) >= 3 and len({phase for _, phase in leave}) >= 3, \
+        "idle periods did not cover several phases"
 
     for pol in range(scenario.build.npol):
         beats = groups[pol][0]
@@ -258,7 +274,7 @@ def test_idle_periods_and_resets(baud):
     compare_all(result, [group[0] for group in groups], "stretch with idle periods")
 
     # The sequencer leaves LOCKED at each idle request and confirms lock in DD after the exit
-    check_relock(records, result, power, on_time)
+    check_relock(records, span, result, power)
 
     # Software reset: idle mode again right after it, then running
     taps_after = np.round(result["adapt"]["final"])
@@ -266,8 +282,7 @@ def test_idle_periods_and_resets(baud):
     after_srst = copy.deepcopy(scenario.cfg)
     # The reset clears STATUS.RUNNING, which holds the sequencer in IDLE as SEQ_EN = 0 does
     after_srst["acq"]["seq_en"] = 0
-    power = idle.Power(*(level[span[0]:span[1]] for level in (records.idle, records.en_front, records.src_open)))
-    result = model_stretch(records, span, after_srst, taps_after, None, power)
+    result = model_stretch(records, span, after_srst, taps_after, None, stretch_power(records, span))
     power, on_time, want = check_power(records, span, result, "after the software reset")
     assert not power.idle[0] and not power.en_front.all(), "the block did not enter idle mode after the reset"
     for pol in range(scenario.build.npol):
@@ -277,7 +292,7 @@ def test_idle_periods_and_resets(baud):
 
     # Hard reset: registers at reset, idle request cleared, taps kept
     span = spans[3]
-    power = idle.Power(*(level[span[0]:span[1]] for level in (records.idle, records.en_front, records.src_open)))
+    power = stretch_power(records, span)
     assert not power.idle.any() and power.en_front.all() and power.src_open.all()
     result = model_stretch(records, span, top.reset_cfg(scenario.build), taps_after, None, power)
     check_power(records, span, result, "after the hard reset")
@@ -302,35 +317,37 @@ def compare_all(result, beats, label):
     top.compare(result, beats, label, require=min(count, 200))
 
 
-def check_relock(records, result, power, on_time):
+def check_relock(records, span, result, power):
     states = result["adapt"]["states"]
     slot_start = result["slot_start"]
     rises, falls = edges(power.idle)
-    reads = acq_reads(records)
-    status_reads = [(int(words[0]), int(words[2], 16)) for words in records.apb if int(words[1], 16) == top.STATUS]
+
+    # Place the register reads in the stretch
+    def reads(addr):
+        return [(int(np.searchsorted(records.cycle, int(words[0]))) - span[0], int(words[2], 16))
+                for words in records.apb if int(words[1], 16) == addr]
+
+    acq_status, status = reads(ACQ_STATUS), reads(top.STATUS)
     for number, (rise, fall) in enumerate(zip(rises, falls)):
-        # Model: LOCKED before the request, DD from the first step that saw it, LOCKED again later
+        # Model: LOCKED from the last step before the request, DD from the first step that saw it,
+        # LOCKED again later. The state of slot n + 1 is the one that the step of n decided.
         before = np.flatnonzero(slot_start + idle.STEP_PHASE < rise)
         after = np.flatnonzero(slot_start > fall)
         assert before.size and after.size, f"idle {number}: no symbols around the period"
-        assert states[before[-1]] == acq.LOCKED, f"idle {number}: the model was not locked at the request"
+        assert states[before[-1] + 1] == acq.LOCKED, f"idle {number}: the model was not locked at the request"
         assert states[after[0]] == acq.DD, f"idle {number}: the model does not confirm lock after the exit"
         relock = after[np.flatnonzero(states[after] == acq.LOCKED)]
         assert relock.size, f"idle {number}: the model never locked again"
 
-        # Block: ACQ_STATUS reads DD with clear flags in idle mode and right after the exit, then LOCKED
-        inside = [value for cycle, value in reads if power_cycle(records, cycle) in range(rise, fall)]
-        later = [value for cycle, value in reads if power_cycle(records, cycle) >= fall]
+        # Block: DD with clear flags in idle mode and right after the exit, then LOCKED before the next request
+        following = rises[number + 1] if number + 1 < len(rises) else power.idle.size
+        inside = [value for row, value in acq_status if rise <= row < fall]
+        later = [value for row, value in acq_status if fall <= row < following]
         assert inside and all(v & ACQ_STATE_MASK == acq.DD and not v & ACQ_LOCK_MASK for v in inside), \
             f"idle {number}: ACQ_STATUS in idle mode {[hex(v) for v in inside]}"
-        status = [value for cycle, value in status_reads if power_cycle(records, cycle) in range(rise, fall)]
-        assert status and all(v & STATUS_IDLE and v & STATUS_RUNNING for v in status), \
-            f"idle {number}: STATUS in idle mode {[hex(v) for v in status]}"
-        assert later[0] & ACQ_STATE_MASK == acq.DD, f"idle {number}: ACQ_STATUS after the exit {later[0]:#x}"
+        flags = [value for row, value in status if rise <= row < fall]
+        assert flags and all(v & STATUS_IDLE and v & STATUS_RUNNING for v in flags), \
+            f"idle {number}: STATUS in idle mode {[hex(v) for v in flags]}"
+        assert later and later[0] & ACQ_STATE_MASK == acq.DD, f"idle {number}: ACQ_STATUS after the exit {later[:1]}"
         assert any(v & ACQ_STATE_MASK == acq.LOCKED for v in later), f"idle {number}: no LOCKED after the exit"
         report(f"  idle {number}: DD after the exit, model locked again {int(relock[0] - after[0])} symbols later")
-
-
-def power_cycle(records, cycle):
-    """Row of the first stretch after the start for an absolute testbench cycle."""
-    return int(np.searchsorted(records.cycle, cycle)) - records.segments()[1][0]
