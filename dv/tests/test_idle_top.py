@@ -32,6 +32,9 @@ IDLE_ACQ = {"metric_win": 8, "t_settle": 600, "t_whiten": 1, "lock_windows": 3}
 PERIODS = [(0, 900, 0), (1, 1500, 2), (2, 700, 1), (3, 1200, 3), (5, 20, 0), (6, 24, 3), (4, 30, 2),
            (7, 26, 1)]
 
+# Idle period in which a commit is written, to be applied at the first slot after the exit
+COMMIT_PERIOD = 1
+
 
 def report(text):
     print(f"[idle] {text}", flush=True)
@@ -150,6 +153,12 @@ class IdleScenario:
         self.cfg["acq"] = acq_fields(**IDLE_ACQ)
         self.taps = top.centre_taps(self.build)
 
+        # Set committed in idle mode: a narrower timing loop and another LLR scale
+        self.commit = copy.deepcopy(self.cfg)
+        mant, shift = self.commit["timing"]["ki"]
+        self.commit["timing"]["ki"] = (mant, shift + 1)
+        self.commit["slicer"]["llr_scale"] = [3000] * 6
+
     def start(self):
         sim = self.sim
         sim.mark("configure")
@@ -173,7 +182,7 @@ class IdleScenario:
         self.sim.add("POLL", f"{ACQ_STATUS:03x}", f"{ACQ_STATE_MASK:08x}", f"{acq.LOCKED:08x}")
         self.sim.d(ACQ_STATUS)
 
-    def idle_period(self, number, before, hold, after):
+    def idle_period(self, number, before, hold, after, commit=None):
         sim = self.sim
         sim.add("WAIT", before + 1)
         sim.mark(f"idle {number}")
@@ -183,14 +192,22 @@ class IdleScenario:
         # Read the sequencer and the status in idle mode
         sim.d(ACQ_STATUS)
         sim.d(top.STATUS)
+        if commit is not None:
+            for addr, value in top.register_writes(commit):
+                sim.w(addr, value)
+            sim.w(top.COMMIT, 1)
         sim.add("WAIT", after + 1)
         sim.mark(f"exit {number}")
         sim.w(top.CTRL, 0)
         sim.d(ACQ_STATUS)
+        if commit is not None:
+            sim.add("POLL", f"{top.COMMIT:03x}", f"{top.PENDING:08x}", "00000000")
+            sim.d(top.COMMIT_DONE)
 
     def actions(self, records):
-        tagged = records.reads(top.COMMIT_DONE)[1]
-        return [("commit", tagged, {"acq": {"seq_en": 1}})]
+        done = records.reads(top.COMMIT_DONE)
+        return [("commit", done[1], {"acq": {"seq_en": 1}}),
+                ("commit", done[2], {"timing": self.commit["timing"], "slicer": self.commit["slicer"]})]
 
 
 @pytest.mark.parametrize("baud", [110e6, 28e6], ids=["110M", "28M"])
@@ -203,7 +220,7 @@ def test_idle_periods_and_resets(baud):
 
     # Enter and leave idle mode in lock, each time at another phase
     for number, (before, hold, after) in enumerate(PERIODS):
-        scenario.idle_period(number, before, hold, after)
+        scenario.idle_period(number, before, hold, after, scenario.commit if number == COMMIT_PERIOD else None)
         scenario.wait_locked()
         sim.wait_symbols(300)
 
@@ -273,13 +290,20 @@ def test_idle_periods_and_resets(baud):
             f"pol {pol}: {len(beats)} beats, the model admitted {len(result['tdata'][pol])} symbols"
     compare_all(result, [group[0] for group in groups], "stretch with idle periods")
 
+    # The commit written in idle mode tagged the first symbol after the exit
+    tagged = records.reads(top.COMMIT_DONE)[2]
+    fall = edges(power.idle)[1][COMMIT_PERIOD]
+    first = int(np.flatnonzero(result["slot_start"] > fall)[0])
+    report(f"  commit in idle mode tagged symbol {tagged}, first symbol after the exit {first}")
+    assert tagged == first
+
     # The sequencer leaves LOCKED at each idle request and confirms lock in DD after the exit
     check_relock(records, span, result, power)
 
     # Software reset: idle mode again right after it, then running
     taps_after = np.round(result["adapt"]["final"])
     span = spans[2]
-    after_srst = copy.deepcopy(scenario.cfg)
+    after_srst = copy.deepcopy(scenario.commit)
     # The reset clears STATUS.RUNNING, which holds the sequencer in IDLE as SEQ_EN = 0 does
     after_srst["acq"]["seq_en"] = 0
     result = model_stretch(records, span, after_srst, taps_after, None, stretch_power(records, span))
