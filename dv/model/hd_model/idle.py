@@ -66,8 +66,8 @@ def sequence(idle, on_time, count=None):
             en_symbol = True
             state, counter = WAKE, 0
         elif state == WAKE:
-            # Take a boundary from the last counted cycle on, which gives the exit of 19 cycles plus
-            # the wait for the boundary, as DRAIN acts in its last counted cycle
+            # Take a boundary already in the last counted cycle, as DRAIN acts in its own last
+            # cycle. The exit then takes 19 cycles from the CTRL write plus the wait for a boundary.
             if counter < WAKE_CYCLES - 1:
                 counter += 1
             elif boundary[t]:
