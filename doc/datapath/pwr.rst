@@ -69,9 +69,9 @@ State       Behaviour
 ``IDLE``    Every unit enable low, source closed. Goes to ``START`` when ``i_idle``
             is low, raising the sample-rate enables
 ``START``   Raises the symbol-rate enables and goes to ``WAKE``
-``WAKE``    Every unit enable high. Counts ``PWR_WAKE_CYCLES`` (16) cycles, then
-            waits for a strobe with ``hs_last`` high. The source is open from the
-            next cycle on, and the state goes to ``RUN``
+``WAKE``    Every unit enable high. Counts ``PWR_WAKE_CYCLES`` (16) cycles and
+            takes the first strobe with ``hs_last`` high from the last of them on.
+            The source is open from the next cycle on, and the state goes to ``RUN``
 ==========  ========================================================================
 
 The last pair admitted before the close starts its slot two cycles after the

@@ -40,22 +40,17 @@ def report(text):
     print(f"[idle] {text}", flush=True)
 
 
-def build_idle_tb():
-    defines, sources = simrun.file_list("large")
-    return simrun.build("tb_idle_large", "hd_idle_tb", sources + top.TB_SOURCES + ["dv/tb/hd_idle_tb.sv"], defines)
-
-
 class IdleRun(top.TopRun):
-    """Top-level run in the wrapper that records the idle request, the enables and the source."""
+    """Top-level run that records the idle request, the enables and the source."""
 
     def run(self):
-        binary = build_idle_tb()
+        binary = top.build_top(self.build.name)
         run_dir = simrun.BUILD / "tb_idle_large" / self.name
         run_dir.mkdir(parents=True, exist_ok=True)
         self.band_limit_noise(run_dir)
         (run_dir / "script.txt").write_text("\n".join(self.lines) + "\n")
         args = [f"+{key}={value}" for key, value in self.plusargs.items()]
-        args += [f"+{flag}" for flag in self.flags]
+        args += [f"+{flag}" for flag in self.flags] + ["+power_record"]
         args += [f"+script={run_dir / 'script.txt'}", f"+outdir={run_dir}", f"+max_cycles={self.max_cycles}"]
         report(f"{self.name}: simulating at {self.baud / 1e6:g} Mbaud")
         start = time.time()
