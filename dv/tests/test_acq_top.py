@@ -11,7 +11,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import test_top as top  # noqa: E402
-from hd_model import acq, chain, channel, judge, qam  # noqa: E402
+from hd_model import acq, adapt, chain, channel, judge, qam  # noqa: E402
 
 SAMPLE_RATE = 480e6
 BAUD = 110e6
@@ -35,6 +35,7 @@ SCENARIO_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 1
 # Decision error rate above which a lock counts as false, per order at Es/N0 30 dB
 JUDGE_RATE = {0: 0.01, 1: 0.01, 2: 0.1, 3: 0.5}
 IID_LOCK_LIMIT = 200_000
+PN_SEED_V = 0x5A5A5
 
 
 def report(text):
@@ -74,6 +75,10 @@ class Scenario:
         self.baud = baud
         self.sim = top.TopRun(name, self.build, baud, order=order, esn0=esn0, seed=seed)
         self.sim.max_cycles = 60_000_000
+
+        # Give V its own randomizer seed, or both polarizations carry the same symbols and the judge
+        # cannot see an output locked on the wrong polarization
+        self.sim.plusargs["pn_seed_v"] = PN_SEED_V
         self.cfg = top.run_cfg(self.build, baud, order=order)
         self.cfg["acq"] = acq_fields(**fields)
         self.taps = top.centre_taps(self.build)
@@ -111,10 +116,10 @@ class Scenario:
     def wait_lock(self, limit):
         """Wait until both lock flags are set, for at least limit symbols before the run fails.
 
-        The testbench gives up a poll after 200,000 reads of at least four cycles each, so the wait
-        before the poll makes up the rest of limit at this symbol rate.
+        The testbench gives up a poll after 200,000 reads, and a read can take as few as two cycles,
+        so the wait before the poll makes up the rest of limit at this symbol rate.
         """
-        poll_symbols = int(200_000 * 4 * self.baud / SAMPLE_RATE)
+        poll_symbols = int(200_000 * 2 * self.baud / SAMPLE_RATE)
         if limit > poll_symbols:
             self.sim.wait_symbols(limit - poll_symbols)
         self.sim.add("POLL", f"{top.STATUS:03x}", f"{STATUS_LOCK:08x}", f"{STATUS_LOCK:08x}")
@@ -150,15 +155,16 @@ def lock_counts(beats):
     return None
 
 
-def judge_locks(records, order, from_count=0, skip=None):
+def judge_locks(records, order, from_count=0, skip=None, segment=-1):
     """Verdict of every locked stretch per polarization, beats from from_count on.
 
     skip is a (first, end) range of counts left out, for a stretch where wrong decisions are expected.
+    segment picks the stretch of beats between resets.
     """
     sent = sent_symbols(records)
     verdicts = []
     for pol in range(2):
-        beats = [beat for beat in top.beat_segments(records.beats[pol])[-1] if (beat[2] & 0xFFFFFFFF) >= from_count
+        beats = [beat for beat in top.beat_segments(records.beats[pol])[segment] if (beat[2] & 0xFFFFFFFF) >= from_count
                  and not (skip and skip[0] <= (beat[2] & 0xFFFFFFFF) < skip[1])]
         verdict = judge.lock_verdict(sent[pol], beats, rate=JUDGE_RATE[order])
         report(f"  pol {pol}: first lock {verdict['first_lock']}, {verdict['windows']} locked windows, "
@@ -300,29 +306,87 @@ def test_acq_cw_tone():
     top.check_invariants(records)
     verdicts = judge_locks(records, 1)
     assert all(v["false_windows"] == 0 for v in verdicts)
-    assert all(v["first_lock"] is not None for v in verdicts)
+    assert all(v["first_lock"] is not None and v["first_lock"] < IID_LOCK_LIMIT for v in verdicts)
 
 
 # Both butterfly outputs on one polarization
 
-@pytest.mark.xfail(strict=True, reason="the leak does not pull both outputs "
-                   "onto one polarization (CMA separates them and no restart is seen), so the stimulus needs work")
-@pytest.mark.parametrize("source", ["h", "v"])
+# Polarization rotation and the power lost by the weak polarization
+ROTATION_DEG = 42.0
+WEAK_GAIN = 0.5
+CARRIED = 0.9
+
+
+def carried_share(records, result, pol, first, last):
+    """Normalized correlation of equalizer output pol with the symbols sent on H and on V.
+
+    The output of the bit-true chain is used, which the beats match bit for bit. The lag is searched
+    over the whole transmitted record, so no pipeline delay is assumed.
+    """
+    y = result["feq"]["y"][pol, first:last]
+    shares = []
+    for record in sent_symbols(records):
+        top_level = qam.num_levels(int(record["order"][0])) - 1
+        sent = np.zeros(int(record["index"].max()) + 1, complex)
+        sent[record["index"]] = (2 * record["i"] - top_level) + 1j * (2 * record["q"] - top_level)
+        size = 1 << int(np.ceil(np.log2(sent.size + y.size)))
+        corr = np.fft.ifft(np.fft.fft(sent, size) * np.conj(np.fft.fft(y, size)))[: sent.size]
+        lag = int(np.argmax(np.abs(corr)))
+        window = sent[lag: lag + y.size]
+        shares.append(float(np.abs(corr[lag]) / np.sqrt(np.sum(np.abs(y[: window.size]) ** 2)
+                                                          * np.sum(np.abs(window) ** 2))))
+    return shares
+
+
+@pytest.mark.parametrize("source", [
+    "h",
+    pytest.param("v", marks=pytest.mark.xfail(
+        strict=True, reason="the detector fires while both rows still draw most of their energy from their "
+        "own port, so INIT_AUTO compares E(HV) < E(HH) and keeps row H, which carries V, and both "
+        "outputs then lock on the other polarization")),
+])
 def test_acq_both_outputs_on_one_polarization(source):
-    # Let the chosen polarization leak strongly into the other receiver port, so CMA from a centre
-    # spike pulls the other output onto it
+    # Rotate the polarizations by 42 degrees and send the other polarization 6 dB weaker, so both
+    # receiver ports carry mostly the strong one and CMA from a centre spike pulls both outputs onto it
     scenario = Scenario(f"acq_butterfly_{source}", order=1)
-    scenario.sim.plusargs.update({"xpol_re": 3.0, "xpol_into_h": 0.0 if source == "h" else 1.0,
-                                  "xpol_into_v": 1.0 if source == "h" else 0.0})
+    weak = "v" if source == "h" else "h"
+    scenario.sim.plusargs.update({"xpol_re": f"{np.tan(np.radians(ROTATION_DEG)):.6f}", "xpol_into_h": 1.0,
+                                  "xpol_into_v": -1.0, f"tx_gain_{weak}": WEAK_GAIN})
+
+    # Commit INIT_AUTO, so the restart for a singular butterfly chooses the kept row from the energies
+    scenario.cfg["adapt"]["init_mode"] = adapt.INIT_AUTO
     scenario.start()
-    scenario.symbols(30000)
+    scenario.wait_lock(60000)
+    scenario.symbols(6000)
     records = scenario.run()
     top.check_invariants(records)
-    restarts = [int(text.split(", ")[1].split()[0]) for _, text in status_trace(records)]
+
+    # Compare every beat of the run with the model
+    last = max(beat[2] & 0xFFFFFFFF for beat in top.beat_segments(records.beats[0])[-1])
+    result = check_exact(scenario, records, last + 1)
+
+    # Check that the butterfly restart came after both outputs carried the strong polarization
+    strong = "hv".index(source)
+    restarts = [(first, mode) for first, mode, _ in result["restarts"] if mode in (adapt.INIT_KEEP_H,
+                                                                                  adapt.INIT_KEEP_V)]
+    report(f"butterfly restarts (first symbol, kept row): {restarts}")
+    assert restarts, "no restart for a singular butterfly"
+    first = restarts[0][0]
+    for pol in range(2):
+        shares = carried_share(records, result, pol, first - 1500, first - 100)
+        report(f"  output {'hv'[pol]} before the restart: H {shares[0]:.2f}, V {shares[1]:.2f}")
+        assert shares[strong] > CARRIED, f"output {'hv'[pol]} is not on polarization {source} before the restart"
+
+    # Each output locks on its own polarization
+    end = result["feq"]["y"].shape[1]
+    for pol in range(2):
+        shares = carried_share(records, result, pol, end - 3000, end)
+        report(f"  output {'hv'[pol]} at the end: H {shares[0]:.2f}, V {shares[1]:.2f}")
     verdicts = judge_locks(records, 1)
-    assert max(restarts) >= 1, "no restart seen"
+    assert max(int(text.split(", ")[1].split()[0]) for _, text in status_trace(records)) >= 1
+    assert all(v["first_lock"] is not None for v in verdicts), "no lock after the restart"
+    assert all(v["first_lock"] > first for v in verdicts), "lock declared before the restart"
     assert all(v["false_windows"] == 0 for v in verdicts), "an output locked on the wrong polarization"
-    assert all(v["first_lock"] is not None for v in verdicts)
 
 
 # Echo beyond the equalizer span
@@ -455,6 +519,11 @@ def test_acq_resets_under_traffic():
         for stretch in stretches[:2]:
             assert lock_counts(stretch) is not None, "no lock before the next reset"
         assert lock_counts(stretches[2]) is None
+
+    # Judge the locks of both stretches before the resets
+    for segment in (-3, -2):
+        verdicts = judge_locks(records, 1, segment=segment)
+        assert all(v["false_windows"] == 0 for v in verdicts), "lock declared on a misconverged equalizer"
     srst_status = [value for cycle, value in [(int(r[0]), int(r[2], 16)) for r in records.apb
                                               if int(r[1], 16) == ACQ_STATUS]]
     assert any(value & 15 in (acq.IDLE, acq.SETTLE) for value in srst_status)
