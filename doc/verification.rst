@@ -225,6 +225,9 @@ sequencer settings:
    * - Other ``ACQ_*`` registers
      - Reset values
 
+The V transmitter has its own randomizer seed, so the two polarizations carry independent data and
+the judge below can tell an output that locked on the wrong polarization.
+
 Whitening is skipped (``ACQ_T_WHITEN`` = 1) except in the tone case, because on a channel without a
 narrowband interferer the half-symbol-spaced prediction lowers the output power and brings the
 butterfly close to singular before CMA starts.
@@ -284,10 +287,14 @@ Scenarios
        whitening for 8,000 symbols
      - No false lock, both polarizations lock within 200,000 symbols
    * - ``test_acq_both_outputs_on_one_polarization``
-     - One polarization leaks into the other port with a gain of 3 and the reverse path is
-       zero, once for H and once for V, so CMA from a centre spike pulls both outputs onto one
-       polarization
-     - At least one restart, no output locks on the wrong polarization, both lock
+     - Polarizations rotated by 42 degrees and the weak one sent 6 dB down (gain 0.5), once with
+       H strong and once with V strong. Both receiver ports then carry mostly the strong
+       polarization, so CMA from a centre spike pulls both outputs onto it. ``EQ_CTRL.INIT_MODE``
+       is committed as INIT_AUTO
+     - Before the first restart for a singular butterfly both outputs carry the strong
+       polarization (normalized correlation above 0.9 in the bit-true chain). Both lock after the
+       restart with no false lock, so each output is on its own polarization. Beats bit-exact for
+       the whole run
    * - ``test_acq_echo_beyond_span``
      - Echo of -6 dB at 40 symbols, beyond the 32-symbol span, two restarts allowed, run for the
        verdict bound plus 4,000 symbols
@@ -298,16 +305,17 @@ Scenarios
        false lock outside the stretch from 200 symbols before the fade to 200 symbols after the
        declared loss
    * - ``test_acq_order_switch_in_tracking``
-     - Lock at 4096-QAM and 42 dB with ``ACQ_MSE_LOCK`` 600, then an order change to QPSK committed at
-       the count of the last beat plus 3,000, with the transmitter switched about 1,000 symbols
-       earlier
+     - Lock at 4096-QAM and 42 dB with ``ACQ_MSE_LOCK`` 600 and ``ACQ_MSE_LOSS`` 900, then an order
+       change to QPSK committed at the count of the last beat plus 3,000, with the transmitter
+       switched about 1,000 symbols earlier. The same from 64-QAM at 33 dB with the reset thresholds
      - The first QPSK beat has exactly the target count, the lock flag stays set from the commit on,
-       and the output invariants hold (no symbol lost or repeated)
+       the counts run on with no symbol lost or repeated, and neither lock is false
    * - ``test_acq_resets_under_traffic``
      - Random taps, lock, software reset in mid-traffic, ``CTRL.START`` again, lock again, hard reset
        in mid-traffic, each reset followed by an APB access in the first cycle after it
-     - Lock before each reset, ``ACQ_STATUS`` shows IDLE or SETTLE after the software reset, and after
-       the hard reset the sequencer is off (``ACQ_STATUS.STATE`` 0, no lock)
+     - Lock before each reset with no false lock, ``ACQ_STATUS`` shows IDLE or SETTLE after the
+       software reset, and after the hard reset the sequencer is off (``ACQ_STATUS.STATE`` 0, no
+       lock)
    * - ``test_acq_fail_holdoff_and_retry``
      - No signal for 30,000 symbols, then independent data, two restarts allowed, ``ACQ_T_CMA`` and
        ``ACQ_T_SAG`` 3,000, ``ACQ_T_DD`` 5,000 and hold-off 2,000 symbols

@@ -292,9 +292,9 @@ def test_acq_misconvergence_then_iid(case):
     check_exact(scenario, records, 12000)
 
 
-@pytest.mark.xfail(strict=True, reason="with the tone 10 dB above the data the sequencer never locks: it restarts "
-                   "eight times from WHITEN and holds off, and the robustness run on the model found no lock "
-                   "within 230,000 symbols either")
+@pytest.mark.xfail(strict=True, reason="whitening notches the tone, but CMA then adapts the same taps back "
+                   "onto it, because a CW tone has constant modulus, so the line detector restarts every CMA "
+                   "segment and no lock comes within 200,000 symbols")
 def test_acq_cw_tone():
     scenario = Scenario("acq_tone", order=1, t_whiten=8000)
     scenario.sim.plusargs["amplitude"] = 700.0
@@ -454,33 +454,60 @@ def test_acq_fail_holdoff_and_retry():
 
 # Order change while tracking
 
-@pytest.mark.xfail(strict=True, reason="at 42 dB the chain reaches about 34 dB with fixed taps, "
-                   "short of a 4096-QAM lock threshold below 1/(M - 1) of the symbol energy")
-def test_acq_order_switch_in_tracking():
-    # Lock at 4096-QAM, then switch to QPSK at a count taken from TUSER plus 3,000
-    scenario = Scenario("acq_order_switch", order=5, esn0=42.0, mse_lock=600, mse_loss=900)
+# Order, Es/N0 and MSE thresholds of the lock before the switch. The thresholds stay below
+# 2^22 / (M - 1) of the order. 64-QAM runs the same switch at an order that locks today.
+SWITCH_FROM = {
+    "4096qam": (5, 42.0, {"mse_lock": 600, "mse_loss": 900}),
+    "64qam": (2, 33.0, {}),
+}
+
+
+@pytest.mark.parametrize("case", [
+    pytest.param("4096qam", marks=pytest.mark.xfail(
+        strict=True, reason="no lock at 4096-QAM: the ring dispersion counts the eye as open in the first "
+        "CMA window, SAG leaves the MSE at 2,000 to 3,000 (MER 31 to 33 dB) and times out before it "
+        "falls below ACQ_MSE_LOSS, and the carrier false lock near 37 mrad caps the MER at 36.2 dB, "
+        "above the 600 of ACQ_MSE_LOCK")),
+    "64qam",
+])
+def test_acq_order_switch_in_tracking(case):
+    order, esn0, thresholds = SWITCH_FROM[case]
+    scenario = Scenario(f"acq_order_switch_{case}", order=order, esn0=esn0, **thresholds)
     scenario.start()
-    scenario.wait_lock(IID_LOCK_LIMIT)
+    scenario.wait_lock(60000)
+
+    # Commit QPSK at the count of the last beat plus 3,000
     scenario.sim.w(top.ORDER, 0)
     scenario.sim.add("WCOUNT", f"{top.COMMIT_COUNT:03x}", 3000)
     scenario.sim.w(top.COMMIT, 3)
 
-    # Switch the transmitter about 1,000 symbols early; QPSK points lie within 5 LSB of 4096-QAM points
+    # Switch the transmitter about 1,000 symbols early. QPSK points lie 5 LSB from 4096-QAM points
+    # and 132 LSB inside the 64-QAM points of level 5, so the old order still decides them right.
     scenario.symbols(2000)
     scenario.sim.add("TXORDER", 0)
     scenario.symbols(6000)
     records = scenario.run()
     top.check_invariants(records)
 
-    # The first QPSK beat has exactly the target count, and lock holds through the switch
+    # Check the first QPSK beat, the lock flag and the counts through the switch
     base = int(records.event_values("WCOUNT")[0][1].split()[2])
     target = base + 3000
     for pol in range(2):
         beats = top.beat_segments(records.beats[pol])[-1]
+        counts = np.array([user & 0xFFFFFFFF for _, _, user in beats])
         first_qpsk = next(user & 0xFFFFFFFF for _, _, user in beats if (user >> 32 & 7) == 0)
         locked = [user >> 35 & 1 for _, _, user in beats if (user & 0xFFFFFFFF) >= base]
         report(f"pol {pol}: first QPSK beat {first_qpsk}, target {target}, lock kept {all(locked)}")
+        assert np.all(np.diff(counts) == 1), "a symbol was lost or repeated"
         assert first_qpsk == target and all(locked)
+
+    # Judge the lock before the transmitter switch and after the receiver switch
+    tx_switch = int(next(index for index, value in zip(*(sent_symbols(records)[0][k] for k in ("index", "order")))
+                         if value == 0))
+    before = (switch_count(records, BAUD, tx_switch) - 200, 1 << 32)
+    if order in JUDGE_RATE:
+        assert all(v["false_windows"] == 0 for v in judge_locks(records, order, skip=before))
+    assert all(v["false_windows"] == 0 for v in judge_locks(records, 0, from_count=target + 500))
 
 
 # Resets under traffic with the sequencer running
