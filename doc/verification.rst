@@ -285,7 +285,8 @@ Scenarios
    * - ``test_acq_cw_tone``
      - Independent data with a CW tone 10 dB above the signal at 0.21 times the symbol rate,
        whitening for 8,000 symbols
-     - No false lock, both polarizations lock within 200,000 symbols
+     - No false lock, both polarizations lock within 200,000 symbols, beats bit-exact for the first
+       12,000 symbols
    * - ``test_acq_both_outputs_on_one_polarization``
      - Polarizations rotated by 42 degrees and the weak one sent 6 dB down (gain 0.5), once with
        H strong and once with V strong. Both receiver ports then carry mostly the strong
@@ -298,7 +299,8 @@ Scenarios
    * - ``test_acq_echo_beyond_span``
      - Echo of -6 dB at 40 symbols, beyond the 32-symbol span, two restarts allowed, run for the
        verdict bound plus 4,000 symbols
-     - No false lock. An attempt that does not lock ends with ``ACQ_FAIL``
+     - No lock is declared. ``IRQ_STATUS.ACQ_FAIL`` is set, HOLDOFF is read within the verdict bound
+       plus 1,000 symbols (the state is read every 500 symbols), and a new attempt follows the hold-off
    * - ``test_acq_deep_fade_loss_and_reacquisition``
      - Lock, then a 25 dB flat fade of 12,000 symbols
      - Lock before the fade, loss within LOSS_WINDOWS + 2 windows of its start, lock again after it, no
@@ -308,8 +310,9 @@ Scenarios
      - Lock at 4096-QAM and 42 dB with ``ACQ_MSE_LOCK`` 600 and ``ACQ_MSE_LOSS`` 900, then an order
        change to QPSK committed at the count of the last beat plus 3,000, with the transmitter
        switched about 1,000 symbols earlier. The same from 64-QAM at 33 dB with the reset thresholds
-     - The first QPSK beat has exactly the target count, the lock flag stays set from the commit on,
-       the counts run on with no symbol lost or repeated, and neither lock is false
+     - The first QPSK beat has exactly the target count, the lock flag stays set from 1,000 symbols
+       after the commit is written, the counts run on with no symbol lost or repeated, and neither
+       lock is false
    * - ``test_acq_resets_under_traffic``
      - Random taps, lock, software reset in mid-traffic, ``CTRL.START`` again, lock again, hard reset
        in mid-traffic, each reset followed by an APB access in the first cycle after it

@@ -307,6 +307,7 @@ def test_acq_cw_tone():
     verdicts = judge_locks(records, 1)
     assert all(v["false_windows"] == 0 for v in verdicts)
     assert all(v["first_lock"] is not None and v["first_lock"] < IID_LOCK_LIMIT for v in verdicts)
+    check_exact(scenario, records, 12000)
 
 
 # Both butterfly outputs on one polarization
@@ -392,22 +393,34 @@ def test_acq_both_outputs_on_one_polarization(source):
 # Echo beyond the equalizer span
 
 def test_acq_echo_beyond_span():
+    # A -6 dB echo 40 symbols late leaves an MSE near 25 % of the symbol energy, which no window passes
     scenario = Scenario("acq_echo_40", order=1, max_restarts=2)
     path = top.simrun.BUILD / "tb_top_large" / "acq_echo_40"
     path.mkdir(parents=True, exist_ok=True)
     channel.write_channel(path / "channel.txt", channel.echo_channel([(0.0, 1.0), (40.0, 0.5)], BAUD))
     scenario.sim.plusargs["channel"] = path / "channel.txt"
     scenario.start()
-    scenario.symbols(acq.verdict_bound(scenario.cfg["acq"]) + 4000)
+
+    # Read the state every 500 symbols, so the hold-off of 1,000 symbols cannot fall between reads
+    bound = acq.verdict_bound(scenario.cfg["acq"])
+    scenario.symbols(bound + 4000, every=500)
     records = scenario.run()
     top.check_invariants(records)
 
-    # Any lock declared must be a correct one, and a failed attempt must raise ACQ_FAIL
+    # No lock at all, and no false one
     verdicts = judge_locks(records, 1)
     assert all(v["false_windows"] == 0 for v in verdicts), "false lock behind an echo beyond the span"
-    irq = records.reads(top.IRQ_STATUS)[-1]
-    if not all(v["locked"] for v in verdicts):
-        assert irq & IRQ_ACQ_FAIL, "no lock and no ACQ_FAIL"
+    assert not any(v["locked"] for v in verdicts), "lock declared on a channel the equalizer cannot open"
+
+    # The attempt fails within the verdict bound, holds off and starts again
+    assert records.reads(top.IRQ_STATUS)[-1] & IRQ_ACQ_FAIL, "no ACQ_FAIL"
+    start_cycle = records.cycle[records.segments()[-1][0]]
+    trace = [((cycle - start_cycle) * BAUD / SAMPLE_RATE, text.split(",")[0]) for cycle, text in status_trace(records)]
+    holdoff = [symbol for symbol, state in trace if state == "HOLDOFF"]
+    report(f"verdict bound {bound} symbols, HOLDOFF read at symbols {[round(symbol) for symbol in holdoff]}")
+    assert holdoff and holdoff[0] <= bound + 1000, "no HOLDOFF within the verdict bound"
+    assert any(symbol > holdoff[-1] and state not in ("HOLDOFF", "IDLE") for symbol, state in trace), \
+        "no new attempt after the hold-off"
 
 
 # Loss of lock in a deep fade, restart bound and hold-off
@@ -489,14 +502,16 @@ def test_acq_order_switch_in_tracking(case):
     records = scenario.run()
     top.check_invariants(records)
 
-    # Check the first QPSK beat, the lock flag and the counts through the switch
+    # Check the first QPSK beat, the lock flag and the counts through the switch. The beats in the
+    # output pipeline when the lock poll ends still carry the flag of their own slots, so the flag
+    # is checked from 1,000 symbols after the commit was written, before the transmitter switches.
     base = int(records.event_values("WCOUNT")[0][1].split()[2])
     target = base + 3000
     for pol in range(2):
         beats = top.beat_segments(records.beats[pol])[-1]
         counts = np.array([user & 0xFFFFFFFF for _, _, user in beats])
         first_qpsk = next(user & 0xFFFFFFFF for _, _, user in beats if (user >> 32 & 7) == 0)
-        locked = [user >> 35 & 1 for _, _, user in beats if (user & 0xFFFFFFFF) >= base]
+        locked = [user >> 35 & 1 for _, _, user in beats if (user & 0xFFFFFFFF) >= base + 1000]
         report(f"pol {pol}: first QPSK beat {first_qpsk}, target {target}, lock kept {all(locked)}")
         assert np.all(np.diff(counts) == 1), "a symbol was lost or repeated"
         assert first_qpsk == target and all(locked)
