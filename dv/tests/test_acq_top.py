@@ -342,9 +342,9 @@ def carried_share(records, result, pol, first, last):
 @pytest.mark.parametrize("source", [
     "h",
     pytest.param("v", marks=pytest.mark.xfail(
-        strict=True, reason="the detector fires while both rows still draw most of their energy from their "
-        "own port, so INIT_AUTO compares E(HV) < E(HH) and keeps row H, which carries V, and both "
-        "outputs then lock on the other polarization")),
+        strict=True, reason="the detector fires while each row still draws most of its energy from its own "
+        "port, so INIT_AUTO finds E(HV) below E(HH) and keeps row H, which carries V, and the outputs "
+        "lock on each other's polarization")),
 ])
 def test_acq_both_outputs_on_one_polarization(source):
     # Rotate the polarizations by 42 degrees and send the other polarization 6 dB weaker, so both
