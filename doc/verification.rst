@@ -254,7 +254,10 @@ two ways:
 The judge rate is 0.01 for QPSK and 16-QAM, 0.1 for 64-QAM and 0.5 for 256-QAM. The higher rates
 leave room for the decision errors of a correct lock at 30 dB Es/N0, where the bit-true chain
 reaches an MSE of about 0.5 % of the symbol energy (23 dB), which gives 256-QAM a symbol error rate
-near 0.25. A misconverged equalizer stays above 0.8.
+near 0.25. A misconverged equalizer stays above 0.8. The tone case uses 0.1 at 16-QAM, because the
+notch that removes the tone also removes part of the signal spectrum and leaves an MSE of 2.3 to 2.9 %
+of the symbol energy (acquisition sequencer, section Centre gain), which gives a correct lock up to
+about 1.3 % decision errors.
 
 The transmitter model writes every symbol it sends (``tx_h.txt``, ``tx_v.txt``), so both checks
 need no knowledge of the RTL.
@@ -286,9 +289,10 @@ Scenarios
        independent, beats bit-exact for the first 12,000 symbols
    * - ``test_acq_cw_tone``
      - Independent data with a CW tone 10 dB above the signal at 0.21 times the symbol rate,
-       whitening for 8,000 symbols
-     - No false lock, both polarizations lock within 200,000 symbols, beats bit-exact for the first
-       12,000 symbols
+       whitening for 8,000 symbols, ``ACQ_MSE_LOCK`` 0x28F5C (4 %) and ``ACQ_MSE_LOSS`` 0x33333
+       (5 %), above the MSE that the notch leaves
+     - No false lock at the judge rate of 0.1, both polarizations lock within 200,000 symbols,
+       beats bit-exact for the first 12,000 symbols
    * - ``test_acq_both_outputs_on_one_polarization``
      - Polarizations rotated by 42 degrees and the weak one sent 6 dB down (gain 0.5), once with
        H strong and once with V strong. Both receiver ports then carry mostly the strong
@@ -302,7 +306,8 @@ Scenarios
      - Echo of -6 dB at 40 symbols, beyond the 32-symbol span, two restarts allowed, run for the
        verdict bound plus 4,000 symbols
      - No lock is declared. ``IRQ_STATUS.ACQ_FAIL`` is set, HOLDOFF is read within the verdict bound
-       plus 1,000 symbols (the state is read every 500 symbols), and a new attempt follows the hold-off
+       plus 1,000 symbols (the state is read every 500 symbols) and only after two restarts, and a new
+       attempt follows the hold-off
    * - ``test_acq_deep_fade_loss_and_reacquisition``
      - Lock, then a 25 dB flat fade of 12,000 symbols
      - Lock before the fade, loss within LOSS_WINDOWS + 2 windows of its start, lock again after it, no

@@ -155,20 +155,21 @@ def lock_counts(beats):
     return None
 
 
-def judge_locks(records, order, from_count=0, skip=None, segment=-1):
+def judge_locks(records, order, from_count=0, skip=None, segment=-1, rate=None):
     """Verdict of every locked stretch per polarization, beats from from_count on.
 
     skip is a (first, end) range of counts left out, for a stretch where wrong decisions are expected.
-    segment picks the stretch of beats between resets.
+    segment picks the stretch of beats between resets, and rate replaces the judge rate of the order.
     """
+    rate = JUDGE_RATE[order] if rate is None else rate
     sent = sent_symbols(records)
     verdicts = []
     for pol in range(2):
         beats = [beat for beat in top.beat_segments(records.beats[pol])[segment] if (beat[2] & 0xFFFFFFFF) >= from_count
                  and not (skip and skip[0] <= (beat[2] & 0xFFFFFFFF) < skip[1])]
-        verdict = judge.lock_verdict(sent[pol], beats, rate=JUDGE_RATE[order])
+        verdict = judge.lock_verdict(sent[pol], beats, rate=rate)
         report(f"  pol {pol}: first lock {verdict['first_lock']}, {verdict['windows']} locked windows, "
-               f"{verdict['false_windows']} above rate {JUDGE_RATE[order]}, worst {verdict['worst_rate']:.3f}")
+               f"{verdict['false_windows']} above rate {rate}, worst {verdict['worst_rate']:.3f}")
         verdicts.append(verdict)
     return verdicts
 
@@ -292,11 +293,19 @@ def test_acq_misconvergence_then_iid(case):
     check_exact(scenario, records, 12000)
 
 
+# MSE thresholds and judge rate of the tone case. The notch that removes the tone also removes part of
+# the signal spectrum, which leaves an MSE of 2.3 to 2.9 % and up to 1.3 % decision errors on a correct
+# lock, so both thresholds sit above 3 % and a misconverged lock still stays far above the rate.
+TONE_MSE = {"mse_lock": 0x28F5C, "mse_loss": 0x33333}
+TONE_JUDGE_RATE = 0.1
+
+
 @pytest.mark.xfail(strict=True, reason="whitening notches the tone, but CMA then adapts the same taps back "
                    "onto it, because a CW tone has constant modulus, so the line detector restarts every CMA "
-                   "segment and no lock comes within 200,000 symbols")
+                   "segment and no lock comes within 200,000 symbols. The centre gain of moving restarts "
+                   "is not yet taken by the tap store")
 def test_acq_cw_tone():
-    scenario = Scenario("acq_tone", order=1, t_whiten=8000)
+    scenario = Scenario("acq_tone", order=1, t_whiten=8000, **TONE_MSE)
     scenario.sim.plusargs["amplitude"] = 700.0
     scenario.sim.plusargs["tone"] = f"{0.21 * BAUD:.0f}:{channel.tone_amplitude(10.0):.4f}"
     scenario.start()
@@ -304,7 +313,7 @@ def test_acq_cw_tone():
     scenario.symbols(4000)
     records = scenario.run()
     top.check_invariants(records)
-    verdicts = judge_locks(records, 1)
+    verdicts = judge_locks(records, 1, rate=TONE_JUDGE_RATE)
     assert all(v["false_windows"] == 0 for v in verdicts)
     assert all(v["first_lock"] is not None and v["first_lock"] < IID_LOCK_LIMIT for v in verdicts)
     check_exact(scenario, records, 12000)
@@ -419,6 +428,8 @@ def test_acq_echo_beyond_span():
     holdoff = [symbol for symbol, state in trace if state == "HOLDOFF"]
     report(f"verdict bound {bound} symbols, HOLDOFF read at symbols {[round(symbol) for symbol in holdoff]}")
     assert holdoff and holdoff[0] <= bound + 1000, "no HOLDOFF within the verdict bound"
+    held = [text for _, text in status_trace(records) if text.startswith("HOLDOFF")]
+    assert all(text.split(", ")[1] == "2 restarts" for text in held), "HOLDOFF before the restart bound"
     assert any(symbol > holdoff[-1] and state not in ("HOLDOFF", "IDLE") for symbol, state in trace), \
         "no new attempt after the hold-off"
 
