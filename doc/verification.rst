@@ -206,8 +206,8 @@ is known only to a cycle. Each scenario therefore starts the stream with ``ACQ_C
 writes ``CTRL.START`` after the software reset, and then commits ``SEQ_EN`` = 1. The model turns the
 sequencer on at the tagged symbol read from ``COMMIT_DONE``. The host reads ``ACQ_STATUS`` every 2,000
 symbols, and the test prints the trace. A test that waits for lock polls ``STATUS`` until both lock flags
-are set. The testbench gives up a poll after 200,000 reads of at least two cycles each, so the test first
-waits for the part of its limit that the poll does not cover, and a lock is awaited for the whole limit.
+are set. The test gives the poll one read for every two cycles of its limit, because a read takes at
+least two cycles, so a lock is awaited for the whole limit.
 
 Unless a test says otherwise, the scenarios use 16-QAM at 110 Mbaud and an Es/N0 of 30 dB with these
 sequencer settings:

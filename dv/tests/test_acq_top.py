@@ -1,6 +1,7 @@
 """Top-level acquisition and misconvergence scenarios"""
 
 import inspect
+import math
 import sys
 import time
 from pathlib import Path
@@ -114,15 +115,12 @@ class Scenario:
             self.sim.d(ACQ_STATUS)
 
     def wait_lock(self, limit):
-        """Wait until both lock flags are set, for at least limit symbols before the run fails.
+        """Poll until both lock flags are set, for at least limit symbols before the run fails.
 
-        The testbench gives up a poll after 200,000 reads, and a read can take as few as two cycles,
-        so the wait before the poll makes up the rest of limit at this symbol rate.
+        A read takes at least two cycles, so the poll may try one read per two cycles of the limit.
         """
-        poll_symbols = int(200_000 * 2 * self.baud / SAMPLE_RATE)
-        if limit > poll_symbols:
-            self.sim.wait_symbols(limit - poll_symbols)
-        self.sim.add("POLL", f"{top.STATUS:03x}", f"{STATUS_LOCK:08x}", f"{STATUS_LOCK:08x}")
+        tries = math.ceil(limit * SAMPLE_RATE / self.baud / 2)
+        self.sim.add("POLL", f"{top.STATUS:03x}", f"{STATUS_LOCK:08x}", f"{STATUS_LOCK:08x}", f"{tries:x}")
         self.sim.d(ACQ_STATUS)
 
     def run(self):
