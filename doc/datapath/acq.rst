@@ -46,6 +46,7 @@ Port                    Direction Width        Description
 ``o_restart``           out       1            Restart pulse in the slot-start cycle (``acq_restart``)
 ``o_restart_center``    out       TAP_IDX_W    Centre tap of that restart
 ``o_restart_init``      out       init_mode_e  Initialization mode of that restart
+``o_restart_gain``      out       NPOL x 2     Centre tap value of that restart, 1 to 3
 ``o_lock``              out       NPOL         Lock flags of the current slot (``status.lock``)
 ``o_lock_stream``       out       NPOL         Lock flags of the symbol on ``i_llr_meta`` (``acq_lock``)
 ``o_mse``               out       NPOL x 24    MSE of the last window (``acq_mse``)
@@ -306,13 +307,56 @@ butterfly         entry ``L`` (unchanged)     INIT_AUTO              CMA
 ================= =========================== ====================== ===========
 
 A moving restart sets ``L`` to ``(L + 1) mod 8``, so the list wraps after
-entry 7. The butterfly restart keeps the centre, because the tap store
+entry 7. Every restart with INIT_CENTER writes the centre tap of each direct
+path with the gain of its polarization (see `Centre gain`_), which is 1 for
+the attempt restart. The butterfly restart keeps the centre, because the tap store
 reflects the rows about it, and INIT_AUTO keeps the row that carries its own
 polarization. Moving and butterfly restarts count against the bound. If
 ``R < MAX_RESTARTS`` the restart is issued and ``R`` is incremented.
 Otherwise no restart is issued, ``o_fail`` pulses for one cycle in the
 slot-start cycle of ``n + 1`` and the sequencer goes to HOLDOFF. The attempt
 restart is not counted.
+
+Centre gain
+~~~~~~~~~~~
+
+The sequencer keeps a gain ``Ap`` per polarization, 1, 2 or 3, which is the
+value of the centre tap that a moving restart writes on the direct path of
+that polarization (HH for H, VV for V), in units of 1.0. A reset and every
+attempt restart set ``Ap`` to 1. While ``R`` = 0, every step taken in WHITEN
+that evaluates a window sets ``Ap`` from the power ``P`` of that window,
+whatever rule the step applies:
+
+======================================== ========
+Condition                                ``Ap``
+======================================== ========
+``6 * P < 2^13``                         3
+otherwise ``5 * P < 2^14``               2
+otherwise                                1
+======================================== ========
+
+Because ``R`` = 0 only before the first counted restart, the gain is measured
+in the first whitening of the attempt, which always starts from a unit centre
+tap, and it then holds for the rest of the attempt. The gain exists because
+the AGC sets the power of signal and interference together. With a CW tone
+10 dB above the data, whitening notches the tone but leaves the signal about
+10 dB below the mean symbol energy (``P`` near 1,000 instead of 8,192). CMA
+and stop-and-go then raise the gain along the input correlation, which
+favours the residual tone by its power ratio, so they capture the tone again
+and the line detector restarts the attempt. A whitening that starts from a
+centre tap of 3.0 ends near the mean symbol energy, and CMA then shrinks the
+taps, which pushes the tone down further. When the whitening is shorter than
+``W + ACQ_DELAY`` slots no window is evaluated in it, and ``Ap`` stays 1.
+
+The butterfly restart writes no centre value, and a host restart writes 1.0.
+``o_restart_gain`` follows the rules of ``o_restart_center``.
+
+Note that the notch also removes the part of the signal spectrum around the
+tone, which the 32-symbol span cannot restore. In the model at 16-QAM and
+30 dB the MSE after lock stayed between 2.3 % and 2.9 % of the mean symbol
+energy with the tone 10 dB above the data, so ``ACQ_MSE_LOCK`` and
+``ACQ_MSE_LOSS`` must lie above that (and below the 6.7 % of a random
+signal) for the link to lock in that case.
 
 Lock and loss
 ~~~~~~~~~~~~~
@@ -373,8 +417,8 @@ Host restarts
 
 A host restart is passed to ``o_restart`` in its own cycle whatever
 ``SEQ_EN`` is, with ``EQ_CTRL.CENTER`` and ``EQ_CTRL.INIT_MODE`` as
-committed. It does not change the state of the sequencer.
-``o_restart_center`` and ``o_restart_init`` keep their values until the
+committed and a gain of 1. It does not change the state of the sequencer.
+``o_restart_center``, ``o_restart_init`` and ``o_restart_gain`` keep their values until the
 last cycle of the restart's slot. With a host restart they follow the
 committed registers, which include a commit applied at the same slot start
 from the second cycle of the slot on, so the tap store takes them in the
