@@ -32,6 +32,7 @@ module hd_acq
     output logic                                           o_restart,
     output logic       [  TAP_IDX_W-1:0]                   o_restart_center,
     output init_mode_e                                     o_restart_init,
+    output acq_gain_t  [       NPOL-1:0]                   o_restart_gain,
     output logic       [       NPOL-1:0]                   o_lock,
     output logic       [       NPOL-1:0]                   o_lock_stream,
     output logic       [       NPOL-1:0][ACQ_METRIC_W-1:0] o_mse,
@@ -131,6 +132,7 @@ module hd_acq
   logic [NPOL-1:0] cmp_open;
   logic [NPOL-1:0] cmp_ring;
   logic [NPOL-1:0] cmp_line;
+  acq_gain_t [NPOL-1:0] cmp_gain;
 
   hd_acq_cmp u_cmp (
       .i_clk      (i_clk),
@@ -154,7 +156,8 @@ module hd_acq
       .o_k        (cmp_k),
       .o_open     (cmp_open),
       .o_ring     (cmp_ring),
-      .o_line     (cmp_line)
+      .o_line     (cmp_line),
+      .o_gain     (cmp_gain)
   );
 
   // Average the slicer error
@@ -233,6 +236,7 @@ module hd_acq
   logic [NPOL-1:0] open_r;
   logic [NPOL-1:0] ring_r;
   logic [NPOL-1:0] line_r;
+  acq_gain_t [NPOL-1:0] gain_r;
   symcnt_t mse_count_r;
   logic mse_have_r;
   logic [NPOL-1:0] good_win_r;
@@ -249,6 +253,7 @@ module hd_acq
       open_r      <= '0;
       ring_r      <= '0;
       line_r      <= '0;
+      gain_r      <= {NPOL{ACQ_GAIN_ONE}};
       mse_count_r <= '0;
       mse_have_r  <= 1'b0;
       good_win_r  <= '0;
@@ -264,6 +269,7 @@ module hd_acq
         open_r     <= cmp_open;
         ring_r     <= cmp_ring;
         line_r     <= cmp_line;
+        gain_r     <= cmp_gain;
       end
       if (mse_valid) begin
         mse_count_r <= mse_count;
@@ -315,6 +321,7 @@ module hd_acq
       .i_open          (open_r),
       .i_ring          (ring_r),
       .i_line          (line_r),
+      .i_gain          (gain_r),
       .i_good          (good_win_r),
       .i_bad           (bad_win_r),
       .i_singular      (singular_r),
@@ -326,6 +333,7 @@ module hd_acq
       .o_restart       (o_restart),
       .o_restart_center(o_restart_center),
       .o_restart_init  (o_restart_init),
+      .o_restart_gain  (o_restart_gain),
       .o_lock          (o_lock),
       .o_lock_stream   (o_lock_stream),
       .o_state         (o_state),

@@ -24,7 +24,8 @@ module hd_acq_cmp
     output logic        [     3:0]                   o_k,
     output logic        [NPOL-1:0]                   o_open,
     output logic        [NPOL-1:0]                   o_ring,
-    output logic        [NPOL-1:0]                   o_line
+    output logic        [NPOL-1:0]                   o_line,
+    output acq_gain_t   [NPOL-1:0]                   o_gain
 );
 
   localparam int A_W = 25;
@@ -227,6 +228,20 @@ module hd_acq_cmp
     end
   end
 
+  // Pick the centre gain that brings the power near the mean symbol energy
+  function automatic acq_gain_t gain_of(input logic [ACQ_TERM_W-1:0] pow);
+    logic [ACQ_TERM_W+2:0] six;
+    logic [ACQ_TERM_W+2:0] five;
+    six  = {pow, 2'b0} + {1'b0, pow, 1'b0};
+    five = {pow, 2'b0} + {2'b0, pow};
+    if (six < (ACQ_TERM_W + 3)'(2 ** 13)) begin
+      return 2'd3;
+    end else if (five < (ACQ_TERM_W + 3)'(2 ** 14)) begin
+      return 2'd2;
+    end
+    return ACQ_GAIN_ONE;
+  endfunction
+
   // Compare after the last product
   logic flag_due;
   symcnt_t count_r;
@@ -247,6 +262,7 @@ module hd_acq_cmp
       o_open  <= '0;
       o_ring  <= '0;
       o_line  <= '0;
+      o_gain  <= {NPOL{ACQ_GAIN_ONE}};
       o_count <= '0;
       o_k     <= '0;
     end else begin
@@ -256,6 +272,7 @@ module hd_acq_cmp
           o_open[p] <= {disp_r[p], 16'b0} < hp_r[p];
           o_ring[p] <= (tk_r != '0) && (34'({kurt_r[p], 8'b0}) < gp_r[p]);
           o_line[p] <= (line_frac_r != '0) && (34'(cr_sq_r[p]) + 34'(ci_sq_r[p]) > ll_r[p]);
+          o_gain[p] <= gain_of(pow_r[p]);
         end
         o_count <= count_r;
         o_k     <= k_r;

@@ -19,6 +19,7 @@ module hd_acq_seq
     input  logic       [       NPOL-1:0] i_open,
     input  logic       [       NPOL-1:0] i_ring,
     input  logic       [       NPOL-1:0] i_line,
+    input  acq_gain_t  [       NPOL-1:0] i_gain,
     input  logic       [       NPOL-1:0] i_good,
     input  logic       [       NPOL-1:0] i_bad,
     input  logic                         i_singular,
@@ -30,6 +31,7 @@ module hd_acq_seq
     output logic                         o_restart,
     output logic       [  TAP_IDX_W-1:0] o_restart_center,
     output init_mode_e                   o_restart_init,
+    output acq_gain_t  [       NPOL-1:0] o_restart_gain,
     output logic       [       NPOL-1:0] o_lock,
     output logic       [       NPOL-1:0] o_lock_stream,
     output acq_state_e                   o_state,
@@ -64,6 +66,10 @@ module hd_acq_seq
   logic [TAP_IDX_W-1:0] center_nxt;
   init_mode_e init_r;
   init_mode_e init_nxt;
+  acq_gain_t [NPOL-1:0] gain_r;
+  acq_gain_t [NPOL-1:0] gain_nxt;
+  acq_gain_t [NPOL-1:0] restart_gain_r;
+  acq_gain_t [NPOL-1:0] restart_gain_nxt;
   logic fail_pend_r;
   logic fail_nxt;
   logic idle_seen_r;
@@ -121,20 +127,22 @@ module hd_acq_seq
     logic counted;
     logic move;
 
-    state_nxt    = state_r;
-    timer_nxt    = (timer_r == TIMER_MAX) ? TIMER_MAX : timer_r + 1'b1;
-    restarts_nxt = restarts_r;
-    list_nxt     = list_r;
-    good_nxt     = good_r;
-    bad_nxt      = bad_r;
-    lock_nxt     = '0;
-    restart_nxt  = 1'b0;
-    center_nxt   = center_r;
-    init_nxt     = init_r;
-    fail_nxt     = 1'b0;
-    enter        = 1'b0;
-    counted      = 1'b0;
-    move         = 1'b0;
+    state_nxt        = state_r;
+    timer_nxt        = (timer_r == TIMER_MAX) ? TIMER_MAX : timer_r + 1'b1;
+    restarts_nxt     = restarts_r;
+    list_nxt         = list_r;
+    good_nxt         = good_r;
+    bad_nxt          = bad_r;
+    lock_nxt         = '0;
+    restart_nxt      = 1'b0;
+    center_nxt       = center_r;
+    init_nxt         = init_r;
+    gain_nxt         = gain_r;
+    restart_gain_nxt = restart_gain_r;
+    fail_nxt         = 1'b0;
+    enter            = 1'b0;
+    counted          = 1'b0;
+    move             = 1'b0;
 
     if (!i_cfg.acq.seq_en || !i_run) begin
       state_nxt = ACQ_IDLE;
@@ -149,12 +157,14 @@ module hd_acq_seq
         end
         ACQ_SETTLE: begin
           if (timeout) begin
-            state_nxt   = ACQ_WHITEN;
-            list_nxt    = '0;
-            restart_nxt = 1'b1;
-            center_nxt  = i_cfg.acq.center_list[0];
-            init_nxt    = INIT_CENTER;
-            enter       = 1'b1;
+            state_nxt        = ACQ_WHITEN;
+            list_nxt         = '0;
+            restart_nxt      = 1'b1;
+            center_nxt       = i_cfg.acq.center_list[0];
+            init_nxt         = INIT_CENTER;
+            gain_nxt         = {NPOL{ACQ_GAIN_ONE}};
+            restart_gain_nxt = {NPOL{ACQ_GAIN_ONE}};
+            enter            = 1'b1;
           end
         end
         ACQ_WHITEN: begin
@@ -231,20 +241,27 @@ module hd_acq_seq
           restarts_nxt = restarts_r + 1'b1;
           restart_nxt  = 1'b1;
           if (move) begin
-            list_nxt   = list_r + 1'b1;
+            list_nxt = list_r + 1'b1;
             center_nxt = i_cfg.acq.center_list[list_r+1'b1];
-            init_nxt   = INIT_CENTER;
-            state_nxt  = ACQ_WHITEN;
+            init_nxt = INIT_CENTER;
+            restart_gain_nxt = gain_r;
+            state_nxt = ACQ_WHITEN;
           end else begin
             center_nxt = i_cfg.acq.center_list[list_r];
-            init_nxt   = INIT_AUTO;
-            state_nxt  = ACQ_CMA;
+            init_nxt = INIT_AUTO;
+            restart_gain_nxt = {NPOL{ACQ_GAIN_ONE}};
+            state_nxt = ACQ_CMA;
           end
         end else begin
           fail_nxt  = 1'b1;
           state_nxt = ACQ_HOLDOFF;
         end
       end
+    end
+
+    // Measure the centre gain in the first whitening of the attempt
+    if (state_r == ACQ_WHITEN && restarts_r == '0 && window) begin
+      gain_nxt = i_gain;
     end
 
     if (enter) begin
@@ -256,27 +273,31 @@ module hd_acq_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= ACQ_IDLE;
-      timer_r    <= TIMER_W'(1);
-      restarts_r <= '0;
-      list_r     <= '0;
-      good_r     <= '0;
-      bad_r      <= '0;
-      lock_r     <= '0;
-      seq_on_r   <= 1'b0;
-      center_r   <= '0;
-      init_r     <= INIT_CENTER;
+      state_r        <= ACQ_IDLE;
+      timer_r        <= TIMER_W'(1);
+      restarts_r     <= '0;
+      list_r         <= '0;
+      good_r         <= '0;
+      bad_r          <= '0;
+      lock_r         <= '0;
+      seq_on_r       <= 1'b0;
+      center_r       <= '0;
+      init_r         <= INIT_CENTER;
+      gain_r         <= {NPOL{ACQ_GAIN_ONE}};
+      restart_gain_r <= {NPOL{ACQ_GAIN_ONE}};
     end else if (i_step) begin
-      state_r    <= state_nxt;
-      timer_r    <= timer_nxt;
-      restarts_r <= restarts_nxt;
-      list_r     <= list_nxt;
-      good_r     <= good_nxt;
-      bad_r      <= bad_nxt;
-      lock_r     <= lock_nxt;
-      seq_on_r   <= i_cfg.acq.seq_en;
-      center_r   <= center_nxt;
-      init_r     <= init_nxt;
+      state_r        <= state_nxt;
+      timer_r        <= timer_nxt;
+      restarts_r     <= restarts_nxt;
+      list_r         <= list_nxt;
+      good_r         <= good_nxt;
+      bad_r          <= bad_nxt;
+      lock_r         <= lock_nxt;
+      seq_on_r       <= i_cfg.acq.seq_en;
+      center_r       <= center_nxt;
+      init_r         <= init_nxt;
+      gain_r         <= gain_nxt;
+      restart_gain_r <= restart_gain_nxt;
     end
   end
 
@@ -339,6 +360,7 @@ module hd_acq_seq
   assign o_restart = i_host_restart | (restart_pend_r & i_slot_start);
   assign o_restart_center = (i_host_restart || host_slot_r) ? i_cfg.adapt.center : center_r;
   assign o_restart_init = (i_host_restart || host_slot_r) ? i_cfg.adapt.init_mode : init_r;
+  assign o_restart_gain = (i_host_restart || host_slot_r) ? {NPOL{ACQ_GAIN_ONE}} : restart_gain_r;
   assign o_fail = fail_pend_r & i_slot_start;
   assign o_lock = lock_r;
   assign o_state = state_r;

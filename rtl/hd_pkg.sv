@@ -270,6 +270,10 @@ package hd_pkg;
   localparam int ACQ_COUNT_W = 4;
   localparam int ACQ_LIST_W = 3;
 
+  // Centre tap value of a sequencer restart, in units of 1.0
+  typedef logic [1:0] acq_gain_t;
+  localparam acq_gain_t ACQ_GAIN_ONE = 2'd1;
+
   // Ring grid and excess kurtosis per order, see the sequencer specification
   localparam int ACQ_RING_G[6] = '{16773632, 3359232, 798848, 197192, 48672, 12168};
   localparam int ACQ_RING_B[6] = '{4193408, 839808, 199712, 49298, 12168, 3042};

@@ -120,6 +120,7 @@ module hd_top
   logic acq_restart;
   logic [TAP_IDX_W-1:0] acq_restart_center;
   init_mode_e acq_restart_init;
+  acq_gain_t [NPOL-1:0] acq_restart_gain;
   logic [NPATH-1:0][NBANK-1:0] trim;
 
   logic rot_valid;
@@ -430,6 +431,7 @@ module hd_top
       .o_restart       (acq_restart),
       .o_restart_center(acq_restart_center),
       .o_restart_init  (acq_restart_init),
+      .o_restart_gain  (acq_restart_gain),
       .o_lock          (acq_lock_slot),
       .o_lock_stream   (acq_lock),
       .o_mse           (acq_mse),
@@ -440,6 +442,10 @@ module hd_top
       .o_fail          (acq_fail),
       .o_sat           (sat_acq)
   );
+
+  // Keep the centre gain until the tap store takes it
+  logic unused_restart_gain;
+  assign unused_restart_gain = ^acq_restart_gain;
 
 
   // Monitor

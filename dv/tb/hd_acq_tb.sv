@@ -36,6 +36,7 @@ module hd_acq_tb;
   logic restart;
   logic [TAP_IDX_W-1:0] restart_center;
   init_mode_e restart_init;
+  acq_gain_t [NPOL-1:0] restart_gain;
   logic [NPOL-1:0] lock;
   logic [NPOL-1:0] lock_stream;
   logic [NPOL-1:0][ACQ_METRIC_W-1:0] mse;
@@ -76,6 +77,7 @@ module hd_acq_tb;
       .o_restart       (restart),
       .o_restart_center(restart_center),
       .o_restart_init  (restart_init),
+      .o_restart_gain  (restart_gain),
       .o_lock          (lock),
       .o_lock_stream   (lock_stream),
       .o_mse           (mse),
@@ -308,6 +310,9 @@ module hd_acq_tb;
               int'(state), int'(restarts));
       for (int p = 0; p < NPOL; p++) begin
         $fwrite(dump_fd, " %0d", lock[p]);
+      end
+      for (int p = 0; p < NPOL; p++) begin
+        $fwrite(dump_fd, " %0d", restart_gain[p]);
       end
       $fwrite(dump_fd, "\n");
     end

@@ -208,6 +208,7 @@ def check(case, name, tmp_path, seed=1):
     for n in range(case.nsym):
         eq_mode, fd, track, restart, center, init, fail, state, restarts = slots[n][:9]
         lock = slots[n][9:9 + npol]
+        gain = slots[n][9 + npol:9 + 2 * npol]
         expected = {"eq_mode": int(want["eq_mode"][n]), "fd_mode": int(want["fd_mode"][n]),
                     "track": int(want["track"][n]), "restart": int(want["restart"][n]),
                     "acq_fail": int(want["acq_fail"][n]), "state": int(want["state"][n]),
@@ -218,8 +219,10 @@ def check(case, name, tmp_path, seed=1):
         if restart:
             expected["center"] = int(want["restart_center"][n])
             expected["init"] = int(want["restart_init"][n])
+            expected["gain"] = [int(v) for v in want["restart_gain"][n][:npol]]
             seen["center"] = center
             seen["init"] = init
+            seen["gain"] = gain
         if seen != expected:
             mismatches.append(f"slot {n}: rtl {seen}, model {expected}")
         if n in stream and stream[n] != expected["lock"]:
@@ -331,6 +334,45 @@ def test_line_detector(line_frac, tmp_path):
     lines = [any(w["line"]) for w in want["windows"]]
     report(f"[acq] line fraction {line_frac}: line in {sum(lines)} windows")
     assert any(lines) == (line_frac != 0)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_centre_gain(build, tmp_path):
+    """A weak output after the first whitening raises the centre tap of the moving restarts until the
+    next attempt, which measures the gain again."""
+    rng = np.random.default_rng(20)
+    spec = get_build(build)
+    count = 1300
+    weak = 200
+    scales = [1 / 3, 0.5][: spec.npol]
+    y = np.array([tone(rng, count) for _ in range(spec.npol)])
+    for p in range(spec.npol):
+        y[p, :weak] = scales[p] * qam(rng, 1, weak, noise=8)
+    e = np.array([error(rng, count, 40) for _ in range(spec.npol)])
+    case = Case(build, fast_cfg(build, max_restarts=2, t_whiten=150, t_holdoff=40), y, e)
+    want, _ = check(case, f"centre_gain_{build}", tmp_path)
+
+    # Pick the restarts apart
+    starts = np.flatnonzero(want["restart"])
+    kinds = ["attempt" if want["state"][n] == acq.WHITEN and want["restarts"][n] == 0 else "moving"
+             for n in starts]
+    gains = [tuple(int(v) for v in want["restart_gain"][n][: spec.npol]) for n in starts]
+    report(f"[acq] restarts at {list(starts)}: {list(zip(kinds, gains))}")
+
+    # The power rule of the first whitening, from the window values
+    first_whiten = [w for w in want["windows"] if w["m"] + acq.ACQ_DELAY < starts[1]
+                    and want["state"][w["m"] + acq.ACQ_DELAY] == acq.WHITEN
+                    and w["m"] + acq.ACQ_DELAY - starts[0] + 1 >= w["W"] + acq.ACQ_DELAY]
+    power = first_whiten[-1]["P"]
+    report(f"[acq] power of the last window in the first whitening {list(power)}")
+    assert [3 if 6 * p < 8192 else 2 if 5 * p < 16384 else 1 for p in power] == [3, 2][: spec.npol]
+
+    # Moving restarts carry the measured gain, attempts carry 1, and a new attempt measures again
+    assert kinds[:4] == ["attempt", "moving", "moving", "attempt"] and kinds[4] == "moving"
+    assert gains[0] == gains[3] == (1,) * spec.npol
+    assert gains[1] == gains[2] == (3, 2)[: spec.npol]
+    assert gains[4] == (1,) * spec.npol
+    assert want["acq_fail"].sum() == 1
 
 
 @pytest.mark.parametrize("singular", [True, False])
