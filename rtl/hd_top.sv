@@ -443,7 +443,7 @@ module hd_top
       .o_sat           (sat_acq)
   );
 
-  // Keep the centre gain until the tap store takes it
+  // The tap store has no centre gain input, so every restart writes a unit centre tap
   logic unused_restart_gain;
   assign unused_restart_gain = ^acq_restart_gain;
 
