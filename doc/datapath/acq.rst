@@ -379,6 +379,20 @@ and ``STATUS.LOCK_V``, whose changes raise the LOCK and LOSS interrupts.
 ``i_llr_meta`` in the cycle of ``i_llr_valid``, so the TUSER lock bit of a
 beat is the flag of that symbol's own slot.
 
+Channels the equalizer cannot open
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An echo later than the span of the equalizer cannot be cancelled, and its
+power adds to the MSE like noise. An echo 6 dB below the direct path carries
+a quarter of the signal power and leaves an MSE near 25 % of the mean symbol
+energy, far above any usable ``ACQ_MSE_LOCK``. No window is then good, so no
+lock is declared, and every attempt ends with ``o_fail`` after
+``MAX_RESTARTS`` counted restarts, within the verdict bound below. HOLDOFF follows, and with ``AUTO_RETRY`` a new
+attempt starts after it. An echo beyond the span that is weak enough to
+leave the MSE below ``ACQ_MSE_LOCK`` only lowers the MER, and lock follows
+as on a clean channel. The same holds for a strong echo inside the span that
+the linear equalizer cannot invert well enough.
+
 Verdict bound
 -------------
 
