@@ -1787,3 +1787,26 @@ def test_judge_relock_on_another_quarter_turn():
     verdict = judge.lock_verdict(sent, beats, window=1000)
     report(f"relock on another quarter turn: {verdict}")
     assert verdict["windows"] == 9 and verdict["false_windows"] == 0
+
+
+def test_chain_stops_early_on_request():
+    re, im, valid = clean_input(1, 3200, 0.625, 87)
+    cfg = base_cfg(1)
+    cfg["carrier"] = {"loop_en": 1, "kp": (1, 2), "ki": (3, 12), "freq_init": 0}
+    cfg["adapt"] = {"mode": adapt.EQ_CMA, "center": 32}
+    full = chain.run(re, im, valid, cfg, centre_taps(), sequencer=True)
+    asked = []
+
+    # End the run at the second symbol that ends a block of 1,024
+    def until(n, records):
+        asked.append(n)
+        return n >= 2047
+
+    short = chain.run(re, im, valid, cfg, centre_taps(), sequencer=True, until=until)
+    report(f"stop asked at {asked}, {full['feq']['count'].size} symbols in the full run, "
+           f"{short['feq']['count'].size} in the short one")
+    assert asked == [1023, 2047] and short["feq"]["count"].size == 2048
+    for pol in range(2):
+        assert np.array_equal(short["tdata"][pol], full["tdata"][pol][:2048])
+        assert np.array_equal(short["tuser"][pol], full["tuser"][pol][:2048])
+    assert np.array_equal(short["adapt"]["states"], full["adapt"]["states"][:2048])

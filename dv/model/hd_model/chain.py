@@ -114,7 +114,8 @@ def tap_schedule(initial, cfg_sets, restarts, tap_writes, nsym, build="large"):
     return segments, events
 
 
-def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(), keep=(), sequencer=False):
+def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(), keep=(), sequencer=False,
+        until=None):
     """Whole chain, input samples to output beats per polarization.
 
     re, im, valid: arrays (NPOL, nsamples) of the input samples in every cycle after the datapath
@@ -131,6 +132,9 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     (cfg.adapt steps as (mant, shift), like every other step in the chain).
     sequencer: drive the closed loop from acq.Sequencer (cfg['acq'] holds cfg_acq_t), with the TUSER
     lock bit from the sequencer instead of `lock`.
+    until: with the closed loop, a function of (symbol n, records so far) asked after every symbol
+    whose count ends in ten ones; the run ends after n when it returns True, and every per-symbol
+    result then stops at n.
     Returns a dict: 'tdata', 'tuser' (lists per polarization of integers), the unit results
     'front', 'timing', 'feq', 'carrier', 'restarts', 'slot_start', 'switch_cycle', and 'adapt'
     (the adaptation records of closed_loop, None without adaptation).
@@ -168,7 +172,8 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     if sequencer or adaptive(cfg_sets):
         # Close the adaptation and carrier loops symbol by symbol
         filtered, loop, engine = closed_loop(tim["z_re"], tim["z_im"], tim["last"], cfg_sets, commits, restarts,
-                                             tap_writes, taps, spec, holds, keep, sequencer)
+                                             tap_writes, taps, spec, holds, keep, sequencer, until)
+        nsym = filtered["count"].size
         filtered["slot_start"] = slot_start
         events = engine["restarts"]
         if sequencer:
@@ -248,7 +253,7 @@ def regressor_pair(streams, n, spec):
 
 
 def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, taps, spec, holds=(), keep=(),
-                sequencer=False):
+                sequencer=False, until=None):
     """Filter, carrier, slicer and tap updates stepped one symbol at a time.
 
     The error of symbol n updates the taps in the slot of symbol n + D_ADAPT with the regressor of
@@ -261,7 +266,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     per-slot results of the engine: 'updated' (nsym,), 'sat_tap' (nsym, NPATH), 'sat_err'
     (NPOL, nsym), 'taps' {slot: complex taps}, 'final' (complex taps after the last slot),
     'restarts' (list of (first symbol, mode, sat)) and 'engine'; with the sequencer also 'locks'
-    (NPOL, nsym), 'states' (nsym,) and 'seq'.
+    (NPOL, nsym), 'states' (nsym,) and 'seq'. until ends the run early, as in run().
     """
     hs_re = np.atleast_2d(as_int(hs_re))
     hs_im = np.atleast_2d(as_int(hs_im))
@@ -363,6 +368,21 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         if seq is not None:
             seq.step(n, y_re[:, n] + 1j * y_im[:, n], np.array(step["d_re"]) + 1j * np.array(step["d_im"]),
                      np.array(step["e_re"]) + 1j * np.array(step["e_im"]), w)
+
+        # Stop early when the caller has seen enough
+        if until is not None and n & 1023 == 1023 and n + 1 < nsym and until(n, records):
+            nsym = n + 1
+            break
+
+    # Cut every per-symbol result at the last symbol run
+    for name in names:
+        trace[name] = trace[name][:, :nsym]
+    orders, scales = orders[:nsym], scales[:nsym]
+    y_re, y_im, y_sat = y_re[:, :nsym], y_im[:, :nsym], y_sat[:, :nsym]
+    for name in ("updated", "sat_tap", "states"):
+        records[name] = records[name][:nsym]
+    for name in ("sat_err", "locks"):
+        records[name] = records[name][:, :nsym]
 
     filtered = {
         "y": y_re.astype(float) + 1j * y_im.astype(float),
