@@ -3,6 +3,7 @@
 
 import argparse
 import math
+import multiprocessing
 import sys
 import time
 from pathlib import Path
@@ -19,7 +20,11 @@ AMPLITUDE = 1500.0
 SEEDS = 40
 ACQ_LIMIT = 60_000
 IID_LIMIT = 200_000
+MAX_JOBS = 3
 JUDGE_RATE = {1: 0.01, 3: 0.5}
+
+# A run ends once both lock flags have held for this many symbols
+HELD_LOCK = 8192
 
 # Lock and loss thresholds below the MSE of a random point on the grid, 1/(M - 1) of 2^22
 MSE_THRESHOLDS = {1: (0xA3D7, 0x147AE), 3: (6291, 12583)}
@@ -29,10 +34,17 @@ TARGET_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 10,
               "loss_windows": 3, "t_settle": 1000, "t_whiten": 1, "t_cma": 20000, "t_sag": 10000, "t_dd": 10000,
               "t_holdoff": 1000}
 
+# Settings that differ from the common set, per order
+ORDER_SETTINGS = {1: {}, 3: {}}
+
+# Echo bins of the acquisition table
+DELAY_BINS = (1.0, 4.0, 7.0, 10.0)
+LEVEL_BINS = (-6.0, -4.0, -2.5, -1.0)
+
 
 def run_cfg(order):
     """Committed set of the runs: loops tuned for 110 Mbaud, sequencer on."""
-    return {
+    cfg = {
         "front": {"dc_en": 1, "dc_shift": 12, "iq_en": 1, "iq_ovr": 0, "iq_step": 10, "iq_gain_ovr": 0,
                   "iq_phase_ovr": 0, "agc_en": 1, "agc_freeze": 0, "agc_win": 6, "agc_step": 10,
                   "agc_target": 0x400000},
@@ -43,6 +55,9 @@ def run_cfg(order):
         "slicer": {"order": order, "llr_scale": [4096] * 6},
         "acq": dict(TARGET_ACQ, mse_lock=MSE_THRESHOLDS[order][0], mse_loss=MSE_THRESHOLDS[order][1]),
     }
+    for unit, fields in ORDER_SETTINGS[order].items():
+        cfg[unit].update(fields)
+    return cfg
 
 
 def centre_taps():
@@ -121,81 +136,188 @@ def judge_model(result, index, order, rate, from_count=0):
     return first, false_windows
 
 
-def model_run(re, im, order, **acq_fields):
+def held_lock(after=0):
+    """Stop rule of a run: both flags set over the last HELD_LOCK symbols, all of them after `after`."""
+    def until(n, records):
+        return n + 1 - HELD_LOCK >= after and bool(records["locks"][:, n + 1 - HELD_LOCK:n + 1].all())
+    return until
+
+
+def model_run(re, im, order, until=None, **acq_fields):
     valid = np.ones(re.shape, bool)
     cfg = run_cfg(order)
     cfg["acq"].update(acq_fields)
-    return chain.run(re, im, valid, cfg, centre_taps(), build="large", sequencer=True)
+    return chain.run(re, im, valid, cfg, centre_taps(), build="large", sequencer=True, until=until)
 
 
-def target_acq(seeds):
+# Acquisition target
+
+def acq_setup(seed, kind=None):
+    """Echo, offset and symbols of one seed, all drawn from the seed."""
+    rng = np.random.default_rng(seed)
+    delay = 3.0 if kind else float(rng.uniform(1.0, 10.0))
+    level = 1.0 if kind else float(rng.uniform(-6.0, -1.0))
+    phase = float(rng.uniform(0, 2 * np.pi))
+    offset = float(rng.uniform(-0.01, 0.01))
+    echoes = [(0.0, 1.0), (delay, 10 ** (level / 20) * np.exp(1j * phase))]
+    index = draw_symbols(ACQ_LIMIT + 2000, 3, rng)
+    return {"seed": seed, "kind": kind, "delay": delay, "level": level, "phase": phase, "offset": offset,
+            "echoes": echoes, "index": index, "rng": rng}
+
+
+def acq_case(case):
+    seed, kind = case
     order = 3
+    setup = acq_setup(seed, kind)
+    start = time.time()
+    re, im = samples(setup["index"], order, setup["echoes"], setup["offset"] * BAUD, 30.0, setup["rng"])
+    result = model_run(re, im, order, until=held_lock())
+    first, false_windows = judge_model(result, setup["index"], order, JUDGE_RATE[order])
+    locked = all(f is not None and f < ACQ_LIMIT for f in first) and false_windows == 0
+    states = result["adapt"]["states"]
+    return {"seed": seed, "kind": kind, "delay": setup["delay"], "level": setup["level"], "phase": setup["phase"],
+            "offset": setup["offset"], "first": first, "false": false_windows, "locked": locked,
+            "restarts": int(result["adapt"]["seq"].restarts), "last": acq.STATE_NAMES[int(states[-1])],
+            "bound": mmse_bound_db(setup["level"], 30.0) if setup["level"] < 0 else float("nan"),
+            "seconds": time.time() - start}
+
+
+def acq_row(row):
+    name = row["seed"] if row["kind"] is None else "nmp"
+    return (f"{name:>5} {row['delay']:6.2f} {row['level']:6.2f} {row['offset'] * 100:+7.3f} "
+            f"{str(row['first'][0]):>7} {str(row['first'][1]):>7} {row['false']:5d} {row['restarts']:4d} "
+            f"{row['last']:>7} {row['bound']:8.1f} {'lock' if row['locked'] else 'miss':>5}")
+
+
+def bin_of(value, edges):
+    for k in range(len(edges) - 1):
+        if value <= edges[k + 1]:
+            return k
+    return len(edges) - 2
+
+
+def acq_table(rows):
+    """Locked seeds per echo delay and level bin."""
+    print(f"[target-acq] locked seeds by echo delay (symbols) and level (dB)", flush=True)
+    header = " ".join(f"{LEVEL_BINS[k]:+.1f} to {LEVEL_BINS[k + 1]:+.1f}" for k in range(len(LEVEL_BINS) - 1))
+    print(f"{'delay':>12}  {header}", flush=True)
+    for d in range(len(DELAY_BINS) - 1):
+        cells = []
+        for v in range(len(LEVEL_BINS) - 1):
+            inside = [r for r in rows if bin_of(r["delay"], DELAY_BINS) == d and bin_of(r["level"], LEVEL_BINS) == v]
+            cells.append(f"{sum(r['locked'] for r in inside)} of {len(inside)}".center(15))
+        print(f"{DELAY_BINS[d]:5.1f} to {DELAY_BINS[d + 1]:4.1f}  {' '.join(cells)}", flush=True)
+
+
+def target_acq(seeds, jobs):
     print(f"[target-acq] 256-QAM, 110 Mbaud, 30 dB, {len(seeds)} seeds and the nonminimum-phase echo, "
-          f"lock within {ACQ_LIMIT} symbols", flush=True)
-    print(f"{'seed':>5} {'delay':>6} {'level':>6} {'phase':>6} {'offset':>8} {'lock H':>7} {'lock V':>7} "
-          f"{'false':>5} {'bound dB':>8} {'result':>7}", flush=True)
+          f"DD lock within {ACQ_LIMIT} symbols, {jobs} processes", flush=True)
+    header = (f"{'seed':>5} {'delay':>6} {'level':>6} {'offset%':>7} {'lock H':>7} {'lock V':>7} {'false':>5} "
+              f"{'rst':>4} {'state':>7} {'bound dB':>8} {'result':>5}")
+    print(header, flush=True)
     cases = [(seed, None) for seed in seeds] + [(1000, "nonminimum")]
-    locked = 0
-    misses = []
-    for seed, kind in cases:
-        rng = np.random.default_rng(seed)
-        delay = 3.0 if kind else float(rng.uniform(1.0, 10.0))
-        level = 1.0 if kind else float(rng.uniform(-6.0, -1.0))
-        phase = float(rng.uniform(0, 2 * np.pi))
-        offset = float(rng.uniform(-0.01, 0.01))
-        echoes = [(0.0, 1.0), (delay, 10 ** (level / 20) * np.exp(1j * phase))]
-        index = draw_symbols(ACQ_LIMIT + 2000, order, rng)
-        start = time.time()
-        re, im = samples(index, order, echoes, offset * BAUD, 30.0, rng)
-        result = model_run(re, im, order)
-        first, false_windows = judge_model(result, index, order, JUDGE_RATE[order])
-        ok = all(f is not None and f < ACQ_LIMIT for f in first) and false_windows == 0
-        if kind is None:
-            locked += ok
-        if not ok:
-            misses.append(seed)
-        bound = mmse_bound_db(level, 30.0) if level < 0 else float("nan")
-        print(f"{seed if kind is None else 'nmp':>5} {delay:6.2f} {level:6.2f} {phase:6.2f} {offset:8.4f} "
-              f"{str(first[0]):>7} {str(first[1]):>7} {false_windows:5d} {bound:8.1f} "
-              f"{'lock' if ok else 'miss':>7}  ({time.time() - start:.0f} s)", flush=True)
-    print(f"[target-acq] {locked} of {len(seeds)} seeds locked (target 38 of 40), misses: {misses}", flush=True)
+    rows = []
+    with multiprocessing.Pool(jobs) as pool:
+        for row in pool.imap_unordered(acq_case, cases):
+            rows.append(row)
+            print(f"{acq_row(row)}  ({row['seconds']:.0f} s)", flush=True)
+
+    # Sort and summarize
+    seeded = sorted((r for r in rows if r["kind"] is None), key=lambda r: r["seed"])
+    print(f"[target-acq] all seeds in order", flush=True)
+    print(header, flush=True)
+    for row in seeded + [r for r in rows if r["kind"] is not None]:
+        print(acq_row(row), flush=True)
+    acq_table(seeded)
+    locked = sum(r["locked"] for r in seeded)
+    misses = [r["seed"] for r in seeded if not r["locked"]]
+    nmp = [r for r in rows if r["kind"] is not None][0]
+    print(f"[target-acq] {locked} of {len(seeded)} seeds locked (target 38 of 40), misses: {misses}, "
+          f"nonminimum-phase echo: {'lock' if nmp['locked'] else 'miss'}", flush=True)
     return locked >= 38 and len(seeds) == SEEDS
 
+
+def trace_acq(seed, symbols):
+    """Window-by-window trace of one seed: state, MSE, dispersion, detectors and carrier frequency."""
+    order = 3
+    setup = acq_setup(seed)
+    setup["index"] = setup["index"][:, :, :symbols + 2000]
+    re, im = samples(setup["index"], order, setup["echoes"], setup["offset"] * BAUD, 30.0, setup["rng"])
+    result = model_run(re, im, order)
+    ideal = -setup["offset"] * (1 << 24)
+    print(f"[trace] seed {seed}: echo {setup['delay']:.2f} symbols at {setup['level']:.2f} dB, offset "
+          f"{setup['offset'] * 100:+.3f} %, frequency word to reach {ideal:.0f}", flush=True)
+    print(f"{'window':>7} {'state':>7} {'MSE H':>6} {'MSE V':>6} {'disp H':>7} {'disp V':>7} {'P H':>5} "
+          f"{'flags':>12} {'freq H':>8} {'freq V':>8}", flush=True)
+    states = result["adapt"]["states"]
+    freq = result["carrier"]["freq"]
+    for window in result["adapt"]["seq"].windows:
+        m = window["m"]
+        if m >= states.size:
+            break
+
+        # Dispersion in units of ACQ_DISP_OPEN, so it compares with the register
+        disp = [window["D"][p] * (1 << 32) / max(window["P"][p], 1) ** 2 for p in range(2)]
+        flags = "".join(f"{'o' if window['open'][p] else '-'}{'r' if window['ring'][p] else '-'}"
+                        f"{'l' if window['line'][p] else '-'}{'g' if window['good'][p] else '-'}"
+                        f"{'b' if window['bad'][p] else '-'} " for p in range(2))
+        print(f"{m:7d} {acq.STATE_NAMES[states[m]]:>7} {window['E'][0]:6d} {window['E'][1]:6d} {disp[0]:7.0f} "
+              f"{disp[1]:7.0f} {window['P'][0]:5d} {flags:>12} {freq[0, m]:8d} {freq[1, m]:8d}", flush=True)
+
+
+# Robustness target
 
 # The tone case whitens first and lowers the level so that tone and signal stay inside 14 bits
 ROBUST_CASES = {"pn63": {"period": 63}, "pn255": {"period": 255}, "pn256": {"period": 256},
                 "tone": {"tone_db": 10.0, "amplitude": 700.0, "t_whiten": 8000}}
+PERIODIC_SYMBOLS = 30_000
 
 
-def target_robust(seeds, cases, periodic_symbols=30000):
+def robust_case(job):
+    case, seed = job
     order = 1
+    spec = ROBUST_CASES[case]
+    rng = np.random.default_rng(5000 + seed)
+    count = PERIODIC_SYMBOLS + IID_LIMIT
+    period = spec.get("period", 0)
+    index = draw_symbols(count, order, rng, period=period, iid_from=PERIODIC_SYMBOLS if period else None)
+    start = time.time()
+    re, im = samples(index, order, [(0.0, 1.0)], 0.0, 30.0, rng, tone_db=spec.get("tone_db"),
+                     amplitude=spec.get("amplitude", AMPLITUDE))
+    switch = PERIODIC_SYMBOLS if period else 0
+    result = model_run(re, im, order, until=held_lock(switch),
+                       t_whiten=spec.get("t_whiten", TARGET_ACQ["t_whiten"]))
+    first, false_windows = judge_model(result, index, order, JUDGE_RATE[order])
+    correct, _ = judge_model(result, index, order, JUDGE_RATE[order], from_count=switch)
+    late = not all(f is not None and f < switch + IID_LIMIT for f in correct)
+    return {"case": case, "seed": seed, "first": first, "false": false_windows, "correct": correct, "late": late,
+            "symbols": int(result["feq"]["count"].size), "restarts": int(result["adapt"]["seq"].restarts),
+            "seconds": time.time() - start}
+
+
+def target_robust(seeds, cases, jobs):
     print(f"[target-robust] 16-QAM, 110 Mbaud, 30 dB, {len(seeds)} seeds per case, periodic data for "
-          f"{periodic_symbols} symbols, then lock within {IID_LIMIT} symbols", flush=True)
+          f"{PERIODIC_SYMBOLS} symbols, then lock within {IID_LIMIT} symbols, {jobs} processes", flush=True)
+    jobs_list = [(case, seed) for case in cases for seed in seeds]
+    rows = []
+    with multiprocessing.Pool(jobs) as pool:
+        for row in pool.imap_unordered(robust_case, jobs_list):
+            rows.append(row)
+            print(f"[target-robust] {row['case']} seed {row['seed']}: first lock {row['first']}, false windows "
+                  f"{row['false']}, lock after the switch {row['correct']}, {row['restarts']} restarts, "
+                  f"{row['symbols']} symbols run ({row['seconds']:.0f} s)", flush=True)
+
+    # Table per case
     passed = True
+    print(f"[target-robust] {'case':>6} {'seeds':>5} {'false locks':>11} {'late or missing':>15} result", flush=True)
     for case in cases:
-        spec = ROBUST_CASES[case]
-        false_locks, late = 0, []
-        for seed in seeds:
-            rng = np.random.default_rng(5000 + seed)
-            count = periodic_symbols + IID_LIMIT
-            period = spec.get("period", 0)
-            index = draw_symbols(count, order, rng, period=period, iid_from=periodic_symbols if period else None)
-            start = time.time()
-            re, im = samples(index, order, [(0.0, 1.0)], 0.0, 30.0, rng, tone_db=spec.get("tone_db"),
-                             amplitude=spec.get("amplitude", AMPLITUDE))
-            result = model_run(re, im, order, t_whiten=spec.get("t_whiten", TARGET_ACQ["t_whiten"]))
-            first, false_windows = judge_model(result, index, order, JUDGE_RATE[order])
-            switch = periodic_symbols if period else 0
-            correct, _ = judge_model(result, index, order, JUDGE_RATE[order], from_count=switch)
-            false_locks += false_windows > 0
-            if not all(f is not None and f < switch + IID_LIMIT for f in correct):
-                late.append(seed)
-            print(f"[target-robust] {case} seed {seed}: first lock {first}, false windows {false_windows}, "
-                  f"lock after the switch {correct} ({time.time() - start:.0f} s)", flush=True)
+        inside = [r for r in rows if r["case"] == case]
+        false_locks = sum(r["false"] > 0 for r in inside)
+        late = sorted(r["seed"] for r in inside if r["late"])
         ok = false_locks <= 1 and not late
         passed = passed and ok
-        print(f"[target-robust] {case}: {false_locks} false locks in {len(seeds)} seeds (at most 1), "
-              f"late or missing locks {late}, {'pass' if ok else 'fail'}", flush=True)
+        print(f"[target-robust] {case:>6} {len(inside):5d} {false_locks:11d} {len(late):15d} "
+              f"{'pass' if ok else 'fail'}  late or missing: {late}", flush=True)
     return passed and len(seeds) == SEEDS
 
 
@@ -203,13 +325,21 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("target", choices=["acq", "robust"])
     parser.add_argument("--seeds", type=int, default=SEEDS, help="number of seeds, 40 for the target")
+    parser.add_argument("--first-seed", type=int, default=0)
     parser.add_argument("--cases", nargs="*", default=list(ROBUST_CASES))
+    parser.add_argument("--jobs", type=int, default=MAX_JOBS, help=f"processes, at most {MAX_JOBS}")
+    parser.add_argument("--trace", type=int, help="trace one acquisition seed window by window")
+    parser.add_argument("--symbols", type=int, default=ACQ_LIMIT, help="symbols of a trace")
     args = parser.parse_args()
-    seeds = list(range(args.seeds))
+    if args.trace is not None:
+        trace_acq(args.trace, args.symbols)
+        return
+    seeds = list(range(args.first_seed, args.first_seed + args.seeds))
+    jobs = max(1, min(args.jobs, MAX_JOBS))
     if args.target == "acq":
-        ok = target_acq(seeds)
+        ok = target_acq(seeds, jobs)
     else:
-        ok = target_robust(seeds, args.cases)
+        ok = target_robust(seeds, args.cases, jobs)
     sys.exit(0 if ok else 1)
 
 
