@@ -27,15 +27,24 @@ JUDGE_RATE = {1: 0.01, 3: 0.5}
 HELD_LOCK = 8192
 
 # Lock and loss thresholds below the MSE of a random point on the grid, 1/(M - 1) of 2^22
-MSE_THRESHOLDS = {1: (0xA3D7, 0x147AE), 3: (6291, 12583)}
+MSE_THRESHOLDS = {1: (0xA3D7, 0x147AE), 3: (12000, 16000)}
 
 # Sequencer settings of the target runs
 TARGET_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 10, "lock_windows": 3,
               "loss_windows": 3, "t_settle": 1000, "t_whiten": 1, "t_cma": 20000, "t_sag": 10000, "t_dd": 10000,
               "t_holdoff": 1000}
 
-# Settings that differ from the common set, per order
-ORDER_SETTINGS = {1: {}, 3: {}}
+# Settings of 256-QAM that differ from the common set. The AGC is faster so that it settles within
+# SETTLE. CMA takes 2^-13, because 2^-11 leaves the MSE near 18,000 on a clean channel and DD then shrinks
+# the constellation instead of opening the eye. The dispersion that ends CMA is one that a start from a
+# spike reaches only after some thousand symbols.
+ORDER_SETTINGS = {
+    1: {},
+    3: {"front": {"agc_step": 7},
+        "adapt": {"step_cma": (1, 16), "step_sag": (1, 16), "step_dd": (1, 16)},
+        "carrier": {"kf": (1, 4)},
+        "acq": {"t_settle": 3000, "disp_open": 9000}},
+}
 
 # Echo bins of the acquisition table
 DELAY_BINS = (1.0, 4.0, 7.0, 10.0)
@@ -271,6 +280,7 @@ def trace_acq(seed, symbols):
 ROBUST_CASES = {"pn63": {"period": 63}, "pn255": {"period": 255}, "pn256": {"period": 256},
                 "tone": {"tone_db": 10.0, "amplitude": 700.0, "t_whiten": 8000}}
 PERIODIC_SYMBOLS = 30_000
+FIRST_STRETCH = 40_000
 
 
 def robust_case(job):
@@ -285,10 +295,16 @@ def robust_case(job):
     re, im = samples(index, order, [(0.0, 1.0)], 0.0, 30.0, rng, tone_db=spec.get("tone_db"),
                      amplitude=spec.get("amplitude", AMPLITUDE))
     switch = PERIODIC_SYMBOLS if period else 0
-    result = model_run(re, im, order, until=held_lock(switch),
-                       t_whiten=spec.get("t_whiten", TARGET_ACQ["t_whiten"]))
+
+    # Try a short stretch of independent data first, and run the whole input only without a lock there
+    for stretch in (FIRST_STRETCH, IID_LIMIT):
+        stop = int((switch + stretch) * SAMPLE_RATE / BAUD)
+        result = model_run(re[:, :stop], im[:, :stop], order, until=held_lock(switch),
+                           t_whiten=spec.get("t_whiten", TARGET_ACQ["t_whiten"]))
+        correct, _ = judge_model(result, index, order, JUDGE_RATE[order], from_count=switch)
+        if all(f is not None for f in correct):
+            break
     first, false_windows = judge_model(result, index, order, JUDGE_RATE[order])
-    correct, _ = judge_model(result, index, order, JUDGE_RATE[order], from_count=switch)
     late = not all(f is not None and f < switch + IID_LIMIT for f in correct)
     return {"case": case, "seed": seed, "first": first, "false": false_windows, "correct": correct, "late": late,
             "symbols": int(result["feq"]["count"].size), "restarts": int(result["adapt"]["seq"].restarts),
