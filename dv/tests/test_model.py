@@ -1810,3 +1810,31 @@ def test_chain_stops_early_on_request():
         assert np.array_equal(short["tdata"][pol], full["tdata"][pol][:2048])
         assert np.array_equal(short["tuser"][pol], full["tuser"][pol][:2048])
     assert np.array_equal(short["adapt"]["states"], full["adapt"]["states"][:2048])
+
+
+def test_acq_centre_gain_from_the_first_whitening():
+    # H at 0.3 and V at 0.55 of the symbol scale give P near 740 and 2,480, gains 3 and 2; the data
+    # turns to full scale after the first moving restart, which must not change the gains
+    rng = np.random.default_rng(88)
+    y = grid_stream(1, 1400, rng)
+    y[0, :500] *= 0.3
+    y[1, :500] *= 0.55
+    y = np.rint(y)
+    fields = dict(SHORT_TIMERS, metric_win=5, t_whiten=200, t_cma=150, disp_open=0)
+    result = acq.run(y, y, np.zeros_like(y), unit_taps(), {"acq": fields, "slicer": {"order": 1}})
+    restarts = [(int(n), acq.STATE_NAMES[result["state"][n]], tuple(int(g) for g in result["restart_gain"][n]))
+                for n in np.flatnonzero(result["restart"])]
+    report(f"restarts {restarts}")
+    assert restarts[0][1:] == ("WHITEN", (1, 1))
+    assert len(restarts) >= 3 and all(gain == (3, 2) for _, _, gain in restarts[1:])
+
+    # A whitening shorter than a window plus ACQ_DELAY measures nothing
+    short = acq.run(y, y, np.zeros_like(y), unit_taps(),
+                    {"acq": dict(fields, t_whiten=60), "slicer": {"order": 1}})
+    gains = [tuple(int(g) for g in short["restart_gain"][n]) for n in np.flatnonzero(short["restart"])]
+    report(f"short whitening: restart gains {gains}")
+    assert len(gains) >= 2 and all(gain == (1, 1) for gain in gains)
+
+
+def test_acq_centre_gain_steps():
+    assert [acq.centre_gain(p) for p in (0, 1365, 1366, 3276, 3277, 8192)] == [3, 3, 2, 2, 1, 1]

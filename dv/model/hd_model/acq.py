@@ -16,6 +16,7 @@ IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF = range(8)
 STATE_NAMES = ("IDLE", "SETTLE", "WHITEN", "CMA", "SAG", "DD", "LOCKED", "HOLDOFF")
 EQ_HOLD, EQ_WHITEN, EQ_CMA, EQ_SAG, EQ_DD = range(5)
 INIT_CENTER, INIT_KEEP_H, INIT_KEEP_V, INIT_AUTO = range(4)
+GAIN_MAX = 3
 
 # Equalizer mode, tracking flag and detector of each state (None: committed FD_EN)
 STATE_OUTPUTS = {
@@ -70,6 +71,7 @@ class Controls:
     restart: bool = False
     restart_center: int = 0
     restart_init: int = INIT_CENTER
+    restart_gain: tuple = (1, 1)
     lock: tuple = (False, False)
     state: int = IDLE
     restarts: int = 0
@@ -173,6 +175,15 @@ def butterfly_singular(taps, det_frac):
     return singular_all, detail
 
 
+def centre_gain(power):
+    """Centre tap value of later restarts from the window power P of the first whitening."""
+    if 6 * int(power) < 1 << 13:
+        return GAIN_MAX
+    if 5 * int(power) < 1 << 14:
+        return 2
+    return 1
+
+
 def verdict_bound(cfg_acq):
     """Bnd = t_SETTLE + (MAX_RESTARTS + 1) * Tseg with t_x = max(ACQ_T_x, 1)."""
     fields = dict(DEFAULT_ACQ)
@@ -218,6 +229,7 @@ class Sequencer:
         self.lock = [False] * self.spec.npol
         self.good = [0] * self.spec.npol
         self.bad = [0] * self.spec.npol
+        self.gain = [1] * self.spec.npol
 
         # Pass the host setting through until a step sees SEQ_EN = 1
         self.pass_through = True
@@ -251,7 +263,8 @@ class Sequencer:
 
     def _pending_restart(self):
         if self.current.restart and self.next_symbol not in self.host:
-            return (self.current.restart_center, self.current.restart_init)
+            return (self.current.restart_center, self.current.restart_init,
+                    self.current.restart_gain[: self.spec.npol])
         return None
 
     def host_restart(self, symbol):
@@ -355,16 +368,20 @@ class Sequencer:
         renew = False
         self.pass_through = not acq["seq_en"]
 
+        # Measure the centre gain in the first whitening of an attempt, whatever rule applies
+        if state == WHITEN and self.restarts == 0 and result is not None:
+            self.gain = [centre_gain(power) for power in result["P"]]
+
         def counted(kind):
             nonlocal fail, restart, target, renew
             if self.restarts < int(acq["max_restarts"]):
                 self.restarts += 1
                 if kind == "moving":
                     self.index = (self.index + 1) % LIST_LEN
-                    restart = (centers[self.index], INIT_CENTER)
+                    restart = (centers[self.index], INIT_CENTER, tuple(self.gain))
                     target = WHITEN
                 else:
-                    restart = (centers[self.index], INIT_AUTO)
+                    restart = (centers[self.index], INIT_AUTO, (1,) * self.spec.npol)
                     target = CMA
                 renew = True
             else:
@@ -378,7 +395,8 @@ class Sequencer:
             self.restarts, self.index = 0, 0
         elif state == SETTLE and timeout:
             self.index = 0
-            restart = (centers[0], INIT_CENTER)
+            self.gain = [1] * self.spec.npol
+            restart = (centers[0], INIT_CENTER, tuple(self.gain))
             target = WHITEN
         elif state == WHITEN and timeout:
             target = CMA
@@ -439,15 +457,17 @@ class Sequencer:
             eq_mode, track, fd_mode = STATE_OUTPUTS[self.state]
             if fd_mode is None:
                 fd_mode = bool(cfg["carrier"]["fd_en"])
-        pulse, center, init = False, 0, INIT_CENTER
+        pulse, center, init, gain = False, 0, INIT_CENTER, (1,) * npol
         if restart is not None:
-            pulse, (center, init) = True, restart
+            pulse, (center, init, gain) = True, restart
         if symbol in self.host:
             pulse, center, init = True, int(cfg["adapt"]["center"]), int(cfg["adapt"]["init_mode"])
+            gain = (1,) * npol
         pad = (False,) * (2 - npol)
         zero = (0,) * (2 - npol)
+        one = (1,) * (2 - npol)
         return Controls(eq_mode=eq_mode, track=track, fd_mode=fd_mode, restart=pulse, restart_center=center,
-                        restart_init=init, lock=tuple(self.lock) + pad, state=self.state, restarts=self.restarts,
+                        restart_init=init, restart_gain=tuple(gain) + one, lock=tuple(self.lock) + pad, state=self.state, restarts=self.restarts,
                         mse=tuple(self.mse) + zero, disp=tuple(self.disp) + zero, mse_valid=mse_valid,
                         acq_fail=fail, sat=tuple(sat) + pad)
 
