@@ -1838,3 +1838,46 @@ def test_acq_centre_gain_from_the_first_whitening():
 
 def test_acq_centre_gain_steps():
     assert [acq.centre_gain(p) for p in (0, 1365, 1366, 3276, 3277, 8192)] == [3, 3, 2, 2, 1, 1]
+
+
+def test_init_center_gain():
+    rng = np.random.default_rng(89)
+    taps = random_taps(rng)
+    out = adapt.init_taps(taps, "center", 20, gain=(3, 2))
+    expected = np.zeros((4, 64), complex)
+    expected[0, 20] = 3 << TAP_FRAC
+    expected[3, 20] = 2 << TAP_FRAC
+    assert np.array_equal(out["taps"], expected) and not out["sat"].any()
+
+    # A gain of 0 counts as 1, and the keep modes write no centre value
+    assert np.array_equal(adapt.init_taps(taps, "center", 20, gain=(0, 0))["taps"],
+                          adapt.init_taps(taps, "center", 20)["taps"])
+    for mode in ("keep_h", "keep_v"):
+        assert np.array_equal(adapt.init_taps(taps, mode, 20, gain=(3, 3))["taps"],
+                              adapt.init_taps(taps, mode, 20)["taps"])
+    small = adapt.init_taps(random_taps(rng, 1, 32), 0, 7, "small", gain=(2, 1))
+    assert small["taps"][0, 7] == 2 << TAP_FRAC
+
+
+def test_chain_moving_restart_writes_the_centre_gain():
+    # A weak input leaves P of the first whitening below 1,365 on both outputs, so the moving
+    # restart after the CMA timeout writes a centre of 3.0, and whitening keeps it
+    re, im, valid = clean_input(1, 1600, 0.625, 90)
+    re, im = np.rint(re * 0.2).astype(np.int64), np.rint(im * 0.2).astype(np.int64)
+    cfg = base_cfg(1)
+    cfg["adapt"] = {"mode": adapt.EQ_HOLD, "center": 32}
+    cfg["acq"] = dict(SHORT_TIMERS, metric_win=5, t_whiten=200, t_cma=150, disp_open=0)
+    result = chain.run(re, im, valid, cfg, centre_taps(), sequencer=True, keep=range(1500))
+    seq = result["adapt"]["seq"]
+    windows = [w for w in seq.windows if w["m"] < 400]
+    restarts = result["adapt"]["restarts"]
+    report(f"restarts at {[first for first, _, _ in restarts]}, first whitening P "
+           f"{[w['P'] for w in windows[-3:]]}")
+    assert len(restarts) >= 2
+    attempt, moving = restarts[0][0], restarts[1][0]
+    kept = result["adapt"]["taps"]
+    first, second = acq.DEFAULT_CENTERS["large"][:2]
+    assert kept[attempt][0, first] == kept[attempt][3, first] == 1 << TAP_FRAC
+    assert kept[moving][0, second] == kept[moving][3, second] == 3 << TAP_FRAC
+    assert kept[moving + 100][0, second] == kept[moving + 100][3, second] == 3 << TAP_FRAC
+    assert np.count_nonzero(kept[moving]) == 2

@@ -39,6 +39,11 @@ def row_energy(taps, path):
     return int(np.sum(re[path] ** 2 + im[path] ** 2))
 
 
+def centre_value(gain, pol):
+    """Centre tap of polarization pol for a restart gain, in Q2.15."""
+    return max(int(gain[pol]), 1) << TAP_FRAC
+
+
 def choose_mode(taps, mode, build="large"):
     """Resolve INIT_AUTO and the small build to the mode actually applied."""
     code = _mode_code(mode)
@@ -49,12 +54,13 @@ def choose_mode(taps, mode, build="large"):
     return code
 
 
-def init_taps(taps, mode, center, build="large"):
+def init_taps(taps, mode, center, build="large", gain=(1, 1)):
     """Restart initialization of the butterfly taps.
 
     taps: complex integer array (NPATH, NTAPS), or a (re, im) pair, in Q2.15.
     mode: init_mode code 0..3 or 'center', 'keep_h', 'keep_v', 'auto'.
     center: cfg.adapt.center.
+    gain: centre tap value per polarization of an INIT_CENTER restart, 1 to 3 (0 counts as 1).
     Returns a dict with 'taps' (complex integer array), 'mode' (the mode applied) and 'sat'
     (bool per path, a negation or conjugate saturated while writing that path).
     """
@@ -69,13 +75,13 @@ def init_taps(taps, mode, center, build="large"):
     new_re, new_im = re.copy(), im.copy()
     sat = np.zeros(spec.npath, bool)
 
-    # Place the centre spike
+    # Place the centre spike with the gain of each polarization
     if applied == INIT_CENTER:
         new_re[:] = 0
         new_im[:] = 0
-        new_re[PATH_HH, center] = 1 << TAP_FRAC
+        new_re[PATH_HH, center] = centre_value(gain, 0)
         if spec.npath > 1:
-            new_re[PATH_VV, center] = 1 << TAP_FRAC
+            new_re[PATH_VV, center] = centre_value(gain, 1)
         return {"taps": join_complex(new_re, new_im), "mode": applied, "sat": sat}
 
     # Rewrite one row from the kept row, read before any write
@@ -276,12 +282,12 @@ class AdaptEngine:
         return update_taps(self.acc, eps, reg, leak_shift=cfg["leak_shift"], freeze=cfg["freeze"], trim=trim,
                            whiten=whiten, center=self.center, build=self.spec)
 
-    def _restart_rows(self, init, center):
+    def _restart_rows(self, init, center, gain=(1, 1)):
         """Restart write from the taps read in this slot; rows not written keep their extra bits."""
         taps = self.taps()
         if int(init) == INIT_AUTO and not self.spec.small:
             init = INIT_KEEP_V if self.keep_v else INIT_KEEP_H
-        result = init_taps(taps, init, center, self.spec)
+        result = init_taps(taps, init, center, self.spec, gain)
         written = np.ones(self.spec.npath, bool)
         if result["mode"] == INIT_KEEP_H:
             written[[PATH_HH, PATH_HV]] = False
@@ -300,7 +306,7 @@ class AdaptEngine:
         return row_energy(taps, PATH_HV) > row_energy(taps, PATH_HH)
 
     def step(self, *, cfg, mode, track, order, y, err, reg, restart=False, restart_center=None, restart_init=None,
-             trim=None, snap_hold=False):
+             restart_gain=(1, 1), trim=None, snap_hold=False):
         spec = self.spec
         energy = self._bank_energy()
         auto = int(cfg["init_mode"]) == INIT_AUTO
@@ -337,7 +343,7 @@ class AdaptEngine:
         if restart:
             init = cfg["init_mode"] if restart_init is None else restart_init
             center = cfg["center"] if restart_center is None else restart_center
-            result, self.acc = self._restart_rows(init, center)
+            result, self.acc = self._restart_rows(init, center, restart_gain)
             self.center = int(center)
             sat_init = np.asarray(result["sat"], bool)
             self.restarts.append(result["mode"])
@@ -407,7 +413,7 @@ class FloatEngine(AdaptEngine):
         new = np.where(keep, a, np.where(zero, 0, new))
         return (new.real, new.imag), np.zeros(spec.npath, bool)
 
-    def _restart_rows(self, init, center):
+    def _restart_rows(self, init, center, gain=(1, 1)):
         spec = self.spec
         a = self.acc[0] + 1j * self.acc[1]
         if int(init) == INIT_AUTO and not spec.small:
@@ -416,9 +422,9 @@ class FloatEngine(AdaptEngine):
         new = a.copy()
         if mode == INIT_CENTER:
             new[:] = 0
-            new[PATH_HH, center] = 2.0 ** 27
+            new[PATH_HH, center] = float(centre_value(gain, 0) << EXTRA_BITS)
             if spec.npath > 1:
-                new[PATH_VV, center] = 2.0 ** 27
+                new[PATH_VV, center] = float(centre_value(gain, 1) << EXTRA_BITS)
         else:
             source = 2 * int(center) - np.arange(spec.ntaps)
             inside = (source >= 0) & (source < spec.ntaps)

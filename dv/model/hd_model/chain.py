@@ -320,10 +320,12 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
             records["states"][n] = ctl.state
             mode, track, fd_mode, restart = ctl.eq_mode, ctl.track, ctl.fd_mode, ctl.restart
             restart_center, restart_init, carrier_restart = ctl.restart_center, ctl.restart_init, ctl.restart
+            restart_gain = ctl.restart_gain
         else:
             mode, track, fd_mode, restart = fields["mode"], False, bool(active["carrier"].get("fd_en", 0)), \
                 n + 1 in restart_set
             restart_center = restart_init = None
+            restart_gain = (1, 1)
             carrier_restart = False
 
         # Take host writes that reach this slot
@@ -357,7 +359,8 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         result = engine.step(cfg=fields, mode=mode, track=track, order=step["order"],
                              y=(y_re[:, n], y_im[:, n]), err=(trace["err_re"][:, n], trace["err_im"][:, n]),
                              reg=regressor_pair(streams, n - D_ADAPT, spec), restart=restart,
-                             restart_center=restart_center, restart_init=restart_init, snap_hold=bool(held[n]))
+                             restart_center=restart_center, restart_init=restart_init, restart_gain=restart_gain,
+                             snap_hold=bool(held[n]))
         records["updated"][n] = result["updated"]
         records["sat_tap"][n] = result["sat_tap"]
         records["sat_err"][:, n] = result["sat_err"]
