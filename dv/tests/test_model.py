@@ -1787,3 +1787,97 @@ def test_judge_relock_on_another_quarter_turn():
     verdict = judge.lock_verdict(sent, beats, window=1000)
     report(f"relock on another quarter turn: {verdict}")
     assert verdict["windows"] == 9 and verdict["false_windows"] == 0
+
+
+def test_chain_stops_early_on_request():
+    re, im, valid = clean_input(1, 3200, 0.625, 87)
+    cfg = base_cfg(1)
+    cfg["carrier"] = {"loop_en": 1, "kp": (1, 2), "ki": (3, 12), "freq_init": 0}
+    cfg["adapt"] = {"mode": adapt.EQ_CMA, "center": 32}
+    full = chain.run(re, im, valid, cfg, centre_taps(), sequencer=True)
+    asked = []
+
+    # End the run at the second symbol that ends a block of 1,024
+    def until(n, records):
+        asked.append(n)
+        return n >= 2047
+
+    short = chain.run(re, im, valid, cfg, centre_taps(), sequencer=True, until=until)
+    report(f"stop asked at {asked}, {full['feq']['count'].size} symbols in the full run, "
+           f"{short['feq']['count'].size} in the short one")
+    assert asked == [1023, 2047] and short["feq"]["count"].size == 2048
+    for pol in range(2):
+        assert np.array_equal(short["tdata"][pol], full["tdata"][pol][:2048])
+        assert np.array_equal(short["tuser"][pol], full["tuser"][pol][:2048])
+    assert np.array_equal(short["adapt"]["states"], full["adapt"]["states"][:2048])
+
+
+def test_acq_centre_gain_from_the_first_whitening():
+    # H at 0.3 and V at 0.55 of the symbol scale give P near 740 and 2,480, gains 3 and 2; the data
+    # turns to full scale after the first moving restart, which must not change the gains
+    rng = np.random.default_rng(88)
+    y = grid_stream(1, 1400, rng)
+    y[0, :500] *= 0.3
+    y[1, :500] *= 0.55
+    y = np.rint(y)
+    fields = dict(SHORT_TIMERS, metric_win=5, t_whiten=200, t_cma=150, disp_open=0)
+    result = acq.run(y, y, np.zeros_like(y), unit_taps(), {"acq": fields, "slicer": {"order": 1}})
+    restarts = [(int(n), acq.STATE_NAMES[result["state"][n]], tuple(int(g) for g in result["restart_gain"][n]))
+                for n in np.flatnonzero(result["restart"])]
+    report(f"restarts {restarts}")
+    assert restarts[0][1:] == ("WHITEN", (1, 1))
+    assert len(restarts) >= 3 and all(gain == (3, 2) for _, _, gain in restarts[1:])
+
+    # A whitening shorter than a window plus ACQ_DELAY measures nothing
+    short = acq.run(y, y, np.zeros_like(y), unit_taps(),
+                    {"acq": dict(fields, t_whiten=60), "slicer": {"order": 1}})
+    gains = [tuple(int(g) for g in short["restart_gain"][n]) for n in np.flatnonzero(short["restart"])]
+    report(f"short whitening: restart gains {gains}")
+    assert len(gains) >= 2 and all(gain == (1, 1) for gain in gains)
+
+
+def test_acq_centre_gain_steps():
+    assert [acq.centre_gain(p) for p in (0, 1365, 1366, 3276, 3277, 8192)] == [3, 3, 2, 2, 1, 1]
+
+
+def test_init_center_gain():
+    rng = np.random.default_rng(89)
+    taps = random_taps(rng)
+    out = adapt.init_taps(taps, "center", 20, gain=(3, 2))
+    expected = np.zeros((4, 64), complex)
+    expected[0, 20] = 3 << TAP_FRAC
+    expected[3, 20] = 2 << TAP_FRAC
+    assert np.array_equal(out["taps"], expected) and not out["sat"].any()
+
+    # A gain of 0 counts as 1, and the keep modes write no centre value
+    assert np.array_equal(adapt.init_taps(taps, "center", 20, gain=(0, 0))["taps"],
+                          adapt.init_taps(taps, "center", 20)["taps"])
+    for mode in ("keep_h", "keep_v"):
+        assert np.array_equal(adapt.init_taps(taps, mode, 20, gain=(3, 3))["taps"],
+                              adapt.init_taps(taps, mode, 20)["taps"])
+    small = adapt.init_taps(random_taps(rng, 1, 32), 0, 7, "small", gain=(2, 1))
+    assert small["taps"][0, 7] == 2 << TAP_FRAC
+
+
+def test_chain_moving_restart_writes_the_centre_gain():
+    # A weak input leaves P of the first whitening below 1,365 on both outputs, so the moving
+    # restart after the CMA timeout writes a centre of 3.0, and whitening keeps it
+    re, im, valid = clean_input(1, 1600, 0.625, 90)
+    re, im = np.rint(re * 0.2).astype(np.int64), np.rint(im * 0.2).astype(np.int64)
+    cfg = base_cfg(1)
+    cfg["adapt"] = {"mode": adapt.EQ_HOLD, "center": 32}
+    cfg["acq"] = dict(SHORT_TIMERS, metric_win=5, t_whiten=200, t_cma=150, disp_open=0)
+    result = chain.run(re, im, valid, cfg, centre_taps(), sequencer=True, keep=range(1500))
+    seq = result["adapt"]["seq"]
+    windows = [w for w in seq.windows if w["m"] < 400]
+    restarts = result["adapt"]["restarts"]
+    report(f"restarts at {[first for first, _, _ in restarts]}, first whitening P "
+           f"{[w['P'] for w in windows[-3:]]}")
+    assert len(restarts) >= 2
+    attempt, moving = restarts[0][0], restarts[1][0]
+    kept = result["adapt"]["taps"]
+    first, second = acq.DEFAULT_CENTERS["large"][:2]
+    assert kept[attempt][0, first] == kept[attempt][3, first] == 1 << TAP_FRAC
+    assert kept[moving][0, second] == kept[moving][3, second] == 3 << TAP_FRAC
+    assert kept[moving + 100][0, second] == kept[moving + 100][3, second] == 3 << TAP_FRAC
+    assert np.count_nonzero(kept[moving]) == 2
