@@ -351,6 +351,15 @@ module hd_acq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       due_r && step && !BUILD_SMALL |-> det_have_r && det_count_r == eq_count_r);
 
+
+  a_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_en |=> $stable({eq_count_r, eq_k_r, eq_have_r, open_r, ring_r, line_r, gain_r, mse_count_r, mse_have_r,
+                         good_win_r, bad_win_r, det_count_r, det_have_r, singular_r, due_r, window_len_r}))
+  else $error("hd_acq: window state changed with the unit enable low");
+
+  a_step_needs_enable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step |-> i_en);
 `endif
 
 endmodule

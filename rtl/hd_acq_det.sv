@@ -432,6 +432,11 @@ module hd_acq_det
   a_decide_at_last_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       singular_r != singular_seen_r |-> decide_seen_r);
+
+  a_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_en |=> $stable({pending_r, count_r, det_frac_r, tree_vld_r, run_r, group_r, total_r, singular_r}))
+  else $error("hd_acq_det: state changed with the unit enable low");
 `endif
 
 endmodule

@@ -169,6 +169,11 @@ module hd_acq_mse
   // Assertions
   a_symbol_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !(|vld_r[3:1]));
+
+  a_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_en |=> $stable({k_act_r, lock_act_r, loss_act_r, sum_r, o_mse, o_good, o_bad, o_count}))
+  else $error("hd_acq_mse: state changed with the unit enable low");
 `endif
 
 endmodule

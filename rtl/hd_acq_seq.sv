@@ -441,6 +441,13 @@ module hd_acq_seq
 
   a_verdict_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) attempt_state |-> attempt_r <= bound);
+
+  // The state moves only at a step, and a step needs the unit enable
+  a_state_between_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_step |=> $stable({state_r, timer_r, restarts_r, list_r, good_r, bad_r, lock_r, seq_on_r, center_r,
+                           init_r, gain_r, restart_gain_r, hist_r, latest_r}))
+  else $error("hd_acq_seq: state changed between steps");
 `endif
 
 endmodule

@@ -412,6 +412,10 @@ module hd_acq_terms
   a_ring_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       vld_r[8] |-> 32'(j7_r) <= 32'(ACQ_RING_J[side_r[7].order]));
+
+  a_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_en |=> $stable({vld_r, prev_r, prev_cap_r}))
+  else $error("hd_acq_terms: state changed with the unit enable low");
 `endif
 
 endmodule
