@@ -356,7 +356,9 @@ tone, which the 32-symbol span cannot restore. In the model at 16-QAM and
 30 dB the MSE after lock stayed between 2.3 % and 2.9 % of the mean symbol
 energy with the tone 10 dB above the data, so ``ACQ_MSE_LOCK`` and
 ``ACQ_MSE_LOSS`` must lie above that (and below the 6.7 % of a random
-signal) for the link to lock in that case.
+signal) for the link to lock in that case. Use ``ACQ_MSE_LOCK`` = 0x28F5C
+(4 %) and ``ACQ_MSE_LOSS`` = 0x33333 (5 %) there. With these values and
+``ACQ_T_WHITEN`` = 8,000 the model locked two of two seeds by symbol 39,000.
 
 Lock and loss
 ~~~~~~~~~~~~~
