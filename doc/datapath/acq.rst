@@ -358,7 +358,8 @@ energy with the tone 10 dB above the data, so ``ACQ_MSE_LOCK`` and
 ``ACQ_MSE_LOSS`` must lie above that (and below the 6.7 % of a random
 signal) for the link to lock in that case. Use ``ACQ_MSE_LOCK`` = 0x28F5C
 (4 %) and ``ACQ_MSE_LOSS`` = 0x33333 (5 %) there. With these values and
-``ACQ_T_WHITEN`` = 8,000 the model locked two of two seeds by symbol 39,000.
+``ACQ_T_WHITEN`` = 8,000, four seeds of the model locked between symbols
+34,800 and 64,600, after one or two moving restarts.
 
 Lock and loss
 ~~~~~~~~~~~~~
