@@ -375,6 +375,29 @@ def test_centre_gain(build, tmp_path):
     assert want["acq_fail"].sum() == 1
 
 
+def test_centre_gain_host_restart(tmp_path):
+    """A host restart in the slot of a moving restart writes a unit centre tap with its own centre."""
+    rng = np.random.default_rng(20)
+    count = 700
+    y = np.array([tone(rng, count) for _ in range(2)])
+    y[0, :200] = qam(rng, 1, 200, noise=8) / 3
+    y[1, :200] = qam(rng, 1, 200, noise=8) / 2
+    e = np.array([error(rng, count, 40) for _ in range(2)])
+    case = Case("large", fast_cfg("large", max_restarts=2, t_whiten=150, t_holdoff=40), y, e)
+    alone = case.model()
+    moving = [int(n) for n in np.flatnonzero(alone["restart"]) if alone["restarts"][n] > 0]
+    report(f"[acq] moving restarts at {moving}, gains {[tuple(alone['restart_gain'][n]) for n in moving]}")
+    assert len(moving) >= 2 and tuple(alone["restart_gain"][moving[1]]) == (3, 2)
+
+    # Put the host restart on the second moving restart
+    case.restarts = {moving[1]}
+    want, _ = check(case, "centre_gain_host", tmp_path)
+    assert tuple(want["restart_gain"][moving[0]]) == (3, 2)
+    assert tuple(want["restart_gain"][moving[1]]) == (1, 1)
+    assert want["restart_center"][moving[1]] == get_build("large").ntaps // 2
+    assert want["restarts"][moving[1] + 1] == alone["restarts"][moving[1] + 1]
+
+
 @pytest.mark.parametrize("singular", [True, False])
 def test_butterfly_detector(singular, tmp_path):
     """Both outputs on H: butterfly restart with INIT_AUTO about the same centre, back to CMA."""
