@@ -120,8 +120,11 @@ def mmse_bound_db(level_db, esn0):
     return 10 * math.log10(math.sqrt((1 + a2 + noise) ** 2 - 4 * a2) / noise - 1)
 
 
-def judge_model(result, index, order, rate, from_count=0):
-    """First correct lock of both polarizations from the model, and the false windows."""
+def judge_model(result, index, order, rate, from_count=0, worst=None):
+    """First correct lock of both polarizations from the model, and the false windows.
+
+    worst, a list, collects the decision error rate of every judged window.
+    """
     locks = result["adapt"]["locks"]
     loop = result["carrier"]
     first, false_windows = [], 0
@@ -140,6 +143,8 @@ def judge_model(result, index, order, rate, from_count=0):
         errors = judge.decision_errors(sent, rows, rx_i, rx_q, order, offset, turns)
         for start in range(0, rows.size, 2048):
             chunk = errors[start:start + 2048]
+            if chunk.size >= 512 and worst is not None:
+                worst.append(float(chunk.mean()))
             if chunk.size >= 512 and chunk.mean() > rate:
                 false_windows += 1
     return first, false_windows
@@ -276,9 +281,12 @@ def trace_acq(seed, symbols):
 
 # Robustness target
 
-# The tone case whitens first and lowers the level so that tone and signal stay inside 14 bits
+# The tone case whitens first and lowers the level so that tone and signal stay inside 14 bits. The
+# notch leaves an MSE of 2.3 to 2.9 % of the symbol energy after lock, so its thresholds lie between
+# that and the 6.7 % of a random signal.
 ROBUST_CASES = {"pn63": {"period": 63}, "pn255": {"period": 255}, "pn256": {"period": 256},
-                "tone": {"tone_db": 10.0, "amplitude": 700.0, "t_whiten": 8000}}
+                "tone": {"tone_db": 10.0, "amplitude": 700.0,
+                         "acq": {"t_whiten": 8000, "mse_lock": 0x28F5C, "mse_loss": 0x33333}}}
 PERIODIC_SYMBOLS = 30_000
 FIRST_STRETCH = 40_000
 
@@ -299,14 +307,15 @@ def robust_case(job):
     # Try a short stretch of independent data first, and run the whole input only without a lock there
     for stretch in (FIRST_STRETCH, IID_LIMIT):
         stop = int((switch + stretch) * SAMPLE_RATE / BAUD)
-        result = model_run(re[:, :stop], im[:, :stop], order, until=held_lock(switch),
-                           t_whiten=spec.get("t_whiten", TARGET_ACQ["t_whiten"]))
+        result = model_run(re[:, :stop], im[:, :stop], order, until=held_lock(switch), **spec.get("acq", {}))
         correct, _ = judge_model(result, index, order, JUDGE_RATE[order], from_count=switch)
         if all(f is not None for f in correct):
             break
-    first, false_windows = judge_model(result, index, order, JUDGE_RATE[order])
+    worst = []
+    first, false_windows = judge_model(result, index, order, JUDGE_RATE[order], worst=worst)
     late = not all(f is not None and f < switch + IID_LIMIT for f in correct)
     return {"case": case, "seed": seed, "first": first, "false": false_windows, "correct": correct, "late": late,
+            "worst": max(worst, default=0.0),
             "symbols": int(result["feq"]["count"].size), "restarts": int(result["adapt"]["seq"].restarts),
             "seconds": time.time() - start}
 
@@ -320,19 +329,21 @@ def target_robust(seeds, cases, jobs):
         for row in pool.imap_unordered(robust_case, jobs_list):
             rows.append(row)
             print(f"[target-robust] {row['case']} seed {row['seed']}: first lock {row['first']}, false windows "
-                  f"{row['false']}, lock after the switch {row['correct']}, {row['restarts']} restarts, "
-                  f"{row['symbols']} symbols run ({row['seconds']:.0f} s)", flush=True)
+                  f"{row['false']} (worst error rate {row['worst']:.3f}), lock after the switch {row['correct']}, "
+                  f"{row['restarts']} restarts, {row['symbols']} symbols run ({row['seconds']:.0f} s)", flush=True)
 
     # Table per case
     passed = True
-    print(f"[target-robust] {'case':>6} {'seeds':>5} {'false locks':>11} {'late or missing':>15} result", flush=True)
+    print(f"[target-robust] {'case':>6} {'seeds':>5} {'false locks':>11} {'worst rate':>10} {'late or missing':>15} "
+          f"result", flush=True)
     for case in cases:
         inside = [r for r in rows if r["case"] == case]
         false_locks = sum(r["false"] > 0 for r in inside)
+        worst = max((r["worst"] for r in inside), default=0.0)
         late = sorted(r["seed"] for r in inside if r["late"])
         ok = false_locks <= 1 and not late
         passed = passed and ok
-        print(f"[target-robust] {case:>6} {len(inside):5d} {false_locks:11d} {len(late):15d} "
+        print(f"[target-robust] {case:>6} {len(inside):5d} {false_locks:11d} {worst:10.3f} {len(late):15d} "
               f"{'pass' if ok else 'fail'}  late or missing: {late}", flush=True)
     return passed and len(seeds) == SEEDS
 
