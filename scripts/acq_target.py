@@ -150,6 +150,13 @@ def judge_model(result, index, order, rate, from_count=0, worst=None):
     return first, false_windows
 
 
+def print_settings(order):
+    cfg = run_cfg(order)
+    for unit in ("front", "adapt", "carrier", "acq"):
+        fields = ", ".join(f"{name} {value}" for name, value in cfg[unit].items())
+        print(f"[settings] {unit}: {fields}", flush=True)
+
+
 def held_lock(after=0):
     """Stop rule of a run: both flags set over the last HELD_LOCK symbols, all of them after `after`."""
     def until(n, records):
@@ -226,6 +233,7 @@ def acq_table(rows):
 def target_acq(seeds, jobs):
     print(f"[target-acq] 256-QAM, 110 Mbaud, 30 dB, {len(seeds)} seeds and the nonminimum-phase echo, "
           f"DD lock within {ACQ_LIMIT} symbols, {jobs} processes", flush=True)
+    print_settings(3)
     header = (f"{'seed':>5} {'delay':>6} {'level':>6} {'offset%':>7} {'lock H':>7} {'lock V':>7} {'false':>5} "
               f"{'rst':>4} {'state':>7} {'bound dB':>8} {'result':>5}")
     print(header, flush=True)
@@ -323,6 +331,10 @@ def robust_case(job):
 def target_robust(seeds, cases, jobs):
     print(f"[target-robust] 16-QAM, 110 Mbaud, 30 dB, {len(seeds)} seeds per case, periodic data for "
           f"{PERIODIC_SYMBOLS} symbols, then lock within {IID_LIMIT} symbols, {jobs} processes", flush=True)
+    print_settings(1)
+    for case in cases:
+        if "acq" in ROBUST_CASES[case]:
+            print(f"[settings] acq of the {case} case: {ROBUST_CASES[case]['acq']}", flush=True)
     jobs_list = [(case, seed) for case in cases for seed in seeds]
     rows = []
     with multiprocessing.Pool(jobs) as pool:
