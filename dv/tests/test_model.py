@@ -1881,3 +1881,51 @@ def test_chain_moving_restart_writes_the_centre_gain():
     assert kept[moving][0, second] == kept[moving][3, second] == 3 << TAP_FRAC
     assert kept[moving + 100][0, second] == kept[moving + 100][3, second] == 3 << TAP_FRAC
     assert np.count_nonzero(kept[moving]) == 2
+
+
+# Weighted DD carrier detector
+
+DD_WEIGHT_LISTED = {0: (256,), 1: (256, 256), 2: (256, 256, 256, 256), 3: (1358, 1358, 1358, 693, 419, 281, 201, 151),
+                    4: (5285, 5285, 5285, 2696, 1631), 5: (21010, 21010, 21010, 10719, 6484)}
+DD_WEIGHT_LAST = {4: (157, 137), 5: (141, 132)}
+
+
+def test_dd_weight_table():
+    for order, listed in DD_WEIGHT_LISTED.items():
+        table = carrier.DD_WEIGHT[order]
+        assert len(table) == qam.num_levels(order) // 2
+        assert table[:len(listed)] == listed
+    for order, last in DD_WEIGHT_LAST.items():
+        assert carrier.DD_WEIGHT[order][-2:] == last
+
+    # The largest error on every level keeps the weighted output inside 24 bits
+    for order in ORDERS:
+        a = LEVEL_A[order]
+        for m in range(1, qam.num_levels(order), 2):
+            for e_re, e_im in ((-32768, 32767), (32767, -32768)):
+                pd = carrier.dd_detector(e_re, e_im, m * a, -m * a, order)
+                assert -(1 << 23) <= pd < 1 << 23
+    report(f"weights of 256-QAM {carrier.DD_WEIGHT[3]}")
+
+
+@pytest.mark.parametrize("order", ORDERS)
+def test_dd_detector_gain(order):
+    # On noiseless points turned by a small angle the weight keeps the mean output of the raw
+    # detector, about -2^16 times the angle, and leaves the raw detector below 256-QAM
+    rng = np.random.default_rng(91 + order)
+    levels = qam.num_levels(order)
+    a = LEVEL_A[order]
+    theta = 0.01
+    index = rng.integers(0, levels, (2, 20000))
+    d = ((2 * index[0] - levels + 1) + 1j * (2 * index[1] - levels + 1)) * a
+    z = np.rint(d * np.exp(1j * theta))
+    e = z - d
+    values = [carrier.dd_detector(int(er), int(ei), int(dr), int(di), order)
+              for er, ei, dr, di in zip(e.real, e.imag, d.real, d.imag)]
+    raw = [(int(er) * int(di) - int(ei) * int(dr) + 32) >> 6 for er, ei, dr, di in zip(e.real, e.imag, d.real, d.imag)]
+    gain = -np.mean(values) / (theta * (1 << 16))
+    report(f"order {order}: mean gain {gain:.3f} of the ideal, {np.mean(values) / np.mean(raw):.4f} of the raw one")
+    assert abs(np.mean(values) / np.mean(raw) - 1) < 0.03
+    assert abs(gain - 1) < 0.1
+    if order < 3:
+        assert values == raw

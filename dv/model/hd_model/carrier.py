@@ -1,6 +1,7 @@
 """Carrier recovery with the slicer decision in the loop"""
 
 import math
+from fractions import Fraction
 
 import numpy as np
 
@@ -21,10 +22,39 @@ RING_LEVEL = ((1,), (1, 3), (1, 3, 7), (1, 3, 7, 9, 11, 13, 15), (1, 3, 7, 9, 11
 RING_GAIN = tuple(tuple(int(round(2 ** 21 / (math.sqrt(2) * level * LEVEL_A[order]))) for level in levels)
                   for order, levels in enumerate(RING_LEVEL))
 FD_RECIP = (0,) + tuple(int(round(4096 / k)) for k in range(1, 17))
+
+# The DD detector weight stops growing below this level from 256-QAM up
+DD_WEIGHT_FLOOR = 5
 FD_AGE_NONE = 31
 FD_SPAN_MAX = 16
 FD_CLAMP = 1 << 17
 DEFAULT_SLICER = {"order": 0, "llr_scale": [4096] * 6}
+
+
+def dd_weight_norm(order):
+    """N = sum(i^2 + j^2) / sum((i^2 + j^2) / max(|i|, |j|, c)^2) over the points, and the level c."""
+    levels = 2 << order
+    odd = [2 * k - levels + 1 for k in range(levels)]
+    floor = DD_WEIGHT_FLOOR if order >= 3 else levels - 1
+    total = sum(i * i + j * j for i in odd for j in odd)
+    weighted = sum(Fraction(i * i + j * j, max(abs(i), abs(j), floor) ** 2) for i in odd for j in odd)
+    return Fraction(total) / weighted, floor
+
+
+def dd_weight_table(order):
+    """Q[(m - 1) / 2] = round(256 N / max(m, c)^2) for the odd levels m of the order."""
+    norm, floor = dd_weight_norm(order)
+    return tuple(math.floor(256 * norm / max(m, floor) ** 2 + Fraction(1, 2)) for m in range(1, 2 << order, 2))
+
+
+DD_WEIGHT = tuple(dd_weight_table(order) for order in range(6))
+
+
+def dd_detector(e_re, e_im, d_re, d_im, order):
+    """Raw DD detector output weighted by the larger level of the decision."""
+    raw = (e_re * d_im - e_im * d_re + (1 << 5)) >> 6
+    level = max(abs(d_re), abs(d_im)) // LEVEL_A[order]
+    return (raw * DD_WEIGHT[order][(level - 1) // 2] + (1 << 7)) >> 8
 
 
 def sine_table():
@@ -218,7 +248,7 @@ class Loop:
                 self.age[pol] = FD_AGE_NONE
 
             # Queue the detector output of the mode
-            pd = (e_re * d_im - e_im * d_re + (1 << 5)) >> 6
+            pd = dd_detector(e_re, e_im, d_re, d_im, self.order)
             entry = (pe, fd) if fd_mode else (pd, 0)
             self.queue[pol].append(entry)
 

@@ -201,6 +201,13 @@ def decide(value, order):
     return (2 * index + 1 - levels) * a
 
 
+def dd_weight(d, order):
+    """Weight N / max(m, c)^2 of the DD detector for the decision d."""
+    norm, floor = chain.carrier.dd_weight_norm(order)
+    level = max(abs(d.real), abs(d.imag)) / LEVEL_A[order]
+    return float(norm) / max(level, floor) ** 2
+
+
 def run_carrier(y, cfg, commits=None, build="large"):
     """Float carrier loop and decisions, same structure as carrier.run."""
     y = np.atleast_2d(y)
@@ -243,7 +250,7 @@ def run_carrier(y, cfg, commits=None, build="large"):
             zn = y[pol, n] * np.exp(2j * np.pi * phi[pol] / 2 ** 24)
             dn = decide(zn.real, order) + 1j * decide(zn.imag, order)
             e = zn - dn
-            queue[pol].append((e.real * dn.imag - e.imag * dn.real) / 64)
+            queue[pol].append((e.real * dn.imag - e.imag * dn.real) / 64 * dd_weight(dn, order))
             z[pol, n] = zn
             d[pol, n] = dn
     return {"z": z, "d": d, "order": orders, "scale": scales}
@@ -372,7 +379,7 @@ class CarrierStep:
             z[pol] = y[pol] * rotation
             d[pol] = decide(z[pol].real, self.order) + 1j * decide(z[pol].imag, self.order)
             e = z[pol] - d[pol]
-            self.queue[pol].append((e.real * d[pol].imag - e.imag * d[pol].real) / 64)
+            self.queue[pol].append((e.real * d[pol].imag - e.imag * d[pol].real) / 64 * dd_weight(d[pol], self.order))
             err[pol] = e / rotation
         return {"z": z, "d": d, "err": err, "order": self.order, "scale": self.scale[self.order]}
 
