@@ -35,7 +35,8 @@ module hd_carrier
 );
 
   localparam int ROT_STAGES = 10;
-  localparam int DEC_STAGES = 5;
+  localparam int DEC_STAGES = 7;
+  localparam int HOLD_STAGE = 5;
   localparam int ERR_STAGE = 4;
   localparam int LOOP_STAGE = 3;
   localparam int STORE_STAGE = 7;
@@ -148,6 +149,26 @@ module hd_carrier
     end
   end
 
+  // Order of each symbol, held by count until its decision returns
+  logic   clk_order;
+  order_t dd_order_r[SLOT_DEPTH];
+  order_t dd_order;
+  order_t order_eff;
+
+  assign order_eff = (order_sel > order_t'(MAX_ORDER_CODE)) ? order_t'(MAX_ORDER_CODE) : order_sel;
+  assign dd_order  = dd_order_r[i_dec_meta.count[SLOT_PTR_W-1:0]];
+
+  hd_clock_gate u_gate_order (
+      .i_clk    (i_clk),
+      .i_en     (i_en & i_valid),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_order)
+  );
+
+  always_ff @(posedge clk_order) begin
+    dd_order_r[symbol_ptr] <= order_eff;
+  end
+
   // Drop the entries of symbols before a restart
   logic [VOID_W-1:0] void_r;
   logic drop_0;
@@ -205,6 +226,10 @@ module hd_carrier
   logic clk_rot_second;
   logic clk_err_first;
   logic clk_err_second;
+  logic clk_index_first;
+  logic clk_index_second;
+  logic clk_weight_first;
+  logic clk_weight_second;
   logic clk_scale_first;
   logic clk_scale_second;
   logic clk_ref_first;
@@ -267,6 +292,35 @@ module hd_carrier
       .i_en     ((i_en & (dec_valid[1] | dec_valid[2] | dec_valid[3])) | ~i_rst_n),
       .i_test_en(i_test_en),
       .o_clk    (clk_err_second)
+  );
+
+  // Weight index in error cycles 1 and 2, weighting in cycles 5 and 6
+  hd_clock_gate u_gate_index_first (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & dec_valid[1]) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_index_first)
+  );
+
+  hd_clock_gate u_gate_index_second (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & dec_valid[2]) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_index_second)
+  );
+
+  hd_clock_gate u_gate_weight_first (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & dec_valid[HOLD_STAGE]) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_weight_first)
+  );
+
+  hd_clock_gate u_gate_weight_second (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & dec_valid[HOLD_STAGE+1]) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_weight_second)
   );
 
   // Ring scaling in cycles 10 and 11, reference scaling in 14 and 15, cross product in 17 and 18
@@ -366,12 +420,12 @@ module hd_carrier
 
   hd_clock_gate u_gate_hold (
       .i_clk    (i_clk),
-      .i_en     ((i_en & dec_valid[DEC_STAGES-1]) | ~i_rst_n),
+      .i_en     ((i_en & dec_valid[HOLD_STAGE-1]) | ~i_rst_n),
       .i_test_en(i_test_en),
       .o_clk    (clk_hold)
   );
 
-  assign clk_dec = {clk_hold, clk_err};
+  assign clk_dec = {clk_weight_second, clk_weight_first, clk_hold, clk_err};
 
   // Detector settings travel with FD symbols to the ring selection and the pair decision
   typedef struct packed {
@@ -458,6 +512,8 @@ module hd_carrier
         .i_clk_rot_second  (clk_rot_second),
         .i_clk_err_first   (clk_err_first),
         .i_clk_err_second  (clk_err_second),
+        .i_clk_index_first (clk_index_first),
+        .i_clk_index_second(clk_index_second),
         .i_clk_queue       (clk_queue),
         .i_clk_store       (clk_store),
         .i_rot_direct      (pipe_valid[6]),
@@ -487,6 +543,7 @@ module hd_carrier
         .i_fd_mode_age     (mode_r[AGE_STAGE]),
         .i_fd_restart_age  (restart_r[AGE_STAGE]),
         .i_push_mode       (mode_r[PIPE_STAGES]),
+        .i_dd_order        (dd_order),
         .i_y               (i_y[p]),
         .i_dec             (i_dec[p]),
         .i_dec_err         (i_dec_err[p]),
@@ -566,6 +623,19 @@ module hd_carrier
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_valid && restart_written_r[symbol_ptr]) |-> restart_count_r[symbol_ptr] == i_meta.count[7:0])
   else $error("hd_carrier: restart not from the slot before symbol %0d", i_meta.count);
+
+  // A decision is weighted with the order of its own symbol
+  logic [7:0] order_count_r[SLOT_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      order_count_r[symbol_ptr] <= i_meta.count[7:0];
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec_valid |-> order_count_r[i_dec_meta.count[SLOT_PTR_W-1:0]] == i_dec_meta.count[7:0])
+  else $error("hd_carrier: order of symbol %0d not held for its decision", i_dec_meta.count);
 
   // The loop delay stays within eight symbols, and a push precedes the pop of its entry
   assert property (@(posedge i_clk) D_CAR <= 8 && PIPE_STAGES < D_CAR * SLOT_CYCLES)

@@ -4,7 +4,7 @@ module hd_carrier_loop
   import hd_pkg::*;
 #(
     parameter int ROT_STAGES = 10,
-    parameter int DEC_STAGES = 5
+    parameter int DEC_STAGES = 7
 ) (
     input  logic                                i_rst_n,
     input  logic        [         ROT_STAGES:1] i_clk_rot,
@@ -21,6 +21,8 @@ module hd_carrier_loop
     input  logic                                i_clk_rot_second,
     input  logic                                i_clk_err_first,
     input  logic                                i_clk_err_second,
+    input  logic                                i_clk_index_first,
+    input  logic                                i_clk_index_second,
     input  logic                                i_clk_queue,
     input  logic                                i_clk_store,
     input  logic                                i_rot_direct,
@@ -50,6 +52,7 @@ module hd_carrier_loop
     input  logic                                i_fd_mode_age,
     input  logic                                i_fd_restart_age,
     input  logic                                i_push_mode,
+    input  order_t                              i_dd_order,
     input  cplx_t                               i_y,
     input  cplx_t                               i_dec,
     input  cplx_t                               i_dec_err,
@@ -304,22 +307,28 @@ module hd_carrier_loop
 
   // Derotated error and DD detector
   hd_carrier_err u_err (
-      .i_clk_take    (i_clk_dec[1]),
-      .i_clk_direct  (i_clk_dec[3]),
-      .i_clk_sum     (i_clk_dec[4]),
-      .i_clk_hold    (i_clk_dec[5]),
-      .i_clk_first   (i_clk_err_first),
-      .i_clk_second  (i_clk_err_second),
-      .i_cycle_mirror(i_err_mirror),
-      .i_cycle_detect(i_err_detect),
-      .i_dec         (i_dec),
-      .i_dec_err     (i_dec_err),
-      .i_trig_direct (store_direct_r[store_rd_r]),
-      .i_trig_mirror (store_mirror_r[store_rd_r]),
-      .i_swap        (store_swap_r[store_rd_r]),
-      .o_err         (o_err),
-      .o_sat         (o_sat_err),
-      .o_pd          (pd_hold)
+      .i_rst_n            (i_rst_n),
+      .i_clk_take         (i_clk_dec[1]),
+      .i_clk_direct       (i_clk_dec[3]),
+      .i_clk_sum          (i_clk_dec[4]),
+      .i_clk_hold         (i_clk_dec[5]),
+      .i_clk_first        (i_clk_err_first),
+      .i_clk_second       (i_clk_err_second),
+      .i_clk_index_first  (i_clk_index_first),
+      .i_clk_index_second (i_clk_index_second),
+      .i_clk_weight_first (i_clk_dec[6]),
+      .i_clk_weight_second(i_clk_dec[7]),
+      .i_cycle_mirror     (i_err_mirror),
+      .i_cycle_detect     (i_err_detect),
+      .i_order            (i_dd_order),
+      .i_dec              (i_dec),
+      .i_dec_err          (i_dec_err),
+      .i_trig_direct      (store_direct_r[store_rd_r]),
+      .i_trig_mirror      (store_mirror_r[store_rd_r]),
+      .i_swap             (store_swap_r[store_rd_r]),
+      .o_err              (o_err),
+      .o_sat              (o_sat_err),
+      .o_pd               (pd_hold)
   );
 
   // The rotator takes the energy clock, and the error path has no stage 2 register
@@ -367,10 +376,10 @@ module hd_carrier_loop
     end
   end
 
-  // Count held DD detector outputs
+  // Count weighted DD detector outputs
   logic [7:0] hold_number_r;
 
-  always_ff @(posedge i_clk_dec[5]) begin
+  always_ff @(posedge i_clk_dec[DEC_STAGES]) begin
     if (!i_rst_n) begin
       hold_number_r <= '0;
     end else begin

@@ -174,6 +174,18 @@ package hd_pkg;
       0, 4096, 2048, 1365, 1024, 819, 683, 585, 512, 455, 410, 372, 341, 315, 293, 273, 256
   };
 
+  // Carrier DD detector weights by the larger level of the decision, from scripts/gen_car_weight.py
+  localparam int CAR_DD_WEIGHT_W = 16;
+  localparam int CAR_DD_RECIP[6] = '{23, 51, 104, 209, 421, 841};
+  localparam int CAR_DD_WEIGHT[6][32] = '{
+      '{256, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{256, 256, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{256, 256, 256, 256, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{1358, 1358, 1358, 693, 419, 281, 201, 151, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{5285, 5285, 5285, 2696, 1631, 1092, 782, 587, 457, 366, 300, 250, 211, 181, 157, 137, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{21010, 21010, 21010, 10719, 6484, 4341, 3108, 2334, 1817, 1455, 1191, 993, 840, 720, 625, 547, 482, 429, 384, 345, 312, 284, 259, 238, 219, 202, 187, 174, 162, 151, 141, 132}
+  };
+
   // Carrier phase, table and detector widths, frequency detector stages
   localparam int CAR_PHASE_W = 24;
   localparam int CAR_TRIG_W = 17;
@@ -196,6 +208,14 @@ package hd_pkg;
     level = car_ring_level(order, ring);
     return 2 * level * level * LEVEL_A[(order > ORDER_4096) ? 0 : order]
         * LEVEL_A[(order > ORDER_4096) ? 0 : order];
+  endfunction
+
+  function automatic int car_dd_recip(input order_t order);
+    return (order > ORDER_4096) ? 0 : CAR_DD_RECIP[order];
+  endfunction
+
+  function automatic int car_dd_weight(input order_t order, input logic [4:0] index);
+    return (order > ORDER_4096) ? 0 : CAR_DD_WEIGHT[order][index];
   endfunction
 
   function automatic int car_fd_recip(input logic [4:0] age);
