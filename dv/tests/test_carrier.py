@@ -1,6 +1,8 @@
 """Carrier loop unit test against the bit-true model, with the slicer in the loop"""
 
+import re
 import sys
+from fractions import Fraction
 from pathlib import Path
 
 import numpy as np
@@ -13,7 +15,7 @@ sys.path.insert(0, str(simrun.ROOT / "dv" / "model"))
 
 from hd_model import carrier as carrier_model  # noqa: E402
 from hd_model import qam  # noqa: E402
-from hd_model.params import D_CAR, NLLR, get_build  # noqa: E402
+from hd_model.params import D_CAR, LEVEL_A, NLLR, get_build  # noqa: E402
 
 SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_clock_gate.sv", "rtl/hd_pipe.sv", "rtl/hd_sincos_rom.sv", "rtl/hd_carrier_mul.sv",
            "rtl/hd_carrier_fd.sv", "rtl/hd_carrier_rot.sv", "rtl/hd_carrier_err.sv",
@@ -605,4 +607,71 @@ def test_carrier_phase_noise_4096():
         mer = 10 * np.log10(energy / np.mean(np.abs(z - tx[p, skip:]) ** 2))
         report(f"[carrier] phase noise pol {p}: MER {mer:.2f} dB against the sent symbols")
         assert mer >= 39.0
+    assert failures == 0
+
+
+# ---------------------------------------------------------------------------
+# Weighted DD detector
+
+def weight_rows():
+    """Q[m] = round(256 N / max(m, c)^2) of every order, from the detector formula."""
+    rows = []
+    for order in range(6):
+        levels = range(1, 2 << order, 2)
+        floor = 5 if order >= 3 else (2 << order) - 1
+        energy = sum(i * i + j * j for i in levels for j in levels)
+        weighted = sum(Fraction(i * i + j * j, max(i, j, floor) ** 2) for i in levels for j in levels)
+        rows.append([round(256 * Fraction(energy) / weighted / max(m, floor) ** 2) for m in levels])
+    return rows
+
+
+def package_table(name):
+    text = (simrun.ROOT / "rtl" / "hd_pkg.sv").read_text()
+    body = re.search(rf"localparam int {name}\[[^=]*=\s*'\{{(.*?)\}};", text, re.S)
+    assert body is not None, f"{name} not found in the package"
+    return [[int(v) for v in row.split(",")] for row in re.findall(r"'\{([^{}]*)\}", body.group(0))] \
+        or [[int(v) for v in body.group(1).split(",")]]
+
+
+def test_carrier_dd_weight_table():
+    """The package weights and reciprocals follow the detector formula and give the level index."""
+    want = weight_rows()
+    table = package_table("CAR_DD_WEIGHT")
+    recip = package_table("CAR_DD_RECIP")[0]
+    for order, row in enumerate(want):
+        report(f"[carrier] weight table order {order}: {row[:4]} ... {row[-1]}")
+        assert table[order][:len(row)] == row and not any(table[order][len(row):])
+        a = LEVEL_A[order]
+        assert recip[order] == -(-(1 << 16) // (2 * a))
+        for m in range(1, 2 << order, 2):
+            assert (m * a * recip[order]) >> 16 == (m - 1) // 2
+    assert [r[0] for r in want[:3]] == [256, 256, 256] and all(v == 256 for v in want[2])
+
+
+@pytest.mark.parametrize("order, esn0, start", [(3, 30.0, 0.10), (4, 36.0, 0.07), (5, 42.0, 0.04)])
+def test_carrier_dd_high_order_pull_in(order, esn0, start):
+    """Started beyond the raw detector's false lock points, the weighted loop reaches the true lock."""
+    build = "large"
+    rng = np.random.default_rng(53 + order)
+    count = 6000
+    tx = np.stack([symbols(order, count, rng) for _ in range(2)])
+    amplitude = np.sqrt(np.mean(np.abs(tx) ** 2) / 2) / 10 ** (esn0 / 20)
+    y_re, y_im = np.zeros((2, count), np.int64), np.zeros((2, count), np.int64)
+    for p, phase in enumerate((start, -1.1 * start)):
+        y_re[p], y_im[p] = impair(tx[p], np.full(count, phase), amplitude, rng)
+    # kp = 4/2, ki = 13/512, the gains of the top-level tests
+    reset_cfg = {"carrier": dict(TRACK, kp=(4, 1), ki=(13, 9)), "slicer": {"order": order, "llr_scale": SCALES}}
+    records = make_records(y_re, y_im, reset_cfg, {}, rng)
+    seen = simulate(build, f"dd_pull_in_{order}", records)
+    want = expected(build, records, reset_cfg, {})
+    failures = compare(f"dd pull-in order {order}", seen, want, records)
+    half = count // 2
+    for p in range(2):
+        err = phase_error(seen, tx[p], p)[half:]
+        z = seen["z_re"][p, half:] + 1j * seen["z_im"][p, half:]
+        mer = 10 * np.log10(np.mean(np.abs(tx[p, half:]) ** 2) / np.mean(np.abs(z - tx[p, half:]) ** 2))
+        report(f"[carrier] dd pull-in order {order} pol {p}: mean phase error {err.mean() * 1000:+.1f} mrad, "
+               f"MER {mer:.2f} dB at Es/N0 {esn0:g} dB")
+        assert abs(err.mean()) < 0.005
+        assert mer >= esn0 - 1.0
     assert failures == 0
