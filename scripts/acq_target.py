@@ -37,13 +37,13 @@ TARGET_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 10,
 # Settings of 256-QAM that differ from the common set. The AGC is faster so that it settles within
 # SETTLE. CMA takes 2^-13, because 2^-11 leaves the MSE near 18,000 on a clean channel and DD then shrinks
 # the constellation instead of opening the eye. The dispersion that ends CMA is one that a start from a
-# spike reaches only after some thousand symbols.
+# spike reaches behind a two-ray echo after about 10,000 to 15,000 symbols.
 ORDER_SETTINGS = {
     1: {},
     3: {"front": {"agc_step": 7},
         "adapt": {"step_cma": (1, 16), "step_sag": (1, 16), "step_dd": (1, 16)},
         "carrier": {"kf": (1, 4)},
-        "acq": {"t_settle": 3000, "disp_open": 9000}},
+        "acq": {"t_settle": 3000, "disp_open": 0x10000}},
 }
 
 # Echo bins of the acquisition table
