@@ -725,7 +725,9 @@ def test_chain_restart_center(aligned_input):
     report("restart with ACTION_COUNT 200: new taps from symbol 200 on")
 
 
-def test_chain_restart_auto_needs_a_full_slot(aligned_input):
+def test_chain_restart_auto_compares_in_every_slot(aligned_input):
+    # The row comparison runs whatever mode is committed, so INIT_AUTO committed in the slot of the
+    # restart finds it as current as one committed long before; only the first slot has no result
     re, im, valid = aligned_input
     start = centre_taps(30)
     start[0, 30] = 1000
@@ -733,11 +735,13 @@ def test_chain_restart_auto_needs_a_full_slot(aligned_input):
     cfg = base_cfg(2)
     cfg["adapt"] = {"init_mode": 0, "center": 30}
     auto = {"adapt": {"init_mode": adapt.INIT_AUTO, "center": 30}}
-    early = chain.run(re, im, valid, cfg, start, [("commit", 100, auto), ("restart", 102)])
+    early = chain.run(re, im, valid, cfg, start, [("commit", 101, auto), ("restart", 102)])
     late = chain.run(re, im, valid, cfg, start, [("commit", 100, auto), ("restart", 103)])
-    report(f"restart one slot after the commit: {early['restarts'][0][1]}, two slots: {late['restarts'][0][1]}")
-    assert early["restarts"][0][1] == adapt.INIT_KEEP_H
-    assert late["restarts"][0][1] == adapt.INIT_KEEP_V
+    first = chain.run(re, im, valid, dict(cfg, adapt=auto["adapt"]), start, [("restart", 1)])
+    report(f"restart in the commit slot: {early['restarts'][0][1]}, two slots later: {late['restarts'][0][1]}, "
+           f"in slot 0: {first['restarts'][0][1]}")
+    assert early["restarts"][0][1] == late["restarts"][0][1] == adapt.INIT_KEEP_V
+    assert first["restarts"][0][1] == adapt.INIT_KEEP_H
 
 
 @pytest.mark.parametrize("freq_init", [0, 23456])
@@ -1156,6 +1160,30 @@ def test_engine_restart_uses_comparison_of_the_slot_before():
     assert engine.restarts[-1] == adapt.INIT_KEEP_H, "the HV write in the last slot is not seen"
     engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg, restart=True)
     assert engine.restarts[-1] == adapt.INIT_KEEP_V
+
+
+@pytest.mark.parametrize("committed", [adapt.INIT_CENTER, adapt.INIT_KEEP_H, adapt.INIT_KEEP_V])
+def test_engine_auto_restart_under_another_mode(committed):
+    # A sequencer restart asks for INIT_AUTO while another mode is committed, and still finds the
+    # comparison of the slot before
+    spec = chain.get_build("large")
+    fields = engine_fields(mode=adapt.EQ_HOLD, init_mode=committed, center=30)
+    engine = adapt.AdaptEngine(spec)
+    zeros = (np.zeros(2, np.int64),) * 2
+    reg = (np.zeros((2, 64), np.int64),) * 2
+    engine.host_write(0, 30, 1000, 0)
+    engine.host_write(1, 30, 30000, 0)
+    engine.host_write(2, 30, -500, 0)
+    engine.host_write(3, 30, 2000, 0)
+    for m in range(3):
+        engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg)
+    engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg, restart=True,
+                restart_center=30, restart_init=adapt.INIT_AUTO)
+    taps = engine.taps()
+    report(f"committed mode {committed}: restart applied {engine.restarts[-1]}, HH[30] {taps[0][0, 30]}, "
+           f"HV[30] {taps[0][1, 30]}")
+    assert engine.restarts[-1] == adapt.INIT_KEEP_V
+    assert taps[0][0, 30] == 2000 and taps[0][1, 30] == 500
 
 
 # Monitor

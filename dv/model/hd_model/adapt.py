@@ -261,7 +261,6 @@ class AdaptEngine:
         self.blank = D_ADAPT
         self.center = self.spec.ntaps // 2
         self.keep_v = False
-        self.previous_auto = None
         self.queue = []
         self.restarts = []
 
@@ -309,9 +308,7 @@ class AdaptEngine:
              restart_gain=(1, 1), trim=None, snap_hold=False):
         spec = self.spec
         energy = self._bank_energy()
-        auto = int(cfg["init_mode"]) == INIT_AUTO
-        previous_auto = auto if self.previous_auto is None else self.previous_auto
-        compared = self._keep_v() if (auto and previous_auto and not spec.small) else None
+        compared = self._keep_v() if not spec.small else None
 
         # Form, scale and queue the error of this symbol
         mode = int(mode)
@@ -348,10 +345,9 @@ class AdaptEngine:
             sat_init = np.asarray(result["sat"], bool)
             self.restarts.append(result["mode"])
 
-        # Keep the comparison of a slot whose four phases all ran with INIT_AUTO
+        # Keep the comparison of this slot for a restart in the next one
         if compared is not None:
             self.keep_v = compared
-        self.previous_auto = auto
         return {"energy": energy, "updated": updated, "sat_tap": sat_tap, "sat_init": sat_init, "eps": eps,
                 "sat_err": sat_err}
 

@@ -85,9 +85,6 @@ def tap_schedule(initial, cfg_sets, restarts, tap_writes, nsym, build="large"):
                 chosen = value
         return chosen
 
-    def mode_of(symbol):
-        return int(_cfg_for_symbol(cfg_sets, symbol)["adapt"].get("init_mode", adapt.INIT_CENTER))
-
     for first, kind, value in changes:
         if kind == "taps":
             segments.append((first, np.asarray(value, complex)))
@@ -100,12 +97,10 @@ def tap_schedule(initial, cfg_sets, restarts, tap_writes, nsym, build="large"):
         mode = int(fields.get("init_mode", adapt.INIT_CENTER))
         center = int(fields.get("center", 0))
         current = taps_at(issued)
+        # Compare the rows of the taps read in the slot before, or keep H after a reset
         if mode == adapt.INIT_AUTO and not spec.small:
-            counted = [j for j in range(issued - 1, -1, -1)
-                       if mode_of(j) == adapt.INIT_AUTO and mode_of(j - 1) == adapt.INIT_AUTO]
-            if counted:
-                reference = taps_at(counted[0])
-                mode = adapt.choose_mode(reference, adapt.INIT_AUTO, spec)
+            if issued >= 1:
+                mode = adapt.choose_mode(taps_at(issued - 1), adapt.INIT_AUTO, spec)
             else:
                 mode = adapt.INIT_KEEP_H
         result = adapt.init_taps(current, mode, center, spec)
