@@ -14,9 +14,11 @@ SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_pwr.sv", "dv/tb/hd_pwr_tb.sv"]
 
 # Cycles from an admitted pair to the output buffer write in the testbench's chain
 FLIGHT = 2 + 34 + 2
-RUN, CLOSE, DRAIN, IDLE, WAKE = range(5)
+RUN, CLOSE, DRAIN, STOP, IDLE, START, WAKE = range(7)
 ALIGN = 64
 DECISION_SLOT = 31
+IN_POWER = 0x068
+TIM_INTEG = 0x088
 
 
 def build(name):
@@ -65,7 +67,7 @@ class IdleSequence:
         self.reset()
 
     def reset(self):
-        self.state, self.count, self.en, self.src = RUN, 0, 1, 1
+        self.state, self.count, self.en, self.sample_en, self.src = RUN, 0, 1, 1, 1
 
     def step(self, rst_n, idle, pair_end):
         if not rst_n:
@@ -83,12 +85,16 @@ class IdleSequence:
             if not idle:
                 self.count, self.state = 0, WAKE
             elif self.count == self.drain - 1:
-                self.en, self.state = 0, IDLE
+                self.en, self.state = 0, STOP
             else:
                 self.count += 1
+        elif self.state == STOP:
+            self.sample_en, self.state = 0, IDLE
         elif self.state == IDLE:
             if not idle:
-                self.en, self.count, self.state = 1, 0, WAKE
+                self.sample_en, self.state = 1, START
+        elif self.state == START:
+            self.en, self.count, self.state = 1, 0, WAKE
         elif self.state == WAKE:
             if self.count != self.wake - 1:
                 self.count += 1
@@ -107,12 +113,21 @@ def test_idle(build_name, strobe_gap, tmp_path):
     flight_end = -1
     was_idle_en = False
     started = False
-    for c, (rst_n, idle, en, src, strobe, last, _slot, busy, _phase) in rows:
+    previous = None
+    for c, (rst_n, idle, en, src, strobe, last, _slot, busy, _phase, sample_en) in rows:
         # Registers hold random values until the first reset edge
         if started:
-            assert (en, src) == (seq.en, seq.src), f"cycle {c}: enable {en} source {src}, " \
-                f"expected {seq.en} {seq.src} in state {seq.state}"
+            assert (en, sample_en, src) == (seq.en, seq.sample_en, seq.src), \
+                f"cycle {c}: enables {en} {sample_en} source {src}, expected {seq.en} " \
+                f"{seq.sample_en} {seq.src} in state {seq.state}"
+
+            # Stop the sample-rate units after the symbol-rate units and start them before, except
+            # at a reset edge, which raises both
+            assert en <= sample_en, f"cycle {c}: symbol-rate enable high without the sample rate"
+            if previous is not None and previous[2] and previous[1] != sample_en:
+                assert previous[0] == 0, f"cycle {c}: sample-rate enable moved with the symbol rate high"
         started = started or not rst_n
+        previous = (en, sample_en, rst_n)
 
         # Every admitted pair finds the enables up until it has left the chain
         if rst_n and strobe and last and src:
@@ -295,12 +310,25 @@ def test_idle_top():
                 sim.add("READY", pol, 1000 if kind == 0 else 500, 0, 1, 1)
         sim.mark(f"idle on {kind}")
         sim.w(top.CTRL, idle_bit)
-        sim.add("WAIT", int(rng.integers(300, 3000)))
+
+        # Read the sample-rate status twice once the units have stopped, and twice while running
+        hold = int(rng.integers(300, 3000))
+        sim.add("WAIT", 200)
+        for _ in range(2):
+            sim.d(TIM_INTEG)
+            sim.d(IN_POWER)
+        sim.add("WAIT", hold - 200)
+        for _ in range(2):
+            sim.d(TIM_INTEG)
+            sim.d(IN_POWER)
         sim.mark("idle off")
         sim.w(top.CTRL, 0)
         for pol in range(build.npol):
             sim.add("HOLD", pol, 0)
         sim.wait_symbols(int(rng.integers(100, 500)))
+        sim.d(IN_POWER)
+        sim.add("WAIT", 50)
+        sim.d(IN_POWER)
     # The reset write clears IDLE, so idle mode is requested again right after it
     sim.mark("software reset in idle")
     sim.w(top.CTRL, idle_bit)
@@ -338,4 +366,17 @@ def test_idle_top():
         inside = [b for b in records.beats[0] if on + 400 < b[0] < off]
         assert not inside, f"beats during idle from cycle {on} to {off}"
     assert len(ons) == 3
-    print(f"[test_pwr] {total} beats in order across {len(offs)} idle exits", flush=True)
+
+    # The front end and timing unit hold their state through idle mode and move while running
+    integ = records.reads(TIM_INTEG)
+    power = records.reads(IN_POWER)
+    assert len(integ) == 36 and len(power) == 54, f"{len(integ)} and {len(power)} status reads"
+    idle_power = [power[6 * k:6 * k + 4] for k in range(9)]
+    run_power = [power[6 * k + 4:6 * k + 6] for k in range(9)]
+    for round_no in range(9):
+        assert len(set(integ[4 * round_no:4 * round_no + 4])) == 1, f"round {round_no}: integrator moved in idle mode"
+        assert len(set(idle_power[round_no])) == 1, f"round {round_no}: input power moved in idle mode"
+    moving = sum(a != b for a, b in run_power)
+    assert moving >= 7, f"input power moved in only {moving} of 9 running pairs of reads"
+    print(f"[test_pwr] {total} beats in order across {len(offs)} idle exits, status held in 9 idle "
+          f"periods and moving in {moving} of 9 running periods", flush=True)
