@@ -230,7 +230,7 @@ def acq_table(rows):
         print(f"{DELAY_BINS[d]:5.1f} to {DELAY_BINS[d + 1]:4.1f}  {' '.join(cells)}", flush=True)
 
 
-def target_acq(seeds, jobs):
+def target_acq(seeds, jobs, minutes=None):
     print(f"[target-acq] 256-QAM, 110 Mbaud, 30 dB, {len(seeds)} seeds and the nonminimum-phase echo, "
           f"DD lock within {ACQ_LIMIT} symbols, {jobs} processes", flush=True)
     print_settings(3)
@@ -239,8 +239,13 @@ def target_acq(seeds, jobs):
     print(header, flush=True)
     cases = [(seed, None) for seed in seeds] + [(1000, "nonminimum")]
     rows = []
+    stop = None if minutes is None else time.time() + 60 * minutes
     with multiprocessing.Pool(jobs) as pool:
         for row in pool.imap_unordered(acq_case, cases):
+            if stop is not None and time.time() > stop:
+                print(f"[target-acq] stopped after {minutes} minutes, the table holds the seeds finished before",
+                      flush=True)
+                break
             rows.append(row)
             print(f"{acq_row(row)}  ({row['seconds']:.0f} s)", flush=True)
 
@@ -253,10 +258,10 @@ def target_acq(seeds, jobs):
     acq_table(seeded)
     locked = sum(r["locked"] for r in seeded)
     misses = [r["seed"] for r in seeded if not r["locked"]]
-    nmp = [r for r in rows if r["kind"] is not None][0]
+    nmp = [("lock" if r["locked"] else "miss") for r in rows if r["kind"] is not None]
     print(f"[target-acq] {locked} of {len(seeded)} seeds locked (target 38 of 40), misses: {misses}, "
-          f"nonminimum-phase echo: {'lock' if nmp['locked'] else 'miss'}", flush=True)
-    return locked >= 38 and len(seeds) == SEEDS
+          f"nonminimum-phase echo: {nmp[0] if nmp else 'not run'}", flush=True)
+    return locked >= 38 and len(seeded) == SEEDS
 
 
 def trace_acq(seed, symbols):
@@ -328,17 +333,24 @@ def robust_case(job):
             "seconds": time.time() - start}
 
 
-def target_robust(seeds, cases, jobs):
+def target_robust(seeds, cases, jobs, minutes=None):
     print(f"[target-robust] 16-QAM, 110 Mbaud, 30 dB, {len(seeds)} seeds per case, periodic data for "
           f"{PERIODIC_SYMBOLS} symbols, then lock within {IID_LIMIT} symbols, {jobs} processes", flush=True)
     print_settings(1)
     for case in cases:
         if "acq" in ROBUST_CASES[case]:
             print(f"[settings] acq of the {case} case: {ROBUST_CASES[case]['acq']}", flush=True)
-    jobs_list = [(case, seed) for case in cases for seed in seeds]
+
+    # Take the seeds in turn across the cases, so a run stopped early has seen every case
+    jobs_list = [(case, seed) for seed in seeds for case in cases]
     rows = []
+    stop = None if minutes is None else time.time() + 60 * minutes
     with multiprocessing.Pool(jobs) as pool:
         for row in pool.imap_unordered(robust_case, jobs_list):
+            if stop is not None and time.time() > stop:
+                print(f"[target-robust] stopped after {minutes} minutes, the table holds the seeds finished "
+                      f"before", flush=True)
+                break
             rows.append(row)
             print(f"[target-robust] {row['case']} seed {row['seed']}: first lock {row['first']}, false windows "
                   f"{row['false']} (worst error rate {row['worst']:.3f}), lock after the switch {row['correct']}, "
@@ -355,9 +367,10 @@ def target_robust(seeds, cases, jobs):
         late = sorted(r["seed"] for r in inside if r["late"])
         ok = false_locks <= 1 and not late
         passed = passed and ok
+        verdict = "fail" if not ok else ("pass" if len(inside) == len(seeds) else "incomplete")
         print(f"[target-robust] {case:>6} {len(inside):5d} {false_locks:11d} {worst:10.3f} {len(late):15d} "
-              f"{'pass' if ok else 'fail'}  late or missing: {late}", flush=True)
-    return passed and len(seeds) == SEEDS
+              f"{verdict}  late or missing: {late}", flush=True)
+    return passed and len(rows) == SEEDS * len(cases)
 
 
 def main():
@@ -369,6 +382,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=MAX_JOBS, help=f"processes, at most {MAX_JOBS}")
     parser.add_argument("--trace", type=int, help="trace one acquisition seed window by window")
     parser.add_argument("--symbols", type=int, default=ACQ_LIMIT, help="symbols of a trace")
+    parser.add_argument("--minutes", type=float, help="stop taking results after this time and tabulate them")
     args = parser.parse_args()
     if args.trace is not None:
         trace_acq(args.trace, args.symbols)
@@ -376,9 +390,9 @@ def main():
     seeds = list(range(args.first_seed, args.first_seed + args.seeds))
     jobs = max(1, min(args.jobs, MAX_JOBS))
     if args.target == "acq":
-        ok = target_acq(seeds, jobs)
+        ok = target_acq(seeds, jobs, args.minutes)
     else:
-        ok = target_robust(seeds, args.cases, jobs)
+        ok = target_robust(seeds, args.cases, jobs, args.minutes)
     sys.exit(0 if ok else 1)
 
 
