@@ -1957,3 +1957,23 @@ def test_dd_detector_gain(order):
     assert abs(gain - 1) < 0.1
     if order < 3:
         assert values == raw
+
+
+def test_dd_weight_follows_the_committed_bit():
+    # Raw output until the tagged symbol 50 commits dd_weight, the weight of the listed 256-QAM table after
+    rng = np.random.default_rng(92)
+    levels, a = qam.num_levels(3), LEVEL_A[3]
+    index = rng.integers(0, levels, (2, 100))
+    d = ((2 * index[0] - levels + 1) + 1j * (2 * index[1] - levels + 1)) * a
+    y = np.rint(d * np.exp(0.004j))
+    car = {"loop_en": 0, "freq_init": 0}
+    loop = carrier.Loop({"carrier": car, "slicer": {"order": 3}}, 1)
+    commit = {"carrier": dict(car, dd_weight=1), "slicer": {"order": 3}}
+    for n in range(100):
+        step = loop.step(n, [int(y[n].real)], [int(y[n].imag)], commit if n == 50 else None)
+        e_re, e_im, d_re, d_im = step["e_re"][0], step["e_im"][0], step["d_re"][0], step["d_im"][0]
+        raw = (e_re * d_im - e_im * d_re + 32) >> 6
+        level = max(abs(d_re), abs(d_im)) // a
+        expected = raw if n < 50 else (raw * DD_WEIGHT_LISTED[3][(level - 1) // 2] + 128) >> 8
+        assert step["pd"][0] == expected, f"symbol {n}"
+    report("DD detector raw before the commit of dd_weight at symbol 50, weighted from it")

@@ -14,7 +14,7 @@ ROT_LATENCY = 10
 ERR_LATENCY = 3
 
 DEFAULT_CFG = {"loop_en": 0, "freeze": 0, "fd_en": 0, "kp": (0, 0), "ki": (0, 0), "kf": (0, 0), "fd_span": 0,
-               "fd_ring_tol": 0, "freq_init": 0}
+               "fd_ring_tol": 0, "freq_init": 0, "dd_weight": 0}
 
 # Rings whose points all lie at odd multiples of 45 degrees, per order code
 RING_LEVEL = ((1,), (1, 3), (1, 3, 7), (1, 3, 7, 9, 11, 13, 15), (1, 3, 7, 9, 11, 19, 21, 23),
@@ -50,9 +50,11 @@ def dd_weight_table(order):
 DD_WEIGHT = tuple(dd_weight_table(order) for order in range(6))
 
 
-def dd_detector(e_re, e_im, d_re, d_im, order):
-    """Raw DD detector output weighted by the larger level of the decision."""
+def dd_detector(e_re, e_im, d_re, d_im, order, weight=True):
+    """DD detector output, weighted by the larger level of the decision when weight is set."""
     raw = (e_re * d_im - e_im * d_re + (1 << 5)) >> 6
+    if not weight:
+        return raw
     level = max(abs(d_re), abs(d_im)) // LEVEL_A[order]
     return (raw * DD_WEIGHT[order][(level - 1) // 2] + (1 << 7)) >> 8
 
@@ -248,7 +250,7 @@ class Loop:
                 self.age[pol] = FD_AGE_NONE
 
             # Queue the detector output of the mode
-            pd = dd_detector(e_re, e_im, d_re, d_im, self.order)
+            pd = dd_detector(e_re, e_im, d_re, d_im, self.order, bool(car["dd_weight"]))
             entry = (pe, fd) if fd_mode else (pd, 0)
             self.queue[pol].append(entry)
 

@@ -201,8 +201,10 @@ def decide(value, order):
     return (2 * index + 1 - levels) * a
 
 
-def dd_weight(d, order):
-    """Weight N / max(m, c)^2 of the DD detector for the decision d."""
+def dd_weight(d, order, weight=True):
+    """Weight N / max(m, c)^2 of the DD detector for the decision d, or 1 with the weight off."""
+    if not weight:
+        return 1.0
     norm, floor = chain.carrier.dd_weight_norm(order)
     level = max(abs(d.real), abs(d.imag)) / LEVEL_A[order]
     return float(norm) / max(level, floor) ** 2
@@ -222,9 +224,9 @@ def run_carrier(y, cfg, commits=None, build="large"):
         sl.update(full.get("slicer", {}))
         return (step_value(car["kp"]), step_value(car["ki"]), bool(car["loop_en"] and not car["freeze"]),
                 chain.carrier._signed24(car["freq_init"]), min(int(sl["order"]), spec.max_order),
-                [float(v) for v in sl["llr_scale"]])
+                [float(v) for v in sl["llr_scale"]], bool(car["dd_weight"]))
 
-    kp, ki, closed, freq_init, order, scale = fields_of(cfg)
+    kp, ki, closed, freq_init, order, scale, weight = fields_of(cfg)
     integ = [freq_init * 256.0] * npol
     phi = [0.0] * npol
     queue = [[0.0] * D_CAR for _ in range(npol)]
@@ -236,7 +238,7 @@ def run_carrier(y, cfg, commits=None, build="large"):
         reload = False
         if n in commits:
             previous_freq = freq_init
-            kp, ki, closed, freq_init, order, scale = fields_of(commits[n])
+            kp, ki, closed, freq_init, order, scale, weight = fields_of(commits[n])
             reload = freq_init != previous_freq
         orders[n] = order
         scales[n] = scale[order]
@@ -250,7 +252,7 @@ def run_carrier(y, cfg, commits=None, build="large"):
             zn = y[pol, n] * np.exp(2j * np.pi * phi[pol] / 2 ** 24)
             dn = decide(zn.real, order) + 1j * decide(zn.imag, order)
             e = zn - dn
-            queue[pol].append((e.real * dn.imag - e.imag * dn.real) / 64 * dd_weight(dn, order))
+            queue[pol].append((e.real * dn.imag - e.imag * dn.real) / 64 * dd_weight(dn, order, weight))
             z[pol, n] = zn
             d[pol, n] = dn
     return {"z": z, "d": d, "order": orders, "scale": scales}
@@ -356,6 +358,7 @@ class CarrierStep:
         self.ki = step_value(car["ki"])
         self.closed = bool(car["loop_en"] and not car["freeze"])
         self.freq_init = chain.carrier._signed24(car["freq_init"])
+        self.weight = bool(car["dd_weight"])
         self.order = min(int(sl["order"]), self.spec.max_order)
         self.scale = [float(v) for v in sl["llr_scale"]]
 
@@ -379,7 +382,8 @@ class CarrierStep:
             z[pol] = y[pol] * rotation
             d[pol] = decide(z[pol].real, self.order) + 1j * decide(z[pol].imag, self.order)
             e = z[pol] - d[pol]
-            self.queue[pol].append((e.real * d[pol].imag - e.imag * d[pol].real) / 64 * dd_weight(d[pol], self.order))
+            self.queue[pol].append((e.real * d[pol].imag - e.imag * d[pol].real) / 64
+                                   * dd_weight(d[pol], self.order, self.weight))
             err[pol] = e / rotation
         return {"z": z, "d": d, "err": err, "order": self.order, "scale": self.scale[self.order]}
 
