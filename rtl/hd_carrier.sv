@@ -59,6 +59,7 @@ module hd_carrier
   step_t kf_r;
   logic [7:0] fd_span_r;
   logic [7:0] fd_ring_tol_r;
+  logic dd_weight_r;
   order_t order_r;
   logic signed [23:0] freq_init_r;
   logic loop_on_sel;
@@ -67,6 +68,7 @@ module hd_carrier
   step_t kf_sel;
   logic [7:0] fd_span_sel;
   logic [7:0] fd_ring_tol_sel;
+  logic dd_weight_sel;
   order_t order_sel;
   logic clk_cfg;
   logic unused_inputs;
@@ -84,6 +86,7 @@ module hd_carrier
   assign kf_sel = load_cfg ? i_cfg.kf : kf_r;
   assign fd_span_sel = load_cfg ? i_cfg.fd_span : fd_span_r;
   assign fd_ring_tol_sel = load_cfg ? i_cfg.fd_ring_tol : fd_ring_tol_r;
+  assign dd_weight_sel = load_cfg ? i_cfg.dd_weight : dd_weight_r;
   assign order_sel = load_cfg ? i_order : order_r;
 
   hd_clock_gate u_gate_cfg (
@@ -102,6 +105,7 @@ module hd_carrier
       kf_r <= i_cfg.kf;
       fd_span_r <= i_cfg.fd_span;
       fd_ring_tol_r <= i_cfg.fd_ring_tol;
+      dd_weight_r <= i_cfg.dd_weight;
       order_r <= i_order;
       freq_init_r <= i_cfg.freq_init;
     end
@@ -149,14 +153,17 @@ module hd_carrier
     end
   end
 
-  // Order of each symbol, held by count until its decision returns
-  logic   clk_order;
+  // Order and weight choice of each symbol, held by count until its decision returns
+  logic clk_order;
   order_t dd_order_r[SLOT_DEPTH];
+  logic [SLOT_DEPTH-1:0] dd_weight_slot_r;
   order_t dd_order;
+  logic dd_weight;
   order_t order_eff;
 
   assign order_eff = (order_sel > order_t'(MAX_ORDER_CODE)) ? order_t'(MAX_ORDER_CODE) : order_sel;
   assign dd_order  = dd_order_r[i_dec_meta.count[SLOT_PTR_W-1:0]];
+  assign dd_weight = dd_weight_slot_r[i_dec_meta.count[SLOT_PTR_W-1:0]];
 
   hd_clock_gate u_gate_order (
       .i_clk    (i_clk),
@@ -167,6 +174,7 @@ module hd_carrier
 
   always_ff @(posedge clk_order) begin
     dd_order_r[symbol_ptr] <= order_eff;
+    dd_weight_slot_r[symbol_ptr] <= dd_weight_sel;
   end
 
   // Drop the entries of symbols before a restart
@@ -544,6 +552,7 @@ module hd_carrier
         .i_fd_restart_age  (restart_r[AGE_STAGE]),
         .i_push_mode       (mode_r[PIPE_STAGES]),
         .i_dd_order        (dd_order),
+        .i_dd_weight       (dd_weight),
         .i_y               (i_y[p]),
         .i_dec             (i_dec[p]),
         .i_dec_err         (i_dec_err[p]),

@@ -17,6 +17,7 @@ module hd_carrier_err
     input  logic                         i_cycle_mirror,
     input  logic                         i_cycle_detect,
     input  order_t                       i_order,
+    input  logic                         i_weight_en,
     input  cplx_t                        i_dec,
     input  cplx_t                        i_dec_err,
     input  logic signed [CAR_TRIG_W-1:0] i_trig_direct,
@@ -63,6 +64,7 @@ module hd_carrier_err
   logic signed [CAR_TRIG_W-1:0] mirror_r1;
   logic swap_r1;
   order_t order_r1;
+  logic weight_en_r1;
   logic [SMP_W-1:0] level_r1;
   logic [SMP_W-1:0] level_re;
   logic [SMP_W-1:0] level_im;
@@ -76,6 +78,7 @@ module hd_carrier_err
     mirror_r1 <= i_trig_mirror;
     swap_r1 <= i_swap;
     order_r1 <= i_order;
+    weight_en_r1 <= i_weight_en;
     level_r1 <= (level_re > level_im) ? level_re : level_im;
   end
 
@@ -94,14 +97,18 @@ module hd_carrier_err
       .o_p         (index_product)
   );
 
-  // Cycle 3: weight of the level
+  // Cycle 3: weight of the level, or one when weighting is off
   logic signed [CAR_DD_WEIGHT_W-1:0] weight_r4;
   logic [INDEX_W-1:0] index_3;
 
   assign index_3 = index_product[INDEX_LSB+:INDEX_W];
 
   always_ff @(posedge i_clk_sum) begin
-    weight_r4 <= CAR_DD_WEIGHT_W'(car_dd_weight(order_r1, index_3));
+    if (weight_en_r1) begin
+      weight_r4 <= CAR_DD_WEIGHT_W'(car_dd_weight(order_r1, index_3));
+    end else begin
+      weight_r4 <= CAR_DD_WEIGHT_W'(1 << WEIGHT_SHIFT);
+    end
   end
 
   // Shared products: direct value in cycle 0, mirrored value in cycle 1, detector in cycle 2

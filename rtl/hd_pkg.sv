@@ -345,6 +345,7 @@ package hd_pkg;
     logic [7:0] fd_span;
     logic [7:0] fd_ring_tol;
     logic signed [23:0] freq_init;
+    logic dd_weight;
   } cfg_carrier_t;
 
   typedef struct packed {

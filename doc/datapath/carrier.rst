@@ -61,6 +61,7 @@ Field            Use
 ``fd_span``      largest distance in symbols of a detector pair
 ``fd_ring_tol``  ring tolerance, in 1/64 of the squared half level spacing
 ``freq_init``    integrator start value, same units as ``o_freq``
+``dd_weight``    1 weights the DD detector by the decision level
 ``order``        slicer order, selects the ring table
 ================ =====================================================
 
@@ -128,9 +129,10 @@ not saturated::
 
     p0 = (e.re*d.im - e.im*d.re + 2^5) >> 6      (24-bit signed)
 
-The raw output is then weighted by the level of the decision. With the half
-level spacing ``a`` of the order, ``m`` is the larger level index of the
-decision, ``m = max(|d.re|, |d.im|) / a`` (odd), and::
+With ``dd_weight`` at 0, ``pd = p0``. With ``dd_weight`` at 1, the raw output
+is weighted by the level of the decision. With the half level spacing ``a`` of
+the order, ``m`` is the larger level index of the decision,
+``m = max(|d.re|, |d.im|) / a`` (odd), and::
 
     pd = (p0 * Q[m] + 2^7) >> 8                  (24-bit signed, no clamp needed)
 
@@ -190,16 +192,27 @@ The raw detector has a stable zero near 37 mrad. Started 40 mrad from the
 lock, the model of the carrier alone, with ``kp`` 4/2 and ``ki`` 13/512,
 settles there with an MER of 28.2 dB in both runs of 8,000 symbols, and in one
 of two runs started 100 mrad from the lock. With the weighted detector it
-reaches 41.7 to 41.8 dB in all ten runs from starts between 0 and 0.6 rad. The raw detector of 256-QAM at
-30 dB and of 1024-QAM at 36 dB has false zeros near 0.1 and 0.06 rad, which the
-weight also removes. The cost is a higher detector noise, because the inner
-points carry more weight. At 4096-QAM and 42 dB the steady MER is 0.1 to
-0.2 dB lower than with the raw detector at the same gains. The weight is limited at
-``c = 5`` for the same reason. With ``1/m^2`` down to ``m = 1``, a single wrong
-decision of an inner point moves the phase by tens of milliradians and can
-start a slip. At 64-QAM the raw detector has a weak false zero near 0.23 rad
-at 24 dB. It was left unweighted because no false lock was seen in the loop
-runs and the weight would cost 0.2 dB there.
+reaches 41.7 to 41.8 dB in all ten runs from starts between 0 and 0.6 rad. The
+raw detector of 256-QAM at 30 dB and of 1024-QAM at 36 dB has false zeros near
+0.1 and 0.06 rad, which the weight also removes.
+
+The weight raises the detector noise, because the inner points carry more
+weight and their wrong decisions move the phase the most. The weight is
+limited at ``c = 5`` for that reason: with ``1/m^2`` down to ``m = 1``, a
+single wrong decision of an inner point moves the phase by tens of
+milliradians and can start a slip. At 4096-QAM and 42 dB the steady MER of the
+carrier alone is 0.1 to 0.2 dB lower than with the raw detector at the same
+gains, and the integrator jitter is about 1.8 times as large at 38 dB. The
+bit-true model was also run on the input samples of the top-level 4096-QAM
+accuracy test (fixed taps, AGC still settling, MER of the second half near
+37 dB). There the weight kept on for the whole run lowered the MER
+from 36.4 and 36.8 dB to 29.7 and 32.1 dB, while the weight kept on for the
+first 2,000 symbols only gave 36.2 and 36.9 dB.
+
+The weight is therefore meant for pull-in. Set ``dd_weight`` when DD starts at
+256-QAM or above, and clear it once the phase error stays within about 20 mrad
+(MER above the order's lock level), so that tracking uses the raw detector. At
+64-QAM and below the table is flat, and ``dd_weight`` changes nothing.
 
 Ring-based frequency detector
 -----------------------------
@@ -490,23 +503,25 @@ sums swap their operands in odd quadrants.
 The slicer returns the decision 5 cycles after ``o_valid`` (cycle 15). The
 error path multiplies the error with the two stored table values in its cycles
 0 and 1 and forms the raw detector products in cycle 2. The derotated error
-leaves in cycle 4. The weight index is found in parallel: the larger part
-of the decision is registered in cycle 0, multiplied by the reciprocal
+leaves in cycle 4. The weight index is found in parallel: the larger part of
+the decision is registered in cycle 0, multiplied by the reciprocal
 ``CAR_DD_RECIP = ceil(2^16 / 2a)`` of the order in cycles 1 and 2, which gives
-``(m - 1) / 2`` in the top bits, and the weight is read from the table in
-cycle 3. The raw output is rounded in cycle 4 and multiplied by the weight in
-cycles 5 and 6, so the detector output is ready in cycle 7 (cycle 22 of the
-symbol), the cycle of the queue push of the same symbol. The entry of
-symbol ``n`` is written at the end of cycle 22, and symbol ``n + 6`` pops it at
-the earliest in cycle 24, so the loop delay of 6 symbols holds at the highest
-symbol rate with one cycle to spare. The order of each symbol is held by count
-from its arrival to its decision, like the mode, because a tagged symbol can
-change the active order while earlier symbols are still in the error path.
+``(m - 1) / 2`` in the top bits, and the weight is read from the table in cycle
+3, or set to 256 when ``dd_weight`` is 0. The raw output is rounded in cycle 4
+and multiplied by the weight in cycles 5 and 6, so the detector output is ready
+in cycle 7 (cycle 22 of the symbol), the cycle of the queue push of the same
+symbol. The entry of symbol ``n`` is written at the end of cycle 22, and symbol
+``n + 6`` pops it at the earliest in cycle 24, so the loop delay of 6 symbols
+holds at the highest symbol rate with one cycle to spare. The order and
+``dd_weight`` of each symbol are held by count from its arrival to its
+decision, like the mode, because a tagged symbol can change the active order
+while earlier symbols are still in the error path.
 
-Every stage register is behind a clock gate enabled by ``(i_en & stage valid) | ~i_rst_n``, the
-frequency detector stages and the energy products are only enabled for symbols
-in FD mode (the testbench counts the ticks of the last one), and the meta, the
-detector settings and their stage gates come from ``hd_pipe``.
+Every stage register is behind a clock gate enabled by ``(i_en & stage valid) |
+~i_rst_n``, the frequency detector stages and the energy products are only
+enabled for symbols in FD mode (the testbench counts the ticks of the last
+one), and the meta, the detector settings and their stage gates come from
+``hd_pipe``.
 
 Checks
 ------
@@ -519,7 +534,7 @@ Concurrent assertions check that:
   that reads it;
 * the held DD detector output is pushed by the symbol that made it;
 * the order used by the error path is the one held for the count of its
-  decision;
+  decision, and the weighted output fits 24 bits;
 * the ``c, s`` store of the error path never overflows or underflows;
 * the mode and restart held for a count are used by the symbol of that count;
 * symbols arrive at least 4 cycles apart.

@@ -8,7 +8,7 @@ module hd_carrier_tb;
   localparam int RESET_CYCLES = 4;
   localparam int DRAIN_CYCLES = 60;
   localparam int STATE_DELAY = 5;
-  localparam int CFG_FIELDS = 18;
+  localparam int CFG_FIELDS = 19;
   localparam int SLOT_FIELDS = 2;
   localparam int SLOT_LEAD = 2;
   localparam int MAX_INJECT = 8192;
@@ -190,6 +190,7 @@ module hd_carrier_tb;
     record_carrier.kf.shift = 5'(fields[17]);
     record_carrier.fd_span = 8'(fields[18]);
     record_carrier.fd_ring_tol = 8'(fields[19]);
+    record_carrier.dd_weight = fields[20][0];
     record_mode = fields[2+CFG_FIELDS][0];
     record_restart = fields[3+CFG_FIELDS][0];
     for (int p = 0; p < NPOL; p++) begin

@@ -54,10 +54,11 @@ def cfg_fields(carrier, slicer):
     mant_f, shift_f = carrier.get("kf", (0, 0))
     return ([carrier["loop_en"], carrier["freeze"], mant_p, shift_p, mant_i, shift_i,
              carrier["freq_init"] & 0xFFFFFF, slicer["order"]] + list(slicer["llr_scale"])
-            + [mant_f, shift_f, carrier.get("fd_span", 0), carrier.get("fd_ring_tol", 0)])
+            + [mant_f, shift_f, carrier.get("fd_span", 0), carrier.get("fd_ring_tol", 0),
+               carrier.get("dd_weight", 0)])
 
 
-DATA_AT = 2 + 18 + 2
+DATA_AT = 2 + 19 + 2
 
 
 def make_records(y_re, y_im, reset_cfg, commits, rng, fd_mode=None, restarts=()):
@@ -660,7 +661,8 @@ def test_carrier_dd_high_order_pull_in(order, esn0, start):
     for p, phase in enumerate((start, -1.1 * start)):
         y_re[p], y_im[p] = impair(tx[p], np.full(count, phase), amplitude, rng)
     # kp = 4/2, ki = 13/512, the gains of the top-level tests
-    reset_cfg = {"carrier": dict(TRACK, kp=(4, 1), ki=(13, 9)), "slicer": {"order": order, "llr_scale": SCALES}}
+    reset_cfg = {"carrier": dict(TRACK, kp=(4, 1), ki=(13, 9), dd_weight=1),
+                 "slicer": {"order": order, "llr_scale": SCALES}}
     records = make_records(y_re, y_im, reset_cfg, {}, rng)
     seen = simulate(build, f"dd_pull_in_{order}", records)
     want = expected(build, records, reset_cfg, {})
