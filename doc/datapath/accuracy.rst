@@ -223,13 +223,13 @@ detector output against a fixed rotation of 4096-QAM at 42 dB:
      - -0.00214
      - 35.4 dB
 
-The detector restores the phase only within about 22 mrad of the true lock, and it has a stable
-zero near 37 mrad, where the MER is 36.2 dB. Any phase excursion beyond 22 mrad during acquisition,
-while the timing loop and the AGC are still settling, can leave the loop there.
+The raw detector restores the phase only within about 22 mrad of the true lock, and it has a
+stable zero near 37 mrad, where the MER is 36.2 dB. Any phase excursion beyond 22 mrad during
+acquisition, while the timing loop and the AGC are still settling, can leave the loop there.
 
-With the linear error, the floating-point chain was run on the 4096-QAM case of the error budget
-with the timing gear shift after 3,000 symbols, for two stimulus seeds and four pairs of carrier
-gains (``kp``, ``ki``): (4/2, 13/512), (2/2, 1/256), (1, 1/64) and (4/2, 1/64).
+With the linear error and the raw detector, the floating-point chain was run on the 4096-QAM case
+of the error budget with the timing gear shift after 3,000 symbols, for two stimulus seeds and four
+pairs of carrier gains (``kp``, ``ki``): (4/2, 13/512), (2/2, 1/256), (1, 1/64) and (4/2, 1/64).
 
 .. list-table::
    :header-rows: 1
@@ -247,14 +247,21 @@ gains (``kp``, ``ki``): (4/2, 13/512), (2/2, 1/256), (1, 1/64) and (4/2, 1/64).
 With ``agc_step`` 10 the AGC has not settled within the run and its gain noise is about 0.5 %.
 With the AGC committed to a slow step after acquisition, the chain reaches 40 dB when the carrier
 finds the true lock. In the runs below 37 dB that were examined, the carrier phase sat at a constant
-offset of 15 to 37 mrad. The
-4096-QAM test therefore remains an expected failure until the carrier acquisition avoids the false
-lock.
+offset of 15 to 37 mrad.
 
-The same false locks make the high orders of the every-order test sensitive to any change of the
-trajectory. At order codes 4 and 5 the bit-true and floating-point carrier loops can settle on
-different lock points, so their MER can differ by more than 1 dB even though the front-end outputs
-agree to -72 dB.
+The carrier section describes a weighted DD detector without these false zeros, which is selected
+with ``dd_weight`` for pull-in. The tests of this document run with ``dd_weight`` at 0, so the
+figures above and the expected failure of the 4096-QAM test hold as measured. The bit-true model was
+run on the input samples of that test with the weight on for the first 2,000 symbols and off after
+them, and gave 36.2 and 36.9 dB against 36.4 and 36.8 dB with the raw detector, because in that run
+the raw loop did not settle on the false lock. With the weight for 2,000 symbols, the MER of
+successive blocks of 1,000 symbols rose from 29 to 34 dB in the first 6,000 symbols to 38.0 and
+38.5 dB (H) and 37.9 and 38.6 dB (V) in the last two full blocks, so the chain has not settled
+within the run.
+
+The same false locks made the high orders of the every-order test sensitive to any change of the
+trajectory, because the bit-true and floating-point carrier loops could settle on different lock
+points even though the front-end outputs agreed to -72 dB.
 
 The timing detector of the small build sums one polarization instead of two, so its loop gain is
 half that of the large build. With the same gain codes the small build acquired too slowly for the
