@@ -255,7 +255,7 @@ figures above and the expected failure of the 4096-QAM test hold as measured. Th
 run on the input samples of that test with the weight on for the first 2,000 symbols and off after
 them, and gave 36.2 and 36.9 dB against 36.4 and 36.8 dB with the raw detector, because in that run
 the raw loop did not settle on the false lock. With the weight for 2,000 symbols, the MER of
-successive blocks of 1,000 symbols rose from 29 to 34 dB in the first 6,000 symbols to 38.0 and
+successive blocks of 1,000 symbols rose from 29 to 36 dB in the first 6,000 symbols to 38.0 and
 38.5 dB (H) and 37.9 and 38.6 dB (V) in the last two full blocks, so the chain has not settled
 within the run.
 

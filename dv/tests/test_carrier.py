@@ -677,3 +677,32 @@ def test_carrier_dd_high_order_pull_in(order, esn0, start):
         assert abs(err.mean()) < 0.005
         assert mer >= esn0 - 1.0
     assert failures == 0
+
+
+def test_carrier_dd_weight_commits():
+    """Order and weight commits at tagged symbols reach the decisions of their own symbols."""
+    build = "large"
+    rng = np.random.default_rng(59)
+    count = 2400
+    orders = np.where((np.arange(count) >= 600) & (np.arange(count) < 1500), 5, 3)
+    tx = np.zeros((2, count), complex)
+    for p in range(2):
+        for order in (3, 5):
+            tx[p][orders == order] = symbols(order, count, rng)[orders == order]
+    y_re, y_im = np.zeros((2, count), np.int64), np.zeros((2, count), np.int64)
+    for p in range(2):
+        y_re[p], y_im[p] = impair(tx[p], np.full(count, 0.03 * (1 - 2 * p)), 4.0, rng)
+
+    def committed(order, weight):
+        return {"carrier": dict(TRACK, dd_weight=weight), "slicer": {"order": order, "llr_scale": SCALES}}
+
+    reset_cfg = committed(3, 1)
+    commits = {600: committed(5, 1), 1000: committed(5, 0), 1200: committed(5, 1), 1500: committed(3, 1),
+               1900: committed(3, 0), 2100: committed(3, 1)}
+    records = make_records(y_re, y_im, reset_cfg, commits, rng)
+    seen = simulate(build, "dd_weight_commits", records)
+    want = expected(build, records, reset_cfg, commits)
+    for at in sorted(commits):
+        report(f"[carrier] dd weight commit at {at}: order {commits[at]['slicer']['order']}, "
+               f"dd_weight {commits[at]['carrier']['dd_weight']}")
+    assert compare("dd weight commits", seen, want, records, detector=True) == 0
