@@ -252,12 +252,28 @@ offset of 15 to 37 mrad.
 The carrier section describes a weighted DD detector without these false zeros, which is selected
 with ``dd_weight`` for pull-in. The tests of this document run with ``dd_weight`` at 0, so the
 figures above and the expected failure of the 4096-QAM test hold as measured. The bit-true model was
-run on the input samples of that test with the weight on for the first 2,000 symbols and off after
-them, and gave 36.2 and 36.9 dB against 36.4 and 36.8 dB with the raw detector, because in that run
-the raw loop did not settle on the false lock. With the weight for 2,000 symbols, the MER of
-successive blocks of 1,000 symbols rose from 29 to 36 dB in the first 6,000 symbols to 38.0 and
-38.5 dB (H) and 37.9 and 38.6 dB (V) in the last two full blocks, so the chain has not settled
-within the run.
+run on the input samples of that test with the weight on for the first 2,000 or 4,000 symbols:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Weight
+     - MER H
+     - MER V
+   * - off (as the test runs)
+     - 33.4 dB
+     - 37.0 dB
+   * - on for 2,000 symbols
+     - 36.7 dB
+     - 37.1 dB
+   * - on for 4,000 symbols
+     - 34.1 dB
+     - 36.3 dB
+
+None of the runs settled on the false lock. The phase of each block of 1,000 symbols stayed within
+3.1 mrad of the lock, and the MER of the blocks still rose to 35.2 to 38.6 dB in the last block, so
+the chain has not settled within the 12,000 symbols of the test and the MER of the second half
+depends on its trajectory.
 
 The same false locks made the high orders of the every-order test sensitive to any change of the
 trajectory, because the bit-true and floating-point carrier loops could settle on different lock

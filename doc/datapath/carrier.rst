@@ -202,12 +202,10 @@ limited at ``c = 5`` for that reason: with ``1/m^2`` down to ``m = 1``, a
 single wrong decision of an inner point moves the phase by tens of
 milliradians and can start a slip. At 4096-QAM and 42 dB the steady MER of the
 carrier alone is 0.1 to 0.2 dB lower than with the raw detector at the same
-gains, and the integrator jitter is about 1.8 times as large at 38 dB. The
-bit-true model was also run on the input samples of the top-level 4096-QAM
-accuracy test (fixed taps, AGC still settling, MER of the second half near
-37 dB). There the weight kept on for the whole run lowered the MER
-from 36.4 and 36.8 dB to 29.7 and 32.1 dB, while the weight kept on for the
-first 2,000 symbols only gave 36.2 and 36.9 dB.
+gains, and the integrator jitter is about 1.8 times as large at 38 dB. In one
+run of the top-level 4096-QAM accuracy test (fixed taps, AGC still settling),
+the weight kept on for the whole run lowered the MER from 36.4 and 36.8 dB to
+29.7 and 32.1 dB.
 
 The weight is therefore meant for pull-in. Set ``dd_weight`` when DD starts at
 256-QAM or above, and clear it once the phase error stays within about 20 mrad
