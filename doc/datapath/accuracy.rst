@@ -223,13 +223,13 @@ detector output against a fixed rotation of 4096-QAM at 42 dB:
      - -0.00214
      - 35.4 dB
 
-The detector restores the phase only within about 22 mrad of the true lock, and it has a stable
-zero near 37 mrad, where the MER is 36.2 dB. Any phase excursion beyond 22 mrad during acquisition,
-while the timing loop and the AGC are still settling, can leave the loop there.
+The raw detector restores the phase only within about 22 mrad of the true lock, and it has a
+stable zero near 37 mrad, where the MER is 36.2 dB. Any phase excursion beyond 22 mrad during
+acquisition, while the timing loop and the AGC are still settling, can leave the loop there.
 
-With the linear error, the floating-point chain was run on the 4096-QAM case of the error budget
-with the timing gear shift after 3,000 symbols, for two stimulus seeds and four pairs of carrier
-gains (``kp``, ``ki``): (4/2, 13/512), (2/2, 1/256), (1, 1/64) and (4/2, 1/64).
+With the linear error and the raw detector, the floating-point chain was run on the 4096-QAM case
+of the error budget with the timing gear shift after 3,000 symbols, for two stimulus seeds and four
+pairs of carrier gains (``kp``, ``ki``): (4/2, 13/512), (2/2, 1/256), (1, 1/64) and (4/2, 1/64).
 
 .. list-table::
    :header-rows: 1
@@ -247,14 +247,37 @@ gains (``kp``, ``ki``): (4/2, 13/512), (2/2, 1/256), (1, 1/64) and (4/2, 1/64).
 With ``agc_step`` 10 the AGC has not settled within the run and its gain noise is about 0.5 %.
 With the AGC committed to a slow step after acquisition, the chain reaches 40 dB when the carrier
 finds the true lock. In the runs below 37 dB that were examined, the carrier phase sat at a constant
-offset of 15 to 37 mrad. The
-4096-QAM test therefore remains an expected failure until the carrier acquisition avoids the false
-lock.
+offset of 15 to 37 mrad.
 
-The same false locks make the high orders of the every-order test sensitive to any change of the
-trajectory. At order codes 4 and 5 the bit-true and floating-point carrier loops can settle on
-different lock points, so their MER can differ by more than 1 dB even though the front-end outputs
-agree to -72 dB.
+The carrier section describes a weighted DD detector without these false zeros, which is selected
+with ``dd_weight`` for pull-in. The tests of this document run with ``dd_weight`` at 0, so the
+figures above and the expected failure of the 4096-QAM test hold as measured. The bit-true model was
+run on the input samples of that test with the weight on for the first 2,000 or 4,000 symbols:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Weight
+     - MER H
+     - MER V
+   * - off (as the test runs)
+     - 33.4 dB
+     - 37.0 dB
+   * - on for 2,000 symbols
+     - 36.7 dB
+     - 37.1 dB
+   * - on for 4,000 symbols
+     - 34.1 dB
+     - 36.3 dB
+
+None of the runs settled on the false lock. The phase of each block of 1,000 symbols stayed within
+3.1 mrad of the lock, and the MER of the blocks still rose to 35.2 to 38.6 dB in the last block, so
+the chain has not settled within the 12,000 symbols of the test and the MER of the second half
+depends on its trajectory.
+
+The same false locks made the high orders of the every-order test sensitive to any change of the
+trajectory, because the bit-true and floating-point carrier loops could settle on different lock
+points even though the front-end outputs agreed to -72 dB.
 
 The timing detector of the small build sums one polarization instead of two, so its loop gain is
 half that of the large build. With the same gain codes the small build acquired too slowly for the

@@ -725,7 +725,9 @@ def test_chain_restart_center(aligned_input):
     report("restart with ACTION_COUNT 200: new taps from symbol 200 on")
 
 
-def test_chain_restart_auto_needs_a_full_slot(aligned_input):
+def test_chain_restart_auto_compares_in_every_slot(aligned_input):
+    # The row comparison runs whatever mode is committed, so INIT_AUTO committed in the slot of the
+    # restart finds it as current as one committed long before; only the first slot has no result
     re, im, valid = aligned_input
     start = centre_taps(30)
     start[0, 30] = 1000
@@ -733,11 +735,13 @@ def test_chain_restart_auto_needs_a_full_slot(aligned_input):
     cfg = base_cfg(2)
     cfg["adapt"] = {"init_mode": 0, "center": 30}
     auto = {"adapt": {"init_mode": adapt.INIT_AUTO, "center": 30}}
-    early = chain.run(re, im, valid, cfg, start, [("commit", 100, auto), ("restart", 102)])
+    early = chain.run(re, im, valid, cfg, start, [("commit", 101, auto), ("restart", 102)])
     late = chain.run(re, im, valid, cfg, start, [("commit", 100, auto), ("restart", 103)])
-    report(f"restart one slot after the commit: {early['restarts'][0][1]}, two slots: {late['restarts'][0][1]}")
-    assert early["restarts"][0][1] == adapt.INIT_KEEP_H
-    assert late["restarts"][0][1] == adapt.INIT_KEEP_V
+    first = chain.run(re, im, valid, dict(cfg, adapt=auto["adapt"]), start, [("restart", 1)])
+    report(f"restart in the commit slot: {early['restarts'][0][1]}, two slots later: {late['restarts'][0][1]}, "
+           f"in slot 0: {first['restarts'][0][1]}")
+    assert early["restarts"][0][1] == late["restarts"][0][1] == adapt.INIT_KEEP_V
+    assert first["restarts"][0][1] == adapt.INIT_KEEP_H
 
 
 @pytest.mark.parametrize("freq_init", [0, 23456])
@@ -1156,6 +1160,30 @@ def test_engine_restart_uses_comparison_of_the_slot_before():
     assert engine.restarts[-1] == adapt.INIT_KEEP_H, "the HV write in the last slot is not seen"
     engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg, restart=True)
     assert engine.restarts[-1] == adapt.INIT_KEEP_V
+
+
+@pytest.mark.parametrize("committed", [adapt.INIT_CENTER, adapt.INIT_KEEP_H, adapt.INIT_KEEP_V])
+def test_engine_auto_restart_under_another_mode(committed):
+    # A sequencer restart asks for INIT_AUTO while another mode is committed, and still finds the
+    # comparison of the slot before
+    spec = chain.get_build("large")
+    fields = engine_fields(mode=adapt.EQ_HOLD, init_mode=committed, center=30)
+    engine = adapt.AdaptEngine(spec)
+    zeros = (np.zeros(2, np.int64),) * 2
+    reg = (np.zeros((2, 64), np.int64),) * 2
+    engine.host_write(0, 30, 1000, 0)
+    engine.host_write(1, 30, 30000, 0)
+    engine.host_write(2, 30, -500, 0)
+    engine.host_write(3, 30, 2000, 0)
+    for m in range(3):
+        engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg)
+    engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg, restart=True,
+                restart_center=30, restart_init=adapt.INIT_AUTO)
+    taps = engine.taps()
+    report(f"committed mode {committed}: restart applied {engine.restarts[-1]}, HH[30] {taps[0][0, 30]}, "
+           f"HV[30] {taps[0][1, 30]}")
+    assert engine.restarts[-1] == adapt.INIT_KEEP_V
+    assert taps[0][0, 30] == 2000 and taps[0][1, 30] == 500
 
 
 # Monitor
@@ -1881,3 +1909,71 @@ def test_chain_moving_restart_writes_the_centre_gain():
     assert kept[moving][0, second] == kept[moving][3, second] == 3 << TAP_FRAC
     assert kept[moving + 100][0, second] == kept[moving + 100][3, second] == 3 << TAP_FRAC
     assert np.count_nonzero(kept[moving]) == 2
+
+
+# Weighted DD carrier detector
+
+DD_WEIGHT_LISTED = {0: (256,), 1: (256, 256), 2: (256, 256, 256, 256), 3: (1358, 1358, 1358, 693, 419, 281, 201, 151),
+                    4: (5285, 5285, 5285, 2696, 1631), 5: (21010, 21010, 21010, 10719, 6484)}
+DD_WEIGHT_LAST = {4: (157, 137), 5: (141, 132)}
+
+
+def test_dd_weight_table():
+    for order, listed in DD_WEIGHT_LISTED.items():
+        table = carrier.DD_WEIGHT[order]
+        assert len(table) == qam.num_levels(order) // 2
+        assert table[:len(listed)] == listed
+    for order, last in DD_WEIGHT_LAST.items():
+        assert carrier.DD_WEIGHT[order][-2:] == last
+
+    # The largest error on every level keeps the weighted output inside 24 bits
+    for order in ORDERS:
+        a = LEVEL_A[order]
+        for m in range(1, qam.num_levels(order), 2):
+            for e_re, e_im in ((-32768, 32767), (32767, -32768)):
+                pd = carrier.dd_detector(e_re, e_im, m * a, -m * a, order)
+                assert -(1 << 23) <= pd < 1 << 23
+    report(f"weights of 256-QAM {carrier.DD_WEIGHT[3]}")
+
+
+@pytest.mark.parametrize("order", ORDERS)
+def test_dd_detector_gain(order):
+    # On noiseless points turned by a small angle the weight keeps the mean output of the raw
+    # detector, about -2^16 times the angle, and leaves the raw detector below 256-QAM
+    rng = np.random.default_rng(91 + order)
+    levels = qam.num_levels(order)
+    a = LEVEL_A[order]
+    theta = 0.01
+    index = rng.integers(0, levels, (2, 20000))
+    d = ((2 * index[0] - levels + 1) + 1j * (2 * index[1] - levels + 1)) * a
+    z = np.rint(d * np.exp(1j * theta))
+    e = z - d
+    values = [carrier.dd_detector(int(er), int(ei), int(dr), int(di), order)
+              for er, ei, dr, di in zip(e.real, e.imag, d.real, d.imag)]
+    raw = [(int(er) * int(di) - int(ei) * int(dr) + 32) >> 6 for er, ei, dr, di in zip(e.real, e.imag, d.real, d.imag)]
+    gain = -np.mean(values) / (theta * (1 << 16))
+    report(f"order {order}: mean gain {gain:.3f} of the ideal, {np.mean(values) / np.mean(raw):.4f} of the raw one")
+    assert abs(np.mean(values) / np.mean(raw) - 1) < 0.03
+    assert abs(gain - 1) < 0.1
+    if order < 3:
+        assert values == raw
+
+
+def test_dd_weight_follows_the_committed_bit():
+    # Raw output until the tagged symbol 50 commits dd_weight, the weight of the listed 256-QAM table after
+    rng = np.random.default_rng(92)
+    levels, a = qam.num_levels(3), LEVEL_A[3]
+    index = rng.integers(0, levels, (2, 100))
+    d = ((2 * index[0] - levels + 1) + 1j * (2 * index[1] - levels + 1)) * a
+    y = np.rint(d * np.exp(0.004j))
+    car = {"loop_en": 0, "freq_init": 0}
+    loop = carrier.Loop({"carrier": car, "slicer": {"order": 3}}, 1)
+    commit = {"carrier": dict(car, dd_weight=1), "slicer": {"order": 3}}
+    for n in range(100):
+        step = loop.step(n, [int(y[n].real)], [int(y[n].imag)], commit if n == 50 else None)
+        e_re, e_im, d_re, d_im = step["e_re"][0], step["e_im"][0], step["d_re"][0], step["d_im"][0]
+        raw = (e_re * d_im - e_im * d_re + 32) >> 6
+        level = max(abs(d_re), abs(d_im)) // a
+        expected = raw if n < 50 else (raw * DD_WEIGHT_LISTED[3][(level - 1) // 2] + 128) >> 8
+        assert step["pd"][0] == expected, f"symbol {n}"
+    report("DD detector raw before the commit of dd_weight at symbol 50, weighted from it")
