@@ -1053,6 +1053,7 @@ Bits   Field       Access  Reset       Description
 0      LOOP_EN     RW      1           Close the carrier loop
 1      FREEZE      RW      0           Hold the loop integrator
 2      FD_EN       RW      0           Frequency detector enable
+3      DD_WEIGHT   RW      0           Weight the DD detector by the decision level
 =====  ==========  ======  ==========  ================================================
 
 CAR_GAIN (0x184)

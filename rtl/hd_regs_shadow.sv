@@ -88,6 +88,7 @@ module hd_regs_shadow
   localparam int CAR_CTRL_LOOP_EN_LSB = 0;
   localparam int CAR_CTRL_FREEZE_LSB = 1;
   localparam int CAR_CTRL_FD_EN_LSB = 2;
+  localparam int CAR_CTRL_DD_WEIGHT_LSB = 3;
   localparam int CAR_GAIN_KP_MANT_LSB = 0;
   localparam int CAR_GAIN_KP_SHIFT_LSB = 4;
   localparam int CAR_GAIN_KI_MANT_LSB = 16;
@@ -264,6 +265,7 @@ module hd_regs_shadow
         w[CAR_CTRL_LOOP_EN_LSB] = c.carrier.loop_en;
         w[CAR_CTRL_FREEZE_LSB]  = c.carrier.freeze;
         w[CAR_CTRL_FD_EN_LSB]   = c.carrier.fd_en;
+        w[CAR_CTRL_DD_WEIGHT_LSB] = c.carrier.dd_weight;
       end
       SH_CAR_GAIN: begin
         w[CAR_GAIN_KP_MANT_LSB+:STEP_MANT_W]   = c.carrier.kp.mant;
@@ -394,6 +396,7 @@ module hd_regs_shadow
         c.carrier.loop_en = w[CAR_CTRL_LOOP_EN_LSB];
         c.carrier.freeze  = w[CAR_CTRL_FREEZE_LSB];
         c.carrier.fd_en   = w[CAR_CTRL_FD_EN_LSB];
+        c.carrier.dd_weight = w[CAR_CTRL_DD_WEIGHT_LSB];
       end
       SH_CAR_GAIN: begin
         c.carrier.kp.mant  = w[CAR_GAIN_KP_MANT_LSB+:STEP_MANT_W];

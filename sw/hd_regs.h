@@ -317,6 +317,8 @@
 #define HD_CAR_CTRL_FREEZE_MASK               0x00000002u
 #define HD_CAR_CTRL_FD_EN_LSB                 2u
 #define HD_CAR_CTRL_FD_EN_MASK                0x00000004u
+#define HD_CAR_CTRL_DD_WEIGHT_LSB             3u
+#define HD_CAR_CTRL_DD_WEIGHT_MASK            0x00000008u
 #define HD_CAR_CTRL_RESET                     0x00000001u
 #define HD_CAR_GAIN_KP_MANT_LSB               0u
 #define HD_CAR_GAIN_KP_MANT_MASK              0x0000000Fu

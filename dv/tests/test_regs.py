@@ -74,7 +74,7 @@ def register_map(build):
         (0x114, "RW", 0x101, 0x1FF),
         (0x118, "RW", 0x121, 0x1FF),
         (TAP_ADDR, "RW", 0, 0x1001F if small else 0x1033F),
-        (CAR_CTRL, "RW", 0x1, 0x7),
+        (CAR_CTRL, "RW", 0x1, 0xF),
         (0x184, "RW", 0x00710001, 0x01FF01FF),
         (0x188, "RW", 0x00A10840, 0x01FFFFFF),
         (CAR_FREQ_INIT, "RW", 0, 0xFFFFFF),

@@ -16,7 +16,7 @@ LAYOUT = {
     0x100: ("adapt", [("mode", 0, 3), ("init_mode", 4, 2), ("center", 8, 6), ("decim_m1", 16, 6),
                       ("leak_shift", 24, 4)]),
     0x104: ("adapt", [("freeze", 0, 4)]),
-    0x180: ("carrier", [("loop_en", 0, 1), ("freeze", 1, 1), ("fd_en", 2, 1)]),
+    0x180: ("carrier", [("loop_en", 0, 1), ("freeze", 1, 1), ("fd_en", 2, 1), ("dd_weight", 3, 1)]),
     0x184: ("carrier", [("kp.mant", 0, 4), ("kp.shift", 4, 5), ("ki.mant", 16, 4), ("ki.shift", 20, 5)]),
     0x188: ("carrier", [("fd_span", 0, 8), ("fd_ring_tol", 8, 8), ("kf.mant", 16, 4), ("kf.shift", 20, 5)]),
     0x18C: ("carrier", [("freq_init", 0, 24)]),
