@@ -3,24 +3,36 @@
 
 import argparse
 import json
+import os
 import re
 import subprocess
 import sys
+import time
 from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
+import numpy as np  # noqa: E402
 import simrun  # noqa: E402
+import test_acq_top as acq_top  # noqa: E402
+import test_adapt_top as adapt_top  # noqa: E402
 import test_top as top  # noqa: E402
+from hd_model import acq, channel, registers  # noqa: E402
 
 OUT = ROOT / "build" / "power"
 ENABLE_UNITS = ["u_timing", "u_feq", "u_adapt", "u_carrier", "u_slicer", "u_acq", "u_mon", "g_out"]
 ENABLE_LIMIT = 0.30
 TOGGLE_LIMIT = 0.35
+TOGGLE_SYMBOLS = 20000
+TOGGLE_SETTLE = 4096
+SAMPLE_RATE = 480e6
 GATE = "hd_clock_gate"
 
+# Trace the widest registers too (the equalizer line is 5,376 bits), not only the 256 bits that
+# Verilator traces by default
+TRACE_MAX_WIDTH = 8192
 
 
 def flop_width(cell):
@@ -88,9 +100,9 @@ def netlist(build_name):
     return json.loads(path.read_text())
 
 
-def gate_weights(build_name):
+def gate_weights(modules):
     """Flop bits per gate path below hd_top, and the free-running bits of each top instance."""
-    flops = FlopMap(netlist(build_name))
+    flops = FlopMap({"modules": modules})
     weights = {}
     free = defaultdict(int)
     top_cells = flops.modules["hd_top"]["cells"]
@@ -106,12 +118,18 @@ def gate_weights(build_name):
 
 
 def parse_vcd(path):
-    """Time-weighted share of the high level of every latched gate enable, keyed by gate path."""
+    """Time-weighted share of the high level of every latched gate enable, keyed by gate path.
+
+    Only the time while the wrapper's window signal is high counts, because Verilator keeps
+    dumping after $dumpoff.
+    """
     ids = {}
     scope = []
     level = {}
     since = {}
     high = defaultdict(int)
+    window_code = None
+    inside = False
     start = end = None
     now = 0
     with open(path) as fh:
@@ -125,21 +143,32 @@ def parse_vcd(path):
                 fields = line.split()
                 if fields[4] == "en_latched":
                     ids.setdefault(fields[3], []).append(".".join(scope))
+                elif ".".join(scope + [fields[4]]) == WINDOW_SIGNAL:
+                    window_code = fields[3]
             elif line.startswith("#"):
                 now = int(line[1:])
-                start = now if start is None else start
-                end = now
+            elif line[:1] in "01" and line[1:] == window_code:
+                if line[0] == "1" and not inside:
+                    inside = True
+                    start = now
+                    since = {code: now for code in level}
+                elif line[0] == "0" and inside:
+                    inside = False
+                    end = now
+                    for code, value in level.items():
+                        if value == 1:
+                            high[code] += now - since[code]
             elif line[:1] in "01" and line[1:] in ids:
                 code = line[1:]
                 value = int(line[0])
-                if level.get(code) == 1:
+                if inside and level.get(code) == 1:
                     high[code] += now - since[code]
                 level[code] = value
                 since[code] = now
+    if window_code is None or start is None or end is None:
+        raise SystemExit("[power] the VCD has no complete window")
     share = {}
     for code, paths in ids.items():
-        if level.get(code) == 1:
-            high[code] += end - since[code]
         for scope_path in paths:
             share[scope_path] = high[code] / max(end - start, 1)
     return share, end - start
@@ -152,19 +181,26 @@ def vcd_key(scope_path):
     return re.sub(r"\((\d+)\)", r"[\1]", ".".join(below))
 
 
-def traced_testbench():
+def traced_testbench(modules):
+    """The power wrapper traced on the flop names, the clock-gate enables and the idle controls."""
+    bits = flop_bits(modules)
+    print(f"[power] {len(bits)} flop bits in the netlist", flush=True)
+    config = OUT / "trace.vlt"
+    trace_config(bits, config)
     defines, sources = simrun.file_list("large")
     print("[power] building the traced testbench", flush=True)
-    return simrun.build("tb_power_large", "hd_power_tb",
-                        sources + top.TB_SOURCES + ["dv/tb/hd_power_tb.sv"], defines,
-                        extra_args=["--trace"])
+    binary = simrun.build("tb_power_trace_large", "hd_power_tb",
+                          sources + top.TB_SOURCES + ["dv/tb/hd_power_tb.sv"], defines,
+                          extra_args=["--trace", "--trace-max-width", str(TRACE_MAX_WIDTH), str(config)])
+    return binary, bits
 
 
 def enable_figure(args):
     build = top.Build("large")
     baud = 28e6
     OUT.mkdir(parents=True, exist_ok=True)
-    binary = traced_testbench()
+    modules = netlist("large")["modules"]
+    binary, _ = traced_testbench(modules)
     sim = top.TopRun("power_enable", build, baud, order=0, esn0=25.0, cfo=2000.0)
     cfg = top.run_cfg(build, baud, order=0)
     sim.preamble(cfg, top.centre_taps(build))
@@ -175,7 +211,7 @@ def enable_figure(args):
     run_dir.mkdir(parents=True, exist_ok=True)
     (run_dir / "script.txt").write_text("\n".join(sim.lines) + "\n")
     vcd = run_dir / "enable.vcd"
-    plusargs = [f"+{k}={v}" for k, v in sim.plusargs.items()] + ["+mute"]
+    plusargs = [f"+{k}={v}" for k, v in sim.plusargs.items()] + ["+mute", "+enable"]
     plusargs += [f"+script={run_dir / 'script.txt'}", f"+outdir={run_dir}",
                  f"+max_cycles={cycles + 200000}", f"+vcd={vcd}", f"+window={cycles}"]
     print(f"[power] simulating {args.symbols} symbols at 28 Mbaud", flush=True)
@@ -186,8 +222,9 @@ def enable_figure(args):
     if result.returncode != 0 or "TB PASSED" not in result.stdout:
         sys.stdout.write(result.stdout[-3000:])
         raise SystemExit("[power] the simulation failed")
-    weights, free = gate_weights("large")
+    weights, free = gate_weights(modules)
     share, span = parse_vcd(vcd)
+    vcd.unlink()
     print(f"[power] {len(share)} traced enables over {span} time units", flush=True)
     shares = {vcd_key(path): value for path, value in share.items()}
     missing = [g for g in weights if g not in shares]
@@ -211,10 +248,12 @@ def enable_figure(args):
     return 0 if figure <= ENABLE_LIMIT else 1
 
 
-# Units whose flops must hold while their enable is low. The sample-rate units, the read side of
-# hd_out and the host read path of hd_mon run on purpose in idle mode, and hd_regs and hd_pwr are
-# never gated.
-GATED_UNITS = ["u_feq", "u_adapt", "u_carrier", "u_slicer", "u_acq", "u_mon"]
+# Units whose flops must hold while their enable is low, with the enable that judges them. The read
+# side of hd_out and the host read path of hd_mon run on purpose in idle mode, and hd_regs and
+# hd_pwr are never gated. The sample-rate enables fall one cycle after en_feq and rise one cycle
+# before it, so the front end and the timing unit are judged by their own enables.
+GATED_UNITS = {"g_front": "en_front", "u_timing": "en_timing", "u_feq": "en_feq", "u_adapt": "en_feq",
+               "u_carrier": "en_feq", "u_slicer": "en_feq", "u_acq": "en_feq", "u_mon": "en_feq"}
 UNGATED_NAMES = re.compile(r"^(rd_|read_)")
 
 
@@ -222,7 +261,7 @@ def gating_check(_args):
     build = top.Build("large")
     baud = 110e6
     OUT.mkdir(parents=True, exist_ok=True)
-    binary = traced_testbench()
+    binary, _ = traced_testbench(netlist("large")["modules"])
     sim = top.TopRun("power_gating", build, baud, order=0, esn0=30.0)
     cfg = top.run_cfg(build, baud, order=0)
     sim.preamble(cfg, top.centre_taps(build))
@@ -252,6 +291,7 @@ def gating_check(_args):
         sys.stdout.write(result.stdout[-3000:])
         raise SystemExit(f"[power] the simulation failed ({windows} idle periods seen)")
     changes = flop_changes(vcd)
+    vcd.unlink()
     print(f"{'unit':<12}{'flop bits':>10}{'changes while gated':>22}")
     failed = False
     for unit in GATED_UNITS:
@@ -266,33 +306,29 @@ def gating_check(_args):
 
 
 def flop_changes(path):
-    """Changes of registers (names ending in _r) per unit at clock edges that the enable blocked.
+    """Changes of registers (names ending in _r) per unit at clock edges that its enable blocked.
 
-    A change at time t counts when en_feq held 0 and the datapath reset was inactive before t,
-    because every gate latches its enable while the clock is low, the unit enables all follow
-    en_feq, and a reset opens every gate.
+    A change at time t counts when the unit enable held 0 and the datapath reset was inactive
+    before t, because every gate latches its enable while the clock is low and a reset opens every
+    gate.
     """
     codes = {}
     bits = defaultdict(int)
     scope = []
     count = defaultdict(int)
     names = defaultdict(set)
-    enable_code = None
-    reset_code = None
-    enable = 1
-    reset_n = 0
+    control = {}
+    level = {name: 1 for name in set(GATED_UNITS.values())}
+    level["dp_rst_n"] = 0
     block = []
 
     def flush():
-        nonlocal enable, reset_n
-        gated = enable == 0 and reset_n == 1
+        gated = {unit for unit, enable in GATED_UNITS.items() if level[enable] == 0 and level["dp_rst_n"] == 1}
         for code, value in block:
-            if code == enable_code:
-                enable = value
-            elif code == reset_code:
-                reset_n = value
-            elif gated:
-                for unit, name in codes.get(code, ()):
+            for name in control.get(code, ()):
+                level[name] = value
+            for unit, name in codes.get(code, ()):
+                if unit in gated:
                     count[unit] += 1
                     names[unit].add(name)
 
@@ -308,10 +344,8 @@ def flop_changes(path):
                 elif line.startswith("$var"):
                     fields = line.split()
                     name = re.sub(r"[\\[(].*", "", fields[4])
-                    if scope and scope[-1] == "u_top" and name == "en_feq":
-                        enable_code = fields[3]
-                    if scope and scope[-1] == "u_top" and name == "dp_rst_n":
-                        reset_code = fields[3]
+                    if scope and scope[-1] == "u_top" and name in level:
+                        control.setdefault(fields[3], []).append(name)
                     if "u_top" in scope and name.endswith("_r") and not UNGATED_NAMES.match(name):
                         below = scope[scope.index("u_top") + 1:]
                         unit = re.sub(r"[\\[(].*", "", below[0]) if below else ""
@@ -331,24 +365,281 @@ def flop_changes(path):
             elif line[:1] in "br":
                 block.append((line.split()[1], None))
         flush()
-    if enable_code is None or reset_code is None:
-        raise SystemExit("[power] en_feq or dp_rst_n is not in the VCD")
+    missing = set(level) - {name for names_of in control.values() for name in names_of}
+    if missing:
+        raise SystemExit(f"[power] {' '.join(sorted(missing))} not in the VCD")
     return {unit: (bits[unit], count[unit], names[unit]) for unit in bits}
 
 
-def toggle_figure(_args):
-    # Fail until the tracking and CMA runs with a full VCD are written
-    print("[power] the toggle figure needs a 20,000-symbol tracking run after a sequencer lock and a "
-          "CMA run, both with a full VCD; that run is not written, so nothing was measured.", flush=True)
-    return 1
+# Toggle runs: 16-QAM at 110 Mbaud, Es/N0 30 dB, -20 dB cross-polar coupling on both channels
+TOGGLE_BAUD = 110e6
+TOGGLE_ORDER = 1
+TOGGLE_DECIM = 8
+XPOL_COUPLING = 0.1
+TWO_RAY = [(0.0, 1.0), (3.0, 0.5 * np.exp(0.25j * np.pi))]
+TRIM_MASK = 0x2E0
+OUT_OF_PHASE = 0.01
+TRIM_THRESH, RELEASE_MSE = 0x2C4, 0x2C8
+TOGGLE_TRIM_THRESH = 0x20
+TOGGLE_RELEASE_MSE = 0x8000
+PWR_CTRL = 0x2C0
+WINDOW_SIGNAL = "hd_power_tb.window"
+TB_PREFIX = "hd_power_tb.u_tb.u_top"
+RAM_WRAPPER = "hd_ram_sp"
+
+
+def module_path(module_name):
+    """Instance path below hd_top of a uniquified netlist module, '' for hd_top itself."""
+    if "$" not in module_name:
+        return None if module_name != "hd_top" else ""
+    path = module_name.split("$", 1)[1]
+    if path != "hd_top" and not path.startswith("hd_top."):
+        return None
+    return path[len("hd_top."):] if path != "hd_top" else ""
+
+
+def flop_bits(modules):
+    """Every flop bit below hd_top as (instance path, names that carry it, bit), from the netlist.
+
+    A flop bit can carry several names (a register and the output port it drives), and any of them
+    may be the one the VCD keeps. Small arrays that the netlist holds as memories count as flops.
+    The RAM wrappers map to macros and are left out.
+    """
+    bits = []
+    for module_name, module in modules.items():
+        path = module_path(module_name)
+        if path is None:
+            continue
+        names = defaultdict(list)
+        for name, net in module["netnames"].items():
+            if net["hide_name"]:
+                continue
+            offset = net.get("offset", 0)
+            for index, bit in enumerate(net["bits"]):
+                if isinstance(bit, int):
+                    names[bit].append((name, index + offset))
+        for cell in module["cells"].values():
+            if cell["type"] == "$dff":
+                for bit in cell["connections"]["Q"]:
+                    carried = sorted(names[bit], key=lambda item: not item[0].endswith("_r"))
+                    bits.append((path, tuple(carried)))
+        if module_name.split("$")[0] == RAM_WRAPPER:
+            continue
+        for name, memory in module.get("memories", {}).items():
+            if memory["hide_name"]:
+                continue
+            start = memory.get("start_offset", 0)
+            for word in range(memory["size"]):
+                for index in range(memory["width"]):
+                    bits.append((path, ((f"{name}[{word + start}]", index),)))
+    return bits
+
+
+def unit_of(path):
+    return re.sub(r"\[\d+\]$", "", path.split(".")[0]) if path else "hd_top"
+
+
+def trace_config(bits, path):
+    """Verilator configuration that traces the flop names, the gate enables and the idle controls only."""
+    leaves = sorted({name.rsplit(".", 1)[-1].split("[")[0] for _, carried in bits for name, _ in carried})
+    lines = ["`verilator_config", 'tracing_off -scope "*"', f'tracing_on -scope "{WINDOW_SIGNAL}"',
+             f'tracing_on -scope "{TB_PREFIX}*.en_latched"']
+    controls = ("en_front", "en_timing", "en_feq", "dp_rst_n", "idle")
+    lines += [f'tracing_on -scope "{TB_PREFIX}.{name}"' for name in controls]
+    lines += [f'tracing_on -scope "{TB_PREFIX}*.{leaf}"' for leaf in leaves]
+    path.write_text("\n".join(lines) + "\n")
+    print(f"[power] tracing {len(leaves)} flop names", flush=True)
+
+
+def toggle_counter():
+    source = ROOT / "scripts" / "vcd_toggles.c"
+    binary = OUT / "vcd_toggles"
+    if not binary.exists() or binary.stat().st_mtime < source.stat().st_mtime:
+        print("[power] compiling the VCD toggle counter", flush=True)
+        subprocess.run(["gcc", "-O2", "-o", str(binary), str(source)], check=True)
+    return binary
+
+
+def read_toggles(path):
+    """Toggle counts by (scope path below hd_top with generate indices in brackets, name, bit)."""
+    counts = {}
+    names = set()
+    window = None
+    with open(path) as fh:
+        for line in fh:
+            fields = line.split()
+            if fields[0] == "#":
+                window = [int(v) for v in fields[2:]]
+                continue
+            full = fields[0]
+            if not full.startswith(TB_PREFIX + "."):
+                continue
+            below = re.sub(r"\((\d+)\)", r"[\1]", full[len(TB_PREFIX) + 1:])
+            scope, _, name = below.rpartition(".")
+            names.add((scope, name))
+            for item in fields[3:]:
+                bit, count = item.split(":")
+                counts[(scope, name, int(bit))] = int(count)
+    return counts, names, window
+
+
+def toggle_totals(bits, counts, names):
+    """Toggles per unit over the flop bits, and how many flop bits the VCD carried."""
+    per_unit = defaultdict(int)
+    flops = defaultdict(int)
+    missing = defaultdict(int)
+    for path, carried in bits:
+        unit = unit_of(path)
+        flops[unit] += 1
+        for name, index in carried:
+            scope, _, leaf = f"{path}.{name}".lstrip(".").rpartition(".")
+            if (scope, leaf) in names:
+                per_unit[unit] += counts.get((scope, leaf, index), 0)
+                break
+        else:
+            missing[unit] += 1
+    return per_unit, flops, missing
+
+
+def toggle_scenario(name, phase, two_ray):
+    """Host script of one toggle run: the sequencer acquires, and the window opens in the phase."""
+    scenario = acq_top.Scenario(name, order=TOGGLE_ORDER, esn0=30.0, baud=TOGGLE_BAUD)
+    sim = scenario.sim
+    sim.plusargs.update({"xpol_re": XPOL_COUPLING, "pn_seed_v": 0x5A5A5})
+    if two_ray:
+        path = OUT / "toggle" / "two_ray.txt"
+        path.parent.mkdir(parents=True, exist_ok=True)
+        channel.write_channel(path, channel.echo_channel(TWO_RAY, TOGGLE_BAUD))
+        sim.plusargs["channel"] = path
+    if phase == "cma":
+        # Hold the sequencer in CMA: an eye that never counts as open and a timer that never ends
+        scenario.cfg["acq"].update({"disp_open": 0, "t_cma": 0xFFFFFF})
+    sim.w(PWR_CTRL, 1 | 4 << 8)
+    sim.w(TRIM_THRESH, TOGGLE_TRIM_THRESH)
+    sim.w(RELEASE_MSE, TOGGLE_RELEASE_MSE)
+    scenario.start()
+    window = int(TOGGLE_SYMBOLS * SAMPLE_RATE / TOGGLE_BAUD) + 1
+    settle = int(TOGGLE_SETTLE * SAMPLE_RATE / TOGGLE_BAUD)
+    if phase == "track":
+        scenario.wait_lock(acq_top.IID_LOCK_LIMIT)
+        fields = dict(registers.reset_cfg("large")["adapt"], decim_m1=TOGGLE_DECIM - 1)
+        for addr, value in adapt_top.adapt_writes(fields):
+            sim.w(addr, value)
+        sim.commit_wait()
+    else:
+        sim.wait_symbols(3000)
+    sim.add("WAIT", window + settle * 2 + 2000)
+    sim.d(acq_top.ACQ_STATUS)
+    sim.d(top.STATUS)
+    for path_index in range(4):
+        sim.d(TRIM_MASK + 4 * path_index)
+    return scenario, window, settle
+
+
+def toggle_run(binary, counter, bits, name, phase, two_ray):
+    scenario, window, settle = toggle_scenario(name, phase, two_ray)
+    sim = scenario.sim
+    sim.finish()
+    run_dir = OUT / "toggle" / name
+    run_dir.mkdir(parents=True, exist_ok=True)
+    sim.band_limit_noise(run_dir)
+    (run_dir / "script.txt").write_text("\n".join(sim.lines) + "\n")
+    fifo = run_dir / "dump.vcd"
+    if fifo.exists():
+        fifo.unlink()
+    os.mkfifo(fifo)
+    report = run_dir / "toggles.txt"
+    plusargs = [f"+{k}={v}" for k, v in sim.plusargs.items()] + ["+mute"]
+    plusargs += [f"+script={run_dir / 'script.txt'}", f"+outdir={run_dir}", f"+max_cycles={sim.max_cycles}",
+                 f"+vcd={fifo}", f"+window={window}", f"+settle={settle}", f"+toggle={phase}",
+                 f"+decim={TOGGLE_DECIM}"]
+    print(f"[power] {name}: simulating, the VCD streams into the counter", flush=True)
+    start = time.time()
+    reader = subprocess.Popen([str(counter), str(fifo), str(report), WINDOW_SIGNAL], stderr=subprocess.PIPE,
+                              text=True)
+    result = subprocess.run([str(binary), "+verilator+seed+1", "+verilator+rand+reset+2"] + plusargs,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, cwd=run_dir,
+                            timeout=4 * 3600)
+    (run_dir / "sim.log").write_text(result.stdout)
+
+    # Release a counter still waiting for a writer, so a run that never opened the window ends
+    if reader.poll() is None:
+        try:
+            os.close(os.open(fifo, os.O_WRONLY | os.O_NONBLOCK))
+        except OSError:
+            pass
+    _, errors = reader.communicate(timeout=600)
+    fifo.unlink()
+    print(f"[power] {name}: {time.time() - start:.0f} s, {errors.strip()}", flush=True)
+    lines = [line for line in result.stdout.splitlines() if line.startswith(("POWER", "TB"))]
+    for line in lines:
+        print(f"[power]   {line}", flush=True)
+    ends = [line for line in lines if "window ends" in line]
+    if result.returncode != 0 or "TB PASSED" not in result.stdout or not ends or reader.returncode != 0:
+        sys.stdout.write(result.stdout[-3000:])
+        raise SystemExit(f"[power] {name}: the run failed")
+    words = ends[-1].split()
+    symbols = int(words[words.index("symbols,") - 1])
+    outside = int(words[words.index("cycles") - 1])
+    trim = words[-1]
+    counts, names, _ = read_toggles(report)
+    per_unit, flops, missing = toggle_totals(bits, counts, names)
+    records = top.Records(run_dir, top.Build("large"), result)
+    status = records.reads(acq_top.ACQ_STATUS)[-1]
+    masks = [records.reads(TRIM_MASK + 4 * q)[-1] for q in range(4)]
+    return {"symbols": symbols, "outside": outside, "trim": trim, "per_unit": per_unit, "flops": flops,
+            "missing": missing, "state": acq.STATE_NAMES[status & 15], "restarts": status >> 8 & 15,
+            "masks": masks}
+
+
+def toggle_figure(args):
+    OUT.mkdir(parents=True, exist_ok=True)
+    binary, bits = traced_testbench(netlist("large")["modules"])
+    counter = toggle_counter()
+    channels = [("flat", False), ("two_ray", True)]
+    if args.channel:
+        channels = [c for c in channels if c[0] == args.channel]
+    failed = False
+    for channel_name, two_ray in channels:
+        runs = {}
+        for phase in ("cma", "track"):
+            runs[phase] = toggle_run(binary, counter, bits, f"{channel_name}_{phase}", phase, two_ray)
+        cma, track = runs["cma"], runs["track"]
+        units = sorted(set(cma["flops"]) | set(track["flops"]))
+        print(f"[power] {channel_name} channel, toggles per symbol")
+        print(f"{'unit':<12}{'flop bits':>10}{'traced':>10}{'CMA':>12}{'tracking':>12}{'ratio':>8}")
+        for unit in units:
+            c = cma["per_unit"][unit] / cma["symbols"]
+            t = track["per_unit"][unit] / track["symbols"]
+            ratio = f"{t / c:.1%}" if c else "-"
+            traced = cma["flops"][unit] - cma["missing"][unit]
+            print(f"{unit:<12}{cma['flops'][unit]:>10}{traced:>10}{c:>12.1f}{t:>12.1f}{ratio:>8}")
+        total_cma = sum(cma["per_unit"].values()) / cma["symbols"]
+        total_track = sum(track["per_unit"].values()) / track["symbols"]
+        figure = total_track / total_cma
+        traced = sum(cma["flops"].values()) - sum(cma["missing"].values())
+        print(f"[power] {channel_name}: {traced} of {sum(cma['flops'].values())} flop bits traced; "
+              f"CMA {total_cma:.0f} and tracking {total_track:.0f} toggles per symbol over "
+              f"{cma['symbols']} and {track['symbols']} symbols", flush=True)
+        for phase, run in runs.items():
+            masks = " ".join(f"{m:04x}" for m in run["masks"])
+            print(f"[power] {channel_name} {phase}: ends in {run['state']} after {run['restarts']} restarts, "
+                  f"{run['outside']} window cycles out of phase, TRIM_MASK {masks}", flush=True)
+            failed |= run["outside"] > OUT_OF_PHASE * run["symbols"] * SAMPLE_RATE / TOGGLE_BAUD
+        verdict = "met" if figure <= TOGGLE_LIMIT else "missed"
+        print(f"[power] {channel_name}: tracking at decimation {TOGGLE_DECIM} toggles {figure:.1%} of CMA, "
+              f"limit {TOGGLE_LIMIT:.0%}: {verdict}", flush=True)
+        failed |= figure > TOGGLE_LIMIT
+    return 1 if failed else 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
     p_enable = sub.add_parser("enable", help="share of cycles with the datapath enables high")
-    p_enable.add_argument("--symbols", type=int, default=500)
-    sub.add_parser("toggle", help="flop toggles per symbol in tracking against CMA")
+    p_enable.add_argument("--symbols", type=int, default=2000)
+    p_toggle = sub.add_parser("toggle", help="flop toggles per symbol in tracking against CMA")
+    p_toggle.add_argument("--channel", choices=["flat", "two_ray"])
     sub.add_parser("gating", help="no register of a gated unit changes while its enable is low")
     args = parser.parse_args()
     if args.command == "enable":
