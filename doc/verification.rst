@@ -177,6 +177,11 @@ Tests
        in idle mode.
      - both
      - CI
+   * - ``test_pwr_top.py``
+     - Trimming through a rain fade (design review R2) and idle mode with every clock stopped and
+       lock confirmed again, in the power wrapper (see `Power`_)
+     - large
+     - CI
    * - ``test_regs``
      - Register block alone (``hd_regs_tb``): reset values and access types of every register, NI and
        unmapped offsets, PSTRB, every PSLVERR case, W1C against a simultaneous event, counter clear
@@ -359,6 +364,196 @@ signal throughout. A case passes with at most one false lock in 40 seeds and a c
 Both targets run the bit-true model for the 40 seeds. A seed's setup counts as shown on the RTL
 when the scenario tests above are bit-exact for the same stimulus.
 
+Power
+-----
+
+The power tests run the block inside ``hd_power_tb``, a wrapper around ``hd_tb`` that adds what the
+checks of power control need. It reports every change of the trim mask and every sequencer restart
+with its slot count, reports the unit enables seen high in every idle period, can change the channel
+model in mid-run (``+rain=``), and opens the VCD windows of the power targets. The host script, the
+records and the invariants are those of ``hd_tb``. The tests are in ``dv/tests/test_pwr_top.py``,
+and they use 16-QAM at 110 Mbaud and 30 dB with the sequencer settings of the acquisition scenarios
+unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Test
+     - Stimulus
+     - Pass rule
+   * - ``test_rain_fade_restores_cross_banks``
+     - Cross-polar coupling -45 dB, ``TRIM_EN`` 1, ``TRIM_THRESH`` 0x20, ``RELEASE_MSE`` 0x8000
+       (0.78 % of the symbol energy), ``PROBE_INTERVAL`` 0xFFFFFF, ``RETRIM_WINDOWS`` 4,
+       ``ACQ_MSE_LOSS`` 0x28F5C (4 %), tracking step 2^-11 and MER windows of 1,024 symbols. 2,000
+       cycles after every bank of both cross paths is trimmed in tracking, the coupling steps to
+       -20 dB and an echo of -20 dB arrives 26 samples (12 half-symbol taps) late
+     - The banks 12 taps either side of the reference tap are trimmed on both direct paths at the
+       step. Every bank restored within 2,176 symbols of the step (two windows and two decision
+       intervals). No restart and no cleared lock flag from the first lock on, no LOSS interrupt,
+       ``ACQ_STATUS`` in LOCKED at every read. MER of each polarization more than 3 dB lower after
+       the step, and at the end within 1 dB of its value before the step. Beats bit-exact with the
+       model up to the first trim decision
+   * - ``test_idle_stops_every_clock_and_relocks``
+     - Lock, sinks held for 400 symbols, ``CTRL.IDLE`` set, sinks released inside idle mode, idle
+       mode left after 4,500 cycles, lock again
+     - Every unit enable (front end, timing, equalizer, adaptation, carrier, slicer, sequencer,
+       monitor, output write side) low from the second cycle of the idle period to its end. At
+       least 100 beats per polarization delivered inside idle mode, counts without loss or repeat
+       through it. ``ACQ_STATUS`` LOCKED inside idle mode and DD 500 symbols after the exit. The
+       lock flag clear from the third beat after the exit until at least three metric windows
+       (3,072 symbols) later, then set again. Beats delivered before the idle request bit-exact
+   * - ``test_mon_top.py::test_idle_with_offered_beat``
+     - Idle entry with a beat on offer and TREADY high, low and random (design review R4)
+     - No beat lost, repeated or changed, no gap flag across idle mode
+
+The model has no trimming, so the rain-fade test compares beats with the model only up to the first
+trim decision and checks the rules of the power section of the datapath description after it. The
+idle test compares only the beats delivered before the idle request.
+
+Power targets
+~~~~~~~~~~~~~
+
+``scripts/power.py`` measures the power targets on the large build. It elaborates the block with
+Yosys (``read_slang``, ``proc``) and takes from the netlist every flop bit (each ``$dff`` and the
+small arrays that the netlist keeps as memories, but not the RAM behind ``hd_ram_sp``, which maps to
+macros) and the clock gate of each. It then builds ``hd_power_tb`` with a Verilator configuration
+that traces only the names that carry flop bits, the latched gate enables and the idle controls.
+Each target has its own make target and runs for a few minutes to about an hour.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Target
+     - Run
+     - Figure and limit
+   * - ``power-toggle``
+     - 16-QAM at 110 Mbaud and 30 dB with the sequencer, -20 dB cross-polar coupling, on a flat
+       channel and on a two-ray channel (-6 dB at 3 symbols). The CMA run holds the sequencer in
+       CMA (``ACQ_DISP_OPEN`` 0, ``ACQ_T_CMA`` 0xFFFFFF). The tracking run locks, commits
+       ``DECIM_M1`` 7 with ``TRIM_EN`` 1 and waits 4,096 symbols. Each window is 20,000 symbols
+     - Flop toggles per symbol in tracking over those in CMA, at most 35 %. A run fails if more
+       than 1 % of its window falls outside its phase
+   * - ``power-enable``
+     - QPSK at 28 Mbaud, fixed taps, sequencer off (its metrics run), 2,000 symbols after a
+       settling time of 2,000 cycles. The unit gate of ``hd_timing`` (NCO, divider, loop filter and
+       input delay line) runs at the sample rate and is left out
+     - Flop-weighted mean of the clock-gate enables of ``hd_timing`` (interpolator), ``hd_feq``,
+       ``hd_adapt``, ``hd_carrier``, ``hd_slicer``, ``hd_acq``, ``hd_mon`` and ``hd_out``, at
+       most 30 %
+   * - ``power-gating``
+     - QPSK at 110 Mbaud, three idle periods of 3,000 cycles
+     - No register of ``hd_front``, ``hd_timing``, ``hd_feq``, ``hd_adapt``, ``hd_carrier``,
+       ``hd_slicer``, ``hd_acq`` or ``hd_mon`` (without its host read path) changes while its
+       enable is low, and each of them changes while running
+
+The toggle VCD of a 20,000-symbol window of the large build is far too large to keep, so the
+simulation writes it into a named pipe and ``scripts/vcd_toggles.c`` counts the bit toggles of
+every traced name while the wrapper's ``window`` signal is high. The script then sums the toggles
+of the flop bits per unit and reports how many flop bits the VCD carried. Verilator ignores
+``$dumpoff``, so the enable and gating figures also count only inside the window or the idle
+periods that the VCD itself marks. The front end and the timing unit are judged by their own
+enables, which fall one cycle after ``en_feq`` and rise one cycle before it.
+
+The toggle runs set ``TRIM_THRESH`` to 0x20 and ``RELEASE_MSE`` to 0x8000. At the reset values
+(0x100 and 0x147AE) the first pass trims each direct path down to its reference bank, and the
+tracking run on the flat channel lost lock.
+
+Results
+~~~~~~~
+
+These results are from the large build after idle mode was extended to the front end and the
+timing unit, with ``hd_acq`` connected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Target
+     - Result
+     - Limit
+   * - ``power-toggle``, flat
+     - 38,837 toggles per symbol in tracking against 125,041 in CMA, 31.1 %. Trimming holds with 50
+       of 64 banks trimmed (``TRIM_MASK`` f83f, fe7f, fe7f, f83f)
+     - 35 %, met
+   * - ``power-toggle``, two-ray
+     - 82,175 against 126,381, 65.0 %. Each pass trims 42 banks (e01f, fe7f, fc7f, 803f), the next
+       window restores them all because the MSE rises above ``RELEASE_MSE``, and the next pass comes
+       four windows later, so every bank runs in four windows of five
+     - 35 %, missed
+   * - ``power-enable``
+     - 13.9 % of cycles over 875 clock gates
+     - 30 %, met
+   * - ``power-gating``
+     - No register changed in the eight units during three idle periods
+     - none may change
+
+Every one of the 130,716 flop bits was in the toggle VCDs. Toggles per symbol by unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 18 18 18 18
+
+   * - Unit
+     - Flop bits
+     - Flat, CMA
+     - Flat, tracking
+     - Two-ray, CMA
+     - Two-ray, tracking
+   * - ``hd_feq``
+     - 41,704
+     - 64,732
+     - 19,415
+     - 65,558
+     - 55,441
+   * - ``hd_adapt``
+     - 55,822
+     - 44,879
+     - 4,132
+     - 45,376
+     - 11,358
+   * - ``hd_timing``
+     - 5,474
+     - 4,730
+     - 4,731
+     - 4,702
+     - 4,703
+   * - ``hd_front`` (two)
+     - 3,500
+     - 4,253
+     - 4,248
+     - 4,307
+     - 4,303
+   * - ``hd_acq``
+     - 7,655
+     - 3,079
+     - 3,030
+     - 3,077
+     - 3,063
+   * - ``hd_slicer``
+     - 3,862
+     - 1,602
+     - 1,533
+     - 1,611
+     - 1,580
+   * - ``hd_carrier``
+     - 5,832
+     - 1,414
+     - 1,418
+     - 1,394
+     - 1,383
+   * - ``hd_mon``, ``hd_out`` (two), ``hd_regs``, ``hd_pwr``
+     - 6,867
+     - 353
+     - 330
+     - 356
+     - 344
+
+The filter and the update engine carry almost all of the difference between the two modes. The
+other units run once per symbol in both, so they set a floor of about 15,000 toggles per symbol
+(12 % of CMA) that trimming and decimation cannot lower.
+
 Register block test
 -------------------
 
@@ -410,15 +605,25 @@ Review cases
    * - Case
      - Test
      - Status
+   * - R2
+     - Rain fade after the cross banks are trimmed in tracking: banks restored, MER back, no
+       reacquisition
+     - ``test_pwr_top.py::test_rain_fade_restores_cross_banks``
    * - R3
      - Order change at a count taken from TUSER under backpressure
      - ``test_backpressure_order_change``
+   * - R4
+     - Idle entry and exit with TREADY high, low and random while a beat is offered
+     - ``test_mon_top.py::test_idle_with_offered_beat``
    * - R5
      - Software reset in each cycle of a commit tag's flight
      - ``test_srst_in_commit_flight``
    * - R8
      - Gap flag on the first beat after each run of drops
      - ``test_backpressure_order_change``, ``test_long_stall_*``
+   * - R9
+     - Flop toggles per symbol in tracking against CMA on a flat and a two-ray channel, per unit
+     - ``make power-toggle`` (see `Power targets`_)
    * - S1
      - Singular butterfly with both outputs on V restarted with ``INIT_AUTO``
      - ``test_singular_restart_auto``
@@ -439,6 +644,6 @@ Review cases
 Limits
 ------
 
-The top-level rain-fade test of trimming (design review R2) and the toggle figure of the power
-target are not written yet. The acquisition target and the robustness target have only been run on a
+The model has no trimming, so the rain-fade test is bit-exact only up to the first trim decision.
+The toggle target is missed on the two-ray channel (see `Results`_). The acquisition target and the robustness target have only been run on a
 few seeds of the bit-true model, as the README states.

@@ -24,6 +24,10 @@ from hd_model import acq, channel, registers  # noqa: E402
 OUT = ROOT / "build" / "power"
 ENABLE_UNITS = ["u_timing", "u_feq", "u_adapt", "u_carrier", "u_slicer", "u_acq", "u_mon", "g_out"]
 ENABLE_LIMIT = 0.30
+
+# The unit gate of hd_timing clocks the NCO, the divider, the loop filter and the input delay line,
+# which run at the sample rate by nature like hd_front, so it stays out of the enable figure
+SAMPLE_RATE_GATES = {"u_timing.u_gate_unit"}
 TOGGLE_LIMIT = 0.35
 TOGGLE_SYMBOLS = 20000
 TOGGLE_SETTLE = 4096
@@ -233,7 +237,7 @@ def enable_figure(args):
     total = high = 0
     print(f"{'unit':<12}{'gated flops':>12}{'enable':>9}{'free flops':>12}")
     for unit in ENABLE_UNITS:
-        gates = [g for g in weights if g.split(".")[0].split("[")[0] == unit]
+        gates = [g for g in weights if g.split(".")[0].split("[")[0] == unit and g not in SAMPLE_RATE_GATES]
         unit_flops = sum(weights[g] for g in gates)
         unit_high = sum(weights[g] * shares[g] for g in gates)
         free_flops = sum(v for k, v in free.items() if k.split("[")[0] == unit)
@@ -286,20 +290,20 @@ def gating_check(_args):
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             cwd=run_dir, timeout=3600)
     (run_dir / "sim.log").write_text(result.stdout)
-    windows = result.stdout.count("POWER: enables low")
+    windows = result.stdout.count("POWER: idle at count")
     if result.returncode != 0 or "TB PASSED" not in result.stdout or windows < 3:
         sys.stdout.write(result.stdout[-3000:])
         raise SystemExit(f"[power] the simulation failed ({windows} idle periods seen)")
     changes = flop_changes(vcd)
     vcd.unlink()
-    print(f"{'unit':<12}{'flop bits':>10}{'changes while gated':>22}")
+    print(f"{'unit':<12}{'flop bits':>10}{'changes running':>18}{'changes gated':>16}")
     failed = False
     for unit in GATED_UNITS:
-        bits, count, names = changes.get(unit, (0, 0, set()))
-        if bits == 0:
-            continue
-        print(f"{unit:<12}{bits:>10}{count:>22}  {' '.join(sorted(names)[:4])}")
-        failed |= count > 0
+        bits, count, names, running = changes.get(unit, (0, 0, set(), 0))
+        print(f"{unit:<12}{bits:>10}{running:>18}{count:>16}  {' '.join(sorted(names)[:4])}")
+
+        # A unit whose registers never change while running is missing from the VCD
+        failed |= count > 0 or running == 0
     verdict = "some units toggle" if failed else "no flop toggles"
     print(f"[power] {windows} idle periods checked: {verdict} while their enable is low", flush=True)
     return 1 if failed else 0
@@ -316,6 +320,7 @@ def flop_changes(path):
     bits = defaultdict(int)
     scope = []
     count = defaultdict(int)
+    running = defaultdict(int)
     names = defaultdict(set)
     control = {}
     level = {name: 1 for name in set(GATED_UNITS.values())}
@@ -331,6 +336,8 @@ def flop_changes(path):
                 if unit in gated:
                     count[unit] += 1
                     names[unit].add(name)
+                else:
+                    running[unit] += 1
 
     with open(path) as fh:
         header = True
@@ -368,7 +375,7 @@ def flop_changes(path):
     missing = set(level) - {name for names_of in control.values() for name in names_of}
     if missing:
         raise SystemExit(f"[power] {' '.join(sorted(missing))} not in the VCD")
-    return {unit: (bits[unit], count[unit], names[unit]) for unit in bits}
+    return {unit: (bits[unit], count[unit], names[unit], running[unit]) for unit in bits}
 
 
 # Toggle runs: 16-QAM at 110 Mbaud, Es/N0 30 dB, -20 dB cross-polar coupling on both channels
@@ -607,13 +614,13 @@ def toggle_figure(args):
         cma, track = runs["cma"], runs["track"]
         units = sorted(set(cma["flops"]) | set(track["flops"]))
         print(f"[power] {channel_name} channel, toggles per symbol")
-        print(f"{'unit':<12}{'flop bits':>10}{'traced':>10}{'CMA':>12}{'tracking':>12}{'ratio':>8}")
+        print(f"{'unit':<12}{'flop bits':>10}{'traced':>10}{'CMA':>12}{'tracking':>12}{'ratio':>10}")
         for unit in units:
             c = cma["per_unit"][unit] / cma["symbols"]
             t = track["per_unit"][unit] / track["symbols"]
-            ratio = f"{t / c:.1%}" if c else "-"
+            ratio = f"{t / c:.1%}" if c >= 1 else "-"
             traced = cma["flops"][unit] - cma["missing"][unit]
-            print(f"{unit:<12}{cma['flops'][unit]:>10}{traced:>10}{c:>12.1f}{t:>12.1f}{ratio:>8}")
+            print(f"{unit:<12}{cma['flops'][unit]:>10}{traced:>10}{c:>12.1f}{t:>12.1f}{ratio:>10}")
         total_cma = sum(cma["per_unit"].values()) / cma["symbols"]
         total_track = sum(track["per_unit"].values()) / track["symbols"]
         figure = total_track / total_cma
