@@ -400,9 +400,10 @@ unless the table says otherwise.
      - Every unit enable (front end, timing, equalizer, adaptation, carrier, slicer, sequencer,
        monitor, output write side) low from the second cycle of the idle period to its end. At
        least 100 beats per polarization delivered inside idle mode, counts without loss or repeat
-       through it. ``ACQ_STATUS`` LOCKED inside idle mode and DD 500 symbols after the exit. The
-       lock flag clear from the third beat after the exit until at least three metric windows
-       (3,072 symbols) later, then set again. Beats delivered before the idle request bit-exact
+       through it. ``ACQ_STATUS`` LOCKED before idle mode, DD inside it (the step after the
+       request leaves LOCKED) and 500 symbols after the exit. The lock flag clear on every beat
+       after the exit until at least three metric windows (3,072 symbols) later, then set again.
+       Beats delivered before the idle request bit-exact
    * - ``test_mon_top.py::test_idle_with_offered_beat``
      - Idle entry with a beat on offer and TREADY high, low and random (design review R4)
      - No beat lost, repeated or changed, no gap flag across idle mode
@@ -419,7 +420,8 @@ Yosys (``read_slang``, ``proc``) and takes from the netlist every flop bit (each
 small arrays that the netlist keeps as memories, but not the RAM behind ``hd_ram_sp``, which maps to
 macros) and the clock gate of each. It then builds ``hd_power_tb`` with a Verilator configuration
 that traces only the names that carry flop bits, the latched gate enables and the idle controls.
-Each target has its own make target and runs for a few minutes to about an hour.
+The four toggle runs take about 15 minutes on a built testbench, and the enable and gating runs
+about two minutes each.
 
 .. list-table::
    :header-rows: 1
@@ -488,6 +490,11 @@ timing unit, with ``hd_acq`` connected.
    * - ``power-gating``
      - No register changed in the eight units during three idle periods
      - none may change
+
+A further tracking run on the two-ray channel with ``RELEASE_MSE`` at 0x10000 (1.56 %) kept the 42
+banks trimmed for the whole window and gave 49,878 toggles per symbol, 39.5 % of the same CMA run
+(``hd_feq`` 27,798 and ``hd_adapt`` 6,704), so the two-ray figure misses the limit even when
+trimming holds.
 
 Every one of the 130,716 flop bits was in the toggle VCDs. Toggles per symbol by unit:
 
