@@ -1,4 +1,4 @@
-"""Top-level tests of power control: trimming through a rain fade and idle mode"""
+"""Top-level tests of power control"""
 
 import subprocess
 import sys
