@@ -73,6 +73,8 @@ accuracy:
 
 power-enable:
 	$(PYTHON) scripts/power.py enable
+	$(PYTHON) scripts/power.py enable --phase cma
+	$(PYTHON) scripts/power.py enable --phase track
 
 power-toggle:
 	$(PYTHON) scripts/power.py toggle

@@ -420,8 +420,8 @@ Yosys (``read_slang``, ``proc``) and takes from the netlist every flop bit (each
 small arrays that the netlist keeps as memories, but not the RAM behind ``hd_ram_sp``, which maps to
 macros) and the clock gate of each. It then builds ``hd_power_tb`` with a Verilator configuration
 that traces only the names that carry flop bits, the latched gate enables and the idle controls.
-The four toggle runs take about 15 minutes on a built testbench, and the enable and gating runs
-about two minutes each.
+The four toggle runs take about 15 minutes on a built testbench, the three enable runs about seven
+minutes together and the gating run about two.
 
 .. list-table::
    :header-rows: 1
@@ -438,9 +438,10 @@ about two minutes each.
      - Flop toggles per symbol in tracking over those in CMA, at most 35 %. A run fails if more
        than 1 % of its window falls outside its phase
    * - ``power-enable``
-     - QPSK at 28 Mbaud, fixed taps, sequencer off (its metrics run), 2,000 symbols after a
-       settling time of 2,000 cycles. The unit gate of ``hd_timing`` (NCO, divider, loop filter and
-       input delay line) runs at the sample rate and is left out
+     - Three runs of 2,000 symbols at 28 Mbaud: QPSK with fixed taps and the sequencer off (its
+       metrics run), and the flat channel of the toggle runs with the sequencer held in CMA and in
+       tracking at decimation 8 with trimming. The unit gate of ``hd_timing`` (NCO, divider, loop
+       filter and input delay line) runs at the sample rate and is left out
      - Flop-weighted mean of the clock-gate enables of ``hd_timing`` (interpolator), ``hd_feq``,
        ``hd_adapt``, ``hd_carrier``, ``hd_slicer``, ``hd_acq``, ``hd_mon`` and ``hd_out``, at
        most 30 %
@@ -485,7 +486,9 @@ timing unit, with ``hd_acq`` connected.
        four windows later, so every bank runs in four windows of five
      - 35 %, missed
    * - ``power-enable``
-     - 13.9 % of cycles over 875 clock gates
+     - 13.9 % of cycles with fixed taps, 20.9 % in CMA and 9.5 % in tracking, over 875 clock gates.
+       In CMA ``hd_feq`` and ``hd_adapt`` are enabled in 21 % of cycles each, and ``hd_acq`` in 45 %
+       in every run
      - 30 %, met
    * - ``power-gating``
      - No register changed in the eight units during three idle periods

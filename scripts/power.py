@@ -7,6 +7,7 @@ import os
 import re
 import subprocess
 import sys
+import threading
 import time
 from collections import defaultdict
 from pathlib import Path
@@ -200,6 +201,8 @@ def traced_testbench(modules):
 
 
 def enable_figure(args):
+    if args.phase != "fixed":
+        return enable_sequencer_figure(args)
     build = top.Build("large")
     baud = 28e6
     OUT.mkdir(parents=True, exist_ok=True)
@@ -226,9 +229,13 @@ def enable_figure(args):
     if result.returncode != 0 or "TB PASSED" not in result.stdout:
         sys.stdout.write(result.stdout[-3000:])
         raise SystemExit("[power] the simulation failed")
-    weights, free = gate_weights(modules)
     share, span = parse_vcd(vcd)
     vcd.unlink()
+    return enable_table(modules, share, span, "with fixed taps")
+
+
+def enable_table(modules, share, span, label):
+    weights, free = gate_weights(modules)
     print(f"[power] {len(share)} traced enables over {span} time units", flush=True)
     shares = {vcd_key(path): value for path, value in share.items()}
     missing = [g for g in weights if g not in shares]
@@ -247,9 +254,62 @@ def enable_figure(args):
         high += unit_high
     figure = high / total
     verdict = "met" if figure <= ENABLE_LIMIT else "missed"
-    print(f"[power] datapath enables high in {figure:.1%} of cycles at 28 Mbaud, limit "
+    print(f"[power] datapath enables high in {figure:.1%} of cycles at 28 Mbaud {label}, limit "
           f"{ENABLE_LIMIT:.0%}: {verdict}", flush=True)
     return 0 if figure <= ENABLE_LIMIT else 1
+
+
+def enable_sequencer_figure(args):
+    """Enable figure in CMA or in tracking at decimation 8, on the flat channel of the toggle runs."""
+    OUT.mkdir(parents=True, exist_ok=True)
+    modules = netlist("large")["modules"]
+    binary, _ = traced_testbench(modules)
+    baud = 28e6
+    name = f"enable_{args.phase}"
+    scenario, window, settle = toggle_scenario(name, args.phase, False, baud=baud, symbols=args.symbols,
+                                               lock_limit=40000)
+    sim = scenario.sim
+    sim.finish()
+    run_dir = OUT / name
+    run_dir.mkdir(parents=True, exist_ok=True)
+    sim.band_limit_noise(run_dir)
+    (run_dir / "script.txt").write_text("\n".join(sim.lines) + "\n")
+    fifo = run_dir / "dump.vcd"
+    if fifo.exists():
+        fifo.unlink()
+    os.mkfifo(fifo)
+    plusargs = [f"+{k}={v}" for k, v in sim.plusargs.items()] + ["+mute"]
+    plusargs += [f"+script={run_dir / 'script.txt'}", f"+outdir={run_dir}", f"+max_cycles={sim.max_cycles}",
+                 f"+vcd={fifo}", f"+window={window}", f"+settle={settle}", f"+toggle={args.phase}",
+                 f"+decim={TOGGLE_DECIM}"]
+
+    # Read the VCD from the pipe while the simulation writes it
+    parsed = {}
+    reader = threading.Thread(target=lambda: parsed.update(zip(("share", "span"), parse_vcd(fifo))), daemon=True)
+    reader.start()
+    print(f"[power] simulating {args.symbols} symbols at 28 Mbaud, phase {args.phase}", flush=True)
+    result = subprocess.run([str(binary), "+verilator+seed+1", "+verilator+rand+reset+2"] + plusargs,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, cwd=run_dir,
+                            timeout=3600)
+    (run_dir / "sim.log").write_text(result.stdout)
+    if reader.is_alive() and not parsed:
+        try:
+            os.close(os.open(fifo, os.O_WRONLY | os.O_NONBLOCK))
+        except OSError:
+            pass
+    reader.join(timeout=600)
+    fifo.unlink()
+    lines = [line for line in result.stdout.splitlines() if line.startswith(("POWER", "TB"))]
+    for line in lines:
+        print(f"[power]   {line}", flush=True)
+    ends = [line for line in lines if "window ends" in line]
+    if result.returncode != 0 or "TB PASSED" not in result.stdout or not ends or "share" not in parsed:
+        sys.stdout.write(result.stdout[-3000:])
+        raise SystemExit("[power] the enable run failed")
+    outside = int(ends[-1].split()[ends[-1].split().index("cycles") - 1])
+    if outside > OUT_OF_PHASE * window:
+        raise SystemExit(f"[power] {outside} window cycles out of phase {args.phase}")
+    return enable_table(modules, parsed["share"], parsed["span"], f"in phase {args.phase}")
 
 
 # Units whose flops must hold while their enable is low, with the enable that judges them. The read
@@ -508,15 +568,16 @@ def toggle_totals(bits, counts, names):
     return per_unit, flops, missing
 
 
-def toggle_scenario(name, phase, two_ray):
+def toggle_scenario(name, phase, two_ray, baud=TOGGLE_BAUD, symbols=TOGGLE_SYMBOLS,
+                    lock_limit=acq_top.IID_LOCK_LIMIT):
     """Host script of one toggle run: the sequencer acquires, and the window opens in the phase."""
-    scenario = acq_top.Scenario(name, order=TOGGLE_ORDER, esn0=30.0, baud=TOGGLE_BAUD)
+    scenario = acq_top.Scenario(name, order=TOGGLE_ORDER, esn0=30.0, baud=baud)
     sim = scenario.sim
     sim.plusargs.update({"xpol_re": XPOL_COUPLING, "pn_seed_v": 0x5A5A5})
     if two_ray:
         path = OUT / "toggle" / "two_ray.txt"
         path.parent.mkdir(parents=True, exist_ok=True)
-        channel.write_channel(path, channel.echo_channel(TWO_RAY, TOGGLE_BAUD))
+        channel.write_channel(path, channel.echo_channel(TWO_RAY, baud))
         sim.plusargs["channel"] = path
     if phase == "cma":
         # Hold the sequencer in CMA: an eye that never counts as open and a timer that never ends
@@ -525,10 +586,10 @@ def toggle_scenario(name, phase, two_ray):
     sim.w(TRIM_THRESH, TOGGLE_TRIM_THRESH)
     sim.w(RELEASE_MSE, TOGGLE_RELEASE_MSE)
     scenario.start()
-    window = int(TOGGLE_SYMBOLS * SAMPLE_RATE / TOGGLE_BAUD) + 1
-    settle = int(TOGGLE_SETTLE * SAMPLE_RATE / TOGGLE_BAUD)
+    window = int(symbols * SAMPLE_RATE / baud) + 1
+    settle = int(TOGGLE_SETTLE * SAMPLE_RATE / baud)
     if phase == "track":
-        scenario.wait_lock(acq_top.IID_LOCK_LIMIT)
+        scenario.wait_lock(lock_limit)
         fields = dict(registers.reset_cfg("large")["adapt"], decim_m1=TOGGLE_DECIM - 1)
         for addr, value in adapt_top.adapt_writes(fields):
             sim.w(addr, value)
@@ -645,6 +706,8 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     p_enable = sub.add_parser("enable", help="share of cycles with the datapath enables high")
     p_enable.add_argument("--symbols", type=int, default=2000)
+    p_enable.add_argument("--phase", choices=["fixed", "cma", "track"], default="fixed",
+                          help="fixed taps with the sequencer off, CMA, or tracking after a lock")
     p_toggle = sub.add_parser("toggle", help="flop toggles per symbol in tracking against CMA")
     p_toggle.add_argument("--channel", choices=["flat", "two_ray"])
     sub.add_parser("gating", help="no register of a gated unit changes while its enable is low")

@@ -168,7 +168,8 @@ def test_rain_fade_restores_cross_banks():
         lock = np.array([user >> LOCK_BIT & 1 for _, _, user in beats])
         counts = np.array([user & 0xFFFFFFFF for _, _, user in beats])
         first = int(np.flatnonzero(lock)[0])
-        assert lock[first:].all(), f"pol {pol}: lock flag dropped at count {counts[first + np.flatnonzero(lock[first:] == 0)[0]]}"
+        dropped = counts[first:][lock[first:] == 0]
+        assert not dropped.size, f"pol {pol}: lock flag dropped at count {dropped[0]}"
         locked_from = max(locked_from or 0, int(counts[first]))
     restarts = [count for count, _ in power_events(records, "restart") if count >= locked_from]
     assert not restarts, f"restart after lock at counts {restarts}"
