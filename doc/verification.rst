@@ -477,11 +477,11 @@ timing unit, with ``hd_acq`` connected.
      - Result
      - Limit
    * - ``power-toggle``, flat
-     - 38,837 toggles per symbol in tracking against 125,041 in CMA, 31.1 %. Trimming holds with 50
+     - 39,308 toggles per symbol in tracking against 125,514 in CMA, 31.3 %. Trimming holds with 50
        of 64 banks trimmed (``TRIM_MASK`` f83f, fe7f, fe7f, f83f)
      - 35 %, met
    * - ``power-toggle``, two-ray
-     - 82,175 against 126,381, 65.0 %. Each pass trims 42 banks (e01f, fe7f, fc7f, 803f), the next
+     - 82,646 against 126,855, 65.1 %. Each pass trims 42 banks (e01f, fe7f, fc7f, 803f), the next
        window restores them all because the MSE rises above ``RELEASE_MSE``, and the next pass comes
        four windows later, so every bank runs in four windows of five
      - 35 %, missed
@@ -495,8 +495,8 @@ timing unit, with ``hd_acq`` connected.
      - none may change
 
 A further tracking run on the two-ray channel with ``RELEASE_MSE`` at 0x10000 (1.56 %) kept the 42
-banks trimmed for the whole window and gave 49,878 toggles per symbol, 39.5 % of the same CMA run
-(``hd_feq`` 27,798 and ``hd_adapt`` 6,704), so the two-ray figure misses the limit even when
+banks trimmed for the whole window and gave 50,350 toggles per symbol, 39.7 % of the same CMA run
+(``hd_feq`` 27,847 and ``hd_adapt`` 6,716), so the two-ray figure misses the limit even when
 trimming holds.
 
 Every one of the 130,716 flop bits was in the toggle VCDs. Toggles per symbol by unit:
@@ -513,28 +513,28 @@ Every one of the 130,716 flop bits was in the toggle VCDs. Toggles per symbol by
      - Two-ray, tracking
    * - ``hd_feq``
      - 41,704
-     - 64,732
-     - 19,415
-     - 65,558
-     - 55,441
+     - 64,781
+     - 19,464
+     - 65,607
+     - 55,490
    * - ``hd_adapt``
      - 55,822
-     - 44,879
-     - 4,132
-     - 45,376
-     - 11,358
+     - 44,891
+     - 4,144
+     - 45,388
+     - 11,370
    * - ``hd_timing``
      - 5,474
-     - 4,730
-     - 4,731
-     - 4,702
-     - 4,703
+     - 4,804
+     - 4,805
+     - 4,776
+     - 4,777
    * - ``hd_front`` (two)
      - 3,500
-     - 4,253
-     - 4,248
-     - 4,307
-     - 4,303
+     - 4,332
+     - 4,327
+     - 4,387
+     - 4,383
    * - ``hd_acq``
      - 7,655
      - 3,079
@@ -543,26 +543,26 @@ Every one of the 130,716 flop bits was in the toggle VCDs. Toggles per symbol by
      - 3,063
    * - ``hd_slicer``
      - 3,862
-     - 1,602
-     - 1,533
-     - 1,611
-     - 1,580
+     - 1,778
+     - 1,711
+     - 1,787
+     - 1,756
    * - ``hd_carrier``
      - 5,832
-     - 1,414
-     - 1,418
-     - 1,394
-     - 1,383
+     - 1,492
+     - 1,492
+     - 1,472
+     - 1,458
    * - ``hd_mon``, ``hd_out`` (two), ``hd_regs``, ``hd_pwr``
      - 6,867
-     - 353
-     - 330
-     - 356
-     - 344
+     - 358
+     - 335
+     - 362
+     - 349
 
 The filter and the update engine carry almost all of the difference between the two modes. The
-other units run once per symbol in both, so they set a floor of about 15,000 toggles per symbol
-(12 % of CMA) that trimming and decimation cannot lower.
+other units run once per symbol in both, so they set a floor of about 15,700 toggles per symbol
+(12.5 % of CMA) that trimming and decimation cannot lower.
 
 Register block test
 -------------------

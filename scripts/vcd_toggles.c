@@ -61,15 +61,19 @@ static void insert(int index) {
   table[slot] = index;
 }
 
-static void build_table(void) {
-  table_size = 1;
-  while (table_size < (size_t)signal_count * 4) table_size <<= 1;
+/* Size the code table once for the largest design expected, so aliases are found while the
+   header is read */
+static void make_table(void) {
+  table_size = (size_t)1 << 22;
   table = malloc(table_size * sizeof(int));
+  if (!table) {
+    fprintf(stderr, "vcd_toggles: out of memory\n");
+    exit(2);
+  }
   memset(table, 0xff, table_size * sizeof(int));
-  for (int i = 0; i < signal_count; i++) insert(i);
 }
 
-/* Record a new value; count toggles between two known levels when counting is on */
+/* Record a new value, counting toggles between two known levels while counting is on */
 static void change(int index, const char *bits, size_t length, int counting) {
   Signal *s = &signals[index];
   int width = s->width;
@@ -103,6 +107,7 @@ int main(int argc, char **argv) {
   size_t capacity = 0;
   ssize_t length;
   int depth = 0;
+  make_table();
 
   /* Read the header */
   while ((length = getline(&line, &capacity, in)) > 0) {
@@ -114,9 +119,7 @@ int main(int argc, char **argv) {
     } else if (strstr(line, "$upscope")) {
       depth--;
     } else if (sscanf(line, " $var %31s %d %63s %511s %63s", type, &width, code, name, range) >= 4) {
-      int index = -1;
-      for (int i = signal_count - 1; i >= 0 && i >= signal_count - 4; i--)
-        if (strcmp(signals[i].code, code) == 0) index = i;
+      int index = lookup(code, strlen(code));
       if (index < 0) {
         if (signal_count == signal_capacity) signals = grow(signals, &signal_capacity, sizeof(Signal));
         index = signal_count++;
@@ -126,6 +129,7 @@ int main(int argc, char **argv) {
         memset(signals[index].value, 'x', (size_t)width);
         signals[index].toggles = calloc((size_t)width, sizeof(uint32_t));
         signals[index].seen = 0;
+        insert(index);
       }
       int msb = width - 1, lsb = 0;
       if (range[0] == '[' && sscanf(range, "[%d:%d]", &msb, &lsb) != 2) {
@@ -143,8 +147,6 @@ int main(int argc, char **argv) {
       break;
     }
   }
-  build_table();
-
   /* Find the window signal, which is high while toggles count */
   int window = -1;
   for (int a = 0; a < alias_count; a++)
