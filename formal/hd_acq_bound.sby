@@ -1,18 +1,20 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 50
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 40
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
-read_slang -D HD_LARGE -D SYNTHESIS -G TIMER_W=1 -G RESTART_W=1 --top hd_acq_bound_wrap hd_pkg.sv hd_acq_seq.sv hd_acq_bound_wrap.sv
+prove: read_slang -D HD_LARGE -D SYNTHESIS -G TIMER_W=4 -G RESTART_W=4 --top hd_acq_bound_wrap hd_pkg.sv hd_acq_seq.sv hd_acq_bound_wrap.sv
+cover: read_slang -D HD_LARGE -D SYNTHESIS -G TIMER_W=1 -G RESTART_W=1 --top hd_acq_bound_wrap hd_pkg.sv hd_acq_seq.sv hd_acq_bound_wrap.sv
 prep -top hd_acq_bound_wrap
 
 [files]

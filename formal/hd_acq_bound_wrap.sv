@@ -4,8 +4,8 @@ module hd_acq_bound_wrap
   import hd_pkg::*;
 #(
     parameter int TIMER_W   = 3,
-    parameter int RESTART_W = 2,
-    parameter bit CFG_FIXED = 1'b1
+    parameter int RESTART_W = 4,
+    parameter bit CFG_FIXED = 1'b0
 ) (
     input logic clk,
     input logic any_run,
@@ -29,17 +29,15 @@ module hd_acq_bound_wrap
     input logic any_cfg_load
 );
 
-  localparam int COUNT_W = 12;
+  localparam int COUNT_W = TIMER_W + 8;
 
   // Register the free inputs like a synchronous driver
   logic rst_n = 1'b0;
-  logic started = 1'b0;
   logic [1:0] phase_r;
   logic slot_valid_r;
 
   always_ff @(posedge clk) begin
-    rst_n   <= 1'b1;
-    started <= rst_n;
+    rst_n <= 1'b1;
     if (!rst_n) begin
       phase_r      <= '0;
       slot_valid_r <= 1'b0;
@@ -92,9 +90,11 @@ module hd_acq_bound_wrap
 
   logic step;
   logic slot_start;
+  logic in_slot;
 
   assign step = slot_valid_r && phase_r == 2'd3;
   assign slot_start = slot_valid_r && phase_r == 2'd0;
+  assign in_slot = slot_valid_r && phase_r != 2'd0;
 
   eq_mode_e eq_mode;
   logic track;
@@ -143,13 +143,15 @@ module hd_acq_bound_wrap
       .o_fail          (fail)
   );
 
-  // Compute the bound, with a limit of 0 taken as 1
+  // Take a limit of 0 as 1
   function automatic logic [COUNT_W-1:0] limit(input logic [23:0] value);
     return (value[TIMER_W-1:0] == '0) ? COUNT_W'(1) : COUNT_W'(value[TIMER_W-1:0]);
   endfunction
 
+  // Compute the bound of the committed set
   logic [COUNT_W-1:0] segment;
   logic [COUNT_W-1:0] bound;
+  logic [16:0][COUNT_W-1:0] segments;
 
   assign segment = limit(
       cfg.acq.t_whiten
@@ -160,17 +162,37 @@ module hd_acq_bound_wrap
   ) + limit(
       cfg.acq.t_dd
   );
-  assign bound = limit(cfg.acq.t_settle) + COUNT_W'(cfg.acq.max_restarts + 5'd1) * segment;
 
-  // Count the slots of an attempt from its first SETTLE slot or from the last change of the set
+  // Build the multiples of a segment by repeated addition, so the induction needs no multiplier
+  always_comb begin
+    segments[0] = '0;
+    for (int k = 1; k <= 16; k++) begin
+      segments[k] = segments[k-1] + segment;
+    end
+  end
+
+  assign bound = limit(cfg.acq.t_settle) + segments[cfg.acq.max_restarts+5'd1];
+
+  // Count the slots of an attempt from its first SETTLE slot or from the first slot after a change
   acq_state_e state_seen_r;
   logic [COUNT_W-1:0] attempt_r;
+  logic [COUNT_W-1:0] attempt_nxt;
   logic [COUNT_W-1:0] bound_r;
   logic attempt_seen_r;
   logic in_attempt;
   logic cfg_changed_r;
 
   assign in_attempt = state inside {ACQ_SETTLE, ACQ_WHITEN, ACQ_CMA, ACQ_SAG, ACQ_DD};
+
+  always_comb begin
+    if (!in_attempt) begin
+      attempt_nxt = '0;
+    end else if (cfg_changed_r || (state == ACQ_SETTLE && state_seen_r != ACQ_SETTLE)) begin
+      attempt_nxt = COUNT_W'(1);
+    end else begin
+      attempt_nxt = attempt_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -187,29 +209,90 @@ module hd_acq_bound_wrap
         state_seen_r   <= state;
         bound_r        <= bound;
         attempt_seen_r <= in_attempt;
+        attempt_r      <= attempt_nxt;
         cfg_changed_r  <= 1'b0;
-        if (cfg_changed_r || !in_attempt) begin
-          attempt_r <= '0;
-        end else if (state == ACQ_SETTLE && state_seen_r != ACQ_SETTLE) begin
-          attempt_r <= COUNT_W'(1);
-        end else begin
-          attempt_r <= attempt_r + 1'b1;
-        end
       end
     end
   end
 
   p_verdict_bound :
-  assert property (@(posedge clk) !started || !attempt_seen_r || attempt_r <= bound_r);
+  assert property (@(posedge clk) !rst_n || !attempt_seen_r || attempt_r <= bound_r);
+
+  p_restart_at_slot_start :
+  assert property (@(posedge clk) !rst_n || !restart || slot_start);
+
+  // Bound the slots left in the attempt from the state, its timer and the restarts used
+  logic [COUNT_W-1:0] state_limit;
+  logic [COUNT_W-1:0] timer;
+  logic [COUNT_W-1:0] state_left;
+  logic [COUNT_W-1:0] segment_left;
+  logic [COUNT_W-1:0] restarts_left;
+  logic [COUNT_W-1:0] attempt_left;
+  logic [COUNT_W-1:0] attempt_now;
+
+  assign timer = COUNT_W'(u_dut.timer_r);
+
+  always_comb begin
+    case (state)
+      ACQ_SETTLE: begin
+        state_limit  = limit(cfg.acq.t_settle);
+        segment_left = segment;
+      end
+      ACQ_WHITEN: begin
+        state_limit  = limit(cfg.acq.t_whiten);
+        segment_left = limit(cfg.acq.t_cma) + limit(cfg.acq.t_sag) + limit(cfg.acq.t_dd);
+      end
+      ACQ_CMA: begin
+        state_limit  = limit(cfg.acq.t_cma);
+        segment_left = limit(cfg.acq.t_sag) + limit(cfg.acq.t_dd);
+      end
+      ACQ_SAG: begin
+        state_limit  = limit(cfg.acq.t_sag);
+        segment_left = limit(cfg.acq.t_dd);
+      end
+      default: begin
+        state_limit  = limit(cfg.acq.t_dd);
+        segment_left = '0;
+      end
+    endcase
+  end
+
+  assign state_left = (timer >= state_limit) ? COUNT_W'(1) : state_limit - timer + 1'b1;
+  assign restarts_left = (restarts >= cfg.acq.max_restarts) ? '0 :
+      COUNT_W'(cfg.acq.max_restarts - restarts);
+  assign attempt_left = state_left + segment_left + segments[restarts_left[4:0]];
+
+  // The count that the next slot start will take, or has taken within a slot
+  assign attempt_now = in_slot ? attempt_r : attempt_nxt;
+
+  // Invariants for induction
+  p_timer_nonzero :
+  assert property (@(posedge clk) !rst_n || u_dut.timer_r != '0);
+
+  p_state_seen :
+  assert property (@(posedge clk) !rst_n || !in_slot || state_seen_r == state);
+
+  p_bound_seen :
+  assert property (@(posedge clk) !rst_n || !in_slot || bound_r == bound);
+
+  p_attempt_seen :
+  assert property (@(posedge clk) !rst_n || !in_slot || attempt_seen_r == in_attempt);
+
+  p_attempt_clear :
+  assert property (@(posedge clk) !rst_n || attempt_seen_r || attempt_r == '0);
+
+  p_attempt_left :
+  assert property (@(posedge clk) !rst_n || !in_attempt ||
+      (COUNT_W + 1)'(attempt_now) + (COUNT_W + 1)'(attempt_left) <= (COUNT_W + 1)'(bound) + 1'b1);
 
   // Reach a verdict of each kind
   c_locked :
-  cover property (@(posedge clk) started && state == ACQ_LOCKED);
+  cover property (@(posedge clk) rst_n && state == ACQ_LOCKED);
 
   c_fail :
-  cover property (@(posedge clk) started && fail);
+  cover property (@(posedge clk) rst_n && fail);
 
-  p_restart_at_slot_start :
-  assert property (@(posedge clk) !started || !restart || slot_start);
+  c_restart_fail :
+  cover property (@(posedge clk) rst_n && fail && max_restarts_r != '0);
 
 endmodule
