@@ -49,7 +49,9 @@ elab:
 
 mutants:
 	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv M03 M13 M30
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --equivalent M03 M13 M30 --waive M31 M39 M41 M42
+	@mkdir -p $(BUILD_DIR)/formal
+	cd formal && TMPDIR=/tmp sby -f --prefix ../$(BUILD_DIR)/formal/hd_adapt_err_mut hd_adapt_err_mut.sby
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --equivalent M03 M13 M30 M39 M42 --waive M31 M41
 
 # Target runs on the bit-true model, 40 seeds each
 target-acq:
@@ -62,7 +64,7 @@ formal:
 	@mkdir -p $(BUILD_DIR)/formal
 	@for f in formal/*.sby; do \
 	  echo "[formal] $$f"; \
-	  (cd formal && sby -f --prefix ../$(BUILD_DIR)/formal/$$(basename $$f .sby) $$(basename $$f)) || exit 1; \
+	  (cd formal && TMPDIR=/tmp sby -f --prefix ../$(BUILD_DIR)/formal/$$(basename $$f .sby) $$(basename $$f)) || exit 1; \
 	done
 
 synth:

@@ -176,7 +176,7 @@ def run(args):
                 verdict = "survived, waived"
                 skipped += 1
             elif verdict == "survived" and row["id"] in proved:
-                verdict = "survived, proved equivalent by eqy"
+                verdict = "survived, proved equivalent"
                 skipped += 1
             elif verdict == "killed":
                 killed += 1
@@ -252,7 +252,7 @@ def main():
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     p_run.add_argument("--timeout", type=int, default=900)
     p_run.add_argument("--waive", nargs="*", help="survivors waived with a reason in the table")
-    p_run.add_argument("--equivalent", nargs="*", help="survivors proved equivalent by the equiv step")
+    p_run.add_argument("--equivalent", nargs="*", help="survivors proved equivalent by eqy or by a proof in formal/")
     p_equiv = sub.add_parser("equiv", help="prove surviving mutants equivalent with eqy")
     p_equiv.add_argument("--table", required=True)
     p_equiv.add_argument("ids", nargs="+")
