@@ -32,7 +32,7 @@ module hd_regs_sat_wrap
   end
 
   logic [CNT_W-1:0] count;
-  logic [NSAT-1:0] nonzero;
+  logic [ NSAT-1:0] nonzero;
 
   hd_regs_sat u_dut (
       .i_clk    (clk),
@@ -66,10 +66,10 @@ module hd_regs_sat_wrap
       end
     end
 
-    assign low = u_dut.g_counter[i].g_present.low_r;
-    assign high = u_dut.g_counter[i].g_present.high_r;
+    assign low   = u_dut.g_counter[i].g_present.low_r;
+    assign high  = u_dut.g_counter[i].g_present.high_r;
     assign carry = u_dut.g_counter[i].g_present.carry_r;
-    assign full = u_dut.g_counter[i].g_present.full_r;
+    assign full  = u_dut.g_counter[i].g_present.full_r;
     assign value = {high + HIGH_W'(carry), low};
 
     p_value :
