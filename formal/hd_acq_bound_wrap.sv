@@ -17,6 +17,7 @@ module hd_acq_bound_wrap
     input logic [NPOL-1:0] any_open,
     input logic [NPOL-1:0] any_ring,
     input logic [NPOL-1:0] any_line,
+    input acq_gain_t [NPOL-1:0] any_gain,
     input logic [NPOL-1:0] any_good,
     input logic [NPOL-1:0] any_bad,
     input logic any_singular,
@@ -102,6 +103,7 @@ module hd_acq_bound_wrap
   logic restart;
   logic [TAP_IDX_W-1:0] restart_center;
   init_mode_e restart_init;
+  acq_gain_t [NPOL-1:0] restart_gain;
   logic [NPOL-1:0] lock;
   logic [NPOL-1:0] lock_stream;
   acq_state_e state;
@@ -125,6 +127,7 @@ module hd_acq_bound_wrap
       .i_open          (any_open),
       .i_ring          (any_ring),
       .i_line          (any_line),
+      .i_gain          (any_gain),
       .i_good          (any_good),
       .i_bad           (any_bad),
       .i_singular      (any_singular),
@@ -136,6 +139,7 @@ module hd_acq_bound_wrap
       .o_restart       (restart),
       .o_restart_center(restart_center),
       .o_restart_init  (restart_init),
+      .o_restart_gain  (restart_gain),
       .o_lock          (lock),
       .o_lock_stream   (lock_stream),
       .o_state         (state),
