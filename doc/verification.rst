@@ -436,6 +436,113 @@ Review cases
      - Software reset while a beat is offered with TREADY low and symbols are buffered
      - ``test_srst_with_offered_beat``
 
+Formal proofs
+-------------
+
+The proofs run in SymbiYosys, which reads the SystemVerilog sources through ``read_slang``. Each
+proof has a wrapper in ``formal/`` that drives the unit from free inputs, registered as a synchronous
+driver would present them, and states every property as one expression over registered state. Where
+induction needs facts about the registers inside the unit, the wrapper reads them by hierarchical
+reference or a module bound into the unit states them, and these invariants are proved together with
+the property. The RTL is not edited for a proof. ``make formal`` runs every task of every ``.sby``
+file in ``formal/``. A task that fails, times out or ends undecided stops the target with an error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 32 14 30
+
+   * - Proof
+     - Unit and parameters
+     - Engine
+     - Result
+   * - ``hd_acq_bound.sby``, task ``prove``
+     - ``hd_acq_seq``, ``TIMER_W`` = 4, every ``MAX_RESTARTS``, committed ACQ registers that change
+       between slots
+     - k-induction, bitwuzla
+     - The verdict bound holds in every reachable state
+   * - ``hd_acq_bound.sby``, task ``cover``
+     - ``TIMER_W`` = 1, ``MAX_RESTARTS`` 0 or 1
+     - yices
+     - Lock, failure and failure after a restart are reached
+   * - ``hd_out_order.sby``, tasks ``prove`` and ``prove_ram``
+     - ``hd_out``, ``DEPTH`` = 4 with ``PF_DEPTH`` = 4 and 2
+     - abc pdr
+     - Order, drops only when full, gap flag, level, tag and progress hold in every reachable state
+   * - ``hd_regs_sat.sby``
+     - ``hd_regs_sat``, large build, all 38 counters
+     - k-induction, bitwuzla
+     - Every counter equals a full-width count that holds at 2^32 - 1
+   * - ``hd_adapt_err_mut.sby``
+     - ``hd_adapt_err``, scan enable low
+     - k-induction, bitwuzla
+     - Mutants M39 and M42 are equivalent to the unit
+
+Verdict bound
+~~~~~~~~~~~~~
+
+The wrapper counts the slots of an attempt as the sequencer description defines them, from the first
+slot of SETTLE or from the first slot after a change of the committed set, and checks the count
+against ``Bnd`` of the committed set at every slot start. Every detector, window, idle and run input
+is free, as are the host restart, the gaps between slots and the committed ACQ registers, which can
+change between slots.
+
+The induction rests on a bound of the slots left in the attempt. For state ``x`` with timer ``T``
+after ``R`` counted restarts it is
+
+``left = max(t_x - T + 1, 1) + rest(x) + max(MAX_RESTARTS - R, 0) * Tseg``
+
+where ``rest(x)`` is the sum of the limits of the states after ``x`` up to DD, or ``Tseg`` in SETTLE.
+The count of the current slot plus ``left`` never exceeds ``Bnd + 1``. The wrapper builds the multiples
+of ``Tseg`` by repeated addition, because yices did not finish the inductive step with a multiplier in
+it within ten minutes. The proof uses 4-bit timers, so every limit from 0 to 15 is covered.
+
+Counter saturation
+~~~~~~~~~~~~~~~~~~
+
+Every counter of ``hd_regs_sat`` is compared with a full-width count that the wrapper keeps beside
+it. That count clears with the event of the clear cycle counted and holds at 2^32 - 1. The proof
+shows that the low bits, the carry and the high bits of each counter always add up to it, that a
+read returns it and that the nonzero flag follows it. Reads come at most every other cycle, as the
+APB setup phase ensures. The induction needs one more invariant: while a carry is pending,
+``low + 2 d <= 125 + r``, where ``d`` is the number of counters the visitor must pass to reach this
+one and ``r`` is 1 in the cycle after a read. The carry is therefore moved before the low bits wrap
+again. The proof covers the counter unit, and the slow test ``test_counter_saturation`` adds the path
+through ``hd_regs``.
+
+Mutant equivalence
+~~~~~~~~~~~~~~~~~~
+
+A mutant that survives its test is proved equivalent to the original unit in one of two ways. When
+the mutated line gives the same value for every value of the registers, ``scripts/mutants.py equiv``
+proves it with eqy. When the equivalence holds only in reachable states, a SymbiYosys proof binds a
+module into the original unit. It shows that in every reachable state the mutated expression gives
+the value of the original one, or that a copy of the mutated register, loaded on the same clock,
+never changes a value that leaves the stage. The original and the mutant, started from the same
+state, therefore stay equal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Mutant
+     - Unit
+     - Status
+   * - M03, M13, M30
+     - ``hd_feq``, ``hd_front``, ``hd_carrier_fd``
+     - Equivalent, eqy
+   * - M39, M42
+     - ``hd_adapt_err``
+     - Equivalent, ``formal/hd_adapt_err_mut.sby``
+   * - M31
+     - ``hd_carrier_rot``
+     - Waived
+   * - M41
+     - ``hd_adapt_lane``
+     - Waived
+
+The reasons are given in the header of ``dv/mutants.tsv``. ``make mutants`` runs both kinds of proof
+before it applies the mutants.
+
 Limits
 ------
 
