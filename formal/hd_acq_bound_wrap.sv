@@ -266,7 +266,7 @@ module hd_acq_bound_wrap
       COUNT_W'(cfg.acq.max_restarts - restarts);
   assign attempt_left = state_left + segment_left + segments[restarts_left[4:0]];
 
-  // The count that the next slot start will take, or has taken within a slot
+  // Take the count of the coming slot start, or of the current slot inside a slot
   assign attempt_now = in_slot ? attempt_r : attempt_nxt;
 
   // Invariants for induction
