@@ -37,13 +37,13 @@ TARGET_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 10,
 # Settings of 256-QAM that differ from the common set. The AGC is faster so that it settles within
 # SETTLE. CMA takes 2^-13, because 2^-11 leaves the MSE near 18,000 on a clean channel and DD then shrinks
 # the constellation instead of opening the eye. The dispersion that ends CMA is one that a start from a
-# spike reaches only after some thousand symbols.
+# spike reaches behind a two-ray echo after about 10,000 to 15,000 symbols.
 ORDER_SETTINGS = {
     1: {},
     3: {"front": {"agc_step": 7},
         "adapt": {"step_cma": (1, 16), "step_sag": (1, 16), "step_dd": (1, 16)},
         "carrier": {"kf": (1, 4)},
-        "acq": {"t_settle": 3000, "disp_open": 9000}},
+        "acq": {"t_settle": 3000, "disp_open": 0x10000}},
 }
 
 # Echo bins of the acquisition table
@@ -120,8 +120,11 @@ def mmse_bound_db(level_db, esn0):
     return 10 * math.log10(math.sqrt((1 + a2 + noise) ** 2 - 4 * a2) / noise - 1)
 
 
-def judge_model(result, index, order, rate, from_count=0):
-    """First correct lock of both polarizations from the model, and the false windows."""
+def judge_model(result, index, order, rate, from_count=0, worst=None):
+    """First correct lock of both polarizations from the model, and the false windows.
+
+    worst, a list, collects the decision error rate of every judged window.
+    """
     locks = result["adapt"]["locks"]
     loop = result["carrier"]
     first, false_windows = [], 0
@@ -140,9 +143,18 @@ def judge_model(result, index, order, rate, from_count=0):
         errors = judge.decision_errors(sent, rows, rx_i, rx_q, order, offset, turns)
         for start in range(0, rows.size, 2048):
             chunk = errors[start:start + 2048]
+            if chunk.size >= 512 and worst is not None:
+                worst.append(float(chunk.mean()))
             if chunk.size >= 512 and chunk.mean() > rate:
                 false_windows += 1
     return first, false_windows
+
+
+def print_settings(order):
+    cfg = run_cfg(order)
+    for unit in ("front", "adapt", "carrier", "acq"):
+        fields = ", ".join(f"{name} {value}" for name, value in cfg[unit].items())
+        print(f"[settings] {unit}: {fields}", flush=True)
 
 
 def held_lock(after=0):
@@ -218,16 +230,22 @@ def acq_table(rows):
         print(f"{DELAY_BINS[d]:5.1f} to {DELAY_BINS[d + 1]:4.1f}  {' '.join(cells)}", flush=True)
 
 
-def target_acq(seeds, jobs):
+def target_acq(seeds, jobs, minutes=None):
     print(f"[target-acq] 256-QAM, 110 Mbaud, 30 dB, {len(seeds)} seeds and the nonminimum-phase echo, "
           f"DD lock within {ACQ_LIMIT} symbols, {jobs} processes", flush=True)
+    print_settings(3)
     header = (f"{'seed':>5} {'delay':>6} {'level':>6} {'offset%':>7} {'lock H':>7} {'lock V':>7} {'false':>5} "
               f"{'rst':>4} {'state':>7} {'bound dB':>8} {'result':>5}")
     print(header, flush=True)
     cases = [(seed, None) for seed in seeds] + [(1000, "nonminimum")]
     rows = []
+    stop = None if minutes is None else time.time() + 60 * minutes
     with multiprocessing.Pool(jobs) as pool:
         for row in pool.imap_unordered(acq_case, cases):
+            if stop is not None and time.time() > stop:
+                print(f"[target-acq] stopped after {minutes} minutes, the table holds the seeds finished before",
+                      flush=True)
+                break
             rows.append(row)
             print(f"{acq_row(row)}  ({row['seconds']:.0f} s)", flush=True)
 
@@ -240,10 +258,10 @@ def target_acq(seeds, jobs):
     acq_table(seeded)
     locked = sum(r["locked"] for r in seeded)
     misses = [r["seed"] for r in seeded if not r["locked"]]
-    nmp = [r for r in rows if r["kind"] is not None][0]
+    nmp = [("lock" if r["locked"] else "miss") for r in rows if r["kind"] is not None]
     print(f"[target-acq] {locked} of {len(seeded)} seeds locked (target 38 of 40), misses: {misses}, "
-          f"nonminimum-phase echo: {'lock' if nmp['locked'] else 'miss'}", flush=True)
-    return locked >= 38 and len(seeds) == SEEDS
+          f"nonminimum-phase echo: {nmp[0] if nmp else 'not run'}", flush=True)
+    return locked >= 38 and len(seeded) == SEEDS
 
 
 def trace_acq(seed, symbols):
@@ -276,9 +294,12 @@ def trace_acq(seed, symbols):
 
 # Robustness target
 
-# The tone case whitens first and lowers the level so that tone and signal stay inside 14 bits
+# The tone case whitens first and lowers the level so that tone and signal stay inside 14 bits. The
+# notch leaves an MSE of 2.3 to 2.9 % of the symbol energy after lock, so its thresholds lie between
+# that and the 6.7 % of a random signal.
 ROBUST_CASES = {"pn63": {"period": 63}, "pn255": {"period": 255}, "pn256": {"period": 256},
-                "tone": {"tone_db": 10.0, "amplitude": 700.0, "t_whiten": 8000}}
+                "tone": {"tone_db": 10.0, "amplitude": 700.0,
+                         "acq": {"t_whiten": 8000, "mse_lock": 0x28F5C, "mse_loss": 0x33333}}}
 PERIODIC_SYMBOLS = 30_000
 FIRST_STRETCH = 40_000
 
@@ -299,42 +320,57 @@ def robust_case(job):
     # Try a short stretch of independent data first, and run the whole input only without a lock there
     for stretch in (FIRST_STRETCH, IID_LIMIT):
         stop = int((switch + stretch) * SAMPLE_RATE / BAUD)
-        result = model_run(re[:, :stop], im[:, :stop], order, until=held_lock(switch),
-                           t_whiten=spec.get("t_whiten", TARGET_ACQ["t_whiten"]))
+        result = model_run(re[:, :stop], im[:, :stop], order, until=held_lock(switch), **spec.get("acq", {}))
         correct, _ = judge_model(result, index, order, JUDGE_RATE[order], from_count=switch)
         if all(f is not None for f in correct):
             break
-    first, false_windows = judge_model(result, index, order, JUDGE_RATE[order])
+    worst = []
+    first, false_windows = judge_model(result, index, order, JUDGE_RATE[order], worst=worst)
     late = not all(f is not None and f < switch + IID_LIMIT for f in correct)
     return {"case": case, "seed": seed, "first": first, "false": false_windows, "correct": correct, "late": late,
+            "worst": max(worst, default=0.0),
             "symbols": int(result["feq"]["count"].size), "restarts": int(result["adapt"]["seq"].restarts),
             "seconds": time.time() - start}
 
 
-def target_robust(seeds, cases, jobs):
+def target_robust(seeds, cases, jobs, minutes=None):
     print(f"[target-robust] 16-QAM, 110 Mbaud, 30 dB, {len(seeds)} seeds per case, periodic data for "
           f"{PERIODIC_SYMBOLS} symbols, then lock within {IID_LIMIT} symbols, {jobs} processes", flush=True)
-    jobs_list = [(case, seed) for case in cases for seed in seeds]
+    print_settings(1)
+    for case in cases:
+        if "acq" in ROBUST_CASES[case]:
+            print(f"[settings] acq of the {case} case: {ROBUST_CASES[case]['acq']}", flush=True)
+
+    # Take the seeds in turn across the cases, so a run stopped early has seen every case
+    jobs_list = [(case, seed) for seed in seeds for case in cases]
     rows = []
+    stop = None if minutes is None else time.time() + 60 * minutes
     with multiprocessing.Pool(jobs) as pool:
         for row in pool.imap_unordered(robust_case, jobs_list):
+            if stop is not None and time.time() > stop:
+                print(f"[target-robust] stopped after {minutes} minutes, the table holds the seeds finished "
+                      f"before", flush=True)
+                break
             rows.append(row)
             print(f"[target-robust] {row['case']} seed {row['seed']}: first lock {row['first']}, false windows "
-                  f"{row['false']}, lock after the switch {row['correct']}, {row['restarts']} restarts, "
-                  f"{row['symbols']} symbols run ({row['seconds']:.0f} s)", flush=True)
+                  f"{row['false']} (worst error rate {row['worst']:.3f}), lock after the switch {row['correct']}, "
+                  f"{row['restarts']} restarts, {row['symbols']} symbols run ({row['seconds']:.0f} s)", flush=True)
 
     # Table per case
     passed = True
-    print(f"[target-robust] {'case':>6} {'seeds':>5} {'false locks':>11} {'late or missing':>15} result", flush=True)
+    print(f"[target-robust] {'case':>6} {'seeds':>5} {'false locks':>11} {'worst rate':>10} {'late or missing':>15} "
+          f"result", flush=True)
     for case in cases:
         inside = [r for r in rows if r["case"] == case]
         false_locks = sum(r["false"] > 0 for r in inside)
+        worst = max((r["worst"] for r in inside), default=0.0)
         late = sorted(r["seed"] for r in inside if r["late"])
         ok = false_locks <= 1 and not late
         passed = passed and ok
-        print(f"[target-robust] {case:>6} {len(inside):5d} {false_locks:11d} {len(late):15d} "
-              f"{'pass' if ok else 'fail'}  late or missing: {late}", flush=True)
-    return passed and len(seeds) == SEEDS
+        verdict = "fail" if not ok else ("pass" if len(inside) == len(seeds) else "incomplete")
+        print(f"[target-robust] {case:>6} {len(inside):5d} {false_locks:11d} {worst:10.3f} {len(late):15d} "
+              f"{verdict}  late or missing: {late}", flush=True)
+    return passed and len(rows) == SEEDS * len(cases)
 
 
 def main():
@@ -346,6 +382,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=MAX_JOBS, help=f"processes, at most {MAX_JOBS}")
     parser.add_argument("--trace", type=int, help="trace one acquisition seed window by window")
     parser.add_argument("--symbols", type=int, default=ACQ_LIMIT, help="symbols of a trace")
+    parser.add_argument("--minutes", type=float, help="stop taking results after this time and tabulate them")
     args = parser.parse_args()
     if args.trace is not None:
         trace_acq(args.trace, args.symbols)
@@ -353,9 +390,9 @@ def main():
     seeds = list(range(args.first_seed, args.first_seed + args.seeds))
     jobs = max(1, min(args.jobs, MAX_JOBS))
     if args.target == "acq":
-        ok = target_acq(seeds, jobs)
+        ok = target_acq(seeds, jobs, args.minutes)
     else:
-        ok = target_robust(seeds, args.cases, jobs)
+        ok = target_robust(seeds, args.cases, jobs, args.minutes)
     sys.exit(0 if ok else 1)
 
 

@@ -85,9 +85,6 @@ def tap_schedule(initial, cfg_sets, restarts, tap_writes, nsym, build="large"):
                 chosen = value
         return chosen
 
-    def mode_of(symbol):
-        return int(_cfg_for_symbol(cfg_sets, symbol)["adapt"].get("init_mode", adapt.INIT_CENTER))
-
     for first, kind, value in changes:
         if kind == "taps":
             segments.append((first, np.asarray(value, complex)))
@@ -100,12 +97,10 @@ def tap_schedule(initial, cfg_sets, restarts, tap_writes, nsym, build="large"):
         mode = int(fields.get("init_mode", adapt.INIT_CENTER))
         center = int(fields.get("center", 0))
         current = taps_at(issued)
+        # Compare the rows of the taps read in the slot before, or keep H after a reset
         if mode == adapt.INIT_AUTO and not spec.small:
-            counted = [j for j in range(issued - 1, -1, -1)
-                       if mode_of(j) == adapt.INIT_AUTO and mode_of(j - 1) == adapt.INIT_AUTO]
-            if counted:
-                reference = taps_at(counted[0])
-                mode = adapt.choose_mode(reference, adapt.INIT_AUTO, spec)
+            if issued >= 1:
+                mode = adapt.choose_mode(taps_at(issued - 1), adapt.INIT_AUTO, spec)
             else:
                 mode = adapt.INIT_KEEP_H
         result = adapt.init_taps(current, mode, center, spec)
@@ -115,7 +110,7 @@ def tap_schedule(initial, cfg_sets, restarts, tap_writes, nsym, build="large"):
 
 
 def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(), keep=(), sequencer=False,
-        until=None):
+        power=None, until=None):
     """Whole chain, input samples to output beats per polarization.
 
     re, im, valid: arrays (NPOL, nsamples) of the input samples in every cycle after the datapath
@@ -132,6 +127,9 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     (cfg.adapt steps as (mant, shift), like every other step in the chain).
     sequencer: drive the closed loop from acq.Sequencer (cfg['acq'] holds cfg_acq_t), with the TUSER
     lock bit from the sequencer instead of `lock`.
+    power: idle.Power of the stretch for a run with idle mode. The front end and timing unit then
+    run on the samples taken, their strobes are given in cycles and the pairs of a closed source
+    are dropped before the symbol count.
     until: with the closed loop, a function of (symbol n, records so far) asked after every symbol
     whose count ends in ten ones; the run ends after n when it returns True, and every per-symbol
     result then stops at n.
@@ -143,6 +141,8 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     re = np.atleast_2d(as_int(re))[: spec.npol]
     im = np.atleast_2d(as_int(im))[: spec.npol]
     valid = np.atleast_2d(np.asarray(valid, bool))[: spec.npol]
+    if power is not None:
+        re, im, valid = power.take(re, im, valid)
     commits, restarts, tap_writes = _normalize_actions(actions)
     cfg_sets = committed_sets(cfg, commits)
     base = cfg_sets[0][1]
@@ -154,11 +154,14 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
         timing_cfg = [(0, base["timing"])]
         for symbol, full in cfg_sets[1:]:
             if symbol in switch:
-                front_cfg.append((switch[symbol] + FRONT_REGISTER, full["front"]))
-                timing_cfg.append((switch[symbol], full["timing"]))
+                at = switch[symbol] if power is None else power.sample_at(switch[symbol])
+                front_cfg.append((at + FRONT_REGISTER, full["front"]))
+                timing_cfg.append((at, full["timing"]))
         fronts = [front.run(re[pol], im[pol], valid[pol], front_cfg) for pol in range(spec.npol)]
         x_re, x_im = zip(*(timing.align_front(f["y_re"], f["y_im"]) for f in fronts))
         tim = timing.run(np.array(x_re), np.array(x_im), timing_cfg, spec)
+        if power is not None:
+            tim = power.admit(tim)
         slot_start = tim["strobe_cycle"][1::2] + feq.SLOT_DELAY
         new_switch = {s: int(slot_start[s]) + 1 for s, _ in cfg_sets[1:] if s < slot_start.size}
         if new_switch == switch:
@@ -172,7 +175,9 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     if sequencer or adaptive(cfg_sets):
         # Close the adaptation and carrier loops symbol by symbol
         filtered, loop, engine = closed_loop(tim["z_re"], tim["z_im"], tim["last"], cfg_sets, commits, restarts,
-                                             tap_writes, taps, spec, holds, keep, sequencer, until)
+                                             tap_writes, taps, spec, holds, keep, sequencer,
+                                             idle=None if power is None else power.step_idle(slot_start),
+                                             until=until)
         nsym = filtered["count"].size
         filtered["slot_start"] = slot_start
         events = engine["restarts"]
@@ -253,7 +258,7 @@ def regressor_pair(streams, n, spec):
 
 
 def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, taps, spec, holds=(), keep=(),
-                sequencer=False, until=None):
+                sequencer=False, idle=None, until=None):
     """Filter, carrier, slicer and tap updates stepped one symbol at a time.
 
     The error of symbol n updates the taps in the slot of symbol n + D_ADAPT with the regressor of
@@ -262,6 +267,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     hd_acq. With it, mode, tracking, detector selection, restarts and lock come from acq.Sequencer.
     holds: (first slot, slot count) pairs in which no update is applied (tap snapshots).
     keep: slots whose taps W_m are kept in the records.
+    idle: per step, CTRL.IDLE was high since the step before (None for never).
     Returns (filtered, loop, records) in the layouts of feq.run and carrier.run, and a dict with the
     per-slot results of the engine: 'updated' (nsym,), 'sat_tap' (nsym, NPATH), 'sat_err'
     (NPOL, nsym), 'taps' {slot: complex taps}, 'final' (complex taps after the last slot),
@@ -370,7 +376,8 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         # Let the sequencer see this symbol
         if seq is not None:
             seq.step(n, y_re[:, n] + 1j * y_im[:, n], np.array(step["d_re"]) + 1j * np.array(step["d_im"]),
-                     np.array(step["e_re"]) + 1j * np.array(step["e_im"]), w)
+                     np.array(step["e_re"]) + 1j * np.array(step["e_im"]), w,
+                     idle=idle is not None and bool(idle[n]))
 
         # Stop early when the caller has seen enough
         if until is not None and n & 1023 == 1023 and n + 1 < nsym and until(n, records):
