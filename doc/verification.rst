@@ -496,6 +496,16 @@ The count of the current slot plus ``left`` never exceeds ``Bnd + 1``. The wrapp
 of ``Tseg`` by repeated addition, because yices did not finish the inductive step with a multiplier in
 it within ten minutes. The proof uses 4-bit timers, so every limit from 0 to 15 is covered.
 
+Output buffer
+~~~~~~~~~~~~~
+
+The wrapper marks one arriving symbol ``N`` and every symbol after it in the LLR bits, and keeps its
+own count of the symbols held and of those older than ``N``. A beat of ``N`` must come once, only if
+``N`` was kept, after every older symbol and before every newer one, and carry the gap flag exactly
+when symbols were dropped just before it. The proof is unbounded at a buffer depth of 4. At a depth of
+8 with a 2-entry prefetch, abc pdr did not finish within 40 minutes, nor within 45 minutes with
+signal correspondence applied first.
+
 Counter saturation
 ~~~~~~~~~~~~~~~~~~
 
