@@ -205,7 +205,9 @@ A software reset clears ``STATUS.RUNNING``, and the slot in which a later ``CTRL
 is known only to a cycle. Each scenario therefore starts the stream with ``ACQ_CTRL.SEQ_EN`` = 0,
 writes ``CTRL.START`` after the software reset, and then commits ``SEQ_EN`` = 1. The model turns the
 sequencer on at the tagged symbol read from ``COMMIT_DONE``. The host reads ``ACQ_STATUS`` every 2,000
-symbols, and the test prints the trace.
+symbols, and the test prints the trace. A test that waits for lock polls ``STATUS`` until both lock flags
+are set. The test gives the poll one read for every two cycles of its limit, because a read takes at
+least two cycles, so a lock is awaited for the whole limit.
 
 Unless a test says otherwise, the scenarios use 16-QAM at 110 Mbaud and an Es/N0 of 30 dB with these
 sequencer settings:
@@ -224,6 +226,9 @@ sequencer settings:
      - 1,000, 1, 20,000, 10,000, 10,000, 1,000 symbols
    * - Other ``ACQ_*`` registers
      - Reset values
+
+The V transmitter has its own randomizer seed, so the two polarizations carry independent data and
+the judge below can tell an output that locked on the wrong polarization.
 
 Whitening is skipped (``ACQ_T_WHITEN`` = 1) except in the tone case, because on a channel without a
 narrowband interferer the half-symbol-spaced prediction lowers the output power and brings the
@@ -249,7 +254,10 @@ two ways:
 The judge rate is 0.01 for QPSK and 16-QAM, 0.1 for 64-QAM and 0.5 for 256-QAM. The higher rates
 leave room for the decision errors of a correct lock at 30 dB Es/N0, where the bit-true chain
 reaches an MSE of about 0.5 % of the symbol energy (23 dB), which gives 256-QAM a symbol error rate
-near 0.25. A misconverged equalizer stays above 0.8.
+near 0.25. A misconverged equalizer stays above 0.8. The tone case uses 0.1 at 16-QAM, because the
+notch that removes the tone also removes part of the signal spectrum and leaves an MSE of 2.3 to 2.9 %
+of the symbol energy (acquisition sequencer, section Centre gain), which gives a correct lock up to
+about 1.3 % decision errors.
 
 The transmitter model writes every symbol it sends (``tx_h.txt``, ``tx_v.txt``), so both checks
 need no knowledge of the RTL.
@@ -281,33 +289,43 @@ Scenarios
        independent, beats bit-exact for the first 12,000 symbols
    * - ``test_acq_cw_tone``
      - Independent data with a CW tone 10 dB above the signal at 0.21 times the symbol rate,
-       whitening for 8,000 symbols
-     - No false lock, both polarizations lock within 200,000 symbols
+       whitening for 8,000 symbols, ``ACQ_MSE_LOCK`` 0x28F5C (4 %) and ``ACQ_MSE_LOSS`` 0x33333
+       (5 %), above the MSE that the notch leaves
+     - No false lock at the judge rate of 0.1, both polarizations lock within 200,000 symbols,
+       beats bit-exact for the first 12,000 symbols
    * - ``test_acq_both_outputs_on_one_polarization``
-     - One polarization leaks into the other port with a gain of 3 and the reverse path is
-       zero, once for H and once for V, so CMA from a centre spike pulls both outputs onto one
-       polarization
-     - At least one restart, no output locks on the wrong polarization, both lock
+     - Polarizations rotated by 42 degrees and the weak one sent 6 dB down (gain 0.5), once with
+       H strong and once with V strong. Both receiver ports then carry mostly the strong
+       polarization, so CMA from a centre spike pulls both outputs onto it. ``EQ_CTRL.INIT_MODE``
+       is committed as INIT_AUTO
+     - Before the first restart for a singular butterfly both outputs carry the strong
+       polarization (normalized correlation above 0.9 in the bit-true chain). Both lock after the
+       restart with no false lock, so each output is on its own polarization. Beats bit-exact for
+       the whole run
    * - ``test_acq_echo_beyond_span``
      - Echo of -6 dB at 40 symbols, beyond the 32-symbol span, two restarts allowed, run for the
        verdict bound plus 4,000 symbols
-     - No false lock. An attempt that does not lock ends with ``ACQ_FAIL``
+     - No lock is declared. ``IRQ_STATUS.ACQ_FAIL`` is set, HOLDOFF is read within the verdict bound
+       plus 1,000 symbols (the state is read every 500 symbols) and only after two restarts, and a new
+       attempt follows the hold-off
    * - ``test_acq_deep_fade_loss_and_reacquisition``
      - Lock, then a 25 dB flat fade of 12,000 symbols
      - Lock before the fade, loss within LOSS_WINDOWS + 2 windows of its start, lock again after it, no
        false lock outside the stretch from 200 symbols before the fade to 200 symbols after the
        declared loss
    * - ``test_acq_order_switch_in_tracking``
-     - Lock at 4096-QAM and 42 dB with ``ACQ_MSE_LOCK`` 600, then an order change to QPSK committed at
-       the count of the last beat plus 3,000, with the transmitter switched about 1,000 symbols
-       earlier
-     - The first QPSK beat has exactly the target count, the lock flag stays set from the commit on,
-       and the output invariants hold (no symbol lost or repeated)
+     - Lock at 4096-QAM and 42 dB with ``ACQ_MSE_LOCK`` 600 and ``ACQ_MSE_LOSS`` 900, then an order
+       change to QPSK committed at the count of the last beat plus 3,000, with the transmitter
+       switched about 1,000 symbols earlier. The same from 64-QAM at 33 dB with the reset thresholds
+     - The first QPSK beat has exactly the target count, the lock flag stays set from 1,000 symbols
+       after the commit is written, the counts run on with no symbol lost or repeated, and neither
+       lock is false
    * - ``test_acq_resets_under_traffic``
      - Random taps, lock, software reset in mid-traffic, ``CTRL.START`` again, lock again, hard reset
        in mid-traffic, each reset followed by an APB access in the first cycle after it
-     - Lock before each reset, ``ACQ_STATUS`` shows IDLE or SETTLE after the software reset, and after
-       the hard reset the sequencer is off (``ACQ_STATUS.STATE`` 0, no lock)
+     - Lock before each reset with no false lock, ``ACQ_STATUS`` shows IDLE or SETTLE after the
+       software reset, and after the hard reset the sequencer is off (``ACQ_STATUS.STATE`` 0, no
+       lock)
    * - ``test_acq_fail_holdoff_and_retry``
      - No signal for 30,000 symbols, then independent data, two restarts allowed, ``ACQ_T_CMA`` and
        ``ACQ_T_SAG`` 3,000, ``ACQ_T_DD`` 5,000 and hold-off 2,000 symbols

@@ -1,6 +1,7 @@
 """Top-level acquisition and misconvergence scenarios"""
 
 import inspect
+import math
 import sys
 import time
 from pathlib import Path
@@ -11,7 +12,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import test_top as top  # noqa: E402
-from hd_model import acq, chain, channel, judge, qam  # noqa: E402
+from hd_model import acq, adapt, chain, channel, judge, qam  # noqa: E402
 
 SAMPLE_RATE = 480e6
 BAUD = 110e6
@@ -35,6 +36,7 @@ SCENARIO_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 1
 # Decision error rate above which a lock counts as false, per order at Es/N0 30 dB
 JUDGE_RATE = {0: 0.01, 1: 0.01, 2: 0.1, 3: 0.5}
 IID_LOCK_LIMIT = 200_000
+PN_SEED_V = 0x5A5A5
 
 
 def report(text):
@@ -74,6 +76,10 @@ class Scenario:
         self.baud = baud
         self.sim = top.TopRun(name, self.build, baud, order=order, esn0=esn0, seed=seed)
         self.sim.max_cycles = 60_000_000
+
+        # Give V its own randomizer seed, or both polarizations carry the same symbols and the judge
+        # cannot see an output locked on the wrong polarization
+        self.sim.plusargs["pn_seed_v"] = PN_SEED_V
         self.cfg = top.run_cfg(self.build, baud, order=order)
         self.cfg["acq"] = acq_fields(**fields)
         self.taps = top.centre_taps(self.build)
@@ -109,15 +115,12 @@ class Scenario:
             self.sim.d(ACQ_STATUS)
 
     def wait_lock(self, limit):
-        """Wait until both lock flags are set, for at least limit symbols before the run fails.
+        """Poll until both lock flags are set, for at least limit symbols before the run fails.
 
-        The testbench gives up a poll after 200,000 reads of at least four cycles each, so the wait
-        before the poll makes up the rest of limit at this symbol rate.
+        A read takes at least two cycles, so the poll may try one read per two cycles of the limit.
         """
-        poll_symbols = int(200_000 * 4 * self.baud / SAMPLE_RATE)
-        if limit > poll_symbols:
-            self.sim.wait_symbols(limit - poll_symbols)
-        self.sim.add("POLL", f"{top.STATUS:03x}", f"{STATUS_LOCK:08x}", f"{STATUS_LOCK:08x}")
+        tries = math.ceil(limit * SAMPLE_RATE / self.baud / 2)
+        self.sim.add("POLL", f"{top.STATUS:03x}", f"{STATUS_LOCK:08x}", f"{STATUS_LOCK:08x}", f"{tries:x}")
         self.sim.d(ACQ_STATUS)
 
     def run(self):
@@ -150,19 +153,21 @@ def lock_counts(beats):
     return None
 
 
-def judge_locks(records, order, from_count=0, skip=None):
+def judge_locks(records, order, from_count=0, skip=None, segment=-1, rate=None):
     """Verdict of every locked stretch per polarization, beats from from_count on.
 
     skip is a (first, end) range of counts left out, for a stretch where wrong decisions are expected.
+    segment picks the stretch of beats between resets, and rate replaces the judge rate of the order.
     """
+    rate = JUDGE_RATE[order] if rate is None else rate
     sent = sent_symbols(records)
     verdicts = []
     for pol in range(2):
-        beats = [beat for beat in top.beat_segments(records.beats[pol])[-1] if (beat[2] & 0xFFFFFFFF) >= from_count
+        beats = [beat for beat in top.beat_segments(records.beats[pol])[segment] if (beat[2] & 0xFFFFFFFF) >= from_count
                  and not (skip and skip[0] <= (beat[2] & 0xFFFFFFFF) < skip[1])]
-        verdict = judge.lock_verdict(sent[pol], beats, rate=JUDGE_RATE[order])
+        verdict = judge.lock_verdict(sent[pol], beats, rate=rate)
         report(f"  pol {pol}: first lock {verdict['first_lock']}, {verdict['windows']} locked windows, "
-               f"{verdict['false_windows']} above rate {JUDGE_RATE[order]}, worst {verdict['worst_rate']:.3f}")
+               f"{verdict['false_windows']} above rate {rate}, worst {verdict['worst_rate']:.3f}")
         verdicts.append(verdict)
     return verdicts
 
@@ -286,11 +291,19 @@ def test_acq_misconvergence_then_iid(case):
     check_exact(scenario, records, 12000)
 
 
-@pytest.mark.xfail(strict=True, reason="with the tone 10 dB above the data the sequencer never locks: it restarts "
-                   "eight times from WHITEN and holds off, and the robustness run on the model found no lock "
-                   "within 230,000 symbols either")
+# MSE thresholds and judge rate of the tone case. The notch that removes the tone also removes part of
+# the signal spectrum, which leaves an MSE of 2.3 to 2.9 % and up to 1.3 % decision errors on a correct
+# lock, so both thresholds sit above 3 % and a misconverged lock still stays far above the rate.
+TONE_MSE = {"mse_lock": 0x28F5C, "mse_loss": 0x33333}
+TONE_JUDGE_RATE = 0.1
+
+
+@pytest.mark.xfail(strict=True, reason="whitening notches the tone, but CMA then adapts the same taps back "
+                   "onto it, because a CW tone has constant modulus, so the line detector restarts every CMA "
+                   "segment and no lock comes within 200,000 symbols. The centre gain of moving restarts "
+                   "is not yet taken by the tap store")
 def test_acq_cw_tone():
-    scenario = Scenario("acq_tone", order=1, t_whiten=8000)
+    scenario = Scenario("acq_tone", order=1, t_whiten=8000, **TONE_MSE)
     scenario.sim.plusargs["amplitude"] = 700.0
     scenario.sim.plusargs["tone"] = f"{0.21 * BAUD:.0f}:{channel.tone_amplitude(10.0):.4f}"
     scenario.start()
@@ -298,52 +311,125 @@ def test_acq_cw_tone():
     scenario.symbols(4000)
     records = scenario.run()
     top.check_invariants(records)
-    verdicts = judge_locks(records, 1)
+    verdicts = judge_locks(records, 1, rate=TONE_JUDGE_RATE)
     assert all(v["false_windows"] == 0 for v in verdicts)
-    assert all(v["first_lock"] is not None for v in verdicts)
+    assert all(v["first_lock"] is not None and v["first_lock"] < IID_LOCK_LIMIT for v in verdicts)
+    check_exact(scenario, records, 12000)
 
 
 # Both butterfly outputs on one polarization
 
-@pytest.mark.xfail(strict=True, reason="the leak does not pull both outputs "
-                   "onto one polarization (CMA separates them and no restart is seen), so the stimulus needs work")
-@pytest.mark.parametrize("source", ["h", "v"])
+# Polarization rotation and the power lost by the weak polarization
+ROTATION_DEG = 42.0
+WEAK_GAIN = 0.5
+CARRIED = 0.9
+
+
+def carried_share(records, result, pol, first, last):
+    """Normalized correlation of equalizer output pol with the symbols sent on H and on V.
+
+    The output of the bit-true chain is used, which the beats match bit for bit. The lag is searched
+    over the whole transmitted record, so no pipeline delay is assumed.
+    """
+    y = result["feq"]["y"][pol, first:last]
+    shares = []
+    for record in sent_symbols(records):
+        top_level = qam.num_levels(int(record["order"][0])) - 1
+        sent = np.zeros(int(record["index"].max()) + 1, complex)
+        sent[record["index"]] = (2 * record["i"] - top_level) + 1j * (2 * record["q"] - top_level)
+        size = 1 << int(np.ceil(np.log2(sent.size + y.size)))
+        corr = np.fft.ifft(np.fft.fft(sent, size) * np.conj(np.fft.fft(y, size)))[: sent.size]
+        lag = int(np.argmax(np.abs(corr)))
+        window = sent[lag: lag + y.size]
+        shares.append(float(np.abs(corr[lag]) / np.sqrt(np.sum(np.abs(y[: window.size]) ** 2)
+                                                          * np.sum(np.abs(window) ** 2))))
+    return shares
+
+
+@pytest.mark.parametrize("source", [
+    "h",
+    pytest.param("v", marks=pytest.mark.xfail(
+        strict=True, reason="the detector fires while each row still draws most of its energy from its own "
+        "port, so INIT_AUTO finds E(HV) below E(HH) and keeps row H, which carries V, and the outputs "
+        "lock on each other's polarization")),
+])
 def test_acq_both_outputs_on_one_polarization(source):
-    # Let the chosen polarization leak strongly into the other receiver port, so CMA from a centre
-    # spike pulls the other output onto it
+    # Rotate the polarizations by 42 degrees and send the other polarization 6 dB weaker, so both
+    # receiver ports carry mostly the strong one and CMA from a centre spike pulls both outputs onto it
     scenario = Scenario(f"acq_butterfly_{source}", order=1)
-    scenario.sim.plusargs.update({"xpol_re": 3.0, "xpol_into_h": 0.0 if source == "h" else 1.0,
-                                  "xpol_into_v": 1.0 if source == "h" else 0.0})
+    weak = "v" if source == "h" else "h"
+    scenario.sim.plusargs.update({"xpol_re": f"{np.tan(np.radians(ROTATION_DEG)):.6f}", "xpol_into_h": 1.0,
+                                  "xpol_into_v": -1.0, f"tx_gain_{weak}": WEAK_GAIN})
+
+    # Commit INIT_AUTO, so the restart for a singular butterfly chooses the kept row from the energies
+    scenario.cfg["adapt"]["init_mode"] = adapt.INIT_AUTO
     scenario.start()
-    scenario.symbols(30000)
+    scenario.wait_lock(60000)
+    scenario.symbols(6000)
     records = scenario.run()
     top.check_invariants(records)
-    restarts = [int(text.split(", ")[1].split()[0]) for _, text in status_trace(records)]
+
+    # Compare every beat of the run with the model
+    last = max(beat[2] & 0xFFFFFFFF for beat in top.beat_segments(records.beats[0])[-1])
+    result = check_exact(scenario, records, last + 1)
+
+    # Check that the butterfly restart came after both outputs carried the strong polarization
+    strong = "hv".index(source)
+    restarts = [(first, mode) for first, mode, _ in result["restarts"] if mode in (adapt.INIT_KEEP_H,
+                                                                                  adapt.INIT_KEEP_V)]
+    report(f"butterfly restarts (first symbol, kept row): {restarts}")
+    assert restarts, "no restart for a singular butterfly"
+    first = restarts[0][0]
+    for pol in range(2):
+        shares = carried_share(records, result, pol, first - 1500, first - 100)
+        report(f"  output {'hv'[pol]} before the restart: H {shares[0]:.2f}, V {shares[1]:.2f}")
+        assert shares[strong] > CARRIED, f"output {'hv'[pol]} is not on polarization {source} before the restart"
+
+    # Each output locks on its own polarization
+    end = result["feq"]["y"].shape[1]
+    for pol in range(2):
+        shares = carried_share(records, result, pol, end - 3000, end)
+        report(f"  output {'hv'[pol]} at the end: H {shares[0]:.2f}, V {shares[1]:.2f}")
     verdicts = judge_locks(records, 1)
-    assert max(restarts) >= 1, "no restart seen"
+    assert max(int(text.split(", ")[1].split()[0]) for _, text in status_trace(records)) >= 1
+    assert all(v["first_lock"] is not None for v in verdicts), "no lock after the restart"
+    assert all(v["first_lock"] > first for v in verdicts), "lock declared before the restart"
     assert all(v["false_windows"] == 0 for v in verdicts), "an output locked on the wrong polarization"
-    assert all(v["first_lock"] is not None for v in verdicts)
 
 
 # Echo beyond the equalizer span
 
 def test_acq_echo_beyond_span():
+    # A -6 dB echo 40 symbols late leaves an MSE near 25 % of the symbol energy, which no window passes
     scenario = Scenario("acq_echo_40", order=1, max_restarts=2)
     path = top.simrun.BUILD / "tb_top_large" / "acq_echo_40"
     path.mkdir(parents=True, exist_ok=True)
     channel.write_channel(path / "channel.txt", channel.echo_channel([(0.0, 1.0), (40.0, 0.5)], BAUD))
     scenario.sim.plusargs["channel"] = path / "channel.txt"
     scenario.start()
-    scenario.symbols(acq.verdict_bound(scenario.cfg["acq"]) + 4000)
+
+    # Read the state every 500 symbols, so the hold-off of 1,000 symbols cannot fall between reads
+    bound = acq.verdict_bound(scenario.cfg["acq"])
+    scenario.symbols(bound + 4000, every=500)
     records = scenario.run()
     top.check_invariants(records)
 
-    # Any lock declared must be a correct one, and a failed attempt must raise ACQ_FAIL
+    # No lock at all, and no false one
     verdicts = judge_locks(records, 1)
     assert all(v["false_windows"] == 0 for v in verdicts), "false lock behind an echo beyond the span"
-    irq = records.reads(top.IRQ_STATUS)[-1]
-    if not all(v["locked"] for v in verdicts):
-        assert irq & IRQ_ACQ_FAIL, "no lock and no ACQ_FAIL"
+    assert not any(v["locked"] for v in verdicts), "lock declared on a channel the equalizer cannot open"
+
+    # The attempt fails within the verdict bound, holds off and starts again
+    assert records.reads(top.IRQ_STATUS)[-1] & IRQ_ACQ_FAIL, "no ACQ_FAIL"
+    start_cycle = records.cycle[records.segments()[-1][0]]
+    trace = [((cycle - start_cycle) * BAUD / SAMPLE_RATE, text.split(",")[0]) for cycle, text in status_trace(records)]
+    holdoff = [symbol for symbol, state in trace if state == "HOLDOFF"]
+    report(f"verdict bound {bound} symbols, HOLDOFF read at symbols {[round(symbol) for symbol in holdoff]}")
+    assert holdoff and holdoff[0] <= bound + 1000, "no HOLDOFF within the verdict bound"
+    held = [text for _, text in status_trace(records) if text.startswith("HOLDOFF")]
+    assert all(text.split(", ")[1] == "2 restarts" for text in held), "HOLDOFF before the restart bound"
+    assert any(symbol > holdoff[-1] and state not in ("HOLDOFF", "IDLE") for symbol, state in trace), \
+        "no new attempt after the hold-off"
 
 
 # Loss of lock in a deep fade, restart bound and hold-off
@@ -390,33 +476,62 @@ def test_acq_fail_holdoff_and_retry():
 
 # Order change while tracking
 
-@pytest.mark.xfail(strict=True, reason="at 42 dB the chain reaches about 34 dB with fixed taps, "
-                   "short of a 4096-QAM lock threshold below 1/(M - 1) of the symbol energy")
-def test_acq_order_switch_in_tracking():
-    # Lock at 4096-QAM, then switch to QPSK at a count taken from TUSER plus 3,000
-    scenario = Scenario("acq_order_switch", order=5, esn0=42.0, mse_lock=600, mse_loss=900)
+# Order, Es/N0 and MSE thresholds of the lock before the switch. The thresholds stay below
+# 2^22 / (M - 1) of the order. 64-QAM runs the same switch at an order that locks today.
+SWITCH_FROM = {
+    "4096qam": (5, 42.0, {"mse_lock": 600, "mse_loss": 900}),
+    "64qam": (2, 33.0, {}),
+}
+
+
+@pytest.mark.parametrize("case", [
+    pytest.param("4096qam", marks=pytest.mark.xfail(
+        strict=True, reason="no lock at 4096-QAM: the ring dispersion counts the eye as open in the first "
+        "CMA window, SAG leaves the MSE at 2,000 to 3,000 (MER 31 to 33 dB) and times out before it "
+        "falls below ACQ_MSE_LOSS, and the carrier false lock near 37 mrad caps the MER at 36.2 dB, "
+        "above the 600 of ACQ_MSE_LOCK")),
+    "64qam",
+])
+def test_acq_order_switch_in_tracking(case):
+    order, esn0, thresholds = SWITCH_FROM[case]
+    scenario = Scenario(f"acq_order_switch_{case}", order=order, esn0=esn0, **thresholds)
     scenario.start()
-    scenario.wait_lock(IID_LOCK_LIMIT)
+    scenario.wait_lock(60000)
+
+    # Commit QPSK at the count of the last beat plus 3,000
     scenario.sim.w(top.ORDER, 0)
     scenario.sim.add("WCOUNT", f"{top.COMMIT_COUNT:03x}", 3000)
     scenario.sim.w(top.COMMIT, 3)
 
-    # Switch the transmitter about 1,000 symbols early; QPSK points lie within 5 LSB of 4096-QAM points
+    # Switch the transmitter about 1,000 symbols early. QPSK points lie 5 LSB from 4096-QAM points
+    # and 132 LSB inside the 64-QAM points of level 5, so the old order still decides them right.
     scenario.symbols(2000)
     scenario.sim.add("TXORDER", 0)
     scenario.symbols(6000)
     records = scenario.run()
     top.check_invariants(records)
 
-    # The first QPSK beat has exactly the target count, and lock holds through the switch
+    # Check the first QPSK beat, the lock flag and the counts through the switch. The beats in the
+    # output pipeline when the lock poll ends still carry the flag of their own slots, so the flag
+    # is checked from 1,000 symbols after the commit was written, before the transmitter switches.
     base = int(records.event_values("WCOUNT")[0][1].split()[2])
     target = base + 3000
     for pol in range(2):
         beats = top.beat_segments(records.beats[pol])[-1]
+        counts = np.array([user & 0xFFFFFFFF for _, _, user in beats])
         first_qpsk = next(user & 0xFFFFFFFF for _, _, user in beats if (user >> 32 & 7) == 0)
-        locked = [user >> 35 & 1 for _, _, user in beats if (user & 0xFFFFFFFF) >= base]
+        locked = [user >> 35 & 1 for _, _, user in beats if (user & 0xFFFFFFFF) >= base + 1000]
         report(f"pol {pol}: first QPSK beat {first_qpsk}, target {target}, lock kept {all(locked)}")
+        assert np.all(np.diff(counts) == 1), "a symbol was lost or repeated"
         assert first_qpsk == target and all(locked)
+
+    # Judge the lock before the transmitter switch and after the receiver switch
+    tx_switch = int(next(index for index, value in zip(*(sent_symbols(records)[0][k] for k in ("index", "order")))
+                         if value == 0))
+    before = (switch_count(records, BAUD, tx_switch) - 200, 1 << 32)
+    if order in JUDGE_RATE:
+        assert all(v["false_windows"] == 0 for v in judge_locks(records, order, skip=before))
+    assert all(v["false_windows"] == 0 for v in judge_locks(records, 0, from_count=target + 500))
 
 
 # Resets under traffic with the sequencer running
@@ -455,6 +570,11 @@ def test_acq_resets_under_traffic():
         for stretch in stretches[:2]:
             assert lock_counts(stretch) is not None, "no lock before the next reset"
         assert lock_counts(stretches[2]) is None
+
+    # Judge the locks of both stretches before the resets
+    for segment in (-3, -2):
+        verdicts = judge_locks(records, 1, segment=segment)
+        assert all(v["false_windows"] == 0 for v in verdicts), "lock declared on a misconverged equalizer"
     srst_status = [value for cycle, value in [(int(r[0]), int(r[2], 16)) for r in records.apb
                                               if int(r[1], 16) == ACQ_STATUS]]
     assert any(value & 15 in (acq.IDLE, acq.SETTLE) for value in srst_status)

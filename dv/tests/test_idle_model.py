@@ -8,7 +8,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
-from hd_model import chain, idle, out  # noqa: E402
+from hd_model import acq, chain, idle, out  # noqa: E402
 from test_model import base_cfg, centre_taps, clean_input  # noqa: E402
 
 
@@ -33,24 +33,30 @@ def request(count, periods):
 
 # State table
 
-def test_entry_and_exit_cycles():
-    """Source, symbol-rate and sample-rate enables around one idle period with boundaries every 9 cycles."""
+@pytest.mark.parametrize("write,leave", [(49, 299), (50, 300), (55, 307)])
+def test_entry_and_exit_cycles(write, leave):
+    """Enables and source around one idle period with boundaries every 9 cycles.
+
+    CTRL.IDLE is registered, so the request reaches hd_pwr in the cycle after the write. Entry takes
+    67 cycles from the write to the symbol-rate stop plus the wait for a boundary, and the exit 19
+    cycles to the open source plus the wait.
+    """
     boundaries = np.arange(3, 600, 9)
-    level = request(600, [(50, 300)])
+    level = request(600, [(write + 1, leave + 1)])
     seq = idle.sequence(level, boundaries)
 
-    # Close after the first boundary seen in CLOSE, drain 64 cycles, then stop symbol rate and sample rate
-    close = boundaries[boundaries >= 51][0]
+    # Close after the first boundary taken, drain 64 cycles, then stop symbol rate and sample rate
+    close = boundaries[boundaries >= write + 2][0]
     assert list(falls(seq["src_open"])) == [close + 1]
-    assert list(falls(seq["en_symbol"])) == [close + 1 + idle.DRAIN_CYCLES]
+    assert list(falls(seq["en_symbol"])) == [write + 67 + close - (write + 2)]
     assert list(falls(seq["en_front"])) == [close + 2 + idle.DRAIN_CYCLES]
 
-    # Sample rate first, symbol rate next, then the source at the first boundary after 16 wake cycles
-    assert list(rises(seq["en_front"])) == [301]
-    assert list(rises(seq["en_symbol"])) == [302]
-    opened = boundaries[boundaries >= 302 + idle.WAKE_CYCLES][0]
-    assert list(rises(seq["src_open"])) == [opened + 1]
-    report(f"closed at {close + 1}, stopped at {close + 66}, started at 301, opened at {opened + 1}")
+    # Sample rate first, symbol rate next, then the source at the first boundary after the wake count
+    assert list(rises(seq["en_front"])) == [leave + 2]
+    assert list(rises(seq["en_symbol"])) == [leave + 3]
+    opened = boundaries[boundaries >= leave + 18][0]
+    assert list(rises(seq["src_open"])) == [leave + 19 + opened - (leave + 18)]
+    report(f"write {write}: closed at {close + 1}, stopped at {close + 66}; write {leave}: opened at {opened + 1}")
 
 
 def test_request_withdrawn():
@@ -62,7 +68,7 @@ def test_request_withdrawn():
     seq = idle.sequence(request(800, [(100, 150)]), boundaries)
     assert seq["en_front"].all() and seq["en_symbol"].all()
     assert list(falls(seq["src_open"])) == [boundaries[boundaries >= 101][0] + 1]
-    assert list(rises(seq["src_open"])) == [boundaries[boundaries >= 151 + idle.WAKE_CYCLES][0] + 1]
+    assert list(rises(seq["src_open"])) == [boundaries[boundaries >= 150 + idle.WAKE_CYCLES][0] + 1]
 
 
 def test_random_requests_keep_order():
@@ -181,3 +187,32 @@ def test_settle_matches_single_pass(stream):
     power = idle.settle(level, emitted_by(re, im, valid, cfg))
     again = idle.Power.predicted(level, emitted_by(re, im, valid, cfg)(power))
     assert np.array_equal(again.en_front, power.en_front) and np.array_equal(again.src_open, power.src_open)
+
+
+def test_sequencer_confirms_lock_after_idle():
+    """An idle period in LOCKED: DD with clear flags from the first step that saw the request, and
+    LOCKED again only after the lock windows on symbols from after the exit."""
+    re, im, valid = clean_input(0, 4600, 0.625, 20)
+    plain_cfg = base_cfg(0, loop=1)
+    cfg = base_cfg(0, loop=1)
+    cfg["adapt"] = {"init_mode": 0, "center": 32}
+    cfg["acq"] = dict(acq.DEFAULT_ACQ, seq_en=1, metric_win=8, t_settle=300, t_whiten=1, lock_windows=3,
+                      center_list=list(acq.DEFAULT_CENTERS["large"]))
+    level = request(re.shape[1], [(22000, 23000)])
+    power = idle.settle(level, emitted_by(re, im, valid, plain_cfg))
+    result = chain.run(re, im, valid, cfg, centre_taps(), sequencer=True, power=power)
+    free = chain.run(re, im, valid, cfg, centre_taps(), sequencer=True)
+    states = result["adapt"]["states"]
+    locks = np.array([out.unpack_tuser(word)["lock"] for word in result["tuser"][0]])
+
+    # The state of slot n + 1 is decided by the step of n
+    first = int(np.flatnonzero(power.step_idle(result["slot_start"]))[0])
+    assert states[first] == acq.LOCKED and locks[first] == 1
+    assert states[first + 1] == acq.DD and locks[first + 1] == 0
+    assert result["tdata"][0][: first + 1] == free["tdata"][0][: first + 1]
+
+    window = 1 << cfg["acq"]["metric_win"]
+    relock = first + 1 + int(np.flatnonzero(states[first + 1:] == acq.LOCKED)[0])
+    report(f"idle seen at the step of {first}, LOCKED again at slot {relock}")
+    assert relock - first > cfg["acq"]["lock_windows"] * window
+    assert locks[relock] == 1 and not locks[first + 1: relock].any()
