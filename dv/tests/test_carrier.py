@@ -54,10 +54,11 @@ def cfg_fields(carrier, slicer):
     mant_f, shift_f = carrier.get("kf", (0, 0))
     return ([carrier["loop_en"], carrier["freeze"], mant_p, shift_p, mant_i, shift_i,
              carrier["freq_init"] & 0xFFFFFF, slicer["order"]] + list(slicer["llr_scale"])
-            + [mant_f, shift_f, carrier.get("fd_span", 0), carrier.get("fd_ring_tol", 0)])
+            + [mant_f, shift_f, carrier.get("fd_span", 0), carrier.get("fd_ring_tol", 0),
+               carrier.get("dd_weight", 0)])
 
 
-DATA_AT = 2 + 18 + 2
+DATA_AT = 2 + 19 + 2
 
 
 def make_records(y_re, y_im, reset_cfg, commits, rng, fd_mode=None, restarts=()):
@@ -660,7 +661,8 @@ def test_carrier_dd_high_order_pull_in(order, esn0, start):
     for p, phase in enumerate((start, -1.1 * start)):
         y_re[p], y_im[p] = impair(tx[p], np.full(count, phase), amplitude, rng)
     # kp = 4/2, ki = 13/512, the gains of the top-level tests
-    reset_cfg = {"carrier": dict(TRACK, kp=(4, 1), ki=(13, 9)), "slicer": {"order": order, "llr_scale": SCALES}}
+    reset_cfg = {"carrier": dict(TRACK, kp=(4, 1), ki=(13, 9), dd_weight=1),
+                 "slicer": {"order": order, "llr_scale": SCALES}}
     records = make_records(y_re, y_im, reset_cfg, {}, rng)
     seen = simulate(build, f"dd_pull_in_{order}", records)
     want = expected(build, records, reset_cfg, {})
@@ -675,3 +677,32 @@ def test_carrier_dd_high_order_pull_in(order, esn0, start):
         assert abs(err.mean()) < 0.005
         assert mer >= esn0 - 1.0
     assert failures == 0
+
+
+def test_carrier_dd_weight_commits():
+    """Order and weight commits at tagged symbols reach the decisions of their own symbols."""
+    build = "large"
+    rng = np.random.default_rng(59)
+    count = 2400
+    orders = np.where((np.arange(count) >= 600) & (np.arange(count) < 1500), 5, 3)
+    tx = np.zeros((2, count), complex)
+    for p in range(2):
+        for order in (3, 5):
+            tx[p][orders == order] = symbols(order, count, rng)[orders == order]
+    y_re, y_im = np.zeros((2, count), np.int64), np.zeros((2, count), np.int64)
+    for p in range(2):
+        y_re[p], y_im[p] = impair(tx[p], np.full(count, 0.03 * (1 - 2 * p)), 4.0, rng)
+
+    def committed(order, weight):
+        return {"carrier": dict(TRACK, dd_weight=weight), "slicer": {"order": order, "llr_scale": SCALES}}
+
+    reset_cfg = committed(3, 1)
+    commits = {600: committed(5, 1), 1000: committed(5, 0), 1200: committed(5, 1), 1500: committed(3, 1),
+               1900: committed(3, 0), 2100: committed(3, 1)}
+    records = make_records(y_re, y_im, reset_cfg, commits, rng)
+    seen = simulate(build, "dd_weight_commits", records)
+    want = expected(build, records, reset_cfg, commits)
+    for at in sorted(commits):
+        report(f"[carrier] dd weight commit at {at}: order {commits[at]['slicer']['order']}, "
+               f"dd_weight {commits[at]['carrier']['dd_weight']}")
+    assert compare("dd weight commits", seen, want, records, detector=True) == 0
