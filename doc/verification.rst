@@ -4,7 +4,7 @@ Verification plan
 The demodulator is verified at two levels. Each unit has its own testbench that is compared bit for
 bit with the Python model ``hd_model``, and the whole block is exercised by the top-level testbench
 ``hd_tb`` with real signals, host traffic and a backpressured output. This document covers the
-top-level testbench, the register block test and the review cases. Every testbench is module-based
+top-level testbench, the register block test, the review cases and the formal proofs. Every testbench is module-based
 SystemVerilog with tasks and bus-functional models, and every test is driven by pytest through the
 Verilator helper ``simrun``, which builds into ``build/<name>/`` and runs with random initial state
 (``+verilator+rand+reset+2``) and assertions enabled.
