@@ -85,12 +85,14 @@ module hd_adapt
   logic update_now;
   logic update_r;
   logic whiten_r;
-  eps_t [NPOL-1:0] eps_r;
+  eps_digits_t [NPOL-1:0] eps_digits;
+  eps_digits_t [NPOL-1:0] eps_digits_r;
   slot_set_t set_now;
   slot_set_t set_r;
 
   // Update lane pipeline
   cplx_t [NPOL-1:0][NBANK-1:0] x_r;
+  logic signed [NPOL-1:0][NBANK-1:0][SMP_W:0] x_diff_r;
   logic s1_vld_r;
   logic [1:0] s1_phase_r;
   logic s2_vld_r;
@@ -110,19 +112,14 @@ module hd_adapt
   logic [NPATH-1:0] sat_slot_r;
   logic [NPATH-1:0] upd_sat_r;
 
-  // Energy pipeline
-  logic e1_vld_r;
-  logic [1:0] e1_phase_r;
-  logic e2_vld_r;
-  logic [1:0] e2_phase_r;
-
   logic clk_x;
   logic clk_slot;
   logic clk_set;
 
-  // Trimming comes from i_trim with slot timing, mode and centre from their own ports
+  // Trimming comes from i_trim with slot timing, mode, centre and initialization from their own ports
   logic unused_inputs;
-  assign unused_inputs = ^{i_bank_en, i_cfg.mode, i_cfg.center, read_count[CNT_W-1:ADAPT_TAG_W],
+  assign unused_inputs = ^{i_bank_en, i_cfg.mode, i_cfg.center, i_cfg.init_mode,
+                           read_count[CNT_W-1:ADAPT_TAG_W],
                            i_y_meta.tag,
                            i_y_meta.count[CNT_W-1:ADAPT_TAG_W], i_err_meta.tag,
                            i_err_meta.count[CNT_W-1:ADAPT_TAG_W]};
@@ -189,7 +186,7 @@ module hd_adapt
     end
   end
 
-  // Hold the scaled error for the four phases of an update slot
+  // Hold the digits of the scaled error for the four phases of an update slot
   hd_clock_gate u_gate_slot (
       .i_clk    (i_clk),
       .i_en     ((i_en & phase0 & update_now) | ~i_rst_n),
@@ -197,9 +194,33 @@ module hd_adapt
       .o_clk    (clk_slot)
   );
 
+  // Recode the three eps factors of each output for the lanes
+  for (genvar p = 0; p < NPOL; p++) begin : g_digits
+    logic signed [ADAPT_FACTOR_W-1:0] eps_re;
+    logic signed [ADAPT_FACTOR_W-1:0] eps_im;
+
+    assign eps_re = ADAPT_FACTOR_W'(read_eps[p].re);
+    assign eps_im = ADAPT_FACTOR_W'(read_eps[p].im);
+
+    hd_adapt_booth u_booth_shared (
+        .i_factor(eps_re),
+        .o_digits(eps_digits[p].shared)
+    );
+
+    hd_adapt_booth u_booth_re (
+        .i_factor(eps_re + eps_im),
+        .o_digits(eps_digits[p].re_term)
+    );
+
+    hd_adapt_booth u_booth_im (
+        .i_factor(eps_im - eps_re),
+        .o_digits(eps_digits[p].im_term)
+    );
+  end
+
   always_ff @(posedge clk_slot) begin
-    eps_r    <= read_eps;
-    whiten_r <= read_whiten;
+    eps_digits_r <= eps_digits;
+    whiten_r     <= read_whiten;
   end
 
   // Sample the slot settings in phase 1, after a commit at the slot start
@@ -230,6 +251,11 @@ module hd_adapt
   );
 
   always_ff @(posedge clk_x) begin
+    for (int p = 0; p < NPOL; p++) begin
+      for (int bank = 0; bank < NBANK; bank++) begin
+        x_diff_r[p][bank] <= (SMP_W + 1)'(i_reg_x[p][bank].re) - (SMP_W + 1)'(i_reg_x[p][bank].im);
+      end
+    end
     x_r <= i_reg_x;
   end
 
@@ -285,23 +311,18 @@ module hd_adapt
     end
   end
 
-  // Energy pipeline control
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e1_vld_r <= 1'b0;
-      e2_vld_r <= 1'b0;
-    end else if (i_en) begin
-      e1_vld_r <= i_slot_valid;
-      e2_vld_r <= e1_vld_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      e1_phase_r <= i_slot_phase;
-      e2_phase_r <= e1_phase_r;
-    end
-  end
+  // Bank energy of every path and the H-row comparison, formed in every slot
+  hd_adapt_energy u_energy (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_test_en     (i_test_en),
+      .i_en          (i_en),
+      .i_slot_valid  (i_slot_valid),
+      .i_slot_phase  (i_slot_phase),
+      .i_taps        (taps),
+      .o_bank_energy (o_bank_energy),
+      .o_cross_larger(cross_larger)
+  );
 
   // Track a restart until the last cycle of its slot
   always_ff @(posedge i_clk) begin
@@ -330,8 +351,7 @@ module hd_adapt
   // Rows written by the restart
   if (BUILD_SMALL) begin : g_small_init
     logic unused_small;
-    assign unused_small = ^{i_en, i_cfg.init_mode, mode_r, cross_larger, keep_v};
-    assign cross_larger = 1'b0;
+    assign unused_small = ^{mode_r, cross_larger, keep_v};
     assign keep_v = 1'b0;
     assign row_we = {NPATH{init_fire}};
     assign init_clip = '0;
@@ -348,19 +368,6 @@ module hd_adapt
     logic direct_clip;
     logic cross_clip;
     logic center_mode;
-
-    // Energy comparison of the H row, kept up to date while INIT_AUTO is committed
-    hd_adapt_energy u_energy (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_test_en     (i_test_en),
-        .i_en          (i_en),
-        .i_run         (i_slot_valid & (i_cfg.init_mode == INIT_AUTO)),
-        .i_phase       (i_slot_phase),
-        .i_direct      (taps[PATH_HH]),
-        .i_cross       (taps[PATH_HV]),
-        .o_cross_larger(cross_larger)
-    );
 
     assign center_mode = mode_r == INIT_CENTER;
     assign keep_v = (mode_r == INIT_KEEP_V) | ((mode_r == INIT_AUTO) & cross_larger);
@@ -440,30 +447,24 @@ module hd_adapt
       ctap_t [FOLD-1:0] bank_taps;
 
       hd_adapt_lane u_lane (
-          .i_clk         (i_clk),
-          .i_rst_n       (i_rst_n),
-          .i_test_en     (i_test_en),
-          .i_en          (i_en),
-          .i_op          (lane_op[path][bank]),
-          .i_x           (x_r[POL_IN][bank]),
-          .i_eps         (eps_r[POL_OUT]),
-          .i_write_phase (s3_phase_r),
-          .i_leak_shift  (s3_leak_r),
-          .i_init_we     (row_we[path]),
-          .i_init_taps   (init_row[path][FOLD*bank+:FOLD]),
-          .i_host_we     (host_we[path] & (int'(i_tap_idx) / FOLD == bank)),
-          .i_host_idx    (i_tap_idx[1:0]),
-          .i_host_data   (i_tap_wdata),
-          .i_energy_run  (i_slot_valid),
-          .i_energy_phase(i_slot_phase),
-          .i_energy_sum  (e1_vld_r),
-          .i_energy_add  (e2_vld_r),
-          .i_energy_first(e2_phase_r == 2'd0),
-          .i_energy_last (e2_phase_r == 2'd3),
-          .o_taps        (bank_taps),
-          .o_written     (lane_written[path][bank]),
-          .o_sat         (lane_sat[path][bank]),
-          .o_energy      (o_bank_energy[path][bank])
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_test_en   (i_test_en),
+          .i_en        (i_en),
+          .i_op        (lane_op[path][bank]),
+          .i_phase     (s1_phase_r),
+          .i_x         (x_r[POL_IN][bank]),
+          .i_x_diff    (x_diff_r[POL_IN][bank]),
+          .i_eps_digits(eps_digits_r[POL_OUT]),
+          .i_leak_shift(s3_leak_r),
+          .i_init_we   (row_we[path]),
+          .i_init_taps (init_row[path][FOLD*bank+:FOLD]),
+          .i_host_we   (host_we[path] & (int'(i_tap_idx) / FOLD == bank)),
+          .i_host_idx  (i_tap_idx[1:0]),
+          .i_host_data (i_tap_wdata),
+          .o_taps      (bank_taps),
+          .o_written   (lane_written[path][bank]),
+          .o_sat       (lane_sat[path][bank])
       );
 
       assign taps[path][FOLD*bank+:FOLD] = bank_taps;

@@ -1,232 +1,237 @@
-// H-row energy comparison
+// Bank energy and H-row comparison
 
 module hd_adapt_energy
   import hd_pkg::*;
 (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic              i_test_en,
-    input  logic              i_en,
-    input  logic              i_run,
-    input  logic  [      1:0] i_phase,
-    input  ctap_t [NTAPS-1:0] i_direct,
-    input  ctap_t [NTAPS-1:0] i_cross,
-    output logic              o_cross_larger
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_test_en,
+    input  logic                                       i_en,
+    input  logic                                       i_slot_valid,
+    input  logic  [      1:0]                          i_slot_phase,
+    input  ctap_t [NPATH-1:0][NTAPS-1:0]               i_taps,
+    output logic  [NPATH-1:0][NBANK-1:0][ENERGY_W-1:0] o_bank_energy,
+    output logic                                       o_cross_larger
 );
 
-  localparam int N_ROW_PATH = 2;
-  localparam int SPLIT = 9;
-  localparam int HI_SQ_W = 2 * (TAP_W - SPLIT) - 1;
-  localparam int LO_SQ_W = 2 * SPLIT;
-  localparam int SQ_W = HI_SQ_W + LO_SQ_W;
-  localparam int MIXED_W = TAP_W;
-  localparam int SUM_W = 44;
-  localparam int N_TERM = NBANK * 2 * 2;
-  localparam int DIRECT = 0;
-  localparam int CROSS = 1;
+  localparam int SQ_W = 2 * TAP_W - 1;
+  localparam int PHASE_W = SQ_W + 1;
+  localparam int BANK_W = SQ_W + 3;
 
-  // Square of a component as two rows, hi^2 * 2^18 + lo^2 and hi * lo * 2^10
-  typedef struct packed {
-    logic [SQ_W-1:0] squares;
-    logic signed [MIXED_W-1:0] mixed;
-  } part_t;
-
-  logic clk_part;
-  logic clk_sum;
+  logic clk_square;
   logic clk_acc;
 
-  logic part_vld_r;
-  logic part_first_r;
-  logic part_last_r;
-  logic sum_vld_r;
-  logic sum_first_r;
-  logic sum_last_r;
-  logic [1:0] seen_r;
-  logic done_r;
-  logic cross_larger_r;
+  logic sq_vld_r;
+  logic sq_first_r;
+  logic sq_last_r;
+  logic acc_vld_r;
+  logic acc_last_r;
+  logic acc_done;
 
-  part_t [N_ROW_PATH-1:0][NBANK-1:0][1:0] part_r;
-  logic [N_ROW_PATH-1:0][SUM_W-1:0] sum_r;
-  logic [N_ROW_PATH-1:0][SUM_W-1:0] carry_r;
-  logic [N_ROW_PATH-1:0][SUM_W-1:0] acc_sum_r;
-  logic [N_ROW_PATH-1:0][SUM_W-1:0] acc_carry_r;
+  logic [NPATH-1:0][NBANK-1:0][PHASE_W-1:0] sq_sum_r;
+  logic [NPATH-1:0][NBANK-1:0][PHASE_W-1:0] sq_carry_r;
+  logic [NPATH-1:0][NBANK-1:0][BANK_W-1:0] acc_r;
 
-  // Stage control
+  // Stage control, advanced only while the unit is enabled
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      part_vld_r   <= 1'b0;
-      part_first_r <= 1'b0;
-      part_last_r  <= 1'b0;
-      sum_vld_r    <= 1'b0;
-      sum_first_r  <= 1'b0;
-      sum_last_r   <= 1'b0;
-      seen_r       <= '0;
-      done_r       <= 1'b0;
-    end else begin
-      part_vld_r   <= i_run;
-      part_first_r <= i_run & (i_phase == 2'd0);
-      part_last_r  <= i_run & (i_phase == 2'd3);
-      sum_vld_r    <= part_vld_r;
-      sum_first_r  <= part_first_r;
-      sum_last_r   <= part_last_r;
-      done_r       <= sum_vld_r & sum_last_r & (seen_r == 2'd3);
-      if (!sum_vld_r || sum_last_r) begin
-        seen_r <= 2'd0;
-      end else if (sum_first_r) begin
-        seen_r <= 2'd1;
-      end else if (seen_r != 2'd0) begin
-        seen_r <= seen_r + 2'd1;
-      end
+      sq_vld_r  <= 1'b0;
+      acc_vld_r <= 1'b0;
+    end else if (i_en) begin
+      sq_vld_r  <= i_slot_valid;
+      acc_vld_r <= sq_vld_r;
     end
   end
 
-  // Stage clock gates
-  hd_clock_gate u_gate_part (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & i_run) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_part)
-  );
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      sq_first_r <= i_slot_phase == 2'd0;
+      sq_last_r  <= i_slot_phase == 2'd3;
+      acc_last_r <= sq_last_r;
+    end
+  end
 
-  hd_clock_gate u_gate_sum (
+  assign acc_done = i_en & acc_vld_r & acc_last_r;
+
+  // Stage clock gates
+  hd_clock_gate u_gate_square (
       .i_clk    (i_clk),
-      .i_en     ((i_en & part_vld_r) | ~i_rst_n),
+      .i_en     ((i_en & i_slot_valid) | ~i_rst_n),
       .i_test_en(i_test_en),
-      .o_clk    (clk_sum)
+      .o_clk    (clk_square)
   );
 
   hd_clock_gate u_gate_acc (
       .i_clk    (i_clk),
-      .i_en     ((i_en & sum_vld_r) | ~i_rst_n),
+      .i_en     ((i_en & sq_vld_r) | ~i_rst_n),
       .i_test_en(i_test_en),
       .o_clk    (clk_acc)
   );
 
-  // Split square of one component
-  function automatic part_t square_part(tap_t value);
-    part_t part;
-    logic signed [TAP_W-1:0] hi;
-    logic signed [TAP_W-1:0] lo;
-    logic signed [TAP_W-1:0] hi_square;
-    logic signed [TAP_W-1:0] lo_square;
-    hi = TAP_W'($signed(value[TAP_W-1:SPLIT]));
-    lo = TAP_W'($signed({1'b0, value[SPLIT-1:0]}));
-    hi_square = hi * hi;
-    lo_square = lo * lo;
-    part.squares = (SQ_W'(unsigned'(hi_square)) << LO_SQ_W) | SQ_W'(unsigned'(lo_square));
-    part.mixed = hi * lo;
-    return part;
-  endfunction
+  // Every row below is non-negative and every sum fits its width, so no carry-save pair wraps.
+  for (genvar path = 0; path < NPATH; path++) begin : g_path
+    for (genvar bank = 0; bank < NBANK; bank++) begin : g_bank
+      ctap_t tap;
+      logic [PHASE_W-1:0] sum;
+      logic [PHASE_W-1:0] carry;
+      logic [BANK_W-1:0] acc_sum;
+      logic [BANK_W-1:0] acc_carry;
 
-  // Square the taps the filter reads in this phase, zero operands while idle
-  always_ff @(posedge clk_part) begin
-    for (int bank = 0; bank < NBANK; bank++) begin
-      ctap_t direct_tap;
-      ctap_t cross_tap;
-      direct_tap = i_run ? i_direct[FOLD*bank+int'(i_phase)] : '0;
-      cross_tap  = i_run ? i_cross[FOLD*bank+int'(i_phase)] : '0;
-      part_r[DIRECT][bank][0] <= square_part(direct_tap.re);
-      part_r[DIRECT][bank][1] <= square_part(direct_tap.im);
-      part_r[CROSS][bank][0]  <= square_part(cross_tap.re);
-      part_r[CROSS][bank][1]  <= square_part(cross_tap.im);
-    end
-  end
+      // Square the tap the filter reads in this phase
+      assign tap = i_taps[path][FOLD*bank+int'(i_slot_phase)];
 
-  // Reduce each path's terms to carry-save form
-  for (genvar path = 0; path < N_ROW_PATH; path++) begin : g_reduce
-    logic [N_TERM-1:0][SUM_W-1:0] terms;
-    logic [SUM_W-1:0] sum;
-    logic [SUM_W-1:0] carry;
+      hd_adapt_square #(
+          .W      (TAP_W),
+          .N_VALUE(2),
+          .SUM_W  (PHASE_W)
+      ) u_square (
+          .i_values({tap.re, tap.im}),
+          .i_offset('0),
+          .o_sum   (sum),
+          .o_carry (carry)
+      );
 
-    always_comb begin
-      for (int bank = 0; bank < NBANK; bank++) begin
-        for (int part = 0; part < 2; part++) begin
-          terms[4*bank+2*part] = SUM_W'(part_r[path][bank][part].squares);
-          terms[4*bank+2*part+1] = unsigned'(SUM_W'($signed(part_r[path][bank][part].mixed))) <<
-              (SPLIT + 1);
+      always_ff @(posedge clk_square) begin
+        sq_sum_r[path][bank]   <= sum;
+        sq_carry_r[path][bank] <= carry;
+      end
+
+      // Accumulate the four phases
+      hd_adapt_csa #(
+          .N_ROW   (3),
+          .W       (BANK_W),
+          .ROW_MASK({{BANK_W{1'b1}}, {2{BANK_W'({PHASE_W{1'b1}})}}})
+      ) u_acc (
+          .i_rows({
+            sq_first_r ? BANK_W'(0) : acc_r[path][bank],
+            BANK_W'(sq_sum_r[path][bank]),
+            BANK_W'(sq_carry_r[path][bank])
+          }),
+          .o_sum(acc_sum),
+          .o_carry(acc_carry)
+      );
+
+      always_ff @(posedge clk_acc) begin
+        acc_r[path][bank] <= acc_sum + acc_carry;
+      end
+
+      // Publish the energy of the slot
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          o_bank_energy[path][bank] <= '0;
+        end else if (acc_done) begin
+          o_bank_energy[path][bank] <= ENERGY_W'(acc_r[path][bank] >> ENERGY_SHIFT);
         end
       end
     end
+  end
 
-    hd_adapt_csa #(
-        .N_ROW(N_TERM),
-        .W    (SUM_W)
-    ) u_csa (
-        .i_rows (terms),
-        .o_sum  (sum),
-        .o_carry(carry)
+  // Compare the H row, HH against HV, from the bank sums of a whole slot
+  if (NPATH > 1) begin : g_compare
+    localparam int ROW_W = BANK_W + BANK_IDX_W;
+    localparam int DIFF_W = ROW_W + 1;
+    localparam int PATH_HH = 0;
+    localparam int PATH_HV = 1;
+
+    logic clk_row;
+    logic row_vld_r;
+    logic cross_larger_r;
+    logic [1:0][ROW_W-1:0] row_sum_r;
+    logic [1:0][ROW_W-1:0] row_carry_r;
+    logic [DIFF_W-1:0] diff_sum;
+    logic [DIFF_W-1:0] diff_carry;
+    logic [DIFF_W-1:0] diff;
+
+    hd_clock_gate u_gate_row (
+        .i_clk    (i_clk),
+        .i_en     (acc_done | ~i_rst_n),
+        .i_test_en(i_test_en),
+        .o_clk    (clk_row)
     );
 
-    always_ff @(posedge clk_sum) begin
-      sum_r[path]   <= sum;
-      carry_r[path] <= carry;
+    for (genvar row = 0; row < 2; row++) begin : g_row
+      logic [NBANK-1:0][ROW_W-1:0] terms;
+      logic [ROW_W-1:0] sum;
+      logic [ROW_W-1:0] carry;
+
+      always_comb begin
+        for (int bank = 0; bank < NBANK; bank++) begin
+          terms[bank] = ROW_W'(acc_r[row==0?PATH_HH : PATH_HV][bank]);
+        end
+      end
+
+      hd_adapt_csa #(
+          .N_ROW   (NBANK),
+          .W       (ROW_W),
+          .ROW_MASK({NBANK{ROW_W'({BANK_W{1'b1}})}})
+      ) u_csa (
+          .i_rows (terms),
+          .o_sum  (sum),
+          .o_carry(carry)
+      );
+
+      always_ff @(posedge clk_row) begin
+        row_sum_r[row]   <= sum;
+        row_carry_r[row] <= carry;
+      end
     end
 
-    // Accumulate the four phases in carry-save form
-    logic [SUM_W-1:0] acc_sum;
-    logic [SUM_W-1:0] acc_carry;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        row_vld_r <= 1'b0;
+      end else if (i_en) begin
+        row_vld_r <= acc_vld_r & acc_last_r;
+      end
+    end
 
+    // HH minus HV is negative when the cross path is larger, equal energies keep the H row
     hd_adapt_csa #(
-        .N_ROW(4),
-        .W    (SUM_W)
-    ) u_acc (
+        .N_ROW   (4),
+        .W       (DIFF_W),
+        .CONSTANT(DIFF_W'(2))
+    ) u_diff (
         .i_rows({
-          sum_first_r ? SUM_W'(0) : acc_sum_r[path],
-          sum_first_r ? SUM_W'(0) : acc_carry_r[path],
-          sum_r[path],
-          carry_r[path]
+          DIFF_W'(row_sum_r[0]),
+          DIFF_W'(row_carry_r[0]),
+          ~DIFF_W'(row_sum_r[1]),
+          ~DIFF_W'(row_carry_r[1])
         }),
-        .o_sum(acc_sum),
-        .o_carry(acc_carry)
+        .o_sum(diff_sum),
+        .o_carry(diff_carry)
     );
 
-    always_ff @(posedge clk_acc) begin
-      acc_sum_r[path]   <= acc_sum;
-      acc_carry_r[path] <= acc_carry;
+    assign diff = diff_sum + diff_carry;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cross_larger_r <= 1'b0;
+      end else if (i_en && row_vld_r) begin
+        cross_larger_r <= diff[DIFF_W-1];
+      end
     end
+
+    assign o_cross_larger = cross_larger_r;
+  end else begin : g_no_compare
+    assign o_cross_larger = 1'b0;
   end
-
-  // Compare, direct minus cross is negative when the cross path is larger
-  logic [SUM_W-1:0] diff_sum;
-  logic [SUM_W-1:0] diff_carry;
-  logic signed [SUM_W-1:0] diff;
-
-  hd_adapt_csa #(
-      .N_ROW(5),
-      .W    (SUM_W)
-  ) u_diff (
-      .i_rows({
-        acc_sum_r[DIRECT], acc_carry_r[DIRECT], ~acc_sum_r[CROSS], ~acc_carry_r[CROSS], SUM_W'(2)
-      }),
-      .o_sum(diff_sum),
-      .o_carry(diff_carry)
-  );
-
-  assign diff = $signed(diff_sum + diff_carry);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cross_larger_r <= 1'b0;
-    end else if (done_r) begin
-      cross_larger_r <= diff[SUM_W-1];
-    end
-  end
-
-  assign o_cross_larger = cross_larger_r;
 
 `ifndef SYNTHESIS
   // Assertions
-  logic run_seen_r;
+  logic valid_seen_r;
   logic [1:0] phase_seen_r;
 
   always_ff @(posedge i_clk) begin
-    run_seen_r   <= i_run;
-    phase_seen_r <= i_phase;
+    valid_seen_r <= i_slot_valid;
+    phase_seen_r <= i_slot_phase;
   end
 
   a_phase_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_run && run_seen_r |-> i_phase == phase_seen_r + 2'd1);
+      i_slot_valid && valid_seen_r |-> i_slot_phase == phase_seen_r + 2'd1);
+
+  a_slot_from_phase0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slot_valid && !valid_seen_r |-> i_slot_phase == 2'd0);
 `endif
 
 endmodule

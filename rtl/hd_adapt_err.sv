@@ -35,7 +35,6 @@ module hd_adapt_err
   localparam int SYM_IDX_W = ADAPT_SYM_IDX_W;
   localparam int ERR_IDX_W = $clog2(ADAPT_ERR_DEPTH);
   localparam int TAG_W = ADAPT_TAG_W;
-  localparam int SQ_PART_W = 18;
   localparam int K_W = 25;
   localparam int P_W = 34;
   localparam int Q_W = 23;
@@ -76,13 +75,6 @@ module hd_adapt_err
     logic update;
     eps_t [NPOL-1:0] eps;
   } entry_t;
-
-  // Square of one 16-bit part as three partial products
-  typedef struct packed {
-    logic signed [SQ_PART_W-1:0] hh;
-    logic signed [SQ_PART_W-1:0] hl;
-    logic signed [SQ_PART_W-1:0] ll;
-  } sq_part_t;
 
   typedef struct packed {
     logic signed [CMA_PART_W-1:0] hi;
@@ -146,8 +138,8 @@ module hd_adapt_err
   pass_t c_r;
   pass_t d_r;
   logic signed [K_W-1:0] k_a_r;
-  logic signed [K_W-1:0] k_b_r;
-  sq_part_t [NPOL-1:0][1:0] sq_b_r;
+  logic [NPOL-1:0][P_W-1:0] power_sum_r;
+  logic [NPOL-1:0][P_W-1:0] power_carry_r;
   logic signed [NPOL-1:0][Q_W-1:0] q_c_r;
   cma_part_t [NPOL-1:0][1:0] cma_d_r;
   cerr_t [NPOL-1:0] cma_err;
@@ -288,36 +280,34 @@ module hd_adapt_err
     k_a_r    <= K_W'(2 ** (ADAPT_CMA_Q_SHIFT - 1)) - K_W'(CMA_R2[int'(y_ctrl.order)]);
   end
 
-  // Square each part from 8-bit halves
-  function automatic sq_part_t square_part(smp_t value);
-    sq_part_t part;
-    logic signed [8:0] hi;
-    logic signed [8:0] lo;
-    hi = 9'($signed(value[SMP_W-1:8]));
-    lo = $signed({1'b0, value[7:0]});
-    part.hh = SQ_PART_W'(hi) * SQ_PART_W'(hi);
-    part.hl = SQ_PART_W'(hi) * SQ_PART_W'(lo);
-    part.ll = SQ_PART_W'(lo) * SQ_PART_W'(lo);
-    return part;
-  endfunction
-
   always_ff @(posedge clk_b) begin
     b_r <= a_r;
   end
 
-  always_ff @(posedge clk_cma_b) begin
-    for (int p = 0; p < NPOL; p++) begin
-      sq_b_r[p][0] <= square_part(a_r.y[p].re);
-      sq_b_r[p][1] <= square_part(a_r.y[p].im);
+  // Square both parts and add the radius offset in carry-save form
+  for (genvar p = 0; p < NPOL; p++) begin : g_power
+    logic [P_W-1:0] sum;
+    logic [P_W-1:0] carry;
+
+    hd_adapt_square #(
+        .W      (SMP_W),
+        .N_VALUE(2),
+        .SUM_W  (P_W),
+        .OFFSET (1'b1)
+    ) u_square (
+        .i_values({a_r.y[p].re, a_r.y[p].im}),
+        .i_offset(P_W'(k_a_r)),
+        .o_sum   (sum),
+        .o_carry (carry)
+    );
+
+    always_ff @(posedge clk_cma_b) begin
+      power_sum_r[p]   <= sum;
+      power_carry_r[p] <= carry;
     end
-    k_b_r <= k_a_r;
   end
 
-  // Sum the squares with the radius and round off ten bits
-  function automatic logic signed [P_W-1:0] square_sum(sq_part_t part);
-    return (P_W'(part.hh) <<< 16) + (P_W'(part.hl) <<< 9) + P_W'(part.ll);
-  endfunction
-
+  // Resolve the power and round off ten bits
   always_ff @(posedge clk_c) begin
     c_r <= b_r;
   end
@@ -325,7 +315,7 @@ module hd_adapt_err
   always_ff @(posedge clk_cma_c) begin
     for (int p = 0; p < NPOL; p++) begin
       logic signed [P_W-1:0] power;
-      power = square_sum(sq_b_r[p][0]) + square_sum(sq_b_r[p][1]) + P_W'(k_b_r);
+      power = power_sum_r[p] + power_carry_r[p];
       q_c_r[p] <= Q_W'(power >>> ADAPT_CMA_Q_SHIFT);
     end
   end

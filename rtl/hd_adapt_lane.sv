@@ -3,75 +3,91 @@
 module hd_adapt_lane
   import hd_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_test_en,
-    input  logic                    i_en,
-    input  lane_op_e                i_op,
-    input  cplx_t                   i_x,
-    input  eps_t                    i_eps,
-    input  logic     [         1:0] i_write_phase,
-    input  logic     [         3:0] i_leak_shift,
-    input  logic                    i_init_we,
-    input  ctap_t    [    FOLD-1:0] i_init_taps,
-    input  logic                    i_host_we,
-    input  logic     [         1:0] i_host_idx,
-    input  ctap_t                   i_host_data,
-    input  logic                    i_energy_run,
-    input  logic     [         1:0] i_energy_phase,
-    input  logic                    i_energy_sum,
-    input  logic                    i_energy_add,
-    input  logic                    i_energy_first,
-    input  logic                    i_energy_last,
-    output ctap_t    [    FOLD-1:0] o_taps,
-    output logic                    o_written,
-    output logic                    o_sat,
-    output logic     [ENERGY_W-1:0] o_energy
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_test_en,
+    input  logic                   i_en,
+    input  lane_op_e               i_op,
+    input  logic        [     1:0] i_phase,
+    input  cplx_t                  i_x,
+    input  logic signed [ SMP_W:0] i_x_diff,
+    input  eps_digits_t            i_eps_digits,
+    input  logic        [     3:0] i_leak_shift,
+    input  logic                   i_init_we,
+    input  ctap_t       [FOLD-1:0] i_init_taps,
+    input  logic                   i_host_we,
+    input  logic        [     1:0] i_host_idx,
+    input  ctap_t                  i_host_data,
+    output ctap_t       [FOLD-1:0] o_taps,
+    output logic                   o_written,
+    output logic                   o_sat
 );
 
   localparam int EXTRA_W = TAP_ACC_W - TAP_W;
-  localparam int PART_W = ADAPT_EPS_W + 9;
-  localparam int DELTA_W = ADAPT_EPS_W + SMP_W + 2 - ADAPT_PROD_SHIFT;
-  localparam int SUM_W = ADAPT_EPS_W + SMP_W + 2;
-  localparam int NEXT_W = TAP_ACC_W + 2;
-  localparam int SQ_W = 2 * TAP_W;
-  localparam int SQ_PART_W = TAP_W + 2;
-  localparam int ENERGY_SUM_W = SQ_W + 3;
+  localparam int SAMPLE_W = SMP_W + 1;
+  localparam int PICK_W = SAMPLE_W + 1;
+  localparam int SUM_W = ADAPT_EPS_W + SMP_W + 1;
+  localparam int DELTA_W = SUM_W - ADAPT_PROD_SHIFT;
+  localparam int NEXT_W = TAP_ACC_W + 1;
+  localparam int N_PICK_ROW = ADAPT_DIGITS + 1;
+  localparam int N_TERM_ROW = N_PICK_ROW + 2;
   localparam logic signed [NEXT_W-1:0] ACC_MAX = NEXT_W'(2 ** (TAP_ACC_W - 1) - 1);
   localparam logic signed [NEXT_W-1:0] ACC_MIN = NEXT_W'(-(2 ** (TAP_ACC_W - 1)));
 
   typedef logic signed [TAP_ACC_W-1:0] acc_t;
-  typedef logic signed [PART_W-1:0] part_t;
+  typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
+  typedef logic [N_PICK_ROW-1:0][SUM_W-1:0] pick_rows_t;
 
-  // Product of eps and one part of x, from 8-bit halves of x
-  typedef struct packed {
-    part_t hi;
-    part_t lo;
-  } split_t;
+  // Sum of the sign offsets of the rows of one product
+  function automatic logic [SUM_W-1:0] pick_offset();
+    logic [SUM_W-1:0] offset;
+    offset = '0;
+    for (int j = 0; j < ADAPT_DIGITS; j++) begin
+      offset = offset - (SUM_W'(1) << (PICK_W - 1 + 2 * j));
+    end
+    return offset;
+  endfunction
 
-  // Square of one 18-bit part from 9-bit halves
-  typedef struct packed {
-    logic signed [SQ_PART_W-1:0] hh;
-    logic signed [SQ_PART_W-1:0] hl;
-    logic signed [SQ_PART_W-1:0] ll;
-  } sq_part_t;
+  // Bits that the picked rows of one product can set
+  function automatic logic [N_PICK_ROW-1:0][SUM_W-1:0] pick_mask();
+    logic [N_PICK_ROW-1:0][SUM_W-1:0] mask;
+    mask = '0;
+    for (int j = 0; j < ADAPT_DIGITS; j++) begin
+      mask[j] = SUM_W'({PICK_W{1'b1}}) << (2 * j);
+      mask[ADAPT_DIGITS][2*j] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  localparam logic [N_PICK_ROW-1:0][SUM_W-1:0] PICK_MASK = pick_mask();
+
+  // Offsets of both products of a part and the rounding of the product shift
+  localparam logic [SUM_W-1:0] TERM_CONSTANT = 2 * pick_offset() + SUM_W'(2 ** (ADAPT_PROD_SHIFT - 1));
 
   logic clk_ctl;
   logic clk_part;
   logic clk_delta;
   logic clk_store;
-  logic clk_energy;
-  logic clk_sum;
-  logic clk_add;
 
   lane_op_e op2_r;
   lane_op_e op3_r;
+  logic [1:0] phase2_r;
+  logic [1:0] phase3_r;
 
-  split_t rr_r;
-  split_t ii_r;
-  split_t ir_r;
-  split_t ri_r;
+  pick_rows_t shared_rows;
+  pick_rows_t re_rows;
+  pick_rows_t im_rows;
+  logic [SUM_W-1:0] shared_sum;
+  logic [SUM_W-1:0] shared_carry;
+  logic [SUM_W-1:0] re_sum;
+  logic [SUM_W-1:0] re_carry;
+  logic [SUM_W-1:0] im_sum;
+  logic [SUM_W-1:0] im_carry;
+  logic [SUM_W-1:0] re_sum_r;
+  logic [SUM_W-1:0] re_carry_r;
+  logic [SUM_W-1:0] im_sum_r;
+  logic [SUM_W-1:0] im_carry_r;
   delta_t delta_re_r;
   delta_t delta_im_r;
 
@@ -82,12 +98,8 @@ module hd_adapt_lane
   logic clip_re;
   logic clip_im;
   logic lane_we;
+  logic host_hit;
   logic sat_r;
-
-  sq_part_t [1:0] sq_part_r;
-  logic [SQ_W:0] sq_r;
-  logic [ENERGY_SUM_W-1:0] energy_acc_r;
-  logic [ENERGY_SUM_W-1:0] energy_total;
 
   // Operation pipeline
   hd_clock_gate u_gate_ctl (
@@ -100,11 +112,15 @@ module hd_adapt_lane
 
   always_ff @(posedge clk_ctl) begin
     if (!i_rst_n) begin
-      op2_r <= LANE_NONE;
-      op3_r <= LANE_NONE;
+      op2_r    <= LANE_NONE;
+      op3_r    <= LANE_NONE;
+      phase2_r <= '0;
+      phase3_r <= '0;
     end else begin
-      op2_r <= i_op;
-      op3_r <= op2_r;
+      op2_r    <= i_op;
+      op3_r    <= op2_r;
+      phase2_r <= i_phase;
+      phase3_r <= phase2_r;
     end
   end
 
@@ -123,31 +139,81 @@ module hd_adapt_lane
       .o_clk    (clk_delta)
   );
 
-  // Form partial products of eps and x
-  function automatic split_t multiply_part(logic signed [ADAPT_EPS_W-1:0] eps, smp_t x);
-    split_t part;
-    part.hi = PART_W'(eps) * PART_W'($signed(x[SMP_W-1:8]));
-    part.lo = PART_W'(eps) * PART_W'($signed({1'b0, x[7:0]}));
-    return part;
+  // Form eps * conj(x) from three products
+  // With eps = a + jb and x = c + jd, the real part is a(c-d) + (a+b)d and the imaginary part
+  // a(c-d) + (b-a)c. hd_adapt recodes the three factors into radix-4 digits once per slot.
+  function automatic pick_rows_t pick(booth_t [ADAPT_DIGITS-1:0] digits, sample_t sample);
+    pick_rows_t rows;
+    logic [SUM_W-1:0] negate;
+    negate = '0;
+    for (int j = 0; j < ADAPT_DIGITS; j++) begin
+      logic [PICK_W-1:0] magnitude;
+      logic [PICK_W-1:0] picked;
+      if (digits[j].two) begin
+        magnitude = PICK_W'(sample) << 1;
+      end else if (digits[j].one) begin
+        magnitude = PICK_W'(sample);
+      end else begin
+        magnitude = '0;
+      end
+      picked = magnitude ^ {PICK_W{digits[j].neg}};
+      // Flip the sign bit instead of extending it. The constant row takes the offsets back.
+      rows[j] = SUM_W'({~picked[PICK_W-1], picked[PICK_W-2:0]}) << (2 * j);
+      negate[2*j] = digits[j].neg;
+    end
+    rows[ADAPT_DIGITS] = negate;
+    return rows;
   endfunction
+
+  assign shared_rows = pick(i_eps_digits.shared, i_x_diff);
+  assign re_rows = pick(i_eps_digits.re_term, sample_t'(i_x.im));
+  assign im_rows = pick(i_eps_digits.im_term, sample_t'(i_x.re));
+
+  hd_adapt_csa #(
+      .N_ROW   (N_PICK_ROW),
+      .W       (SUM_W),
+      .ROW_MASK(PICK_MASK)
+  ) u_csa_shared (
+      .i_rows (shared_rows),
+      .o_sum  (shared_sum),
+      .o_carry(shared_carry)
+  );
+
+  hd_adapt_csa #(
+      .N_ROW   (N_TERM_ROW),
+      .W       (SUM_W),
+      .ROW_MASK({PICK_MASK, {2{{SUM_W{1'b1}}}}}),
+      .CONSTANT(TERM_CONSTANT)
+  ) u_csa_re (
+      .i_rows ({re_rows, shared_sum, shared_carry}),
+      .o_sum  (re_sum),
+      .o_carry(re_carry)
+  );
+
+  hd_adapt_csa #(
+      .N_ROW   (N_TERM_ROW),
+      .W       (SUM_W),
+      .ROW_MASK({PICK_MASK, {2{{SUM_W{1'b1}}}}}),
+      .CONSTANT(TERM_CONSTANT)
+  ) u_csa_im (
+      .i_rows ({im_rows, shared_sum, shared_carry}),
+      .o_sum  (im_sum),
+      .o_carry(im_carry)
+  );
 
   always_ff @(posedge clk_part) begin
-    rr_r <= multiply_part(i_eps.re, i_x.re);
-    ii_r <= multiply_part(i_eps.im, i_x.im);
-    ir_r <= multiply_part(i_eps.im, i_x.re);
-    ri_r <= multiply_part(i_eps.re, i_x.im);
+    re_sum_r   <= re_sum;
+    re_carry_r <= re_carry;
+    im_sum_r   <= im_sum;
+    im_carry_r <= im_carry;
   end
 
-  // Combine into eps * conj(x) and round off the product shift
-  function automatic logic signed [SUM_W-1:0] whole(split_t part);
-    return (SUM_W'(part.hi) <<< 8) + SUM_W'(part.lo);
-  endfunction
-
+  // Resolve the carry-save sums and round off the product shift
   always_ff @(posedge clk_delta) begin
     logic signed [SUM_W-1:0] sum_re;
     logic signed [SUM_W-1:0] sum_im;
-    sum_re = whole(rr_r) + whole(ii_r) + SUM_W'(2 ** (ADAPT_PROD_SHIFT - 1));
-    sum_im = whole(ir_r) - whole(ri_r) + SUM_W'(2 ** (ADAPT_PROD_SHIFT - 1));
+    sum_re = re_sum_r + re_carry_r;
+    sum_im = im_sum_r + im_carry_r;
     delta_re_r <= DELTA_W'(sum_re >>> ADAPT_PROD_SHIFT);
     delta_im_r <= DELTA_W'(sum_im >>> ADAPT_PROD_SHIFT);
   end
@@ -159,13 +225,11 @@ module hd_adapt_lane
     logic signed [NEXT_W-1:0] next;
     leak = (leak_shift == '0) ? '0 : NEXT_W'(value >>> leak_shift);
     next = NEXT_W'(value) - leak - NEXT_W'(delta);
-    clip = (next > ACC_MAX) || (next < ACC_MIN);
-    if (next > ACC_MAX) begin
-      return TAP_ACC_W'(ACC_MAX);
-    end else if (next < ACC_MIN) begin
-      return TAP_ACC_W'(ACC_MIN);
+    clip = next[NEXT_W-1] != next[NEXT_W-2];
+    if (!clip) begin
+      return TAP_ACC_W'(next);
     end
-    return TAP_ACC_W'(next);
+    return next[NEXT_W-1] ? TAP_ACC_W'(ACC_MIN) : TAP_ACC_W'(ACC_MAX);
   endfunction
 
   always_comb begin
@@ -174,12 +238,13 @@ module hd_adapt_lane
     clip_re = 1'b0;
     clip_im = 1'b0;
     if (op3_r == LANE_UPDATE) begin
-      next_re = step_part(re_r[i_write_phase], delta_re_r, i_leak_shift, clip_re);
-      next_im = step_part(im_r[i_write_phase], delta_im_r, i_leak_shift, clip_im);
+      next_re = step_part(re_r[phase3_r], delta_re_r, i_leak_shift, clip_re);
+      next_im = step_part(im_r[phase3_r], delta_im_r, i_leak_shift, clip_im);
     end
   end
 
-  assign lane_we = i_rst_n & (op3_r != LANE_NONE);
+  assign lane_we  = i_rst_n & (op3_r != LANE_NONE);
+  assign host_hit = i_host_we & (i_host_idx == phase3_r);
 
   // Tap registers, written by a restart, the host or the lane in that order of priority
   // Restart and host writes open the gate without i_en because they must never be lost.
@@ -198,7 +263,7 @@ module hd_adapt_lane
       end else if (i_host_we && int'(i_host_idx) == k) begin
         re_r[k] <= signed'({i_host_data.re, EXTRA_W'(0)});
         im_r[k] <= signed'({i_host_data.im, EXTRA_W'(0)});
-      end else if (lane_we && i_en && int'(i_write_phase) == k) begin
+      end else if (lane_we && i_en && int'(phase3_r) == k) begin
         re_r[k] <= next_re;
         im_r[k] <= next_im;
       end
@@ -218,78 +283,11 @@ module hd_adapt_lane
     if (!i_rst_n) begin
       sat_r <= 1'b0;
     end else begin
-      sat_r <= i_en & (op3_r == LANE_UPDATE) & (clip_re | clip_im) & ~i_init_we &
-          ~(i_host_we & (i_host_idx == i_write_phase));
+      sat_r <= i_en & (op3_r == LANE_UPDATE) & (clip_re | clip_im) & ~i_init_we & ~host_hit;
     end
   end
 
   assign o_sat = sat_r;
-  assign o_written = i_en & lane_we & ~i_init_we & ~(i_host_we & (i_host_idx == i_write_phase));
-
-  // Energy stage clock gates
-  hd_clock_gate u_gate_energy (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & i_energy_run) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_energy)
-  );
-
-  hd_clock_gate u_gate_sum (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & i_energy_sum) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_sum)
-  );
-
-  hd_clock_gate u_gate_add (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & i_energy_add) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_add)
-  );
-
-  // Square the tap the filter reads in this phase
-  function automatic sq_part_t square_part(tap_t value);
-    sq_part_t part;
-    logic signed [9:0] hi;
-    logic signed [9:0] lo;
-    hi = 10'($signed(value[TAP_W-1:9]));
-    lo = $signed({1'b0, value[8:0]});
-    part.hh = SQ_PART_W'(hi) * SQ_PART_W'(hi);
-    part.hl = SQ_PART_W'(hi) * SQ_PART_W'(lo);
-    part.ll = SQ_PART_W'(lo) * SQ_PART_W'(lo);
-    return part;
-  endfunction
-
-  always_ff @(posedge clk_energy) begin
-    sq_part_r[0] <= square_part(o_taps[i_energy_phase].re);
-    sq_part_r[1] <= square_part(o_taps[i_energy_phase].im);
-  end
-
-  // Sum the partial squares of both parts
-  function automatic logic [SQ_W:0] square_sum(sq_part_t part);
-    logic signed [SQ_W:0] sum;
-    sum = ((SQ_W + 1)'(part.hh) <<< 18) + ((SQ_W + 1)'(part.hl) <<< 10) + (SQ_W + 1)'(part.ll);
-    return unsigned'(sum);
-  endfunction
-
-  always_ff @(posedge clk_sum) begin
-    sq_r <= square_sum(sq_part_r[0]) + square_sum(sq_part_r[1]);
-  end
-
-  // Accumulate the four phases and publish the bank energy
-  assign energy_total = (i_energy_first ? '0 : energy_acc_r) + ENERGY_SUM_W'(sq_r);
-
-  always_ff @(posedge clk_add) begin
-    energy_acc_r <= energy_total;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_energy <= '0;
-    end else if (i_en && i_energy_add && i_energy_last) begin
-      o_energy <= ENERGY_W'(energy_total >> ENERGY_SHIFT);
-    end
-  end
+  assign o_written = i_en & lane_we & ~i_init_we & ~host_hit;
 
 endmodule

@@ -238,6 +238,23 @@ package hd_pkg;
     logic signed [ADAPT_EPS_W-1:0] im;
   } eps_t;
 
+  // Radix-4 digits of the eps factors that the update lanes multiply by
+  localparam int ADAPT_FACTOR_W = ADAPT_EPS_W + 1;
+  localparam int ADAPT_DIGITS = (ADAPT_FACTOR_W + 1) / 2;
+
+  typedef struct packed {
+    logic neg;
+    logic two;
+    logic one;
+  } booth_t;
+
+  // Factors of one output: eps.re, eps.re + eps.im and eps.im - eps.re
+  typedef struct packed {
+    booth_t [ADAPT_DIGITS-1:0] shared;
+    booth_t [ADAPT_DIGITS-1:0] re_term;
+    booth_t [ADAPT_DIGITS-1:0] im_term;
+  } eps_digits_t;
+
   // Operation of an update lane on one tap
   typedef enum logic [1:0] {
     LANE_NONE   = 2'd0,

@@ -18,6 +18,8 @@ rtl/hd_feq_lane.sv
 rtl/hd_feq_tree.sv
 rtl/hd_feq.sv
 rtl/hd_adapt_csa.sv
+rtl/hd_adapt_square.sv
+rtl/hd_adapt_booth.sv
 rtl/hd_adapt_energy.sv
 rtl/hd_adapt_reflect.sv
 rtl/hd_adapt_err.sv

@@ -186,6 +186,26 @@ m, and ``LEAK_SHIFT`` = 0 turns leakage off. Leakage is computed on the whole ac
 imaginary part separately. ``o_sat[q]`` is high for one cycle, in cycle S + 8, when at least one
 part of one tap of path q was clamped in the slot that started in cycle S.
 
+Each lane forms the two sums inside D from three products instead of four:
+
+    eps.re * x.re + eps.im * x.im = eps.re * (x.re - x.im) + (eps.re + eps.im) * x.im
+    eps.im * x.re - eps.re * x.im = eps.re * (x.re - x.im) + (eps.im - eps.re) * x.re
+
+The identities are exact, so D is the same for every input. The three factors eps.re,
+eps.re + eps.im and eps.im - eps.re are formed once per output and slot and recoded there into
+radix-4 digits, and x.re - x.im is formed once per polarization and bank. A lane therefore holds
+only the selection of the partial products, their carry-save tree and the tap arithmetic.
+
+Widths
+~~~~~~
+
+With eps.re and eps.im between -2^17 and 2^17 - 1 and x.re and x.im between -2^15 and 2^15 - 1,
+each sum inside D lies within plus or minus 2^33 and fits in 35 bits with its rounding constant,
+so D lies between -2^25 and 2^25 and fits in 27 bits. The factors eps.re + eps.im and
+eps.im - eps.re need 19 bits and x.re - x.im needs 17. Leakage moves a toward zero and never past it, so a - L stays in the range of a, and a - L - D
+lies within plus or minus (2^29 + 2^25). It therefore fits in 31 bits before sat30, and a clamp is
+seen as a difference between its two top bits.
+
 Update slots
 ------------
 
@@ -237,6 +257,13 @@ output is never clamped. The energy of W_m is shown from cycle S + 6 of slot m u
 the next slot, which starts in cycle S'. After a reset the output is zero until the first slot
 completes.
 
+The energies are formed in one energy unit next to the tap store, not in the update lanes. In each
+phase it squares the tap of every bank that the filter reads, sums the four phases of the slot
+exactly, and takes the row sums of the restart comparison (see `Restart`_) from the same bank sums.
+A square is at most 2^34, so the sum of one phase fits in 36 bits, the sum of a bank in 38 bits and
+the sum of a row of 16 banks in 42 bits. All terms are non-negative, so no carry-save sum wraps at
+these widths.
+
 Restart
 -------
 
@@ -278,13 +305,12 @@ blanked as well.
 
 E(q) is the exact sum of ``re^2 + im^2`` over the 64 18-bit taps of path q, and the comparison is
 strict, so equal energies keep the H row. Because the write must land three cycles after the restart,
-the sums are not computed from the restart slot. Instead they are formed during every slot from the
-taps as the filter reads them, and the result is kept in a register. A restart in slot s therefore
-uses W_{s-1}, which differs from W_s when slot s-1 was an update slot. The sums run only while
-``INIT_AUTO`` is committed in ``EQ_CTRL``, and the result is only updated by a slot in which all four
-phases ran with ``INIT_AUTO``. A commit is applied at a slot start, after phase 0 of that slot has
-been read, so commit ``INIT_AUTO`` at least two slots before the restart that needs it. After a
-reset the stored result selects ``INIT_KEEP_H`` until a comparison has completed.
+the sums are not computed from the restart slot. Instead the comparison is made in every slot from
+the bank sums of the energy unit, and the result is kept in a register. A restart in slot s therefore
+uses W_{s-1}, which differs from W_s when slot s-1 was an update slot. The comparison does not depend
+on the committed ``EQ_CTRL.INIT_MODE``, so a sequencer restart that asks for ``INIT_AUTO`` under
+another committed mode finds it as current as a host restart under ``INIT_AUTO``. After a reset the
+stored result selects ``INIT_KEEP_H`` until a comparison has completed.
 
 Host access
 -----------
@@ -336,6 +362,6 @@ is lost while the unit clock enable is low. Every update lane stage is gated by 
 lane being active in that phase of an update slot, so a lane is not clocked in a slot that is not
 an update slot, in a trimmed bank (after its zero write), in a frozen path or between slots. The
 error unit stages are gated by ``i_en`` and their valid bits, and the CMA stages run only for
-symbols in ``EQ_CMA`` or ``EQ_SAG``. The energy comparison for ``INIT_AUTO`` runs only while
-``i_en`` is high. ``i_bank_en`` is not used, because ``i_trim`` carries the same information with
+symbols in ``EQ_CMA`` or ``EQ_SAG``. The energy unit, and with it the comparison for
+``INIT_AUTO``, runs in every slot while ``i_en`` is high and holds its results while it is low. ``i_bank_en`` is not used, because ``i_trim`` carries the same information with
 slot timing.
