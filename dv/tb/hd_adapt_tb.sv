@@ -2,7 +2,9 @@
 
 module hd_adapt_tb;
   import hd_pkg::*;
+  import hd_tb_pkg::*;
 
+  localparam string TB = "hd_adapt_tb";
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int EXTRA_W = TAP_ACC_W - TAP_W;
   localparam int Y_LAT = BUILD_SMALL ? 12 : 14;
@@ -31,6 +33,8 @@ module hd_adapt_tb;
   cplx_t [NPOL-1:0] err;
   meta_t err_meta;
   logic restart;
+  init_mode_e restart_init;
+  int restart_init_override = -1;
   logic tap_we;
   logic [PATH_IDX_W-1:0] tap_path;
   logic [TAP_IDX_W-1:0] tap_idx;
@@ -109,7 +113,7 @@ module hd_adapt_tb;
       .i_err_meta      (err_meta),
       .i_restart       (restart),
       .i_restart_center(cfg.center),
-      .i_restart_init  (cfg.init_mode),
+      .i_restart_init  (restart_init),
       .i_tap_we        (tap_we),
       .i_tap_path      (tap_path),
       .i_tap_idx       (tap_idx),
@@ -130,6 +134,10 @@ module hd_adapt_tb;
   end
 
   always #1 clk = ~clk;
+
+  // A restart asks for the committed mode unless a stimulus record overrides it
+  assign restart_init = (restart_init_override < 0) ? cfg.init_mode :
+      init_mode_e'(restart_init_override);
 
   // Count cycles and stop a hung run
   always @(posedge clk) begin
@@ -157,8 +165,13 @@ module hd_adapt_tb;
         im = draw(x_amp);
         reg_x[p][b].re = re;
         reg_x[p][b].im = im;
-        $fdisplay(dump_fd, "X %0d %0d %0d %0d %0d", slot_count, p, FOLD * b + phase, int'(re),
-                  int'(im));
+        write_ints(dump_fd, "X", {
+                   longint'(slot_count),
+                   longint'(p),
+                   longint'(FOLD * b + phase),
+                   longint'(re),
+                   longint'(im)
+                   });
       end
     end
   endtask
@@ -178,21 +191,36 @@ module hd_adapt_tb;
       e_im = draw(e_amp);
       y_val[y_wr%QUEUE_DEPTH][p] = '{re: y_re, im: y_im};
       e_val[y_wr%QUEUE_DEPTH][p] = '{re: e_re, im: e_im};
-      $fdisplay(dump_fd, "Y %0d %0d %0d %0d %0d %0d", slot_count, p, int'(y_re), int'(y_im),
-                int'(e_re), int'(e_im));
+      write_ints(dump_fd, "Y", {
+                 longint'(slot_count),
+                 longint'(p),
+                 longint'(y_re),
+                 longint'(y_im),
+                 longint'(e_re),
+                 longint'(e_im)
+                 });
     end
     y_wr++;
   endtask
 
   // Record the settings of a slot as sampled in its phase 1
   task automatic dump_slot();
-    $fdisplay(dump_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h", slot_count,
+    $fdisplay(dump_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h", slot_count,
               cycle - 1, mode, track, order, cfg.leak_shift, cfg.decim_m1, cfg.freeze, snap_hold,
-              restart_seen, cfg.center, cfg.init_mode, en, trim);
-    $fdisplay(dump_fd, "P %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", slot_count,
-              cfg.step_whiten.shift, cfg.step_whiten.mant, cfg.step_cma.shift, cfg.step_cma.mant,
-              cfg.step_sag.shift, cfg.step_sag.mant, cfg.step_dd.shift, cfg.step_dd.mant,
-              cfg.step_track.shift, cfg.step_track.mant);
+              restart_seen, cfg.center, cfg.init_mode, restart_init, en, trim);
+    write_ints(dump_fd, "P", {
+               longint'(slot_count),
+               longint'(cfg.step_whiten.shift),
+               longint'(cfg.step_whiten.mant),
+               longint'(cfg.step_cma.shift),
+               longint'(cfg.step_cma.mant),
+               longint'(cfg.step_sag.shift),
+               longint'(cfg.step_sag.mant),
+               longint'(cfg.step_dd.shift),
+               longint'(cfg.step_dd.mant),
+               longint'(cfg.step_track.shift),
+               longint'(cfg.step_track.mant)
+               });
   endtask
 
   // Generate slots of four cycles with random gaps, restart at a slot start on request
@@ -279,10 +307,10 @@ module hd_adapt_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (restart) begin
-        $fdisplay(dump_fd, "I %0d", cycle);
+        write_ints(dump_fd, "I", {longint'(cycle)});
       end
       if (taps != taps_prev) begin
-        $fdisplay(dump_fd, "U %0d %0d %0d", cycle, prev_valid, prev_phase);
+        write_ints(dump_fd, "U", {longint'(cycle), longint'(prev_valid), longint'(prev_phase)});
       end
       if (sat != '0) begin
         $fdisplay(dump_fd, "O %0d %b", cycle, sat);
@@ -291,15 +319,24 @@ module hd_adapt_tb;
         $fdisplay(dump_fd, "F %0d %b", cycle, sat_err);
       end
       if (tap_we) begin
-        $fdisplay(dump_fd, "H %0d %0d %0d %0d %0d", cycle, tap_path, tap_idx, int'(tap_wdata.re),
-                  int'(tap_wdata.im));
+        write_ints(dump_fd, "H", {
+                   longint'(cycle),
+                   longint'(tap_path),
+                   longint'(tap_idx),
+                   longint'(tap_wdata.re),
+                   longint'(tap_wdata.im)
+                   });
       end
       if (energy_rd < energy_wr && energy_due[energy_rd%8] == cycle) begin
         if (dump_energy) begin
           for (int q = 0; q < NPATH; q++) begin
             for (int b = 0; b < NBANK; b++) begin
-              $fdisplay(dump_fd, "B %0d %0d %0d %0d", energy_cnt[energy_rd%8], q, b,
-                        bank_energy[q][b]);
+              write_ints(dump_fd, "B", {
+                         longint'(energy_cnt[energy_rd%8]),
+                         longint'(q),
+                         longint'(b),
+                         longint'(bank_energy[q][b])
+                         });
             end
           end
         end
@@ -369,7 +406,7 @@ module hd_adapt_tb;
   task automatic dump_taps();
     logic [  2*TAP_W-1:0] word;
     logic [2*EXTRA_W-1:0] extra;
-    $fdisplay(dump_fd, "Z %0d", cycle);
+    write_ints(dump_fd, "Z", {longint'(cycle)});
     for (int path = 0; path < NPATH; path++) begin
       for (int k = 0; k < NTAPS; k++) begin
         word  = taps[path][k];
@@ -397,108 +434,107 @@ module hd_adapt_tb;
   // Read the stimulus file and play it
   task automatic play();
     string code;
-    int path;
-    int index;
-    int re;
-    int im;
-    int value;
-    int center;
-    int freeze;
-    int enable;
-    int count;
-    int offset;
+    longint f[];
     while ($fscanf(
         stim_fd, "%s", code
     ) == 1) begin
       case (code)
         "C": begin
-          void'($fscanf(stim_fd, "%d %d %d", value, center, freeze));
-          cfg.init_mode = init_mode_e'(value);
-          cfg.center    = TAP_IDX_W'(center);
-          cfg.freeze    = 4'(freeze);
+          need_ints(TB, stim_fd, 3, f);
+          cfg.init_mode = init_mode_e'(f[0]);
+          cfg.center    = TAP_IDX_W'(f[1]);
+          cfg.freeze    = 4'(f[2]);
           next_cfg.init_mode = cfg.init_mode;
           next_cfg.center = cfg.center;
           next_cfg.freeze = cfg.freeze;
         end
+        "O": begin
+          need_ints(TB, stim_fd, 1, f);
+          restart_init_override = int'(f[0]);
+        end
         "P": begin
-          void'($fscanf(stim_fd, "%d", gap_max));
+          need_ints(TB, stim_fd, 1, f);
+          gap_max = int'(f[0]);
         end
         "E": begin
-          void'($fscanf(stim_fd, "%d", enable));
-          en = enable[0];
+          need_ints(TB, stim_fd, 1, f);
+          en = f[0][0];
         end
         "W": begin
-          void'($fscanf(stim_fd, "%d %d %d %d", path, index, re, im));
-          host_write(path, index, re, im);
+          need_ints(TB, stim_fd, 4, f);
+          host_write(int'(f[0]), int'(f[1]), int'(f[2]), int'(f[3]));
         end
         "J": begin
-          void'($fscanf(stim_fd, "%d %d %d %d %d", path, index, re, im, offset));
-          host_write_at(path, index, re, im, offset);
+          need_ints(TB, stim_fd, 5, f);
+          host_write_at(int'(f[0]), int'(f[1]), int'(f[2]), int'(f[3]), int'(f[4]));
         end
         "K": begin
-          void'($fscanf(stim_fd, "%d %d %d %d", path, index, re, im));
-          host_write_read(path, index, re, im);
+          need_ints(TB, stim_fd, 4, f);
+          host_write_read(int'(f[0]), int'(f[1]), int'(f[2]), int'(f[3]));
         end
         "R": begin
-          void'($fscanf(stim_fd, "%d %d", path, index));
-          host_read(path, index);
+          need_ints(TB, stim_fd, 2, f);
+          host_read(int'(f[0]), int'(f[1]));
         end
         "I": begin
-          $fdisplay(dump_fd, "M %0d %0d", cfg.init_mode, cfg.center);
+          write_ints(dump_fd, "M", {longint'(restart_init), longint'(cfg.center)});
           do_restart();
         end
         "Q": begin
-          void'($fscanf(stim_fd, "%d", count));
-          wait_slots(count);
+          need_ints(TB, stim_fd, 1, f);
+          wait_slots(int'(f[0]));
         end
         "G": begin
-          void'($fscanf(stim_fd, "%d", count));
-          idle(count);
+          need_ints(TB, stim_fd, 1, f);
+          idle(int'(f[0]));
         end
         "Z": begin
           dump_taps();
         end
         "X": begin
-          void'($fscanf(stim_fd, "%d", count));
+          need_ints(TB, stim_fd, 1, f);
           rst_n = 1'b0;
-          idle(count);
+          idle(int'(f[0]));
           rst_n = 1'b1;
         end
         "A": begin
-          void'($fscanf(stim_fd, "%d %d %d", value, enable, count));
-          next_mode  = eq_mode_e'(value);
-          next_track = enable[0];
-          next_order = order_t'(count);
+          need_ints(TB, stim_fd, 3, f);
+          next_mode  = eq_mode_e'(f[0]);
+          next_track = f[1][0];
+          next_order = order_t'(f[2]);
         end
         "L": begin
-          void'($fscanf(stim_fd, "%d %d %d", value, count, freeze));
-          next_cfg.leak_shift = 4'(value);
-          next_cfg.decim_m1 = 6'(count);
-          next_cfg.freeze = 4'(freeze);
+          need_ints(TB, stim_fd, 3, f);
+          next_cfg.leak_shift = 4'(f[0]);
+          next_cfg.decim_m1 = 6'(f[1]);
+          next_cfg.freeze = 4'(f[2]);
           cfg_pending = 1'b1;
         end
         "S": begin
-          void'($fscanf(stim_fd, "%d %d %d", value, re, im));
-          set_step(value, re, im);
+          need_ints(TB, stim_fd, 3, f);
+          set_step(int'(f[0]), int'(f[1]), int'(f[2]));
         end
         "T": begin
-          void'($fscanf(stim_fd, "%d %d %d", path, index, value));
-          next_trim[path][index] = value[0];
+          need_ints(TB, stim_fd, 3, f);
+          next_trim[f[0]][f[1]] = f[2][0];
         end
         "N": begin
-          void'($fscanf(stim_fd, "%d", value));
-          next_snap_hold = value[0];
+          need_ints(TB, stim_fd, 1, f);
+          next_snap_hold = f[0][0];
         end
         "V": begin
-          void'($fscanf(stim_fd, "%d %d %d", x_amp, y_amp, e_amp));
+          need_ints(TB, stim_fd, 3, f);
+          x_amp = int'(f[0]);
+          y_amp = int'(f[1]);
+          e_amp = int'(f[2]);
         end
         "B": begin
-          void'($fscanf(stim_fd, "%d", value));
-          dump_energy = value[0];
+          need_ints(TB, stim_fd, 1, f);
+          dump_energy = f[0][0];
         end
         "H": begin
-          void'($fscanf(stim_fd, "%d", value));
-          halted = value[0];
+          need_ints(TB, stim_fd, 1, f);
+          halted = f[0][0];
         end
         default: begin
           $display("FAIL unknown stimulus record %s", code);
@@ -509,16 +545,8 @@ module hd_adapt_tb;
   endtask
 
   initial begin
-    string stim_name;
-    string dump_name;
-    if (!$value$plusargs("stim=%s", stim_name) || !$value$plusargs("dump=%s", dump_name)) begin
-      $fatal(1, "need +stim= and +dump=");
-    end
-    stim_fd = $fopen(stim_name, "r");
-    dump_fd = $fopen(dump_name, "w");
-    if (stim_fd == 0 || dump_fd == 0) begin
-      $fatal(1, "cannot open stimulus or dump file");
-    end
+    stim_fd = open_arg(TB, "stim", "r");
+    dump_fd = open_arg(TB, "dump", "w");
 
     // Reset
     cfg = '0;

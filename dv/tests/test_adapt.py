@@ -17,8 +17,11 @@ BUILDS = {
 }
 SOURCES = [
     "rtl/hd_pkg.sv",
+    "dv/tb/hd_tb_pkg.sv",
     "rtl/hd_clock_gate.sv",
     "rtl/hd_adapt_csa.sv",
+    "rtl/hd_adapt_square.sv",
+    "rtl/hd_adapt_booth.sv",
     "rtl/hd_adapt_reflect.sv",
     "rtl/hd_adapt_energy.sv",
     "rtl/hd_adapt_err.sv",
@@ -336,6 +339,36 @@ def test_auto_equal_energy_keeps_h(large_sim):
     assert after["re"][VV, 4] == 0
 
 
+def test_auto_restart_under_other_mode(large_sim):
+    """A restart that asks for INIT_AUTO finds a current comparison whatever mode is committed."""
+    sim = large_sim
+    build, _ = sim
+    rng = np.random.default_rng(37)
+    center = 30
+    cases = (("center", True), ("keep_h", False), ("keep_v", True), ("keep_h", True))
+    lines = ["P 1"]
+    for committed, cross_heavy in cases:
+        taps = random_taps(rng, build, 20000)
+        heavy = HV if cross_heavy else HH
+        taps[0][heavy] *= 4
+        taps[1][heavy] *= 4
+        lines += [f"C {MODES[committed]} {center} 15"] + write_lines(taps[0], taps[1])
+        lines += ["Q 2", "O 3", "Z", "I", "Z", "O -1"]
+    dump = run_stim(sim, "auto_other_mode", lines, seed=9)
+    check_restart_timing(dump, len(cases))
+    assert [m[0] for m in dump["M"]] == [MODES["auto"]] * len(cases), "restart did not ask for INIT_AUTO"
+    for i, (committed, cross_heavy) in enumerate(cases):
+        before, after = dump["T"][2 * i], dump["T"][2 * i + 1]
+        rows = written_rows(build, before, "auto")
+        print(f"[adapt] committed {committed}: rows {sorted(rows)} rewritten", flush=True)
+        assert rows == ({HH, HV} if cross_heavy else {VH, VV}), "the stimulus did not set the heavier row"
+        want_re, want_im, want_sat = model_init(build, before, "auto", center)
+        assert np.array_equal(after["re"], want_re) and np.array_equal(after["im"], want_im), \
+            f"restart {i} under committed {committed} did not follow the current comparison"
+        seen_sat = sat_after(dump, dump["I"][i][0], build.npath)
+        assert np.array_equal(seen_sat, want_sat), f"o_sat {seen_sat}, expected {want_sat}"
+
+
 def test_repeated_restarts_with_gaps(sim):
     build, _ = sim
     rng = np.random.default_rng(23)
@@ -429,7 +462,7 @@ def slot_inputs(build, dump):
         entry[0][p], entry[1][p], entry[2][p], entry[3][p] = yre, yim, ere, eim
     slots = []
     for rec in dump["S"]:
-        count, start, mode, track, order, leak, decim, freeze, snap, restart, center, init, en, trim = rec
+        count, start, mode, track, order, leak, decim, freeze, snap, restart, center, init, restart_init, en, trim = rec
         assert en == 1, "the engine comparison needs i_en high"
         st = steps[count]
         cfg = {"mode": mode, "center": center, "decim_m1": decim, "leak_shift": leak, "freeze": freeze,
@@ -440,7 +473,7 @@ def slot_inputs(build, dump):
         y_re, y_im, e_re, e_im = sym[count]
         slots.append({"count": count, "start": start, "cfg": cfg, "mode": mode, "track": track,
                       "order": order, "y": (y_re, y_im), "err": (e_re, e_im), "reg": reg[count],
-                      "restart": bool(restart), "center": center, "init": init,
+                      "restart": bool(restart), "center": center, "init": restart_init,
                       "trim": trim_bits.reshape(build.npath, nbank), "snap": bool(snap)})
     assert [sl["count"] for sl in slots] == list(range(len(slots))), "slot counts not consecutive"
     return slots
