@@ -136,8 +136,9 @@ module hd_adapt_tb;
   always #1 clk = ~clk;
 
   // A restart asks for the committed mode unless a stimulus record overrides it
-  assign restart_init = (restart_init_override < 0) ? cfg.init_mode :
-      init_mode_e'(restart_init_override);
+  function automatic init_mode_e restart_mode();
+    return (restart_init_override < 0) ? cfg.init_mode : init_mode_e'(restart_init_override);
+  endfunction
 
   // Count cycles and stop a hung run
   always @(posedge clk) begin
@@ -447,10 +448,12 @@ module hd_adapt_tb;
           next_cfg.init_mode = cfg.init_mode;
           next_cfg.center = cfg.center;
           next_cfg.freeze = cfg.freeze;
+          restart_init = restart_mode();
         end
         "O": begin
           need_ints(TB, stim_fd, 1, f);
           restart_init_override = int'(f[0]);
+          restart_init = restart_mode();
         end
         "P": begin
           need_ints(TB, stim_fd, 1, f);
@@ -551,6 +554,7 @@ module hd_adapt_tb;
     // Reset
     cfg = '0;
     next_cfg = '0;
+    restart_init = INIT_CENTER;
     order = ORDER_QPSK;
     mode = EQ_HOLD;
     track = 1'b0;

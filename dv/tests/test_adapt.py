@@ -353,7 +353,7 @@ def test_auto_restart_under_other_mode(large_sim):
         taps[0][heavy] *= 4
         taps[1][heavy] *= 4
         lines += [f"C {MODES[committed]} {center} 15"] + write_lines(taps[0], taps[1])
-        lines += ["Q 2", "O 3", "Z", "I", "Z", "O -1"]
+        lines += ["Q 2", "O 3", "Z", "I", "Z", "O -1", "Q 1"]
     dump = run_stim(sim, "auto_other_mode", lines, seed=9)
     check_restart_timing(dump, len(cases))
     assert [m[0] for m in dump["M"]] == [MODES["auto"]] * len(cases), "restart did not ask for INIT_AUTO"
