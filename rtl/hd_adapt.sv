@@ -28,6 +28,7 @@ module hd_adapt
     input  logic                                                 i_restart,
     input  logic       [ TAP_IDX_W-1:0]                          i_restart_center,
     input  init_mode_e                                           i_restart_init,
+    input  acq_gain_t  [      NPOL-1:0]                          i_restart_gain,
     input  logic                                                 i_tap_we,
     input  logic       [PATH_IDX_W-1:0]                          i_tap_path,
     input  logic       [ TAP_IDX_W-1:0]                          i_tap_idx,
@@ -46,6 +47,15 @@ module hd_adapt
   localparam int BLANK_W = $clog2(D_ADAPT + 1);
   localparam tap_t TAP_ONE = tap_t'(2 ** TAP_FRAC);
 
+  // Centre value of a restart: 1.0, 2.0 or 3.0, with a gain of 0 taken as 1.0
+  function automatic tap_t centre_value(input acq_gain_t gain);
+    case (gain)
+      2'd2: return tap_t'(2 * 2 ** TAP_FRAC);
+      2'd3: return tap_t'(3 * 2 ** TAP_FRAC);
+      default: return TAP_ONE;
+    endcase
+  endfunction
+
   // Settings of a slot, sampled in phase 1
   typedef struct packed {
     logic [NPATH-1:0] freeze;
@@ -61,6 +71,7 @@ module hd_adapt
   logic restart_r;
   init_mode_e mode_r;
   logic [TAP_IDX_W-1:0] center_r;
+  acq_gain_t [NPOL-1:0] gain_r;
   logic init_fire;
   logic keep_v;
   logic cross_larger;
@@ -340,9 +351,11 @@ module hd_adapt
     if (!i_rst_n) begin
       mode_r   <= INIT_CENTER;
       center_r <= TAP_IDX_W'(NTAPS / 2);
+      gain_r   <= {NPOL{ACQ_GAIN_ONE}};
     end else if (restart_r && phase1) begin
       mode_r   <= i_restart_init;
       center_r <= i_restart_center;
+      gain_r   <= i_restart_gain;
     end
   end
 
@@ -358,7 +371,7 @@ module hd_adapt
 
     always_comb begin
       init_row = '0;
-      init_row[PATH_HH][center_r].re = TAP_ONE;
+      init_row[PATH_HH][center_r].re = centre_value(gain_r[0]);
     end
   end else begin : g_large_init
     ctap_t [NTAPS-1:0] direct_source;
@@ -415,8 +428,9 @@ module hd_adapt
       if (center_mode) begin
         for (int path = 0; path < NPATH; path++) begin
           for (int k = 0; k < NTAPS; k++) begin
-            init_row[path][k].re = (k == int'(center_r) && (path == PATH_HH || path == PATH_VV)) ?
-                TAP_ONE : tap_t'(0);
+            init_row[path][k].re = tap_t'(0);
+            if (k == int'(center_r) && path == PATH_HH) init_row[path][k].re = centre_value(gain_r[0]);
+            if (k == int'(center_r) && path == PATH_VV) init_row[path][k].re = centre_value(gain_r[NPOL-1]);
             init_row[path][k].im = '0;
           end
         end

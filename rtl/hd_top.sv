@@ -338,6 +338,7 @@ module hd_top
       .i_restart       (acq_restart),
       .i_restart_center(acq_restart_center),
       .i_restart_init  (acq_restart_init),
+      .i_restart_gain  (acq_restart_gain),
       .i_tap_we        (tap_we),
       .i_tap_path      (tap_path),
       .i_tap_idx       (tap_idx),
@@ -444,11 +445,6 @@ module hd_top
       .o_fail          (acq_fail),
       .o_sat           (sat_acq)
   );
-
-  // The tap store has no centre gain input, so every restart writes a unit centre tap
-  logic unused_restart_gain;
-  assign unused_restart_gain = ^acq_restart_gain;
-
 
   // Monitor
   hd_mon u_mon (

@@ -270,7 +270,9 @@ Restart
 A restart (``i_restart``) arrives in phase 0 of the slot of symbol s. The new taps are written at the
 clock edge that ends phase 3 of the same slot, so the filter still reads the old taps for symbol s
 and symbol s+1 is the first one filtered with the new taps. The mode and the centre c are
-``i_restart_init`` and ``i_restart_center`` as sampled in phase 1 of slot s. The rows are taken from
+``i_restart_init`` and ``i_restart_center`` as sampled in phase 1 of slot s, together with the centre
+gain g (``i_restart_gain``, 1, 2 or 3 per polarization, where 0 counts as 1). The sequencer sets the
+gain after the first whitening of an attempt, and a host restart carries 1. The rows are taken from
 the 18-bit taps W_s.
 
 .. list-table:: Initialization modes (large build)
@@ -281,7 +283,7 @@ the 18-bit taps W_s.
      - New values
    * - ``INIT_CENTER``
      - all
-     - Every tap zero, then HH[c] = VV[c] = 2^15
+     - Every tap zero, then HH[c] = g_H 2^15 and VV[c] = g_V 2^15
    * - ``INIT_KEEP_H``
      - VH, VV
      - VV[k] = conj(HH[2c-k]), VH[k] = -conj(HV[2c-k])
@@ -295,7 +297,7 @@ the 18-bit taps W_s.
 A written tap is zero where 2c-k is outside 0 to ``NTAPS - 1``. conj(w) negates the imaginary part
 and -conj(w) negates the real part. A negation of -2^17 gives 2^17-1. The kept row is not written
 and keeps its extra fraction bits. In the small build every mode acts as ``INIT_CENTER`` (HH[c] =
-2^15, every other tap zero). ``o_sat[q]`` is high for one cycle, in the cycle after the write, when a
+g_H 2^15, every other tap zero). ``o_sat[q]`` is high for one cycle, in the cycle after the write, when a
 negation written to path q saturated. Only taps that fall inside the line are checked.
 
 Slot s and the ``D_ADAPT`` slots after it are blanked. They apply no update, because their errors

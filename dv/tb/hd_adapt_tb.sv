@@ -114,6 +114,7 @@ module hd_adapt_tb;
       .i_restart       (restart),
       .i_restart_center(cfg.center),
       .i_restart_init  (restart_init),
+      .i_restart_gain  ({NPOL{ACQ_GAIN_ONE}}),
       .i_tap_we        (tap_we),
       .i_tap_path      (tap_path),
       .i_tap_idx       (tap_idx),

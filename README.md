@@ -105,10 +105,22 @@ the equalizer in CMA and then DD. The 40-seed targets have not been run: partial
 `make target-acq` locked none of 12 seeds within 60,000 symbols, and one seed of each case of
 `make target-robust` passed the PN cases and did not lock with the tone.
 
-Power: `make power-enable` gave 11.5 % of cycles with datapath enables high at 28 Mbaud (target at most
-30 %), measured before the sequencer was connected. `make power-gating` saw no register of `hd_feq`,
-`hd_adapt`, `hd_carrier`, `hd_slicer` or `hd_mon` change during three idle periods. `make power-toggle`
-(target at most 35 %) is not measured.
+Power, at 16-QAM, Es/N0 30 dB and -20 dB cross-polar coupling, with the figures beside their targets:
+
+| Target | Run | Measured | Target |
+|---|---|---|---|
+| `make power-toggle` | Flop toggles per symbol in tracking with update decimation 8 against CMA, 110 Mbaud, 20,000 symbols, flat channel (50 of 64 banks trimmed) | 31.3 % | at most 35 % |
+| `make power-toggle` | The same on a two-ray channel | 65.1 % (missed) | at most 35 % |
+| `make power-enable` | Cycles with datapath enables high at 28 Mbaud, flop-weighted: fixed taps, CMA, tracking | 13.9 %, 20.9 %, 9.5 % | at most 30 % |
+| `make power-gating` | Registers of `hd_front`, `hd_timing`, `hd_feq`, `hd_adapt`, `hd_carrier`, `hd_slicer`, `hd_acq` and `hd_mon` that change during three idle periods | none | none |
+
+The toggle counts come from a Verilator VCD of every flop of the elaborated netlist, streamed through
+a pipe into a counter (`scripts/vcd_toggles.c`), so no dump is kept. `test_pwr_top.py` covers design
+review R2: after the cross banks are trimmed, a rain fade that raises the coupling from -45 to -20 dB
+restores every bank within 566 symbols, and the MER returns to within 1 dB with no restart and no loss
+of lock. `test_idle_top.py` runs eight idle periods at 110 and 28 Mbaud with every output beat
+bit-exact with the model, every unit enable checked against the idle state table in every cycle, and
+a hard and a software reset in idle mode.
 
 Synthesis on ASAP7 at the slow corner and 2,083 ps, with `make synth`. The whole large build at the
 start of this release's work (before the adaptation engine, sequencer, monitor and frequency
@@ -130,9 +142,13 @@ units, each synthesized alone:
 
 `doc/synthesis.rst` has the worst paths and what was not run.
 
-Formal: `make formal` proves that the elastic buffer keeps order and loses nothing but counted
-drops at a buffer depth of 4 (`formal/hd_out_order.sby`), and checks the sequencer's verdict bound
-to a depth of 50 cycles at one-bit timers (`formal/hd_acq_bound.sby`, bounded).
+Formal: `make formal` runs seven SymbiYosys tasks in about 7 minutes. They prove, in every reachable
+state, that the sequencer reaches a verdict within its bound at 4-bit timers and every restart limit
+while the committed registers change between slots (`formal/hd_acq_bound.sby`, k-induction), that the
+elastic buffer keeps order and loses nothing but counted drops at a buffer depth of 4
+(`formal/hd_out_order.sby`), that every shared-incrementer counter equals a full-width count that holds
+at 2^32 - 1 (`formal/hd_regs_sat.sby`), and that mutants M39 and M42 are equivalent to the error
+pipeline (`formal/hd_adapt_err_mut.sby`).
 
 Mutants: `make mutants` applies the 37 one-line mutants of `dv/mutants.tsv`, which are deliberate test
 bugs, to copies of the repository: 30 are caught by their tests, three survivors are proved
