@@ -104,17 +104,23 @@ depth of the worst path is counted in cells, buffers included.
      - 0.2
      - Not recorded
    * - ``hd_adapt_lane`` (one of 64)
-     - 15,115
-     - 1,833
-     - not counted
-     - -147
-     - ``i_write_phase`` (a register of ``hd_adapt`` in the block) through the write select,
-       charged 833 ps of input delay in the unit run
+     - 8,893
+     - 1,111
+     - 443
+     - 85
+     - ``i_eps_digits`` (a register of ``hd_adapt`` in the block) into ``im_sum_r``, charged 833 ps
+       of input delay in the unit run
+   * - ``hd_adapt_energy``
+     - 203,508
+     - 25,434
+     - 8,751
+     - 26
+     - ``i_slot_phase``, an input port
    * - ``hd_adapt_err``
-     - 33,638
-     - 4,329
+     - 33,366
+     - 4,311
      - not counted
-     - -34
+     - -39
      - ``i_read_count`` to ``o_read_eps``, port to port
    * - ``hd_out``
      - 1,869
@@ -165,8 +171,15 @@ Worst setup slack, all paths       -205 ps, from ``i_rst_n`` into the tap store 
 =================================  ==========================================================
 
 The reset input is not buffered before placement, so the paths that start at it are reported apart
-(``syn/report_timing.tcl`` times them first and then the data paths alone). The same run on the
-integrated RTL had not finished at the time of this release.
+(``syn/report_timing.tcl`` times them first and then the data paths alone). Two runs on the
+integrated RTL were started and were stopped by the machine's memory limit in the Yosys mapping step
+(peak 6.8 GB for Yosys), while eight unit builds ran beside them, so the integrated block has no
+figure of its own.
+
+Before the bank energies moved out of the update lanes, one lane was 15,115 cells (1,833 square
+micrometres) with -147 ps from the input port ``i_write_phase``. The lanes and the energy unit now
+come to about 773,000 cells against about 967,000 for the 64 lanes before. Both are still above the
+block's area budget.
 
 What is not covered
 -------------------
@@ -180,6 +193,6 @@ numbers, because the following was not run:
 * Any corner other than WC for setup.
 * The small build (``HD_SMALL``).
 * ``hd_feq``, ``hd_adapt``, ``hd_mon`` and ``hd_pwr`` on their own. The unit run of ``hd_adapt`` was
-  stopped after 78 minutes in the ABC mapping step. Only one ``hd_adapt_lane`` and ``hd_adapt_err``
-  have figures, and their worst paths start at input ports.
+  stopped after 78 minutes in the ABC mapping step. The path from the error file read through the
+  eps recoding into ``eps_digits_r`` of ``hd_adapt`` is not timed in place.
 * ``hd_top`` on the integrated RTL (see Whole block).
