@@ -27,12 +27,12 @@ SystemVerilog for the ASAP7 flow.
 | Timing | 32-bit NCO, cubic Farrow interpolator per polarization, Gardner detector over both polarizations, PI loop, sequential reciprocal, 12 to 220 Msps half-symbol output |
 | Equalizer | 2x2 butterfly, 64 taps per path (18-bit Q2.15), 64 complex MAC lanes folded four to one, exact sum with one final rounding |
 | Adaptation | Whitening with the even-distance rule, CMA 2-2, stop-and-go DD and DD-LMS, step as shift and 4-bit mantissa per mode and for tracking, leakage, tap saturation with counted events, decimation 1 to 64, per-path freeze, one complex update multiplier per bank lane folded four to one |
-| Taps | Host access through an indirect window, restart initialization with the reflection of the kept row and automatic row choice, bank energies |
-| Carrier | Rotator after the equalizer, ring-based frequency detector, decision-directed PLL with a loop delay of 6 symbols, hand-off between the two, 4,096-step sine table |
+| Taps | Host access through an indirect window, restart initialization with the reflection of the kept row and automatic row choice in every slot, bank energies from one shared unit |
+| Carrier | Rotator after the equalizer, ring-based frequency detector, decision-directed PLL with a loop delay of 6 symbols and a detector weighted by the decision level for pull-in at 256-QAM and above, hand-off between the two, 4,096-step sine table |
 | Slicer | Gray-mapped square QAM from 4 to 4,096 points, exact max-log LLRs by index arithmetic on six time-shared lanes, 6-bit LLRs with sign equal to the decision |
-| Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
+| Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list with a centre gain measured in the first whitening, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
 | Monitor | MER per polarization in 1/256 dB, 4,096-symbol constellation capture at four points, coherent tap snapshot that holds updates for 64 slots |
-| Power | Unit and bank clock enables, idle mode that drains the pipelines before it gates, trimming of outer banks with restore on MSE, restart and probe |
+| Power | Unit and bank clock enables, idle mode that drains the pipelines and then stops every datapath clock including the front end and timing unit, gates that open during reset, trimming of outer banks with restore on MSE, restart and probe |
 | Output | 2,048-symbol elastic buffer per polarization, prefetch FIFO, one beat per clock, full 32-bit symbol count, order, lock and gap flags in TUSER |
 | Control | APB4 register map with shadow copies committed at a symbol count, interrupts, 38 saturating counters, capture window |
 | Builds | Large (two polarizations, 64 taps, 4096-QAM) and small (one polarization, 32 taps, 1024-QAM) from one package |
@@ -158,23 +158,25 @@ equivalent with eqy, and four are waived with their reasons (see known issues).
 
 | Item | Reason |
 |---|---|
-| 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` and `make test-accuracy` (33.4 dB with DD-LMS from CMA) are expected failures | The floating-point chain reaches the same figure on the same samples. The decision-directed carrier detector has a stable false lock near 37 mrad at 4096-QAM, and the AGC needs a longer run to settle; see the accuracy section of `doc/datapath.rst` |
-| Acquisition target (`make target-acq`) not met and not run over 40 seeds | Partial model runs locked none of 12 seeds: SAG never reaches DD because the MSE stays near 0.6 %, and the carrier settles on the wrong side of the offset while CMA runs. The design review expects the strongest late echoes to be out of reach of a linear equalizer in any case |
-| Tone case does not lock (`test_acq_top.py::test_acq_cw_tone`, expected failure) | With a CW tone 10 dB above the data the sequencer restarts eight times and holds off. `make target-robust` was run on one seed per case only |
-| Both butterfly outputs on one polarization (`test_acq_both_outputs_on_one_polarization`, expected failure) | The stimulus does not pull both outputs onto one polarization, so the detector and restart are only tested at unit level |
+| 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` and `make test-accuracy` (33.4 dB with DD-LMS from CMA) are expected failures | The raw DD carrier detector has a stable false lock near 37 mrad at 4096-QAM. The weighted detector (`CAR_CTRL.DD_WEIGHT`) removes it in the carrier alone (41.8 dB), but kept on it doubles the integrator jitter, so it is meant for pull-in only. With it on for the first 2,000 symbols of the test the model reached 36.7/37.1 dB and was still rising at the end of the run. The test runs with it off |
+| `CAR_CTRL.DD_WEIGHT` is switched by the host only | The sequencer does not turn the weight on for pull-in and off for tracking, so the weighted detector is tested at unit level and in the model only |
+| Acquisition target (`make target-acq`) not met | See the acquisition results above. In the model, adapted taps at 256-QAM and 30 dB end at an MSE near 20,000 (in units of 2^22 per symbol energy) against 7,200 for fixed matched taps, because CMA's excess error at 256-QAM is large and SAG does not take the eye from there to DD. The frequency detector does not pull in 1 % at 256-QAM and 30 dB (its outer rings are noise-limited). The design review expects the strongest late echoes to be out of reach of a linear equalizer in any case |
+| Tone case does not lock (`test_acq_top.py::test_acq_cw_tone`, expected failure) | Whitening notches the tone but leaves the data about 10 dB low because the AGC counted the tone, and CMA adapts back onto the tone, which has constant modulus. The sequencer now restarts with a centre gain of 2 or 3 measured in the first whitening. The model locked four of five seeds with it, between symbols 34,800 and 64,600. After the notch the MSE stays at 2.3 to 2.9 %, so the case needs lock thresholds above 3 % and a judge rate of 0.1 |
+| Both outputs on V (`test_acq_both_outputs_on_one_polarization[v]`, expected failure) | The determinant detector restarts, but INIT_AUTO compares only the tap energies of row H, which CMA leaves on port H, so row H (carrying V) is kept and the outputs lock swapped. The H case passes |
+| Order switch at 4096-QAM (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900, and the raw carrier detector's false lock caps the MER at 36.2 dB. The 64-QAM case passes |
+| Most top-level tests send the same symbols on H and V | The transmitter model uses one randomizer seed for both polarizations unless a test sets `pn_seed_v`, so a crossed or swapped butterfly does not show in those tests. The acquisition scenarios set their own V seed |
 | Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD does not open the eye within 60,000 symbols (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | DD MER 24.3 dB with 30 % symbol errors, the same in the floating-point chain. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
 | `test_adapt_top.py::test_small_cma_then_dd` expected failure | CMA then DD add 4.6 dB over the spike, short of the 5 dB the test asks, because the loops now settle within the first 300 symbols |
-| Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise. QPSK to 256-QAM pull in |
+| Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise. The DD weight acts in DD mode only and does not change this |
 | Carrier hand-off needs `kf` lowered to 1/128 at least 400 symbols before the switch to DD | Switching with `kf` = 1/8 moved the integrator by up to twice the steady jitter in some runs |
 | `ACQ_MSE_LOCK` and `ACQ_MSE_LOSS` reset values suit only QPSK and 16-QAM | They must stay below 2^22/(M - 1) for the order in use, as the interface document states |
-| INIT_AUTO row choice runs only while `EQ_CTRL.INIT_MODE` is committed as INIT_AUTO | A sequencer restart for a singular butterfly under another committed mode uses a stale energy comparison |
-| Area of the update lanes | One `hd_adapt_lane` is about 15,000 cells, so the 64 lanes come to about one million cells, well above the block's budget of several hundred thousand |
-| hd_top not synthesized after the new units; `hd_adapt`, `hd_feq`, `hd_mon`, `hd_pwr` have no figures of their own | The run on the integrated RTL was started and had not finished at the time of this release. The unit runs of `hd_adapt` were stopped after 78 minutes |
-| Unit slack of `hd_adapt_lane` (-147 ps) and `hd_adapt_err` (-34 ps) | Both worst paths start at input ports, which a unit run charges 833 ps of input delay; reg-to-reg slack was not confirmed for every endpoint |
-| Four equivalent mutants waived (M31, M39, M41, M42) where the rule allows two | eqy did not finish their partitions, which contain wide multipliers or adders, and M31, M39 and M42 depend on reachable states. Their reasons are in `dv/mutants.tsv` |
-| Power toggle target (`make power-toggle`) not measured; trimming has no top-level test (design review R2) | The tracking run with a full VCD over 20,000 symbols and the rain-fade test are not written |
-| Idle mode keeps `hd_front` and `hd_timing` running | `hd_front` has no clock enable, and the timing NCO and loop run on the free clock |
-| Formal proofs are bounded or small | Buffer order at depth 8 did not finish within an hour. The sequencer's verdict bound is checked to 50 cycles at one-bit timers, and an unbounded proof did not converge |
-| Counter saturation at 2^32 - 1 (`test_regs.py::test_counter_saturation`) and the 70,000-symbol stall (`test_top.py::test_long_stall_full`) | Marked slow. The saturation test was stopped after 88 minutes on the shared-incrementer counters. The stall test has not been run |
+| Power toggle target missed on the two-ray channel (`make power-toggle`, 65.1 % against 35 %) | Each trimming pass (42 banks) raises the MSE above `RELEASE_MSE`, so every bank is restored one window later and the banks run in four windows of five. With `RELEASE_MSE` at 0x10000 the trim holds and a run outside the make target gave 39.7 % |
+| Trimming is not in the model | `test_pwr_top.py::test_rain_fade_restores_cross_banks` compares beats with the model only up to the first trim |
+| Area of the adaptation engine | The 64 update lanes (8,893 cells each) and the bank energy unit (203,508 cells) come to about 773,000 cells, above the block's budget of several hundred thousand. Publishing every bank energy in every slot needs 128 squares per cycle |
+| hd_top not synthesized on the integrated RTL; `hd_adapt`, `hd_feq`, `hd_mon`, `hd_pwr` have no figures of their own | Two runs of `make synth UNIT=hd_top` were stopped by the machine's memory limit while eight unit builds ran beside them. The unit run of `hd_adapt` was stopped after 78 minutes |
+| Unit slack of `hd_adapt_err` (-39 ps, port to port) | The path from `i_read_count` to `o_read_eps` continues in the block through the eps recoding into `eps_digits_r` of `hd_adapt`, which is not timed in place |
+| One equivalent mutant waived (M31) | M31 holds only once the rotator's multiplier pipeline carries real products, so it cannot be proved from an arbitrary power-up state. Its reason is in `dv/mutants.tsv` |
+| Buffer order is proved at a depth of 4 only | abc pdr at depth 8 with a 2-entry prefetch did not finish in 40 minutes, nor in 45 minutes with `scorr` first |
+| `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
 | A front-end configuration change in mid-stream is not bit-exact between the document, the model and the RTL | The tests keep the front-end configuration fixed within a run |
 | `IN_POWER` reports the power at the AGC output | The register name suggests the input power |
