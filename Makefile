@@ -29,7 +29,7 @@ lint-slang:
 	done
 
 test:
-	$(PYTHON) -m pytest -v -n $(JOBS) -m "not slow" --durations=20 dv/tests
+	$(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m "not slow" --durations=20 dv/tests
 
 test-slow:
 	$(PYTHON) -m pytest -v -n $(JOBS) -m slow dv/tests
