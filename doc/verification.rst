@@ -369,9 +369,10 @@ drawn up to 1 % of the symbol rate, and 40 seeds that each draw a two-ray echo 1
 late at -6 to -1 dB with a random phase, plus the nonminimum-phase echo 1 dB above the direct path.
 Pass is a DD lock within 60,000 symbols in at least 38 of 40 seeds. It prints a table by echo delay
 and level with the linear MMSE bound of each channel and lists the misses. The run sets
-``ACQ_MSE_LOCK`` to 6,291 (0.15 % of the symbol energy) and ``ACQ_MSE_LOSS`` to 12,583, because a
-point spread evenly over a grid cell already has an MSE of 1/(M - 1) of the symbol energy (0.39 % at
-256-QAM), so the 1 % reset value would declare lock on any signal.
+``ACQ_MSE_LOCK`` to 12,000 and ``ACQ_MSE_LOSS`` to 16,000, below 16,448 (2^22/(M - 1)), because a point
+spread evenly over a grid cell already has an MSE of 1/(M - 1) of the symbol energy (0.39 % at
+256-QAM), so the 1 % reset value would declare lock on any signal. Fixed matched taps settle near
+7,200 on a clean channel at 30 dB, so a lower threshold could never be met.
 
 ``make target-robust`` runs 40 seeds for each misconvergence case at 16-QAM, 110 Mbaud and 30 dB on
 a flat channel. The PN reset cases (periods 63, 255 and 256) send periodic data for 30,000 symbols
@@ -379,8 +380,11 @@ and then independent data, and the tone case sends independent data with a CW to
 signal throughout. A case passes with at most one false lock in 40 seeds and a correct lock within
 200,000 symbols after the data turns independent.
 
-Both targets run the bit-true model for the 40 seeds. A seed's setup counts as shown on the RTL
-when the scenario tests above are bit-exact for the same stimulus.
+Both targets run the bit-true model for the 40 seeds. ``test_acq_target_top.py`` shows seeds 0 and 3
+of the acquisition target on the RTL with the target's echo, offset and register settings: every beat
+of the first 20,000 symbols of both polarizations matches the model, through SETTLE, WHITEN, CMA and
+SAG. The robustness cases are shown on the RTL by the PN and tone scenarios above, which use the same
+stimulus.
 
 Power
 -----

@@ -298,10 +298,6 @@ TONE_MSE = {"mse_lock": 0x28F5C, "mse_loss": 0x33333}
 TONE_JUDGE_RATE = 0.1
 
 
-@pytest.mark.xfail(strict=True, reason="whitening notches the tone, but CMA then adapts the same taps back "
-                   "onto it, because a CW tone has constant modulus, so the line detector restarts every CMA "
-                   "segment and no lock comes within 200,000 symbols. The centre gain of moving restarts "
-                   "is not yet taken by the tap store")
 def test_acq_cw_tone():
     scenario = Scenario("acq_tone", order=1, t_whiten=8000, **TONE_MSE)
     scenario.sim.plusargs["amplitude"] = 700.0
