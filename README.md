@@ -75,10 +75,10 @@ Longer runs have their own targets:
 Every figure below names the target or test that measured it. Nothing here was placed or routed,
 and `make pnr` has not been run.
 
-Tests. `make test` runs 427 tests (unit and top level, both builds, random initial state, assertions
-on) in about 10 minutes on 8 cores: 420 pass and 7 are expected failures, each with its reason in
-the test and in the known issues below. The top-level runs compare every beat bit for bit with the
-closed-loop model (equalizer, carrier, slicer, adaptation and sequencer stepped one symbol at a time).
+Tests. `make test` runs 477 tests (unit and top level, both builds, random initial state, assertions
+on) on 8 cores: 472 pass and 5 are expected failures, each with its reason in the test and in the
+known issues below. The top-level runs compare every beat bit for bit with the closed-loop model
+(equalizer, carrier, slicer, adaptation, sequencer and idle mode stepped one symbol at a time).
 
 Accuracy (`make accuracy`, the error budget in the accuracy section of `doc/datapath.rst`). The
 fixed-point stages add less than -62 dB of error against the floating-point chain on the same samples
@@ -99,11 +99,31 @@ the same samples.
 Acquisition and robustness (`test_acq_top.py`, `test_carrier_top.py`, bit-exact with the model):
 the sequencer locks on independent 16-QAM data at 110 Mbaud and at an exactly integer resampling ratio
 (60 Mbaud), after PN-reset randomizers of period 63, 255 and 256 once the data turns independent, on
-idle and missing tributaries, and again after a deep fade, with no lock declared on a misconverged
-equalizer. The frequency detector pulls in +1 % and -1 % of the symbol rate at 110 and 6 Mbaud with
-the equalizer in CMA and then DD. The 40-seed targets have not been run: partial runs of
-`make target-acq` locked none of 12 seeds within 60,000 symbols, and one seed of each case of
-`make target-robust` passed the PN cases and did not lock with the tone.
+idle and missing tributaries, with a CW tone 10 dB above the data (whitening, then restarts with the
+centre gain, judged at a decision error rate of 0.1), and again after a deep fade, with no lock
+declared on a misconverged equalizer. H and V carry independent data in every scenario. With the
+polarizations rotated by 42 degrees and V sent 6 dB weaker, both outputs first converge on H, the
+determinant detector restarts with INIT_KEEP_H and both outputs lock on their own polarization. An
+order commit from 64-QAM to QPSK at a count taken from TUSER gives the first QPSK beat at exactly that
+count, keeps lock and loses no symbol. With a -6 dB echo 40 symbols late no lock is declared and each
+attempt ends in HOLDOFF within the verdict bound. The frequency detector pulls in +1 % and -1 % of
+the symbol rate at 110 and 6 Mbaud with the equalizer in CMA and then DD. With `CAR_CTRL.DD_WEIGHT`
+set, the DD loop alone pulls in from beyond the raw detector's false lock and reaches 29.98/29.76 dB
+at 256-QAM and 30 dB, 35.77/35.78 dB at 1024-QAM and 36 dB, and 41.81/41.78 dB at 4096-QAM and 42 dB
+(`test_carrier.py::test_carrier_dd_high_order_pull_in`).
+
+The 40-seed targets ran on the bit-true model:
+
+| Target | Result | Target |
+|---|---|---|
+| `make target-acq`: 256-QAM, 110 Mbaud, 30 dB, offset up to 1 %, two-ray echoes 1 to 10 symbols at -6 to -1 dB and the nonminimum-phase echo | 0 of 40 seeds lock within 60,000 symbols (missed). Every seed ends in CMA or SAG after 2 to 8 restarts | 38 of 40 |
+| `make target-robust`, PN periods 63, 255 and 256, 16-QAM | 0 false locks in 40 seeds each, and every seed locks after the data turns independent | at most 1 false lock per case |
+| `make target-robust`, CW tone 10 dB above the data | 36 of 40 seeds judged false at a decision error rate of 1 % (worst 3.8 %), seed 21 without lock (missed) | at most 1 false lock |
+
+The acquisition run was made before `DD_WEIGHT` became a register setting, with the weight always
+on. `test_acq_target_top.py` shows seeds 0 and 3 of its setup bit-exact on the RTL over 20,000
+symbols, and the scenario tests above show the robustness stimulus on the RTL. The robustness cases
+were finished in several runs of the target, each with part of the seeds.
 
 Power, at 16-QAM, Es/N0 30 dB and -20 dB cross-polar coupling, with the figures beside their targets:
 
@@ -150,9 +170,9 @@ elastic buffer keeps order and loses nothing but counted drops at a buffer depth
 at 2^32 - 1 (`formal/hd_regs_sat.sby`), and that mutants M39 and M42 are equivalent to the error
 pipeline (`formal/hd_adapt_err_mut.sby`).
 
-Mutants: `make mutants` applies the 37 one-line mutants of `dv/mutants.tsv`, which are deliberate test
-bugs, to copies of the repository: 30 are caught by their tests, three survivors are proved
-equivalent with eqy, and four are waived with their reasons (see known issues).
+Mutants: `make mutants` applies the 71 one-line mutants of `dv/mutants.tsv`, which are deliberate
+test bugs, to copies of the repository. 65 are caught by their tests, five survivors are proved
+equivalent (M03, M13 and M30 with eqy, M39 and M42 in SymbiYosys) and M31 is waived with its reason.
 
 ## Known issues
 
@@ -161,7 +181,7 @@ equivalent with eqy, and four are waived with their reasons (see known issues).
 | 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` and `make test-accuracy` (33.4 dB with DD-LMS from CMA) are expected failures | The raw DD carrier detector has a stable false lock near 37 mrad at 4096-QAM. The weighted detector (`CAR_CTRL.DD_WEIGHT`) removes it in the carrier alone (41.8 dB), but kept on it doubles the integrator jitter, so it is meant for pull-in only. With it on for the first 2,000 symbols of the test the model reached 36.7/37.1 dB and was still rising at the end of the run. The test runs with it off |
 | `CAR_CTRL.DD_WEIGHT` is switched by the host only | The sequencer does not turn the weight on for pull-in and off for tracking, so the weighted detector is tested at unit level and in the model only |
 | Acquisition target (`make target-acq`) not met | See the acquisition results above. In the model, adapted taps at 256-QAM and 30 dB end at an MSE near 20,000 (in units of 2^22 per symbol energy) against 7,200 for fixed matched taps, because CMA's excess error at 256-QAM is large and SAG does not take the eye from there to DD. The frequency detector does not pull in 1 % at 256-QAM and 30 dB (its outer rings are noise-limited). The design review expects the strongest late echoes to be out of reach of a linear equalizer in any case |
-| Tone case does not lock (`test_acq_top.py::test_acq_cw_tone`, expected failure) | Whitening notches the tone but leaves the data about 10 dB low because the AGC counted the tone, and CMA adapts back onto the tone, which has constant modulus. The sequencer now restarts with a centre gain of 2 or 3 measured in the first whitening. The model locked four of five seeds with it, between symbols 34,800 and 64,600. After the notch the MSE stays at 2.3 to 2.9 %, so the case needs lock thresholds above 3 % and a judge rate of 0.1 |
+| Tone case of `make target-robust` judged false in 36 of 40 seeds | The sequencer restarts with a centre gain of 2 or 3 measured in the first whitening, and the link then locks. The notch leaves an MSE of 2.3 to 2.9 % and decision error rates of 1.4 to 3.8 %, so the 1 % judge cannot tell this noisy correct lock from a misconverged one. The top-level tone test judges at 0.1 and passes |
 | Both outputs on V (`test_acq_both_outputs_on_one_polarization[v]`, expected failure) | The determinant detector restarts, but INIT_AUTO compares only the tap energies of row H, which CMA leaves on port H, so row H (carrying V) is kept and the outputs lock swapped. The H case passes |
 | Order switch at 4096-QAM (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900, and the raw carrier detector's false lock caps the MER at 36.2 dB. The 64-QAM case passes |
 | Most top-level tests send the same symbols on H and V | The transmitter model uses one randomizer seed for both polarizations unless a test sets `pn_seed_v`, so a crossed or swapped butterfly does not show in those tests. The acquisition scenarios set their own V seed |
