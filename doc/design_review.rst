@@ -22,8 +22,8 @@ severity, the change it led to and the test or run that covers it. A case withou
        about 23 dB, so part of the acquisition target's channel set cannot lock correctly.
      - None in the first release. The target stands and is measured as stated, with a table by echo
        delay and level. The decision-feedback section of the later work is the remedy.
-     - ``make target-acq`` on the bit-true model. A partial run locked none of 12 seeds within
-       60,000 symbols, and the 40-seed run with its table by echo delay and level has not been run.
+     - ``make target-acq`` on the bit-true model. The 40-seed run locked none of its seeds within
+       60,000 symbols, at any echo delay or level, so the miss is wider than this case.
    * - R2
      - high
      - Locked at 4096-QAM with the cross-path banks trimmed, a rain fade lowers the cross-polar
@@ -31,7 +31,8 @@ severity, the change it led to and the test or run that covers it. A case withou
      - All banks are restored when the MSE rises above a release threshold, on restart and at a
        probe interval, and trimming is evaluated again later.
      - ``test_pwr.py::test_trimming`` at unit level (trim from both ends, restore on MSE, restart and
-       probe). The top-level rain-fade test is not written yet.
+       probe) and ``test_pwr_top.py::test_rain_fade_restores_cross_banks`` at top level, at 16-QAM
+       rather than 4096-QAM because the block does not lock at 4096-QAM in the scenarios.
    * - R3
      - high
      - An order change must name a symbol count, but under backpressure up to 2,048 symbols sit in the
@@ -45,8 +46,9 @@ severity, the change it led to and the test or run that covers it. A case withou
        beat in every cycle of idle.
      - The read side of hd_out is clocked only on a handshake or a load and is never stopped by idle
        or slot gating.
-     - ``test_out.py::test_idle`` at unit level, ``test_pwr.py::test_idle_top`` and
-       ``test_mon_top.py::test_idle_with_offered_beat`` with TREADY high, low and random.
+     - ``test_out.py::test_idle`` at unit level, ``test_pwr.py::test_idle_top``,
+       ``test_mon_top.py::test_idle_with_offered_beat`` with TREADY high, low and random, and
+       ``test_idle_top.py`` with every beat bit-exact after eight idle periods.
    * - R5
      - high
      - A software reset lands while a commit tag is between two units. The later unit stays on the old
@@ -62,8 +64,8 @@ severity, the change it led to and the test or run that covers it. A case withou
      - The V row is reflected about the reference tap, W_VV[k] = conj(W_HH[2c-k]) and
        W_VH[k] = -conj(W_HV[2c-k]), computed from the H row before anything is written.
      - ``test_adapt.py::test_init_mode`` and ``test_reflect_spike`` against the model.
-       ``test_acq_top.py::test_acq_both_outputs_on_one_polarization`` is an expected failure, because
-       its stimulus does not yet pull both outputs onto one polarization.
+       ``test_acq_top.py::test_acq_both_outputs_on_one_polarization[h]`` at top level. The V case is
+       an expected failure (see S1).
    * - R7
      - medium
      - A tap snapshot held updates for a number of cycles started from an APB write, so the taps
@@ -84,8 +86,8 @@ severity, the change it led to and the test or run that covers it. A case withou
        acquisition, above the 35 percent target, and the flop count was low.
      - Filter registers are placed for toggles as well as timing, a per-unit toggle budget is kept in
        the specification, the measurement channels are stated and the flop budget is about 110,000.
-     - ``make power-toggle`` is not measured yet, because it needs a tracking run of 20,000 symbols
-       with a full VCD. ``make power-enable`` gave 11.5 percent at 28 Mbaud against 30 percent.
+     - ``make power-toggle`` gave 31.3 percent on the flat channel and 65.1 percent on the two-ray
+       channel (missed), and ``make power-enable`` 9.5 to 20.9 percent at 28 Mbaud against 30 percent.
    * - R10
      - medium
      - Nested absolute values are not max-log LLRs. For the sign bit of 8-PAM the max-log values are
@@ -100,7 +102,9 @@ severity, the change it led to and the test or run that covers it. A case withou
      - The restart compares the direct and cross energy of the H row and keeps the V row when the
        cross path is larger (initialization mode AUTO).
      - ``test_adapt.py::test_auto_converged_on_v`` and ``test_top.py::test_singular_restart_auto``
-       (taps loaded and read back through the tap window).
+       (taps loaded and read back through the tap window). When CMA pulls both outputs onto V through
+       their own ports, the H row's energies do not show it, so
+       ``test_acq_both_outputs_on_one_polarization[v]`` still locks swapped and is an expected failure.
    * - S2
      - high
      - Synchronous resets do not reach flops behind closed clock gates, for example a software reset
