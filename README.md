@@ -76,7 +76,7 @@ Every figure below names the target or test that measured it. Nothing here was p
 and `make pnr` has not been run.
 
 Tests. `make test` runs 477 tests (unit and top level, both builds, random initial state, assertions
-on) on 8 cores: 472 pass and 5 are expected failures, each with its reason in the test and in the
+on) in about 20 minutes on 8 cores: 472 pass and 5 are expected failures, each with its reason in the test and in the
 known issues below. The top-level runs compare every beat bit for bit with the closed-loop model
 (equalizer, carrier, slicer, adaptation, sequencer and idle mode stepped one symbol at a time).
 
@@ -200,3 +200,4 @@ equivalent (M03, M13 and M30 with eqy, M39 and M42 in SymbiYosys) and M31 is wai
 | `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
 | A front-end configuration change in mid-stream is not bit-exact between the document, the model and the RTL | The tests keep the front-end configuration fixed within a run |
 | `IN_POWER` reports the power at the AGC output | The register name suggests the input power |
+| `make test` takes about 20 minutes on 8 cores, twice the ten minutes aimed at | The acquisition scenarios, the idle and rain-fade runs and the scenario stimulus check take five to nine minutes each, and the adaptation unit testbench takes about four minutes to build |
