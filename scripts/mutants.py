@@ -132,7 +132,7 @@ def copy_tree(dest):
         shutil.copy2(ROOT / name, target)
 
 
-def run_one(row, timeout):
+def run_one(row, timeout, build_jobs):
     dest = WORK / row["id"]
     copy_tree(dest)
     path = dest / row["file"]
@@ -147,7 +147,8 @@ def run_one(row, timeout):
     cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", "-m", "not slow",
            row["test"]]
     try:
-        result = subprocess.run(cmd, cwd=dest, capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run(cmd, cwd=dest, capture_output=True, text=True, timeout=timeout,
+                                env={**os.environ, "HD_BUILD_JOBS": str(build_jobs)})
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
     output = result.stdout + result.stderr
@@ -168,8 +169,10 @@ def run(args):
     waived = set(args.waive or [])
     proved = set(args.equivalent or [])
     killed = failures = skipped = 0
+    # Share the cores between the mutants, because parallel testbench builds run out of memory otherwise
+    build_jobs = max(1, (os.cpu_count() or 2) // args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, row, args.timeout) for row in rows]
+        jobs = [pool.submit(run_one, row, args.timeout, build_jobs) for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, verdict, detail = job.result()
             if verdict == "survived" and row["id"] in waived:
