@@ -4,6 +4,8 @@ PYTHON ?= python3
 BUILDS := large small
 BUILD_DIR := build
 JOBS ?= $(shell nproc)
+# Parallel mutants, fewer than the cores because each testbench build holds several GB
+MUTANT_JOBS ?= 6
 TOP := hd_top
 
 .PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth accuracy test-accuracy clean target-acq \
@@ -51,7 +53,7 @@ mutants:
 	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv M03 M13 M30
 	@mkdir -p $(BUILD_DIR)/formal
 	cd formal && TMPDIR=/tmp sby -f --prefix ../$(BUILD_DIR)/formal/hd_adapt_err_mut hd_adapt_err_mut.sby
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --timeout 2400 --equivalent M03 M13 M30 M39 M42 --waive M31
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(MUTANT_JOBS) --timeout 2400 --equivalent M03 M13 M30 M39 M42 --waive M31
 
 # Target runs on the bit-true model, 40 seeds each
 target-acq:
