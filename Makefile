@@ -4,8 +4,8 @@ PYTHON ?= python3
 BUILDS := large small
 BUILD_DIR := build
 JOBS ?= $(shell nproc)
-# Parallel mutants, fewer than the cores because each testbench build holds several GB
-MUTANT_JOBS ?= 6
+# Parallel mutants, fewer than the cores because each testbench build holds up to 4 GB
+MUTANT_JOBS ?= 4
 TOP := hd_top
 
 .PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth accuracy test-accuracy clean target-acq \
