@@ -169,8 +169,9 @@ def run(args):
     waived = set(args.waive or [])
     proved = set(args.equivalent or [])
     killed = failures = skipped = 0
-    # Share the cores between the mutants, because parallel testbench builds run out of memory otherwise
-    build_jobs = max(1, (os.cpu_count() or 2) // args.jobs)
+    # Build each mutant's testbench on one thread, because a compile job of the larger testbenches holds
+    # about 2.5 GB beside the 1.6 GB of Verilator itself
+    build_jobs = 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(run_one, row, args.timeout, build_jobs) for row in rows]
         for job in concurrent.futures.as_completed(jobs):
