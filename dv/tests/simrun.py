@@ -5,6 +5,8 @@ import hashlib
 import os
 import subprocess
 import sys
+import time
+from contextlib import contextmanager
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -23,6 +25,40 @@ def file_list(build="large"):
         else:
             sources.append(line)
     return defines, sources
+
+
+def _memory_gb():
+    for line in Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemTotal:"):
+            return int(line.split()[1]) // (1024 * 1024)
+    return 8
+
+
+@contextmanager
+def build_slot():
+    """Hold one of a few build slots, because a full testbench build takes up to 4 GB.
+
+    HD_BUILD_SLOTS sets the number of slots (default: one per 5 GB of memory) and HD_BUILD_LOCK_DIR
+    where their locks live, so that several checkouts on one machine can share them.
+    """
+    slots = int(os.environ.get("HD_BUILD_SLOTS", "0")) or max(1, _memory_gb() // 5)
+    lock_dir = Path(os.environ.get("HD_BUILD_LOCK_DIR", str(BUILD)))
+    lock_dir.mkdir(parents=True, exist_ok=True)
+    while True:
+        for slot in range(slots):
+            handle = open(lock_dir / f"slot{slot}.lock", "w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except BlockingIOError:
+                handle.close()
+                continue
+            try:
+                yield
+            finally:
+                fcntl.flock(handle, fcntl.LOCK_UN)
+                handle.close()
+            return
+        time.sleep(1)
 
 
 def build(name, top, sources, defines=(), extra_args=(), threads=None):
@@ -57,7 +93,7 @@ def build(name, top, sources, defines=(), extra_args=(), threads=None):
             return binary
         print(f"[build] {name}: verilator {top}", flush=True)
         log = out / "build.log"
-        with open(log, "w") as fh:
+        with build_slot(), open(log, "w") as fh:
             result = subprocess.run(cmd, stdout=fh, stderr=subprocess.STDOUT, cwd=ROOT)
         if result.returncode != 0:
             sys.stdout.write(log.read_text()[-4000:])
