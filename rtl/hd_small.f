@@ -6,6 +6,12 @@ rtl/hd_ram_sp.sv
 rtl/hd_pipe.sv
 rtl/hd_regs_shadow.sv
 rtl/hd_regs_sat.sv
+rtl/hd_regs_ctrl.sv
+rtl/hd_regs_commit.sv
+rtl/hd_regs_irq.sv
+rtl/hd_regs_tap.sv
+rtl/hd_regs_cap.sv
+rtl/hd_regs_map.sv
 rtl/hd_regs.sv
 rtl/hd_pwr.sv
 rtl/hd_front_mul.sv

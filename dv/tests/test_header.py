@@ -11,7 +11,7 @@ ROOT = Path(__file__).resolve().parents[2]
 HEADER = ROOT / "sw" / "hd_regs.h"
 PACKAGE = ROOT / "rtl" / "hd_pkg.sv"
 GUIDE = ROOT / "doc" / "interface.rst"
-REGS_RTL = [ROOT / "rtl" / "hd_regs.sv", ROOT / "rtl" / "hd_regs_shadow.sv"]
+REGS_RTL = sorted((ROOT / "rtl").glob("hd_regs*.sv"))
 BUILD = ROOT / "build" / "regs_header"
 
 REG_AT_BODY = "((base) + HD_REG_STRIDE * (index))"
