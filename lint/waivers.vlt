@@ -1,10 +1,8 @@
 `verilator_config
 
-// Register offsets and build constants are used by software, the tests and units not built yet
+// Stream field positions, order codes and build constants are read by software and the testbench,
+// not by the RTL
 lint_off -rule UNUSEDPARAM -file "*hd_pkg.sv"
-
-// Acquisition and monitor configuration has no consumer until those units are built
-lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'cfg'*"
 
 // Both polarizations share one sample valid and one tag, so the V copies are not read
 lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'front_valid'*"
@@ -17,10 +15,8 @@ lint_off -rule UNUSEDSIGNAL -file "*hd_pwr.sv" -match "*'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_acq*.sv" -match "*'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_acq.sv" -match "*'i_llr_meta'*"
 
-// Products and shifted sums of the acquisition metrics keep only the bits of their scale
+// Products, shifted sums and distances of the acquisition metrics keep only the bits of their scale,
+// and the last stage of the metric pipeline reads only the fields still needed
 lint_off -rule UNUSEDSIGNAL -file "*hd_acq_terms.sv" -match "*Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_acq_cmp.sv" -match "*'product_u'*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_acq_det.sv" -match "*'value'*"
-
-// The front end has no clock enable yet, so power control's enable for it has no consumer
-lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'en_front'*"
