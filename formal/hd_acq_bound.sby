@@ -7,6 +7,8 @@ prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 40
+prove: timeout 900
+cover: timeout 300
 
 [engines]
 prove: smtbmc bitwuzla

@@ -2,6 +2,7 @@
 mode prove
 depth 4
 multiclock on
+timeout 300
 
 [engines]
 smtbmc bitwuzla

@@ -6,7 +6,8 @@ module hd_out_order_wrap
     parameter int DEPTH = 8,
     parameter bit SRST_EN = 1'b1,
     parameter int SPACING = 4,
-    parameter int PF_DEPTH = 4
+    parameter int PF_DEPTH = 4,
+    parameter bit QUEUE_CHECK = 1'b0
 ) (
     input logic clk,
     input logic any_valid,
@@ -177,6 +178,137 @@ module hd_out_order_wrap
         held_r   <= held - HELD_W'(handshake);
         before_r <= before_held - HELD_W'(handshake && beat_before);
         wait_r   <= (held != '0 && !tvalid) ? wait_r + 1'b1 : '0;
+      end
+    end
+  end
+
+  // State the whole queue for induction
+  // Every held symbol sits in exactly one place, oldest first: the output register, the prefetch
+  // entries from the read pointer on, the RAM read in flight, the RAM words from the read pointer
+  // on, and the word waiting for its write. Marks never decrease along the queue, so N is unique and
+  // everything ahead of N is older than N.
+  if (QUEUE_CHECK) begin : g_queue
+    localparam int SLOTS = PF_DEPTH + DEPTH + 3;
+    localparam int RAM_AW = $clog2(DEPTH);
+    localparam int PF_AW = $clog2(PF_DEPTH);
+    localparam int COUNT_W = HELD_W;
+
+    logic [SLOTS-1:0] slot_valid;
+    logic [SLOTS-1:0] slot_n;
+    logic [SLOTS-1:0] slot_after;
+    logic [SLOTS-1:0] slot_gap;
+    logic [OUT_WORD_W-1:0] slot_word[SLOTS];
+    logic [DEPTH:0] ram_used;
+
+    assign ram_used = (DEPTH + 1)'(u_dut.ram_used);
+
+    always_comb begin
+      slot_word[0]  = u_dut.out_word_r;
+      slot_valid[0] = u_dut.tvalid_r;
+      for (int i = 0; i < PF_DEPTH; i++) begin
+        slot_word[1+i]  = u_dut.pf_word[PF_AW'(u_dut.pf_rptr_r + PF_AW'(i))];
+        slot_valid[1+i] = i < int'(u_dut.pf_count_r);
+      end
+      slot_word[PF_DEPTH+1]  = u_dut.u_ram.rdata_r;
+      slot_valid[PF_DEPTH+1] = u_dut.rd_busy_r;
+      for (int i = 0; i < DEPTH; i++) begin
+        slot_word[PF_DEPTH+2+i]  = u_dut.u_ram.mem_r[RAM_AW'(u_dut.rptr_r + RAM_AW'(i))];
+        slot_valid[PF_DEPTH+2+i] = i < int'(ram_used);
+      end
+      slot_word[SLOTS-1]  = u_dut.word_r;
+      slot_valid[SLOTS-1] = u_dut.wr_pend_r;
+      for (int i = 0; i < SLOTS; i++) begin
+        slot_n[i]     = slot_word[i][0];
+        slot_after[i] = slot_word[i][1];
+        slot_gap[i]   = slot_word[i][OUT_WORD_W-1];
+      end
+    end
+
+    // Find where the oldest symbol waits
+    logic [DEPTH:0] held_in_ram;
+    logic only_write;
+
+    assign held_in_ram = u_dut.tvalid_r || u_dut.pf_count_r != '0 || u_dut.rd_busy_r ? '0 : ram_used;
+    assign only_write  = slot_valid == {1'b1, {(SLOTS - 1) {1'b0}}};
+
+    // Count the held symbols, the older ones and N
+    logic [COUNT_W-1:0] count_held;
+    logic [COUNT_W-1:0] count_before;
+    logic [COUNT_W-1:0] count_n;
+    logic ordered;
+    logic n_gap_ok;
+
+    always_comb begin
+      count_held = '0;
+      count_before = '0;
+      count_n = '0;
+      ordered = 1'b1;
+      n_gap_ok = 1'b1;
+      for (int i = 0; i < SLOTS; i++) begin
+        if (slot_valid[i]) begin
+          count_held = count_held + 1'b1;
+          count_before = count_before + COUNT_W'(!slot_n[i] && !slot_after[i]);
+          count_n = count_n + COUNT_W'(slot_n[i]);
+          if (slot_n[i] && slot_after[i]) ordered = 1'b0;
+          if (slot_n[i] && slot_gap[i] != ((i == SLOTS - 1 && arr_n_r) ? drop_run_r : n_gap_r)) begin
+            n_gap_ok = 1'b0;
+          end
+          for (int j = i + 1; j < SLOTS; j++) begin
+            if (slot_valid[j] && (slot_after[i] && !slot_after[j] || slot_n[i] && slot_n[j] ||
+                                  slot_n[i] && !slot_after[j] || slot_n[j] && slot_after[i])) begin
+              ordered = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    // Check at every step, so that induction can assume the invariants between clock edges too
+    always_comb begin
+      p_started : assert (!started || rst_n);
+      if (rst_n) begin
+        p_driver : assert (!valid_r || (started && en_r && !srst_r && space_r == 3'(SPACING - 1)));
+        p_driver_reset : assert (!srst_r || started);
+        p_n_chosen : assert (!n_in_r || n_chosen_r);
+        p_driver_spacing : assert (!arr_last_r || space_r == 3'(SPACING - 2));
+        p_prefetch_ptr : assert (u_dut.pf_wptr_r == PF_AW'(u_dut.pf_rptr_r + PF_AW'(u_dut.pf_count_r)));
+        p_prefetch_room : assert (int'(u_dut.pf_count_r) + int'(u_dut.rd_busy_r) <= PF_DEPTH);
+        p_ram_used : assert (ram_used <= (DEPTH + 1)'(DEPTH));
+        p_held_bound : assert (held <= HELD_W'(DEPTH));
+        p_held_room : assert (!arr_last_r || full_at_arr_r || held_r < HELD_W'(DEPTH));
+        p_queue_held : assert (count_held == COUNT_W'(held));
+        p_queue_before : assert (count_before == COUNT_W'(before_held));
+        p_queue_n : assert (count_n == COUNT_W'(n_held));
+        p_queue_order : assert (ordered);
+        p_queue_after : assert (n_chosen_r || (slot_valid & slot_after) == '0);
+        p_queue_gap : assert (n_gap_ok);
+        p_gap_pending : assert (u_dut.gap_pend_r == (arr_last_r ? overflow : drop_run_r));
+        p_write_pending : assert (u_dut.wr_pend_r == kept);
+        p_arrival_n : assert (!arr_n_r || (arr_last_r && n_chosen_r && !n_in_r && !arr_before_r));
+        p_arrival_before : assert (!arr_before_r || arr_last_r);
+        p_arrival_word :
+        assert (!kept || slot_n[SLOTS-1] == arr_n_r &&
+            slot_after[SLOTS-1] == (!arr_n_r && !arr_before_r) && !(slot_n[SLOTS-1] && slot_after[SLOTS-1]));
+
+        // Bound the wait by the place of the oldest symbol
+        p_wait_prefetch : assert (tvalid || u_dut.pf_count_r == '0 || wait_r <= WAIT_W'(5));
+        p_wait_read : assert (tvalid || u_dut.pf_count_r != '0 || !slot_valid[PF_DEPTH+1] || wait_r <= WAIT_W'(4));
+        p_wait_ram :
+        assert (tvalid || held_in_ram == '0 || wait_r <= WAIT_W'(2) || (wait_r == WAIT_W'(3) && !u_dut.wr_pend_r));
+        p_wait_write : assert (tvalid || !only_write || wait_r <= WAIT_W'(1));
+        p_wait_valid : assert (!tvalid || wait_r <= WAIT_W'(6));
+
+        // Repeat the stream properties below as immediate checks
+        p_step_overflow : assert (overflow == (arr_last_r && full_at_arr_r));
+        p_step_level : assert (level == (OUT_ADDR_W + 1)'(held));
+        p_step_tag : assert (tag_done == tag_exp_r);
+        p_step_n_once : assert (!(handshake && beat_n) || n_held);
+        p_step_n_last : assert (!(handshake && beat_n) || before_held == '0);
+        p_step_newer : assert (!(handshake && beat_after) || (n_chosen_r && !n_held));
+        p_step_older : assert (!(handshake && beat_before) || before_held != '0);
+        p_step_markers : assert (!(handshake && beat_n && beat_after));
+        p_step_gap : assert (!(handshake && beat_n) || tuser[TUSER_GAP_BIT] == n_gap_r);
+        p_step_progress : assert (wait_r < WAIT_W'(WAIT_MAX));
       end
     end
   end
