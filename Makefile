@@ -4,8 +4,8 @@ PYTHON ?= python3
 BUILDS := large small
 BUILD_DIR := build
 JOBS ?= $(shell nproc)
-# Parallel mutants, fewer than the cores because each testbench build holds up to 4 GB
-MUTANT_JOBS ?= 4
+# Parallel mutants, by default one per core within 4 GB of memory per testbench build
+MUTANT_JOBS ?=
 TOP := hd_top
 
 .PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth accuracy test-accuracy clean target-acq \
@@ -51,9 +51,9 @@ elab:
 
 mutants:
 	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv M03 M13 M30
-	@mkdir -p $(BUILD_DIR)/formal
-	cd formal && TMPDIR=/tmp sby -f --prefix ../$(BUILD_DIR)/formal/hd_adapt_err_mut hd_adapt_err_mut.sby
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(MUTANT_JOBS) --timeout 2400 --equivalent M03 M13 M30 M39 M42 --waive M31
+	$(PYTHON) formal/run.py hd_adapt_err_mut hd_carrier_rot_mut
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) --timeout 2400 \
+	  --equivalent M03 M13 M30 M31 M39 M42
 
 # Target runs on the bit-true model, 40 seeds each
 target-acq:
@@ -63,11 +63,7 @@ target-robust:
 	$(PYTHON) scripts/acq_target.py robust
 
 formal:
-	@mkdir -p $(BUILD_DIR)/formal
-	@for f in formal/*.sby; do \
-	  echo "[formal] $$f"; \
-	  (cd formal && TMPDIR=/tmp sby -f --prefix ../$(BUILD_DIR)/formal/$$(basename $$f .sby) $$(basename $$f)) || exit 1; \
-	done
+	$(PYTHON) formal/run.py
 
 synth:
 	$(MAKE) -C syn synth UNIT=$(UNIT)

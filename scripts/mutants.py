@@ -13,6 +13,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -132,32 +133,60 @@ def copy_tree(dest):
         shutil.copy2(ROOT / name, target)
 
 
+def line_present(row):
+    lines = (ROOT / row["file"]).read_text().splitlines()
+    number = int(row["line"])
+    return number <= len(lines) and lines[number - 1].strip() == row["old"]
+
+
+def default_jobs():
+    """One mutant per core, and no more than the memory holds at 4 GB per testbench build."""
+    cores = len(os.sched_getaffinity(0))
+    memory_gb = 8
+    for line in Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            memory_gb = int(line.split()[1]) // (1024 * 1024)
+    return max(1, min(cores, memory_gb // 4))
+
+
+def mutant_env(build_jobs):
+    """Environment of a mutant run: one build thread and no coverage instrumentation."""
+    env = {key: value for key, value in os.environ.items() if not key.startswith("HD_COVERAGE")}
+    env["HD_BUILD_JOBS"] = str(build_jobs)
+    return env
+
+
 def run_one(row, timeout, build_jobs):
+    if not line_present(row):
+        return row, "line-gone", ""
     dest = WORK / row["id"]
     copy_tree(dest)
     path = dest / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "line-gone", ""
     original = lines[number - 1]
     indent = original[:len(original) - len(original.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", "-m", "not slow",
            row["test"]]
+    started = time.monotonic()
     try:
         result = subprocess.run(cmd, cwd=dest, capture_output=True, text=True, timeout=timeout,
-                                env={**os.environ, "HD_BUILD_JOBS": str(build_jobs)})
+                                env=mutant_env(build_jobs))
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
+    seconds = time.monotonic() - started
     output = result.stdout + result.stderr
     if "verilator build of" in output and "failed" in output:
         return row, "build-error", output[-2000:]
     if result.returncode == 0:
         return row, "survived", output[-2000:]
     if result.returncode == 1:
-        return row, "killed", ""
+        failed = re.findall(r"^FAILED (\S+)", output, re.M)
+        # Drop the copy of a killed mutant to keep its build from filling the disk
+        shutil.rmtree(dest, ignore_errors=True)
+        return row, f"killed by {failed[0] if failed else row['test']} in {seconds:.0f} s", ""
     return row, "error", output[-2000:]
 
 
@@ -168,28 +197,46 @@ def run(args):
         return 1
     waived = set(args.waive or [])
     proved = set(args.equivalent or [])
+    if len(waived) > 2:
+        print(f"[mutants] {len(waived)} waivers, at most 2 are allowed")
+        return 1
     killed = failures = skipped = 0
+    started = time.monotonic()
+    jobs = args.jobs or default_jobs()
+    print(f"[mutants] {len(rows)} mutants, {jobs} at a time", flush=True)
+
+    # Run no test for a mutant proved equivalent, but still check that its line is there
+    to_run = []
+    for row in rows:
+        if row["id"] in proved:
+            verdict = "proved equivalent" if line_present(row) else "line-gone"
+            if verdict == "line-gone":
+                failures += 1
+            else:
+                skipped += 1
+            print(f"[mutants] {row['id']} {row['file']}:{row['line']} {verdict}", flush=True)
+        else:
+            to_run.append(row)
+
     # Build each mutant's testbench on one thread, because a compile job of the larger testbenches holds
     # about 2.5 GB beside the 1.6 GB of Verilator itself
     build_jobs = 1
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, row, args.timeout, build_jobs) for row in rows]
-        for job in concurrent.futures.as_completed(jobs):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_one, row, args.timeout, build_jobs) for row in to_run]
+        for job in concurrent.futures.as_completed(futures):
             row, verdict, detail = job.result()
             if verdict == "survived" and row["id"] in waived:
                 verdict = "survived, waived"
                 skipped += 1
-            elif verdict == "survived" and row["id"] in proved:
-                verdict = "survived, proved equivalent"
-                skipped += 1
-            elif verdict == "killed":
+            elif verdict.startswith("killed"):
                 killed += 1
             else:
                 failures += 1
                 if detail:
                     print(detail)
             print(f"[mutants] {row['id']} {row['file']}:{row['line']} {verdict}", flush=True)
-    print(f"{killed} passed, {failures} failed, {skipped} skipped")
+    minutes = (time.monotonic() - started) / 60
+    print(f"[mutants] {killed} killed, {failures} failed, {skipped} proved or waived, {minutes:.1f} minutes")
     return 1 if failures else 0
 
 
@@ -253,7 +300,8 @@ def main():
     p_draw.add_argument("--test", required=True)
     p_run = sub.add_parser("run", help="apply every mutant to a copy and run its test")
     p_run.add_argument("--table", required=True)
-    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    p_run.add_argument("--jobs", type=int, default=0,
+                       help="mutants at a time, by default from the cores and the memory")
     p_run.add_argument("--timeout", type=int, default=900)
     p_run.add_argument("--waive", nargs="*", help="survivors waived with a reason in the table")
     p_run.add_argument("--equivalent", nargs="*", help="survivors proved equivalent by eqy or by a proof in formal/")
