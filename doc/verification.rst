@@ -681,8 +681,13 @@ proof has a wrapper in ``formal/`` that drives the unit from free inputs, regist
 driver would present them, and states every property as one expression over registered state. Where
 induction needs facts about the registers inside the unit, the wrapper reads them by hierarchical
 reference or a module bound into the unit states them, and these invariants are proved together with
-the property. The RTL is not edited for a proof. ``make formal`` runs every task of every ``.sby``
-file in ``formal/``. A task that fails, times out or ends undecided stops the target with an error.
+the property. The RTL is not edited for a proof.
+
+``make formal`` calls ``formal/run.py``, which runs every task of every ``.sby`` file in ``formal/``,
+as many at a time as there are cores, and prints one line per task with its verdict, its method and
+its run time. Each task carries its own ``timeout`` option. A task that fails, runs out of time, ends
+undecided or cannot start prints FAIL, and the target then fails. ``formal/run.py NAME`` runs the
+tasks of one file.
 
 .. list-table::
    :header-rows: 1
@@ -705,6 +710,14 @@ file in ``formal/``. A task that fails, times out or ends undecided stops the ta
      - ``hd_out``, ``DEPTH`` = 4 with ``PF_DEPTH`` = 4 and 2
      - abc pdr
      - Order, drops only when full, gap flag, level, tag and progress hold in every reachable state
+   * - ``hd_out_order.sby``, tasks ``prove_k8``, ``prove_k8_ram`` and ``prove_k16``
+     - ``hd_out``, ``DEPTH`` = 8 with ``PF_DEPTH`` = 4 and 2, ``DEPTH`` = 16 with ``PF_DEPTH`` = 4
+     - k-induction at depth 12, yices
+     - The same properties, with the queue invariants below, hold in every reachable state
+   * - ``hd_out_order.sby``, task ``cover``
+     - ``DEPTH`` = 4
+     - yices
+     - A kept N after a software reset and back-to-back beats are reached
    * - ``hd_regs_sat.sby``
      - ``hd_regs_sat``, large build, all 38 counters
      - k-induction, bitwuzla
@@ -713,6 +726,10 @@ file in ``formal/``. A task that fails, times out or ends undecided stops the ta
      - ``hd_adapt_err``, scan enable low
      - k-induction, bitwuzla
      - Mutants M39 and M42 are equivalent to the unit
+   * - ``hd_carrier_rot_mut.sby``, tasks ``lemma`` and ``prove``
+     - ``hd_carrier_rot`` with every clock free and the sine table cut loose
+     - k-induction, bitwuzla
+     - Mutant M31 is equivalent to the unit
 
 Verdict bound
 ~~~~~~~~~~~~~
@@ -739,9 +756,19 @@ Output buffer
 The wrapper marks one arriving symbol ``N`` and every symbol after it in the LLR bits, and keeps its
 own count of the symbols held and of those older than ``N``. A beat of ``N`` must come once, only if
 ``N`` was kept, after every older symbol and before every newer one, and carry the gap flag exactly
-when symbols were dropped just before it. The proof is unbounded at a buffer depth of 4. At a depth of
-8 with a 2-entry prefetch, abc pdr did not finish within 40 minutes, nor within 45 minutes with
-signal correspondence applied first.
+when symbols were dropped just before it. At a buffer depth of 4, abc pdr proves this without help.
+
+At depths 8 and 16 the proof is by k-induction, and the wrapper (parameter ``QUEUE_CHECK``) states the
+whole queue as an invariant. Every held symbol sits in exactly one place, oldest first: the output
+register, the prefetch entries from their read pointer on, the RAM word being read, the RAM words from
+the read pointer on, and the word waiting for its write. The marks never decrease along this queue,
+its length is the wrapper's count of held symbols, it holds ``N`` exactly when the wrapper expects it,
+and the number of older symbols ahead of ``N`` matches. ``N`` carries the gap flag that the wrapper
+recorded at its arrival. The wait for the first beat is bounded by the place of the oldest symbol
+(at most 2 or 3 cycles in the RAM, 4 in the read, 5 in the prefetch entries). These invariants are
+immediate assertions, so that induction also assumes them between clock edges. Depth 8 is proved in
+about 20 seconds and depth 16 in about 4 minutes on one core. abc pdr, by contrast, did not finish
+at depth 8 within 40 minutes.
 
 Counter saturation
 ~~~~~~~~~~~~~~~~~~
@@ -762,10 +789,18 @@ Mutant equivalence
 A mutant that survives its test is proved equivalent to the original unit in one of two ways. When
 the mutated line gives the same value for every value of the registers, ``scripts/mutants.py equiv``
 proves it with eqy. When the equivalence holds only in reachable states, a SymbiYosys proof binds a
-module into the original unit. It shows that in every reachable state the mutated expression gives
-the value of the original one, or that a copy of the mutated register, loaded on the same clock,
-never changes a value that leaves the stage. The original and the mutant, started from the same
-state, therefore stay equal.
+module into the original unit or wraps it. It shows that in every reachable state the mutated
+expression gives the value of the original one, or that a copy of the mutated register, loaded on the
+same clock, never changes a value that leaves the stage. The original and the mutant, started from the
+same state, therefore stay equal.
+
+The rotator proof for M31 is split in two tasks. The task ``lemma`` shows, for every sample and every
+table value other than -2^16, that the sum of the two partial products of ``hd_carrier_mul`` keeps
+its top bit redundant. The task ``prove`` assumes this lemma on the multiplier's own inputs and shows
+that the table registers never hold -2^16 once loaded and that both multiplier stages keep the top bit
+redundant once they hold a product of loaded operands. The rotator has no reset, so the proof starts
+from the first load of each register. Every clock of the unit is a free input and the sine table is
+cut loose, so the proof holds for any order of the clock enables and any table contents.
 
 .. list-table::
    :header-rows: 1
@@ -782,13 +817,25 @@ state, therefore stay equal.
      - Equivalent, ``formal/hd_adapt_err_mut.sby``
    * - M31
      - ``hd_carrier_rot``
-     - Waived
-   * - M41
-     - ``hd_adapt_lane``
-     - Waived
+     - Equivalent, ``formal/hd_carrier_rot_mut.sby``
 
-The reasons are given in the header of ``dv/mutants.tsv``. ``make mutants`` runs both kinds of proof
-before it applies the mutants.
+The reasons are given in the header of ``dv/mutants.tsv``. No mutant is waived.
+
+Mutants
+-------
+
+``dv/mutants.tsv`` holds 71 one-line mutants as old text, new text and the test case that kills
+each one. ``make mutants`` first runs the equivalence proofs, then applies every other mutant to its
+own copy of the repository under ``build/mutants/`` and runs its test case with ``pytest -x``. A
+mutant counts as killed only when the test fails. A build error, a test that cannot start and the
+wall-clock limit of 40 minutes per mutant are failures of the stage, never kills, while the
+testbench's own cycle watchdog is a kill. A mutant proved equivalent runs no test, but its line must
+still be present. The stage prints the test case that killed each mutant and its own run time.
+
+Mutants run in parallel, one per core, but no more than the free memory allows at 4 GB per
+testbench build, and each build uses one compile thread (``MUTANT_JOBS`` overrides the count). The
+builds of a mutant never carry coverage instrumentation, because the script removes every
+``HD_COVERAGE`` variable from the environment of its tests.
 
 Limits
 ------
