@@ -46,7 +46,9 @@ module hd_carrier_rot_mut_lemma
 
   always_comb begin
     p_range_lemma :
-    assert (any_b == TRIG_MIN || top_bit_redundant(sum_of(low_of(any_a, any_b), high_of(any_a, any_b))));
+    assert (any_b == TRIG_MIN || top_bit_redundant(
+        sum_of(low_of(any_a, any_b), high_of(any_a, any_b))
+    ));
   end
 
 endmodule
@@ -55,19 +57,19 @@ module hd_carrier_rot_mut_wrap
   import hd_pkg::*;
   import hd_carrier_rot_mut_pkg::*;
 (
-    input logic                  any_clk_take,
-    input logic                  any_clk_hold,
-    input logic                  any_clk_direct,
-    input logic                  any_clk_mirror,
-    input logic                  any_clk_keep,
-    input logic                  any_clk_out,
-    input logic                  any_clk_first,
-    input logic                  any_clk_second,
-    input logic                  any_clk_energy,
-    input logic                  any_cycle_direct,
-    input logic                  any_cycle_mirror,
-    input cplx_t                 any_y,
-    input logic           [11:0] any_index
+    input logic         any_clk_take,
+    input logic         any_clk_hold,
+    input logic         any_clk_direct,
+    input logic         any_clk_mirror,
+    input logic         any_clk_keep,
+    input logic         any_clk_out,
+    input logic         any_clk_first,
+    input logic         any_clk_second,
+    input logic         any_clk_energy,
+    input logic         any_cycle_direct,
+    input logic         any_cycle_mirror,
+    input cplx_t        any_y,
+    input logic  [11:0] any_index
 );
 
   // Let every clock of the unit run on its own, which covers every order the carrier can give them.
@@ -124,7 +126,8 @@ module hd_carrier_rot_mut_wrap
   always_comb begin
     a_range_lemma :
     assume (u_dut.mul_re_b == TRIG_MIN || top_bit_redundant(
-        sum_of(low_of(u_dut.mul_re_a, u_dut.mul_re_b), high_of(u_dut.mul_re_a, u_dut.mul_re_b))));
+        sum_of(low_of(u_dut.mul_re_a, u_dut.mul_re_b), high_of(u_dut.mul_re_a, u_dut.mul_re_b))
+    ));
   end
 
   // Check the table values, the operands and the range of both stages
@@ -132,7 +135,8 @@ module hd_carrier_rot_mut_wrap
     p_direct_range : assert (!direct_loaded || u_dut.direct_r6 != TRIG_MIN);
     p_mirror_range : assert (!mirror_loaded || u_dut.mirror_r7 != TRIG_MIN);
     p_operand : assert (!operand_ok || u_dut.mul_re_b != TRIG_MIN);
-    p_partial : assert (!first_ok || top_bit_redundant(sum_of(u_dut.u_mul_re.low_r, u_dut.u_mul_re.high_r)));
+    p_partial :
+    assert (!first_ok || top_bit_redundant(sum_of(u_dut.u_mul_re.low_r, u_dut.u_mul_re.high_r)));
 
     // M31: dropping the top bit of the product leaves the sum unchanged
     p_m31_equivalent : assert (!second_ok || top_bit_redundant(u_dut.product_re));

@@ -206,13 +206,13 @@ module hd_out_order_wrap
       slot_word[0]  = u_dut.out_word_r;
       slot_valid[0] = u_dut.tvalid_r;
       for (int i = 0; i < PF_DEPTH; i++) begin
-        slot_word[1+i]  = u_dut.pf_word[PF_AW'(u_dut.pf_rptr_r + PF_AW'(i))];
+        slot_word[1+i]  = u_dut.pf_word[PF_AW'(u_dut.pf_rptr_r+PF_AW'(i))];
         slot_valid[1+i] = i < int'(u_dut.pf_count_r);
       end
       slot_word[PF_DEPTH+1]  = u_dut.u_ram.rdata_r;
       slot_valid[PF_DEPTH+1] = u_dut.rd_busy_r;
       for (int i = 0; i < DEPTH; i++) begin
-        slot_word[PF_DEPTH+2+i]  = u_dut.u_ram.mem_r[RAM_AW'(u_dut.rptr_r + RAM_AW'(i))];
+        slot_word[PF_DEPTH+2+i]  = u_dut.u_ram.mem_r[RAM_AW'(u_dut.rptr_r+RAM_AW'(i))];
         slot_valid[PF_DEPTH+2+i] = i < int'(ram_used);
       end
       slot_word[SLOTS-1]  = u_dut.word_r;
@@ -229,7 +229,7 @@ module hd_out_order_wrap
     logic only_write;
 
     assign held_in_ram = u_dut.tvalid_r || u_dut.pf_count_r != '0 || u_dut.rd_busy_r ? '0 : ram_used;
-    assign only_write  = slot_valid == {1'b1, {(SLOTS - 1) {1'b0}}};
+    assign only_write = slot_valid == {1'b1, {(SLOTS - 1) {1'b0}}};
 
     // Count the held symbols, the older ones and N
     logic [COUNT_W-1:0] count_held;
@@ -271,7 +271,8 @@ module hd_out_order_wrap
         p_driver_reset : assert (!srst_r || started);
         p_n_chosen : assert (!n_in_r || n_chosen_r);
         p_driver_spacing : assert (!arr_last_r || space_r == 3'(SPACING - 2));
-        p_prefetch_ptr : assert (u_dut.pf_wptr_r == PF_AW'(u_dut.pf_rptr_r + PF_AW'(u_dut.pf_count_r)));
+        p_prefetch_ptr :
+        assert (u_dut.pf_wptr_r == PF_AW'(u_dut.pf_rptr_r + PF_AW'(u_dut.pf_count_r)));
         p_prefetch_room : assert (int'(u_dut.pf_count_r) + int'(u_dut.rd_busy_r) <= PF_DEPTH);
         p_ram_used : assert (ram_used <= (DEPTH + 1)'(DEPTH));
         p_held_bound : assert (held <= HELD_W'(DEPTH));
@@ -292,7 +293,8 @@ module hd_out_order_wrap
 
         // Bound the wait by the place of the oldest symbol
         p_wait_prefetch : assert (tvalid || u_dut.pf_count_r == '0 || wait_r <= WAIT_W'(5));
-        p_wait_read : assert (tvalid || u_dut.pf_count_r != '0 || !slot_valid[PF_DEPTH+1] || wait_r <= WAIT_W'(4));
+        p_wait_read :
+        assert (tvalid || u_dut.pf_count_r != '0 || !slot_valid[PF_DEPTH+1] || wait_r <= WAIT_W'(4));
         p_wait_ram :
         assert (tvalid || held_in_ram == '0 || wait_r <= WAIT_W'(2) || (wait_r == WAIT_W'(3) && !u_dut.wr_pend_r));
         p_wait_write : assert (tvalid || !only_write || wait_r <= WAIT_W'(1));
