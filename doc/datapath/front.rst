@@ -104,9 +104,54 @@ The front end registers the committed configuration ``cfg.front`` once before us
      - Target mean power of the output, ``|y|^2`` in output LSB squared (2^22 gives an RMS of
        2048 LSB for the complex sample).
 
-The configuration is assumed constant while a sample stream is processed. A change reaches the
-stages at slightly different samples, so the samples in flight during a change have no bit-exact
-definition. The estimators keep their state across a change.
+A change of the configuration takes effect in mid-stream without a pause, and the estimators keep
+their state across it. Each step reads the registered copy at its own pipeline position, so a new
+set reaches the steps at different samples. Count only cycles with ``i_en`` high, let sample *n* be
+the one presented in cycle *n*, and let *c* be the first such cycle in which ``i_cfg`` carries the new
+set. The set is then used from the sample given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Step
+     - Fields
+     - First sample with the new set
+   * - DC input term ``(x << 22) >> s``
+     - ``dc_shift``
+     - *c* + 1
+   * - DC estimate update
+     - ``dc_en``, ``dc_shift`` (decay term)
+     - *c*
+   * - IQ coefficient choice
+     - ``iq_en``, ``iq_ovr``, ``iq_gain_ovr``, ``iq_phase_ovr``
+     - *c* - 1
+   * - IQ error scaling ``e >> k``
+     - ``iq_step``
+     - *c* - 8
+   * - IQ accumulator update
+     - ``iq_en``, ``iq_ovr``
+     - *c* - 9
+   * - Power input term ``(pw << 8) >> w``
+     - ``agc_win``
+     - *c* - 12
+   * - Power mean update
+     - ``agc_win`` (decay term)
+     - *c* - 13
+   * - AGC loop error
+     - ``agc_target``
+     - *c* - 15
+   * - AGC step ``err << (15 - k)``
+     - ``agc_step``
+     - *c* - 16
+   * - Log gain update
+     - ``agc_en``, ``agc_freeze``
+     - *c* - 17
+
+Note that the DC update of sample *c* combines the old ``dc_shift`` in its input term with the new
+one in its decay term, and that the power mean update of sample *c* - 13 does the same with
+``agc_win``. The output is bit-exact through a change under these rules, including changes that
+follow each other by fewer cycles than the pipeline is deep.
 
 Number formats
 --------------

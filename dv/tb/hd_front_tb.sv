@@ -35,6 +35,9 @@ module hd_front_tb;
   int max_cycles;
   int with_en;
   int reset_en;
+  int change_fd;
+  longint change[];
+  bit change_pending;
 
   always #1 clk = ~clk;
 
@@ -78,6 +81,34 @@ module hd_front_tb;
         "[tb] cfg dc_en=%0d dc_shift=%0d iq_en=%0d iq_ovr=%0d iq_step=%0d agc_en=%0d win=%0d step=%0d",
         cfg.dc_en, cfg.dc_shift, cfg.iq_en, cfg.iq_ovr, cfg.iq_step, cfg.agc_en, cfg.agc_win,
         cfg.agc_step);
+  endtask
+
+  // Read the next configuration change: its cycle and the twelve fields in declaration order
+  localparam int CHANGE_COLUMNS = 13;
+
+  task automatic next_change();
+    change_pending = 1'b0;
+    if (change_fd != 0 && read_ints(change_fd, CHANGE_COLUMNS, change)) change_pending = 1'b1;
+  endtask
+
+  // Present the changes due in this cycle
+  task automatic apply_changes();
+    while (change_pending && change[0] == longint'(cycle)) begin
+      cfg.dc_en        <= 1'(change[1]);
+      cfg.dc_shift     <= 4'(change[2]);
+      cfg.iq_en        <= 1'(change[3]);
+      cfg.iq_ovr       <= 1'(change[4]);
+      cfg.iq_step      <= 4'(change[5]);
+      cfg.iq_gain_ovr  <= 16'(change[6]);
+      cfg.iq_phase_ovr <= 16'(change[7]);
+      cfg.agc_en       <= 1'(change[8]);
+      cfg.agc_freeze   <= 1'(change[9]);
+      cfg.agc_win      <= 4'(change[10]);
+      cfg.agc_step     <= 4'(change[11]);
+      cfg.agc_target   <= 26'(change[12]);
+      $display("[tb] configuration change at cycle %0d", cycle);
+      next_change();
+    end
   endtask
 
   // Drive the next stimulus line, or a gap cycle once the file is exhausted
@@ -140,8 +171,11 @@ module hd_front_tb;
     reset_en   = arg_int("reset_en", 1);
     max_cycles = arg_int("max_cycles", total + reset_len + 200);
     load_cfg();
-    stim_fd = open_arg("hd_front_tb", "stim", "r");
-    dump_fd = open_arg("hd_front_tb", "dump", "w");
+    stim_fd   = open_arg("hd_front_tb", "stim", "r");
+    dump_fd   = open_arg("hd_front_tb", "dump", "w");
+    change_fd = 0;
+    if ($test$plusargs("changes=")) change_fd = open_arg("hd_front_tb", "changes", "r");
+    next_change();
     num_in = 0;
     num_out = 0;
     cycle = 0;
@@ -162,6 +196,7 @@ module hd_front_tb;
         $display("[tb] reset at cycle %0d for %0d cycles", cycle, reset_len);
       end
       if (cycle == reset_at + reset_len) rst_n <= 1'b1;
+      apply_changes();
       if (reset_at >= 0 && cycle >= reset_at && cycle < reset_at + reset_len) begin
         drive_gap();
       end else begin
@@ -179,6 +214,8 @@ module hd_front_tb;
     end
 
     $fclose(dump_fd);
+    if (change_pending)
+      $fatal(1, "[tb] configuration change at cycle %0d never applied", change[0]);
     $display("[tb] done: %0d samples in, %0d out, %0d cycles", num_in, num_out, cycle);
     $finish;
   end

@@ -34,6 +34,9 @@ DEFAULT_CFG = {
     "agc_target": TARGET,
 }
 
+CFG_FIELDS = ["dc_en", "dc_shift", "iq_en", "iq_ovr", "iq_step", "iq_gain_ovr", "iq_phase_ovr",
+              "agc_en", "agc_freeze", "agc_win", "agc_step", "agc_target"]
+
 COLUMNS = ["cycle", "valid", "re", "im", "sat_dc", "sat_iq", "sat_agc", "in_gap",
            "agc_gain", "iq_gain", "iq_phase", "power", "en"]
 HELD = ["re", "im", "agc_gain", "iq_gain", "iq_phase", "power"]
@@ -75,10 +78,11 @@ def binary():
     return simrun.build(NAME, "hd_front_tb", SOURCES, defines=defines)
 
 
-def simulate(binary, case, valid, re, im, cfg, extra=(), seed=1, enable=None):
+def simulate(binary, case, valid, re, im, cfg, extra=(), seed=1, enable=None, changes=()):
     """Run the testbench on one stimulus and return the dump as a dict of arrays.
 
     enable: the unit enable per stimulus line, high throughout when None.
+    changes: (cycle, cfg) pairs, each presented at i_cfg from that cycle on.
     """
     out_dir = simrun.BUILD / NAME / "cases"
     out_dir.mkdir(parents=True, exist_ok=True)
@@ -90,6 +94,11 @@ def simulate(binary, case, valid, re, im, cfg, extra=(), seed=1, enable=None):
     if enable is not None:
         args.append("+with_en=1")
     args += [f"+{key}={int(value)}" for key, value in cfg.items()]
+    if changes:
+        table = out_dir / f"{case}.changes"
+        rows = [[cycle] + [int(new[key]) for key in CFG_FIELDS] for cycle, new in changes]
+        np.savetxt(table, np.array(rows, np.int64), fmt="%d")
+        args.append(f"+changes={table}")
     args += list(extra)
     print(f"[front] {case}: simulating {len(re)} samples (seed {seed})", flush=True)
     simrun.run(binary, args, seed=seed)
@@ -125,7 +134,8 @@ def load_model():
 def model_outputs(valid, re, im, cfg):
     """Run the bit-true model and return its per-sample outputs under the dump's names."""
     front = load_model()
-    res = front.run(np.asarray(re), np.asarray(im), np.asarray(valid), dict(cfg))
+    res = front.run(np.asarray(re), np.asarray(im), np.asarray(valid),
+                    list(cfg) if isinstance(cfg, list) else dict(cfg))
     names = {"re": ("re", "y_re"), "im": ("im", "y_im"), "sat_dc": ("sat_dc",),
              "sat_iq": ("sat_iq",), "sat_agc": ("sat_agc",), "in_gap": ("in_gap", "gap"),
              "agc_gain": ("agc_gain",), "iq_gain": ("iq_gain",), "iq_phase": ("iq_phase",),
@@ -541,3 +551,33 @@ def test_reset_while_stopped(binary):
     assert np.count_nonzero(after["valid"]) == kept.sum()
     compare_with_model("reset_stopped_after", after, valid[reset_at:][kept], re[reset_at:][kept],
                        im[reset_at:][kept], cfg)
+
+
+def test_config_change_midstream(binary):
+    """Changes of every field while samples are in flight, some of them a few cycles apart, match the
+    model sample for sample, each step taking the new set at its own pipeline position."""
+    rng = np.random.default_rng(31)
+    n = 9000
+    re, im = impair(qam16(rng, n, 1800.0), gain=1.07, phase_deg=4.0, dc=220 - 140j)
+    valid = (rng.random(n) > 0.02).astype(np.int64)
+    cfg = dict(DEFAULT_CFG)
+
+    # Step every field, then overlap changes within one pipeline depth
+    changes = [
+        (1500, dict(cfg, dc_shift=5, iq_step=8, agc_win=6, agc_step=7, agc_target=1 << 21)),
+        (2500, dict(cfg, dc_en=0, iq_ovr=1, iq_gain_ovr=0x0c00, iq_phase_ovr=0xf400, agc_freeze=1)),
+        (3300, dict(cfg, iq_en=0, agc_en=0, dc_shift=1)),
+        (4200, dict(cfg, agc_win=2, agc_step=3, iq_step=5)),
+        (4205, dict(cfg, agc_target=3 << 21, iq_step=9, dc_shift=4)),
+        (4206, dict(cfg, agc_target=1 << 23, agc_win=7, agc_step=9, dc_shift=0)),
+        (5600, dict(cfg, iq_ovr=1, iq_gain_ovr=0xfd00, iq_phase_ovr=0x0300, agc_freeze=1, dc_en=0)),
+        (5612, dict(cfg, iq_ovr=0, agc_freeze=0, agc_en=0, dc_en=1, dc_shift=3)),
+        (5617, dict(cfg, agc_en=1, iq_en=0)),
+        (7000, dict(cfg)),
+    ]
+    dump = simulate(binary, "cfg_change", valid, re, im, cfg, changes=changes)
+    check_valid_timing(dump, n)
+
+    # The registered copy takes a set one cycle after it is presented
+    schedule = [(0, cfg)] + [(cycle + 1, new) for cycle, new in changes]
+    compare_with_model("cfg_change", dump, valid, re, im, schedule)

@@ -703,7 +703,7 @@ def test_chain_commit_switches_at_symbol(aligned_input):
     assert inc_total[switch] == 1 << 30 and inc_total[switch + 1] == (1 << 30) + 5000
     plain = front.run(re[0], im[0], valid[0], {})
     changed = np.flatnonzero(plain["y_im"] != result["front"][0]["y_im"])
-    assert changed[0] == switch + 1
+    assert changed[0] == switch - 1
     report(f"commit at symbol 300: slicer switched there, timing increment in cycle {switch + 1}, "
            f"front end from sample {changed[0]}")
 

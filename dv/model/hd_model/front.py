@@ -1,8 +1,6 @@
-"""Front end: DC removal, IQ correction, AGC
+"""Front end: DC removal, IQ correction, AGC"""
 
-A configuration change is applied to every stage from the same input sample on. The front-end
-section leaves the samples in flight during a change undefined, so compare only away from a change.
-"""
+import bisect
 
 import numpy as np
 
@@ -10,6 +8,18 @@ from .fixed import as_int
 from .schedule import Schedule
 
 LATENCY = 11
+
+# Cycle, relative to the input of a sample, in which each step reads the registered configuration
+READ_DC_INPUT = 0
+READ_DC_UPDATE = 1
+READ_IQ_COEF = 2
+READ_IQ_ERROR = 9
+READ_IQ_UPDATE = 10
+READ_POWER_INPUT = 13
+READ_POWER_UPDATE = 14
+READ_AGC_ERROR = 16
+READ_AGC_STEP = 17
+READ_AGC_UPDATE = 18
 
 DEFAULT_CFG = {
     "dc_en": 0, "dc_shift": 0, "iq_en": 0, "iq_ovr": 0, "iq_step": 0,
@@ -68,7 +78,9 @@ def run(re, im, valid, cfg):
     """Front end of one polarization, indexed by input sample (cycle after reset).
 
     re, im: 14-bit input integers per sample; valid: TVALID per sample (low gives a zero sample).
-    cfg: dict of cfg_front_t fields, or a list of (first_sample, dict) for a changing configuration.
+    cfg: dict of cfg_front_t fields, or a list of (first_cycle, dict) for a changing configuration,
+    where first_cycle is the first cycle in which the unit's registered copy holds the set (one
+    cycle after it is presented at i_cfg). Each step reads the copy at its own pipeline position.
     Returns a dict of per-sample arrays, index n = sample n, which leaves the unit in cycle n + 11:
     'y_re', 'y_im' (16-bit output), 'sat_dc', 'sat_iq', 'sat_agc', 'in_gap' (flags),
     'iq_gain', 'iq_phase', 'agc_gain', 'power' (status outputs in that cycle),
@@ -96,17 +108,14 @@ def run(re, im, valid, cfg):
     pm_hist = [0] * (count + 1)
     pm_limited = [False] * (count + 1)
 
-    fields = None
-    next_change = 0
-    changes = schedule.changes()
-    for n in range(count):
-        # Select the configuration
-        while next_change < len(changes) and changes[next_change][0] <= n:
-            fields = _fields(changes[next_change][1])
-            next_change += 1
-        if fields is None:
-            fields = _fields(changes[0][1])
+    starts = schedule.starts
+    sets = [_fields(value) for value in schedule.values]
 
+    def read(k):
+        """Registered configuration in the cycle n + k, where sample n entered in cycle n."""
+        return sets[max(bisect.bisect_right(starts, n + k) - 1, 0)]
+
+    for n in range(count):
         gap = not valid[n]
         x_re = 0 if gap else int(re[n])
         x_im = 0 if gap else int(im[n])
@@ -117,14 +126,18 @@ def run(re, im, valid, cfg):
         d_re, clamp_re = _clamp(4 * x_re - r_re, S16_MIN, S16_MAX)
         d_im, clamp_im = _clamp(4 * x_im - r_im, S16_MIN, S16_MAX)
         sat_dc = clamp_re or clamp_im
+        # The input term is shifted one cycle before the update, so it can take the older shift
+        fields = read(READ_DC_UPDATE)
         if fields["dc_en"]:
             shift = fields["dc_shift"] + DC_SHIFT_BASE
-            dc_re = dc_re - (dc_re >> shift) + ((x_re << DC_FRAC) >> shift)
-            dc_im = dc_im - (dc_im >> shift) + ((x_im << DC_FRAC) >> shift)
+            shift_in = read(READ_DC_INPUT)["dc_shift"] + DC_SHIFT_BASE
+            dc_re = dc_re - (dc_re >> shift) + ((x_re << DC_FRAC) >> shift_in)
+            dc_im = dc_im - (dc_im >> shift) + ((x_im << DC_FRAC) >> shift_in)
         else:
             dc_re = dc_im = 0
 
         # Choose the IQ coefficients
+        fields = read(READ_IQ_COEF)
         if not fields["iq_en"]:
             cg = cp = 0
         elif fields["iq_ovr"]:
@@ -140,10 +153,11 @@ def run(re, im, valid, cfg):
         sat_iq = clamp_q
 
         # Update the IQ estimator
+        fields = read(READ_IQ_UPDATE)
         if not fields["iq_en"]:
             acc_g = acc_p = 0
         elif not fields["iq_ovr"]:
-            step = fields["iq_step"]
+            step = read(READ_IQ_ERROR)["iq_step"]
             e_g = u_re * u_re - u_im * u_im
             e_p = u_re * u_im
             acc_g, clamp_g = _clamp(acc_g + (e_g >> step), ACC_MIN, ACC_MAX)
@@ -160,20 +174,23 @@ def run(re, im, valid, cfg):
         y_im, clamp_yi = _clamp((((u_im * mant) >> (shift - 1)) + 1) >> 1, S16_MIN, S16_MAX)
 
         # Measure the power
-        win = fields["agc_win"]
+        win = read(READ_POWER_UPDATE)["agc_win"]
+        win_in = read(READ_POWER_INPUT)["agc_win"]
         power = y_re * y_re + y_im * y_im
-        pacc = pacc - (pacc >> win) + ((power << 8) >> win)
+        pacc = pacc - (pacc >> win) + ((power << 8) >> win_in)
         pm_raw = pacc >> 8
         pm_hist[n + 1] = min(pm_raw, PM_MAX)
         pm_limited[n + 1] = pm_raw > PM_MAX
 
         # Update the gain
         lg = lg_hist[n]
+        fields = read(READ_AGC_UPDATE)
         if not fields["agc_en"]:
             lg = 0
         elif not fields["agc_freeze"]:
-            err, limited = agc_error(fields["agc_target"], pm_hist[n + 1])
-            lg, clamped = _clamp(lg + (err << (15 - fields["agc_step"])), LG_MIN, LG_MAX)
+            err, limited = agc_error(read(READ_AGC_ERROR)["agc_target"], pm_hist[n + 1])
+            step = read(READ_AGC_STEP)["agc_step"]
+            lg, clamped = _clamp(lg + (err << (15 - step)), LG_MIN, LG_MAX)
             lg_clamped[n + 1] = clamped or limited
         lg_hist[n + 1] = lg
 
