@@ -706,14 +706,11 @@ tasks of one file.
      - ``TIMER_W`` = 1, ``MAX_RESTARTS`` 0 or 1
      - yices
      - Lock, failure and failure after a restart are reached
-   * - ``hd_out_order.sby``, tasks ``prove`` and ``prove_ram``
-     - ``hd_out``, ``DEPTH`` = 4 with ``PF_DEPTH`` = 4 and 2
-     - abc pdr
-     - Order, drops only when full, gap flag, level, tag and progress hold in every reachable state
-   * - ``hd_out_order.sby``, tasks ``prove_k8``, ``prove_k8_ram`` and ``prove_k16``
-     - ``hd_out``, ``DEPTH`` = 8 with ``PF_DEPTH`` = 4 and 2, ``DEPTH`` = 16 with ``PF_DEPTH`` = 4
+   * - ``hd_out_order.sby``, tasks ``prove``, ``prove_ram``, ``prove_k8``, ``prove_k8_ram`` and
+       ``prove_k16``
+     - ``hd_out``, ``DEPTH`` = 4 and 8 with ``PF_DEPTH`` = 4 and 2, ``DEPTH`` = 16 with ``PF_DEPTH`` = 4
      - k-induction at depth 12, yices
-     - The same properties, with the queue invariants below, hold in every reachable state
+     - Order, drops only when full, gap flag, level, tag and progress hold in every reachable state
    * - ``hd_out_order.sby``, task ``cover``
      - ``DEPTH`` = 4
      - yices
@@ -756,19 +753,20 @@ Output buffer
 The wrapper marks one arriving symbol ``N`` and every symbol after it in the LLR bits, and keeps its
 own count of the symbols held and of those older than ``N``. A beat of ``N`` must come once, only if
 ``N`` was kept, after every older symbol and before every newer one, and carry the gap flag exactly
-when symbols were dropped just before it. At a buffer depth of 4, abc pdr proves this without help.
+when symbols were dropped just before it.
 
-At depths 8 and 16 the proof is by k-induction, and the wrapper (parameter ``QUEUE_CHECK``) states the
-whole queue as an invariant. Every held symbol sits in exactly one place, oldest first: the output
+The proof is by k-induction, and the wrapper (parameter ``QUEUE_CHECK``) states the whole queue as an
+invariant. Every held symbol sits in exactly one place, oldest first: the output
 register, the prefetch entries from their read pointer on, the RAM word being read, the RAM words from
 the read pointer on, and the word waiting for its write. The marks never decrease along this queue,
 its length is the wrapper's count of held symbols, it holds ``N`` exactly when the wrapper expects it,
 and the number of older symbols ahead of ``N`` matches. ``N`` carries the gap flag that the wrapper
 recorded at its arrival. The wait for the first beat is bounded by the place of the oldest symbol
 (at most 2 or 3 cycles in the RAM, 4 in the read, 5 in the prefetch entries). These invariants are
-immediate assertions, so that induction also assumes them between clock edges. Depth 8 is proved in
-about 20 seconds and depth 16 in about 4 minutes on one core. abc pdr, by contrast, did not finish
-at depth 8 within 40 minutes.
+immediate assertions, so that induction also assumes them between clock edges. Depths 4 and 8 are
+proved in under half a minute each and depth 16 in about 4 minutes on one core. Without the queue
+invariants, abc pdr needs about 8 minutes at depth 4 and did not finish at depth 8 within 40
+minutes.
 
 Counter saturation
 ~~~~~~~~~~~~~~~~~~
