@@ -687,7 +687,8 @@ the property. The RTL is not edited for a proof.
 as many at a time as there are cores, and prints one line per task with its verdict, its method and
 its run time. Each task carries its own ``timeout`` option. A task that fails, runs out of time, ends
 undecided or cannot start prints FAIL, and the target then fails. ``formal/run.py NAME`` runs the
-tasks of one file.
+tasks of one file. With two tasks at a time the twelve tasks of ``make formal`` took 6.3 minutes,
+of which the verdict bound took 6.
 
 .. list-table::
    :header-rows: 1
@@ -764,7 +765,7 @@ and the number of older symbols ahead of ``N`` matches. ``N`` carries the gap fl
 recorded at its arrival. The wait for the first beat is bounded by the place of the oldest symbol
 (at most 2 or 3 cycles in the RAM, 4 in the read, 5 in the prefetch entries). These invariants are
 immediate assertions, so that induction also assumes them between clock edges. Depths 4 and 8 are
-proved in under half a minute each and depth 16 in about 4 minutes on one core. Without the queue
+proved in under half a minute each and depth 16 in under 4 minutes on one core. Without the queue
 invariants, abc pdr needs about 8 minutes at depth 4 and did not finish at depth 8 within 40
 minutes.
 
