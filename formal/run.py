@@ -72,6 +72,7 @@ def run_task(path, task, method, timeout):
     cmd = ["sby", "-f", "--prefix", str(OUT / path.stem)]
     cmd += [path.name] if task is None else [path.name, task]
     started = time.monotonic()
+    # Give abc a short temporary folder, because it hangs under a long TMPDIR
     env = {**os.environ, "TMPDIR": "/tmp"}
     log = OUT / f"{name}.log"
     try:
