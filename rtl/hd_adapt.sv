@@ -74,7 +74,7 @@ module hd_adapt
   acq_gain_t [NPOL-1:0] gain_r;
   logic init_fire;
   logic keep_v;
-  logic cross_larger;
+  logic energy_keep_v;
   logic [NPATH-1:0] row_we;
   logic [NPATH-1:0] host_we;
   ctap_t [NPATH-1:0][NTAPS-1:0] init_row;
@@ -170,8 +170,8 @@ module hd_adapt
       .o_sat        (o_sat_err)
   );
 
-  // Decide the update slot in phase 0 from the queued error, blanking and decimation
-  assign read_count = i_slot_count - symcnt_t'(D_ADAPT);
+  // Read the error of the next slot in phase 3, decide the update slot in phase 0
+  assign read_count = i_slot_count - symcnt_t'(D_ADAPT - 1);
   assign blanked = (blank_r != '0) | i_restart;
   assign update_now = ~blanked & (decim_r == '0) & read_valid & read_update;
 
@@ -322,17 +322,17 @@ module hd_adapt
     end
   end
 
-  // Bank energy of every path and the H-row comparison, formed in every slot
   hd_adapt_energy u_energy (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_test_en     (i_test_en),
-      .i_en          (i_en),
-      .i_slot_valid  (i_slot_valid),
-      .i_slot_phase  (i_slot_phase),
-      .i_taps        (taps),
-      .o_bank_energy (o_bank_energy),
-      .o_cross_larger(cross_larger)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_en    (i_test_en),
+      .i_en         (i_en),
+      .i_slot_valid (i_slot_valid),
+      .i_slot_phase (i_slot_phase),
+      .i_walk       (i_slot_count[ENERGY_WALK_W-1:0]),
+      .i_taps       (taps),
+      .o_bank_energy(o_bank_energy),
+      .o_keep_v     (energy_keep_v)
   );
 
   // Track a restart until the last cycle of its slot
@@ -364,7 +364,7 @@ module hd_adapt
   // Rows written by the restart
   if (BUILD_SMALL) begin : g_small_init
     logic unused_small;
-    assign unused_small = ^{mode_r, cross_larger, keep_v};
+    assign unused_small = ^{mode_r, energy_keep_v, keep_v};
     assign keep_v = 1'b0;
     assign row_we = {NPATH{init_fire}};
     assign init_clip = '0;
@@ -383,7 +383,7 @@ module hd_adapt
     logic center_mode;
 
     assign center_mode = mode_r == INIT_CENTER;
-    assign keep_v = (mode_r == INIT_KEEP_V) | ((mode_r == INIT_AUTO) & cross_larger);
+    assign keep_v = (mode_r == INIT_KEEP_V) | ((mode_r == INIT_AUTO) & energy_keep_v);
 
     // Reflect the kept row, with zero operands outside a restart so the shifters stay quiet
     always_comb begin

@@ -1,62 +1,91 @@
-// Bank energy and H-row comparison
+// Bank energy walk and restart row choice
 
 module hd_adapt_energy
   import hd_pkg::*;
 (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  logic                                       i_test_en,
-    input  logic                                       i_en,
-    input  logic                                       i_slot_valid,
-    input  logic  [      1:0]                          i_slot_phase,
-    input  ctap_t [NPATH-1:0][NTAPS-1:0]               i_taps,
-    output logic  [NPATH-1:0][NBANK-1:0][ENERGY_W-1:0] o_bank_energy,
-    output logic                                       o_cross_larger
+    input  logic                                               i_clk,
+    input  logic                                               i_rst_n,
+    input  logic                                               i_test_en,
+    input  logic                                               i_en,
+    input  logic                                               i_slot_valid,
+    input  logic  [              1:0]                          i_slot_phase,
+    input  logic  [ENERGY_WALK_W-1:0]                          i_walk,
+    input  ctap_t [        NPATH-1:0][NTAPS-1:0]               i_taps,
+    output logic  [        NPATH-1:0][NBANK-1:0][ENERGY_W-1:0] o_bank_energy,
+    output logic                                               o_keep_v
 );
 
   localparam int SQ_W = 2 * TAP_W - 1;
   localparam int PHASE_W = SQ_W + 1;
   localparam int BANK_W = SQ_W + 3;
+  localparam int NWALK = NPATH * NBANK;
+  localparam int TAP_PAIR_W = 2 * TAP_W;
 
+  logic clk_tap;
   logic clk_square;
   logic clk_acc;
+
+  logic tap_vld_r;
+  logic tap_first_r;
+  logic tap_last_r;
+  logic [ENERGY_WALK_W-1:0] tap_walk_r;
+  ctap_t tap_r;
 
   logic sq_vld_r;
   logic sq_first_r;
   logic sq_last_r;
-  logic acc_vld_r;
-  logic acc_last_r;
-  logic acc_done;
+  logic [ENERGY_WALK_W-1:0] sq_walk_r;
+  logic [PHASE_W-1:0] sq_sum_nxt;
+  logic [PHASE_W-1:0] sq_carry_nxt;
+  logic [PHASE_W-1:0] sq_sum_r;
+  logic [PHASE_W-1:0] sq_carry_r;
 
-  logic [NPATH-1:0][NBANK-1:0][PHASE_W-1:0] sq_sum_r;
-  logic [NPATH-1:0][NBANK-1:0][PHASE_W-1:0] sq_carry_r;
-  logic [NPATH-1:0][NBANK-1:0][BANK_W-1:0] acc_r;
+  logic [BANK_W-1:0] acc_sum;
+  logic [BANK_W-1:0] acc_carry;
+  logic [BANK_W-1:0] acc_total;
+  logic [BANK_W-1:0] acc_r;
+  logic publish;
+  logic [ENERGY_W-1:0] energy_bus;
+
+  ctap_t [NWALK*FOLD-1:0] flat_taps;
+  logic [NWALK*FOLD-1:0] tap_hot;
+  logic [TAP_PAIR_W-1:0] tap_pick;
 
   // Stage control, advanced only while the unit is enabled
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      tap_vld_r <= 1'b0;
       sq_vld_r  <= 1'b0;
-      acc_vld_r <= 1'b0;
     end else if (i_en) begin
-      sq_vld_r  <= i_slot_valid;
-      acc_vld_r <= sq_vld_r;
+      tap_vld_r <= i_slot_valid;
+      sq_vld_r  <= tap_vld_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      sq_first_r <= i_slot_phase == 2'd0;
-      sq_last_r  <= i_slot_phase == 2'd3;
-      acc_last_r <= sq_last_r;
+      tap_first_r <= i_slot_phase == 2'd0;
+      tap_last_r  <= i_slot_phase == 2'd3;
+      tap_walk_r  <= i_walk;
+      sq_first_r  <= tap_first_r;
+      sq_last_r   <= tap_last_r;
+      sq_walk_r   <= tap_walk_r;
     end
   end
 
-  assign acc_done = i_en & acc_vld_r & acc_last_r;
+  assign publish = i_en & sq_vld_r & sq_last_r;
 
   // Stage clock gates
-  hd_clock_gate u_gate_square (
+  hd_clock_gate u_gate_tap (
       .i_clk    (i_clk),
       .i_en     ((i_en & i_slot_valid) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_tap)
+  );
+
+  hd_clock_gate u_gate_square (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & tap_vld_r) | ~i_rst_n),
       .i_test_en(i_test_en),
       .o_clk    (clk_square)
   );
@@ -68,161 +97,157 @@ module hd_adapt_energy
       .o_clk    (clk_acc)
   );
 
-  // Every row below is non-negative and every sum fits its width, so no carry-save pair wraps.
-  for (genvar path = 0; path < NPATH; path++) begin : g_path
-    for (genvar bank = 0; bank < NBANK; bank++) begin : g_bank
-      ctap_t tap;
-      logic [PHASE_W-1:0] sum;
-      logic [PHASE_W-1:0] carry;
-      logic [BANK_W-1:0] acc_sum;
-      logic [BANK_W-1:0] acc_carry;
+  // Take the tap of the walked bank that the filter reads in this phase
+  // Tap k of path q sits at flat index NTAPS q + k, which is {walk, phase} for bank k / FOLD. The
+  // selection is a one-hot AND-OR, which maps to about half the cells of an indexed mux tree.
+  assign flat_taps = i_taps;
 
-      // Square the tap the filter reads in this phase
-      assign tap = i_taps[path][FOLD*bank+int'(i_slot_phase)];
-
-      hd_adapt_square #(
-          .W      (TAP_W),
-          .N_VALUE(2),
-          .SUM_W  (PHASE_W)
-      ) u_square (
-          .i_values({tap.re, tap.im}),
-          .i_offset('0),
-          .o_sum   (sum),
-          .o_carry (carry)
-      );
-
-      always_ff @(posedge clk_square) begin
-        sq_sum_r[path][bank]   <= sum;
-        sq_carry_r[path][bank] <= carry;
-      end
-
-      // Accumulate the four phases
-      hd_adapt_csa #(
-          .N_ROW   (3),
-          .W       (BANK_W),
-          .ROW_MASK({{BANK_W{1'b1}}, {2{BANK_W'({PHASE_W{1'b1}})}}})
-      ) u_acc (
-          .i_rows({
-            sq_first_r ? BANK_W'(0) : acc_r[path][bank],
-            BANK_W'(sq_sum_r[path][bank]),
-            BANK_W'(sq_carry_r[path][bank])
-          }),
-          .o_sum(acc_sum),
-          .o_carry(acc_carry)
-      );
-
-      always_ff @(posedge clk_acc) begin
-        acc_r[path][bank] <= acc_sum + acc_carry;
-      end
-
-      // Publish the energy of the slot
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          o_bank_energy[path][bank] <= '0;
-        end else if (acc_done) begin
-          o_bank_energy[path][bank] <= ENERGY_W'(acc_r[path][bank] >> ENERGY_SHIFT);
-        end
-      end
+  always_comb begin
+    tap_hot = '0;
+    tap_hot[{i_walk, i_slot_phase}] = 1'b1;
+    tap_pick = '0;
+    for (int i = 0; i < NWALK * FOLD; i++) begin
+      tap_pick = tap_pick | (flat_taps[i] & {TAP_PAIR_W{tap_hot[i]}});
     end
   end
 
-  // Compare the H row, HH against HV, from the bank sums of a whole slot
-  if (NPATH > 1) begin : g_compare
-    localparam int ROW_W = BANK_W + BANK_IDX_W;
-    localparam int DIFF_W = ROW_W + 1;
-    localparam int PATH_HH = 0;
-    localparam int PATH_HV = 1;
+  always_ff @(posedge clk_tap) begin
+    tap_r <= tap_pick;
+  end
 
-    logic clk_row;
-    logic row_vld_r;
-    logic cross_larger_r;
-    logic [1:0][ROW_W-1:0] row_sum_r;
-    logic [1:0][ROW_W-1:0] row_carry_r;
-    logic [DIFF_W-1:0] diff_sum;
-    logic [DIFF_W-1:0] diff_carry;
-    logic [DIFF_W-1:0] diff;
+  // Square the tap
+  hd_adapt_square #(
+      .W      (TAP_W),
+      .N_VALUE(2),
+      .SUM_W  (PHASE_W)
+  ) u_square (
+      .i_values({tap_r.re, tap_r.im}),
+      .i_offset('0),
+      .o_sum   (sq_sum_nxt),
+      .o_carry (sq_carry_nxt)
+  );
 
-    hd_clock_gate u_gate_row (
-        .i_clk    (i_clk),
-        .i_en     (acc_done | ~i_rst_n),
-        .i_test_en(i_test_en),
-        .o_clk    (clk_row)
-    );
+  always_ff @(posedge clk_square) begin
+    sq_sum_r   <= sq_sum_nxt;
+    sq_carry_r <= sq_carry_nxt;
+  end
 
-    for (genvar row = 0; row < 2; row++) begin : g_row
-      logic [NBANK-1:0][ROW_W-1:0] terms;
-      logic [ROW_W-1:0] sum;
-      logic [ROW_W-1:0] carry;
+  // Sum the four phases of the bank
+  // Every row is non-negative and the bank sum is below 2^37, so no carry-save pair wraps.
+  hd_adapt_csa #(
+      .N_ROW   (3),
+      .W       (BANK_W),
+      .ROW_MASK({{BANK_W{1'b1}}, {2{BANK_W'({PHASE_W{1'b1}})}}})
+  ) u_acc (
+      .i_rows ({sq_first_r ? BANK_W'(0) : acc_r, BANK_W'(sq_sum_r), BANK_W'(sq_carry_r)}),
+      .o_sum  (acc_sum),
+      .o_carry(acc_carry)
+  );
 
-      always_comb begin
-        for (int bank = 0; bank < NBANK; bank++) begin
-          terms[bank] = ROW_W'(acc_r[row==0?PATH_HH : PATH_HV][bank]);
-        end
-      end
+  assign acc_total = acc_sum + acc_carry;
 
-      hd_adapt_csa #(
-          .N_ROW   (NBANK),
-          .W       (ROW_W),
-          .ROW_MASK({NBANK{ROW_W'({BANK_W{1'b1}})}})
-      ) u_csa (
-          .i_rows (terms),
-          .o_sum  (sum),
-          .o_carry(carry)
+  always_ff @(posedge clk_acc) begin
+    acc_r <= acc_total;
+  end
+
+  // Publish the bank at the end of its walk
+  // Reset loads zero through the shared bus with every bank gate open, so no bank flop needs a
+  // reset gate of its own.
+  assign energy_bus = i_rst_n ? ENERGY_W'(acc_total >> ENERGY_SHIFT) : '0;
+
+  for (genvar path = 0; path < NPATH; path++) begin : g_path
+    for (genvar bank = 0; bank < NBANK; bank++) begin : g_bank
+      localparam logic [ENERGY_WALK_W-1:0] WALK = ENERGY_WALK_W'(NBANK * path + bank);
+
+      logic clk_bank;
+      logic [ENERGY_W-1:0] energy_r;
+
+      hd_clock_gate u_gate_bank (
+          .i_clk    (i_clk),
+          .i_en     ((publish & (sq_walk_r == WALK)) | ~i_rst_n),
+          .i_test_en(i_test_en),
+          .o_clk    (clk_bank)
       );
 
-      always_ff @(posedge clk_row) begin
-        row_sum_r[row]   <= sum;
-        row_carry_r[row] <= carry;
+      always_ff @(posedge clk_bank) begin
+        energy_r <= energy_bus;
+      end
+
+      assign o_bank_energy[path][bank] = energy_r;
+    end
+  end
+
+  // Weigh the input ports over one whole pass for the restart row choice
+  if (NPATH > 1) begin : g_choice
+    localparam int DIFF_W = ENERGY_W + ENERGY_WALK_W + 1;
+    localparam int PORT_BIT = BANK_IDX_W;
+
+    logic clk_diff;
+    logic diff_vld_r;
+    logic diff_first_r;
+    logic diff_last_r;
+    logic diff_port_v_r;
+    logic [DIFF_W-1:0] energy_ext;
+    logic [DIFF_W-1:0] diff_nxt;
+    logic [DIFF_W-1:0] diff_r;
+    logic keep_v_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        diff_vld_r <= 1'b0;
+      end else if (i_en) begin
+        diff_vld_r <= publish;
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        row_vld_r <= 1'b0;
-      end else if (i_en) begin
-        row_vld_r <= acc_vld_r & acc_last_r;
+      if (publish) begin
+        diff_first_r  <= sq_walk_r == '0;
+        diff_last_r   <= sq_walk_r == ENERGY_WALK_W'(NWALK - 1);
+        diff_port_v_r <= sq_walk_r[PORT_BIT];
       end
     end
 
-    // HH minus HV is negative when the cross path is larger, equal energies keep the H row
-    hd_adapt_csa #(
-        .N_ROW   (4),
-        .W       (DIFF_W),
-        .CONSTANT(DIFF_W'(2))
-    ) u_diff (
-        .i_rows({
-          DIFF_W'(row_sum_r[0]),
-          DIFF_W'(row_carry_r[0]),
-          ~DIFF_W'(row_sum_r[1]),
-          ~DIFF_W'(row_carry_r[1])
-        }),
-        .o_sum(diff_sum),
-        .o_carry(diff_carry)
+    // Add the banks of input H and subtract those of input V, from the bank just published
+    assign energy_ext = DIFF_W'(acc_r >> ENERGY_SHIFT);
+    assign diff_nxt = (diff_first_r ? '0 : diff_r) + (energy_ext ^ {DIFF_W{diff_port_v_r}}) +
+        DIFF_W'(diff_port_v_r);
+
+    hd_clock_gate u_gate_diff (
+        .i_clk    (i_clk),
+        .i_en     ((i_en & diff_vld_r) | ~i_rst_n),
+        .i_test_en(i_test_en),
+        .o_clk    (clk_diff)
     );
 
-    assign diff = diff_sum + diff_carry;
+    always_ff @(posedge clk_diff) begin
+      diff_r <= diff_nxt;
+    end
 
+    // Keep the V row when input V carried more energy over the pass, ties keep H
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        cross_larger_r <= 1'b0;
-      end else if (i_en && row_vld_r) begin
-        cross_larger_r <= diff[DIFF_W-1];
+        keep_v_r <= 1'b0;
+      end else if (i_en && diff_vld_r && diff_last_r) begin
+        keep_v_r <= diff_nxt[DIFF_W-1];
       end
     end
 
-    assign o_cross_larger = cross_larger_r;
-  end else begin : g_no_compare
-    assign o_cross_larger = 1'b0;
+    assign o_keep_v = keep_v_r;
+  end else begin : g_no_choice
+    assign o_keep_v = 1'b0;
   end
 
 `ifndef SYNTHESIS
   // Assertions
   logic valid_seen_r;
   logic [1:0] phase_seen_r;
+  logic [ENERGY_WALK_W-1:0] walk_seen_r;
 
   always_ff @(posedge i_clk) begin
     valid_seen_r <= i_slot_valid;
     phase_seen_r <= i_slot_phase;
+    walk_seen_r  <= i_walk;
   end
 
   a_phase_order :
@@ -232,6 +257,11 @@ module hd_adapt_energy
   a_slot_from_phase0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_slot_valid && !valid_seen_r |-> i_slot_phase == 2'd0);
+
+  // The walked bank holds for the four phases of a slot
+  a_walk_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slot_valid && i_slot_phase != 2'd0 |-> i_walk == walk_seen_r);
 `endif
 
 endmodule

@@ -544,15 +544,47 @@ module hd_adapt_err
 
   assign o_sat = sat_r;
 
-  // Read port for the update slot
+  // Read the entry of the next update slot in phase 3 of the slot before
+  // The entry of symbol n is written 36 cycles after its slot starts (34 in the small build), and
+  // phase 3 of slot n + D_ADAPT - 1 starts no earlier than 39 cycles after it, so the read never
+  // meets the write of its own entry.
   entry_t read_entry;
+  logic read_now;
+  logic clk_read;
+  logic read_valid_r;
+  logic read_update_r;
+  logic read_whiten_r;
+  eps_t [NPOL-1:0] read_eps_r;
 
+  assign read_now   = i_en & i_slot_valid & (i_slot_phase == 2'd3);
   assign read_entry = file_r[i_read_count[ERR_IDX_W-1:0]];
-  assign o_read_valid = file_valid_r[i_read_count[ERR_IDX_W-1:0]] &
-      (read_entry.tag == i_read_count[TAG_W-1:0]);
-  assign o_read_update = read_entry.update;
-  assign o_read_whiten = read_entry.whiten;
-  assign o_read_eps = read_entry.eps;
+
+  hd_clock_gate u_gate_read (
+      .i_clk    (i_clk),
+      .i_en     (read_now | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_read)
+  );
+
+  always_ff @(posedge clk_read) begin
+    read_update_r <= read_entry.update;
+    read_whiten_r <= read_entry.whiten;
+    read_eps_r    <= read_entry.eps;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+    end else if (read_now) begin
+      read_valid_r <= file_valid_r[i_read_count[ERR_IDX_W-1:0]] &
+          (read_entry.tag == i_read_count[TAG_W-1:0]);
+    end
+  end
+
+  assign o_read_valid  = read_valid_r;
+  assign o_read_update = read_update_r;
+  assign o_read_whiten = read_whiten_r;
+  assign o_read_eps    = read_eps_r;
 
 `ifndef SYNTHESIS
   // Assertions

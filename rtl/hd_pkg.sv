@@ -254,6 +254,7 @@ package hd_pkg;
   localparam int ADAPT_TAG_W = 8;
   localparam int ENERGY_SHIFT = 14;
   localparam int ENERGY_W = 24;
+  localparam int ENERGY_WALK_W = $clog2(NLANE);
 
   typedef struct packed {
     logic signed [ADAPT_EPS_W-1:0] re;

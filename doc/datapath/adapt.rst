@@ -66,7 +66,7 @@ Interface
      - Filter view of the taps.
    * - ``o_bank_energy``
      - out
-     - Energy of each bank of four taps.
+     - Energy of each bank of four taps, one bank replaced per slot (see `Bank energy`_).
    * - ``o_sat``
      - out
      - Per path. A tap update or restart write saturated.
@@ -90,8 +90,12 @@ cycle S + f + 4, so
     W_{m+1} = update(W_m, error of symbol m - D_ADAPT, regressor of symbol m - D_ADAPT)
 
 at every symbol rate. The derotated error of symbol n arrives 32 cycles after its slot starts in the
-large build (30 in the small build), and its scaled error is ready four cycles later, well before
-slot n + ``D_ADAPT`` can start.
+large build (30 in the small build), and its scaled error is written to the error queue four cycles
+later. The queue entry of symbol m - ``D_ADAPT`` is read in phase 3 of slot m - 1 and held in a
+register, so that the recoding of eps into radix-4 digits has a cycle of its own before phase 0 of
+slot m. Phase 3 of slot n + ``D_ADAPT`` - 1 starts at least 39 cycles after slot n, so the entry is
+always there when it is read. The read is tied to the slot count, not to a cycle count, so the loop
+delay stays ``D_ADAPT`` symbols at every symbol rate.
 
 Error term
 ----------
@@ -253,16 +257,35 @@ in one slot:
     E = floor((sum of re^2 + im^2 over taps 4b to 4b+3) / 2^14)
 
 with re and im the 18-bit taps. A unit tap gives 65,536, and the largest value is 2^23, so the 24-bit
-output is never clamped. The energy of W_m is shown from cycle S + 6 of slot m until cycle S' + 6 of
-the next slot, which starts in cycle S'. After a reset the output is zero until the first slot
-completes.
+output is never clamped.
 
-The energies are formed in one energy unit next to the tap store, not in the update lanes. In each
-phase it squares the tap of every bank that the filter reads, sums the four phases of the slot
-exactly, and takes the row sums of the restart comparison (see `Restart`_) from the same bank sums.
-A square is at most 2^34, so the sum of one phase fits in 36 bits, the sum of a bank in 38 bits and
-the sum of a row of 16 banks in 42 bits. All terms are non-negative, so no carry-save sum wraps at
-these widths.
+The energies are needed only once per metric window, so one squarer walks the banks in turn instead
+of squaring every tap in every slot. Banks are numbered j = ``NBANK`` q + b (0 to 63 in the large
+build, 0 to 7 in the small build). Slot m measures bank j = m mod (``NPATH`` ``NBANK``). In phase f
+it squares tap 4b+f of path q, the tap that the filter reads in that phase, so the four taps come
+from W_m. One tap is squared per cycle, and a full pass over the banks takes 64 slots in the large
+build and 8 in the small build.
+
+.. list-table:: Walk timing (slot m starts in cycle S)
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - S + f
+     - Tap 4b+f of path q is selected and registered.
+   * - S + f + 1
+     - Its square is formed in carry-save form.
+   * - S + f + 2
+     - The square is added to the bank sum. Phase 0 starts a new sum.
+   * - S + 5
+     - The bank sum of the four phases is complete, and ``o_bank_energy[q][b]`` takes E at the end
+       of this cycle.
+
+Bank j therefore shows the energy of W_m from cycle S + 6 of slot m until cycle S'' + 6 of slot
+m + 64 (m + 8 in the small build), which starts in cycle S''. Every other bank keeps its value.
+After a reset every bank shows zero until the walk reaches it, and the first pass starts with
+slot 0. The square of one tap is at most 2^35 and the sum of a bank is below 2^37, so the 38-bit
+sum is exact.
 
 Restart
 -------
@@ -292,7 +315,7 @@ the 18-bit taps W_s.
      - HH[k] = conj(VV[2c-k]), HV[k] = -conj(VH[2c-k])
    * - ``INIT_AUTO``
      - as chosen
-     - ``INIT_KEEP_V`` if E(HV) > E(HH), otherwise ``INIT_KEEP_H``
+     - ``INIT_KEEP_V`` if the pass balance B is negative, otherwise ``INIT_KEEP_H``
 
 A written tap is zero where 2c-k is outside 0 to ``NTAPS - 1``. conj(w) negates the imaginary part
 and -conj(w) negates the real part. A negation of -2^17 gives 2^17-1. The kept row is not written
@@ -305,14 +328,23 @@ belong to symbols filtered with the old taps, so the first update after a restar
 s + ``D_ADAPT`` + 1 with the error of symbol s + 1. Slots 0 to ``D_ADAPT`` - 1 after a reset are
 blanked as well.
 
-E(q) is the exact sum of ``re^2 + im^2`` over the 64 18-bit taps of path q, and the comparison is
-strict, so equal energies keep the H row. Because the write must land three cycles after the restart,
-the sums are not computed from the restart slot. Instead the comparison is made in every slot from
-the bank sums of the energy unit, and the result is kept in a register. A restart in slot s therefore
-uses W_{s-1}, which differs from W_s when slot s-1 was an update slot. The comparison does not depend
-on the committed ``EQ_CTRL.INIT_MODE``, so a sequencer restart that asks for ``INIT_AUTO`` under
-another committed mode finds it as current as a host restart under ``INIT_AUTO``. After a reset the
-stored result selects ``INIT_KEEP_H`` until a comparison has completed.
+INIT_AUTO keeps the row of the polarization that both outputs carry. The restart is made because
+the butterfly is singular, so both rows draw the same source from the two inputs, and the input
+that carries more tap energy over both outputs shows which source it is. Each row alone is a poor
+guide, because CMA from a centre spike leaves much of every row on its own input. The balance of
+one pass of the energy walk is
+
+    B = sum of E over the banks of HH and VH - sum of E over the banks of HV and VV
+
+which is the energy taken from input H minus the energy taken from input V, with E the published
+bank energies of that pass. B is accumulated as the walk publishes each bank (one 31-bit signed
+sum, cleared at bank 0) and kept in a register when bank 63 is published, in cycle S + 6 of the
+last slot of the pass. A restart in slot s uses B of the last pass that ended in slot s - 1 or
+earlier. Before the first pass after a reset has ended, the register selects ``INIT_KEEP_H``.
+Because B only changes at the end of a pass, the choice does not depend on the committed
+``EQ_CTRL.INIT_MODE``, so a sequencer restart that asks for ``INIT_AUTO`` under another committed
+mode finds it as current as a host restart under ``INIT_AUTO``. When the taps have not changed for
+two passes before the restart, B is the balance of the bank energies of the taps themselves.
 
 Host access
 -----------
@@ -355,7 +387,8 @@ The taps are not reset, and their contents after a hard reset are undefined (ran
 Write them by host access or with an ``INIT_CENTER`` restart before the filter output is used.
 Every write is blocked while ``i_rst_n`` is low, so the taps keep their values through a software
 reset. The control state (restart request, sampled mode and centre, reference centre, blanking and
-decimation counters, comparison result, error queue valid bits and the saturation outputs) is reset
+decimation counters, ``INIT_AUTO`` choice, bank energies, error queue valid bits and the saturation
+outputs) is reset
 by ``i_rst_n``.
 
 Each path and bank of taps has its own clock gate, opened only in a cycle that writes it (and during
@@ -364,6 +397,8 @@ is lost while the unit clock enable is low. Every update lane stage is gated by 
 lane being active in that phase of an update slot, so a lane is not clocked in a slot that is not
 an update slot, in a trimmed bank (after its zero write), in a frozen path or between slots. The
 error unit stages are gated by ``i_en`` and their valid bits, and the CMA stages run only for
-symbols in ``EQ_CMA`` or ``EQ_SAG``. The energy unit, and with it the comparison for
-``INIT_AUTO``, runs in every slot while ``i_en`` is high and holds its results while it is low. ``i_bank_en`` is not used, because ``i_trim`` carries the same information with
-slot timing.
+symbols in ``EQ_CMA`` or ``EQ_SAG``. The energy walk, and with it the balance for ``INIT_AUTO``,
+runs in every slot while ``i_en`` is high and holds its results while it is low. Each bank energy
+register has its own clock gate, opened only in the cycle that publishes that bank and during
+reset, when every bank loads zero. ``i_bank_en`` is not used, because ``i_trim`` carries the same
+information with slot timing.

@@ -41,6 +41,12 @@ class Build:
         self.npath = BUILDS[name]["npath"]
         self.ntaps = BUILDS[name]["ntaps"]
         self.small = name == "small"
+        self.walk = self.npath * self.ntaps // 4
+
+
+def settle(build):
+    """Wait that lets a whole bank energy pass see taps written before it, so INIT_AUTO sees them."""
+    return f"Q {2 * build.walk}"
 
 
 def make_sim(name):
@@ -140,10 +146,15 @@ def written_rows(build, before, mode):
     if build.small or mode == "center":
         return set(range(build.npath))
     if mode == "auto":
-        e_direct = int(np.sum(before["re"][HH] ** 2 + before["im"][HH] ** 2))
-        e_cross = int(np.sum(before["re"][HV] ** 2 + before["im"][HV] ** 2))
-        mode = "keep_v" if e_cross > e_direct else "keep_h"
+        mode = "keep_v" if port_v_heavier(before) else "keep_h"
     return {HH, HV} if mode == "keep_v" else {VH, VV}
+
+
+def port_v_heavier(snapshot):
+    """Bank energies, floor(sum of four squares / 2^14), of input V above those of input H."""
+    power = (snapshot["re"] ** 2 + snapshot["im"] ** 2).reshape(snapshot["re"].shape[0], -1, 4).sum(axis=2)
+    energy = power >> 14
+    return int(energy[[HV, VV]].sum()) > int(energy[[HH, VH]].sum())
 
 
 def check_restart_timing(dump, restarts):
@@ -173,7 +184,7 @@ def init_case(sim, name, mode, center, taps, unwritten=(), gap_max=0, seed=1):
     build, _ = sim
     lines = [f"C {MODES[mode]} {center} 15", f"P {gap_max}"]
     lines += write_lines(taps[0], taps[1], unwritten)
-    lines += ["Q 3", "Z", "I", "Z"]
+    lines += [settle(build) if mode == "auto" else "Q 3", "Z", "I", "Z"]
     dump = run_stim(sim, name, lines, seed)
     assert len(dump["T"]) == 2
     before, after = dump["T"]
@@ -330,9 +341,11 @@ def test_auto_equal_energy_keeps_h(large_sim):
     center = 10
     shape = (build.npath, build.ntaps)
     taps = (np.zeros(shape, np.int64), np.zeros(shape, np.int64))
+    # Both inputs weigh 15 + 36 in bank energy units, although input V is 4,653 ahead before the floor
     taps[0][HH, 3], taps[1][HH, 3] = 300, 400
     taps[0][HV, 9], taps[1][HV, 9] = -500, 0
     taps[0][VV, 4] = 777
+    taps[0][VH, 40] = 774
     _, after, _ = init_case(sim, "auto_equal", "auto", center, taps)
     assert after["re"][VV, 17] == 300 and after["im"][VV, 17] == -400
     assert after["re"][VH, 11] == 500 and after["im"][VH, 11] == 0
@@ -353,7 +366,7 @@ def test_auto_restart_under_other_mode(large_sim):
         taps[0][heavy] *= 4
         taps[1][heavy] *= 4
         lines += [f"C {MODES[committed]} {center} 15"] + write_lines(taps[0], taps[1])
-        lines += ["Q 2", "O 3", "Z", "I", "Z", "O -1", "Q 1"]
+        lines += [settle(build), "O 3", "Z", "I", "Z", "O -1", "Q 1"]
     dump = run_stim(sim, "auto_other_mode", lines, seed=9)
     check_restart_timing(dump, len(cases))
     assert [m[0] for m in dump["M"]] == [MODES["auto"]] * len(cases), "restart did not ask for INIT_AUTO"
@@ -369,13 +382,71 @@ def test_auto_restart_under_other_mode(large_sim):
         assert np.array_equal(seen_sat, want_sat), f"o_sat {seen_sat}, expected {want_sat}"
 
 
+def test_energy_walk(sim):
+    """One bank per slot in walk order, each value replaced only when the walk reaches its bank."""
+    build, _ = sim
+    rng = np.random.default_rng(180)
+    nbank = build.ntaps // 4
+    lines = start_lines(build, rng, scale=TAP_MAX) + [f"Q {build.walk + 3}"]
+    # Rewrite the last bank of the first path and wait for a full pass after it
+    lines += [f"W 0 {build.ntaps - 4 + k} {TAP_MIN} {TAP_MAX}" for k in range(4)]
+    lines += [settle(build)] + pause_dump()
+    dump, _, _ = check_adapt(sim, "energy_walk", lines, seed=6)
+
+    # Each slot changes only the bank that the walk measured in it
+    samples = {}
+    for count, q, b, value in dump["B"]:
+        samples.setdefault(count, np.zeros((build.npath, nbank), np.int64))[q, b] = value
+    counts = sorted(samples)
+    changed = 0
+    for before, after in zip(counts, counts[1:]):
+        moved = np.argwhere(samples[after] != samples[before])
+        for q, b in moved:
+            assert q * nbank + b == after % build.walk, f"bank {q}/{b} changed in slot {after}"
+        changed += len(moved)
+    print(f"[adapt] {build.name} energy walk: {len(counts)} slots sampled, {changed} bank changes", flush=True)
+    assert changed >= build.walk, "too few bank changes to check the walk order"
+
+    # The last sample equals the energies of the dumped taps, computed here from the format
+    snap = dump["T"][-1]
+    power = (snap["re"] ** 2 + snap["im"] ** 2).reshape(build.npath, nbank, 4).sum(axis=2)
+    assert np.array_equal(samples[counts[-1]], power >> 14), "energies after a full pass differ from the taps"
+    assert samples[counts[-1]][0, nbank - 1] == (4 * (TAP_MIN ** 2 + TAP_MAX ** 2)) >> 14, "rewritten bank not measured"
+
+
+def test_auto_uses_the_last_full_pass(large_sim):
+    """INIT_AUTO decides from the pass that ended before the restart, not from the taps of its slot."""
+    sim = large_sim
+    build, _ = sim
+    center = 30
+    shape = (build.npath, build.ntaps)
+    taps = (np.zeros(shape, np.int64), np.zeros(shape, np.int64))
+    taps[0][HH, center] = 20000
+    taps[0][VV, center + 2] = 5000
+    lines = ["P 0", f"C {MODES['auto']} {center} 15", "B 1"] + write_lines(taps[0], taps[1]) + [settle(build)]
+
+    # Input V becomes heavier two writes before a restart, which therefore still keeps H
+    lines += [f"W {HV} {center} 30000 0", f"W {VV} {center} 0 30000"] + pause_dump() + ["I"] + pause_dump()
+
+    # After a full pass the same taps keep V
+    lines += write_lines(taps[0], taps[1]) + [f"W {HV} {center} 30000 0", f"W {VV} {center} 0 30000"]
+    lines += [settle(build)] + pause_dump() + ["I"] + pause_dump()
+    dump, _, _ = check_adapt(sim, "auto_last_pass", lines, seed=8)
+    check_restart_timing(dump, 2)
+    stale_before, stale_after, fresh_before, fresh_after = dump["T"][:4]
+    assert port_v_heavier(stale_before) and port_v_heavier(fresh_before), "input V is not the heavier one"
+    assert np.array_equal(stale_after["re"][HV], stale_before["re"][HV]), "the first restart did not keep H"
+    assert np.array_equal(fresh_after["re"][VV], fresh_before["re"][VV]), "the second restart did not keep V"
+
+
 def test_repeated_restarts_with_gaps(sim):
     build, _ = sim
     rng = np.random.default_rng(23)
     taps = random_taps(rng, build, 60000)
     lines = ["C 1 30 15", "P 4"] + write_lines(taps[0], taps[1]) + ["Q 3"]
     for mode, center in (("keep_h", 30), ("keep_v", 12), ("auto", 40), ("center", 3)):
-        lines += [f"C {MODES[mode]} {center % build.ntaps} 15", "Q 3", "Z", "I", "Z"]
+        lines += [f"C {MODES[mode]} {center % build.ntaps} 15", settle(build) if mode == "auto" else "Q 3", "Z",
+                  "I", "Z"]
     dump = run_stim(sim, "repeated", lines, seed=5)
     check_restart_timing(dump, 4)
     snaps = dump["T"]
@@ -540,20 +611,27 @@ def compare_adapt(sim, name, dump):
                   f"seen ({seen[0][p, k]}, {seen[1][p, k]})")
         assert bad.size == 0, f"dump {index}: {len(bad)} taps differ from hd_model.adapt"
 
-    # Bank energy of every slot
+    # Bank energies after every slot
     energy = {}
     for count, q, b, value in dump["B"]:
         energy.setdefault(count, {})[(q, b)] = value
     # A host write that lands in a slot between the filter read and the update cycle of its tap is
-    # seen by the model's energy of that slot but not by the filter, so such slots are skipped
+    # seen by the model's energy of that slot but not by the filter, so a bank measured in such a
+    # slot is skipped until the walk measures it again
     host_cycles = [h[0] for h in dump["H"]]
+    nbank = build.ntaps // 4
+    checked = 0
     for count, seen in energy.items():
-        start = slots[count]["start"]
-        if any(start <= c < start + 7 for c in host_cycles):
-            continue
         want = results[count]["energy"]
         for (q, b), value in seen.items():
+            index = q * nbank + b
+            if count >= index:
+                start = slots[count - (count - index) % build.walk]["start"]
+                if any(start <= c < start + 7 for c in host_cycles):
+                    continue
             assert value == want[q, b], f"slot {count} bank energy {q}/{b}: {value}, expected {want[q, b]}"
+            checked += 1
+    assert checked or not energy, "every bank energy sample was skipped"
 
     # Saturation pulses of the taps and of the scaled error
     err_lat = Y_LAT[build.name] + ERR_LAT_EXTRA + 4

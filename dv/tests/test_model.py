@@ -234,6 +234,18 @@ def test_init_keep_v_on_converged_v_row(seed):
     assert error < 4 * lags / scale
 
 
+def test_init_auto_weighs_both_outputs():
+    # Row H alone leans to its own input, but both rows together take more from input V
+    taps = np.zeros((4, 64), complex)
+    taps[0, 30] = 1000
+    taps[1, 30] = 800
+    taps[2, 30] = 100
+    taps[3, 30] = 2000
+    assert adapt.init_taps(taps, "auto", 30)["mode"] == adapt.INIT_KEEP_V
+    taps[2, 30] = 2000
+    assert adapt.init_taps(taps, "auto", 30)["mode"] == adapt.INIT_KEEP_H
+
+
 def test_init_auto_tie_keeps_h():
     taps = np.zeros((4, 64), complex)
     taps[0, 5] = 100
@@ -726,8 +738,9 @@ def test_chain_restart_center(aligned_input):
 
 
 def test_chain_restart_auto_compares_in_every_slot(aligned_input):
-    # The row comparison runs whatever mode is committed, so INIT_AUTO committed in the slot of the
-    # restart finds it as current as one committed long before; only the first slot has no result
+    # The pass balance is kept whatever mode is committed, so INIT_AUTO committed in the slot of the
+    # restart finds it as current as one committed long before. Before the first pass has ended
+    # (slots 0 to 63) there is no balance and H is kept.
     re, im, valid = aligned_input
     start = centre_taps(30)
     start[0, 30] = 1000
@@ -742,6 +755,12 @@ def test_chain_restart_auto_compares_in_every_slot(aligned_input):
            f"in slot 0: {first['restarts'][0][1]}")
     assert early["restarts"][0][1] == late["restarts"][0][1] == adapt.INIT_KEEP_V
     assert first["restarts"][0][1] == adapt.INIT_KEEP_H
+
+    # A restart in slot 63 still has no balance, one in slot 64 has that of slots 0 to 63
+    edge = [chain.run(re, im, valid, dict(cfg, adapt=auto["adapt"]), start, [("restart", count)])
+            for count in (64, 65)]
+    report(f"restart in slot 63: {edge[0]['restarts'][0][1]}, in slot 64: {edge[1]['restarts'][0][1]}")
+    assert edge[0]["restarts"][0][1] == adapt.INIT_KEEP_H and edge[1]["restarts"][0][1] == adapt.INIT_KEEP_V
 
 
 @pytest.mark.parametrize("freq_init", [0, 23456])
@@ -1068,6 +1087,31 @@ def test_bank_energy_units():
     assert np.all(energy[3] == 1 << 23) and not energy[1:3].any()
 
 
+def test_engine_energy_walk():
+    # One bank per slot in walk order, each published value that of the taps read in its slot
+    spec = chain.get_build("large")
+    rng = np.random.default_rng(47)
+    fields = engine_fields(mode=adapt.EQ_HOLD)
+    engine = adapt.AdaptEngine(spec, (rng.integers(-(1 << 29), 1 << 29, (4, 64)),
+                                      rng.integers(-(1 << 29), 1 << 29, (4, 64))))
+    zeros = (np.zeros(2, np.int64),) * 2
+    reg = (np.zeros((2, 64), np.int64),) * 2
+    previous = np.zeros((4, 16), np.int64)
+    for m in range(140):
+        if m == 70:
+            engine.host_write(3, 60, -(1 << 17), 5)
+        taps = engine.taps()
+        energy = engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros,
+                             reg=reg)["energy"]
+        path, bank = divmod(m % 64, 16)
+        moved = np.argwhere(energy != previous)
+        assert all((q, b) == (path, bank) for q, b in moved), f"slot {m}: banks {moved.tolist()} changed"
+        assert energy[path, bank] == adapt.bank_energy(taps)[path, bank]
+        previous = energy
+    assert np.array_equal(previous, adapt.bank_energy(engine.taps()))
+    report("engine: one bank per slot, a pass of 64 slots")
+
+
 def engine_fields(**fields):
     merged = chain.engine_cfg({"mode": adapt.EQ_DD, "decim_m1": 0})
     merged.update(fields)
@@ -1145,19 +1189,21 @@ def test_engine_loop_timing_matches_update_taps():
     report("engine: 30 update slots follow update_taps with the error of symbol m - D_ADAPT")
 
 
-def test_engine_restart_uses_comparison_of_the_slot_before():
-    # A restart in slot s with INIT_AUTO uses the row energies of W_{s-1}
+def test_engine_restart_uses_the_last_pass():
+    # A restart in slot s with INIT_AUTO uses the balance of the last pass that ended by slot s - 1
     spec = chain.get_build("large")
     fields = engine_fields(mode=adapt.EQ_HOLD, init_mode=adapt.INIT_AUTO, center=30)
     engine = adapt.AdaptEngine(spec)
     zeros = (np.zeros(2, np.int64),) * 2
     reg = (np.zeros((2, 64), np.int64),) * 2
     engine.host_write(0, 30, 1000, 0)
-    for m in range(5):
+    for m in range(64):
         engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg)
     engine.host_write(1, 30, 30000, 0)
+    for m in range(64, 127):
+        engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg)
     engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg, restart=True)
-    assert engine.restarts[-1] == adapt.INIT_KEEP_H, "the HV write in the last slot is not seen"
+    assert engine.restarts[-1] == adapt.INIT_KEEP_H, "the pass that saw the HV write has not ended"
     engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg, restart=True)
     assert engine.restarts[-1] == adapt.INIT_KEEP_V
 
@@ -1165,7 +1211,7 @@ def test_engine_restart_uses_comparison_of_the_slot_before():
 @pytest.mark.parametrize("committed", [adapt.INIT_CENTER, adapt.INIT_KEEP_H, adapt.INIT_KEEP_V])
 def test_engine_auto_restart_under_another_mode(committed):
     # A sequencer restart asks for INIT_AUTO while another mode is committed, and still finds the
-    # comparison of the slot before
+    # balance of the pass before
     spec = chain.get_build("large")
     fields = engine_fields(mode=adapt.EQ_HOLD, init_mode=committed, center=30)
     engine = adapt.AdaptEngine(spec)
@@ -1175,7 +1221,7 @@ def test_engine_auto_restart_under_another_mode(committed):
     engine.host_write(1, 30, 30000, 0)
     engine.host_write(2, 30, -500, 0)
     engine.host_write(3, 30, 2000, 0)
-    for m in range(3):
+    for m in range(64):
         engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg)
     engine.step(cfg=fields, mode=adapt.EQ_HOLD, track=False, order=3, y=zeros, err=zeros, reg=reg, restart=True,
                 restart_center=30, restart_init=adapt.INIT_AUTO)

@@ -34,9 +34,16 @@ def _reflect(re, im, center, ntaps):
     return np.where(inside, re[index], 0), np.where(inside, im[index], 0), inside
 
 
-def row_energy(taps, path):
-    re, im = split_complex(taps)
-    return int(np.sum(re[path] ** 2 + im[path] ** 2))
+def port_balance(energy):
+    """Bank energies from input H minus those from input V, over both outputs (HH + VH - HV - VV)."""
+    energy = np.asarray(energy)
+    source = np.array([path_source(q) for q in range(energy.shape[0])])
+    return energy[source == 0].sum() - energy[source == 1].sum()
+
+
+def auto_keeps_v(energy):
+    """INIT_AUTO keeps the V row when input V carries more bank energy than input H; ties keep H."""
+    return bool(port_balance(energy) < 0)
 
 
 def centre_value(gain, pol):
@@ -50,8 +57,33 @@ def choose_mode(taps, mode, build="large"):
     if get_build(build).small:
         return INIT_CENTER
     if code == INIT_AUTO:
-        return INIT_KEEP_V if row_energy(taps, PATH_HV) > row_energy(taps, PATH_HH) else INIT_KEEP_H
+        return INIT_KEEP_V if auto_keeps_v(bank_energy(split_complex(taps), build)) else INIT_KEEP_H
     return code
+
+
+def walk_bank(slot, build="large"):
+    """(path, bank) whose energy the walk measures in a slot."""
+    spec = get_build(build)
+    return divmod(int(slot) % (spec.npath * spec.nbank), spec.nbank)
+
+
+def walk_choice(taps_at, slot, build="large"):
+    """INIT_AUTO choice of a restart in a slot, from the last walk pass that ended before it.
+
+    taps_at(m) gives the taps (complex, or a (re, im) pair) that the filter reads in slot m. The
+    pass of slots 64 P to 64 P + 63 is used when 64 P + 63 < slot; before the first pass ends the
+    choice keeps H.
+    """
+    spec = get_build(build)
+    walk = spec.npath * spec.nbank
+    if spec.small or slot < walk:
+        return INIT_KEEP_H
+    first = (int(slot) // walk - 1) * walk
+    energy = np.zeros((spec.npath, spec.nbank), np.int64)
+    for m in range(first, first + walk):
+        path, bank = walk_bank(m, spec)
+        energy[path, bank] = bank_energy(split_complex(taps_at(m)), spec)[path, bank]
+    return INIT_KEEP_V if auto_keeps_v(energy) else INIT_KEEP_H
 
 
 def init_taps(taps, mode, center, build="large", gain=(1, 1)):
@@ -231,7 +263,11 @@ def update_taps(acc, eps, reg, *, leak_shift, freeze, trim=None, whiten=False, c
 
 
 def bank_energy(taps, build="large"):
-    """Energy of every bank of four 18-bit taps, floor(sum re^2 + im^2 / 2^14)."""
+    """Energy of every bank of four 18-bit taps, floor(sum re^2 + im^2 / 2^14).
+
+    The walk publishes one bank per slot (walk_bank), so this is what o_bank_energy shows once a
+    whole pass has seen the same taps.
+    """
     spec = get_build(build)
     re, im = _pair(taps)
     power = (re * re + im * im).reshape(spec.npath, spec.nbank, FOLD)
@@ -251,6 +287,8 @@ def step_of(cfg, mode, track):
 class AdaptEngine:
     """Tap store and update engine, one slot per step() call from the reset on."""
 
+    _energy_type = np.int64
+
     def __init__(self, build="large", acc=None):
         self.spec = get_build(build)
         shape = (self.spec.npath, self.spec.ntaps)
@@ -260,6 +298,9 @@ class AdaptEngine:
         self.decim = 0
         self.blank = D_ADAPT
         self.center = self.spec.ntaps // 2
+        self.slot = 0
+        self.energy = np.zeros((self.spec.npath, self.spec.nbank), self._energy_type)
+        self.balance = 0
         self.keep_v = False
         self.queue = []
         self.restarts = []
@@ -297,18 +338,30 @@ class AdaptEngine:
         new_im = np.where(written[:, None], im << EXTRA_BITS, self.acc[1])
         return result, (new_re, new_im)
 
-    def _bank_energy(self):
-        return bank_energy(self.taps(), self.spec)
+    def _measure(self, path, bank):
+        """Energy of one bank of the taps that the filter reads in this slot."""
+        re, im = self.taps()
+        taps = slice(FOLD * bank, FOLD * (bank + 1))
+        power = re[path, taps] * re[path, taps] + im[path, taps] * im[path, taps]
+        return int(power.sum()) >> ENERGY_SHIFT
 
-    def _keep_v(self):
-        taps = self.taps()
-        return row_energy(taps, PATH_HV) > row_energy(taps, PATH_HH)
+    def _walk(self, path, bank, value):
+        """Publish the walked bank, and at the end of a pass take the INIT_AUTO choice from it."""
+        self.energy[path, bank] = value
+        if self.spec.small:
+            return
+        walk = self.spec.npath * self.spec.nbank
+        index = self.slot % walk
+        sign = 1 if path_source(path) == 0 else -1
+        self.balance = (0 if index == 0 else self.balance) + sign * value
+        if index == walk - 1:
+            self.keep_v = bool(self.balance < 0)
 
     def step(self, *, cfg, mode, track, order, y, err, reg, restart=False, restart_center=None, restart_init=None,
              restart_gain=(1, 1), trim=None, snap_hold=False):
         spec = self.spec
-        energy = self._bank_energy()
-        compared = self._keep_v() if not spec.small else None
+        walked = walk_bank(self.slot, spec)
+        measured = self._measure(*walked)
 
         # Form, scale and queue the error of this symbol
         mode = int(mode)
@@ -345,10 +398,10 @@ class AdaptEngine:
             sat_init = np.asarray(result["sat"], bool)
             self.restarts.append(result["mode"])
 
-        # Keep the comparison of this slot for a restart in the next one
-        if compared is not None:
-            self.keep_v = compared
-        return {"energy": energy, "updated": updated, "sat_tap": sat_tap, "sat_init": sat_init, "eps": eps,
+        # Publish the walked bank after the restart write, which used the choice of earlier passes
+        self._walk(*walked, measured)
+        self.slot += 1
+        return {"energy": self.energy.copy(), "updated": updated, "sat_tap": sat_tap, "sat_init": sat_init, "eps": eps,
                 "sat_err": sat_err}
 
 
@@ -433,10 +486,9 @@ class FloatEngine(AdaptEngine):
         result = {"mode": mode, "sat": np.zeros(spec.npath, bool)}
         return result, (new.real, new.imag)
 
-    def _bank_energy(self):
-        return None
+    _energy_type = float
 
-    def _keep_v(self):
+    def _measure(self, path, bank):
         re, im = self.taps()
-        power = re ** 2 + im ** 2
-        return power[PATH_HV].sum() > power[PATH_HH].sum()
+        taps = slice(FOLD * bank, FOLD * (bank + 1))
+        return float(np.sum(re[path, taps] ** 2 + im[path, taps] ** 2)) / 2 ** ENERGY_SHIFT

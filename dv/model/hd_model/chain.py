@@ -97,12 +97,9 @@ def tap_schedule(initial, cfg_sets, restarts, tap_writes, nsym, build="large"):
         mode = int(fields.get("init_mode", adapt.INIT_CENTER))
         center = int(fields.get("center", 0))
         current = taps_at(issued)
-        # Compare the rows of the taps read in the slot before, or keep H after a reset
+        # Choose the kept row from the last bank energy pass before the restart slot
         if mode == adapt.INIT_AUTO and not spec.small:
-            if issued >= 1:
-                mode = adapt.choose_mode(taps_at(issued - 1), adapt.INIT_AUTO, spec)
-            else:
-                mode = adapt.INIT_KEEP_H
+            mode = adapt.walk_choice(taps_at, issued, spec)
         result = adapt.init_taps(current, mode, center, spec)
         events.append((first, result["mode"], result["sat"]))
         segments = [seg for seg in segments if seg[0] < first] + [(first, result["taps"])]
