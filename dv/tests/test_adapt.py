@@ -387,7 +387,8 @@ def test_energy_walk(sim):
     build, _ = sim
     rng = np.random.default_rng(180)
     nbank = build.ntaps // 4
-    lines = start_lines(build, rng, scale=TAP_MAX) + [f"Q {build.walk + 3}"]
+    taps = random_taps(rng, build)
+    lines = ["P 0", "V 3000 3000 200", "B 1"] + write_lines(taps[0], taps[1]) + [f"Q {build.walk + 3}"]
     # Rewrite the last bank of the first path and wait for a full pass after it
     lines += [f"W 0 {build.ntaps - 4 + k} {TAP_MIN} {TAP_MAX}" for k in range(4)]
     lines += [settle(build)] + pause_dump()
