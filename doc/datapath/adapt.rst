@@ -329,17 +329,20 @@ s + ``D_ADAPT`` + 1 with the error of symbol s + 1. Slots 0 to ``D_ADAPT`` - 1 a
 blanked as well.
 
 INIT_AUTO keeps the row of the polarization that both outputs carry. The restart is made because
-the butterfly is singular, so both rows draw the same source from the two inputs, and the input
-that carries more tap energy over both outputs shows which source it is. Each row alone is a poor
-guide, because CMA from a centre spike leaves much of every row on its own input. The balance of
-one pass of the energy walk is
+the butterfly is singular, so both rows draw the same source from the two inputs. When each input
+carries more of its own polarization than of the other, a row that separates H draws more energy
+from input H than from input V, and the input that carries more tap energy over both outputs shows
+which source is shared. Each row alone is a poor guide, because CMA from a centre spike leaves much
+of every row on its own input. Note that the choice rests on that assumption and on how far CMA
+has moved the rows when the detector fires, so near 45 degrees of polarization rotation it can
+still keep the wrong row. The balance of one pass of the energy walk is
 
     B = sum of E over the banks of HH and VH - sum of E over the banks of HV and VV
 
 which is the energy taken from input H minus the energy taken from input V, with E the published
 bank energies of that pass. B is accumulated as the walk publishes each bank (one 31-bit signed
-sum, cleared at bank 0) and kept in a register when bank 63 is published, in cycle S + 6 of the
-last slot of the pass. A restart in slot s uses B of the last pass that ended in slot s - 1 or
+sum, cleared at bank 0) and kept in a register at the end of cycle S + 6 of the last slot of the
+pass, one cycle after bank 63 is published. A restart in slot s uses B of the last pass that ended in slot s - 1 or
 earlier. Before the first pass after a reset has ended, the register selects ``INIT_KEEP_H``.
 Because B only changes at the end of a pass, the choice does not depend on the committed
 ``EQ_CTRL.INIT_MODE``, so a sequencer restart that asks for ``INIT_AUTO`` under another committed
