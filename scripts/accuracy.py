@@ -10,8 +10,8 @@ import numpy as np
 ROOT = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
-from hd_model import chain, channel, floatchain, signal  # noqa: E402
-from hd_model.params import LEVEL_A  # noqa: E402
+from hd_model import chain, channel, floatchain, qam, signal, timing  # noqa: E402
+from hd_model.params import LEVEL_A, get_build  # noqa: E402
 from test_top import Build, centre_taps, run_cfg  # noqa: E402
 
 SAMPLE_RATE = 480e6
@@ -139,12 +139,218 @@ def phase_detector_curve(order, esn0, seed):
     return rows
 
 
+# Loss budget of the floating-point chain
+
+LADDER_FRONT = {"dc_shift": 12, "agc_win": 8, "agc_step": 10}
+LADDER_ADAPT = {"mode": 4, "step_dd": (1, 18)}
+EQ_DD = 4
+
+
+def exact_taps(build):
+    """Matched filter taps of centre_taps before rounding, in Q2.15."""
+    taps = np.zeros((build.npath, build.ntaps), complex)
+    k = np.arange(build.ntaps)
+    matched = 0.5 * channel.rrc((k - build.ntaps // 2) / 2.0) * 2 ** 15
+    taps[0] = matched
+    if build.npath > 1:
+        taps[3] = matched
+    return taps
+
+
+def quantize16(values):
+    """Round to the 16-bit data of the bit-true chain."""
+    return np.clip(np.floor(values.real + 0.5), -32768, 32767) + 1j * np.clip(np.floor(values.imag + 0.5), -32768,
+                                                                                32767)
+
+
+def align(y, symbols, first):
+    """Offset of the transmitted symbols that fits y[first:] best."""
+    best = None
+    for offset in range(-64, 64):
+        index = np.arange(first, y.size) + offset
+        if index.min() < 0 or index.max() >= symbols.size:
+            continue
+        residual = abs(np.vdot(symbols[index], y[first:]))
+        if best is None or residual > best[0]:
+            best = (residual, offset)
+    return best[1]
+
+
+def genie(y, symbols, order):
+    """Gain, phase ramp and transmitted points that map y onto the grid, fitted over the second half."""
+    first = y.size // 2
+    offset = align(y, symbols, first)
+    index = np.arange(y.size) + offset
+    sent = np.where((index >= 0) & (index < symbols.size), symbols[np.clip(index, 0, symbols.size - 1)], 0)
+    sent = sent * np.sqrt(qam.mean_energy(order))
+
+    # Fit the phase ramp to blocks of 100 symbols, because the inner points alone give no angle
+    block = 100
+    count = (y.size - first) // block
+    products = (y[first:first + count * block] * np.conj(sent[first:first + count * block])).reshape(count, block)
+    centres = first + block * np.arange(count) + (block - 1) / 2
+    line = np.polyfit(centres, np.unwrap(np.angle(products.sum(axis=1))), 1)
+    turned = y[first:] * np.exp(-1j * np.polyval(line, np.arange(first, y.size)))
+    gain = np.vdot(sent[first:], turned).real / np.vdot(sent[first:], sent[first:]).real
+    return gain, np.polyval(line, np.arange(y.size)), sent
+
+
+def ladder_mer(z, d):
+    half = z.size // 2
+    return mer_db(z[half:], d[half:])
+
+
+class Ladder:
+    """Floating-point receiver of the 4096-QAM case that takes one impairment at a time."""
+
+    def __init__(self, seed, nsym=12000, order=5, baud=110e6, esn0=42.0):
+        self.build = Build("large")
+        self.spec = get_build("large")
+        self.order = order
+        self.cfg = run_cfg(self.build, baud, order=order)
+        self.cfg["front"].update(LADDER_FRONT)
+        self.re, self.im, self.symbols = stimulus(self.build, baud, order, esn0, nsym, seed)
+        self.valid = np.ones_like(self.re, bool)
+        self.front_cfg = dict(self.cfg["front"], dc_en=0, iq_en=0)
+
+    def front(self, gain=None, loops=(), data16=False):
+        """Front end with the fixed gain, or the AGC loop where gain is None, and the loops named in
+        loops ('dc', 'iq') as the case sets them."""
+        cfg = dict(self.front_cfg)
+        for name in loops:
+            cfg[f"{name}_en"] = self.cfg["front"][f"{name}_en"]
+        out = np.array([floatchain.run_front(self.re[p], self.im[p], self.valid[p], cfg, gain=gain)
+                        for p in range(self.spec.npol)])
+        return quantize16(out) if data16 else out
+
+    def filter(self, fronts, start, loop=False, taps=None, data16=False):
+        x = np.concatenate([np.zeros((self.spec.npol, timing.FRONT_TO_TIMING), complex), fronts], axis=1)
+        cfg = dict(self.cfg["timing"], loop_en=int(loop))
+        tim = floatchain.run_timing(x, cfg, self.spec, start=0.0 if loop else start % 0.5)
+
+        # Skip one strobe from half a symbol on, so the strobe phase covers a whole symbol
+        skip = 0 if loop else int(start % 1.0 >= 0.5)
+        z = tim["z"][:, skip:]
+        z = quantize16(z) if data16 else z
+        last = tim["last"][skip:]
+        nsym = last.size // 2
+        segments = exact_taps(self.build) if taps is None else [(0, taps)]
+        y = floatchain.run_feq(z, last[: 2 * nsym], segments, self.spec)
+        return quantize16(y) if data16 else y
+
+    def carrier(self, y, phase=None, quantize=(), gains=None):
+        car = dict(self.cfg["carrier"], **(gains or {}))
+        return floatchain.run_carrier(y, {"carrier": car, "slicer": self.cfg["slicer"]}, phase=phase,
+                                      quantize=quantize, build=self.spec)
+
+    def genie_mer(self, y):
+        """MER against the transmitted points, which stays smooth where decisions fail."""
+        gain, phase, sent = genie(y[0], self.symbols, self.order)
+        return ladder_mer(y[0] * np.exp(-1j * phase) / gain, sent)
+
+    def best_start(self, fronts):
+        """Strobe phase with the highest MER, from a coarse and a fine scan and a golden-section search.
+
+        Near the best phase the MER falls by several dB for 1 % of a symbol, so the scan narrows in
+        three steps.
+        """
+        def score(start):
+            return self.genie_mer(self.filter(fronts, start % 1.0))
+
+        centre = 0.0
+        for width in (1.0, 1 / 8):
+            grid = centre + width * (np.arange(16) / 16 - 0.5)
+            centre = grid[int(np.argmax([score(s) for s in grid]))]
+        low, high = centre - 1 / 128, centre + 1 / 128
+        ratio = (np.sqrt(5) - 1) / 2
+        a, b = high - ratio * (high - low), low + ratio * (high - low)
+        fa, fb = score(a), score(b)
+        for _ in range(10):
+            if fa > fb:
+                high, b, fb = b, a, fa
+                a = high - ratio * (high - low)
+                fa = score(a)
+            else:
+                low, a, fa = a, b, fb
+                b = low + ratio * (high - low)
+                fb = score(b)
+        return ((a + b) / 2) % 1.0
+
+    def rows(self, report):
+        """(label, MER) after each added impairment, polarization H over the second half."""
+        rows = []
+
+        def add(label, z, d):
+            rows.append((label, ladder_mer(z[0], d[0])))
+            report(f"{label}: {rows[-1][1]:.2f} dB")
+
+        # Ideal receiver: the power, the strobe phase and the carrier phase known
+        report("searching the strobe phase")
+        fronts = self.front(gain=1.0)
+        start = self.best_start(fronts)
+        report(f"strobe phase {start:.4f} symbols")
+        gain, _, _ = genie(self.filter(fronts, start)[0], self.symbols, self.order)
+        gain = 1 / gain
+        fronts = self.front(gain=gain)
+        y = self.filter(fronts, start)
+        _, phase, _ = genie(y[0], self.symbols, self.order)
+        phases = np.stack([-phase] * self.spec.npol)
+        loop = self.carrier(y, phase=phases)
+        add("Ideal receiver", loop["z"], loop["d"])
+
+        # Fixed-point arithmetic
+        taps = centre_taps(self.build)
+        y = self.filter(fronts, start, taps=taps)
+        loop = self.carrier(y, phase=phases)
+        add("Taps at 18 bits", loop["z"], loop["d"])
+        y = self.filter(quantize16(fronts), start, taps=taps, data16=True)
+        loop = self.carrier(y, phase=phases)
+        add("Data at 16 bits", loop["z"], loop["d"])
+        loop = self.carrier(y, phase=phases, quantize=("table", "rotator"))
+        add("Sine table and rotator", loop["z"], loop["d"])
+
+        # Loops, one at a time
+        loop = self.carrier(y, quantize=("table", "rotator"))
+        add("Carrier loop", loop["z"], loop["d"])
+        quantize = ("table", "rotator", "detector")
+        loop = self.carrier(y, quantize=quantize)
+        add("Detector rounding", loop["z"], loop["d"])
+        for label, loops, agc in (("DC notch", ("dc",), gain), ("IQ correction", ("dc", "iq"), gain),
+                                  ("AGC loop", ("dc", "iq"), None)):
+            fronts = self.front(gain=agc, loops=loops, data16=True)
+            loop = self.carrier(self.filter(fronts, start, taps=taps, data16=True), quantize=quantize)
+            add(label, loop["z"], loop["d"])
+        loop = self.carrier(self.filter(fronts, start, loop=True, taps=taps, data16=True), quantize=quantize)
+        add("Timing loop", loop["z"], loop["d"])
+
+        # Adaptation from the same taps, against the floating-point chain with fixed taps
+        fixed = floatchain.run(self.re, self.im, self.valid, self.cfg, taps)
+        cfg = {unit: dict(fields) for unit, fields in self.cfg.items()}
+        cfg["adapt"].update(LADDER_ADAPT)
+        adaptive = floatchain.run(self.re, self.im, self.valid, cfg, taps)
+        cost = ladder_mer(fixed["z"][0], fixed["d"][0]) - ladder_mer(adaptive["z"][0], adaptive["d"][0])
+        rows.append(("DD-LMS adaptation", rows[-1][1] - cost))
+        report(f"DD-LMS adaptation: {rows[-1][1]:.2f} dB ({cost:+.2f} dB against fixed taps)")
+        return rows
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=3)
     parser.add_argument("--phase-curve", action="store_true",
                         help="print the carrier phase detector curve at 4096-QAM and 42 dB instead")
+    parser.add_argument("--ladder", action="store_true",
+                        help="print the loss budget of the floating-point chain at 4096-QAM and 42 dB instead")
     args = parser.parse_args()
+    if args.ladder:
+        rows = Ladder(args.seed).rows(lambda text: print(f"[accuracy] {text}", file=sys.stderr, flush=True))
+        print("| Receiver | MER | Cost |")
+        print("|---|---|---|")
+        previous = rows[0][1]
+        for label, mer in rows:
+            print(f"| {label} | {mer:.2f} dB | {previous - mer:+.2f} dB |", flush=True)
+            previous = mer
+        return
     if args.phase_curve:
         print("| Rotation | Detector output | MER |")
         print("|---|---|---|")

@@ -29,8 +29,11 @@ def agc_error(target, power):
     return max((target - power) * 2.0 ** (front.ERR_FRAC - octave), float(front.ERR_MIN))
 
 
-def run_front(re, im, valid, cfg):
-    """Float front end of one polarization, same indexing and units as front.run."""
+def run_front(re, im, valid, cfg, gain=None):
+    """Float front end of one polarization, same indexing and units as front.run.
+
+    gain: None for the AGC loop, or a fixed linear gain that replaces the loop's gain.
+    """
     count = len(re)
     changes = [(start, _front_fields(value)) for start, value in Schedule(cfg).changes()]
     schedule = Schedule(changes)
@@ -77,9 +80,9 @@ def run_front(re, im, valid, cfg):
         # Apply and update the AGC
         code = lg_hist[n - 12] / 2 ** 20 if n >= 12 else 0.0
         whole = math.floor(code / 2048)
-        gain = (2048 + code - 2048 * whole) / 2048 * 2.0 ** whole
-        y_re = u_re * gain / 4
-        y_im = u_im * gain / 4
+        linear = (2048 + code - 2048 * whole) / 2048 * 2.0 ** whole if gain is None else gain
+        y_re = u_re * linear / 4
+        y_im = u_im * linear / 4
         win = fields["agc_win"]
         pacc += ((y_re * y_re + y_im * y_im) * 2 ** 8 - pacc) / 2 ** win
         lg = lg_hist[n]
@@ -100,15 +103,19 @@ def _lagrange(vm1, v0, v1, v2, mu):
     return v0 + mu * (c1 + mu * (c2 + mu * c3)) / 6
 
 
-def run_timing(x, cfg, build="large"):
-    """Float timing recovery on complex arrays (NPOL, nsamples), same indexing as timing.run."""
+def run_timing(x, cfg, build="large", start=0.0):
+    """Float timing recovery on complex arrays (NPOL, nsamples), same indexing as timing.run.
+
+    start: NCO phase at the first increment, in symbols from 0 to 0.5. The bit-true NCO always
+    starts at 0.
+    """
     x = np.atleast_2d(np.asarray(x, complex))
     npol, count = x.shape
     spec = get_build(build)
     ted_pols = 1 if spec.small else npol
     changes = [(start, timing._fields(value)) for start, value in Schedule(cfg).changes()]
     schedule = Schedule(changes)
-    phase = 0.0
+    phase = (start % 0.5) * 2.0 ** 33
     integ = 0.0
     loop_u = 0.0
     u_hist = [0.0] * (count + 1)
@@ -175,19 +182,26 @@ def run_timing(x, cfg, build="large"):
 
 
 def run_feq(z, last, segments, build="large"):
-    """Float butterfly filter on complex half-symbol samples (NPOL, nstrobes)."""
+    """Float butterfly filter on complex half-symbol samples (NPOL, nstrobes).
+
+    segments: the tap schedule, or one complex array (NPATH, NTAPS) of Q2.15 taps kept unrounded.
+    """
     spec = get_build(build)
     z = np.atleast_2d(z)
     nsym = len(last) // 2
     index = 2 * np.arange(nsym)[:, None] + 1 - np.arange(spec.ntaps)[None, :]
     inside = index >= 0
     windows = [np.where(inside, z[pol][np.maximum(index, 0)], 0) for pol in range(spec.npol)]
-    schedule = Schedule(segments)
+    exact = isinstance(segments, np.ndarray)
+    schedule = Schedule([(0, segments)] if exact else segments)
     bounds = sorted({0, nsym} | {s for s, _ in schedule.changes() if 0 < s < nsym})
     y = np.zeros((spec.npol, nsym), complex)
     for start, stop in zip(bounds[:-1], bounds[1:]):
-        re, im = split_complex(schedule.at(start))
-        taps = (re + 1j * im) / 2 ** 15
+        if exact:
+            taps = segments / 2 ** 15
+        else:
+            re, im = split_complex(schedule.at(start))
+            taps = (re + 1j * im) / 2 ** 15
         for path in range(spec.npath):
             y[path_output(path), start:stop] += windows[path_source(path)][start:stop] @ taps[path]
     return y
@@ -210,8 +224,26 @@ def dd_weight(d, order, weight=True):
     return float(norm) / max(level, floor) ** 2
 
 
-def run_carrier(y, cfg, commits=None, build="large"):
-    """Float carrier loop and decisions, same structure as carrier.run."""
+def _round(value):
+    return math.floor(value + 0.5)
+
+
+def _rotation(phi, quantize):
+    """Rotation of the NCO phase phi (2^24 a turn), from the sine table with 'table' in quantize."""
+    if "table" not in quantize:
+        return np.exp(2j * np.pi * phi / 2 ** 24)
+    c, s = chain.carrier.cos_sin(math.floor(phi) & 0xFFFFFF)
+    return (c + 1j * s) / 2 ** 16
+
+
+def run_carrier(y, cfg, commits=None, build="large", phase=None, quantize=()):
+    """Float carrier loop and decisions, same structure as carrier.run.
+
+    phase: None for the loop, or the rotation of every symbol (NPOL, nsym) in radians, which
+    replaces the NCO. quantize: arithmetic of the bit-true carrier to keep, any of 'table' (17-bit
+    sine table at a 24-bit phase), 'rotator' (rotator output rounded to 16 bits) and 'detector'
+    (detector output rounded as in the RTL).
+    """
     y = np.atleast_2d(y)
     npol, nsym = y.shape
     commits = dict(commits or {})
@@ -249,10 +281,22 @@ def run_carrier(y, cfg, commits=None, build="large"):
             base = freq_init * 256.0 if (n == 0 or reload) else integ[pol]
             integ[pol] = base + inc
             phi[pol] = (phi[pol] + integ[pol] / 256 + prop) % 2 ** 24
-            zn = y[pol, n] * np.exp(2j * np.pi * phi[pol] / 2 ** 24)
+            if phase is not None:
+                phi[pol] = phase[pol, n] / (2 * np.pi) * 2 ** 24 % 2 ** 24
+            zn = y[pol, n] * _rotation(phi[pol], quantize)
+            if "rotator" in quantize:
+                zn = complex(min(max(_round(zn.real), -32768), 32767), min(max(_round(zn.imag), -32768), 32767))
             dn = decide(zn.real, order) + 1j * decide(zn.imag, order)
             e = zn - dn
-            queue[pol].append((e.real * dn.imag - e.imag * dn.real) / 64 * dd_weight(dn, order, weight))
+            if "detector" in quantize:
+                raw = _round((e.real * dn.imag - e.imag * dn.real) / 64)
+                pd = raw
+                if weight:
+                    level = int(max(abs(dn.real), abs(dn.imag)) // LEVEL_A[order])
+                    pd = _round(raw * chain.carrier.DD_WEIGHT[order][(level - 1) // 2] / 256)
+                queue[pol].append(pd)
+            else:
+                queue[pol].append((e.real * dn.imag - e.imag * dn.real) / 64 * dd_weight(dn, order, weight))
             z[pol, n] = zn
             d[pol, n] = dn
     return {"z": z, "d": d, "order": orders, "scale": scales}
