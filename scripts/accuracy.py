@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Error budget of the chain: bit-true stages against the floating-point chain on the same samples"""
+"""Error budget of the chain against the floating-point chain, and the loss budget of the floating-point chain"""
 
 import argparse
 import sys
@@ -12,6 +12,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 from hd_model import chain, channel, floatchain, qam, signal, timing  # noqa: E402
 from hd_model.params import LEVEL_A, get_build  # noqa: E402
+from test_accuracy_top import ACQUIRE_4096, TRACKING_SCHEDULE  # noqa: E402
 from test_top import Build, centre_taps, run_cfg  # noqa: E402
 
 SAMPLE_RATE = 480e6
@@ -24,6 +25,8 @@ CASES = [
     ("QPSK 6 Mbaud", "large", 6e6, 0, 25.0, 1500, {}),
     ("QPSK 110 Mbaud small", "small", 110e6, 0, 25.0, 3000, {}),
     ("4096-QAM 110 Mbaud", "large", 110e6, 5, 42.0, 12000, {"dc_shift": 12, "agc_win": 8, "agc_step": 10}),
+    ("1024-QAM 110 Mbaud small", "small", 110e6, 4, 36.0, 12000,
+     {"dc_shift": 12, "agc_win": 8, "agc_step": 10, "agc_target": int(qam.mean_energy(4))}),
 ]
 
 
@@ -203,29 +206,43 @@ def ladder_mer(z, d):
 class Ladder:
     """Floating-point receiver of the 4096-QAM case that takes one impairment at a time."""
 
-    def __init__(self, seed, nsym=12000, order=5, baud=110e6, esn0=42.0):
+    def __init__(self, seed, tracked=False, nsym=12000, order=5, baud=110e6, esn0=42.0):
         self.build = Build("large")
         self.spec = get_build("large")
         self.order = order
-        self.cfg = run_cfg(self.build, baud, order=order)
-        self.cfg["front"].update(LADDER_FRONT)
+        self.baud = baud
+        cfg = run_cfg(self.build, baud, order=order)
+        if tracked:
+            cfg = chain._merge(cfg, ACQUIRE_4096)
+        else:
+            cfg["front"].update(LADDER_FRONT)
+
+        # Committed sets by symbol, the tracking schedule's included
+        self.sets = [(0, cfg)]
+        for symbol, change in TRACKING_SCHEDULE if tracked else ():
+            self.sets.append((symbol, chain._merge(self.sets[-1][1], change)))
+        self.cfg = cfg
         self.re, self.im, self.symbols = stimulus(self.build, baud, order, esn0, nsym, seed)
         self.valid = np.ones_like(self.re, bool)
-        self.front_cfg = dict(self.cfg["front"], dc_en=0, iq_en=0)
+
+    def sample_sets(self, unit, **fields):
+        """Settings of a sample-rate unit by sample, near the symbols of the committed sets."""
+        return [(int(symbol * SAMPLE_RATE / self.baud), dict(full[unit], **fields)) for symbol, full in self.sets]
 
     def front(self, gain=None, loops=(), data16=False):
         """Front end with the fixed gain, or the AGC loop where gain is None, and the loops named in
         loops ('dc', 'iq') as the case sets them."""
-        cfg = dict(self.front_cfg)
-        for name in loops:
-            cfg[f"{name}_en"] = self.cfg["front"][f"{name}_en"]
+        cfg = self.sample_sets("front")
+        for _, fields in cfg:
+            for name in ("dc", "iq"):
+                fields[f"{name}_en"] = fields[f"{name}_en"] if name in loops else 0
         out = np.array([floatchain.run_front(self.re[p], self.im[p], self.valid[p], cfg, gain=gain)
                         for p in range(self.spec.npol)])
         return quantize16(out) if data16 else out
 
     def filter(self, fronts, start, loop=False, taps=None, data16=False):
         x = np.concatenate([np.zeros((self.spec.npol, timing.FRONT_TO_TIMING), complex), fronts], axis=1)
-        cfg = dict(self.cfg["timing"], loop_en=int(loop))
+        cfg = self.sample_sets("timing", loop_en=int(loop))
         tim = floatchain.run_timing(x, cfg, self.spec, start=0.0 if loop else start % 0.5)
 
         # Skip one strobe from half a symbol on, so the strobe phase covers a whole symbol
@@ -238,10 +255,9 @@ class Ladder:
         y = floatchain.run_feq(z, last[: 2 * nsym], segments, self.spec)
         return quantize16(y) if data16 else y
 
-    def carrier(self, y, phase=None, quantize=(), gains=None):
-        car = dict(self.cfg["carrier"], **(gains or {}))
-        return floatchain.run_carrier(y, {"carrier": car, "slicer": self.cfg["slicer"]}, phase=phase,
-                                      quantize=quantize, build=self.spec)
+    def carrier(self, y, phase=None, quantize=()):
+        commits = {symbol: full for symbol, full in self.sets[1:]}
+        return floatchain.run_carrier(y, self.cfg, commits, phase=phase, quantize=quantize, build=self.spec)
 
     def genie_mer(self, y):
         """MER against the transmitted points, which stays smooth where decisions fail."""
@@ -276,8 +292,9 @@ class Ladder:
                 fb = score(b)
         return ((a + b) / 2) % 1.0
 
-    def rows(self, report):
-        """(label, MER) after each added impairment, polarization H over the second half."""
+    def rows(self, report, start=None):
+        """(label, MER) after each added impairment, polarization H over the second half, and the
+        strobe phase of the ideal receiver, searched for unless start gives it."""
         rows = []
 
         def add(label, z, d):
@@ -287,7 +304,8 @@ class Ladder:
         # Ideal receiver: the power, the strobe phase and the carrier phase known
         report("searching the strobe phase")
         fronts = self.front(gain=1.0)
-        start = self.best_start(fronts)
+        if start is None:
+            start = self.best_start(fronts)
         report(f"strobe phase {start:.4f} symbols")
         gain, _, _ = genie(self.filter(fronts, start)[0], self.symbols, self.order)
         gain = 1 / gain
@@ -324,14 +342,14 @@ class Ladder:
         add("Timing loop", loop["z"], loop["d"])
 
         # Adaptation from the same taps, against the floating-point chain with fixed taps
-        fixed = floatchain.run(self.re, self.im, self.valid, self.cfg, taps)
-        cfg = {unit: dict(fields) for unit, fields in self.cfg.items()}
-        cfg["adapt"].update(LADDER_ADAPT)
-        adaptive = floatchain.run(self.re, self.im, self.valid, cfg, taps)
+        actions = [("commit", symbol, change) for symbol, change in TRACKING_SCHEDULE if len(self.sets) > 1]
+        fixed = floatchain.run(self.re, self.im, self.valid, self.cfg, taps, actions=actions)
+        cfg = chain._merge(self.cfg, {"adapt": LADDER_ADAPT})
+        adaptive = floatchain.run(self.re, self.im, self.valid, cfg, taps, actions=actions)
         cost = ladder_mer(fixed["z"][0], fixed["d"][0]) - ladder_mer(adaptive["z"][0], adaptive["d"][0])
         rows.append(("DD-LMS adaptation", rows[-1][1] - cost))
         report(f"DD-LMS adaptation: {rows[-1][1]:.2f} dB ({cost:+.2f} dB against fixed taps)")
-        return rows
+        return rows, start
 
 
 def main():
@@ -339,28 +357,49 @@ def main():
     parser.add_argument("--seed", type=int, default=3)
     parser.add_argument("--phase-curve", action="store_true",
                         help="print the carrier phase detector curve at 4096-QAM and 42 dB instead")
+    parser.add_argument("--case", default="", help="run only the cases whose label contains this text")
     parser.add_argument("--ladder", action="store_true",
-                        help="print the loss budget of the floating-point chain at 4096-QAM and 42 dB instead")
+                        help="print only the loss budget of the floating-point chain at 4096-QAM and 42 dB")
     args = parser.parse_args()
-    if args.ladder:
-        rows = Ladder(args.seed).rows(lambda text: print(f"[accuracy] {text}", file=sys.stderr, flush=True))
-        print("| Receiver | MER | Cost |")
-        print("|---|---|---|")
-        previous = rows[0][1]
-        for label, mer in rows:
-            print(f"| {label} | {mer:.2f} dB | {previous - mer:+.2f} dB |", flush=True)
-            previous = mer
-        return
     if args.phase_curve:
         print("| Rotation | Detector output | MER |")
         print("|---|---|---|")
         for theta, detector, mer in phase_detector_curve(5, 42.0, args.seed):
             print(f"| {theta * 1000:.0f} mrad | {detector:+.5f} | {mer:.1f} dB |", flush=True)
         return
+    if not args.ladder:
+        error_budget(args)
+    if not args.case:
+        loss_budget(args)
+
+
+def loss_budget(args):
+    """Print the MER of the floating-point receiver with one impairment added per row."""
+    columns = []
+    start = None
+    for tracked in (False, True):
+        name = "tracking schedule" if tracked else "case settings"
+        rows, start = Ladder(args.seed, tracked).rows(
+            lambda text: print(f"[accuracy] {name}: {text}", file=sys.stderr, flush=True), start)
+        columns.append(rows)
+    print("| Receiver | MER, case settings | Cost | MER, tracking schedule | Cost |")
+    print("|---|---|---|---|---|")
+    for index, label in enumerate(label for label, _ in columns[0]):
+        cells = []
+        for rows in columns:
+            previous = rows[max(index - 1, 0)][1]
+            cells.append(f"{rows[index][1]:.2f} dB | {previous - rows[index][1]:+.2f} dB")
+        print(f"| {label} | {' | '.join(cells)} |", flush=True)
+
+
+def error_budget(args):
+    """Print the bit-true stages against the floating-point chain for every case."""
     print("| Case | Front end | Farrow | Filter | Rotator | Timing jitter | Phase jitter | Output power | "
           "Phase offset | MER bit-true | MER floating point |")
     print("|---|---|---|---|---|---|---|---|---|---|---|")
     for label, build_name, baud, order, esn0, nsym, front in CASES:
+        if args.case not in label:
+            continue
         print(f"[accuracy] {label}: {nsym} symbols at Es/N0 {esn0:g} dB", file=sys.stderr, flush=True)
         r = budget(label, build_name, baud, order, esn0, nsym, front, args.seed)
         print(f"| {r['case']} | {r['front']:.1f} dB | {r['farrow']:.1f} dB | {r['filter']:.1f} dB | "
