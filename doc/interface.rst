@@ -247,6 +247,25 @@ also reaches the taps while the sequencer runs, and it leaves the sequencer stat
 After idle mode the sequencer confirms lock in DD before it reports LOCKED again, so you see LOSS
 and then LOCK around an idle period that starts in LOCKED.
 
+Bring-up at 1024-QAM and 4096-QAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+You bring a link up at 1024-QAM or 4096-QAM by acquiring at QPSK and then switching the order at a
+symbol count that you choose:
+
+1. Acquire with ``ORDER`` at QPSK while the far end sends QPSK, and wait for both lock flags.
+2. Read the count of a recent beat from TUSER. Write ``ORDER``, the lock thresholds of the new order
+   (``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS``) and ``COMMIT_COUNT``, the count read plus a margin that
+   covers the latency of your software, and commit with ``AT`` = 1.
+3. Let the far end start the new order at that symbol or later.
+
+The beat with the committed count is the first one with the new order in TUSER and the LLR width of
+that order. Every QPSK point lies within 5 LSB of a point of each denser order, so QPSK symbols that
+arrive after the switch are still decided correctly, while dense symbols decided at QPSK are not.
+To go back down, switch the far end to QPSK first, at or before the committed symbol. The tests
+use a margin of 3,000 symbols at 110 Mbaud and switch the transmitter 1,000 symbols after the commit
+on the way up and 1,000 symbols before it on the way down.
+
 Monitor
 -------
 

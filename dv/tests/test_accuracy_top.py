@@ -1,0 +1,165 @@
+"""Top-level tracking at the dense orders"""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+import test_acq_top as acq_top  # noqa: E402
+import test_top as top  # noqa: E402
+from hd_model import acq, chain, channel, qam  # noqa: E402
+
+# Loop settings of acquisition at 4096-QAM: a fast AGC aimed at the mean energy of the order, and
+# the weighted DD detector for pull-in
+ACQUIRE_4096 = {
+    "front": {"agc_target": int(qam.mean_energy(5)), "dc_shift": 12, "agc_win": 6, "agc_step": 6},
+    "carrier": {"dd_weight": 1},
+}
+
+# Values that the sequencer's tracking schedule sets, by symbols after the start: the AGC, IQ and
+# DC loops slowed in two steps, and the raw DD detector
+TRACKING_SCHEDULE = [
+    (1000, {"front": {"agc_win": 8, "agc_step": 9}}),
+    (3000, {"front": {"agc_win": 10, "agc_step": 12, "iq_step": 14, "dc_shift": 15}, "carrier": {"dd_weight": 0}}),
+]
+
+# Thresholds of the lock at the order the host switches to: the reset values for QPSK, and 0.6 and 0.9
+# times 2^22 / (M - 1) for the dense orders
+ORDER_THRESHOLDS = {
+    0: {"mse_lock": acq.DEFAULT_ACQ["mse_lock"], "mse_loss": acq.DEFAULT_ACQ["mse_loss"]},
+    4: {"mse_lock": 2400, "mse_loss": 3600},
+    5: {"mse_lock": 600, "mse_loss": 900},
+}
+MSE_LOCK, MSE_LOSS = 0x21C, 0x220
+
+# Symbols between the count read from TUSER and the commit target, and the early transmitter switch
+SWITCH_AHEAD = 3000
+TX_MARGIN = 1000
+
+
+def report(text):
+    print(f"[accuracy] {text}", flush=True)
+
+
+def program(sim, cfg):
+    """Shadow writes of a committed set, with the DD weight that the common writes leave out."""
+    sim.program(cfg)
+    car = cfg["carrier"]
+    sim.w(top.CAR_CTRL, car["loop_en"] | car["freeze"] << 1 | car.get("dd_weight", 0) << 3)
+
+
+def acquire_cfg(build, baud):
+    cfg = top.run_cfg(build, baud, order=5)
+    for unit, fields in ACQUIRE_4096.items():
+        cfg[unit].update(fields)
+    return cfg
+
+
+def start_tracked(sim, cfg, taps, nsym):
+    """Start a run as the common preamble does and commit the tracking schedule at its symbols."""
+    sim.mark("configure")
+    sim.r(0x000, top.ID_VALUE)
+    program(sim, cfg)
+    sim.load_taps(taps)
+    sim.commit_wait()
+    sim.add("WAIT", int(2 * (sim.build.ntaps + 24) * top.SAMPLE_RATE / sim.baud) + 400)
+    sim.mark("start")
+    sim.add("MUTE", 0)
+    sim.add("SRST")
+    sim.add("DPWAIT")
+    current = cfg
+    elapsed = 0
+    for at, change in TRACKING_SCHEDULE:
+        sim.wait_symbols(at - elapsed)
+        elapsed = at
+        current = chain._merge(current, change)
+        program(sim, current)
+        sim.commit_wait()
+    sim.wait_symbols(nsym - elapsed)
+    sim.finish()
+
+
+def tracked_actions(records):
+    """Model actions of the tracking schedule, at the symbols read from COMMIT_DONE."""
+    done = records.reads(top.COMMIT_DONE)[-len(TRACKING_SCHEDULE):]
+    return [("commit", symbol, change) for symbol, (_, change) in zip(done, TRACKING_SCHEDULE)]
+
+
+# Phase noise
+
+# Wiener linewidth of the test plan at 110 Mbaud, and the accuracy target
+LINEWIDTH = 22.0
+MER_TARGET = 39.0
+
+
+def test_phase_noise_4096():
+    build = top.Build("large")
+    baud = 110e6
+    nsym = 12000
+    sim = top.TopRun("phase_noise_tracked", build, baud, order=5, esn0=42.0, cfo=2000.0)
+    sim.plusargs["phase_noise"] = f"{channel.phase_noise_sigma(LINEWIDTH):.6e}"
+    sim.max_cycles = 20_000_000
+    cfg = acquire_cfg(build, baud)
+    taps = top.centre_taps(build)
+    start_tracked(sim, cfg, taps, nsym)
+    records = sim.run()
+    top.check_invariants(records)
+    span = records.segments()[-1]
+    actions = tracked_actions(records)
+    result = top.model_segment(records, span, cfg, taps, actions=actions)
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    top.compare(result, beats, "phase noise beats", require=nsym // 2)
+    mer, _ = top.mer_report(result, f"4096-QAM, {LINEWIDTH:g} Hz linewidth")
+    assert min(mer) >= MER_TARGET, f"MER {mer} below {MER_TARGET} dB at {LINEWIDTH:g} Hz"
+
+
+# Order switches in tracking
+
+def bring_up(name, order, esn0=42.0):
+    """Acquire at QPSK and commit the dense order at a count read from TUSER, as the user guide gives."""
+    scenario = acq_top.Scenario(name, order=0, esn0=esn0, **ORDER_THRESHOLDS[0])
+    scenario.start()
+    scenario.wait_lock(60000)
+    switch_order(scenario, order)
+
+    # Switch the transmitter after the receiver, because QPSK points lie within 5 LSB of points of
+    # every denser order, while dense points decided as QPSK are wrong
+    scenario.symbols(SWITCH_AHEAD + TX_MARGIN, every=1000)
+    scenario.sim.add("TXORDER", order)
+    return scenario
+
+
+def switch_targets(records):
+    """Commit targets of the switches, from the counts that the WCOUNT steps read from TUSER."""
+    return [int(text.split()[2]) + SWITCH_AHEAD for _, text in records.event_values("WCOUNT")]
+
+
+@pytest.mark.parametrize("order", [4, 5], ids=["1024qam", "4096qam"])
+def test_bring_up_from_qpsk(order):
+    scenario = bring_up(f"bring_up_{order}", order)
+    scenario.symbols(8000, every=1000)
+    records = scenario.run()
+    top.check_invariants(records)
+    target, = switch_targets(records)
+    held = [check_switch(records, pol, target, 0, order, target - SWITCH_AHEAD + 1000) for pol in range(2)]
+    assert all(held), "lock lost after the switch"
+
+
+def test_round_trip_4096():
+    scenario = bring_up("round_trip_4096", 5)
+    scenario.symbols(6000, every=1000)
+
+    # Switch the transmitter to QPSK first, which the 4096-QAM slicer still decides right
+    switch_order(scenario, 0)
+    scenario.symbols(SWITCH_AHEAD - TX_MARGIN, every=1000)
+    scenario.sim.add("TXORDER", 0)
+    scenario.symbols(6000, every=1000)
+    records = scenario.run()
+    top.check_invariants(records)
+    up, down = switch_targets(records)
+    held = [check_switch(records, pol, up, 0, 5, up - SWITCH_AHEAD + 1000) for pol in range(2)]
+    held += [check_switch(records, pol, down, 5, 0, down - SWITCH_AHEAD) for pol in range(2)]
+    assert all(held), "lock lost after a switch"
