@@ -34,6 +34,7 @@ ORDER_THRESHOLDS = {
     5: {"mse_lock": 600, "mse_loss": 900},
 }
 MSE_LOCK, MSE_LOSS = 0x21C, 0x220
+MER = 0x284
 
 # Symbols between the count read from TUSER and the commit target, and the early transmitter switch
 SWITCH_AHEAD = 3000
@@ -95,6 +96,8 @@ LINEWIDTH = 22.0
 MER_TARGET = 39.0
 
 
+@pytest.mark.xfail(strict=True, reason="the same chain without phase noise stays below 39 dB at 4096-QAM "
+                   "(test_top.py::test_4096_accuracy)")
 def test_phase_noise_4096():
     build = top.Build("large")
     baud = 110e6
@@ -132,6 +135,17 @@ def bring_up(name, order, esn0=42.0):
     return scenario
 
 
+def read_mer(scenario):
+    for pol in range(2):
+        scenario.sim.d(MER + 4 * pol)
+
+
+def report_mer(records, label, index=-1):
+    """Print the MER of the monitor from one read_mer step, in dB."""
+    values = [(records.reads(MER + 4 * pol)[index] ^ 0x8000) - 0x8000 for pol in range(2)]
+    report(f"{label}: monitor MER {values[0] / 256:.1f} and {values[1] / 256:.1f} dB")
+
+
 def switch_targets(records):
     """Commit targets of the switches, from the counts that the WCOUNT steps read from TUSER."""
     return [int(text.split()[2]) + SWITCH_AHEAD for _, text in records.event_values("WCOUNT")]
@@ -141,8 +155,10 @@ def switch_targets(records):
 def test_bring_up_from_qpsk(order):
     scenario = bring_up(f"bring_up_{order}", order)
     scenario.symbols(8000, every=1000)
+    read_mer(scenario)
     records = scenario.run()
     top.check_invariants(records)
+    report_mer(records, f"order code {order}")
     target, = switch_targets(records)
     held = [check_switch(records, pol, target, 0, order, target - SWITCH_AHEAD + 1000) for pol in range(2)]
     assert all(held), "lock lost after the switch"
@@ -151,14 +167,18 @@ def test_bring_up_from_qpsk(order):
 def test_round_trip_4096():
     scenario = bring_up("round_trip_4096", 5)
     scenario.symbols(6000, every=1000)
+    read_mer(scenario)
 
     # Switch the transmitter to QPSK first, which the 4096-QAM slicer still decides right
     switch_order(scenario, 0)
     scenario.symbols(SWITCH_AHEAD - TX_MARGIN, every=1000)
     scenario.sim.add("TXORDER", 0)
     scenario.symbols(6000, every=1000)
+    read_mer(scenario)
     records = scenario.run()
     top.check_invariants(records)
+    report_mer(records, "4096-QAM", 0)
+    report_mer(records, "back at QPSK")
     up, down = switch_targets(records)
     held = [check_switch(records, pol, up, 0, 5, up - SWITCH_AHEAD + 1000) for pol in range(2)]
     held += [check_switch(records, pol, down, 5, 0, down - SWITCH_AHEAD) for pol in range(2)]

@@ -495,28 +495,27 @@ def test_every_order(build_name):
 
 # Accuracy at 4096-QAM on a flat channel
 
-@pytest.mark.xfail(strict=True, reason="the decision-directed carrier detector has a stable false lock near 37 mrad "
-                   "at 4096-QAM, and the AGC at agc_step 10 neither settles within the run nor stays quiet enough, "
-                   "so the floating-point chain itself stays near 36 dB (see the accuracy section of the datapath "
-                   "document)")
+@pytest.mark.xfail(strict=True, reason="with the tracking schedule the floating-point chain reaches 38.4 and 38.8 dB "
+                   "on two stimulus seeds of the loss budget, because the timing loop still costs about 0.9 dB and "
+                   "narrower timing gains lose the strobe phase (see the accuracy section of the datapath document)")
 def test_4096_accuracy():
+    from test_accuracy_top import acquire_cfg, start_tracked, tracked_actions
     build = Build("large")
     baud = 110e6
     nsym = 12000
     sim = TopRun("accuracy_4096", build, baud, order=5, esn0=42.0, cfo=2000.0)
     sim.max_cycles = 20_000_000
-    cfg = run_cfg(build, baud, order=5)
-    cfg["front"].update({"dc_shift": 12, "agc_win": 8, "agc_step": 10})
+    cfg = acquire_cfg(build, baud)
     taps = centre_taps(build)
-    sim.preamble(cfg, taps)
-    sim.wait_symbols(nsym)
-    sim.finish()
+    start_tracked(sim, cfg, taps, nsym)
     records = sim.run()
     span = records.segments()[-1]
-    result = model_segment(records, span, cfg, taps)
+    actions = tracked_actions(records)
+    print(f"[top]   tracking schedule committed at symbols {[symbol for _, symbol, _ in actions]}", flush=True)
+    result = model_segment(records, span, cfg, taps, actions=actions)
     beats = [beat_segments(b)[-1] for b in records.beats]
     compare(result, beats, "4096-QAM beats", require=nsym // 2)
-    mer, flt = mer_report(result, "4096-QAM", records, span, cfg, taps)
+    mer, flt = mer_report(result, "4096-QAM", records, span, cfg, taps, actions=actions)
     check_invariants(records)
     check_loss(mer, flt, limit=0.3)
     assert min(mer) >= 39.0, f"MER {mer} below 39 dB at 4096-QAM and Es/N0 42 dB"
