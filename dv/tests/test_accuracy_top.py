@@ -12,20 +12,23 @@ import test_acq_top as acq_top  # noqa: E402
 import test_top as top  # noqa: E402
 from hd_model import acq, chain, channel, qam  # noqa: E402
 
-# Loop settings of acquisition at 4096-QAM: a fast AGC aimed at the mean energy of the order, and
-# the weighted DD detector for pull-in. The power window stays fixed, because the front end applies
-# a new window in two pipeline stages and the samples in flight then differ from the model.
+# Loop settings at 4096-QAM from the start: the AGC aimed at the mean energy of the order, slow IQ and
+# DC loops, and the weighted DD detector for pull-in. The front end stays as set, because it applies
+# agc_win and agc_step at later pipeline stages than the model, so a change in mid-stream is not
+# bit-exact.
 ACQUIRE_4096 = {
-    "front": {"agc_target": int(qam.mean_energy(5)), "dc_shift": 12, "agc_win": 8, "agc_step": 6},
+    "front": {"agc_target": int(qam.mean_energy(5)), "agc_win": 8, "agc_step": 8, "iq_step": 13, "dc_shift": 15},
     "carrier": {"dd_weight": 1},
 }
 
-# Values that the sequencer's tracking schedule sets, by symbols after the start: the AGC, IQ and
-# DC loops slowed in two steps, and the raw DD detector
+# Values that the sequencer's tracking schedule sets, by symbols after the start
 TRACKING_SCHEDULE = [
-    (1000, {"front": {"agc_step": 9}}),
-    (3000, {"front": {"agc_step": 12, "iq_step": 14, "dc_shift": 15}, "carrier": {"dd_weight": 0}}),
+    (3000, {"carrier": {"dd_weight": 0}}),
 ]
+
+# Front-end values of the tracking schedule once the loops have settled, which a host commits with a
+# switch to a dense order while the sequencer does not yet set them
+TRACKING_FRONT = {"agc_step": 12, "iq_step": 14, "dc_shift": 15}
 
 # Thresholds of the lock at the order the host switches to: the reset values for QPSK, and 0.6 and 0.9
 # times 2^22 / (M - 1) for the dense orders
@@ -123,12 +126,11 @@ def test_phase_noise_4096():
 # Order switches in tracking
 
 def switch_order(scenario, order):
-    """Commit the order, its lock thresholds and AGC target, and the front-end values of the tracking
-    schedule, at SWITCH_AHEAD symbols after the last beat's count."""
+    """Commit the order, its lock thresholds and AGC target and the tracking front-end values at
+    SWITCH_AHEAD symbols after the last beat's count."""
     sim = scenario.sim
-    front = dict(scenario.cfg["front"], agc_target=int(qam.mean_energy(order)))
-    for _, change in TRACKING_SCHEDULE:
-        front.update(change.get("front", {}))
+    front = dict(scenario.cfg["front"], **TRACKING_FRONT)
+    front["agc_target"] = int(qam.mean_energy(order))
     sim.program(chain._merge(scenario.cfg, {"front": front, "slicer": {"order": order}}))
     sim.w(MSE_LOCK, ORDER_THRESHOLDS[order]["mse_lock"])
     sim.w(MSE_LOSS, ORDER_THRESHOLDS[order]["mse_loss"])
@@ -188,14 +190,7 @@ def switch_targets(records):
     return [int(text.split()[2]) + SWITCH_AHEAD for _, text in records.event_values("WCOUNT")]
 
 
-# The monitor measured 29.5 to 35.5 dB at 4096-QAM after the switch, with the QPSK loop settings
-LOCK_LOSS_4096 = ("after the switch the MER at 4096-QAM stays below the 36.7 dB that ACQ_MSE_LOSS 900 requires, "
-                  "so the sequencer drops lock. The counts, the order and the LLR width change at the committed "
-                  "symbol as required")
-
-
-@pytest.mark.parametrize("order", [4, pytest.param(5, marks=pytest.mark.xfail(strict=True, reason=LOCK_LOSS_4096))],
-                         ids=["1024qam", "4096qam"])
+@pytest.mark.parametrize("order", [4, 5], ids=["1024qam", "4096qam"])
 def test_bring_up_from_qpsk(order):
     scenario = bring_up(f"bring_up_{order}", order)
     scenario.symbols(8000, every=1000)
@@ -208,7 +203,6 @@ def test_bring_up_from_qpsk(order):
     assert all(held), "lock lost after the switch"
 
 
-@pytest.mark.xfail(strict=True, reason=LOCK_LOSS_4096)
 def test_round_trip_4096():
     scenario = bring_up("round_trip_4096", 5)
     scenario.symbols(6000, every=1000)
