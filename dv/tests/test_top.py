@@ -495,9 +495,10 @@ def test_every_order(build_name):
 
 # Accuracy at 4096-QAM on a flat channel
 
-@pytest.mark.xfail(strict=True, reason="with the tracking schedule the floating-point chain reaches 38.4 and 38.8 dB "
-                   "on two stimulus seeds of the loss budget, because the timing loop still costs about 0.9 dB and "
-                   "narrower timing gains lose the strobe phase (see the accuracy section of the datapath document)")
+@pytest.mark.xfail(strict=True, reason="with the AGC target at the order's energy and the DD weight for pull-in only, "
+                   "the beats are bit-exact but the MER is 37.2 and 35.5 dB (floating-point chain 36.6 and 36.2 dB). "
+                   "The front end cannot be slowed down in mid-stream bit-exactly, and the timing loop costs about "
+                   "1 dB (see the accuracy section of the datapath document)")
 def test_4096_accuracy():
     from test_accuracy_top import acquire_cfg, start_tracked, tracked_actions
     build = Build("large")
