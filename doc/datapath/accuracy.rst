@@ -95,12 +95,216 @@ away from the true lock. The stimulus is shaped QAM with a roll-off of 0.2, a ca
      - -1.7 mrad
      - 37.05 dB
      - 37.16 dB
+   * - 1024-QAM, 110 Mbaud, 36 dB, small build
+     - -72.4 dB
+     - -69.9 dB
+     - -70.0 dB
+     - -63.4 dB
+     - 0.42 %
+     - 3.1 mrad
+     - +0.001 dB
+     - -0.1 mrad
+     - 33.89 dB
+     - 33.90 dB
+
+The small build at 1024-QAM runs with the 4096-QAM case's front-end settings and ``agc_target`` at
+the mean energy of 1024-QAM (4,149,288). No MER target is set for that order, so the row is given
+for reference.
 
 The fixed-point stages add less than -62 dB of error wherever the loops of the two chains follow
 the same trajectory. At 4096-QAM the two carrier loops drift apart, which the rotator column shows,
 while the MER of the two chains stays within 0.2 dB. In that case the AGC has not finished
 acquiring from the input level of 1500 LSB in the second half of the run, and its output is still
 0.14 dB below the target, which alone limits the MER to about 36 dB at 4096-QAM.
+
+Loss budget
+-----------
+
+At 42 dB Es/N0 the noise alone limits 4096-QAM to about 42 dB, so the 39 dB target leaves about
+3 dB for everything else. The loss budget shows where that margin goes. It starts from an ideal
+floating-point receiver on the stimulus of the 4096-QAM case and adds one impairment per row,
+keeping those above it. ``make accuracy`` prints it after the error budget, and
+``scripts/accuracy.py --ladder`` prints it alone. Every MER is taken for polarization H over the
+second half of the 12,000 symbols.
+
+The ideal receiver has a fixed front-end gain that puts the filter output on the slicer grid, no
+DC notch and no IQ correction, an open timing loop at the best strobe phase, the matched-filter
+taps before rounding, and the carrier phase of a line fitted to the transmitted symbols. The
+strobe phase is searched for on the MER against the transmitted symbols (0.5125 symbols after the
+NCO start for seed 3), because the MER of 4096-QAM drops by about 4 dB for an offset of 1 % of a
+symbol. The rows then add, in order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Impairment added
+   * - Taps at 18 bits
+     - Matched-filter taps rounded to Q2.15
+   * - Data at 16 bits
+     - Front-end, Farrow and filter outputs rounded and clamped to 16 bits
+   * - Sine table and rotator
+     - Fitted phase taken at 24 bits through the 17-bit sine table, rotator output rounded
+   * - Carrier loop
+     - DD loop with the case gains instead of the fitted phase
+   * - Detector rounding
+     - DD detector output rounded as in the RTL
+   * - DC notch, IQ correction, AGC loop
+     - The front-end loops of the case, one at a time
+   * - Timing loop
+     - Timing loop closed from the NCO start
+   * - DD-LMS adaptation
+     - DD-LMS with ``step_dd`` 2^-18 from the same taps, as the MER difference of the
+       floating-point chain with and without it
+
+The first pair of columns uses the settings of the 4096-QAM case of the error budget
+(``agc_target`` 2^22, ``agc_win`` 8, ``agc_step`` 10, ``iq_step`` 10, ``dc_shift`` 12). The
+second pair was measured with the same rows and an earlier tracking schedule: ``agc_target`` at the
+order's energy, ``agc_win`` 6 and ``agc_step`` 6 at the start, ``agc_win`` 8 and ``agc_step`` 9 from
+symbol 1,000, and ``agc_win`` 10, ``agc_step`` 12, ``iq_step`` 14, ``dc_shift`` 15 and
+``dd_weight`` 0 from symbol 3,000. Its DD-LMS row was not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Receiver
+     - MER, case settings
+     - Cost
+     - MER, tracking schedule
+     - Cost
+   * - Ideal receiver
+     - 40.86 dB
+     - +0.00 dB
+     - 40.86 dB
+     - +0.00 dB
+   * - Taps at 18 bits
+     - 40.86 dB
+     - +0.00 dB
+     - 40.86 dB
+     - +0.00 dB
+   * - Data at 16 bits
+     - 40.86 dB
+     - +0.00 dB
+     - 40.86 dB
+     - +0.00 dB
+   * - Sine table and rotator
+     - 40.84 dB
+     - +0.02 dB
+     - 40.84 dB
+     - +0.02 dB
+   * - Carrier loop
+     - 40.76 dB
+     - +0.08 dB
+     - 40.76 dB
+     - +0.08 dB
+   * - Detector rounding
+     - 40.76 dB
+     - +0.00 dB
+     - 40.76 dB
+     - +0.00 dB
+   * - DC notch
+     - 40.70 dB
+     - +0.06 dB
+     - 40.75 dB
+     - +0.01 dB
+   * - IQ correction
+     - 40.03 dB
+     - +0.67 dB
+     - 38.62 dB
+     - +2.13 dB
+   * - AGC loop
+     - 37.64 dB
+     - +2.39 dB
+     - 39.32 dB
+     - -0.70 dB
+   * - Timing loop
+     - 36.01 dB
+     - +1.63 dB
+     - 38.32 dB
+     - +1.00 dB
+   * - DD-LMS adaptation
+     - 34.69 dB
+     - +1.32 dB
+     - not measured
+     -
+
+The ideal receiver stays 1.1 dB below the noise limit because of the stimulus and the resampler.
+The transmit pulse is truncated to 8 symbols on either side, which leaves -48.7 dB of intersymbol
+interference after the matched filter, and the cubic Farrow interpolator adds about -52 dB at
+110 Mbaud. The fixed-point arithmetic together costs 0.02 dB, and the carrier loop at the case gains
+costs less than 0.1 dB.
+
+With the case settings the AGC loop costs most. Its target of 2^22 is 1 % above the mean energy of
+4096-QAM (4,152,330), and at ``agc_step`` 10 it settles too slowly from the input level. In blocks of
+1,000 symbols the gain of the rotator output against the transmitted symbols was 1.013 to 1.025 for
+seed 4, which alone limits the MER to 32 to 38 dB. The outer points are then decided on their
+neighbours and pull the DD detector, whose phase moved by about 20 mrad from block to block. The IQ
+correction at ``iq_step`` 10 costs 0.7 dB and the timing loop 1.6 dB.
+
+With the earlier schedule the three front-end loops together cost 1.4 dB instead of 3.1 dB. In that column the AGC loop wins back 0.7 dB of the 2.1 dB lost in the IQ row,
+so the IQ row also carries a gain error that the fixed gain of the rows above it does not follow.
+This was not examined further. The timing loop, closed from the NCO start, then costs most
+(1.0 dB), and DD-LMS at ``step_dd`` 2^-18 cost 1.3 dB with the case settings.
+
+Tracking schedule
+-----------------
+
+The DD detector is weighted for pull-in and raw for tracking, and the front-end loops of a dense
+order must be slow and aimed at the energy of the order. The sequencer's tracking schedule is to set
+these values. Until it does, the tests set them in one place (``ACQUIRE_4096`` and
+``TRACKING_SCHEDULE`` of the top-level accuracy tests):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Settings
+   * - 0
+     - ``agc_target`` at the mean energy of the order (4,152,330 for 4096-QAM), ``agc_win`` 8,
+       ``agc_step`` 8, ``iq_step`` 13, ``dc_shift`` 15, ``dd_weight`` 1
+   * - 3,000
+     - ``dd_weight`` 0
+
+The timing and carrier gains keep the values of the case. The front-end settings are not changed
+during the run, because the front end applies ``agc_win`` and ``agc_step`` at later pipeline stages
+than the model. A commit of either field in mid-stream left the RTL and the model apart from about
+25 symbols after the tagged symbol on, which the front-end section allows for samples in flight
+during a change. The loss budget was measured with an earlier schedule that acquired with
+``agc_win`` 6 and ``agc_step`` 6 and moved to ``agc_step`` 9 at symbol 1,000 and to ``agc_win`` 10,
+``agc_step`` 12, ``iq_step`` 14 and ``dc_shift`` 15 at symbol 3,000.
+
+A narrower timing loop after acquisition was tried and made the MER worse. With ``kp`` 1/4 and
+``ki`` 2^-12 from symbol 2,000, the gain fixed and the carrier phase fitted, the MER fell from
+39.9 dB to 34.0 dB, so the timing loop then no longer holds the strobe phase. This is not yet
+understood, and the timing loop remains the largest cost after the AGC.
+
+The top-level test ``test_top.py::test_4096_accuracy`` runs the schedule above on the 4096-QAM case
+(12,000 symbols, fixed matched-filter taps). Its beats are bit-exact with the model (24,026 beats),
+but the target is not met:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Settings
+     - MER bit-true, H and V
+     - MER floating point, H and V
+   * - Case settings of the error budget
+     - 33.38 dB, 36.97 dB
+     - 35.40 dB, 34.60 dB
+   * - Schedule above
+     - 37.17 dB, 35.48 dB
+     - 36.56 dB, 36.20 dB
+
+With the stimulus of the loss budget, the floating-point chain reached 38.4 and 38.8 dB (seeds 3
+and 4) with the earlier schedule that slows the AGC in mid-stream, and 36.6 dB for both seeds with
+the fixed front end of the schedule above. Bit-exact commits of ``agc_step`` in the front end would
+therefore gain about 2 dB, and the timing loop is the next stage to improve.
+
+The same values hold lock through order switches. A host that acquires at QPSK commits the order,
+its lock thresholds, ``agc_target`` at the order's mean energy and ``agc_step`` 12, ``iq_step`` 14
+and ``dc_shift`` 15 at one symbol (see the bring-up section of the host interface). In the tests of
+that procedure the monitor measured 38.3 and 39.4 dB at 4096-QAM and 37.7 and 38.4 dB at 1024-QAM,
+both at 42 dB Es/N0 with the sequencer's DD-LMS tracking.
 
 Loop settings
 -------------
@@ -250,9 +454,9 @@ finds the true lock. In the runs below 37 dB that were examined, the carrier pha
 offset of 15 to 37 mrad.
 
 The carrier section describes a weighted DD detector without these false zeros, which is selected
-with ``dd_weight`` for pull-in. The tests of this document run with ``dd_weight`` at 0, so the
-figures above and the expected failure of the 4096-QAM test hold as measured. The bit-true model was
-run on the input samples of that test with the weight on for the first 2,000 or 4,000 symbols:
+with ``dd_weight`` for pull-in. The figures of this section were measured with ``dd_weight`` at 0
+and the AGC target at 2^22, before the tracking schedule. The bit-true model was run on the input
+samples of the 4096-QAM test of that time with the weight on for the first 2,000 or 4,000 symbols:
 
 .. list-table::
    :header-rows: 1
