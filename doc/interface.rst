@@ -255,8 +255,10 @@ symbol count that you choose:
 
 1. Acquire with ``ORDER`` at QPSK while the far end sends QPSK, and wait for both lock flags.
 2. Read the count of a recent beat from TUSER. Write ``ORDER``, the lock thresholds of the new order
-   (``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS``) and ``COMMIT_COUNT``, the count read plus a margin that
-   covers the latency of your software, and commit with ``AT`` = 1.
+   (``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS``), ``AGC_TARGET`` at the mean energy of the new order
+   (4,152,330 for 4096-QAM and 4,149,288 for 1024-QAM), slow front-end loops in ``FRONT_CTRL``
+   (``AGC_STEP`` 12, ``IQ_STEP`` 14, ``DC_SHIFT`` 15) and ``COMMIT_COUNT``, the count read plus a margin that covers
+   the latency of your software. Then commit with ``AT`` = 1.
 3. Let the far end start the new order at that symbol or later.
 
 The beat with the committed count is the first one with the new order in TUSER and the LLR width of
@@ -264,7 +266,9 @@ that order. Every QPSK point lies within 5 LSB of a point of each denser order, 
 arrive after the switch are still decided correctly, while dense symbols decided at QPSK are not.
 To go back down, switch the far end to QPSK first, at or before the committed symbol. The tests
 use a margin of 3,000 symbols at 110 Mbaud and switch the transmitter 1,000 symbols after the commit
-on the way up and 1,000 symbols before it on the way down.
+on the way up and 1,000 symbols before it on the way down. With the reset value of ``AGC_TARGET``
+and the QPSK loop settings, the MER at 4096-QAM stayed between 29.5 and 35.5 dB and the lock was
+lost at the thresholds of the order.
 
 Monitor
 -------

@@ -226,7 +226,7 @@ symbol 1,000, and ``agc_win`` 10, ``agc_step`` 12, ``iq_step`` 14, ``dc_shift`` 
      - 34.69 dB
      - +1.32 dB
      - not measured
-     -
+     - --
 
 The ideal receiver stays 1.1 dB below the noise limit because of the stimulus and the resampler.
 The transmit pulse is truncated to 8 symbols on either side, which leaves -48.7 dB of intersymbol
