@@ -257,8 +257,8 @@ symbol count that you choose:
 2. Read the count of a recent beat from TUSER. Write ``ORDER``, the lock thresholds of the new order
    (``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS``), ``AGC_TARGET`` at the mean energy of the new order
    (4,152,330 for 4096-QAM and 4,149,288 for 1024-QAM), slow front-end loops in ``FRONT_CTRL``
-   (``AGC_STEP`` 12, ``IQ_STEP`` 14, ``DC_SHIFT`` 15) and ``COMMIT_COUNT``, the count read plus a margin that covers
-   the latency of your software. Then commit with ``AT`` = 1.
+   (``AGC_STEP`` 12, ``IQ_STEP`` 14, ``DC_SHIFT`` 15) and ``COMMIT_COUNT``, the count read plus a
+   margin that covers the latency of your software. Then commit with ``AT`` = 1.
 3. Let the far end start the new order at that symbol or later.
 
 The beat with the committed count is the first one with the new order in TUSER and the LLR width of
