@@ -302,9 +302,9 @@ class Ladder:
             report(f"{label}: {rows[-1][1]:.2f} dB")
 
         # Ideal receiver: the power, the strobe phase and the carrier phase known
-        report("searching the strobe phase")
         fronts = self.front(gain=1.0)
         if start is None:
+            report("searching the strobe phase")
             start = self.best_start(fronts)
         report(f"strobe phase {start:.4f} symbols")
         gain, _, _ = genie(self.filter(fronts, start)[0], self.symbols, self.order)
