@@ -100,8 +100,9 @@ LINEWIDTH = 22.0
 MER_TARGET = 39.0
 
 
-@pytest.mark.xfail(strict=True, reason="the same chain without phase noise stays below 39 dB at 4096-QAM "
-                   "(test_top.py::test_4096_accuracy, 37.2 and 35.5 dB)")
+@pytest.mark.xfail(strict=True, reason="beats bit-exact, but the MER is 36.2 and 34.6 dB at 22 Hz, because the same "
+                   "chain without phase noise stays below 39 dB at 4096-QAM (test_top.py::test_4096_accuracy, "
+                   "37.2 and 35.5 dB)")
 def test_phase_noise_4096():
     build = top.Build("large")
     baud = 110e6
