@@ -4,14 +4,19 @@
 import argparse
 import math
 import multiprocessing
+import os
 import sys
 import time
 from pathlib import Path
 
-import numpy as np
+# Keep each worker process on one BLAS thread, the pool already fills the cores it may use
+for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv" / "model"))
-from hd_model import acq, chain, channel, judge, qam, signal  # noqa: E402
+from hd_model import acq, chain, channel, judge, qam, signal, wiener  # noqa: E402
 from hd_model.params import LEVEL_A  # noqa: E402
 
 SAMPLE_RATE = 480e6
@@ -35,16 +40,25 @@ TARGET_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 10,
               "t_holdoff": 1000}
 
 # Settings of 256-QAM that differ from the common set. The AGC is faster so that it settles within
-# SETTLE. CMA takes 2^-13, because 2^-11 leaves the MSE near 18,000 on a clean channel and DD then shrinks
-# the constellation instead of opening the eye. The dispersion that ends CMA is one that a start from a
-# spike reaches behind a two-ray echo after about 10,000 to 15,000 symbols.
+# SETTLE. CMA starts at 2^-11 and steps down a gear each time the dispersion of both outputs falls below
+# the gear's level (near 9, 11 and 14 dB of MER for Gaussian error), ending at 2^-14. CMA hands off to
+# SAG near 16 dB, which the float budget reaches in about 30,000 symbols behind the weaker echoes.
 ORDER_SETTINGS = {
     1: {},
     3: {"front": {"agc_step": 7},
         "adapt": {"step_cma": (1, 16), "step_sag": (1, 16), "step_dd": (1, 16)},
         "carrier": {"kf": (1, 4)},
-        "acq": {"t_settle": 3000, "disp_open": 0x10000}},
+        "acq": {"t_settle": 3000, "t_cma": 40000, "disp_open": 0x8000, "gear_en": 1,
+                "step_gear": ((1, 14), (1, 15), (1, 16), (1, 17)), "disp_gear": (0x50000, 0x20000, 0x10000),
+                "car_sched": 1, "kp_track": (4, 2), "ki_track": (13, 11), "kf_low": (1, 8)}},
 }
+
+# Float budget of every seed: the input of the Wiener bound and the stages of the float loop, run at
+# zero carrier offset on noise and data of their own
+BUDGET_SYMBOLS = 50_000
+BUDGET_SEED = 7000
+BUDGET_STAGES = (("cma", (1, 14), 4000), ("cma", (1, 15), 6000), ("cma", (1, 16), 10000), ("cma", (1, 17), 12000),
+                 ("sag", (1, 16), 6000), ("dd", (1, 16), 6000))
 
 # Echo bins of the acquisition table
 DELAY_BINS = (1.0, 4.0, 7.0, 10.0)
@@ -114,10 +128,28 @@ def samples(index, order, echoes, cfo, esn0, rng, tone_db=None, amplitude=AMPLIT
 
 
 def mmse_bound_db(level_db, esn0):
-    """SINR bound of any linear equalizer on 1 + a z^-k, from the architecture's formula."""
+    """SINR bound of a linear equalizer of any length on 1 + a z^-k with white noise in the band."""
     a2 = 10 ** (level_db / 10)
     noise = 10 ** (-esn0 / 10)
     return 10 * math.log10(math.sqrt((1 + a2 + noise) ** 2 - 4 * a2) / noise - 1)
+
+
+def handoff_db(order=3):
+    """MER at which the slicer MSE meets the lock threshold of the target runs."""
+    return wiener.handoff_mer_db(order, MSE_THRESHOLDS[order][0])
+
+
+def acq_budget(setup):
+    """Wiener bound of the 64-tap butterfly and the float loop's MER after every stage, worst polarization."""
+    order = 3
+    rng = np.random.default_rng(BUDGET_SEED + setup["seed"])
+    index = draw_symbols(BUDGET_SYMBOLS, order, rng)
+    re, im = samples(index, order, setup["echoes"], 0.0, 30.0, rng)
+    budget = wiener.Budget(wiener.equalizer_input(re, im, run_cfg(order)), wiener.symbols_of(index, order), order)
+    best = budget.bound()
+    stages = budget.adapt(list(BUDGET_STAGES))
+    return {"bound": min(row["mer_db"] for row in best), "delay": [row["delay"] for row in best],
+            "stages": [min(mers) for _, _, mers in stages]}
 
 
 def judge_model(result, index, order, rate, from_count=0, worst=None):
@@ -187,10 +219,14 @@ def acq_setup(seed, kind=None):
 
 
 def acq_case(case):
-    seed, kind = case
+    seed, kind, budget_only = case
     order = 3
     setup = acq_setup(seed, kind)
     start = time.time()
+    budget = acq_budget(setup)
+    if budget_only:
+        return {"seed": seed, "kind": kind, "delay": setup["delay"], "level": setup["level"], "phase": setup["phase"],
+                "offset": setup["offset"], "budget": budget, "seconds": time.time() - start}
     re, im = samples(setup["index"], order, setup["echoes"], setup["offset"] * BAUD, 30.0, setup["rng"])
     result = model_run(re, im, order, until=held_lock())
     first, false_windows = judge_model(result, setup["index"], order, JUDGE_RATE[order])
@@ -199,15 +235,29 @@ def acq_case(case):
     return {"seed": seed, "kind": kind, "delay": setup["delay"], "level": setup["level"], "phase": setup["phase"],
             "offset": setup["offset"], "first": first, "false": false_windows, "locked": locked,
             "restarts": int(result["adapt"]["seq"].restarts), "last": acq.STATE_NAMES[int(states[-1])],
-            "bound": mmse_bound_db(setup["level"], 30.0) if setup["level"] < 0 else float("nan"),
-            "seconds": time.time() - start}
+            "budget": budget, "seconds": time.time() - start}
+
+
+def stage_names():
+    return [f"{mode} {mant}/2^{shift}" for mode, (mant, shift), _ in BUDGET_STAGES]
 
 
 def acq_row(row):
     name = row["seed"] if row["kind"] is None else "nmp"
-    return (f"{name:>5} {row['delay']:6.2f} {row['level']:6.2f} {row['offset'] * 100:+7.3f} "
-            f"{str(row['first'][0]):>7} {str(row['first'][1]):>7} {row['false']:5d} {row['restarts']:4d} "
-            f"{row['last']:>7} {row['bound']:8.1f} {'lock' if row['locked'] else 'miss':>5}")
+    budget = row["budget"]
+    line = f"{name:>5} {row['delay']:6.2f} {row['level']:6.2f} {row['offset'] * 100:+7.3f} {budget['bound']:8.2f}"
+    if "locked" not in row:
+        return line + "".join(f" {value:9.2f}" for value in budget["stages"])
+    return (f"{line} {budget['stages'][-1]:8.2f} {str(row['first'][0]):>7} {str(row['first'][1]):>7} "
+            f"{row['false']:5d} {row['restarts']:4d} {row['last']:>7} {'lock' if row['locked'] else 'miss':>5}")
+
+
+def acq_header(budget_only):
+    line = f"{'seed':>5} {'delay':>6} {'level':>6} {'offset%':>7} {'bound dB':>8}"
+    if budget_only:
+        return line + "".join(f" {name:>9}" for name in stage_names())
+    return (f"{line} {'float DD':>8} {'lock H':>7} {'lock V':>7} {'false':>5} {'rst':>4} {'state':>7} "
+            f"{'result':>5}")
 
 
 def bin_of(value, edges):
@@ -230,14 +280,19 @@ def acq_table(rows):
         print(f"{DELAY_BINS[d]:5.1f} to {DELAY_BINS[d + 1]:4.1f}  {' '.join(cells)}", flush=True)
 
 
-def target_acq(seeds, jobs, minutes=None):
+def target_acq(seeds, jobs, minutes=None, budget_only=False):
+    handoff = handoff_db()
+    what = "float budget only" if budget_only else f"DD lock within {ACQ_LIMIT} symbols"
     print(f"[target-acq] 256-QAM, 110 Mbaud, 30 dB, {len(seeds)} seeds and the nonminimum-phase echo, "
-          f"DD lock within {ACQ_LIMIT} symbols, {jobs} processes", flush=True)
+          f"{what}, {jobs} processes", flush=True)
     print_settings(3)
-    header = (f"{'seed':>5} {'delay':>6} {'level':>6} {'offset%':>7} {'lock H':>7} {'lock V':>7} {'false':>5} "
-              f"{'rst':>4} {'state':>7} {'bound dB':>8} {'result':>5}")
+    print(f"[target-acq] hand-off threshold {handoff:.2f} dB, the MER whose slicer MSE meets ACQ_MSE_LOCK "
+          f"{MSE_THRESHOLDS[3][0]}", flush=True)
+    print(f"[target-acq] float stages after the bound: " + ", ".join(
+        f"{name} for {count}" for name, (_, _, count) in zip(stage_names(), BUDGET_STAGES)), flush=True)
+    header = acq_header(budget_only)
     print(header, flush=True)
-    cases = [(seed, None) for seed in seeds] + [(1000, "nonminimum")]
+    cases = [(seed, None, budget_only) for seed in seeds] + [(1000, "nonminimum", budget_only)]
     rows = []
     stop = None if minutes is None else time.time() + 60 * minutes
     with multiprocessing.Pool(jobs) as pool:
@@ -249,19 +304,30 @@ def target_acq(seeds, jobs, minutes=None):
             rows.append(row)
             print(f"{acq_row(row)}  ({row['seconds']:.0f} s)", flush=True)
 
-    # Sort and summarize
+    # Sort and list every seed with its bound
     seeded = sorted((r for r in rows if r["kind"] is None), key=lambda r: r["seed"])
     print(f"[target-acq] all seeds in order", flush=True)
     print(header, flush=True)
     for row in seeded + [r for r in rows if r["kind"] is not None]:
         print(acq_row(row), flush=True)
+    reachable = [r["seed"] for r in seeded if r["budget"]["bound"] >= handoff]
+    below = [(r["seed"], round(r["budget"]["bound"], 1)) for r in seeded if r["budget"]["bound"] < handoff]
+    print(f"[target-acq] {len(reachable)} of {len(seeded)} seeds have a bound at or above {handoff:.2f} dB: "
+          f"{reachable}", flush=True)
+    print(f"[target-acq] seeds below the hand-off threshold (seed, bound dB): {below}", flush=True)
+    if budget_only:
+        return len(seeded) == SEEDS
+
+    # Judge the run
     acq_table(seeded)
     locked = sum(r["locked"] for r in seeded)
     misses = [r["seed"] for r in seeded if not r["locked"]]
+    owed = [seed for seed in reachable if seed in misses]
     nmp = [("lock" if r["locked"] else "miss") for r in rows if r["kind"] is not None]
     print(f"[target-acq] {locked} of {len(seeded)} seeds locked (target 38 of 40), misses: {misses}, "
           f"nonminimum-phase echo: {nmp[0] if nmp else 'not run'}", flush=True)
-    return locked >= 38 and len(seeded) == SEEDS
+    print(f"[target-acq] seeds above the hand-off threshold that did not lock: {owed}", flush=True)
+    return locked >= 38 and len(seeded) == SEEDS and not owed
 
 
 def trace_acq(seed, symbols):
@@ -274,7 +340,7 @@ def trace_acq(seed, symbols):
     ideal = -setup["offset"] * (1 << 24)
     print(f"[trace] seed {seed}: echo {setup['delay']:.2f} symbols at {setup['level']:.2f} dB, offset "
           f"{setup['offset'] * 100:+.3f} %, frequency word to reach {ideal:.0f}", flush=True)
-    print(f"{'window':>7} {'state':>7} {'MSE H':>6} {'MSE V':>6} {'disp H':>7} {'disp V':>7} {'P H':>5} "
+    print(f"{'window':>7} {'state':>7} {'gear':>4} {'MSE H':>6} {'MSE V':>6} {'disp H':>7} {'disp V':>7} {'P H':>5} "
           f"{'flags':>12} {'freq H':>8} {'freq V':>8}", flush=True)
     states = result["adapt"]["states"]
     freq = result["carrier"]["freq"]
@@ -288,7 +354,7 @@ def trace_acq(seed, symbols):
         flags = "".join(f"{'o' if window['open'][p] else '-'}{'r' if window['ring'][p] else '-'}"
                         f"{'l' if window['line'][p] else '-'}{'g' if window['good'][p] else '-'}"
                         f"{'b' if window['bad'][p] else '-'} " for p in range(2))
-        print(f"{m:7d} {acq.STATE_NAMES[states[m]]:>7} {window['E'][0]:6d} {window['E'][1]:6d} {disp[0]:7.0f} "
+        print(f"{m:7d} {acq.STATE_NAMES[states[m]]:>7} {window['gear']:4d} {window['E'][0]:6d} {window['E'][1]:6d} {disp[0]:7.0f} "
               f"{disp[1]:7.0f} {window['P'][0]:5d} {flags:>12} {freq[0, m]:8d} {freq[1, m]:8d}", flush=True)
 
 
@@ -383,6 +449,7 @@ def main():
     parser.add_argument("--trace", type=int, help="trace one acquisition seed window by window")
     parser.add_argument("--symbols", type=int, default=ACQ_LIMIT, help="symbols of a trace")
     parser.add_argument("--minutes", type=float, help="stop taking results after this time and tabulate them")
+    parser.add_argument("--budget", action="store_true", help="run only the float budget of the acquisition seeds")
     args = parser.parse_args()
     if args.trace is not None:
         trace_acq(args.trace, args.symbols)
@@ -390,7 +457,7 @@ def main():
     seeds = list(range(args.first_seed, args.first_seed + args.seeds))
     jobs = max(1, min(args.jobs, MAX_JOBS))
     if args.target == "acq":
-        ok = target_acq(seeds, jobs, args.minutes)
+        ok = target_acq(seeds, jobs, args.minutes, args.budget)
     else:
         ok = target_robust(seeds, args.cases, jobs, args.minutes)
     sys.exit(0 if ok else 1)

@@ -361,6 +361,28 @@ signal) for the link to lock in that case. Use ``ACQ_MSE_LOCK`` = 0x28F5C
 ``ACQ_T_WHITEN`` = 8,000, four seeds of the model locked between symbols
 34,800 and 64,600, after one or two moving restarts.
 
+CMA gears
+~~~~~~~~~
+
+With ``GEAR_EN`` set, the sequencer chooses the CMA step itself in four
+gears, from a large step that opens the eye quickly to a small one whose
+excess error is low. Gear 0 is taken at every entry to CMA and at every
+restart. A step in CMA that evaluates a window, applies none of the rules
+that leave CMA or restart, and finds the dispersion of every polarization below the level of the
+current gear moves to the next gear. Gear 3 is the last. The rule is the
+``open`` comparison with the gear's level in place of ``ACQ_DISP_OPEN``:
+
+``D * 2^16 < ((ACQ_DISP_GEAR[g] * P) >> 16) * P``
+
+with ``g`` the gear at the window's last symbol (gear 2 is used for gear 3).
+In gear ``g`` the step of every CMA update is ``ACQ_STEP_GEAR[g]`` in place
+of ``EQ_STEP_CMA``. The gears leave the state timer alone, so the verdict
+bound below is unchanged. Without ``GEAR_EN`` the step is ``EQ_STEP_CMA``.
+
+For Gaussian error at 256-QAM the dispersion is about 217,000 at an MER of
+10 dB, 90,000 at 12 dB, 62,000 at 14 dB and 35,000 at 16 dB, in the units of
+``ACQ_DISP_OPEN``.
+
 Lock and loss
 ~~~~~~~~~~~~~
 
@@ -395,6 +417,34 @@ attempt starts after it. An echo beyond the span that is weak enough to
 leave the MSE below ``ACQ_MSE_LOCK`` only lowers the MER, and lock follows
 as on a clean channel. The same holds for a strong echo inside the span that
 the linear equalizer cannot invert well enough.
+
+Acquisition budget at 256-QAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make target-acq`` prints a float budget for every channel of the target
+beside the bit-true result. The channel, the noise at 30 dB and the front
+end and timing loop of the floating-point chain give the half-symbol samples
+of both polarizations at zero carrier offset. The bound is the least-squares
+Wiener (MMSE) solution of the 64-tap T/2 butterfly over about 46,000 symbols with
+the transmitted symbols known, taken at the best equalizer delay, and it is
+given as the MER of the worse polarization, ``10 log10(Es / MMSE)``. The
+same samples then drive a float CMA from a centre spike through four step
+gears, followed by SAG and DD on an ideal carrier, with the update delay of
+the chain. The MER after each stage is measured over its last 2,048 symbols
+after the best complex gain and delay.
+
+The stimulus adds white noise at the 480 MHz input rate, and the timing
+interpolator folds the part outside the half-symbol band into it. Fixed
+matched taps on a flat channel therefore settle near an MSE of 7,200 (27.6
+dB) rather than at 30 dB, and the flat-channel bound is 27.7 dB.
+
+DD can only declare lock when the slicer MSE stays below ``ACQ_MSE_LOCK``
+for ``LOCK_WINDOWS`` windows. The hand-off threshold is the MER whose
+slicer MSE equals ``ACQ_MSE_LOCK`` for Gaussian error, with the decision
+errors folded back into the cells. For 256-QAM and ``ACQ_MSE_LOCK`` =
+12,000 it is 24.54 dB, so a channel whose bound lies below it cannot lock
+at that threshold whatever the loops do. A channel above it can lock only
+if CMA and SAG bring the eye close enough to the bound for DD to finish.
 
 Verdict bound
 -------------

@@ -36,7 +36,10 @@ DEFAULT_ACQ = {
     "t_settle": 0x1000, "t_whiten": 0x4000, "t_cma": 0x10000, "t_sag": 0x10000, "t_dd": 0x8000,
     "t_holdoff": 0x400, "mse_lock": 0xA3D7, "mse_loss": 0x147AE, "disp_open": 0x100000, "kurt_frac": 0x4000,
     "line_frac": 0x2000, "det_frac": 0x8000,
+    "gear_en": 0, "step_gear": ((1, 14), (1, 15), (1, 16), (1, 17)), "disp_gear": (0x40000, 0x20000, 0x10000),
+    "car_sched": 0, "kp_track": (4, 2), "ki_track": (13, 11), "kf_low": (1, 8),
 }
+GEARS = 4
 DEFAULT_CENTERS = {"large": (32, 28, 36, 24, 40, 20, 44, 16), "small": (16, 14, 18, 12, 20, 10, 22, 8)}
 
 
@@ -80,6 +83,9 @@ class Controls:
     mse_valid: bool = False
     acq_fail: bool = False
     sat: tuple = (False, False)
+    gear: int = 0
+    step_cma: tuple = None
+    carrier: dict = None
 
 
 CONTROL_FIELDS = tuple(Controls.__dataclass_fields__)
@@ -230,6 +236,7 @@ class Sequencer:
         self.good = [0] * self.spec.npol
         self.bad = [0] * self.spec.npol
         self.gain = [1] * self.spec.npol
+        self.gear = 0
 
         # Pass the host setting through until a step sees SEQ_EN = 1
         self.pass_through = True
@@ -302,8 +309,8 @@ class Sequencer:
 
     def _compare(self, m, k, order, acq):
         table = TERM_TABLE[order]
-        result = {"m": m, "k": k, "W": 1 << k, "singular": False}
-        for name in ("P", "K", "D", "E", "Cr", "Ci", "good", "bad", "open", "ring", "line"):
+        result = {"m": m, "k": k, "W": 1 << k, "singular": False, "gear": self.gear}
+        for name in ("P", "K", "D", "E", "Cr", "Ci", "good", "bad", "open", "ring", "line", "calm"):
             result[name] = []
         tk = (int(acq["kurt_frac"]) * table["X"]) >> 16
         for pol in range(self.spec.npol):
@@ -317,6 +324,8 @@ class Sequencer:
             result["good"].append(values["E"] < int(acq["mse_lock"]))
             result["bad"].append(values["E"] > int(acq["mse_loss"]))
             result["open"].append(values["D"] * (1 << 16) < h * p)
+            gear_level = list(acq["disp_gear"])[min(self.gear, GEARS - 2)]
+            result["calm"].append(values["D"] * (1 << 16) < ((int(gear_level) * p) >> 16) * p)
             result["ring"].append(tk > 0 and values["K"] * (1 << 8) < g * p)
             result["line"].append(int(acq["line_frac"]) > 0 and values["Cr"] ** 2 + values["Ci"] ** 2 > lp * lp)
         self.windows.append(result)
@@ -404,7 +413,8 @@ class Sequencer:
             counted("butterfly")
         elif acquiring and result is not None and any(r or l for r, l in zip(result["ring"], result["line"])):
             counted("moving")
-        elif state == CMA and result is not None and all(result["open"]):
+        elif state == CMA and result is not None and all(result["open"]) and (
+                not acq["gear_en"] or self.gear == GEARS - 1):
             target = SAG
         elif state == SAG and result is not None and not any(result["bad"]):
             target = DD
@@ -431,6 +441,11 @@ class Sequencer:
             target = SETTLE
             self.restarts, self.index = 0, 0
 
+        # Move to the next CMA gear in a step that keeps the state
+        if state == CMA and target == CMA and restart is None and not fail and result is not None \
+                and acq["gear_en"] and self.gear < GEARS - 1 and all(result["calm"]):
+            self.gear += 1
+
         # Count good windows in a DD step that keeps the state
         if state == DD and target == DD and result is not None:
             self.good = [min(g + 1, COUNT_MAX) if ok else 0 for g, ok in zip(self.good, result["good"])]
@@ -442,6 +457,8 @@ class Sequencer:
             self.bad = [0] * self.spec.npol
         else:
             self.timer = min(self.timer + 1, TIMER_MAX)
+        if target != CMA or restart is not None:
+            self.gear = 0
         if target == LOCKED and state != LOCKED:
             self.lock = [True] * self.spec.npol
         elif target != LOCKED:
@@ -466,7 +483,22 @@ class Sequencer:
         pad = (False,) * (2 - npol)
         zero = (0,) * (2 - npol)
         one = (1,) * (2 - npol)
-        return Controls(eq_mode=eq_mode, track=track, fd_mode=fd_mode, restart=pulse, restart_center=center,
+        step_cma = None
+        gains = None
+        acq = cfg["acq"]
+        if not self.pass_through and acq["gear_en"]:
+            step_cma = tuple(int(part) for part in list(acq["step_gear"])[self.gear])
+
+        # Pull-in gains and the weighted detector until lock, tracking gains and the raw detector after
+        if not self.pass_through and acq["car_sched"]:
+            locked = self.state == LOCKED
+            late = self.state in (SAG, DD) or (self.state == CMA and self.gear == GEARS - 1)
+            gains = {"kp": acq["kp_track"] if locked else cfg["carrier"].get("kp", (0, 0)),
+                     "ki": acq["ki_track"] if locked else cfg["carrier"].get("ki", (0, 0)),
+                     "kf": acq["kf_low"] if late else cfg["carrier"].get("kf", (0, 0)),
+                     "dd_weight": 0 if locked else 1}
+        return Controls(gear=self.gear, step_cma=step_cma, carrier=gains,
+                        eq_mode=eq_mode, track=track, fd_mode=fd_mode, restart=pulse, restart_center=center,
                         restart_init=init, restart_gain=tuple(gain) + one, lock=tuple(self.lock) + pad, state=self.state, restarts=self.restarts,
                         mse=tuple(self.mse) + zero, disp=tuple(self.disp) + zero, mse_valid=mse_valid,
                         acq_fail=fail, sat=tuple(sat) + pad)

@@ -172,13 +172,14 @@ class Loop:
         self.age = [FD_AGE_NONE] * npol
         self.restart_next = False
 
-    def step(self, n, y_re, y_im, commit=None, fd_mode=False, restart=False, restart_now=None):
+    def step(self, n, y_re, y_im, commit=None, fd_mode=False, restart=False, restart_now=None, gains=None):
         """Symbol n of every polarization.
 
         commit: the committed set loaded by a tagged symbol n, or None. fd_mode is car_fd_mode of
         symbol n. restart is acq_restart in the slot of symbol n, which restarts the loop at
         symbol n + 1. restart_now forces (True) or suppresses (False) a restart at symbol n itself,
-        for callers that list the restarted symbols. Returns a dict of lists per polarization with
+        for callers that list the restarted symbols. gains: the sequencer's kp, ki, kf and dd_weight
+        for symbol n in place of the committed ones, or None. Returns a dict of lists per polarization with
         the LOOP_FIELDS names, and 'order', 'llr_scale'.
         """
         # Restart the loop at the first symbol after the pulse
@@ -196,6 +197,8 @@ class Loop:
             self.order, self.scale = _slicer_fields(commit.get("slicer", {}), self.build)
             reload = self.car["freq_init"] != previous
         car = self.car
+        if gains is not None:
+            car = _carrier_fields(dict(car, **gains))
         mant_p, shift_p = car["kp"]
         mant_i, shift_i = car["ki"]
         mant_f, shift_f = car["kf"]

@@ -355,14 +355,20 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
 
         # Rotate, decide and derotate the error
         step = loop.step(n, y_re[:, n], y_im[:, n], sets.get(n) if n in sets else None, fd_mode=fd_mode,
-                         restart=carrier_restart)
+                         restart=carrier_restart, gains=None if seq is None else ctl.carrier)
         for name in names:
             trace[name][:, n] = step[name]
         orders[n] = step["order"]
         scales[n] = step["llr_scale"]
 
+        # Take the sequencer's CMA gear in place of the committed step
+        slot_fields = fields
+        if seq is not None and ctl.step_cma is not None:
+            mant, shift = ctl.step_cma
+            slot_fields = dict(fields, step_cma=(shift, mant))
+
         # Queue this symbol's error and apply the update due in this slot
-        result = engine.step(cfg=fields, mode=mode, track=track, order=step["order"],
+        result = engine.step(cfg=slot_fields, mode=mode, track=track, order=step["order"],
                              y=(y_re[:, n], y_im[:, n]), err=(trace["err_re"][:, n], trace["err_im"][:, n]),
                              reg=regressor_pair(streams, n - D_ADAPT, spec), restart=restart,
                              restart_center=restart_center, restart_init=restart_init, restart_gain=restart_gain,
