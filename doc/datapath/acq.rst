@@ -383,6 +383,33 @@ For Gaussian error at 256-QAM the dispersion is about 217,000 at an MER of
 10 dB, 90,000 at 12 dB, 62,000 at 14 dB and 35,000 at 16 dB, in the units of
 ``ACQ_DISP_OPEN``.
 
+With ``GEAR_EN`` set, rule 7 also needs the last gear, so CMA never hands off
+to SAG before it has run at least one window in gear 3.
+
+Carrier schedule
+~~~~~~~~~~~~~~~~
+
+With ``CAR_SCHED`` set, the sequencer also chooses the carrier loop's gains
+and detector weight for every slot, in place of the committed ``CAR_KP``,
+``CAR_KI``, ``CAR_FD.KF`` and ``CAR_CTRL.DD_WEIGHT``:
+
+=============================== ============== ============== ============== ==============
+State                           kp             ki             kf             DD_WEIGHT
+=============================== ============== ============== ============== ==============
+CMA in gears 0 to 2, and the    ``CAR_KP``     ``CAR_KI``     ``CAR_FD.KF``  1
+states before CMA
+CMA in gear 3, SAG and DD       ``CAR_KP``     ``CAR_KI``     ``KF_LOW``     1
+LOCKED                          ``KP_TRACK``   ``KI_TRACK``   ``KF_LOW``     0
+=============================== ============== ============== ============== ==============
+
+The frequency gain is lowered in the last CMA gear because the pair
+difference of the ring detector must be averaged down for at least 400
+symbols before the DD detector takes over, and gear 3 lasts at least one
+window. The weighted DD detector pulls in from beyond the raw detector's
+false lock, and the raw detector tracks with less self-noise once the eye
+is open. With ``CAR_SCHED`` clear, or with the sequencer off, the committed
+values apply.
+
 Lock and loss
 ~~~~~~~~~~~~~
 

@@ -547,3 +547,96 @@ def test_ring_index_limit_is_no_saturation(tmp_path):
     expected = [int(np.sum(want["sat"][:, p])) for p in range(2)]
     report(f"[acq] saturation events rtl {sats}, model {expected}")
     assert sats == expected == [0, 0]
+
+
+# Loop schedule of the model sequencer
+
+def points(order, count, rng, noise=0.0):
+    """Symbols of the order at the mean symbol energy, with complex Gaussian noise of the given RMS."""
+    levels = 2 << order
+    a = LEVEL_A[order]
+    values = (2 * rng.integers(0, levels, (2, count)) - levels + 1) * a
+    y = values[0] + 1j * values[1]
+    y = y + noise * (rng.standard_normal(count) + 1j * rng.standard_normal(count)) / np.sqrt(2)
+    return np.round(y.real) + 1j * np.round(y.imag)
+
+
+def schedule_cfg(**acq_fields):
+    cfg = fast_cfg("large", gear_en=1, t_cma=2000, disp_open=0x8000, **acq_fields)
+    cfg["slicer"]["order"] = 3
+    cfg["carrier"].update({"kp": (4, 1), "ki": (13, 9), "kf": (1, 4)})
+    return cfg
+
+
+def run_schedule(cfg, y):
+    """Steps of the model sequencer over one stream per polarization, with the slicer error of y."""
+    sequencer = acq.Sequencer(cfg, "large")
+    order = cfg["slicer"]["order"]
+    a = LEVEL_A[order]
+    levels = 2 << order
+
+    def decide(v):
+        index = np.clip(np.floor((v + levels * a) / (2 * a)), 0, levels - 1)
+        return (2 * index - levels + 1) * a
+
+    taps = np.zeros((4, 64), complex)
+    taps[PATH_HH, 32] = taps[PATH_VV, 32] = 1 << 15
+    slots = [sequencer.controls(0)]
+    for n in range(y.shape[1]):
+        d = decide(y[:, n].real) + 1j * decide(y[:, n].imag)
+        slots.append(sequencer.step(n, y[:, n], d, y[:, n] - d, taps))
+    return slots
+
+
+def test_cma_gears_on_dispersion():
+    rng = np.random.default_rng(11)
+    cfg = schedule_cfg()
+    steps = acq.DEFAULT_ACQ["step_gear"]
+    y = np.array([points(3, 3000, rng, noise=60.0) for _ in range(2)])
+    slots = run_schedule(cfg, y)
+
+    # Walk the gears in order, one per evaluated window, and leave CMA from the last gear only
+    seen = []
+    for previous, slot in zip(slots, slots[1:]):
+        if slot.state == acq.CMA:
+            assert slot.step_cma == tuple(steps[slot.gear]), "CMA step is not the gear's step"
+            if not seen or seen[-1] != slot.gear:
+                seen.append(slot.gear)
+        else:
+            assert slot.gear == 0, "gear kept outside CMA"
+        if slot.state == acq.SAG and previous.state == acq.CMA:
+            assert previous.gear == acq.GEARS - 1, "CMA left before the last gear"
+    report(f"gears seen in CMA: {seen}, states {sorted({acq.STATE_NAMES[s.state] for s in slots})}")
+    assert seen == list(range(acq.GEARS)), "gears not taken one by one from 0 to 3"
+    assert any(slot.state == acq.SAG for slot in slots), "clean points did not reach SAG"
+
+
+def test_cma_gears_hold_on_closed_eye():
+    rng = np.random.default_rng(12)
+    cfg = schedule_cfg()
+    y = np.array([points(3, 3000, rng, noise=1500.0) for _ in range(2)])
+    slots = run_schedule(cfg, y)
+
+    # A closed eye keeps gear 0 until the CMA timeout restarts the attempt
+    cma = [slot for slot in slots if slot.state == acq.CMA]
+    assert cma and all(slot.gear == 0 for slot in cma), "gear moved on a closed eye"
+    assert any(slot.restart for slot in slots[1:]), "no restart after the CMA timeout"
+
+
+def test_carrier_schedule():
+    rng = np.random.default_rng(13)
+    cfg = schedule_cfg(car_sched=1, kp_track=(4, 2), ki_track=(13, 11), kf_low=(1, 8), mse_lock=8000,
+                       mse_loss=12000)
+    y = np.array([points(3, 4000, rng, noise=60.0) for _ in range(2)])
+    slots = run_schedule(cfg, y)
+    car = cfg["carrier"]
+    for slot in slots[1:]:
+        gains = slot.carrier
+        if slot.state == acq.LOCKED:
+            expected = {"kp": (4, 2), "ki": (13, 11), "kf": (1, 8), "dd_weight": 0}
+        elif slot.state in (acq.SAG, acq.DD) or (slot.state == acq.CMA and slot.gear == acq.GEARS - 1):
+            expected = {"kp": car["kp"], "ki": car["ki"], "kf": (1, 8), "dd_weight": 1}
+        else:
+            expected = {"kp": car["kp"], "ki": car["ki"], "kf": car["kf"], "dd_weight": 1}
+        assert gains == expected, f"carrier gains {gains} in {acq.STATE_NAMES[slot.state]}"
+    assert any(slot.state == acq.LOCKED for slot in slots), "clean points did not lock"

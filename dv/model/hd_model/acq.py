@@ -492,7 +492,7 @@ class Sequencer:
         # Pull-in gains and the weighted detector until lock, tracking gains and the raw detector after
         if not self.pass_through and acq["car_sched"]:
             locked = self.state == LOCKED
-            late = self.state in (SAG, DD) or (self.state == CMA and self.gear == GEARS - 1)
+            late = self.state in (SAG, DD, LOCKED) or (self.state == CMA and self.gear == GEARS - 1)
             gains = {"kp": acq["kp_track"] if locked else cfg["carrier"].get("kp", (0, 0)),
                      "ki": acq["ki_track"] if locked else cfg["carrier"].get("ki", (0, 0)),
                      "kf": acq["kf_low"] if late else cfg["carrier"].get("kf", (0, 0)),

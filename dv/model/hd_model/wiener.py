@@ -40,15 +40,13 @@ def regressors(z, ntaps):
     return np.concatenate(rows, axis=1)
 
 
-def coarse_delay(x, s, ntaps, span=400):
-    """Symbol delay of the strongest correlation between the centre regressor column and s."""
+def coarse_delay(x, s, ntaps):
+    """Symbol delay D of the strongest correlation between the centre regressor column x(n) and s(n - D)."""
     column = x[:, ntaps // 2]
-    best, best_value = 0, -1.0
-    for delay in range(span):
-        value = abs(np.vdot(s[: s.size - delay], column[delay:]))
-        if value > best_value:
-            best, best_value = delay, value
-    return best
+    size = 1 << int(np.ceil(np.log2(column.size + s.size)))
+    corr = np.fft.ifft(np.fft.fft(column, size) * np.conj(np.fft.fft(s, size)))
+    lag = int(np.argmax(np.abs(corr)))
+    return lag if lag < size - s.size else lag - size
 
 
 def _pairs(x, s, delay):
@@ -127,7 +125,7 @@ class Budget:
         self.order = order
         self.ntaps = self.spec.ntaps
         self.x = regressors(np.atleast_2d(z)[: self.spec.npol], self.ntaps)
-        self.s = np.atleast_2d(s)[: self.spec.npol, : self.x.shape[0]]
+        self.s = np.atleast_2d(s)[: self.spec.npol]
         self.skip = skip
         self.scale = 1.0 / math.sqrt(float(np.mean(np.abs(self.x[skip:, 0]) ** 2)))
 
