@@ -473,6 +473,27 @@ errors folded back into the cells. For 256-QAM and ``ACQ_MSE_LOCK`` =
 at that threshold whatever the loops do. A channel above it can lock only
 if CMA and SAG bring the eye close enough to the bound for DD to finish.
 
+The budget of the 40 seeds and the nonminimum-phase echo, printed by
+``make target-acq``, is summarized below. Bounds are the worse polarization,
+and the float CMA figure is the MER after gear 3 (2^-14 for 12,000 symbols).
+
+================ ============= ============= ============= ====================
+Echo delay       -6 to -4 dB   -4 to -2.5 dB -2.5 to -1 dB Float CMA, best seed
+================ ============= ============= ============= ====================
+1 to 4 symbols   24.7 to 26.0  24.3 to 25.7  15.1 to 22.6  19.6 dB (seed 25)
+4 to 7 symbols   22.5 to 25.3  21.0 to 24.1  13.2 to 19.5  15.8 dB (seed 22)
+7 to 10 symbols  18.4 to 22.3  15.7 to 17.2  11.5 to 14.3  13.6 dB (seed 27)
+================ ============= ============= ============= ====================
+
+Seven seeds (2, 3, 22, 25, 29, 30 and 36) have a bound at or above the
+hand-off threshold, with bounds of 24.66 to 26.01 dB. The other 33 lie below
+it, down to 11.5 dB for a -1.6 dB echo 8.7 symbols late. The
+nonminimum-phase echo has a bound of 16.6 dB. No seed's float CMA comes
+within 4.9 dB of the threshold after 32,000 symbols of gears, and SAG and DD
+on an ideal carrier add at most 0.8 dB from there, so at 256-QAM the
+linear equalizer with CMA does not open the eye far enough for DD on any
+channel of the set within the 60,000-symbol target.
+
 Verdict bound
 -------------
 
