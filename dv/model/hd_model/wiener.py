@@ -8,11 +8,6 @@ from . import floatchain, timing
 from .adapt import cma_r2_exact
 from .params import D_ADAPT, LEVEL_A, get_build
 
-# Step gears of the budget, as (mant, shift) of a step register, largest first
-CMA_GEARS = ((1, 12), (1, 13), (1, 14), (1, 15))
-DD_STEP = (1, 15)
-
-
 def symbols_of(index, order):
     """Complex symbols at unit mean energy from (I or Q, NPOL, count) level indices."""
     levels = 2 << order
