@@ -361,6 +361,55 @@ signal) for the link to lock in that case. Use ``ACQ_MSE_LOCK`` = 0x28F5C
 ``ACQ_T_WHITEN`` = 8,000, four seeds of the model locked between symbols
 34,800 and 64,600, after one or two moving restarts.
 
+CMA gears
+~~~~~~~~~
+
+With ``GEAR_EN`` set, the sequencer chooses the CMA step itself in four
+gears, from a large step that opens the eye quickly to a small one whose
+excess error is low. Gear 0 is taken at every entry to CMA and at every
+restart. A step in CMA that evaluates a window, applies none of the rules
+that leave CMA or restart, and finds the dispersion of every polarization below the level of the
+current gear moves to the next gear. Gear 3 is the last. The rule is the
+``open`` comparison with the gear's level in place of ``ACQ_DISP_OPEN``:
+
+``D * 2^16 < ((ACQ_DISP_GEAR[g] * P) >> 16) * P``
+
+with ``g`` the gear at the window's last symbol (gear 2 is used for gear 3).
+In gear ``g`` the step of every CMA update is ``ACQ_STEP_GEAR[g]`` in place
+of ``EQ_STEP_CMA``. The gears leave the state timer alone, so the verdict
+bound below is unchanged. Without ``GEAR_EN`` the step is ``EQ_STEP_CMA``.
+
+For Gaussian error at 256-QAM the dispersion is about 217,000 at an MER of
+10 dB, 90,000 at 12 dB, 62,000 at 14 dB and 35,000 at 16 dB, in the units of
+``ACQ_DISP_OPEN``.
+
+With ``GEAR_EN`` set, rule 7 also needs the last gear, so CMA never hands off
+to SAG before it has run at least one window in gear 3.
+
+Carrier schedule
+~~~~~~~~~~~~~~~~
+
+With ``CAR_SCHED`` set, the sequencer also chooses the carrier loop's gains
+and detector weight for every slot, in place of the committed ``CAR_KP``,
+``CAR_KI``, ``CAR_FD.KF`` and ``CAR_CTRL.DD_WEIGHT``:
+
+=============================== ============== ============== ============== ==============
+State                           kp             ki             kf             DD_WEIGHT
+=============================== ============== ============== ============== ==============
+CMA in gears 0 to 2, and the    ``CAR_KP``     ``CAR_KI``     ``CAR_FD.KF``  1
+states before CMA
+CMA in gear 3, SAG and DD       ``CAR_KP``     ``CAR_KI``     ``KF_LOW``     1
+LOCKED                          ``KP_TRACK``   ``KI_TRACK``   ``KF_LOW``     0
+=============================== ============== ============== ============== ==============
+
+The frequency gain is lowered in the last CMA gear because the pair
+difference of the ring detector must be averaged down for at least 400
+symbols before the DD detector takes over, and gear 3 lasts at least one
+window. The weighted DD detector pulls in from beyond the raw detector's
+false lock, and the raw detector tracks with less self-noise once the eye
+is open. With ``CAR_SCHED`` clear, or with the sequencer off, the committed
+values apply.
+
 Lock and loss
 ~~~~~~~~~~~~~
 
@@ -395,6 +444,55 @@ attempt starts after it. An echo beyond the span that is weak enough to
 leave the MSE below ``ACQ_MSE_LOCK`` only lowers the MER, and lock follows
 as on a clean channel. The same holds for a strong echo inside the span that
 the linear equalizer cannot invert well enough.
+
+Acquisition budget at 256-QAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make target-acq`` prints a float budget for every channel of the target
+beside the bit-true result. The channel, the noise at 30 dB and the front
+end and timing loop of the floating-point chain give the half-symbol samples
+of both polarizations at zero carrier offset. The bound is the least-squares
+Wiener (MMSE) solution of the 64-tap T/2 butterfly over about 46,000 symbols with
+the transmitted symbols known, taken at the best equalizer delay, and it is
+given as the MER of the worse polarization, ``10 log10(Es / MMSE)``. The
+same samples then drive a float CMA from a centre spike through four step
+gears, followed by SAG and DD on an ideal carrier, with the update delay of
+the chain. The MER after each stage is measured over its last 2,048 symbols
+after the best complex gain and delay.
+
+The stimulus adds white noise at the 480 MHz input rate, and the timing
+interpolator folds the part outside the half-symbol band into it. Fixed
+matched taps on a flat channel therefore settle near an MSE of 7,200 (27.6
+dB) rather than at 30 dB, and the flat-channel bound is 27.7 dB.
+
+DD can only declare lock when the slicer MSE stays below ``ACQ_MSE_LOCK``
+for ``LOCK_WINDOWS`` windows. The hand-off threshold is the MER whose
+slicer MSE equals ``ACQ_MSE_LOCK`` for Gaussian error, with the decision
+errors folded back into the cells. For 256-QAM and ``ACQ_MSE_LOCK`` =
+12,000 it is 24.54 dB, so a channel whose bound lies below it cannot lock
+at that threshold whatever the loops do. A channel above it can lock only
+if CMA and SAG bring the eye close enough to the bound for DD to finish.
+
+The budget of the 40 seeds and the nonminimum-phase echo, printed by
+``make target-acq``, is summarized below. Bounds are the worse polarization,
+and the float CMA figure is the MER after gear 3 (2^-14 for 12,000 symbols).
+
+================ ============= ============= ============= ====================
+Echo delay       -6 to -4 dB   -4 to -2.5 dB -2.5 to -1 dB Float CMA, best seed
+================ ============= ============= ============= ====================
+1 to 4 symbols   24.7 to 26.0  24.3 to 25.7  15.1 to 22.6  19.6 dB (seed 25)
+4 to 7 symbols   22.5 to 25.3  21.0 to 24.1  13.2 to 19.5  15.8 dB (seed 22)
+7 to 10 symbols  18.4 to 22.3  15.7 to 17.2  11.5 to 14.3  13.6 dB (seed 27)
+================ ============= ============= ============= ====================
+
+Seven seeds (2, 3, 22, 25, 29, 30 and 36) have a bound at or above the
+hand-off threshold, with bounds of 24.66 to 26.01 dB. The other 33 lie below
+it, down to 11.5 dB for a -1.6 dB echo 8.7 symbols late. The
+nonminimum-phase echo has a bound of 16.6 dB. No seed's float CMA comes
+within 4.9 dB of the threshold after 32,000 symbols of gears, and SAG and DD
+on an ideal carrier add at most 0.8 dB from there, so at 256-QAM the
+linear equalizer with CMA does not open the eye far enough for DD on any
+channel of the set within the 60,000-symbol target.
 
 Verdict bound
 -------------
