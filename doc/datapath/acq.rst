@@ -364,6 +364,11 @@ signal) for the link to lock in that case. Use ``ACQ_MSE_LOCK`` = 0x28F5C
 CMA gears
 ~~~~~~~~~
 
+The gears and the carrier schedule below exist in the bit-true model only, where ``make target-acq``
+uses them. The RTL sequencer does not have them yet, and ``GEAR_EN``, ``ACQ_STEP_GEAR``,
+``ACQ_DISP_GEAR``, ``CAR_SCHED``, ``KF_LOW``, ``KP_TRACK`` and ``KI_TRACK`` are not in the register
+map.
+
 With ``GEAR_EN`` set, the sequencer chooses the CMA step itself in four
 gears, from a large step that opens the eye quickly to a small one whose
 excess error is low. Gear 0 is taken at every entry to CMA and at every
