@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 MUTANT_JOBS ?= 4
 TOP := hd_top
 
-.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth accuracy test-accuracy clean target-acq \
+.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth pnr gate accuracy test-accuracy clean target-acq \
 	target-robust power-enable power-toggle power-gating
 
 all: check
@@ -71,6 +71,20 @@ formal:
 
 synth:
 	$(MAKE) -C syn synth UNIT=$(UNIT)
+
+# Layout sign-off, one unit or the list in order. Units above 40,000 cells are left out.
+PNR_UNITS ?= hd_out hd_regs hd_pwr hd_mon hd_front
+pnr:
+ifdef UNIT
+	$(MAKE) -C syn pnr UNIT=$(UNIT)
+else
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  echo "[pnr] unit $$unit"; \
+	  $(MAKE) -C syn pnr UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "[pnr] failed:$$failed"; exit 1; }
+endif
 
 accuracy:
 	$(PYTHON) scripts/accuracy.py

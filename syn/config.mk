@@ -10,8 +10,9 @@ SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 
 # Sources: the package first, the two wrappers replaced by their cell versions
+FILE_LIST := $(RTL_DIR)/$(if $(filter HD_SMALL,$(BUILD_DEFINE)),hd_small.f,hd_large.f)
 RTL_SOURCES := $(filter-out %/hd_clock_gate.sv %/hd_ram_sp.sv %/hd_pkg.sv, \
-  $(shell sed -n 's|^rtl/|$(RTL_DIR)/|p' $(RTL_DIR)/hd_large.f))
+  $(shell sed -n 's|^rtl/|$(RTL_DIR)/|p' $(FILE_LIST)))
 export VERILOG_FILES = $(RTL_DIR)/hd_pkg.sv $(SYN_DIR)/hd_clock_gate_asap7.sv \
   $(SYN_DIR)/hd_ram_sp_asap7.sv $(RTL_SOURCES)
 export VERILOG_DEFINES = -D $(BUILD_DEFINE)
@@ -31,11 +32,21 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Slow corner for setup, fast for hold
+# Setup and hold at both corners, WC for the flow's own repair steps
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 40
+# Floorplan per unit. hd_out is sized for its three macro columns, each 166.6 um tall.
+ifeq ($(UNIT),hd_out)
+  export DIE_AREA = 0 0 130 200
+  export CORE_AREA = 5 5 125 195
+else
+  export CORE_UTILIZATION = 40
+endif
 export PLACE_DENSITY = 0.5
+
+# Repair hold at the fast corner with 20 ps to spare, to cover the spread between the
+# router's estimate and the extracted parasitics
+export HOLD_SLACK_MARGIN = 20
