@@ -47,6 +47,8 @@ else
 endif
 export PLACE_DENSITY = 0.5
 
-# Repair hold at the fast corner with 20 ps to spare, to cover the spread between the
+# Repair hold at both corners with 20 ps to spare, to cover the spread between the
 # router's estimate and the extracted parasitics
 export HOLD_SLACK_MARGIN = 20
+export PRE_CTS_TCL = $(SYN_DIR)/repair_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/repair_buffers.tcl
