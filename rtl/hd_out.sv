@@ -204,7 +204,7 @@ module hd_out
     end
   end
 
-  // Load the output register
+  // Load the output register, cleared in reset so that TUSER leaves it known
   // A software reset does not touch the valid beat, so an offered beat waits for its handshake.
   hd_clock_gate u_out_gate (
       .i_clk    (i_clk),
@@ -214,7 +214,7 @@ module hd_out
   );
 
   always_ff @(posedge out_clk) begin
-    out_word_r <= pf_word[pf_rptr_r];
+    out_word_r <= i_rst_n ? pf_word[pf_rptr_r] : '0;
   end
 
   assign handshake = tvalid_r && i_tready;
