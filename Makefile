@@ -86,6 +86,13 @@ else
 	test -z "$$failed" || { echo "[pnr] failed:$$failed"; exit 1; }
 endif
 
+# Gate-level reset check of a synthesized netlist, from make synth unless GATE_NETLIST is given
+GATE_UNIT := $(or $(UNIT),$(TOP))
+GATE_NETLIST ?= $(BUILD_DIR)/syn/$(GATE_UNIT)_HD_LARGE/results/asap7/$(GATE_UNIT)_HD_LARGE/base/1_2_yosys.v
+gate:
+	$(PYTHON) dv/gate/gate_reset.py --top $(GATE_UNIT) --netlist $(GATE_NETLIST) \
+	  --work $(BUILD_DIR)/gate/$(GATE_UNIT)
+
 accuracy:
 	$(PYTHON) scripts/accuracy.py
 
