@@ -17,6 +17,12 @@ CONTROL_OUTPUTS = {
     "hd_regs": ["o_pready", "o_pslverr", "o_irq", "o_dp_rst_n", "o_srst", "o_idle", "o_run",
                 "o_cfg", "o_commit_arm", "o_restart", "o_capture", "o_snapshot", "o_tap_we",
                 "o_cap_rd"],
+    "hd_pwr": ["o_src_open", "o_en_front", "o_en_timing", "o_en_feq", "o_en_adapt", "o_en_carrier",
+               "o_en_slicer", "o_en_acq", "o_en_mon", "o_en_out", "o_bank_en", "o_trim"],
+    "hd_mon": ["o_cap_rvalid", "o_cap_busy", "o_snap_hold", "o_capture_done", "o_snapshot_done",
+               "o_sat"],
+    "hd_acq": ["o_eq_mode", "o_track", "o_fd_mode", "o_restart", "o_restart_init", "o_lock",
+               "o_lock_stream", "o_mse_valid", "o_state", "o_restarts", "o_fail", "o_sat"],
 }
 CLOCK = "i_clk"
 RESET = "i_rst_n"
@@ -107,8 +113,8 @@ def main():
     print(f"[gate] reading the ports of {args.top} from {args.netlist}")
     write_ports(args.work / "gate_ports.vh", args.top, read_ports(args.netlist, args.top))
     binary = args.work / f"{args.top}.vvp"
-    build = ["iverilog", "-g2012", "-o", str(binary), f"-DGATE_TOP={args.top}",
-             f"-I{args.work}", *map(str, models), str(HERE / "fakeram7_2048x39.v"),
+    build = ["iverilog", "-g2012", "-o", str(binary), f"-DGATE_TOP={args.top}", f"-I{args.work}",
+             *map(str, models), str(HERE / "fakeram7_2048x39.v"),
              str(args.netlist), str(HERE / "hd_gate_tb.sv")]
     print(f"[gate] building with {len(models)} cell model files")
     if subprocess.run(build).returncode != 0:
