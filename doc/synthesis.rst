@@ -1,12 +1,14 @@
-Synthesis
-=========
+Synthesis and layout
+====================
 
-The block is synthesized unit by unit with the OpenROAD flow scripts on the ASAP7 PDK. Yosys reads
-the RTL through the slang front end, keeps the unit hierarchy and maps to the ASAP7 RVT standard
-cells. The two wrappers are replaced by their cell versions in ``syn/``. ``hd_clock_gate`` becomes
-the ASAP7 integrated clock gate, and ``hd_ram_sp`` places ``fakeram7_2048x39`` macros above its
-size threshold. OpenSTA then times the synthesized netlist. Every figure in this section is from
-the large build (``HD_LARGE``).
+The block is synthesized and laid out unit by unit with the OpenROAD flow scripts on the ASAP7 PDK.
+Yosys reads the RTL through the slang front end, keeps the unit hierarchy and maps to the ASAP7 RVT
+standard cells. The two wrappers are replaced by their cell versions in ``syn/``.
+``hd_clock_gate`` becomes the ASAP7 integrated clock gate, and ``hd_ram_sp`` places
+``fakeram7_2048x39`` macros above its size threshold. OpenSTA then times the synthesized netlist,
+and the layout flow takes the same netlist through placement, clock tree and routing. One
+configuration (``syn/config.mk``) and one set of constraints (``syn/constraints.sdc``) serve every
+unit. Every figure in this section is from the large build (``HD_LARGE``).
 
 Running a unit
 --------------
@@ -34,11 +36,14 @@ Constraints
 =====================  ==================================================================
 Item                   Setting
 =====================  ==================================================================
-Clock                  ``i_clk``, 2,083 ps (480 MHz), ideal
-Input delay            833 ps (40 percent of the period) on every data input
-Output delay           833 ps on every output
-Setup corner           WC (ASAP7 RVT SS libraries)
-Wire load              None, the netlist is not placed
+Clock                  ``i_clk``, 2,083 ps (480 MHz), ideal in synthesis, propagated
+                       after the clock tree
+Input delay            833 ps maximum (40 percent of the period) and 20 ps minimum on
+                       every data input, ``i_rst_n`` included
+Output delay           833 ps maximum and 20 ps minimum on every output
+Corners                WC (ASAP7 RVT SS libraries) and BC (FF libraries), each for setup
+                       and hold
+Wire load              None in synthesis, extracted parasitics in the layout
 =====================  ==================================================================
 
 The I/O budget assumes that ports are registered on both sides. A path that runs combinationally
@@ -180,6 +185,91 @@ Before the bank energies moved out of the update lanes, one lane was 15,115 cell
 micrometres) with -147 ps from the input port ``i_write_phase``. The lanes and the energy unit now
 come to about 773,000 cells against about 967,000 for the 64 lanes before. Both are still above the
 block's area budget.
+
+Layout
+------
+
+You lay out one unit, or the list of units one after the other, from the repository root:
+
+.. code-block:: sh
+
+   make pnr UNIT=hd_out
+   make pnr
+
+The target runs the flow from synthesis to the final database in ``build/pnr/<unit>_HD_LARGE``.
+``syn/report_layout.tcl`` then reads the final database with its extracted parasitics and times
+setup and hold at both corners, and ``scripts/pnr_report.py`` prints the figures and decides. The
+check fails when a net is left without wires, when the detailed router ends with a violation, when
+the setup or hold slack is negative at WC or BC, or when one of these figures is missing from the
+logs. A plain ``make pnr`` runs the units of ``PNR_UNITS`` in the Makefile and names the units that
+failed at the end. The flow takes ``NUM_CORES`` threads, all the cores by default.
+
+==========================  ===============================================================
+Setting                     Value
+==========================  ===============================================================
+Floorplan of ``hd_out``     Die of 130 by 200 um, core of 120 by 190 um, for three macro
+                            columns of 166.6 um
+Floorplan of other units    40 percent core utilization
+Placement density           0.5
+Macro halo                  2 um
+Hold margin                 20 ps at both corners
+Repair buffer limit         The instance count (the flow's default is a fifth of it)
+==========================  ===============================================================
+
+The minimum input delay of 20 ps is counted from the ideal clock edge at the port, while the
+capturing flop sees the propagated clock. In ``hd_out`` the clock reaches the flops behind a clock
+gate about 380 ps after the edge at WC and 260 ps after it at BC. Every input that a flop captures
+directly therefore needs hold buffers in a unit layout, and the flow's default buffer limit stops
+the run in the clock tree step. ``syn/repair_buffers.tcl`` raises the limit. In the block the
+driving flops sit on the same clock tree, so these buffers cost area that the block would not need.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Cells exclude fillers, taps and end caps and include hold buffers and RAM macros. Area and
+utilization are those of the final database, macros included. WNS and TNS are in picoseconds on
+the extracted parasitics, with TNS 0 where no endpoint fails.
+
+LAYOUT_TABLE
+
+Units above 40,000 cells
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units below exceed 40,000 cells in the large build and are not in ``PNR_UNITS``. They are to be
+laid out in the small build (``make pnr UNIT=<unit> BUILD_DEFINE=HD_SMALL``, one polarization and
+one equalizer path) or, where that is still too large, by their sub-units from the same
+configuration (for example ``make pnr UNIT=hd_adapt_lane``). None of them has been laid out, and
+their cell counts in the small build have not been measured.
+
+=================  ==================  ==========================================================
+Unit               Cells (synthesis)   Planned layout
+=================  ==================  ==========================================================
+``hd_slicer``      42,795              Small build
+``hd_timing``      62,545              Small build
+``hd_carrier``     81,059              Small build
+``hd_acq``         not counted         Small build
+``hd_feq``         not counted         Sub-units (``hd_feq_lane``, ``hd_feq_tree``)
+``hd_adapt``       about 773,000       Sub-units (``hd_adapt_lane``, ``hd_adapt_err``, and
+                                       ``hd_adapt_energy`` in the small build)
+=================  ==================  ==========================================================
+
+Gate-level check
+----------------
+
+``make gate`` simulates a synthesized netlist in Icarus Verilog with the ASAP7 RVT cell models of
+the flow and a behavioural model of the RAM macro (``dv/gate/fakeram7_2048x39.v``). Every
+register starts at X. The testbench holds ``i_rst_n`` low for 16 cycles with every other input
+low, releases it and idles for 64 cycles, and checks at every step that each control output is
+known. The control outputs of each top module are listed in ``dv/gate/gate_reset.py``. The target
+takes the netlist of ``hd_top`` from ``make synth`` by default. ``UNIT`` selects another module and
+``GATE_NETLIST`` another netlist file:
+
+.. code-block:: sh
+
+   make synth UNIT=hd_regs
+   make gate UNIT=hd_regs
+
+GATE_TABLE
 
 What is not covered
 -------------------

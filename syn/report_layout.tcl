@@ -34,8 +34,9 @@ foreach net [$block getNets] {
   }
   incr routable
   if {[$net getWire] eq "NULL"} {
-    incr unrouted
-    puts "unrouted net [$net getName]"
+    if {[incr unrouted] <= 20} {
+      puts "unrouted net [$net getName]"
+    }
   }
 }
 puts "layout nets routable $routable unrouted $unrouted"
