@@ -73,7 +73,7 @@ synth:
 	$(MAKE) -C syn synth UNIT=$(UNIT)
 
 # Layout sign-off, one unit or the list in order. Units above 40,000 cells are left out.
-PNR_UNITS ?= hd_out hd_regs hd_pwr hd_mon hd_front
+PNR_UNITS ?= hd_out hd_regs hd_pwr hd_front
 pnr:
 ifdef UNIT
 	$(MAKE) -C syn pnr UNIT=$(UNIT)

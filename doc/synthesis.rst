@@ -244,6 +244,7 @@ their cell counts in the small build have not been measured.
 =================  ==================  ==========================================================
 Unit               Cells (synthesis)   Planned layout
 =================  ==================  ==========================================================
+``hd_mon``         41,010              Small build
 ``hd_slicer``      42,795              Small build
 ``hd_timing``      62,545              Small build
 ``hd_carrier``     81,059              Small build
@@ -269,7 +270,19 @@ takes the netlist of ``hd_top`` from ``make synth`` by default. ``UNIT`` selects
    make synth UNIT=hd_regs
    make gate UNIT=hd_regs
 
-GATE_TABLE
+=============  =========  ============================================================
+Module         Cells      Result
+=============  =========  ============================================================
+``hd_out``     1,996      Pass. The first netlist left ``o_tuser`` unknown after reset,
+                          because the output word loads X from the RAM macros while the
+                          clock gate runs in reset. The word is now cleared in reset.
+``hd_regs``    22,967     Pass
+``hd_pwr``     5,445      Pass
+``hd_mon``     41,010     Pass
+=============  =========  ============================================================
+
+The netlist of ``hd_top`` was not simulated, because no synthesis of the integrated block has
+finished (see Whole block). No netlist has yet run a top-level test against the model.
 
 What is not covered
 -------------------
