@@ -270,6 +270,9 @@ takes the netlist of ``hd_top`` from ``make synth`` by default. ``UNIT`` selects
    make synth UNIT=hd_regs
    make gate UNIT=hd_regs
 
+Each netlist was written by ``make synth UNIT=<module>`` from the RTL of this release, and the cell
+count is that of the same run.
+
 =============  =========  ============================================================
 Module         Cells      Result
 =============  =========  ============================================================
