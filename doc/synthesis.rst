@@ -230,7 +230,37 @@ Cells exclude fillers, taps and end caps and include hold buffers and RAM macros
 utilization are those of the final database, macros included. WNS and TNS are in picoseconds on
 the extracted parasitics, with TNS 0 where no endpoint fails.
 
-LAYOUT_TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 10 8 10 10 10 10 6 10 18
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Util.
+     - WC setup WNS / TNS
+     - WC hold WNS / TNS
+     - BC setup WNS / TNS
+     - BC hold WNS / TNS
+     - DRC
+     - Routed nets
+     - Target
+   * - ``hd_out``
+     - 4,510
+     - 10,801
+     - 47%
+     - 28.3 / 0
+     - 76.9 / 0
+     - 240.0 / 0
+     - 21.9 / 0
+     - 0
+     - 4,688 of 4,688
+     - ``make pnr UNIT=hd_out``, pass
+
+``hd_out`` has 1,996 cells after synthesis, so about 2,500 of the 4,510 are hold buffers on the
+input ports. The worst setup path runs from ``i_rst_n`` to ``o_tvalid``, port to port, and the worst
+hold paths end at the RAM macros. The run took 63 minutes on four threads of a loaded machine,
+54 of them in the detailed router, and at most 5.2 GB.
 
 Units above 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~~
