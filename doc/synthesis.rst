@@ -320,15 +320,15 @@ finished (see Whole block). No netlist has yet run a top-level test against the 
 What is not covered
 -------------------
 
-These figures come from synthesis and static timing only. You should not read them as sign-off
-numbers, because the following was not run:
+The synthesis figures under Results come from static timing on unplaced netlists at the WC corner.
+Only the units in the layout table have been placed, routed and timed for setup and hold at both
+corners. The following was not run:
 
-* Floorplan, placement, clock tree synthesis and routing. There are no wire parasitics and no
-  clock skew, so slack will shrink once the units are placed.
-* Hold analysis. The BC libraries are loaded, but no hold check is reported.
-* Any corner other than WC for setup.
+* The layout of ``hd_regs``, ``hd_pwr`` and ``hd_front``, and of every unit above 40,000 cells.
 * The small build (``HD_SMALL``).
-* ``hd_feq``, ``hd_adapt``, ``hd_mon`` and ``hd_pwr`` on their own. The unit run of ``hd_adapt`` was
-  stopped after 78 minutes in the ABC mapping step. The path from the error file read through the
-  eps recoding into ``eps_digits_r`` of ``hd_adapt`` is not timed in place.
-* ``hd_top`` on the integrated RTL (see Whole block).
+* ``hd_feq`` and ``hd_adapt`` on their own in synthesis. The unit run of ``hd_adapt`` was stopped
+  after 78 minutes in the ABC mapping step. The path from the error file read through the eps
+  recoding into ``eps_digits_r`` of ``hd_adapt`` is not timed in place.
+* ``hd_top`` on the integrated RTL (see Whole block), and with it the gate-level reset check and a
+  top-level test of the block's netlist.
+* KLayout DRC and LVS of the final layouts. The router's own DRC is the only layout check.
