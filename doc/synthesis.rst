@@ -133,6 +133,18 @@ depth of the worst path is counted in cells, buffers included.
      - 703
      - 358
      - ``i_rst_n`` to ``o_tvalid``, 2 cells. The three RAM macros take 10,062 of the area.
+   * - ``hd_pwr``
+     - 5,445
+     - 646
+     - 115
+     - 671
+     - ``i_cfg`` (trim setting) to ``o_trim``
+   * - ``hd_mon``
+     - 41,010
+     - 11,111
+     - 1,890
+     - 636
+     - ``i_rot_count`` to the enable of the capture write clock gate
 
 The ``hd_timing`` figure before the reciprocal became sequential was 69,628 cells and 6,732 flops
 with 70 ps of slack, the sequential divider alone went from 7,515 cells to 905, and the shared mu
@@ -140,6 +152,10 @@ multiplier saved another 2,700 cells. ``hd_slicer`` was 108,245 cells and 6,147 
 slack before its LLR multipliers were shared over the slot. ``hd_carrier`` was 62,856 cells without
 the frequency detector, and 121,786 cells with -92 ps once the detector was added and before its
 once-per-symbol arithmetic was folded.
+
+The ``hd_pwr`` and ``hd_mon`` rows were measured with ``make synth`` on the RTL of this release,
+where ``hd_regs`` gave 22,967 cells with 124 ps of slack and ``hd_out``, with its output word
+cleared in reset, 1,996 cells with 342 ps.
 
 The ``hd_regs`` row was measured with ``make synth UNIT=hd_regs``. Before the commit arm was
 registered, the same target gave 19,377 cells, 2,864 flops, an area of 2,565 and a slack of -63 ps,
