@@ -330,7 +330,8 @@ Module         Cells      Result
 ``hd_mon``     41,010     Pass
 =============  =========  ============================================================
 
-The netlist of ``hd_top`` was not simulated, because no synthesis of the integrated block has
+The routed netlist of ``hd_out`` (``6_final.v`` of ``make pnr``, with its hold buffers) passes as
+well. The netlist of ``hd_top`` was not simulated, because no synthesis of the integrated block has
 finished (see Whole block). No netlist has yet run a top-level test against the model.
 
 What is not covered
