@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 MUTANT_JOBS ?=
 TOP := hd_top
 
-.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth accuracy test-accuracy clean target-acq \
+.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth pnr gate accuracy test-accuracy clean target-acq \
 	target-robust power-enable power-toggle power-gating
 
 all: check
@@ -67,6 +67,27 @@ formal:
 
 synth:
 	$(MAKE) -C syn synth UNIT=$(UNIT)
+
+# Layout sign-off, one unit or the list in order. Units above 40,000 cells are left out.
+PNR_UNITS ?= hd_out hd_regs hd_pwr hd_front
+pnr:
+ifdef UNIT
+	$(MAKE) -C syn pnr UNIT=$(UNIT)
+else
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  echo "[pnr] unit $$unit"; \
+	  $(MAKE) -C syn pnr UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "[pnr] failed:$$failed"; exit 1; }
+endif
+
+# Gate-level reset check of a synthesized netlist, from make synth unless GATE_NETLIST is given
+GATE_UNIT := $(or $(UNIT),$(TOP))
+GATE_NETLIST ?= $(BUILD_DIR)/syn/$(GATE_UNIT)_HD_LARGE/results/asap7/$(GATE_UNIT)_HD_LARGE/base/1_2_yosys.v
+gate:
+	$(PYTHON) dv/gate/gate_reset.py --top $(GATE_UNIT) --netlist $(GATE_NETLIST) \
+	  --work $(BUILD_DIR)/gate/$(GATE_UNIT)
 
 accuracy:
 	$(PYTHON) scripts/accuracy.py
