@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 MUTANT_JOBS ?= 4
 TOP := hd_top
 
-.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth accuracy test-accuracy clean target-acq \
+.PHONY: all check lint lint-verilator lint-slang test coverage elab mutants formal synth accuracy test-accuracy clean target-acq \
 	target-robust power-enable power-toggle power-gating
 
 all: check
@@ -30,8 +30,14 @@ lint-slang:
 	  slang -f rtl/hd_$$b.f --top $(TOP) -Werror || exit 1; \
 	done
 
+# Every run of the suite also writes its coverage data for make coverage
 test:
-	$(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m "not slow" --durations=20 dv/tests
+	rm -rf $(BUILD_DIR)/coverage
+	HD_COVERAGE=1 $(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m "not slow" --durations=20 dv/tests
+
+# Line, branch and cover point coverage of the last make test
+coverage:
+	$(PYTHON) scripts/coverage.py --data $(BUILD_DIR)/coverage --exclusions dv/coverage_exclusions.tsv
 
 test-slow:
 	$(PYTHON) -m pytest -v -n $(JOBS) -m slow dv/tests

@@ -148,7 +148,7 @@ def run_one(row, timeout, build_jobs):
            row["test"]]
     try:
         result = subprocess.run(cmd, cwd=dest, capture_output=True, text=True, timeout=timeout,
-                                env={**os.environ, "HD_BUILD_JOBS": str(build_jobs)})
+                                env={**os.environ, "HD_BUILD_JOBS": str(build_jobs), "HD_COVERAGE": "0"})
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
     output = result.stdout + result.stderr

@@ -6,11 +6,20 @@ import os
 import subprocess
 import sys
 import time
+import uuid
 from contextlib import contextmanager
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build"
+
+# Line, branch and covergroup coverage, turned on by the test target of the Makefile
+COVERAGE = os.environ.get("HD_COVERAGE", "0") == "1"
+COVERAGE_DIR = BUILD / "coverage"
+COVERAGE_CONFIG = "dv/coverage.vlt"
+# Cover point files, each bound into the module that a build must contain for it
+COVER_BINDS = {"dv/tb/hd_tb.sv": "dv/tb/hd_cover.sv", "rtl/hd_regs.sv": "dv/tb/hd_cover_regs.sv",
+               "rtl/hd_adapt.sv": "dv/tb/hd_cover_adapt.sv"}
 
 
 def file_list(build="large"):
@@ -77,6 +86,12 @@ def build(name, top, sources, defines=(), extra_args=(), threads=None):
     ]
     cmd += [f"+define+{d}" for d in defines]
     cmd += list(extra_args)
+
+    # Instrument the RTL only, and bind the cover points into the top-level testbench
+    if COVERAGE:
+        cmd += ["--coverage-line", "--coverage-user"]
+        paths.insert(0, ROOT / COVERAGE_CONFIG)
+        paths += [ROOT / bound for target, bound in COVER_BINDS.items() if target in sources]
     cmd += [str(p) for p in paths]
 
     # Skip the build when neither the sources nor the command changed
@@ -102,9 +117,19 @@ def build(name, top, sources, defines=(), extra_args=(), threads=None):
     return binary
 
 
+def coverage_args(binary):
+    """Return the plusarg that gives one run its own coverage data file, or nothing without coverage."""
+    if not COVERAGE:
+        return []
+    COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+    path = COVERAGE_DIR / f"{Path(binary).parent.parent.name}-{uuid.uuid4().hex[:12]}.dat"
+    return [f"+verilator+coverage+file+{path}"]
+
+
 def run(binary, plusargs=(), seed=1, timeout=1800, cwd=None):
     """Run a built simulation with random initial state; return its stdout. Fails on a non-zero exit."""
     cmd = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + list(plusargs)
+    cmd += coverage_args(binary)
     result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             timeout=timeout, cwd=cwd or binary.parent.parent)
     if result.returncode != 0 or "%Error" in result.stdout or "ASSERTION FAILED" in result.stdout.upper():

@@ -978,7 +978,7 @@ def check_log(script, log_text):
 def run_logged(binary, plusargs, run_dir, seed=1, timeout=1800):
     """Run like simrun.run, past failed assertions, keeping the whole log and printing a digest."""
     cmd = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
-           "+verilator+error+limit+10000000"] + list(plusargs)
+           "+verilator+error+limit+10000000"] + list(plusargs) + simrun.coverage_args(binary)
     result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             timeout=timeout, cwd=run_dir)
     (run_dir / "sim.log").write_text(result.stdout)

@@ -209,7 +209,7 @@ class TopRun:
         print(f"[top] {self.name}: simulating {self.build.name} build at {self.baud / 1e6:g} Mbaud", flush=True)
         start = time.time()
         cmd = [str(binary), f"+verilator+seed+{self.seed}", "+verilator+rand+reset+2",
-               "+verilator+error+limit+1000"] + args
+               "+verilator+error+limit+1000"] + args + simrun.coverage_args(binary)
         result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                 timeout=1800, cwd=run_dir)
         (run_dir / "sim.log").write_text(result.stdout)
