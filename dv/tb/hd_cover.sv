@@ -130,6 +130,7 @@ module hd_cover
         if (i_tuser[p][TUSER_GAP_BIT] && overflow_mode[p] != SINK_FULL) begin
           drop_mode = overflow_mode[p];
           u_gap.sample();
+          overflow_mode[p] = SINK_FULL;
         end
         if (p == 0) rate_beats++;
         if (p == 0 && rate_beats == RATE_BEATS) begin
