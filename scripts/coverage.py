@@ -159,24 +159,38 @@ def apply_exclusions(rows, lines, branches, bins):
         if not source.exists():
             problems.append(f"{where}: no file {target}")
             continue
-        found = [n for n, line in enumerate(source.read_text().splitlines(), start=1) if text in line]
+        source_lines = source.read_text().splitlines()
+        found = [n for n, line in enumerate(source_lines, start=1) if text in line]
         if len(found) != 1:
             problems.append(f"{where}: {len(found)} lines of {target} contain {text!r}, want exactly one")
             continue
-        line = found[0]
-        points = [k for k in branches.get(target, {}) if k[0] == line]
-        if line not in lines.get(target, {}) and not points:
-            problems.append(f"{where}: {target}:{line} carries no coverage point")
+        span = block_span(source_lines, found[0])
+        line_points = [n for n in span if n in lines.get(target, {})]
+        points = [k for k in branches.get(target, {}) if k[0] in span]
+        if not line_points and not points:
+            problems.append(f"{where}: {target}:{found[0]} carries no coverage point")
             continue
+        missed_lines = [n for n in line_points if lines[target][n] == 0]
         missed = [k for k in points if branches[target][k] == 0]
-        if lines.get(target, {}).get(line, 1) > 0 and not missed:
-            problems.append(f"{where}: {target}:{line} is covered, remove the exclusion")
+        if not missed_lines and not missed:
+            problems.append(f"{where}: {target}:{found[0]} is covered, remove the exclusion")
             continue
-        if lines.get(target, {}).get(line) == 0:
-            del lines[target][line]
+        for number in missed_lines:
+            del lines[target][number]
         for key in missed:
             del branches[target][key]
     return problems, excluded_bins
+
+
+def block_span(source_lines, first):
+    """Line numbers from `first` to the end that closes its begin, or `first` alone."""
+    depth = 0
+    for number in range(first, len(source_lines) + 1):
+        code = source_lines[number - 1].split("//")[0]
+        depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+        if depth <= 0:
+            return range(first, number + 1)
+    return range(first, first + 1)
 
 
 def build_files():
