@@ -239,7 +239,8 @@ def main():
     total = [0, 0, 0, 0]
     for name in build_files():
         if name not in lines and name not in branches:
-            print(f"{name:34} {'no points':>13}")
+            print(f"{name:34} {'no data':>13}")
+            problems.append(f"{name} has no coverage data, so no run simulated it")
             continue
         line_hit = sum(1 for c in lines[name].values() if c > 0)
         line_all = len(lines[name])
