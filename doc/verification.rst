@@ -627,6 +627,155 @@ Cover points
    * - Restart modes through the tap window
      - ``test_singular_restart_auto``
 
+Coverage
+--------
+
+``make test`` builds every testbench with Verilator line and branch coverage (``--coverage-line``)
+and covergroups (``--coverage-user``), and every simulation run writes its own data file into
+``build/coverage/``, named after its testbench folder. The recipe clears that folder first, so the
+data always belong to one run of the suite. ``dv/coverage.vlt`` turns line coverage off for the
+testbench files, so only the RTL under ``rtl/`` is counted. ``make coverage`` then merges the files
+of both builds and of every unit testbench with ``verilator_coverage`` and prints the line and
+branch coverage of each RTL file, the total and every cover bin. It runs no simulation itself, so
+you must run ``make test`` first. If you run single tests with ``HD_COVERAGE=1`` set, their data
+files are added to the folder. The mutant runs always build without coverage.
+
+``make coverage`` fails when:
+
+* the folder holds no data file, or a file is empty or has a line that is not a coverage point,
+* ``verilator_coverage`` fails,
+* the total line or branch coverage of the RTL is under 90 %,
+* a cover bin was never hit and is not excluded, or a covergroup has no data at all,
+* an exclusion matches no line or more than one, matches a line without coverage points, or
+  names points that the runs hit.
+
+Branch coverage counts both arms of every ``if``, ``case`` item and conditional operator. The
+uncovered lines and branches are written to ``build/coverage_report/missed.txt``.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage_exclusions.tsv``, one a line, with the RTL file, a text
+that exactly one line of the file contains and the reason. When that line opens a ``begin``, the
+exclusion covers the block up to its ``end``. A cover bin is excluded with ``bin`` in place of the
+file name. The text is matched rather than a line number, so an edit that moves the line keeps the
+exclusion, and an edit that removes it fails the target. Only points that were not hit are
+excluded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Reason
+   * - ``default`` of ``hd_sincos_rom`` and ``hd_mon_log_rom``
+     - The case lists every address
+   * - ``default`` state of ``hd_acq_seq``
+     - The state register holds only the eight encodings of ``acq_state_e`` after reset
+   * - ``default`` product store of ``hd_acq_cmp``
+     - The operation counter stops after ``OP_GP1``, so a valid product always carries a listed
+       operation
+
+The two tables are about 1,150 of the line points, and the datapath reaches only the addresses
+that its signals pass through. ``test_cover_tables.py`` therefore reads all 1,024 and 128 entries
+in a small testbench and compares them with ``hd_model.carrier.TABLE`` and
+``hd_model.mon.LOG_TABLE``. Because the tables weigh so much in the line total, you should read the
+per-file figures as well.
+
+Cover point groups
+~~~~~~~~~~~~~~~~~~
+
+The cover points of the table above are covergroups in three testbench files. Each is bound into
+the module that it observes, and only in coverage builds, so no testbench or RTL file changes for
+them. The files that observe ``hd_regs`` and ``hd_adapt`` are also bound into the unit testbenches
+of those modules, so ``test_regs`` and ``test_adapt`` count too. ``get_coverage()`` returns 0 in
+Verilator, so the bins are read from the data files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 50
+
+   * - Covergroup
+     - File, bound into
+     - Bins
+   * - ``cg_order``
+     - ``dv/tb/hd_cover.sv``, ``hd_tb``
+     - TUSER order code of the beats, 0 to 5 in the large build and 0 to 4 in the small one
+   * - ``cg_rate``
+     - ``hd_cover.sv``
+     - Symbol rate 6, 28 and 110 Mbaud, and clock offset -200 and +200 ppm, of the channel model
+       at the 1,000th beat of a run
+   * - ``cg_ready``, ``cg_gap``
+     - ``hd_cover.sv``
+     - TREADY random and bursty while beats are accepted. A gap beat after drops under random,
+       bursty and held-low TREADY, taken from the sink pattern at the drop
+   * - ``cg_srst``, ``cg_hard_reset``
+     - ``hd_cover.sv``
+     - Software reset between slots (slots at least 16 cycles apart, none in the request cycle),
+       with a beat offered and more than one symbol buffered, and in mid-traffic (a beat in the
+       last 64 cycles). Hard reset in mid-traffic
+   * - ``cg_commit``
+     - ``dv/tb/hd_cover_regs.sv``, ``hd_regs``
+     - Commit at the next symbol, at a count, late, and at a count that the slot count reaches
+       after wrapping
+   * - ``cg_srst_flight``
+     - ``hd_cover_regs.sv``
+     - Software reset request in each cycle 0 to 34 of a tag's flight, counted from the slot start
+       that applies the commit (35 cycles at 110 Mbaud, as ``test_srst_in_commit_flight`` measures)
+   * - ``cg_first_access``
+     - ``hd_cover_regs.sv``
+     - APB access in the first cycle after a hard reset and after a software reset
+   * - ``cg_restart``
+     - ``dv/tb/hd_cover_adapt.sv``, ``hd_adapt``
+     - Restart with each of ``INIT_CENTER``, ``INIT_KEEP_H``, ``INIT_KEEP_V`` and ``INIT_AUTO``
+
+Results
+~~~~~~~
+
+The coverage flow has not yet been measured on a whole ``make test``. The figures below are those
+that ``make coverage`` printed for the runs that completed on a shared machine, where the
+testbench builds waited for memory. They come from ``test_acq.py`` (both builds, 24 runs) and
+``test_cover_tables.py`` only, and ``make coverage`` failed on them, because 37 RTL files and all
+ten covergroups had no data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ``make coverage``, files with data
+     - Lines
+     - Branches
+   * - ``hd_acq`` and its seven submodules
+     - 795 of 801, 99.3 %
+     - 237 of 245, 96.7 %
+   * - ``hd_clock_gate``
+     - 8 of 8, 100 %
+     - 9 of 9, 100 %
+   * - ``hd_sincos_rom``, ``hd_mon_log_rom``
+     - 1,156 of 1,156, 100 %
+     - none
+   * - Total of the files with data
+     - 1,959 of 1,982, 98.8 %
+     - 246 of 254, 96.9 %
+   * - Limit on the total over every RTL file
+     - 90 %
+     - 90 %
+
+The uncovered lines and branches of ``hd_acq`` are the clamps of ``METRIC_WIN`` below its minimum
+(three places), the centre gains 3 and 2 of ``hd_acq_cmp`` for a weak input, the saturation of the
+sums in ``hd_acq_det``, the saturation of the sequencer's timer, a state limit of 0 and an order
+code above the build's maximum. They need new unit cases with expected values from the model.
+
+Cost
+~~~~
+
+The coverage build of the adaptation testbench (``adapt3_large``) produced 239 MB of C++. Its
+compile was stopped by the machine's memory limit after 37 minutes, while other builds ran beside
+it. The build without coverage was not made on the same machine for comparison, and the
+simulation slowdown that coverage costs has not yet been measured. If the coverage builds prove too large for
+``make test``, they can be limited to the unit testbenches and the small build, or collected in a
+separate run of the suite.
+
 Review cases
 ------------
 
