@@ -662,6 +662,11 @@ file name. The text is matched rather than a line number, so an edit that moves 
 exclusion, and an edit that removes it fails the target. Only points that were not hit are
 excluded.
 
+Verilator 5.052 never counts a block of a function that ends in ``return``: its line point and its
+branch stay at 0 when the block is taken. A function of that shape is therefore excluded only where
+a test shows the path taken, and a function written with one ``return`` at its end is counted
+normally.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -675,6 +680,9 @@ excluded.
    * - ``default`` product store of ``hd_acq_cmp``
      - The operation counter stops after ``OP_GP1``, so a valid product always carries a listed
        operation
+   * - Centre gains 3 and 2 in ``gain_of`` of ``hd_acq_cmp``
+     - Not counted by the tool (see below). ``test_acq.py::test_centre_gain`` checks both gains
+       against the model
 
 The two tables are about 1,150 of the line points, and the datapath reaches only the addresses
 that its signals pass through. ``test_cover_tables.py`` therefore reads all 1,024 and 128 entries
@@ -746,8 +754,8 @@ ten covergroups had no data.
      - Lines
      - Branches
    * - ``hd_acq`` and its seven submodules
-     - 795 of 801, 99.3 %
-     - 237 of 245, 96.7 %
+     - 795 of 798, 99.6 %
+     - 237 of 244, 97.1 %
    * - ``hd_clock_gate``
      - 8 of 8, 100 %
      - 9 of 9, 100 %
@@ -755,15 +763,14 @@ ten covergroups had no data.
      - 1,156 of 1,156, 100 %
      - none
    * - Total of the files with data
-     - 1,959 of 1,982, 98.8 %
-     - 246 of 254, 96.9 %
+     - 1,959 of 1,979, 99.0 %
+     - 246 of 253, 97.2 %
    * - Limit on the total over every RTL file
      - 90 %
      - 90 %
 
 The uncovered lines and branches of ``hd_acq`` are the clamps of ``METRIC_WIN`` below its minimum
-(three places), the centre gains 3 and 2 of ``hd_acq_cmp`` for a weak input, the saturation of the
-sums in ``hd_acq_det``, the saturation of the sequencer's timer, a state limit of 0 and an order
+(three places), the saturation of the sums in ``hd_acq_det`` (a function that ends in ``return``), the saturation of the sequencer's timer, a state limit of 0 and an order
 code above the build's maximum. They need new unit cases with expected values from the model.
 
 Cost
