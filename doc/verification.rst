@@ -742,8 +742,8 @@ Results
 
 The coverage flow has not yet been measured on a whole ``make test``. The figures below are those
 that ``make coverage`` printed for the runs that completed on a shared machine, where the
-testbench builds waited for memory. They come from ``test_acq.py`` (both builds, 24 runs) and
-``test_cover_tables.py`` only, and ``make coverage`` failed on them, because 37 RTL files and all
+testbench builds waited for memory. They come from ``test_acq.py`` and ``test_cover_acq.py``
+(both builds, 29 runs) and ``test_cover_tables.py`` only, and ``make coverage`` failed on them, because 37 RTL files and all
 ten covergroups had no data.
 
 .. list-table::
@@ -755,7 +755,7 @@ ten covergroups had no data.
      - Branches
    * - ``hd_acq`` and its seven submodules
      - 795 of 798, 99.6 %
-     - 237 of 244, 97.1 %
+     - 242 of 244, 99.2 %
    * - ``hd_clock_gate``
      - 8 of 8, 100 %
      - 9 of 9, 100 %
@@ -764,14 +764,15 @@ ten covergroups had no data.
      - none
    * - Total of the files with data
      - 1,959 of 1,979, 99.0 %
-     - 246 of 253, 97.2 %
+     - 251 of 253, 99.2 %
    * - Limit on the total over every RTL file
      - 90 %
      - 90 %
 
-The uncovered lines and branches of ``hd_acq`` are the clamps of ``METRIC_WIN`` below its minimum
-(three places), the saturation of the sums in ``hd_acq_det`` (a function that ends in ``return``), the saturation of the sequencer's timer, a state limit of 0 and an order
-code above the build's maximum. They need new unit cases with expected values from the model.
+``test_cover_acq.py`` adds the sequencer settings at the edges of their fields, bit-exact against
+the model: a ``METRIC_WIN`` below its minimum in both builds, ``ACQ_T_SETTLE`` and ``ACQ_T_WHITEN``
+of 0, and an order code of 7. What ``hd_acq`` still misses is the saturation of the scaled sums in
+``hd_acq_det`` (a function that ends in ``return``) and the saturation of the sequencer's timer.
 
 Cost
 ~~~~
