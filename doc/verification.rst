@@ -488,6 +488,258 @@ tracking run on the flat channel lost lock.
 Results
 ~~~~~~~
 
+These results are from the large build after idle mode was extended to the front end and the
+timing unit, with ``hd_acq`` connected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Target
+     - Result
+     - Limit
+   * - ``power-toggle``, flat
+     - 39,308 toggles per symbol in tracking against 125,514 in CMA, 31.3 %. Trimming holds with 50
+       of 64 banks trimmed (``TRIM_MASK`` f83f, fe7f, fe7f, f83f)
+     - 35 %, met
+   * - ``power-toggle``, two-ray
+     - 82,646 against 126,855, 65.1 %. Each pass trims 42 banks (e01f, fe7f, fc7f, 803f), the next
+       window restores them all because the MSE rises above ``RELEASE_MSE``, and the next pass comes
+       four windows later, so every bank runs in four windows of five
+     - 35 %, missed
+   * - ``power-enable``
+     - 13.9 % of cycles with fixed taps, 20.9 % in CMA and 9.5 % in tracking, over 875 clock gates.
+       In CMA ``hd_feq`` and ``hd_adapt`` are enabled in 21 % of cycles each, and ``hd_acq`` in 45 %
+       in every run
+     - 30 %, met
+   * - ``power-gating``
+     - No register changed in the eight units during three idle periods
+     - none may change
+
+A further tracking run on the two-ray channel with ``RELEASE_MSE`` at 0x10000 (1.56 %) kept the 42
+banks trimmed for the whole window and gave 50,350 toggles per symbol, 39.7 % of the same CMA run
+(``hd_feq`` 27,847 and ``hd_adapt`` 6,716), so the two-ray figure misses the limit even when
+trimming holds.
+
+Every one of the 130,716 flop bits was in the toggle VCDs. Toggles per symbol by unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 18 18 18 18
+
+   * - Unit
+     - Flop bits
+     - Flat, CMA
+     - Flat, tracking
+     - Two-ray, CMA
+     - Two-ray, tracking
+   * - ``hd_feq``
+     - 41,704
+     - 64,781
+     - 19,464
+     - 65,607
+     - 55,490
+   * - ``hd_adapt``
+     - 55,822
+     - 44,891
+     - 4,144
+     - 45,388
+     - 11,370
+   * - ``hd_timing``
+     - 5,474
+     - 4,804
+     - 4,805
+     - 4,776
+     - 4,777
+   * - ``hd_front`` (two)
+     - 3,500
+     - 4,332
+     - 4,327
+     - 4,387
+     - 4,383
+   * - ``hd_acq``
+     - 7,655
+     - 3,079
+     - 3,030
+     - 3,077
+     - 3,063
+   * - ``hd_slicer``
+     - 3,862
+     - 1,778
+     - 1,711
+     - 1,787
+     - 1,756
+   * - ``hd_carrier``
+     - 5,832
+     - 1,492
+     - 1,492
+     - 1,472
+     - 1,458
+   * - ``hd_mon``, ``hd_out`` (two), ``hd_regs``, ``hd_pwr``
+     - 6,867
+     - 358
+     - 335
+     - 362
+     - 349
+
+The filter and the update engine carry almost all of the difference between the two modes. The
+other units run once per symbol in both, so they set a floor of about 15,700 toggles per symbol
+(12.5 % of CMA) that trimming and decimation cannot lower.
+
+Register block test
+-------------------
+
+``hd_regs_tb`` drives the non-APB inputs of ``hd_regs`` as a small environment: slot starts with
+their counts, the tag-done pulse, the status inputs and the saturation events. A small tap store
+answers the tap window one cycle after the address, as ``hd_adapt`` does. The expected values come
+from the register map and the commit, reset and conflict rules of the host interface description. A
+script step can be placed in a given cycle of the next transfer, so a hardware event can meet the
+access phase exactly. The test also checks every software reset length, the slot counts at which
+restarts are issued and the wait states of every transfer.
+
+The counter saturation at 2^32 - 1 cannot be reached by a write, because a write clears the counter.
+The default selection checks exact counting over 100,000 events and the clear rules, and the slow
+test holds one event for 2^32 + 3 cycles.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point
+     - Covered by
+   * - Every order code, both builds
+     - ``test_every_order``
+   * - Symbol rates 6, 28, 110 Mbaud and +-200 ppm
+     - ``test_qpsk_rates``
+   * - Overflow with gap flag, TREADY random and bursty
+     - ``test_backpressure_order_change``, ``test_long_stall_*``
+   * - Commit at a count, late commit, commit across the count wrap
+     - ``test_backpressure_order_change``, ``test_regs``
+   * - Software reset in every cycle of a tag's flight
+     - ``test_srst_in_commit_flight``
+   * - Software reset between slots, with an offered beat, in mid-traffic
+     - ``test_srst_between_slots_6mbaud``, ``test_srst_with_offered_beat``, ``test_resets_mid_traffic``
+   * - Hard reset in mid-traffic, access in the first cycle after each reset
+     - ``test_resets_mid_traffic``, ``test_regs``
+   * - Restart modes through the tap window
+     - ``test_singular_restart_auto``
+
+Coverage
+--------
+
+``make test`` builds every testbench with Verilator line and branch coverage (``--coverage-line``)
+and covergroups (``--coverage-user``), and every simulation run writes its own data file into
+``build/coverage/``, named after its testbench folder. The recipe clears that folder first, so the
+data always belong to one run of the suite. ``dv/coverage.vlt`` turns line coverage off for the
+testbench files, so only the RTL under ``rtl/`` is counted. ``make coverage`` then merges the files
+of both builds and of every unit testbench with ``verilator_coverage`` and prints the line and
+branch coverage of each RTL file, the total and every cover bin. It runs no simulation itself, so
+you must run ``make test`` first. If you run single tests with ``HD_COVERAGE=1`` set, their data
+files are added to the folder. The mutant runs always build without coverage.
+
+``make coverage`` fails when:
+
+* the folder holds no data file, or a file is empty or has a line that is not a coverage point,
+* ``verilator_coverage`` fails,
+* the total line or branch coverage of the RTL is under 90 %,
+* a cover bin was never hit and is not excluded, or a covergroup has no data at all,
+* an exclusion matches no line or more than one, matches a line without coverage points, or
+  names points that the runs hit.
+
+Branch coverage counts both arms of every ``if``, ``case`` item and conditional operator. The
+uncovered lines and branches are written to ``build/coverage_report/missed.txt``.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage_exclusions.tsv``, one a line, with the RTL file, a text
+that exactly one line of the file contains and the reason. When that line opens a ``begin``, the
+exclusion covers the block up to its ``end``. A cover bin is excluded with ``bin`` in place of the
+file name. The text is matched rather than a line number, so an edit that moves the line keeps the
+exclusion, and an edit that removes it fails the target. Only points that were not hit are
+excluded.
+
+Verilator 5.052 never counts a block of a function that ends in ``return``: its line point and its
+branch stay at 0 when the block is taken. A function of that shape is therefore excluded only where
+a test shows the path taken, and a function written with one ``return`` at its end is counted
+normally.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Reason
+   * - ``default`` of ``hd_sincos_rom`` and ``hd_mon_log_rom``
+     - The case lists every address
+   * - ``default`` state of ``hd_acq_seq``
+     - The state register holds only the eight encodings of ``acq_state_e`` after reset
+   * - ``default`` product store of ``hd_acq_cmp``
+     - The operation counter stops after ``OP_GP1``, so a valid product always carries a listed
+       operation
+   * - Centre gains 3 and 2 in ``gain_of`` of ``hd_acq_cmp``
+     - Not counted by the tool (see below). ``test_acq.py::test_centre_gain`` checks both gains
+       against the model
+
+The two tables are about 1,150 of the line points, and the datapath reaches only the addresses
+that its signals pass through. ``test_cover_tables.py`` therefore reads all 1,024 and 128 entries
+in a small testbench and compares them with ``hd_model.carrier.TABLE`` and
+``hd_model.mon.LOG_TABLE``. Because the tables weigh so much in the line total, you should read the
+per-file figures as well.
+
+Cover point groups
+~~~~~~~~~~~~~~~~~~
+
+The cover points of the table above are covergroups in three testbench files. Each is bound into
+the module that it observes, and only in coverage builds, so no testbench or RTL file changes for
+them. The files that observe ``hd_regs`` and ``hd_adapt`` are also bound into the unit testbenches
+of those modules, so ``test_regs`` and ``test_adapt`` count too. ``get_coverage()`` returns 0 in
+Verilator, so the bins are read from the data files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 50
+
+   * - Covergroup
+     - File, bound into
+     - Bins
+   * - ``cg_order``
+     - ``dv/tb/hd_cover.sv``, ``hd_tb``
+     - TUSER order code of the beats, 0 to 5 in the large build and 0 to 4 in the small one
+   * - ``cg_rate``
+     - ``hd_cover.sv``
+     - Symbol rate 6, 28 and 110 Mbaud, and clock offset -200 and +200 ppm, of the channel model
+       at the 1,000th beat of a run
+   * - ``cg_ready``, ``cg_gap``
+     - ``hd_cover.sv``
+     - TREADY random and bursty while beats are accepted. A gap beat after drops under random,
+       bursty and held-low TREADY, taken from the sink pattern at the drop
+   * - ``cg_srst``, ``cg_hard_reset``
+     - ``hd_cover.sv``
+     - Software reset between slots (slots at least 16 cycles apart, none in the request cycle),
+       with a beat offered and more than one symbol buffered, and in mid-traffic (a beat in the
+       last 64 cycles). Hard reset in mid-traffic
+   * - ``cg_commit``
+     - ``dv/tb/hd_cover_regs.sv``, ``hd_regs``
+     - Commit at the next symbol, at a count, late, and at a count that the slot count reaches
+       after wrapping
+   * - ``cg_srst_flight``
+     - ``hd_cover_regs.sv``
+     - Software reset request in each cycle 0 to 34 of a tag's flight, counted from the slot start
+       that applies the commit (35 cycles at 110 Mbaud, as ``test_srst_in_commit_flight`` measures)
+   * - ``cg_first_access``
+     - ``hd_cover_regs.sv``
+     - APB access in the first cycle after a hard reset and after a software reset
+   * - ``cg_restart``
+     - ``dv/tb/hd_cover_adapt.sv``, ``hd_adapt``
+     - Restart with each of ``INIT_CENTER``, ``INIT_KEEP_H``, ``INIT_KEEP_V`` and ``INIT_AUTO``
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
 The coverage flow has not yet been measured on a whole ``make test``. The figures below are those
 that ``make coverage`` printed for the runs that completed on a shared machine, where the
 testbench builds waited for memory: ``test_acq.py`` and ``test_cover_acq.py`` (both builds),
