@@ -681,7 +681,7 @@ normally.
      - The operation counter stops after ``OP_GP1``, so a valid product always carries a listed
        operation
    * - Centre gains 3 and 2 in ``gain_of`` of ``hd_acq_cmp``
-     - Not counted by the tool (see below). ``test_acq.py::test_centre_gain`` checks both gains
+     - Not counted by the tool (see above). ``test_acq.py::test_centre_gain`` checks both gains
        against the model
 
 The two tables are about 1,150 of the line points, and the datapath reaches only the addresses
