@@ -742,53 +742,38 @@ Measured coverage
 
 The coverage flow has not yet been measured on a whole ``make test``. The figures below are those
 that ``make coverage`` printed for the runs that completed on a shared machine, where the
-testbench builds waited for memory: ``test_acq.py`` and ``test_cover_acq.py`` (both builds),
-``test_out.py``, ``test_cover_tables.py``, and the first cases of ``test_timing.py`` and
-``test_carrier.py`` (large build), 49 runs in all. ``make coverage`` failed on them, because 20 RTL
-files (among them ``hd_top``, ``hd_regs``, ``hd_adapt``, ``hd_feq``, ``hd_front`` and ``hd_mon``)
-and all ten covergroups had no data.
+testbench builds waited for memory: 124 runs of the unit testbenches of ``hd_acq``,
+``hd_carrier``, ``hd_front``, ``hd_out``, ``hd_pwr``, ``hd_regs``, ``hd_slicer``, ``hd_timing`` and
+the two tables, from ``test_acq.py``, ``test_cover_acq.py``, ``test_carrier.py``,
+``test_front.py``, ``test_out.py``, ``test_pwr.py``, ``test_regs.py``, ``test_slicer.py``,
+``test_timing.py`` and ``test_cover_tables.py``, some of them only in part. ``make coverage``
+failed on them, because 14 RTL files (``hd_top``, ``hd_adapt`` and its eight submodules,
+``hd_feq`` and its two submodules, ``hd_mon`` and ``hd_mon_mer``) and seven covergroups had no
+data, and 33 bins of ``cg_srst_flight`` were not hit.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - ``make coverage``, files with data
+   * - ``make coverage``
      - Lines
      - Branches
-   * - ``hd_acq`` and its seven submodules
-     - 795 of 798, 99.6 %
-     - 242 of 244, 99.2 %
-   * - ``hd_timing`` and its three submodules
-     - 235 of 257, 91.4 %
-     - 85 of 91, 93.4 %
-   * - ``hd_carrier`` and its five submodules
-     - 346 of 364, 95.1 %
-     - 140 of 147, 95.2 %
-   * - ``hd_slicer`` and its three submodules
-     - 167 of 171, 97.7 %
-     - 58 of 61, 95.1 %
-   * - ``hd_out``
-     - 75 of 75, 100 %
-     - 87 of 87, 100 %
-   * - ``hd_pkg``, ``hd_clock_gate``, ``hd_ram_sp``, ``hd_pipe``
-     - 37 of 39, 94.9 %
-     - 26 of 26, 100 %
-   * - ``hd_sincos_rom``, ``hd_mon_log_rom``
-     - 1,156 of 1,156, 100 %
-     - 1,026 of 1,026, 100 %
-   * - Total of the files with data
-     - 2,811 of 2,860, 98.3 %
-     - 1,664 of 1,682, 98.9 %
+   * - Total of the 36 files with data
+     - 3,839 of 3,961, 96.9 %
+     - 2,331 of 2,354, 99.0 %
    * - Limit on the total over every RTL file
      - 90 %
      - 90 %
+   * - Files with the lowest line coverage
+     - ``hd_regs_sat`` 62.5 %, ``hd_regs_shadow`` 79.9 %, ``hd_timing_loop`` 85.4 %
+     -
 
-Without the two tables the total of these files is 1,655 of 1,704 lines (97.1 %) and 638 of 656
-branches (97.3 %). ``test_cover_acq.py`` adds the sequencer settings at the edges of their fields,
-bit-exact against the model: a ``METRIC_WIN`` below its minimum in both builds, ``ACQ_T_SETTLE``
-and ``ACQ_T_WHITEN`` of 0, and an order code of 7. What ``hd_acq`` still misses is the saturation
-of the scaled sums in ``hd_acq_det`` (a function that ends in ``return``) and the saturation of the
-sequencer's timer.
+``test_regs.py`` hit every bin of ``cg_commit`` (next symbol, at a count, late, across the wrap)
+and of ``cg_first_access``, and cycles 0 and 7 of ``cg_srst_flight``. The other cycles of a tag's
+flight are the work of ``test_srst_in_commit_flight``, which did not run. ``test_cover_acq.py``
+adds the sequencer settings at the edges of their fields, bit-exact against the model: a
+``METRIC_WIN`` below its minimum in both builds, ``ACQ_T_SETTLE`` and ``ACQ_T_WHITEN`` of 0, and an
+order code of 7.
 
 Cost
 ~~~~

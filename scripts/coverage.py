@@ -106,7 +106,7 @@ def read_bins(merged):
         match = POINT.match(text)
         if not match:
             raise CoverageError(f"{merged.name}: cannot parse {text[:80]!r}")
-        fields = dict((part[0], part[1:]) for part in match.group(1).split("\x01") if part)
+        fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if "\x02" in part)
         if fields.get("t") != "covergroup":
             continue
         if "h" not in fields:
