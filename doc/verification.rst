@@ -747,7 +747,7 @@ testbench builds waited for memory: 124 runs of the unit testbenches of ``hd_acq
 the two tables, from ``test_acq.py``, ``test_cover_acq.py``, ``test_carrier.py``,
 ``test_front.py``, ``test_out.py``, ``test_pwr.py``, ``test_regs.py``, ``test_slicer.py``,
 ``test_timing.py`` and ``test_cover_tables.py``, some of them only in part. ``make coverage``
-failed on them, because 14 RTL files (``hd_top``, ``hd_adapt`` and its eight submodules,
+failed on them, because 14 RTL files (``hd_top``, ``hd_adapt`` and its seven submodules,
 ``hd_feq`` and its two submodules, ``hd_mon`` and ``hd_mon_mer``) and seven covergroups had no
 data, and 33 bins of ``cg_srst_flight`` were not hit.
 
@@ -758,7 +758,7 @@ data, and 33 bins of ``cg_srst_flight`` were not hit.
    * - ``make coverage``
      - Lines
      - Branches
-   * - Total of the 36 files with data
+   * - Total of the 35 files with data
      - 3,839 of 3,961, 96.9 %
      - 2,331 of 2,354, 99.0 %
    * - Limit on the total over every RTL file
