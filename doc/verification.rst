@@ -627,6 +627,166 @@ Cover points
    * - Restart modes through the tap window
      - ``test_singular_restart_auto``
 
+Coverage
+--------
+
+``make test`` builds every testbench with Verilator line and branch coverage (``--coverage-line``)
+and covergroups (``--coverage-user``), and every simulation run writes its own data file into
+``build/coverage/``, named after its testbench folder. The recipe clears that folder first, so the
+data always belong to one run of the suite. ``dv/coverage.vlt`` turns line coverage off for the
+testbench files, so only the RTL under ``rtl/`` is counted. ``make coverage`` then merges the files
+of both builds and of every unit testbench with ``verilator_coverage`` and prints the line and
+branch coverage of each RTL file, the total and every cover bin. It runs no simulation itself, so
+you must run ``make test`` first. If you run single tests with ``HD_COVERAGE=1`` set, their data
+files are added to the folder. The mutant runs always build without coverage.
+
+``make coverage`` fails when:
+
+* the folder holds no data file, or a file is empty or has a line that is not a coverage point,
+* ``verilator_coverage`` fails,
+* the total line or branch coverage of the RTL is under 90 %,
+* a cover bin was never hit and is not excluded, or a covergroup has no data at all,
+* an exclusion matches no line or more than one, matches a line without coverage points, or
+  names points that the runs hit.
+
+Branch coverage counts both arms of every ``if``, ``case`` item and conditional operator. The
+uncovered lines and branches are written to ``build/coverage_report/missed.txt``.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage_exclusions.tsv``, one a line, with the RTL file, a text
+that exactly one line of the file contains and the reason. When that line opens a ``begin``, the
+exclusion covers the block up to its ``end``. A cover bin is excluded with ``bin`` in place of the
+file name. The text is matched rather than a line number, so an edit that moves the line keeps the
+exclusion, and an edit that removes it fails the target. Only points that were not hit are
+excluded.
+
+Verilator 5.052 never counts a block of a function that ends in ``return``: its line point and its
+branch stay at 0 when the block is taken. A function of that shape is therefore excluded only where
+a test shows the path taken, and a function written with one ``return`` at its end is counted
+normally.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Reason
+   * - ``default`` of ``hd_sincos_rom`` and ``hd_mon_log_rom``
+     - The case lists every address
+   * - ``default`` state of ``hd_acq_seq``
+     - The state register holds only the eight encodings of ``acq_state_e`` after reset
+   * - ``default`` product store of ``hd_acq_cmp``
+     - The operation counter stops after ``OP_GP1``, so a valid product always carries a listed
+       operation
+   * - Centre gains 3 and 2 in ``gain_of`` of ``hd_acq_cmp``
+     - Not counted by the tool (see above). ``test_acq.py::test_centre_gain`` checks both gains
+       against the model
+
+The two tables are about 1,150 of the line points, and the datapath reaches only the addresses
+that its signals pass through. ``test_cover_tables.py`` therefore reads all 1,024 and 128 entries
+in a small testbench and compares them with ``hd_model.carrier.TABLE`` and
+``hd_model.mon.LOG_TABLE``. Because the tables weigh so much in the line total, you should read the
+per-file figures as well.
+
+Cover point groups
+~~~~~~~~~~~~~~~~~~
+
+The cover points of the table above are covergroups in three testbench files. Each is bound into
+the module that it observes, and only in coverage builds, so no testbench or RTL file changes for
+them. The files that observe ``hd_regs`` and ``hd_adapt`` are also bound into the unit testbenches
+of those modules, so ``test_regs`` and ``test_adapt`` count too. ``get_coverage()`` returns 0 in
+Verilator, so the bins are read from the data files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 50
+
+   * - Covergroup
+     - File, bound into
+     - Bins
+   * - ``cg_order``
+     - ``dv/tb/hd_cover.sv``, ``hd_tb``
+     - TUSER order code of the beats, 0 to 5 in the large build and 0 to 4 in the small one
+   * - ``cg_rate``
+     - ``hd_cover.sv``
+     - Symbol rate 6, 28 and 110 Mbaud, and clock offset -200 and +200 ppm, of the channel model
+       at the 1,000th beat of a run
+   * - ``cg_ready``, ``cg_gap``
+     - ``hd_cover.sv``
+     - TREADY random and bursty while beats are accepted. A gap beat after drops under random,
+       bursty and held-low TREADY, taken from the sink pattern at the drop
+   * - ``cg_srst``, ``cg_hard_reset``
+     - ``hd_cover.sv``
+     - Software reset between slots (slots at least 16 cycles apart, none in the request cycle),
+       with a beat offered and more than one symbol buffered, and in mid-traffic (a beat in the
+       last 64 cycles). Hard reset in mid-traffic
+   * - ``cg_commit``
+     - ``dv/tb/hd_cover_regs.sv``, ``hd_regs``
+     - Commit at the next symbol, at a count, late, and at a count that the slot count reaches
+       after wrapping
+   * - ``cg_srst_flight``
+     - ``hd_cover_regs.sv``
+     - Software reset request in each cycle 0 to 34 of a tag's flight, counted from the slot start
+       that applies the commit (35 cycles at 110 Mbaud, as ``test_srst_in_commit_flight`` measures)
+   * - ``cg_first_access``
+     - ``hd_cover_regs.sv``
+     - APB access in the first cycle after a hard reset and after a software reset
+   * - ``cg_restart``
+     - ``dv/tb/hd_cover_adapt.sv``, ``hd_adapt``
+     - Restart with each of ``INIT_CENTER``, ``INIT_KEEP_H``, ``INIT_KEEP_V`` and ``INIT_AUTO``
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+The coverage flow has not yet been measured on a whole ``make test``. The figures below are those
+that ``make coverage`` printed for the runs that completed on a shared machine, where the
+testbench builds waited for memory: 124 runs of the unit testbenches of ``hd_acq``,
+``hd_carrier``, ``hd_front``, ``hd_out``, ``hd_pwr``, ``hd_regs``, ``hd_slicer``, ``hd_timing`` and
+the two tables, from ``test_acq.py``, ``test_cover_acq.py``, ``test_carrier.py``,
+``test_front.py``, ``test_out.py``, ``test_pwr.py``, ``test_regs.py``, ``test_slicer.py``,
+``test_timing.py`` and ``test_cover_tables.py``, some of them only in part. ``make coverage``
+failed on them, because 14 RTL files (``hd_top``, ``hd_adapt`` and its seven submodules,
+``hd_feq`` and its two submodules, ``hd_mon`` and ``hd_mon_mer``) and seven covergroups had no
+data, and 33 bins of ``cg_srst_flight`` were not hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ``make coverage``
+     - Lines
+     - Branches
+   * - Total of the 35 files with data
+     - 3,839 of 3,961, 96.9 %
+     - 2,331 of 2,354, 99.0 %
+   * - Limit on the total over every RTL file
+     - 90 %
+     - 90 %
+   * - Files with the lowest line coverage
+     - ``hd_regs_sat`` 62.5 %, ``hd_regs_shadow`` 79.9 %, ``hd_timing_loop`` 85.4 %
+     -
+
+``test_regs.py`` hit every bin of ``cg_commit`` (next symbol, at a count, late, across the wrap)
+and of ``cg_first_access``, and cycles 0 and 7 of ``cg_srst_flight``. The other cycles of a tag's
+flight are the work of ``test_srst_in_commit_flight``, which did not run. ``test_cover_acq.py``
+adds the sequencer settings at the edges of their fields, bit-exact against the model: a
+``METRIC_WIN`` below its minimum in both builds, ``ACQ_T_SETTLE`` and ``ACQ_T_WHITEN`` of 0, and an
+order code of 7.
+
+Cost
+~~~~
+
+The test scenario ``random`` of ``hd_out_tb`` (the case of ``test_out.py::test_random``) took
+293 ms without coverage and 392 ms with it, the mean of 15 alternating runs of each build on a
+loaded machine, so coverage made it about 1.3 times slower. Both runs wrote the same beat record.
+The slowdown of a top-level case has not been measured, because no top-level testbench was built
+with coverage. The coverage build of the adaptation testbench (``adapt3_large``) produced 239 MB
+of C++, and its compile was stopped by the machine's memory limit after 37 minutes while other
+builds ran beside it. If the coverage builds prove too large for ``make test``, they can be limited
+to the unit testbenches and the small build, or collected in a separate run of the suite.
+
 Review cases
 ------------
 
