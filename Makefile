@@ -3,18 +3,24 @@
 PYTHON ?= python3
 BUILDS := large small
 BUILD_DIR := build
-JOBS ?= $(shell nproc)
-# Parallel mutants, fewer than the cores because each testbench build holds up to 4 GB
-MUTANT_JOBS ?= 4
+# Parallel jobs from the cores and the memory
+CORES := $(shell nproc)
+MEMORY_GB := $(shell awk '/^MemTotal:/ { print int($$2 / 1048576) }' /proc/meminfo)
+
+# A test worker takes up to 2 GB besides the builds, which build_slot() bounds on its own
+JOBS ?= $(shell n=$$(( $(MEMORY_GB) / 2 )); [ $$n -lt 1 ] && n=1; [ $$n -gt $(CORES) ] && n=$(CORES); echo $$n)
+
+# Every mutant builds its own testbench of up to 4 GB, so allow one mutant per 5 GB
+MUTANT_JOBS ?= $(shell n=$$(( $(MEMORY_GB) / 5 )); [ $$n -lt 1 ] && n=1; [ $$n -gt $(CORES) ] && n=$(CORES); echo $$n)
 TOP := hd_top
 
-.PHONY: all check lint lint-verilator lint-slang test elab mutants formal synth accuracy test-accuracy clean target-acq \
+.PHONY: all check lint lint-verilator lint-slang test test-slow elab mutants formal synth accuracy test-accuracy clean target-acq \
 	target-robust power-enable power-toggle power-gating
 
 all: check
 
 # CI entry point
-check: lint test elab mutants
+check: lint test elab coverage formal mutants
 
 lint: lint-verilator lint-slang
 
@@ -34,7 +40,7 @@ test:
 	$(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m "not slow" --durations=20 dv/tests
 
 test-slow:
-	$(PYTHON) -m pytest -v -n $(JOBS) -m slow dv/tests
+	$(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m slow --durations=20 dv/tests
 
 test-accuracy:
 	$(PYTHON) -m pytest -v -s -m slow dv/tests/test_adapt_top.py -k accuracy
