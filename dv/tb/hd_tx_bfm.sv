@@ -18,12 +18,16 @@ module hd_tx_bfm #(
   localparam int MODE_IDLE = 1;
   localparam int MODE_MISSING = 2;
 
+  // Randomizer seeds of H and V differ, so that the two polarizations carry independent data
+  localparam int PN_SEED_H = 1;
+  localparam int PN_SEED_V = 'h5A5A5;
+
   // Settings
   int order = 0;
   int mode = MODE_DATA;
   int pn_length = 23;
   int pn_period = 0;
-  int pn_seed = 1;
+  int pn_seed = (POL == 0) ? PN_SEED_H : PN_SEED_V;
   longint iid_from = -1;
   int trib_missing = 0;
   int trib_idle = 0;

@@ -9,8 +9,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from hd_model import chain, mon  # noqa: E402
-from test_adapt_top import (adapt_fields, band_limit, independent, mode_schedule, schedule_actions,  # noqa: E402
-                            spike_taps, stage)
+from test_adapt_top import adapt_fields, band_limit, mode_schedule, schedule_actions, spike_taps, stage  # noqa: E402
 from test_top import (ACTION_COUNT, CTRL, Build, TopRun, beat_segments, centre_taps, check_invariants,  # noqa: E402
                       compare, model_segment, run_cfg)
 
@@ -48,7 +47,7 @@ def test_mer_against_model():
     build = Build("large")
     baud = 110e6
     width = 8
-    sim = independent(TopRun("mon_mer", build, baud, order=2, esn0=28.0))
+    sim = TopRun("mon_mer", build, baud, order=2, esn0=28.0)
     band_limit(sim)
     cfg = run_cfg(build, baud, order=2)
     taps = centre_taps(build)
@@ -99,7 +98,7 @@ def test_mer_against_model():
 def test_capture_read():
     build = Build("large")
     baud = 110e6
-    sim = independent(TopRun("mon_capture", build, baud, order=3, esn0=30.0))
+    sim = TopRun("mon_capture", build, baud, order=3, esn0=30.0)
     band_limit(sim)
     cfg = run_cfg(build, baud, order=3)
     taps = centre_taps(build)
@@ -139,7 +138,7 @@ def test_capture_read():
 def test_snapshot_during_cma(baud):
     build = Build("large")
     nsym = 2500 if baud > 50e6 else 1500
-    sim = independent(TopRun(f"mon_snapshot_{int(baud / 1e6)}M", build, baud, order=3, esn0=30.0))
+    sim = TopRun(f"mon_snapshot_{int(baud / 1e6)}M", build, baud, order=3, esn0=30.0)
     band_limit(sim)
     cfg = run_cfg(build, baud, order=3)
     cfg["adapt"] = adapt_fields(build)
@@ -192,7 +191,7 @@ IDLE_BIT = 1 << 3
 def test_idle_with_offered_beat():
     build = Build("large")
     baud = 110e6
-    sim = independent(TopRun("idle_offered", build, baud, order=0, esn0=30.0))
+    sim = TopRun("idle_offered", build, baud, order=0, esn0=30.0)
     cfg = run_cfg(build, baud, order=0)
     taps = centre_taps(build)
     sim.preamble(cfg, taps)

@@ -34,17 +34,9 @@ def report(text):
     print(f"[pwr] {text}", flush=True)
 
 
-_BUILT = {}
-
-
 def build_power(name="large"):
     """The top-level testbench inside the power wrapper, which can change the channel in mid-run."""
-    if name not in _BUILT:
-        defines, sources = simrun.file_list(name)
-        print(f"[pwr] building the {name} power testbench", flush=True)
-        _BUILT[name] = simrun.build(f"tb_power_{name}", "hd_power_tb",
-                                    sources + top.TB_SOURCES + ["dv/tb/hd_power_tb.sv"], defines)
-    return _BUILT[name]
+    return top.build_top(name)
 
 
 class PowerRun(top.TopRun):

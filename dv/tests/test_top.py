@@ -17,6 +17,11 @@ from hd_model import adapt, chain, channel, floatchain, out  # noqa: E402
 
 TB_SOURCES = ["dv/tb/hd_apb_bfm.sv", "dv/tb/hd_tx_bfm.sv", "dv/tb/hd_chan_bfm.sv",
               "dv/tb/hd_axis_sink_bfm.sv", "dv/tb/hd_tb.sv"]
+
+# The power wrapper only watches hd_tb until its own plusargs are given, so the top-level and the
+# power tests share its build of each configuration
+TOP_TB, TOP_TB_SOURCES = "hd_power_tb", TB_SOURCES + ["dv/tb/hd_power_tb.sv"]
+
 SAMPLE_RATE = 480e6
 
 # Register offsets and fields
@@ -30,6 +35,9 @@ OVF_OUT = (30, 31)
 CTRL_SRST, CTRL_RESTART = 1 << 2, 1 << 6
 PENDING = 1 << 8
 ID_VALUE = 0x48440001
+
+# Randomizer seeds of the transmitters, the testbench defaults
+PN_SEED_H, PN_SEED_V = 1, 0x5A5A5
 
 
 class Build:
@@ -112,6 +120,10 @@ class TopRun:
         self.lines = []
         self.plusargs = {"baud": baud, "ppm": ppm, "order": order, "esn0": esn0, "cfo": cfo,
                          "amplitude": 1500.0, "pn_length": 23}
+
+        # Send different data on H and V, so that an output locked on the wrong polarization or a
+        # crossed path cannot match the model by chance
+        self.plusargs.update({"pn_seed_h": PN_SEED_H, "pn_seed_v": PN_SEED_V})
         self.flags = ["mute"]
         if os.environ.get("HD_DUMP_STAGES"):
             self.flags.append("dump_stages")
@@ -384,7 +396,7 @@ def build_top(name):
     if name not in _BUILT:
         defines, sources = simrun.file_list(name)
         print(f"[top] building the {name} testbench", flush=True)
-        _BUILT[name] = simrun.build(f"tb_top_{name}", "hd_tb", sources + TB_SOURCES, defines)
+        _BUILT[name] = simrun.build(f"tb_top_{name}", TOP_TB, sources + TOP_TB_SOURCES, defines)
     return _BUILT[name]
 
 
