@@ -1,8 +1,8 @@
 """Shared pytest settings"""
 
 # Files whose cases run longest, started first so that parallel workers finish together
-LONG_FIRST = ["test_acq_top.py", "test_idle_top.py", "test_pwr_top.py", "test_acq_target_top.py",
-              "test_carrier_top.py", "test_adapt_top.py", "test_mon_top.py", "test_top.py"]
+LONG_FIRST = ["test_acq_top.py", "test_carrier_top.py", "test_idle_top.py", "test_pwr_top.py",
+              "test_acq_target_top.py", "test_top.py", "test_mon_top.py", "test_adapt_top.py"]
 
 
 def pytest_configure(config):
