@@ -53,9 +53,10 @@ def mer_db(z, d):
 # With independent data on H and V the frequency word at the hand-off misses the offset by more
 # than 5 % on one polarization in two of the four cases
 HANDOFF_WORD_MISSED = pytest.mark.xfail(
-    strict=True, reason="the frequency word still carries the FD jitter at the hand-off (0.63 to 1.26 of the "
-    "offset at kf 1/8), and 600 symbols at kf 1/128 move it by less than a tenth of the offset, so the word "
-    "read at the hand-off is 1.117 (+1 %, 6 Mbaud, H) and 0.82 (-1 %, 110 Mbaud, V) of the offset")
+    strict=True, reason="the frequency word still carries the FD jitter of kf 1/8 when kf drops to 1/128 (0.63 "
+    "to 1.29 of the offset in the -1 % 110 Mbaud run), and 600 symbols at 1/128 move it by less than a tenth of "
+    "the offset, so the word read at the hand-off is 1.117 (+1 %, 6 Mbaud, H) and 0.82 (-1 %, 110 Mbaud, V) "
+    "of the offset")
 
 
 @pytest.mark.parametrize("baud,offset", [
