@@ -59,19 +59,28 @@ HANDOFF_WORD_MISSED = pytest.mark.xfail(
     "of the offset")
 
 
-@pytest.mark.parametrize("baud,offset", [
-    (110e6, 0.01),
-    pytest.param(6e6, 0.01, marks=HANDOFF_WORD_MISSED),
-    pytest.param(110e6, -0.01, marks=HANDOFF_WORD_MISSED),
-    (6e6, -0.01),
-], ids=["plus1pct-110M", "plus1pct-6M", "minus1pct-110M", "minus1pct-6M"])
-def test_fd_pull_in_cma_then_dd(baud, offset):
+# The cases with the same data on H and V are the ones that passed before V had its own data, and
+# they stay as they were
+@pytest.mark.parametrize("baud,offset,data", [
+    (110e6, 0.01, "same"),
+    (6e6, 0.01, "same"),
+    (110e6, -0.01, "same"),
+    (6e6, -0.01, "same"),
+    (110e6, 0.01, "independent"),
+    pytest.param(6e6, 0.01, "independent", marks=HANDOFF_WORD_MISSED),
+    pytest.param(110e6, -0.01, "independent", marks=HANDOFF_WORD_MISSED),
+    (6e6, -0.01, "independent"),
+], ids=["plus1pct-110M-same", "plus1pct-6M-same", "minus1pct-110M-same", "minus1pct-6M-same",
+        "plus1pct-110M", "plus1pct-6M", "minus1pct-110M", "minus1pct-6M"])
+def test_fd_pull_in_cma_then_dd(baud, offset, data):
     build = top.Build("large")
     order = 1
     pull_symbols = 8000 if baud > 50e6 else 6000
     dd_symbols = 3000
-    name = f"fd_pull_{int(baud / 1e6)}M_{'plus' if offset > 0 else 'minus'}"
+    name = f"fd_pull_{int(baud / 1e6)}M_{'plus' if offset > 0 else 'minus'}_{data}"
     sim = top.TopRun(name, build, baud, order=order, esn0=30.0, cfo=offset * baud)
+    if data == "same":
+        sim.plusargs["pn_seed_v"] = top.PN_SEED_H
     sim.max_cycles = 40_000_000
     cfg = top.run_cfg(build, baud, order=order)
     cfg["adapt"]["mode"] = EQ_CMA
