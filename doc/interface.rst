@@ -644,7 +644,7 @@ Offset  Register            Access  Update     Reset       Content
 0x050   AGC_GAIN[p]         RO      --         --          AGC gain
 0x058   IQ_GAIN[p]          RO      --         --          IQ gain estimate
 0x060   IQ_PHASE[p]         RO      --         --          IQ phase estimate
-0x068   IN_POWER[p]         RO      --         --          Input power
+0x068   AGC_POWER[p]        RO      --         --          Power at the AGC output
 0x080   TIM_CTRL            RW      shadowed   0x0A102101  Timing loop control and gains
 0x084   TIM_INC             RW      shadowed   0x75555555  Nominal NCO increment
 0x088   TIM_INTEG           RO      --         --          Timing loop integrator
@@ -939,13 +939,14 @@ Bits   Field       Access  Reset       Description
 15:0   PHASE       RO      --          IQ phase in use for polarization ``p``
 =====  ==========  ======  ==========  ================================================
 
-IN_POWER (0x068 + 4p)
-~~~~~~~~~~~~~~~~~~~~~
+AGC_POWER (0x068 + 4p)
+~~~~~~~~~~~~~~~~~~~~~~
 
 =====  ==========  ======  ==========  ================================================
 Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
-25:0   POWER       RO      --          Measured power of polarization ``p``
+25:0   POWER       RO      --          Mean power at the AGC output of polarization
+                                       ``p``, on the scale of ``AGC_TARGET``
 =====  ==========  ======  ==========  ================================================
 
 TIM_CTRL (0x080)

@@ -430,7 +430,7 @@ package hd_pkg;
     logic [1:0][15:0] agc_gain;
     logic [1:0][15:0] iq_gain;
     logic [1:0][15:0] iq_phase;
-    logic [1:0][25:0] in_power;
+    logic [1:0][25:0] agc_power;
     logic [31:0] tim_integ;
     logic [1:0][23:0] car_freq;
     logic [1:0][15:0] car_phase;
@@ -521,7 +521,7 @@ package hd_pkg;
   localparam logic [11:0] REG_AGC_GAIN = 12'h050;
   localparam logic [11:0] REG_IQ_GAIN = 12'h058;
   localparam logic [11:0] REG_IQ_PHASE = 12'h060;
-  localparam logic [11:0] REG_IN_POWER = 12'h068;
+  localparam logic [11:0] REG_AGC_POWER = 12'h068;
 
   localparam logic [11:0] REG_TIM_CTRL = 12'h080;
   localparam logic [11:0] REG_TIM_INC = 12'h084;

@@ -160,8 +160,8 @@ module hd_regs_map
       REG_IQ_GAIN + ENTRY_STRIDE: read_data = pol_word(32'(i_status.iq_gain[1]), 1);
       REG_IQ_PHASE: read_data = pol_word(32'(i_status.iq_phase[0]), 0);
       REG_IQ_PHASE + ENTRY_STRIDE: read_data = pol_word(32'(i_status.iq_phase[1]), 1);
-      REG_IN_POWER: read_data = pol_word(32'(i_status.in_power[0]), 0);
-      REG_IN_POWER + ENTRY_STRIDE: read_data = pol_word(32'(i_status.in_power[1]), 1);
+      REG_AGC_POWER: read_data = pol_word(32'(i_status.agc_power[0]), 0);
+      REG_AGC_POWER + ENTRY_STRIDE: read_data = pol_word(32'(i_status.agc_power[1]), 1);
       REG_TIM_INTEG: read_data = i_status.tim_integ;
       REG_TAP_ADDR: begin
         read_data = i_tap_addr_word;

@@ -85,7 +85,7 @@ module hd_top
   logic [NPOL-1:0][15:0] agc_gain;
   logic [NPOL-1:0][15:0] iq_gain;
   logic [NPOL-1:0][15:0] iq_phase;
-  logic [NPOL-1:0][25:0] in_power;
+  logic [NPOL-1:0][25:0] agc_power;
   logic [NPOL-1:0] sat_dc;
   logic [NPOL-1:0] sat_iq;
   logic [NPOL-1:0] sat_agc;
@@ -261,7 +261,7 @@ module hd_top
         .o_agc_gain(agc_gain[p]),
         .o_iq_gain (iq_gain[p]),
         .o_iq_phase(iq_phase[p]),
-        .o_power   (in_power[p]),
+        .o_power   (agc_power[p]),
         .o_sat_dc  (sat_dc[p]),
         .o_sat_iq  (sat_iq[p]),
         .o_sat_agc (sat_agc[p]),
@@ -518,7 +518,7 @@ module hd_top
       status.agc_gain[p] = agc_gain[p];
       status.iq_gain[p] = iq_gain[p];
       status.iq_phase[p] = iq_phase[p];
-      status.in_power[p] = in_power[p];
+      status.agc_power[p] = agc_power[p];
       status.out_level[p] = out_level[p];
       status.lock[p] = acq_lock_slot[p];
       status.acq_mse[p] = acq_mse[p];

@@ -34,7 +34,7 @@
 #define HD_REG_AGC_GAIN                       0x050u
 #define HD_REG_IQ_GAIN                        0x058u
 #define HD_REG_IQ_PHASE                       0x060u
-#define HD_REG_IN_POWER                       0x068u
+#define HD_REG_AGC_POWER                      0x068u
 #define HD_REG_TIM_CTRL                       0x080u
 #define HD_REG_TIM_INC                        0x084u
 #define HD_REG_TIM_INTEG                      0x088u
@@ -238,8 +238,8 @@
 #define HD_IQ_GAIN_GAIN_MASK                  0x0000FFFFu
 #define HD_IQ_PHASE_PHASE_LSB                 0u
 #define HD_IQ_PHASE_PHASE_MASK                0x0000FFFFu
-#define HD_IN_POWER_POWER_LSB                 0u
-#define HD_IN_POWER_POWER_MASK                0x03FFFFFFu
+#define HD_AGC_POWER_POWER_LSB                0u
+#define HD_AGC_POWER_POWER_MASK               0x03FFFFFFu
 
 /* TIM_CTRL, TIM_INC, TIM_INTEG */
 #define HD_TIM_CTRL_LOOP_EN_LSB               0u

@@ -281,7 +281,7 @@ module hd_regs_tb;
     if (field == "agc_gain") status.agc_gain[index] = value[15:0];
     else if (field == "iq_gain") status.iq_gain[index] = value[15:0];
     else if (field == "iq_phase") status.iq_phase[index] = value[15:0];
-    else if (field == "in_power") status.in_power[index] = value[25:0];
+    else if (field == "agc_power") status.agc_power[index] = value[25:0];
     else if (field == "tim_integ") status.tim_integ = value;
     else if (field == "car_freq") status.car_freq[index] = value[23:0];
     else if (field == "car_phase") status.car_phase[index] = value[15:0];

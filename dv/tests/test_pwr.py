@@ -17,7 +17,7 @@ FLIGHT = 2 + 34 + 2
 RUN, CLOSE, DRAIN, STOP, IDLE, START, WAKE = range(7)
 ALIGN = 64
 DECISION_SLOT = 31
-IN_POWER = 0x068
+AGC_POWER = 0x068
 TIM_INTEG = 0x088
 
 
@@ -316,19 +316,19 @@ def test_idle_top():
         sim.add("WAIT", 200)
         for _ in range(2):
             sim.d(TIM_INTEG)
-            sim.d(IN_POWER)
+            sim.d(AGC_POWER)
         sim.add("WAIT", hold - 200)
         for _ in range(2):
             sim.d(TIM_INTEG)
-            sim.d(IN_POWER)
+            sim.d(AGC_POWER)
         sim.mark("idle off")
         sim.w(top.CTRL, 0)
         for pol in range(build.npol):
             sim.add("HOLD", pol, 0)
         sim.wait_symbols(int(rng.integers(100, 500)))
-        sim.d(IN_POWER)
+        sim.d(AGC_POWER)
         sim.add("WAIT", 50)
-        sim.d(IN_POWER)
+        sim.d(AGC_POWER)
     # The reset write clears IDLE, so idle mode is requested again right after it
     sim.mark("software reset in idle")
     sim.w(top.CTRL, idle_bit)
@@ -369,14 +369,14 @@ def test_idle_top():
 
     # The front end and timing unit hold their state through idle mode and move while running
     integ = records.reads(TIM_INTEG)
-    power = records.reads(IN_POWER)
+    power = records.reads(AGC_POWER)
     assert len(integ) == 36 and len(power) == 54, f"{len(integ)} and {len(power)} status reads"
     idle_power = [power[6 * k:6 * k + 4] for k in range(9)]
     run_power = [power[6 * k + 4:6 * k + 6] for k in range(9)]
     for round_no in range(9):
         assert len(set(integ[4 * round_no:4 * round_no + 4])) == 1, f"round {round_no}: integrator moved in idle mode"
-        assert len(set(idle_power[round_no])) == 1, f"round {round_no}: input power moved in idle mode"
+        assert len(set(idle_power[round_no])) == 1, f"round {round_no}: AGC power moved in idle mode"
     moving = sum(a != b for a, b in run_power)
-    assert moving >= 7, f"input power moved in only {moving} of 9 running pairs of reads"
+    assert moving >= 7, f"AGC power moved in only {moving} of 9 running pairs of reads"
     print(f"[test_pwr] {total} beats in order across {len(offs)} idle exits, status held in 9 idle "
           f"periods and moving in {moving} of 9 running periods", flush=True)

@@ -230,7 +230,7 @@ def case_reset_and_access(s):
     # Status inputs reach their registers
     s.mark("status registers")
     values = {"agc_gain": (0x050, 0x1234, 0xFFFF), "iq_gain": (0x058, 0x8765, 0xFFFF),
-              "iq_phase": (0x060, 0x0F0F, 0xFFFF), "in_power": (0x068, 0x2ABCDEF, 0x3FFFFFF),
+              "iq_phase": (0x060, 0x0F0F, 0xFFFF), "agc_power": (0x068, 0x2ABCDEF, 0x3FFFFFF),
               "car_freq": (0x190, 0x876543, 0xFFFFFF), "car_phase": (0x198, 0xFEDC, 0xFFFF),
               "out_level": (OUT_LEVEL, 0x800, 0xFFF)}
     for field, (base, value, mask) in values.items():
