@@ -75,7 +75,7 @@ def build(name, top, sources, defines=(), extra_args=(), threads=None):
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
     paths = [ROOT / s for s in sources]
-    jobs = threads or int(os.environ.get("HD_BUILD_JOBS", "0")) or os.cpu_count() or 2
+    jobs = threads or int(os.environ.get("HD_BUILD_JOBS", "0")) or len(os.sched_getaffinity(0))
     cmd = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "-x-assign", "unique", "-x-initial", "unique",
