@@ -75,7 +75,9 @@ def build(name, top, sources, defines=(), extra_args=(), threads=None):
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
     paths = [ROOT / s for s in sources]
-    jobs = threads or int(os.environ.get("HD_BUILD_JOBS", "0")) or len(os.sched_getaffinity(0))
+    # Compile on two threads at most, because a build slot holds 5 GB and each compiler of the full
+    # testbench takes about 1.5 GB besides Verilator's own 1.7 GB
+    jobs = threads or int(os.environ.get("HD_BUILD_JOBS", "0")) or min(2, len(os.sched_getaffinity(0)))
     cmd = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "-x-assign", "unique", "-x-initial", "unique",
