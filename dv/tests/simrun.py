@@ -84,7 +84,10 @@ def build(name, top, sources, defines=(), extra_args=(), threads=None):
         "--top-module", top, "-Mdir", str(out / "obj"), "-j", str(jobs),
         # Keep gcc 12 from vectorizing copies of wide signals with aligned stores to members that
         # are only 8-byte aligned, which crashed the full testbench
-        "-CFLAGS", "-O2 -fno-tree-vectorize", "-I" + str(ROOT / "rtl"),
+        "-CFLAGS", "-fno-tree-vectorize -I" + str(ROOT / "rtl"),
+        # Optimize the per-cycle code and compile the run-once code (constructors, coverage
+        # registration) without optimization, which takes most of the compile time otherwise
+        "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O0",
     ]
     cmd += [f"+define+{d}" for d in defines]
     cmd += list(extra_args)
