@@ -137,9 +137,10 @@ module hd_regs_tb;
     for (int k = 0; k < CAP_DEPTH; k++) cap_mem[k] = '0;
   end
 
+  // Take no read in a reset cycle, where o_cap_rd still shows the flop's random start value
   always @(posedge clk) begin
     cap_rvalid <= 1'b0;
-    if (cap_rd) begin
+    if (cap_rd && rst_n) begin
       if (cap_countdown != 0) fail("capture read while one is outstanding");
       log_line($sformatf("CAPRD %03h", cap_addr));
       cap_pending_addr = cap_addr;
