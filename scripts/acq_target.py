@@ -40,17 +40,20 @@ TARGET_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 10,
               "t_holdoff": 1000}
 
 # Settings of 256-QAM that differ from the common set. The AGC is faster so that it settles within
-# SETTLE. CMA starts at 2^-11 and steps down a gear each time the dispersion of both outputs falls below
-# the gear's level (near 9, 11 and 14 dB of MER for Gaussian error), ending at 2^-14. CMA hands off to
-# SAG near 16 dB, which the float budget reaches in about 30,000 symbols behind the weaker echoes.
+# SETTLE. With GEAR_EN, CMA starts at 2^-11 and steps down a gear each time the dispersion of both
+# outputs falls below the gear's level (near 9, 11 and 14 dB of MER for Gaussian error), ending at
+# 2^-14, and hands off to SAG near 16 dB, which the float budget reaches in about 30,000 symbols behind
+# the weaker echoes. The gears and the carrier schedule exist in the model only, so the target leaves
+# them off and measures what the RTL does. To study them, set gear_en and car_sched to 1, with t_cma at
+# 40,000 and disp_open at 0x8000.
 ORDER_SETTINGS = {
     1: {},
     3: {"front": {"agc_step": 7},
         "adapt": {"step_cma": (1, 16), "step_sag": (1, 16), "step_dd": (1, 16)},
         "carrier": {"kf": (1, 4)},
-        "acq": {"t_settle": 3000, "t_cma": 40000, "disp_open": 0x8000, "gear_en": 1,
+        "acq": {"t_settle": 3000, "disp_open": 0x10000, "gear_en": 0,
                 "step_gear": ((1, 14), (1, 15), (1, 16), (1, 17)), "disp_gear": (0x50000, 0x20000, 0x10000),
-                "car_sched": 1, "kp_track": (4, 2), "ki_track": (13, 11), "kf_low": (1, 8)}},
+                "car_sched": 0, "kp_track": (4, 2), "ki_track": (13, 11), "kf_low": (1, 8)}},
 }
 
 # Float budget of every seed: the input of the Wiener bound and the stages of the float loop, run at

@@ -337,13 +337,7 @@ def carried_share(records, result, pol, first, last):
     return shares
 
 
-@pytest.mark.parametrize("source", [
-    "h",
-    pytest.param("v", marks=pytest.mark.xfail(
-        strict=True, reason="the detector fires while each row still draws most of its energy from its own "
-        "port, so INIT_AUTO finds E(HV) below E(HH) and keeps row H, which carries V, and the outputs "
-        "lock on each other's polarization")),
-])
+@pytest.mark.parametrize("source", ["h", "v"])
 def test_acq_both_outputs_on_one_polarization(source):
     # Rotate the polarizations by 42 degrees and send the other polarization 6 dB weaker, so both
     # receiver ports carry mostly the strong one and CMA from a centre spike pulls both outputs onto it
