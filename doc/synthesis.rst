@@ -116,17 +116,19 @@ depth of the worst path is counted in cells, buffers included.
      - ``i_eps_digits`` (a register of ``hd_adapt`` in the block) into ``im_sum_r``, charged 833 ps
        of input delay in the unit run
    * - ``hd_adapt_energy``
-     - 203,508
-     - 25,434
-     - 8,751
-     - 26
-     - ``i_slot_phase``, an input port
+     - 12,868
+     - not recorded
+     - 1,736
+     - 621
+     - Not recorded. One squarer walks one bank per slot. The unit was 203,508 cells with 128
+       squarers before
    * - ``hd_adapt_err``
-     - 33,366
-     - 4,311
+     - 33,432
+     - not recorded
      - not counted
-     - -39
-     - ``i_read_count`` to ``o_read_eps``, port to port
+     - 625
+     - Not recorded. The error queue entry of the next update slot is now read and registered in
+       the slot before, so the eps recoding in ``hd_adapt`` has a cycle of its own (-39 ps before)
    * - ``hd_out``
      - 1,869
      - 10,419
@@ -175,32 +177,47 @@ combinational loop. The clock gates are the only latch-based cells.
 Whole block
 -----------
 
-``make synth UNIT=hd_top`` was run on the large build as it stood at the start of this release's
-work, before the adaptation engine, the sequencer, the monitor and the frequency detector were added.
-It took about 110 minutes and stayed within the machine's 24 GB.
+``make synth UNIT=hd_top`` was run on the integrated large build of this release, with the serial
+bank energy unit and before the last test-only changes. It took 114 minutes with a peak of 6.7 GB
+for Yosys. The figures are before placement, so no net is buffered for its fanout.
 
 =================================  ==========================================================
 Item                               Result
 =================================  ==========================================================
-Cells                              1,180,719
-Flops                              78,866
-Clock gates                        332
-RAM macros                         6 (``fakeram7_2048x39``, two output buffers)
-Area                               170,412 square micrometres, of which 28,747 sequential
-Worst setup slack, data paths      342 ps, no failing endpoint
-Worst setup slack, all paths       -205 ps, from ``i_rst_n`` into the tap store enables
+Cells                              1,730,440
+Flops                              109,444
+Clock gates                        754
+RAM macros                         8 (``fakeram7_2048x39``)
+Area                               245,221 square micrometres, of which 39,892 sequential
+Worst setup slack, data paths      -1,373 ps, total negative slack -20,242,684 ps
+Worst setup slack, all paths       -1,769 ps, from ``i_rst_n`` into ``hd_acq_avg``
 =================================  ==========================================================
 
-The reset input is not buffered before placement, so the paths that start at it are reported apart
-(``syn/report_timing.tcl`` times them first and then the data paths alone). Two runs on the
-integrated RTL were started and were stopped by the machine's memory limit in the Yosys mapping step
-(peak 6.8 GB for Yosys), while eight unit builds ran beside them, so the integrated block has no
-figure of its own.
+The cells by unit, in the same run:
 
-Before the bank energies moved out of the update lanes, one lane was 15,115 cells (1,833 square
-micrometres) with -147 ps from the input port ``i_write_phase``. The lanes and the energy unit now
-come to about 773,000 cells against about 967,000 for the 64 lanes before. Both are still above the
-block's area budget.
+=====================  ==========  ==============
+Unit                   Cells       Area (um2)
+=====================  ==========  ==============
+``hd_adapt``           701,547     85,601
+``hd_feq``             611,615     79,989
+``hd_acq``             99,355      12,370
+``hd_carrier``         89,487      11,338
+``hd_timing``          62,445      8,225
+``hd_slicer``          42,753      5,687
+``hd_mon``             40,736      11,079
+``hd_front`` (each)    25,250      3,202
+``hd_regs``            22,891      2,976
+``hd_pwr``             5,371       634
+``hd_out`` (each)      1,869       10,457
+=====================  ==========  ==============
+
+The worst data paths start at the APB inputs (833 ps of input delay) and run through the address
+decode of ``hd_regs`` into the tap read multiplexer of ``hd_adapt``, which selects one of 9,216 tap
+bits. One decode gate drives 236 fF there and takes 1,549 ps, because nothing is buffered before
+placement. The path is real in the RTL as well: the tap window index leaves ``hd_regs`` without a
+register, so the fix is to register it before the multiplexer. The reset paths are reported apart
+because the reset input is not buffered before placement. The integrated block therefore does not
+meet 480 MHz yet, and the failing paths are listed among the known issues.
 
 Layout
 ------
@@ -331,8 +348,8 @@ Module         Cells      Result
 =============  =========  ============================================================
 
 The routed netlist of ``hd_out`` (``6_final.v`` of ``make pnr``, with its hold buffers) passes as
-well. The netlist of ``hd_top`` was not simulated, because no synthesis of the integrated block has
-finished (see Whole block). No netlist has yet run a top-level test against the model.
+well. The netlist of ``hd_top`` (see Whole block) has not been simulated, and no netlist has yet
+run a top-level test against the model.
 
 What is not covered
 -------------------
@@ -343,9 +360,7 @@ corners. The following was not run:
 
 * The layout of ``hd_regs``, ``hd_pwr`` and ``hd_front``, and of every unit above 40,000 cells.
 * The small build (``HD_SMALL``).
-* ``hd_feq`` and ``hd_adapt`` on their own in synthesis. The unit run of ``hd_adapt`` was stopped
-  after 78 minutes in the ABC mapping step. The path from the error file read through the eps
-  recoding into ``eps_digits_r`` of ``hd_adapt`` is not timed in place.
-* ``hd_top`` on the integrated RTL (see Whole block), and with it the gate-level reset check and a
-  top-level test of the block's netlist.
+* ``hd_feq`` and ``hd_adapt`` on their own in synthesis. Their figures come from the run of
+  ``hd_top`` only.
+* The gate-level reset check and a top-level test on the netlist of ``hd_top``.
 * KLayout DRC and LVS of the final layouts. The router's own DRC is the only layout check.
