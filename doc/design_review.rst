@@ -22,8 +22,11 @@ severity, the change it led to and the test or run that covers it. A case withou
        about 23 dB, so part of the acquisition target's channel set cannot lock correctly.
      - None in the first release. The target stands and is measured as stated, with a table by echo
        delay and level. The decision-feedback section of the later work is the remedy.
-     - ``make target-acq`` on the bit-true model. The 40-seed run locked none of its seeds within
-       60,000 symbols, at any echo delay or level, so the miss is wider than this case.
+     - ``make target-acq`` on the bit-true model, which prints the Wiener (MMSE) bound of the 64-tap
+       T/2 butterfly for every seed beside the result. 33 of the 40 seeds and the nonminimum-phase
+       echo have a bound below the 24.54 dB that DD needs at 256-QAM. The run locked none of the 40
+       seeds, so the seven seeds above the bound are misses too, and the miss is wider than this
+       case.
    * - R2
      - high
      - Locked at 4096-QAM with the cross-path banks trimmed, a rain fade lowers the cross-polar
@@ -64,8 +67,7 @@ severity, the change it led to and the test or run that covers it. A case withou
      - The V row is reflected about the reference tap, W_VV[k] = conj(W_HH[2c-k]) and
        W_VH[k] = -conj(W_HV[2c-k]), computed from the H row before anything is written.
      - ``test_adapt.py::test_init_mode`` and ``test_reflect_spike`` against the model.
-       ``test_acq_top.py::test_acq_both_outputs_on_one_polarization[h]`` at top level. The V case is
-       an expected failure (see S1).
+       ``test_acq_top.py::test_acq_both_outputs_on_one_polarization[h]`` and ``[v]`` at top level.
    * - R7
      - medium
      - A tap snapshot held updates for a number of cycles started from an APB write, so the taps
@@ -99,12 +101,14 @@ severity, the change it led to and the test or run that covers it. A case withou
      - high
      - A singular butterfly with both outputs on transmitted V. Keeping the H row always and
        reflecting it into the V row swaps the two polarizations, and nothing detects it.
-     - The restart compares the direct and cross energy of the H row and keeps the V row when the
-       cross path is larger (initialization mode AUTO).
-     - ``test_adapt.py::test_auto_converged_on_v`` and ``test_top.py::test_singular_restart_auto``
-       (taps loaded and read back through the tap window). When CMA pulls both outputs onto V through
-       their own ports, the H row's energies do not show it, so
-       ``test_acq_both_outputs_on_one_polarization[v]`` still locks swapped and is an expected failure.
+     - The restart keeps the V row when the bank energies of the last full pass weigh more on
+       input V (paths HV and VV) than on input H (paths HH and VH), so both outputs take part in the
+       choice (initialization mode AUTO).
+     - ``test_adapt.py::test_auto_converged_on_v``, ``test_top.py::test_singular_restart_auto``
+       (taps loaded and read back through the tap window) and
+       ``test_acq_top.py::test_acq_both_outputs_on_one_polarization[v]``, where CMA pulls both
+       outputs onto V through their own ports and both outputs lock on their own polarization after
+       the restart.
    * - S2
      - high
      - Synchronous resets do not reach flops behind closed clock gates, for example a software reset
