@@ -150,9 +150,19 @@ Tests
      - large
      - CI
    * - ``test_4096_accuracy``
-     - 4096-QAM at 110 Mbaud, Es/N0 42 dB, flat channel, matched-filter taps, 12,000 symbols. Beats
-       bit-exact, MER at least 39 dB and at most 0.3 dB below the floating-point chain. Expected to
-       fail (see the accuracy section of the datapath description).
+     - 4096-QAM at 110 Mbaud, Es/N0 42 dB, flat channel, matched-filter taps, with the AGC target at
+       the order's mean energy, slow front-end loops and the weighted DD detector for the first 3,000
+       symbols. Beats bit-exact, MER at least 39 dB and at most 0.3 dB below the floating-point chain.
+       Expected to fail (see the accuracy section of the datapath description).
+     - large
+     - CI
+   * - ``test_accuracy_top.py``
+     - ``test_bring_up_from_qpsk``: lock at QPSK, then commit 1024-QAM or 4096-QAM with the AGC target
+       and tracking values at a count taken from TUSER. ``test_round_trip_4096``: QPSK to 4096-QAM and
+       back. Both check that no count is lost or repeated, that the order and the LLR width change at
+       exactly the committed count and that both lock flags stay set, with every beat bit-exact.
+       ``test_phase_noise_4096``: 4096-QAM tracking under Wiener phase noise at 22 Hz at 110 Mbaud,
+       MER at least 39 dB (expected to fail).
      - large
      - CI
    * - ``test_adapt_top.py``
