@@ -160,9 +160,9 @@ Tests
      - ``test_bring_up_from_qpsk``: lock at QPSK, then commit 1024-QAM or 4096-QAM with the AGC target
        and tracking values at a count taken from TUSER. ``test_round_trip_4096``: QPSK to 4096-QAM and
        back. Both check that no count is lost or repeated, that the order and the LLR width change at
-       exactly the committed count and that both lock flags stay set, with every beat bit-exact.
-       ``test_phase_noise_4096``: 4096-QAM tracking under Wiener phase noise at 22 Hz at 110 Mbaud,
-       MER at least 39 dB (expected to fail).
+       exactly the committed count and that both lock flags stay set. These two do not compare the
+       beats with the model. ``test_phase_noise_4096``: 4096-QAM tracking under Wiener phase noise at
+       22 Hz at 110 Mbaud, beats bit-exact, MER at least 39 dB (expected to fail).
      - large
      - CI
    * - ``test_adapt_top.py``
