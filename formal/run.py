@@ -69,7 +69,12 @@ def tasks(path):
 def run_task(path, task, method, timeout):
     """Run one task; an error, a time-out or an undecided result is a failure."""
     name = path.stem if task is None else f"{path.stem}_{task}"
-    cmd = ["sby", "-f", "--prefix", str(OUT / path.stem)]
+
+    # Give every task a folder of its own, because tasks of one file that share a prefix also share
+    # one status database, which parallel tasks corrupt
+    prefix = OUT / name / path.stem
+    workdir = prefix if task is None else Path(f"{prefix}_{task}")
+    cmd = ["sby", "-f", "--prefix", str(prefix)]
     cmd += [path.name] if task is None else [path.name, task]
     started = time.monotonic()
     # Give abc a short temporary folder, because it hangs under a long TMPDIR
@@ -80,7 +85,7 @@ def run_task(path, task, method, timeout):
             # Allow the tool a minute beyond its own limit to write its status
             result = subprocess.run(cmd, cwd=HERE, stdout=fh, stderr=subprocess.STDOUT, env=env,
                                     timeout=timeout + 60)
-        status_file = OUT / name / "status"
+        status_file = workdir / "status"
         status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
         passed = result.returncode == 0 and status == "PASS"
     except subprocess.TimeoutExpired:
