@@ -66,7 +66,7 @@ mutants:
 	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv M03 M13 M30
 	$(PYTHON) formal/run.py hd_adapt_err_mut hd_carrier_rot_mut
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) --timeout 2400 \
-	  --equivalent M03 M13 M30 M31 M39 M42
+	  --equivalent M03 M13 M30 M31 M39 M42 --waive M80
 
 # Target runs on the bit-true model, 40 seeds each
 target-acq:

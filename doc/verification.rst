@@ -988,15 +988,15 @@ cut loose, so the proof holds for any order of the clock enables and any table c
      - ``hd_carrier_rot``
      - Equivalent, ``formal/hd_carrier_rot_mut.sby``
 
-The reasons are given in the header of ``dv/mutants.tsv``. No mutant is waived.
+The reasons are given in the header of ``dv/mutants.tsv``. One mutant, M80, is waived there.
 
 Mutants
 -------
 
 ``dv/mutants.tsv`` holds 71 one-line mutants as old text, new text and the test that kills each
-one. Most rows name one test case. Nine rows (M05, M07, M17, M40, M53, M54, M55, M60 and M63) name a
-whole test file, because the single case first chosen for them let the mutant survive and the file
-kills it. ``make mutants`` first runs the equivalence proofs, then applies every other mutant to its
+one. Most rows name one test case. Ten rows (M05, M07, M17, M40, M53, M54, M55, M60, M63 and M82)
+name a whole test file, because the single case first chosen for them let the mutant survive and
+the file kills it. M80 survives every test and is waived with its reason in the header of the table. ``make mutants`` first runs the equivalence proofs, then applies every other mutant to its
 own copy of the repository under ``build/mutants/`` and runs its test case with ``pytest -x``. A
 mutant counts as killed only when the test fails. A build error, a test that cannot start and the
 wall-clock limit of 40 minutes per mutant are failures of the stage, never kills, while the

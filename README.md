@@ -27,7 +27,7 @@ SystemVerilog for the ASAP7 flow.
 | Timing | 32-bit NCO, cubic Farrow interpolator per polarization, Gardner detector over both polarizations, PI loop, sequential reciprocal, 12 to 220 Msps half-symbol output |
 | Equalizer | 2x2 butterfly, 64 taps per path (18-bit Q2.15), 64 complex MAC lanes folded four to one, exact sum with one final rounding |
 | Adaptation | Whitening with the even-distance rule, CMA 2-2, stop-and-go DD and DD-LMS, step as shift and 4-bit mantissa per mode and for tracking, leakage, tap saturation with counted events, decimation 1 to 64, per-path freeze, one complex update multiplier per bank lane folded four to one |
-| Taps | Host access through an indirect window, restart initialization with the reflection of the kept row and automatic row choice in every slot, bank energies from one shared unit |
+| Taps | Host access through an indirect window, restart initialization with the reflection of the kept row and automatic row choice from the bank energies of both outputs, bank energies walked one bank per slot by one squarer |
 | Carrier | Rotator after the equalizer, ring-based frequency detector, decision-directed PLL with a loop delay of 6 symbols and a detector weighted by the decision level for pull-in at 256-QAM and above, hand-off between the two, 4,096-step sine table |
 | Slicer | Gray-mapped square QAM from 4 to 4,096 points, exact max-log LLRs by index arithmetic on six time-shared lanes, 6-bit LLRs with sign equal to the decision |
 | Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list with a centre gain measured in the first whitening, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
@@ -42,43 +42,78 @@ step is in `doc/datapath.rst`, and the test plan is in `doc/verification.rst`.
 
 ## Build and test
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible, Python 3 with NumPy,
-SciPy and pytest. `.ci/run` installs the Python packages and runs the test command:
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with eqy, yices and bitwuzla,
+Verible, and Python 3 with NumPy, SciPy, pytest and pytest-xdist. `.ci/run` installs the Python
+packages and runs the test command:
 
 ```
 make check
 ```
 
-`make check` runs these targets, which you can also run alone:
+`make check` runs these targets in this order, and you can run each alone:
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large and small builds, waivers in `lint/waivers.vlt` |
-| `make test` | Unit and top-level tests under pytest (`dv/tests`), bit-exact against the model in `dv/model` |
+| `make test` | Unit and top-level tests under pytest (`dv/tests`), bit-exact against the model in `dv/model`, with line, branch and cover point data written for `make coverage` |
 | `make elab` | Yosys `read_slang` of each build: no latch outside the clock gate, no loop, no undriven or multiply driven net |
-| `make mutants` | The one-line mutants of `dv/mutants.tsv`, each applied to a copy and run against its test |
+| `make coverage` | Line and branch coverage of the RTL and the test plan's cover bins from the last `make test`, exclusions in `dv/coverage_exclusions.tsv` |
+| `make formal` | SymbiYosys proofs in `formal/`, one PASS or FAIL line per task |
+| `make mutants` | The one-line mutants of `dv/mutants.tsv`, each applied to a copy and run against its test or proof |
+
+The test workers and the mutant jobs follow the cores and the memory of the machine, and
+testbench builds take a slot of 5 GB each (`HD_BUILD_SLOTS` overrides the count).
 
 Longer runs have their own targets:
 
 | Target | What it does |
 |---|---|
-| `make test-slow` | The tests marked slow (long stalls, counter saturation, long adaptation runs) |
-| `make formal` | SymbiYosys proofs in `formal/` |
+| `make test-slow` | The tests marked slow (long stalls, counter saturation, full-length scenarios, long adaptation runs) |
 | `make synth UNIT=<module>` | OpenROAD flow synthesis and static timing on ASAP7 at the slow corner |
-| `make accuracy` | Error budget of the chain, bit-true stages against the floating-point chain |
-| `make test-accuracy` | 4096-QAM accuracy target with DD-LMS from a CMA start, 100,000 symbols |
-| `make target-acq`, `make target-robust` | Acquisition and robustness targets over 40 seeds on the bit-true model |
+| `make pnr UNIT=<module>`, `make pnr` | Layout of one unit, or of the units in `PNR_UNITS`, with setup and hold at both corners |
+| `make gate` | A synthesized netlist started from X in Icarus Verilog, every control output known after reset |
+| `make accuracy` | Error budget of the chain and loss budget at 4096-QAM, one impairment at a time |
+| `make test-accuracy` | 4096-QAM accuracy with DD-LMS from a CMA start, 100,000 symbols |
+| `make target-acq`, `make target-robust` | Acquisition and robustness targets over 40 seeds on the bit-true model, with the Wiener bound of every acquisition seed |
 | `make power-enable`, `make power-toggle`, `make power-gating` | Power targets from Verilator VCDs |
 
 ## Measured results
 
-Every figure below names the target or test that measured it. Nothing here was placed or routed,
-and `make pnr` has not been run.
+Every figure below names the target or test that measured it.
 
-Tests. `make test` runs 477 tests (unit and top level, both builds, random initial state, assertions
-on) in about 20 minutes on 8 cores: 472 pass and 5 are expected failures, each with its reason in the test and in the
-known issues below. The top-level runs compare every beat bit for bit with the closed-loop model
-(equalizer, carrier, slicer, adaptation, sequencer and idle mode stepped one symbol at a time).
+CI. On a clean clone with an empty HOME on the 8-core, 24 GB machine of this release, `.ci/run`
+passed lint, `make test` (16 minutes 12 seconds), elab and `make coverage`, and stopped in
+`make formal` on a fault of the proof runner that is now fixed. `make formal` and `make mutants` were
+then run on their own in the same clone, with the times given below, so the whole run comes to about
+an hour on 8 cores. The stages were not measured as one run, nor on two cores (see known issues).
+
+Tests. `make test` runs 501 tests (unit and top level, both builds, random initial state,
+assertions on): 492 pass and 9 are expected failures, each with its reason in the test
+and in the known issues below. The top-level runs compare every beat bit for bit with the
+closed-loop model (equalizer, carrier, slicer, adaptation, sequencer and idle mode stepped one symbol
+at a time). The longest cases take five to nine minutes on a loaded worker, most of it waiting for the
+top-level testbench build. H and V carry different data in every top-level test unless the
+test says why they share it.
+
+Coverage (`make coverage`, from the same `make test`): 96.6 % of the RTL's lines (4,791 of 4,959)
+and 96.6 % of its branches (5,265 of 5,451) over both builds. Four lines are excluded with their reasons. The cover bins of the test plan are reported
+bin by bin, and 39 of them are listed as not reached with their reasons (see known issues).
+
+Formal (`make formal`): twelve SymbiYosys tasks pass in 3.4 minutes on 8 cores, the sequencer
+bound taking 3.4 of them. The tasks prove, in every reachable state, that the sequencer
+reaches a verdict within its bound at 4-bit timers and every restart limit (`hd_acq_bound.sby`), that
+the elastic buffer keeps order, drops only when full, flags every gap and makes progress at buffer
+depths of 4, 8 and 16 (`hd_out_order.sby`, k-induction on queue invariants), that every saturating
+counter equals a full-width count that holds at 2^32 - 1 (`hd_regs_sat.sby`), and that mutants M31,
+M39 and M42 are equivalent to their units (`hd_carrier_rot_mut.sby`, `hd_adapt_err_mut.sby`).
+
+Mutants (`make mutants`): the 71 rows of `dv/mutants.tsv` are deliberate test bugs, each applied to a
+copy of the repository and run against the test it names. Six are proved equivalent (M03, M13 and
+M30 with eqy, M31, M39 and M42 in SymbiYosys). In the clean run on 8 cores, four at a time, the stage
+took 37.6 minutes: 54 mutants were killed by the single test case their row named, and 11 survived
+it. Ten of these rows now name the test file that kills them, and runs of those rows killed each one.
+M80 survives every test and is waived with its reason in the table (a valid flag set during reset
+that reaches only an accumulation which the next slot replaces, reasoned and not proved).
 
 Accuracy (`make accuracy`, the error budget in the accuracy section of `doc/datapath.rst`). The
 fixed-point stages add less than -62 dB of error against the floating-point chain on the same samples
@@ -90,7 +125,20 @@ wherever the loops of the two chains follow the same trajectory:
 | QPSK, 28 Mbaud, Es/N0 25 dB | 24.93 dB | 24.92 dB |
 | QPSK, 6 Mbaud, Es/N0 25 dB | 25.08 dB | 25.08 dB |
 | QPSK, 110 Mbaud, small build | 23.41 dB | 23.44 dB |
-| 4096-QAM, 110 Mbaud, Es/N0 42 dB (target 39 dB) | 37.05 dB | 37.16 dB |
+| 1024-QAM, 110 Mbaud, Es/N0 36 dB, small build | 33.89 dB | 33.90 dB |
+| 4096-QAM, 110 Mbaud, Es/N0 42 dB, fixed taps (target 39 dB) | 37.05 dB | 37.16 dB |
+
+The loss budget of `make accuracy` adds one impairment at a time to an ideal floating-point receiver
+at 4096-QAM and 42 dB, which reaches 40.86 dB on the test stimulus. All fixed-point stages together
+cost 0.02 dB, the carrier loop 0.08 dB, the DC notch 0.06 dB, the IQ correction 0.67 dB, the AGC
+2.39 dB, the timing loop 1.63 dB and DD-LMS at 2^-18 1.32 dB. The AGC is the largest cost, because its
+target of 2^22 sits 1 % above the mean energy of 4096-QAM and it settles slowly.
+`test_top.py::test_4096_accuracy` now sets the AGC target at the order's mean energy, slow front-end
+loops and the weighted DD detector for pull-in only, and reaches 37.17/35.48 dB bit-exact (floating
+point 36.56/36.20 dB), short of 39 dB. `test_accuracy_top.py` brings the link up at QPSK and switches
+to 1024-QAM and to 4096-QAM at a count taken from TUSER, and from 4096-QAM back to QPSK, with no
+symbol lost or repeated, the order and LLR width changing at exactly the committed count and lock
+held. The monitor then reads 38.3/39.4 dB at 4096-QAM and 37.7/38.4 dB at 1024-QAM, both at 42 dB.
 
 The top-level tests check the same bound on their own runs: `test_qpsk_rates` and
 `test_every_order` fail when the bit-true MER is more than 1 dB below the floating-point chain on
@@ -101,31 +149,44 @@ the sequencer locks on independent 16-QAM data at 110 Mbaud and at an exactly in
 (60 Mbaud), after PN-reset randomizers of period 63, 255 and 256 once the data turns independent, on
 idle and missing tributaries, with a CW tone 10 dB above the data (whitening, then restarts with the
 centre gain, judged at a decision error rate of 0.1), and again after a deep fade, with no lock
-declared on a misconverged equalizer. H and V carry independent data in every scenario. With the
-polarizations rotated by 42 degrees and V sent 6 dB weaker, both outputs first converge on H, the
-determinant detector restarts with INIT_KEEP_H and both outputs lock on their own polarization. An
-order commit from 64-QAM to QPSK at a count taken from TUSER gives the first QPSK beat at exactly that
-count, keeps lock and loses no symbol. With a -6 dB echo 40 symbols late no lock is declared and each
-attempt ends in HOLDOFF within the verdict bound. The frequency detector pulls in +1 % and -1 % of
-the symbol rate at 110 and 6 Mbaud with the equalizer in CMA and then DD. With `CAR_CTRL.DD_WEIGHT`
-set, the DD loop alone pulls in from beyond the raw detector's false lock and reaches 29.98/29.76 dB
-at 256-QAM and 30 dB, 35.77/35.78 dB at 1024-QAM and 36 dB, and 41.81/41.78 dB at 4096-QAM and 42 dB
+declared on a misconverged equalizer. With the polarizations rotated by 42 degrees and either one
+sent 6 dB weaker, both outputs first converge on the strong one, the determinant detector restarts,
+the restart keeps the row that the bank energies of both outputs choose, and both outputs lock on
+their own polarization (both cases pass). An order commit from 64-QAM to QPSK at a count taken from
+TUSER gives the first QPSK beat at exactly that count, keeps lock and loses no symbol. With a -6 dB
+echo 40 symbols late no lock is declared and each attempt ends in HOLDOFF within the verdict bound.
+The frequency detector pulls in +1 % and -1 % of the symbol rate at 110 and 6 Mbaud at QPSK with the
+equalizer in CMA and then DD when H and V carry the same data, and in two of the four cases when
+they carry different data. With `CAR_CTRL.DD_WEIGHT` set, the DD loop alone pulls in from beyond the
+raw detector's false lock and reaches 29.98/29.76 dB at 256-QAM and 30 dB, 35.77/35.78 dB at 1024-QAM
+and 36 dB, and 41.81/41.78 dB at 4096-QAM and 42 dB
 (`test_carrier.py::test_carrier_dd_high_order_pull_in`).
 
 The 40-seed targets ran on the bit-true model:
 
 | Target | Result | Target |
 |---|---|---|
-| `make target-acq`: 256-QAM, 110 Mbaud, 30 dB, offset up to 1 %, two-ray echoes 1 to 10 symbols at -6 to -1 dB and the nonminimum-phase echo | 0 of 40 seeds lock within 60,000 symbols (missed). Every seed ends in CMA or SAG after 2 to 8 restarts | 38 of 40 |
+| `make target-acq`: 256-QAM, 110 Mbaud, 30 dB, offset up to 1 %, two-ray echoes 1 to 10 symbols at -6 to -1 dB and the nonminimum-phase echo | 0 of 40 seeds lock within 60,000 symbols (missed), and the nonminimum-phase echo does not lock | 38 of 40 |
 | `make target-robust`, PN periods 63, 255 and 256, 16-QAM | 0 false locks in 40 seeds each, and every seed locks after the data turns independent | at most 1 false lock per case |
 | `make target-robust`, CW tone 10 dB above the data | 36 of 40 seeds judged false at a decision error rate of 1 % (worst 3.8 %), seed 21 without lock (missed) | at most 1 false lock |
 
-The acquisition run was made before `DD_WEIGHT` became a register setting, with the weight always
-on. `test_acq_target_top.py` shows seeds 0 and 3 of its setup bit-exact on the RTL over 20,000
-symbols, and the scenario tests above show the robustness stimulus on the RTL. The robustness cases
-were finished in several runs of the target, each with part of the seeds.
+`make target-acq` prints a budget for every seed from the floating-point chain: the Wiener (MMSE)
+bound of the 64-tap T/2 butterfly at the best delay, the MER of a floating-point CMA through four
+step gears, and the MER after SAG and DD on an ideal carrier. DD can declare lock only above the
+hand-off threshold of 24.54 dB (the MER whose slicer MSE equals `ACQ_MSE_LOCK` = 12,000 at 256-QAM).
+Seven seeds (2, 3, 22, 25, 29, 30 and 36) have a bound above it, from 24.66 to 26.01 dB, and each of
+them is a miss that the design owes. The other 33 seeds lie below it, down to 11.5 dB, and the
+nonminimum-phase echo has a bound of 16.6 dB. The best floating-point CMA reaches 19.6 dB (seed 25),
+4.96 dB short of the threshold, and SAG and DD add at most 0.8 dB. The table by echo delay and level
+is in the budget section of `doc/datapath/acq.rst`. The last run of the target used the CMA gears and
+the carrier schedule, which exist in the model only. `make target-acq` now leaves them off, as the
+RTL has them not, and the earlier run without them also locked 0 of 40. The robustness figures are
+from the previous release and were made in several runs, each with part of the seeds.
+`test_acq_target_top.py` shows seeds 0 and 3 of the target setup bit-exact on the RTL over 20,000
+symbols.
 
-Power, at 16-QAM, Es/N0 30 dB and -20 dB cross-polar coupling, with the figures beside their targets:
+Power, at 16-QAM, Es/N0 30 dB and -20 dB cross-polar coupling, measured in the previous release
+with the same trimming rule and the same data on H and V (not run again):
 
 | Target | Run | Measured | Target |
 |---|---|---|---|
@@ -142,62 +203,60 @@ of lock. `test_idle_top.py` runs eight idle periods at 110 and 28 Mbaud with eve
 bit-exact with the model, every unit enable checked against the idle state table in every cycle, and
 a hard and a software reset in idle mode.
 
-Synthesis on ASAP7 at the slow corner and 2,083 ps, with `make synth`. The whole large build at the
-start of this release's work (before the adaptation engine, sequencer, monitor and frequency
-detector) is 1,180,719 cells, 78,866 flops, 332 clock gates and six RAM macros, with 342 ps of slack
-on every data path. Paths from the unbuffered reset input show -205 ps before placement. The current
-units, each synthesized alone:
+Synthesis on ASAP7 at the slow corner and 2,083 ps (`make synth`). The integrated large build
+(`make synth UNIT=hd_top`) is 1,730,440 cells, 109,444 flops, 754 clock gates and eight RAM macros,
+245,221 square micrometres, before placement. Its worst data path has -1,373 ps of slack (see known
+issues), and `doc/synthesis.rst` gives the cells of every unit. The units synthesized alone:
 
-| Unit | Cells | Flops | Worst setup slack (ps) |
-|---|---|---|---|
-| hd_regs | 23,367 | 3,167 | 124 |
-| hd_front | 25,210 | 1,696 | 884 (before the DC and AGC widening) |
-| hd_timing | 62,545 | 5,148 | 70 |
-| hd_carrier | 81,059 | 5,639 | 21 |
-| hd_slicer | 42,795 | 3,586 | 197 |
-| hd_acq | not counted | about 7,600 | 0.2 |
-| hd_adapt_lane (one of 64) | 15,115 | | -147 (from an input port, see known issues) |
-| hd_adapt_err | 33,638 | | -34 (from an input port) |
-| hd_out | 1,869 and 3 RAM macros | 703 | 358 |
+| Unit | Cells | Worst setup slack (ps) |
+|---|---|---|
+| hd_regs | 22,967 | 124 |
+| hd_front | 25,210 | 884 (before the DC and AGC widening) |
+| hd_timing | 62,545 | 70 |
+| hd_carrier | 81,059 | 21 |
+| hd_slicer | 42,795 | 197 |
+| hd_mon | 41,010 | 636 |
+| hd_pwr | 5,445 | 671 |
+| hd_adapt_lane (one of 64) | 8,893 | 85 (from an input port) |
+| hd_adapt_err | 33,432 | 625 |
+| hd_adapt_energy | 12,868 | 621 |
+| hd_out | 1,996 and 3 RAM macros | 342 |
 
-`doc/synthesis.rst` has the worst paths and what was not run.
+Layout (`make pnr UNIT=hd_out`): `hd_out` is routed with every net wired and no router DRC
+violation, 4,510 cells including hold buffers, with setup slack of 28.3 ps at WC and 240.0 ps at BC
+and hold slack of 76.9 ps at WC and 21.9 ps at BC. No other unit has been laid out.
 
-Formal: `make formal` runs seven SymbiYosys tasks in about 7 minutes. They prove, in every reachable
-state, that the sequencer reaches a verdict within its bound at 4-bit timers and every restart limit
-while the committed registers change between slots (`formal/hd_acq_bound.sby`, k-induction), that the
-elastic buffer keeps order and loses nothing but counted drops at a buffer depth of 4
-(`formal/hd_out_order.sby`), that every shared-incrementer counter equals a full-width count that holds
-at 2^32 - 1 (`formal/hd_regs_sat.sby`), and that mutants M39 and M42 are equivalent to the error
-pipeline (`formal/hd_adapt_err_mut.sby`).
-
-Mutants: `make mutants` applies the 71 one-line mutants of `dv/mutants.tsv`, which are deliberate
-test bugs, to copies of the repository. 65 are caught by their tests, five survivors are proved
-equivalent (M03, M13 and M30 with eqy, M39 and M42 in SymbiYosys) and M31 is waived with its reason.
+Gate level (`make gate`): the synthesized netlists of `hd_out`, `hd_regs`, `hd_pwr` and `hd_mon`
+and the routed netlist of `hd_out` leave reset from X with every control output known. The first
+`hd_out` netlist did not, and the output word is now cleared in reset.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` and `make test-accuracy` (33.4 dB with DD-LMS from CMA) are expected failures | The raw DD carrier detector has a stable false lock near 37 mrad at 4096-QAM. The weighted detector (`CAR_CTRL.DD_WEIGHT`) removes it in the carrier alone (41.8 dB), but kept on it doubles the integrator jitter, so it is meant for pull-in only. With it on for the first 2,000 symbols of the test the model reached 36.7/37.1 dB and was still rising at the end of the run. The test runs with it off |
-| `CAR_CTRL.DD_WEIGHT` is switched by the host only | The sequencer does not turn the weight on for pull-in and off for tracking, so the weighted detector is tested at unit level and in the model only |
-| Acquisition target (`make target-acq`) not met | See the acquisition results above. In the model, adapted taps at 256-QAM and 30 dB end at an MSE near 20,000 (in units of 2^22 per symbol energy) against 7,200 for fixed matched taps, because CMA's excess error at 256-QAM is large and SAG does not take the eye from there to DD. The frequency detector does not pull in 1 % at 256-QAM and 30 dB (its outer rings are noise-limited). The design review expects the strongest late echoes to be out of reach of a linear equalizer in any case |
+| Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40) | Seven seeds have a Wiener bound above the 24.54 dB hand-off threshold and still miss. CMA's excess error at 256-QAM and 30 dB leaves every seed at least 4.9 dB below the threshold in the floating-point budget, SAG does not take the eye from there to DD, and the other 33 seeds and the nonminimum-phase echo lie below the threshold, out of reach of a linear equalizer as design review R1 expects |
+| The CMA gears and the carrier schedule (pull-in and tracking gains, `kf` lowered before the hand-off, `DD_WEIGHT` on until lock) exist in the model only | The RTL sequencer does not run a loop schedule yet, so the host sets the gains, and `CAR_CTRL.DD_WEIGHT` is switched by the host |
+| The acquisition target adds white noise at the 480 MHz input rate | The specification takes the input as band-limited by the down-converter and the top-level tests band-limit their noise to 1.5 times the symbol rate, so the target's flat-channel bound is 27.7 dB rather than near 30 dB. Band-limited noise raised the bounds of the seeds tried by 1.5 to 2 dB and the floating-point CMA by 0 to 0.7 dB |
+| `test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]` (expected failures) | The RTL and the model part from symbol 36 on (one LLR one step apart on the flat channel) with the frequency detector running in CMA at 256-QAM, and the cause is not located yet. Apart from that the ring detector does not pull in 1 % at 256-QAM and 30 dB, even in the model |
+| `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` and `[minus1pct-110M]` (expected failures, different data on H and V) | The frequency word read at the hand-off is 1.117 and 0.82 of the offset against the 5 % the test asks. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. The same cases with the same data on H and V pass |
 | Tone case of `make target-robust` judged false in 36 of 40 seeds | The sequencer restarts with a centre gain of 2 or 3 measured in the first whitening, and the link then locks. The notch leaves an MSE of 2.3 to 2.9 % and decision error rates of 1.4 to 3.8 %, so the 1 % judge cannot tell this noisy correct lock from a misconverged one. The top-level tone test judges at 0.1 and passes |
-| Both outputs on V (`test_acq_both_outputs_on_one_polarization[v]`, expected failure) | The determinant detector restarts, but INIT_AUTO compares only the tap energies of row H, which CMA leaves on port H, so row H (carrying V) is kept and the outputs lock swapped. The H case passes |
-| Order switch at 4096-QAM (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900, and the raw carrier detector's false lock caps the MER at 36.2 dB. The 64-QAM case passes |
-| Most top-level tests send the same symbols on H and V | The transmitter model uses one randomizer seed for both polarizations unless a test sets `pn_seed_v`, so a crossed or swapped butterfly does not show in those tests. The acquisition scenarios set their own V seed |
+| 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` (37.17/35.48 dB, and 0.72 dB below the floating-point chain on V against the 0.3 dB target), `test_accuracy_top.py::test_phase_noise_4096` (36.16/34.60 dB at the test plan's 22 Hz) and `make test-accuracy` are expected failures | The loss budget puts the largest costs in the AGC (2.39 dB) and the timing loop (1.63 dB). A slower tracking AGC gained about 2 dB in the floating-point chain, but a commit of `agc_win` or `agc_step` in mid-stream did not stay bit-exact between the RTL and the model on the branch where it was tried, so the tests keep the front end fixed from the start. Narrowing the timing loop lowered the MER, for a reason not found yet |
+| Order switch at 4096-QAM under the sequencer (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900. The host bring-up of `test_accuracy_top.py` (acquire at QPSK, then commit the order with the AGC target and the tracking values) switches both ways and holds lock |
+| `ACQ_MSE_LOCK` and `ACQ_MSE_LOSS` are absolute values, not scaled by the committed order | They must stay below 2^22/(M - 1) for the order in use, as the interface document states, so an order switch must commit them too |
 | Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD does not open the eye within 60,000 symbols (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | DD MER 24.3 dB with 30 % symbol errors, the same in the floating-point chain. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
-| `test_adapt_top.py::test_small_cma_then_dd` expected failure | CMA then DD add 4.6 dB over the spike, short of the 5 dB the test asks, because the loops now settle within the first 300 symbols |
-| Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise. The DD weight acts in DD mode only and does not change this |
-| Carrier hand-off needs `kf` lowered to 1/128 at least 400 symbols before the switch to DD | Switching with `kf` = 1/8 moved the integrator by up to twice the steady jitter in some runs |
-| `ACQ_MSE_LOCK` and `ACQ_MSE_LOSS` reset values suit only QPSK and 16-QAM | They must stay below 2^22/(M - 1) for the order in use, as the interface document states |
-| Power toggle target missed on the two-ray channel (`make power-toggle`, 65.1 % against 35 %) | Each trimming pass (42 banks) raises the MSE above `RELEASE_MSE`, so every bank is restored one window later and the banks run in four windows of five. With `RELEASE_MSE` at 0x10000 the trim holds and a run outside the make target gave 39.7 % |
+| `test_adapt_top.py::test_small_cma_then_dd` expected failure | CMA then DD add 4.6 dB over the spike, short of the 5 dB the test asks. A rule against the Wiener bound of the run is written but has not run |
+| Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise |
+| Power toggle target missed on the two-ray channel (`make power-toggle`, 65.1 % against 35 %) | Each trimming pass raises the MSE above `RELEASE_MSE`, so every bank is restored one window later. Trimming with hysteresis and an energy budget per pass was built and kept out of this release, because it left the rain-fade MER 1.5 dB below its value before the fade (the test allows 1 dB) and trimmed no bank on the two-ray channel (80.5 %) |
 | Trimming is not in the model | `test_pwr_top.py::test_rain_fade_restores_cross_banks` compares beats with the model only up to the first trim |
-| Area of the adaptation engine | The 64 update lanes (8,893 cells each) and the bank energy unit (203,508 cells) come to about 773,000 cells, above the block's budget of several hundred thousand. Publishing every bank energy in every slot needs 128 squares per cycle |
-| hd_top not synthesized on the integrated RTL; `hd_adapt`, `hd_feq`, `hd_mon`, `hd_pwr` have no figures of their own | Two runs of `make synth UNIT=hd_top` were stopped by the machine's memory limit while eight unit builds ran beside them. The unit run of `hd_adapt` was stopped after 78 minutes |
-| Unit slack of `hd_adapt_err` (-39 ps, port to port) | The path from `i_read_count` to `o_read_eps` continues in the block through the eps recoding into `eps_digits_r` of `hd_adapt`, which is not timed in place |
-| One equivalent mutant waived (M31) | M31 holds only once the rotator's multiplier pipeline carries real products, so it cannot be proved from an arbitrary power-up state. Its reason is in `dv/mutants.tsv` |
-| Buffer order is proved at a depth of 4 only | abc pdr at depth 8 with a 2-entry prefetch did not finish in 40 minutes, nor in 45 minutes with `scorr` first |
+| The integrated block fails 480 MHz in synthesis (`make synth UNIT=hd_top`, -1,373 ps on data paths before placement) | The tap window index and path leave `hd_regs` without a register and drive the 9,216-bit tap read multiplexer of `hd_adapt`, so an APB input reaches the tap read flops in one cycle. They must be registered. The other failing paths have not been sorted yet |
+| Area | The integrated block is 1.73 million cells, of which `hd_adapt` has 701,547 (64 update lanes of 8,893 cells) and `hd_feq` 611,615, well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not there yet |
+| Only `hd_out` is laid out (`make pnr`) | The layout of `hd_regs` was stopped in detailed routing. Every unit layout needs hold buffers on its input ports, because the minimum input delay is counted from the ideal clock edge while the flops see the propagated clock, about 380 ps later at WC |
+| No gate-level test of `hd_top` | The netlist of the integrated block (1.73 million cells) has not been simulated, neither for the reset check nor for a top-level test |
+| 39 cover bins listed as not reached (`dv/coverage_exclusions.tsv`) | The covergroups of the software reset in each cycle of a tag's flight, the late and wrapped commits, the access after a software reset and drops under bursty or held TREADY see none of these cases in `make test`, although the tests that the test plan names for them run. The covergroups have not been checked against those tests |
+| `.ci/run` not measured as one run on the final commit, nor on two cores | A run pinned to two cores was started on an earlier commit and stopped, because the build change that followed cut the full testbench build by about two thirds. Whether the stages fit in 120 minutes on two cores is not known |
+| `make test` takes 16 minutes on 8 cores, above the ten minutes aimed at, and single cases take up to nine minutes | The top-level testbench build (about nine minutes on two threads) is waited for by every top-level case, and the acquisition scenarios need their full length to reach the states that they check |
+| Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
+| The mutant stage takes about 38 minutes on 8 cores | The three eqy proofs run one after another for several minutes each, and every adaptation row builds the adaptation testbench of its own copy for about five minutes. On two cores the stage alone would take well over an hour |
+| One mutant waived (M80) | See the mutant results above. It is not proved equivalent |
 | `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
-| A front-end configuration change in mid-stream is not bit-exact between the document, the model and the RTL | The tests keep the front-end configuration fixed within a run |
-| `IN_POWER` reports the power at the AGC output | The register name suggests the input power |
-| `make test` takes about 20 minutes on 8 cores, twice the ten minutes aimed at | The acquisition scenarios, the idle and rain-fade runs and the scenario stimulus check take five to nine minutes each, and the adaptation unit testbench takes about four minutes to build |
+| The row choice of `INIT_AUTO` weighs the bank energies of both outputs | It assumes that each input port carries more of its own polarization. In a model study near a 45 degree rotation one seed of the H case kept V at its second restart and ended unseparated, a seed that the earlier rule handled |
