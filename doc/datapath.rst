@@ -20,6 +20,7 @@ Common conventions:
 .. include:: datapath/feq.rst
 .. include:: datapath/adapt.rst
 .. include:: datapath/carrier.rst
+.. include:: datapath/dfe.rst
 .. include:: datapath/slicer.rst
 .. include:: datapath/acq.rst
 .. include:: datapath/out.rst

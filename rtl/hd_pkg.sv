@@ -288,6 +288,36 @@ package hd_pkg;
   // CMA radius E|s|^4 / E|s|^2 per order, rounded
   localparam int CMA_R2[6] = '{4193408, 5542733, 5791648, 5846743, 5804136, 5812045};
 
+  // Decision feedback
+  localparam int DFE_TAPS = 16;
+  localparam int DFE_IDX_W = $clog2(DFE_TAPS);
+  localparam int D_DFE = 4;
+  localparam int DFE_SOFT_SHIFT = 4;
+
+  typedef enum logic [1:0] {
+    DFE_OFF  = 2'd0,
+    DFE_SOFT = 2'd1,
+    DFE_HARD = 2'd2
+  } dfe_mode_e;
+
+  typedef struct packed {
+    logic [1:0] mode_hold;
+    logic [1:0] mode_cma;
+    logic [1:0] mode_sag;
+    logic [1:0] mode_dd;
+    logic [1:0] mode_track;
+    logic [1:0] fallback;
+    logic [1:0] freeze;
+    step_t step_soft;
+    step_t step_hard;
+    step_t step_track;
+    logic guard_en;
+    logic [3:0] guard_win;
+    logic [3:0] guard_loss;
+    logic [15:0] guard_trip;
+    logic [23:0] guard_dwell;
+  } cfg_dfe_t;
+
   // Acquisition sequencer states
   typedef enum logic [3:0] {
     ACQ_IDLE    = 4'd0,
@@ -584,6 +614,14 @@ package hd_pkg;
   localparam logic [11:0] REG_TRIM_MASK = 12'h2E0;
 
   localparam logic [11:0] REG_OUT_LEVEL = 12'h300;
+
+  localparam logic [11:0] REG_DFE_CTRL = 12'h340;
+  localparam logic [11:0] REG_DFE_STEP_SOFT = 12'h344;
+  localparam logic [11:0] REG_DFE_STEP_HARD = 12'h348;
+  localparam logic [11:0] REG_DFE_STEP_TRACK = 12'h34C;
+  localparam logic [11:0] REG_DFE_GUARD = 12'h350;
+  localparam logic [11:0] REG_DFE_DWELL = 12'h354;
+  localparam logic [11:0] REG_DFE_STATUS = 12'h358;
 
   localparam logic [11:0] REG_SAT_COUNT = 12'h400;
 

@@ -1,0 +1,263 @@
+Decision feedback (hd_dfe)
+==========================
+
+The decision-feedback section sits between the carrier rotator and the slicer, one section per
+output polarization. It subtracts from the rotated equalizer output ``r`` the post-cursor echo of the
+symbols already decided, so that an echo which a linear equalizer can only partly invert is removed
+without noise enhancement:
+
+    z(n) = r(n) - sum over k = 1 .. DFE_TAPS of b[k] * f(n - k)
+
+``DFE_TAPS`` is 16 in both builds. The taps ``b[k]`` are complex Q2.15 values like the equalizer taps.
+The section is diagonal, so each output feeds back only its own symbols. Everything downstream takes
+``z``: the slicer (decisions, error and LLRs), the carrier's phase detector and its derotated error
+for the adaptation unit, the sequencer's metrics and detectors, and the monitor's MER.
+
+Because the section works in the decision frame after the rotator, a constant carrier offset turns an
+echo into a constant feedback tap, so the section can work while the carrier loop pulls in.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``i_en``
+     - in
+     - Unit clock enable from the power unit. Changes only between slots.
+   * - ``i_cfg``, ``i_order``, ``i_leak_shift``, ``i_decim_m1``
+     - in
+     - Committed ``cfg_dfe_t``, order and the ``EQ_CTRL`` fields ``LEAK_SHIFT`` and ``DECIM_M1``.
+       The section keeps an active copy, loaded while ``i_rst_n`` is low and at a symbol with
+       ``meta.tag = 1``, as the slicer does.
+   * - ``i_slot_start``, ``i_slot_valid``, ``i_slot_phase``, ``i_slot_count``
+     - in
+     - Slot timing and symbol count from the filter.
+   * - ``i_mode``, ``i_track``
+     - in
+     - Equalizer mode and tracking flag of the slot's symbol, sampled in phase 1 as the adaptation
+       unit samples them, and kept until that symbol reaches the section.
+   * - ``i_restart``
+     - in
+     - Restart pulse in phase 0 of the slot of symbol ``s``.
+   * - ``i_snap_hold``
+     - in
+     - Snapshot hold, sampled in phase 1 of the slot of symbol ``m``, applied to the update after
+       symbol ``m``.
+   * - ``i_valid``, ``i_r``, ``i_meta``
+     - in
+     - Rotated equalizer output from the carrier unit, at most every 4 cycles.
+   * - ``o_valid``, ``o_z``, ``o_meta``
+     - out
+     - Section output to the slicer, a fixed number of cycles after ``i_valid``.
+   * - ``i_tap_we``, ``i_tap_pol``, ``i_tap_idx``, ``i_tap_wdata``, ``o_tap_rdata``
+     - in, out
+     - Host tap access, with the timing of the adaptation unit's tap port.
+   * - ``o_taps``
+     - out
+     - The 18-bit feedback taps, for the snapshot.
+   * - ``o_mode``, ``o_fallback``, ``o_trips``
+     - out
+     - Per polarization: effective mode of the last symbol, guard in fallback, run of trips.
+   * - ``o_guard_trip``, ``o_guard_loss``
+     - out
+     - Per polarization: one-cycle pulse at a trip, and the loss of lock request.
+   * - ``o_sat``, ``o_sat_tap``
+     - out
+     - Per polarization: ``z`` clamped, and a tap or a scaled error clamped in an update.
+
+Feedback modes
+--------------
+
+The fed-back value ``f(n)`` is always in the units of ``z`` (LSB, mean symbol energy 2^22), so a tap
+keeps its meaning from one mode to the next and across an order change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Mode
+     - f(n)
+   * - 0
+     - OFF
+     - 0. The section is bypassed (``z = r``), its taps hold and its clocks stop
+   * - 1
+     - SOFT
+     - ``z(n)`` clamped per axis to the outermost level and rounded to a multiple of 16
+   * - 2, 3
+     - HARD
+     - The hard decision ``d(n)`` of ``z(n)``
+
+With ``L`` levels per axis and half level spacing ``A`` of the order of symbol ``n`` (see the slicer
+section), per axis:
+
+    SOFT:  c = min(max(z, -(L-1)A), (L-1)A),   f = ((c + 8) >> 4) * 16
+    HARD:  f = d = (2i + 1 - L) A,              i from the slicer's decision rule
+
+The decision of HARD mode is the slicer's decision, computed by the same package function, so the
+fed-back point and the slicer's ``d`` are always equal. SOFT mode makes the section a recursive
+filter that needs no correct decisions. It is stable only while the recursion is, so it can cancel a
+post-cursor weaker than the reference symbol and never a stronger one.
+
+A symbol in OFF mode clears the feedback history, so ``f(m) = 0`` for every ``m <= n`` as seen by the
+symbols after it. A section that leaves OFF therefore starts from an empty history.
+
+Output
+------
+
+With ``B_n`` the taps used for symbol ``n`` (18-bit parts ``b.re``, ``b.im``) and ``f`` the history,
+the sum is exact:
+
+    s.re = sum of (b[k].re * f(n-k).re - b[k].im * f(n-k).im)
+    s.im = sum of (b[k].re * f(n-k).im + b[k].im * f(n-k).re)
+    z    = sat16(r - ((s + 2^14) >> 15))            per axis
+
+``o_sat[p]`` is set for a symbol whose ``z`` was clamped on either axis. In OFF mode ``z = r`` and
+nothing saturates. Each fed-back value has at most 13 bits and each product at most 31, so the
+39-bit sum of 32 products is exact.
+
+Schedule of modes
+-----------------
+
+The mode of a symbol follows the equalizer mode and tracking flag of its slot (the values that the
+adaptation unit samples for that symbol), through the fields of ``DFE_CTRL``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Equalizer mode of the symbol
+     - Scheduled mode
+   * - any, with the tracking flag set
+     - ``MODE_TRACK``
+   * - ``EQ_HOLD``
+     - ``MODE_HOLD``
+   * - ``EQ_WHITEN``
+     - OFF
+   * - ``EQ_CMA``
+     - ``MODE_CMA``
+   * - ``EQ_SAG``
+     - ``MODE_SAG``
+   * - ``EQ_DD``
+     - ``MODE_DD``
+
+The effective mode is the scheduled mode, except that a scheduled HARD becomes ``DFE_CTRL.FALLBACK``
+(0 OFF, 1 SOFT, 2 and 3 SOFT) while the guard of that polarization is in fallback. The
+committed ``DFE_CTRL`` fields and steps switch at the tagged symbol, as the slicer's order does.
+
+Tap update
+----------
+
+The feedback taps follow DD-LMS in HARD mode and the CMA 2-2 gradient of ``z`` in SOFT mode, both in
+the decision frame. The error of symbol ``n`` updates the taps between symbol ``m = n + D_DFE`` and
+``m + 1`` (``D_DFE`` = 4), with the history of symbol ``n``:
+
+    B_{m+1}[k] = update(B_m[k], error of symbol n, f(n - k))
+
+The error per effective mode of symbol ``n``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Error e
+   * - OFF
+     - None. The symbol updates nothing
+   * - SOFT
+     - The CMA error of ``z`` as in the adaptation section (``P``, ``Q``, ``c`` with ``R2`` of the order)
+   * - HARD
+     - ``e = z - d``, 17-bit, never clamped
+
+A symbol whose equalizer mode is ``EQ_HOLD`` updates nothing either. The step of symbol ``n`` is
+``DFE_STEP_TRACK`` when its tracking flag is set, and otherwise ``DFE_STEP_SOFT`` or
+``DFE_STEP_HARD`` by its effective mode. The scaled error, the product with the conjugate of the
+fed-back value and the accumulator follow the adaptation section with ``x`` replaced by ``f(n - k)``,
+except for the sign, because the section subtracts its sum:
+
+    eps  = sat18(((e * M) * 2^16 + h) >> s)               per part, h as in the adaptation section
+    D.re = (eps.re * f.re + eps.im * f.im + 2^7) >> 8
+    D.im = (eps.im * f.re - eps.re * f.im + 2^7) >> 8
+    a'   = sat30(a - L + D),  L = a >> LEAK_SHIFT if LEAK_SHIFT > 0, otherwise 0
+
+Every tap part is a 30-bit accumulator whose bits 29 to 12 are the 18-bit tap. ``LEAK_SHIFT`` is
+``EQ_CTRL.LEAK_SHIFT``. ``o_sat_tap[p]`` is set for an update in which a part of a tap of section
+``p`` was clamped, and ``o_sat_err[p]`` for one in which ``eps`` was clamped. Both are counted with
+the tap saturation of the section.
+
+The update between symbols ``m`` and ``m + 1`` is applied only when all of these hold:
+
+* ``m`` is not blanked (see `Restart`_),
+* the section's decimation counter is 0 at ``m``,
+* symbol ``n = m - D_DFE`` is in SOFT or HARD and its equalizer mode is not ``EQ_HOLD``,
+* the section is not frozen (``DFE_CTRL.FREEZE`` bit of the polarization, as committed for ``m``),
+* the snapshot hold of the slot of symbol ``m`` is low.
+
+The decimation counter follows the rule of the adaptation section with ``EQ_CTRL.DECIM_M1`` of
+symbol ``m``, counted over unblanked symbols: 0 at the first symbol after a blanking, then every
+N-th symbol.
+
+Restart and reset
+-----------------
+
+A restart in the slot of symbol ``s`` (the sequencer's restart or the host's ``CTRL.RESTART``) clears
+every feedback tap, with its extra fraction bits, the history and the guard. Symbol ``s + 1`` is the
+first one whose ``z`` uses the cleared taps and history. Symbols ``s + 1`` to ``s + D_DFE`` are
+blanked, so the first update uses the error of symbol ``s + 1``.
+
+The taps and the history are data and are not reset. After a hard reset you must restart, or write
+the taps through the tap window, before you select a mode other than OFF. The active copy of the
+configuration, the guard and the blanking and decimation counters are reset, and the first
+``D_DFE`` symbols after a reset are blanked.
+
+Error-propagation guard
+-----------------------
+
+A wrong hard decision fed back pushes the next symbols towards neighbouring points, and their slicer
+error stays small, so the MSE hardly moves while the symbol error rate rises many times. A burst
+ends, like the echo that drives it, with residuals that fall outside the outermost level. The guard
+therefore counts, per polarization, the symbols in HARD mode whose decision was clamped on either
+axis (``z`` below ``-L A`` or at or above ``L A``), over windows of ``2^WIN`` such symbols
+(``DFE_GUARD.WIN``, values below 4 act as 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Behaviour
+   * - ARMED
+     - At the end of each window, a count above ``DFE_GUARD.TRIP`` trips the guard: it enters
+       FALLBACK, the trip pulse sets ``IRQ_STATUS.GUARD`` and increments the guard counter of the
+       polarization, and the run of trips grows by one. A window at or below the threshold ends the
+       run (set to 0).
+   * - FALLBACK
+     - The effective mode is ``DFE_CTRL.FALLBACK``, and the taps keep adapting in that mode. After
+       ``DFE_DWELL`` symbols the guard returns to ARMED with a new window, so the return is judged by
+       the trip rule again.
+
+Only symbols scheduled as HARD advance the guard's window and dwell. While the run of trips reaches
+``DFE_GUARD.LOSS`` (0 never) with the tracking flag set, the section reports a loss of lock to the
+sequencer, which handles it as a loss of lock on MSE. The guard is enabled by ``DFE_GUARD.EN``. It is
+cleared to ARMED with an empty window and a zero run whenever the feedback taps are cleared (restart)
+and by either reset.
+
+Host access and snapshot
+------------------------
+
+The feedback taps are reached through the tap window with ``TAP_ADDR.PATH`` 4 (H) and 5 (V) and
+``TAP_ADDR.INDEX`` 0 to 15 for ``b[1]`` to ``b[16]``. A write is refused while the sequencer runs and
+the section is not frozen. A host write takes effect for the symbols whose section stage follows it
+and clears the tap's extra fraction bits.
+
+The tap snapshot copies the feedback taps after the equalizer taps, H section first. The snapshot of
+symbol ``n`` holds the equalizer updates and the section updates for ``SNAP_SLOTS`` symbols, the
+number of slots that all taps need at four per slot (72 in the large build, 12 in the small build),
+and copies ``W_(n+1)`` and ``B_(n+1)``.
+
+Loop delays
+-----------
+
+The section adds a fixed latency, so the loops around it are counted to its output. The carrier loop
+delay ``D_CAR`` is 8 symbols and the adaptation delay ``D_ADAPT`` is 12 symbols, both package
+constants.
