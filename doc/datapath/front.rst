@@ -108,7 +108,8 @@ A change of the configuration takes effect in mid-stream without a pause, and th
 their state across it. Each step reads the registered copy at its own pipeline position, so a new
 set reaches the steps at different samples. Count only cycles with ``i_en`` high, let sample *n* be
 the one presented in cycle *n*, and let *c* be the first such cycle in which ``i_cfg`` carries the new
-set. The set is then used from the sample given below.
+set. In the block this is the cycle after the slot start that applies the commit, as the commit
+rules of the host interface give. The set is then used from the sample given below.
 
 .. list-table::
    :header-rows: 1

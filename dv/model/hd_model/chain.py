@@ -2,8 +2,9 @@
 
 A restart is given by its ACTION_COUNT, so it was issued at the slot of the symbol before and uses
 the init_mode and center committed for that symbol. Timing recovery takes a commit in the cycle
-after the slot start that applies it, and the front end, which registers the committed set once
-more, from the input sample one cycle later. Front-end samples near a commit are not bit-exact.
+after the slot start that applies it. The front end registers the committed set once more, and each
+of its steps reads that copy at its own pipeline position, as the front-end description gives, so
+the front-end output stays bit-exact through a commit.
 """
 
 import numpy as np
