@@ -352,6 +352,114 @@ class Ladder:
         return rows, start
 
 
+# Timing loop bandwidth
+
+BANDWIDTH_SYMBOLS = 36000
+NARROW_FROM = 3000
+NARROW_EVERY = 3000
+BANDWIDTH_STEPS = 4
+
+
+def narrowed_gains(step):
+    """Timing gains narrowed by 2^step from the case gains, ki quartered for every halving of kp, so the
+    damping stays the same."""
+    return {"kp": (1, step), "ki": (1, 10 + 2 * step)}
+
+
+def gardner_errors(z):
+    """Gardner detector output of every pair after the first, summed over the polarizations."""
+    mid, on = z[:, 0:-1:2], z[:, 1::2]
+    count = min(mid.shape[1], on.shape[1])
+    mid, on = mid[:, 1:count], on[:, :count]
+    return np.sum(((on[:, :-1] - on[:, 1:]) * np.conj(mid)).real, axis=0)
+
+
+class Bandwidth:
+    """Floating-point timing loop of the 4096-QAM case, narrowed after acquisition, with the front-end gain
+    fixed, no DC notch or IQ correction, the matched-filter taps and the carrier phase fitted."""
+
+    def __init__(self, seed, start):
+        self.ladder = Ladder(seed, nsym=BANDWIDTH_SYMBOLS)
+        self.start = start
+        fronts = self.ladder.front(gain=1.0)
+        gain, _, _ = genie(self.ladder.filter(fronts, start)[0], self.ladder.symbols, self.ladder.order)
+        self.fronts = self.ladder.front(gain=1 / gain)
+        self.padded = np.concatenate([np.zeros((self.ladder.spec.npol, timing.FRONT_TO_TIMING), complex),
+                                      self.fronts], axis=1)
+        self.base = dict(self.ladder.cfg["timing"], loop_en=1)
+
+    def slope(self, offset=0.02):
+        """Mean detector output per symbol of timing offset, from the open loop on either side of the best
+        strobe phase."""
+        means = []
+        for shift in (-offset, offset):
+            phase = self.start + shift
+            tim = floatchain.run_timing(self.padded, dict(self.base, loop_en=0), self.ladder.spec,
+                                        start=phase % 0.5)
+            means.append(np.mean(gardner_errors(tim["z"][:, int(phase % 1.0 >= 0.5):])))
+        return abs(means[1] - means[0]) / (2 * offset)
+
+    def noise_bandwidth(self, gains, slope):
+        """Loop noise bandwidth times the symbol period of the linearized PI loop."""
+        inc = self.base["inc"]
+        (kp_mant, kp_shift), (ki_mant, ki_shift) = gains["kp"], gains["ki"]
+        proportional = kp_mant * 2.0 ** -kp_shift * slope / inc
+        integral = ki_mant * 2.0 ** -ki_shift * slope / inc
+        return (proportional + integral / proportional) / 4
+
+    def run(self, schedule):
+        """(MER, timing jitter in symbols) over the second half, for a list of (symbol, gains)."""
+        baud = self.ladder.baud
+        cfg = [(int(symbol * SAMPLE_RATE / baud), dict(self.base, **gains)) for symbol, gains in schedule]
+        tim = floatchain.run_timing(self.padded, cfg, self.ladder.spec)
+        nsym = tim["last"].size // 2
+        y = floatchain.run_feq(tim["z"], tim["last"][: 2 * nsym], exact_taps(self.ladder.build), self.ladder.spec)
+        instants = tim["instant"][tim["last"] == 1]
+        jitter = detrended_std(instants[instants.size // 2:]) * baud / SAMPLE_RATE
+        return self.ladder.genie_mer(y), jitter
+
+
+def bandwidth_rows(seed, start, report):
+    """MER and timing jitter against the loop bandwidth, narrowed one step every NARROW_EVERY symbols and
+    in a single step at NARROW_FROM."""
+    study = Bandwidth(seed, start)
+    slope = study.slope()
+    report(f"detector slope {slope:.4g} per symbol")
+    rows = []
+    for step in range(BANDWIDTH_STEPS + 1):
+        gains = narrowed_gains(step)
+        stepped = [(0, narrowed_gains(0))] + [(NARROW_FROM + NARROW_EVERY * (k - 1), narrowed_gains(k))
+                                              for k in range(1, step + 1)]
+        row = {"step": step, "gains": gains, "bandwidth": study.noise_bandwidth(gains, slope)}
+        row["stepped"] = study.run(stepped)
+        report(f"kp 2^-{step}: in steps, MER {row['stepped'][0]:.2f} dB, jitter {row['stepped'][1] * 100:.3f} %")
+        if step > 1:
+            row["once"] = study.run([(0, narrowed_gains(0)), (NARROW_FROM, gains)])
+            report(f"kp 2^-{step}: at once, MER {row['once'][0]:.2f} dB, jitter {row['once'][1] * 100:.3f} %")
+        else:
+            row["once"] = row["stepped"]
+        rows.append(row)
+    return rows
+
+
+def bandwidth_table(args, start=None):
+    """Print the floating-point MER of the 4096-QAM case against the timing loop bandwidth."""
+    def report(text):
+        print(f"[accuracy] timing loop: {text}", file=sys.stderr, flush=True)
+
+    if start is None:
+        report("searching the strobe phase")
+        start = Ladder(args.seed).best_start(Ladder(args.seed).front(gain=1.0))
+    rows = bandwidth_rows(args.seed, start, report)
+    print("| kp | ki | Noise bandwidth | Jitter, in steps | MER, in steps | Jitter, at once | MER, at once |")
+    print("|---|---|---|---|---|---|---|")
+    for row in rows:
+        (kp_mant, kp_shift), (ki_mant, ki_shift) = row["gains"]["kp"], row["gains"]["ki"]
+        print(f"| {kp_mant}/2^{kp_shift} | {ki_mant}/2^{ki_shift} | {row['bandwidth']:.2e} | "
+              f"{row['stepped'][1] * 100:.3f} % | {row['stepped'][0]:.2f} dB | {row['once'][1] * 100:.3f} % | "
+              f"{row['once'][0]:.2f} dB |", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=3)
@@ -360,6 +468,10 @@ def main():
     parser.add_argument("--case", default="", help="run only the cases whose label contains this text")
     parser.add_argument("--ladder", action="store_true",
                         help="print only the loss budget of the floating-point chain at 4096-QAM and 42 dB")
+    parser.add_argument("--bandwidth", action="store_true",
+                        help="print only the floating-point MER at 4096-QAM against the timing loop bandwidth")
+    parser.add_argument("--start", type=float, default=None,
+                        help="strobe phase of the ideal receiver in symbols, searched for when not given")
     args = parser.parse_args()
     if args.phase_curve:
         print("| Rotation | Detector output | MER |")
@@ -367,10 +479,15 @@ def main():
         for theta, detector, mer in phase_detector_curve(5, 42.0, args.seed):
             print(f"| {theta * 1000:.0f} mrad | {detector:+.5f} | {mer:.1f} dB |", flush=True)
         return
+    if args.bandwidth:
+        bandwidth_table(args, args.start)
+        return
     if not args.ladder:
         error_budget(args)
     if not args.case:
-        loss_budget(args)
+        start = loss_budget(args)
+        if not args.ladder:
+            bandwidth_table(args, start)
 
 
 def loss_budget(args):
@@ -390,6 +507,7 @@ def loss_budget(args):
             previous = rows[max(index - 1, 0)][1]
             cells.append(f"{rows[index][1]:.2f} dB | {previous - rows[index][1]:+.2f} dB")
         print(f"| {label} | {' | '.join(cells)} |", flush=True)
+    return start
 
 
 def error_budget(args):

@@ -265,18 +265,14 @@ these values. Until it does, the tests set them in one place (``ACQUIRE_4096`` a
    * - 3,000
      - ``dd_weight`` 0
 
-The timing and carrier gains keep the values of the case. The front-end settings are not changed
-during the run, because the front end applies ``agc_win`` and ``agc_step`` at later pipeline stages
-than the model. A commit of either field in mid-stream left the RTL and the model apart from about
-25 symbols after the tagged symbol on, which the front-end section allows for samples in flight
-during a change. The loss budget was measured with an earlier schedule that acquired with
-``agc_win`` 6 and ``agc_step`` 6 and moved to ``agc_step`` 9 at symbol 1,000 and to ``agc_win`` 10,
-``agc_step`` 12, ``iq_step`` 14 and ``dc_shift`` 15 at symbol 3,000.
+The timing and carrier gains keep the values of the case, and the front-end settings are not
+changed during the run. A commit of any front-end field in mid-stream is bit-exact between the RTL
+and the model, as ``test_front_top.py`` checks for the DC, IQ and AGC fields, so a schedule can also
+slow the front-end loops after acquisition. The loss budget was measured with an earlier schedule
+that acquired with ``agc_win`` 6 and ``agc_step`` 6 and moved to ``agc_step`` 9 at symbol 1,000 and
+to ``agc_win`` 10, ``agc_step`` 12, ``iq_step`` 14 and ``dc_shift`` 15 at symbol 3,000.
 
-A narrower timing loop after acquisition was tried and made the MER worse. With ``kp`` 1/4 and
-``ki`` 2^-12 from symbol 2,000, the gain fixed and the carrier phase fitted, the MER fell from
-39.9 dB to 34.0 dB, so the timing loop then no longer holds the strobe phase. This is not yet
-understood, and the timing loop remains the largest cost after the AGC.
+The timing loop should be narrowed after acquisition as well, in steps, as the next section shows.
 
 The top-level test ``test_top.py::test_4096_accuracy`` runs the schedule above on the 4096-QAM case
 (12,000 symbols, fixed matched-filter taps). Its beats are bit-exact with the model (24,026 beats),
@@ -297,14 +293,95 @@ but the target is not met:
 
 With the stimulus of the loss budget, the floating-point chain reached 38.4 and 38.8 dB (seeds 3
 and 4) with the earlier schedule that slows the AGC in mid-stream, and 36.6 dB for both seeds with
-the fixed front end of the schedule above. Bit-exact commits of ``agc_step`` in the front end would
-therefore gain about 2 dB, and the timing loop is the next stage to improve.
+the fixed front end of the schedule above. A schedule that slows the AGC in mid-stream would
+therefore gain about 2 dB, but none has been run on the RTL yet.
 
 The same values hold lock through order switches. A host that acquires at QPSK commits the order,
 its lock thresholds, ``agc_target`` at the order's mean energy and ``agc_step`` 12, ``iq_step`` 14
 and ``dc_shift`` 15 at one symbol (see the bring-up section of the host interface). In the tests of
 that procedure the monitor measured 38.3 and 39.4 dB at 4096-QAM and 37.7 and 38.4 dB at 1024-QAM,
 both at 42 dB Es/N0 with the sequencer's DD-LMS tracking.
+
+Timing loop bandwidth
+---------------------
+
+A narrower timing loop lowers the timing jitter, but only once it has settled, and it settles from
+the state that the wide acquisition loop leaves in its integrator. ``make accuracy`` prints the
+floating-point MER of the 4096-QAM case against the noise bandwidth of the timing section
+(``scripts/accuracy.py --bandwidth`` prints it alone). The run has 36,000 symbols of the loss-budget
+stimulus (seed 3), the front-end gain fixed at the value that puts the filter output on the grid, no
+DC notch or IQ correction, the matched-filter taps and the carrier phase fitted to the transmitted
+symbols, so the timing loop is the only loop. It acquires with the case gains (``kp`` 1, ``ki``
+2^-10) and is narrowed by halving ``kp`` and quartering ``ki`` per step, which keeps the damping at
+1.3. The steps are taken either one at a time at symbols 3,000, 6,000, 9,000 and 12,000, or all at
+once at symbol 3,000. The jitter is the standard deviation of the on-time strobe instants around a
+fitted line, in symbols, and both figures are taken over the second half. The detector slope was
+1.30 x 10^7 per symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``kp``
+     - ``ki``
+     - Noise bandwidth
+     - Jitter, in steps
+     - MER, in steps
+     - Jitter, at once
+     - MER, at once
+   * - 1
+     - 2^-10
+     - 1.9 x 10^-3
+     - 0.415 %
+     - 39.10 dB
+     - 0.415 %
+     - 39.10 dB
+   * - 1/2
+     - 2^-12
+     - 9.5 x 10^-4
+     - 0.250 %
+     - 40.09 dB
+     - 0.250 %
+     - 40.09 dB
+   * - 1/4
+     - 2^-14
+     - 4.7 x 10^-4
+     - 0.163 %
+     - 40.46 dB
+     - 0.164 %
+     - 40.45 dB
+   * - 1/8
+     - 2^-16
+     - 2.4 x 10^-4
+     - 0.109 %
+     - 40.49 dB
+     - 0.151 %
+     - 38.60 dB
+   * - 1/16
+     - 2^-18
+     - 1.2 x 10^-4
+     - 0.066 %
+     - 38.99 dB
+     - 0.247 %
+     - 24.89 dB
+
+Narrowed in steps, the jitter falls with the bandwidth from 0.415 % to 0.066 % of a symbol, and the
+MER rises by 1.4 dB up to an eighth of the case bandwidth. At a sixteenth the loop settles in about
+19,000 symbols (four times ``1 / (zeta * omega_n)``), longer than the run leaves it, so the strobe
+phase is still off its lock point and the MER falls although the jitter is lowest.
+
+Narrowed at once, the loop loses up to 14 dB. The cause is the integrator of the wide loop. At the
+case gains it wanders with a standard deviation of about 6 x 10^6 (about 23,000 increment LSB, or
+1.2 x 10^-5 of the increment) in runs of the same setup, a frequency error that the large ``kp``
+holds to a few tenths of a percent of a symbol. A loop narrowed at once keeps that error, turns it
+into a phase offset larger by the ratio of the two ``kp`` values, and removes it only at the rate of
+its small ``ki``. Narrowed one step at a time, each step starts from the smaller wander of the step
+before. The earlier trial of this section (``kp`` 1/4 and ``ki`` 2^-12 from symbol 2,000, measured
+in the following 10,000 symbols) narrowed at once, before the wide loop had settled, and also halved
+the damping.
+
+The bit-true timing loop on the same front-end output, rounded to 16 bits, gave the same MER and
+jitter within 0.01 dB and 0.001 % at ``kp`` 1, 1/4 and 1/16 with the steps above, so neither the
+resolution of the integrator and the NCO nor the gain codes are the cause.
 
 Loop settings
 -------------

@@ -107,7 +107,7 @@ def run_timing(x, cfg, build="large", start=0.0):
     """Float timing recovery on complex arrays (NPOL, nsamples), same indexing as timing.run.
 
     start: NCO phase at the first increment, in symbols from 0 to 0.5. The bit-true NCO always
-    starts at 0.
+    starts at 0. Besides the strobes, returns 'instant', the input sample index of every strobe.
     """
     x = np.atleast_2d(np.asarray(x, complex))
     npol, count = x.shape
@@ -159,7 +159,7 @@ def run_timing(x, cfg, build="large", start=0.0):
         base = n + 1
         z = _lagrange(x[:, base + 1], x[:, base], x[:, base - 1], x[:, base - 2], mu)
         cycle = n + timing.STROBE_DELAY
-        strobes.append((cycle, last_next, z))
+        strobes.append((cycle, last_next, z, base - mu))
         if last_next:
             if previous is not None:
                 error = 0.0
@@ -178,6 +178,7 @@ def run_timing(x, cfg, build="large", start=0.0):
         "strobe_cycle": np.array([s[0] for s in strobes], np.int64),
         "last": np.array([s[1] for s in strobes], np.int64),
         "z": np.array([s[2] for s in strobes], complex).T.reshape(npol, len(strobes)),
+        "instant": np.array([s[3] for s in strobes]),
     }
 
 
