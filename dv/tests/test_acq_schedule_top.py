@@ -9,9 +9,9 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import test_top as top  # noqa: E402
-from hd_model import chain  # noqa: E402
+from hd_model import carrier, chain  # noqa: E402
 from test_adapt_top import echo_channel, independent, run_dir  # noqa: E402
-from test_carrier_top import CAR_FD, CAR_FREQ, EQ_CMA, EQ_CTRL, car_fd_word, signed24  # noqa: E402
+from test_carrier_top import CAR_FREQ, signed24, start_pull_in  # noqa: E402
 
 SAMPLE_RATE = 480e6
 BAUD = 110e6
@@ -19,9 +19,10 @@ ORDER = 3
 
 # Loop settings of the acquisition target at 256-QAM
 FD_SETTINGS = {"fd_span": 8, "fd_ring_tol": 128, "kf": (1, 4)}
-PULL_IN_GAINS = {"kp": (4, 1), "ki": (13, 9)}
+FRONT = {"agc_step": 7}
 STEP_CMA = (1, 16)
 PULL_SYMBOLS = 16000
+EXACT_SYMBOLS = 4000
 
 # Echo of the acquisition target's set, delay in symbols, level in dB, phase in degrees
 TWO_RAY = [(3.35, -4.5, 40.0)]
@@ -35,44 +36,16 @@ def report(text):
     print(f"[acq-schedule] {text}", flush=True)
 
 
-@pytest.mark.xfail(strict=True, raises=AssertionError,
-                   reason="the RTL and the model part from symbol 36 on (one LLR one step apart on the flat channel), "
-                          "with the frequency detector running in CMA at 256-QAM, and the cause is not located yet. "
-                          "Apart from that, the ring detector does not pull in 1 % at 256-QAM and 30 dB: in the model "
-                          "on the same settings the frequency word stays between -2,300 and +51,000 against -167,772, "
-                          "on the flat channel as on the two-ray one")
-@pytest.mark.parametrize("echoes", [[], TWO_RAY], ids=["flat", "two_ray"])
-def test_fd_pull_in_256qam(echoes):
+def pull_in_run(name, echoes, symbols):
+    """Pull in with the frequency detector while CMA adapts, and compare every beat with the model."""
     build = top.Build("large")
     offset = 0.01
-    name = f"fd_256_{'two_ray' if echoes else 'flat'}"
     sim = independent(top.TopRun(name, build, BAUD, order=ORDER, esn0=30.0, cfo=offset * BAUD))
     sim.max_cycles = 40_000_000
     if echoes:
         echo_channel(sim, run_dir(sim), echoes, BAUD)
-    cfg = top.run_cfg(build, BAUD, order=ORDER)
-    cfg["front"]["agc_step"] = 7
-    cfg["adapt"]["mode"] = EQ_CMA
-    cfg["adapt"]["step_cma"] = STEP_CMA
-    cfg["carrier"].update(PULL_IN_GAINS)
-    cfg["carrier"].update(FD_SETTINGS)
-    cfg["carrier"]["fd_en"] = 1
-    taps = top.centre_taps(build)
-
-    # Pull in with the frequency detector while CMA adapts
-    sim.mark("configure")
-    sim.program(cfg)
-    sim.w(EQ_CTRL, EQ_CMA | cfg["adapt"]["init_mode"] << 4 | cfg["adapt"]["center"] << 8)
-    sim.w(top.CAR_CTRL, 1 | 1 << 2)
-    sim.w(CAR_FD, car_fd_word(cfg["carrier"]))
-    sim.load_taps(taps)
-    sim.commit_wait()
-    sim.add("WAIT", int(2 * (build.ntaps + 24) * SAMPLE_RATE / BAUD) + 400)
-    sim.mark("start")
-    sim.add("MUTE", 0)
-    sim.add("SRST")
-    sim.add("DPWAIT")
-    sim.wait_symbols(PULL_SYMBOLS)
+    cfg, taps = start_pull_in(sim, ORDER, FD_SETTINGS, front=FRONT, step_cma=STEP_CMA)
+    sim.wait_symbols(symbols)
     for pol in range(2):
         sim.d(CAR_FREQ + 4 * pol)
     sim.finish()
@@ -84,10 +57,43 @@ def test_fd_pull_in_256qam(echoes):
     result = chain.run(records.re[:, span[0]:span[1]], records.im[:, span[0]:span[1]],
                        records.valid[:, span[0]:span[1]].astype(bool), cfg, taps, sequencer=True)
     beats = [top.beat_segments(b)[-1] for b in records.beats]
-    top.compare(result, beats, "pull-in beats", require=PULL_SYMBOLS - 1000)
+    top.compare(result, beats, "pull-in beats", require=symbols - 1000)
+    return records, result, -offset * (1 << 24)
+
+
+def ring_pairs(result):
+    """Ring symbols of the equalizer output that have a ring symbol within the span before them."""
+    pairs = 0
+    for y_re, y_im in zip(result["feq"]["y_re"], result["feq"]["y_im"]):
+        last = None
+        for n, (re, im) in enumerate(zip(y_re.tolist(), y_im.tolist())):
+            hit, _ = carrier.ring_match(re * re + im * im, ORDER, FD_SETTINGS["fd_ring_tol"])
+            if hit:
+                pairs += last is not None and n - last <= FD_SETTINGS["fd_span"]
+                last = n
+    return pairs
+
+
+@pytest.mark.parametrize("echoes", [[], TWO_RAY], ids=["flat", "two_ray"])
+def test_fd_bit_exact_256qam(echoes):
+    name = f"fd_256_exact_{'two_ray' if echoes else 'flat'}"
+    _, result, _ = pull_in_run(name, echoes, EXACT_SYMBOLS)
+    pairs = ring_pairs(result)
+    report(f"{name}: every beat bit-exact with {pairs} detector pairs")
+    assert pairs > 100, f"only {pairs} ring pairs formed, too few to exercise the pair difference"
+
+
+@pytest.mark.xfail(strict=True, raises=PullInMiss,
+                   reason="the ring detector does not pull in 1 % at 256-QAM and 30 dB within 16,000 symbols: the "
+                          "words read at the end were -6,988 and +6,427 (flat) and +56,264 and -71,051 (two-ray) "
+                          "against -167,772, and over the last 2,000 symbols the model's words stayed within "
+                          "-11,995 to +29,529 (flat, H) and -79,811 to -69,475 (two-ray, V)")
+@pytest.mark.parametrize("echoes", [[], TWO_RAY], ids=["flat", "two_ray"])
+def test_fd_pull_in_256qam(echoes):
+    name = f"fd_256_{'two_ray' if echoes else 'flat'}"
+    records, result, target = pull_in_run(name, echoes, PULL_SYMBOLS)
 
     # Check the frequency word of the last 2,000 symbols against the offset
-    target = -offset * (1 << 24)
     freqs = [signed24(value) for value in records.reads(CAR_FREQ)[:1] + records.reads(CAR_FREQ + 4)[:1]]
     tail = result["carrier"]["freq"][:, -2000:]
     report(f"frequency words {freqs} against {target:.0f}, model over the last 2,000 symbols from "

@@ -15,7 +15,7 @@ from hd_model.params import LEVEL_A  # noqa: E402
 
 SAMPLE_RATE = 480e6
 CAR_FD, CAR_FREQ = 0x188, 0x190
-EQ_CTRL = 0x100
+EQ_CTRL, STEP_CMA = 0x100, 0x10C
 EQ_CMA, EQ_DD = 2, 4
 
 # Detector and loop settings of the pull-in runs
@@ -46,6 +46,42 @@ def car_fd_word(fields):
 
 def mer_db(z, d):
     return 10 * np.log10(np.mean(np.abs(d) ** 2) / np.mean(np.abs(z - d) ** 2))
+
+
+def start_pull_in(sim, order, fd_settings, front=None, step_cma=None):
+    """Configure CMA with the frequency detector while the input is muted, then start the stream.
+
+    Returns the committed set and the taps that the model starts from.
+    """
+    build = sim.build
+    cfg = top.run_cfg(build, sim.baud, order=order)
+    cfg["front"].update(front or {})
+    cfg["adapt"]["mode"] = EQ_CMA
+    cfg["carrier"].update(PULL_IN_GAINS)
+    cfg["carrier"].update(fd_settings)
+    cfg["carrier"]["fd_en"] = 1
+    if step_cma is not None:
+        cfg["adapt"]["step_cma"] = step_cma
+    taps = top.centre_taps(build)
+
+    # Configure while the input is muted
+    sim.mark("configure")
+    sim.program(cfg)
+    sim.w(EQ_CTRL, EQ_CMA | cfg["adapt"]["init_mode"] << 4 | cfg["adapt"]["center"] << 8)
+    sim.w(top.CAR_CTRL, 1 | 1 << 2)
+    sim.w(CAR_FD, car_fd_word(cfg["carrier"]))
+    if step_cma is not None:
+        sim.w(STEP_CMA, step_cma[0] | step_cma[1] << 4)
+    sim.load_taps(taps)
+    sim.commit_wait()
+    sim.add("WAIT", int(2 * (build.ntaps + 24) * SAMPLE_RATE / sim.baud) + 400)
+
+    # Start the stream with a software reset
+    sim.mark("start")
+    sim.add("MUTE", 0)
+    sim.add("SRST")
+    sim.add("DPWAIT")
+    return cfg, taps
 
 
 # Frequency pull-in with the equalizer in CMA, then hand-off to DD
@@ -82,26 +118,9 @@ def test_fd_pull_in_cma_then_dd(baud, offset, data):
     if data == "same":
         sim.plusargs["pn_seed_v"] = top.PN_SEED_H
     sim.max_cycles = 40_000_000
-    cfg = top.run_cfg(build, baud, order=order)
-    cfg["adapt"]["mode"] = EQ_CMA
-    cfg["carrier"].update(PULL_IN_GAINS)
-    cfg["carrier"].update(FD_SETTINGS)
-    cfg["carrier"]["fd_en"] = 1
-    taps = top.centre_taps(build)
 
-    # Pull in with the frequency detector while CMA adapts, then commit DD with the DD detector
-    sim.mark("configure")
-    sim.program(cfg)
-    sim.w(EQ_CTRL, EQ_CMA | cfg["adapt"]["init_mode"] << 4 | cfg["adapt"]["center"] << 8)
-    sim.w(top.CAR_CTRL, 1 | 1 << 2)
-    sim.w(CAR_FD, car_fd_word(cfg["carrier"]))
-    sim.load_taps(taps)
-    sim.commit_wait()
-    sim.add("WAIT", int(2 * (build.ntaps + 24) * SAMPLE_RATE / baud) + 400)
-    sim.mark("start")
-    sim.add("MUTE", 0)
-    sim.add("SRST")
-    sim.add("DPWAIT")
+    # Pull in with the frequency detector while CMA adapts
+    cfg, taps = start_pull_in(sim, order, FD_SETTINGS)
     sim.wait_symbols(pull_symbols)
 
     # Average the pair difference down with the small gain before the hand-off
