@@ -375,9 +375,10 @@ case gains it wanders with a standard deviation of about 6 x 10^6 (about 23,000 
 holds to a few tenths of a percent of a symbol. A loop narrowed at once keeps that error, turns it
 into a phase offset larger by the ratio of the two ``kp`` values, and removes it only at the rate of
 its small ``ki``. Narrowed one step at a time, each step starts from the smaller wander of the step
-before. The earlier trial of this section (``kp`` 1/4 and ``ki`` 2^-12 from symbol 2,000, measured
-in the following 10,000 symbols) narrowed at once, before the wide loop had settled, and also halved
-the damping.
+before. An earlier trial narrowed at once to ``kp`` 1/4 and ``ki`` 2^-12 at symbol 2,000, before the
+wide loop had settled, which also halves the damping, and reported a fall of the MER from 39.9 dB to
+34.0 dB. Run again with the setup of this section on 12,000 symbols, that change gave 40.19 dB
+against 39.09 dB for the case gains, so the fall was not reproduced.
 
 The bit-true timing loop on the same front-end output, rounded to 16 bits, gave the same MER and
 jitter within 0.01 dB and 0.001 % at ``kp`` 1, 1/4 and 1/16 with the steps above, so neither the
