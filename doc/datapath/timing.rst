@@ -289,15 +289,16 @@ Loop bandwidth
 The loop is linear near lock. Let ``K_d`` be the detector slope, the mean of ``e`` per symbol of
 timing offset, which grows with the signal power and depends on the pulse shape. Per symbol the
 proportional path then corrects ``k1 = kp * K_d / inc`` of a timing offset and the integral path
-adds ``k2 = ki * K_d / inc``, with ``kp`` and ``ki`` as values. The loop has the natural frequency
-``omega_n = sqrt(k2)`` in radians per symbol, the damping ``zeta = k1 / (2 * sqrt(k2))`` and the
-noise bandwidth ``B_L * T = (k1 + k2 / k1) / 4`` in units of the symbol rate.
+adds ``k2 = ki * K_d / inc``, where ``kp`` and ``ki`` stand for ``mant * 2^-shift``. The loop has
+the natural frequency ``omega_n = sqrt(k2)`` in radians per symbol, the damping
+``zeta = k1 / (2 * sqrt(k2))`` and the noise bandwidth ``B_L * T = (k1 + k2 / k1) / 4`` in units of
+the symbol rate.
 
 Halving ``kp`` halves the bandwidth, and quartering ``ki`` with it keeps the damping. You should
-acquire with a wide loop and narrow it after acquisition one such step at a time, and give each
-step about ``4 / (zeta * omega_n)`` symbols of its own before the next. A loop narrowed in a single
-step keeps the frequency error that the integrator of the wide loop carried, and it removes that
-error only at the rate of its own ``ki``. The accuracy section gives the measured jitter.
+acquire with a wide loop and narrow it after acquisition one such step at a time. A loop narrowed
+in a single step keeps the frequency error that the integrator of the wide loop carried, and it
+removes that error only at the rate of its own ``ki``. After the last step the loop needs about
+``4 / (zeta * omega_n)`` symbols to settle. The accuracy section gives the measured jitter.
 
 Fixed delays
 ------------
