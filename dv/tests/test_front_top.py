@@ -53,10 +53,11 @@ def program_front(sim, cfg, front):
             sim.w(addr, value)
 
 
-@pytest.mark.parametrize("group", list(CHANGES))
-def test_front_commit_midstream(group):
-    build = top.Build("large")
-    sim = top.TopRun(f"front_commit_{group}", build, BAUD, order=ORDER, esn0=30.0, cfo=2000.0)
+@pytest.mark.parametrize("build_name,group", [("large", group) for group in CHANGES] + [("small", "agc")],
+                         ids=list(CHANGES) + ["agc-small"])
+def test_front_commit_midstream(build_name, group):
+    build = top.Build(build_name)
+    sim = top.TopRun(f"front_commit_{group}_{build_name}", build, BAUD, order=ORDER, esn0=30.0, cfo=2000.0)
     cfg = top.run_cfg(build, BAUD, order=ORDER)
     taps = top.centre_taps(build)
     sim.preamble(cfg, taps)
