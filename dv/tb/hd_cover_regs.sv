@@ -97,16 +97,22 @@ module hd_cover_regs
 
 endmodule
 
+// Name every signal exactly, because an unknown name in a bind port would otherwise become an
+// implicit net that never toggles and silently starves the covergroups
+`default_nettype none
+
 bind hd_regs hd_cover_regs u_cover_regs (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_psel          (i_psel),
-    .i_srst          (srst_r),
+    .i_srst          (srst),
     .i_srst_request  (srst_request),
-    .i_commit_request(commit_request),
+    .i_commit_request(u_commit.request),
     .i_commit_apply  (commit_apply),
-    .i_commit_at     (commit_at_r),
+    .i_commit_at     (u_commit.at_r),
     .i_commit_late   (commit_late),
-    .i_tagged        (commit_state_r == COMMIT_APPLIED),
+    .i_tagged        (u_commit.state_r == u_commit.COMMIT_APPLIED),
     .i_slot_count    (i_slot_count)
 );
+
+`default_nettype wire
