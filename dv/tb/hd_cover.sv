@@ -11,6 +11,8 @@ module hd_cover
     input logic [NPOL-1:0]                i_tready,
     input logic [NPOL-1:0][M_TUSER_W-1:0] i_tuser,
     input logic [NPOL-1:0]                i_overflow,
+    input logic                           i_accept_h,
+    input logic                           i_accept_v,
     input logic [NPOL-1:0][ OUT_ADDR_W:0] i_level,
     input real                            i_baud,
     input real                            i_ppm,
@@ -87,6 +89,10 @@ module hd_cover
   cg_srst u_srst = new();
   cg_hard_reset u_hard_reset = new();
 
+  function automatic logic accepted(input int pol);
+    return (pol == 0) ? i_accept_h : i_accept_v;
+  endfunction
+
   function automatic sink_mode_e mode_of(input int pol);
     if (pol == 0 ? i_hold_low_h : i_hold_low_v) return SINK_HELD;
     if ((pol == 0 ? i_stall_permille_h : i_stall_permille_v) > 0) return SINK_BURSTY;
@@ -96,7 +102,8 @@ module hd_cover
 
   int last_order[NPOL];
   sink_mode_e last_mode[NPOL];
-  sink_mode_e overflow_mode[NPOL];
+  sink_mode_e run_mode[NPOL][$];
+  bit drop_run[NPOL];
   longint cycle = 0;
   longint last_beat = -(TRAFFIC_CYCLES + 1);
   longint last_slot = 0;
@@ -108,17 +115,32 @@ module hd_cover
   initial begin
     for (int p = 0; p < NPOL; p++) begin
       last_order[p] = -1;
-      last_mode[p] = SINK_FULL;
-      overflow_mode[p] = SINK_FULL;
+      last_mode[p]  = SINK_FULL;
+      drop_run[p]   = 1'b0;
     end
   end
 
   always @(posedge i_clk) begin
     cycle++;
 
+    // Note the sink pattern at the first drop of each run
+    //
+    // Take the pattern from the first drop, because drops go on for a few cycles after a pattern
+    // change while the buffer is still full. A run ends at the next accepted symbol, the gap beat.
+    for (int p = 0; p < NPOL; p++) begin
+      if (!i_rst_n || i_srst) begin
+        run_mode[p].delete();
+        drop_run[p] = 1'b0;
+      end else if (i_overflow[p] && !drop_run[p]) begin
+        run_mode[p].push_back(mode_of(p));
+        drop_run[p] = 1'b1;
+      end else if (accepted(p)) begin
+        drop_run[p] = 1'b0;
+      end
+    end
+
     // Sample the beats of every polarization
     for (int p = 0; p < NPOL; p++) begin
-      if (i_rst_n && i_overflow[p]) overflow_mode[p] = mode_of(p);
       if (i_rst_n && i_tvalid[p] && i_tready[p]) begin
         last_beat   = cycle;
         build_order = int'(i_tuser[p][TUSER_ORDER_LSB+:ORDER_W]) + (BUILD_SMALL ? 8 : 0);
@@ -127,10 +149,9 @@ module hd_cover
         sink_mode = mode_of(p);
         if (sink_mode != last_mode[p]) u_ready.sample();
         last_mode[p] = sink_mode;
-        if (i_tuser[p][TUSER_GAP_BIT] && overflow_mode[p] != SINK_FULL) begin
-          drop_mode = overflow_mode[p];
-          u_gap.sample();
-          overflow_mode[p] = SINK_FULL;
+        if (i_tuser[p][TUSER_GAP_BIT] && run_mode[p].size() > 0) begin
+          drop_mode = run_mode[p].pop_front();
+          if (drop_mode != SINK_FULL) u_gap.sample();
         end
         if (p == 0) rate_beats++;
         if (p == 0 && rate_beats == RATE_BEATS) begin
@@ -177,6 +198,9 @@ module hd_cover
 
 endmodule
 
+// Turn implicit nets off, so that a wrong name in the bind fails the build
+`default_nettype none
+
 bind hd_tb hd_cover u_cover (
     .i_clk             (clk),
     .i_rst_n           (rst_n),
@@ -186,6 +210,8 @@ bind hd_tb hd_cover u_cover (
     .i_tready          (m_tready),
     .i_tuser           (m_tuser),
     .i_overflow        (u_top.overflow),
+    .i_accept_h        (u_top.g_out[0].u_out.wr_pend_r),
+    .i_accept_v        (u_top.g_out[NPOL-1].u_out.wr_pend_r),
     .i_level           (u_top.out_level),
     .i_baud            (u_chan.baud),
     .i_ppm             (u_chan.ppm),
@@ -196,3 +222,5 @@ bind hd_tb hd_cover u_cover (
     .i_hold_low_h      (g_sink[0].u_sink.hold_low),
     .i_hold_low_v      (g_sink[NPOL-1].u_sink.hold_low)
 );
+
+`default_nettype wire
