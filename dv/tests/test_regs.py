@@ -494,6 +494,22 @@ def case_commit(s):
     s.w(IRQ_STATUS, 0x3FF)
     s.step("WAIT", 10)
 
+    # Start the slot one cycle after the read's access phase, which is the setup phase of the
+    # reset write, so the reset meets the second cycle of the tag's flight
+    s.mark("software reset in the cycle after the commit slot")
+    s.w(ORDER, 2)
+    s.w(COMMIT, COMMIT_GO)
+    s.at(1, "SLOTSTART", 710)
+    s.r(COMMIT, PENDING)
+    s.w(CTRL, CTRL_SRST)
+    s.srst_pulses.append(SRST_CYCLES)
+    s.r(COMMIT, 0)
+    s.r(COMMIT_DONE, 710)
+    s.expect("order", 2)
+    s.r(IRQ_STATUS, IRQ_COMMIT_DONE)
+    s.w(IRQ_STATUS, 0x3FF)
+    s.step("WAIT", 10)
+
 
 def case_commit_timing(s):
     s.mark("commit write in the cycle before a slot start")
