@@ -32,12 +32,28 @@ module hd_feq
   localparam int LANE_W = SMP_W + TAP_W + 1;
   localparam int TREE_W = LANE_W + N_LEVEL;
   localparam int ACC_W = 44;
-  localparam int LANE_STAGES = 4;
-  localparam int CTL_DEPTH = LANE_STAGES + N_LEVEL;
-  localparam int LATENCY = CTL_DEPTH + 5;
+  localparam int CTL_DEPTH = 3;
+
+  // Specified latency from the slot start to the output
+  localparam int LATENCY = 9 + N_LEVEL;
+  localparam int OUT_STAGES = LATENCY - CTL_DEPTH - 4;
   localparam int META_DEPTH = 4;
   localparam int META_PTR_W = $clog2(META_DEPTH);
+  localparam int DIGITS = SMP_W / 2;
+  localparam int PICK_W = TAP_W + 1;
   localparam logic signed [ACC_W-1:0] ROUND_BIAS = ACC_W'(1) <<< (TAP_FRAC - 1);
+
+  // Sign offsets of the lane rows, two products per part and lane, over the four phases
+  function automatic logic [ACC_W-1:0] slot_offset();
+    logic [ACC_W-1:0] offset;
+    offset = '0;
+    for (int j = 0; j < DIGITS; j++) begin
+      offset = offset + (ACC_W'(1) << (PICK_W - 1 + 2 * j));
+    end
+    return offset * ACC_W'(2 * N_LEAF * FOLD);
+  endfunction
+
+  localparam logic [ACC_W-1:0] ACC_START = ROUND_BIAS - slot_offset();
   localparam logic signed [ACC_W-TAP_FRAC-1:0] Y_MAX = (ACC_W - TAP_FRAC)'(2 ** (SMP_W - 1) - 1);
   localparam logic signed [ACC_W-TAP_FRAC-1:0] Y_MIN = -(ACC_W - TAP_FRAC)'(2 ** (SMP_W - 1));
 
@@ -60,25 +76,28 @@ module hd_feq
   logic [LINE_PAIRS-1:0] filled_r;
 
   // MAC lanes and trees
-  logic [NLANE-1:0][LANE_W-1:0] lane_re;
-  logic [NLANE-1:0][LANE_W-1:0] lane_im;
+  logic [NLANE-1:0][LANE_W-1:0] lane_re_sum;
+  logic [NLANE-1:0][LANE_W-1:0] lane_re_carry;
+  logic [NLANE-1:0][LANE_W-1:0] lane_im_sum;
+  logic [NLANE-1:0][LANE_W-1:0] lane_im_carry;
   logic [CTL_DEPTH-1:0] ctl_vld_r;
   logic [CTL_DEPTH-1:0] ctl_first_r;
   logic [CTL_DEPTH-1:0] ctl_last_r;
   logic [NPOL-1:0] tree_vld;
-  logic [NPOL-1:0][TREE_W-1:0] tree_re;
-  logic [NPOL-1:0][TREE_W-1:0] tree_im;
+  logic [NPOL-1:0][TREE_W-1:0] tree_re_sum;
+  logic [NPOL-1:0][TREE_W-1:0] tree_re_carry;
+  logic [NPOL-1:0][TREE_W-1:0] tree_im_sum;
+  logic [NPOL-1:0][TREE_W-1:0] tree_im_carry;
 
   // Accumulator and output
   logic clk_acc;
-  logic clk_out;
   logic clk_meta;
+  logic clk_meta_out;
   acc_t [NPOL-1:0] acc_re_r;
   acc_t [NPOL-1:0] acc_im_r;
   logic acc_done_r;
-  logic valid_r;
-  cplx_t [NPOL-1:0] y_r;
-  logic [NPOL-1:0] sat_r;
+  logic [OUT_STAGES-1:0] out_vld_r;
+  logic meta_take;
   meta_t meta_r;
   meta_t [META_DEPTH-1:0] meta_queue_r;
   logic [META_PTR_W-1:0] meta_wr_r;
@@ -192,15 +211,17 @@ module hd_feq
       hd_feq_lane #(
           .LANE_W(LANE_W)
       ) u_lane (
-          .i_clk    (i_clk),
-          .i_rst_n  (i_rst_n),
+          .i_clk(i_clk),
+          .i_rst_n(i_rst_n),
           .i_test_en(i_test_en),
-          .i_en     (i_en),
-          .i_valid  (slot_valid_r & i_bank_en[path][bank] & filled_r[FOLD/2*bank+int'(phase_r[1])]),
-          .i_x      (line_r[path%NPOL][FOLD*bank+int'(phase_r)]),
-          .i_w      (i_taps[path][FOLD*bank+int'(phase_r)]),
-          .o_re     (lane_re[NBANK*path+bank]),
-          .o_im     (lane_im[NBANK*path+bank])
+          .i_en(i_en),
+          .i_valid(slot_valid_r & i_bank_en[path][bank] & filled_r[FOLD/2*bank+int'(phase_r[1])]),
+          .i_x(line_r[path%NPOL][FOLD*bank+int'(phase_r)]),
+          .i_w(i_taps[path][FOLD*bank+int'(phase_r)]),
+          .o_re_sum(lane_re_sum[NBANK*path+bank]),
+          .o_re_carry(lane_re_carry[NBANK*path+bank]),
+          .o_im_sum(lane_im_sum[NBANK*path+bank]),
+          .o_im_carry(lane_im_carry[NBANK*path+bank])
       );
     end
   end
@@ -220,21 +241,33 @@ module hd_feq
 
   // Adder tree per output, its two paths side by side
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_tree
+    logic [2*N_LEAF-1:0][LANE_W-1:0] re_rows;
+    logic [2*N_LEAF-1:0][LANE_W-1:0] im_rows;
+
+    for (genvar leaf = 0; leaf < N_LEAF; leaf++) begin : g_leaf
+      assign re_rows[2*leaf]   = lane_re_sum[N_LEAF*pol+leaf];
+      assign re_rows[2*leaf+1] = lane_re_carry[N_LEAF*pol+leaf];
+      assign im_rows[2*leaf]   = lane_im_sum[N_LEAF*pol+leaf];
+      assign im_rows[2*leaf+1] = lane_im_carry[N_LEAF*pol+leaf];
+    end
+
     hd_feq_tree #(
-        .N_LEAF(N_LEAF),
-        .IN_W  (LANE_W),
-        .OUT_W (TREE_W)
+        .N_ROW(2 * N_LEAF),
+        .IN_W (LANE_W),
+        .OUT_W(TREE_W)
     ) u_tree (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_test_en(i_test_en),
-        .i_en     (i_en),
-        .i_valid  (ctl_vld_r[LANE_STAGES-1]),
-        .i_re     (lane_re[N_LEAF*pol+:N_LEAF]),
-        .i_im     (lane_im[N_LEAF*pol+:N_LEAF]),
-        .o_valid  (tree_vld[pol]),
-        .o_re     (tree_re[pol]),
-        .o_im     (tree_im[pol])
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_test_en (i_test_en),
+        .i_en      (i_en),
+        .i_valid   (ctl_vld_r[0]),
+        .i_re      (re_rows),
+        .i_im      (im_rows),
+        .o_valid   (tree_vld[pol]),
+        .o_re_sum  (tree_re_sum[pol]),
+        .o_re_carry(tree_re_carry[pol]),
+        .o_im_sum  (tree_im_sum[pol]),
+        .o_im_carry(tree_im_carry[pol])
     );
   end
 
@@ -246,24 +279,24 @@ module hd_feq
       .o_clk    (clk_acc)
   );
 
+  // The tree sums are positive and carry the lane offsets, which the start value takes back.
+  // Every sum is taken modulo 2^ACC_W, and the true result fits, so it comes out exact.
   always_ff @(posedge clk_acc) begin
     for (int pol = 0; pol < NPOL; pol++) begin
-      acc_re_r[pol] <= (ctl_first_r[CTL_DEPTH-1] ? ROUND_BIAS : acc_re_r[pol]) + ACC_W'($signed(
-          tree_re[pol]
-      ));
-      acc_im_r[pol] <= (ctl_first_r[CTL_DEPTH-1] ? ROUND_BIAS : acc_im_r[pol]) + ACC_W'($signed(
-          tree_im[pol]
-      ));
+      acc_re_r[pol] <= (ctl_first_r[CTL_DEPTH-1] ? ACC_START : acc_re_r[pol]) +
+          ACC_W'(tree_re_sum[pol]) + ACC_W'(tree_re_carry[pol]);
+      acc_im_r[pol] <= (ctl_first_r[CTL_DEPTH-1] ? ACC_START : acc_im_r[pol]) +
+          ACC_W'(tree_im_sum[pol]) + ACC_W'(tree_im_carry[pol]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acc_done_r <= 1'b0;
-      valid_r    <= 1'b0;
+      out_vld_r  <= '0;
     end else begin
       acc_done_r <= ctl_vld_r[CTL_DEPTH-1] & ctl_last_r[CTL_DEPTH-1];
-      valid_r    <= acc_done_r;
+      out_vld_r  <= {out_vld_r[OUT_STAGES-2:0], acc_done_r};
     end
   end
 
@@ -285,19 +318,53 @@ module hd_feq
     return (scaled > Y_MAX) || (scaled < Y_MIN);
   endfunction
 
-  hd_clock_gate u_gate_out (
+  // Output stages
+  // The datapath is shorter than the specified latency, so the saturated result waits here.
+  // Users of the filter and the model count on the latency.
+  for (genvar stage = 0; stage < OUT_STAGES; stage++) begin : g_out
+    logic stage_load;
+    logic clk_stage;
+    cplx_t [NPOL-1:0] y_r;
+    logic [NPOL-1:0] sat_r;
+
+    hd_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     ((i_en & stage_load) | ~i_rst_n),
+        .i_test_en(i_test_en),
+        .o_clk    (clk_stage)
+    );
+
+    if (stage == 0) begin : g_first
+      assign stage_load = acc_done_r;
+
+      always_ff @(posedge clk_stage) begin
+        for (int pol = 0; pol < NPOL; pol++) begin
+          y_r[pol].re <= saturate(acc_re_r[pol]);
+          y_r[pol].im <= saturate(acc_im_r[pol]);
+          sat_r[pol]  <= clipped(acc_re_r[pol]) | clipped(acc_im_r[pol]);
+        end
+      end
+    end else begin : g_next
+      assign stage_load = out_vld_r[stage-1];
+
+      always_ff @(posedge clk_stage) begin
+        y_r   <= g_out[stage-1].y_r;
+        sat_r <= g_out[stage-1].sat_r;
+      end
+    end
+  end
+
+  // Take the metadata one cycle before the output
+  assign meta_take = out_vld_r[OUT_STAGES-2];
+
+  hd_clock_gate u_gate_meta_out (
       .i_clk    (i_clk),
-      .i_en     ((i_en & acc_done_r) | ~i_rst_n),
+      .i_en     ((i_en & meta_take) | ~i_rst_n),
       .i_test_en(i_test_en),
-      .o_clk    (clk_out)
+      .o_clk    (clk_meta_out)
   );
 
-  always_ff @(posedge clk_out) begin
-    for (int pol = 0; pol < NPOL; pol++) begin
-      y_r[pol].re <= saturate(acc_re_r[pol]);
-      y_r[pol].im <= saturate(acc_im_r[pol]);
-      sat_r[pol]  <= clipped(acc_re_r[pol]) | clipped(acc_im_r[pol]);
-    end
+  always_ff @(posedge clk_meta_out) begin
     meta_r <= meta_queue_r[meta_rd_r];
   end
 
@@ -321,15 +388,15 @@ module hd_feq
       if (o_slot_start) begin
         meta_wr_r <= meta_wr_r + 1'b1;
       end
-      if (acc_done_r) begin
+      if (meta_take) begin
         meta_rd_r <= meta_rd_r + 1'b1;
       end
     end
   end
 
-  assign o_valid = valid_r;
-  assign o_y     = y_r;
-  assign o_sat   = valid_r ? sat_r : '0;
+  assign o_valid = out_vld_r[OUT_STAGES-1];
+  assign o_y     = g_out[OUT_STAGES-1].y_r;
+  assign o_sat   = out_vld_r[OUT_STAGES-1] ? g_out[OUT_STAGES-1].sat_r : '0;
   assign o_meta  = meta_r;
 
 `ifndef SYNTHESIS
@@ -347,8 +414,7 @@ module hd_feq
     if (!i_rst_n) begin
       meta_level_r <= '0;
     end else begin
-      meta_level_r <= meta_level_r + (META_PTR_W + 1)'(o_slot_start) -
-          (META_PTR_W + 1)'(acc_done_r);
+      meta_level_r <= meta_level_r + (META_PTR_W + 1)'(o_slot_start) - (META_PTR_W + 1)'(meta_take);
     end
   end
 
@@ -405,6 +471,10 @@ module hd_feq
   a_tree_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tree_vld == {NPOL{ctl_vld_r[CTL_DEPTH-1]}});
+
+  initial begin
+    assert (OUT_STAGES >= 2);
+  end
 `endif
 
 endmodule

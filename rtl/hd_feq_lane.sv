@@ -3,7 +3,7 @@
 module hd_feq_lane
   import hd_pkg::*;
 #(
-    parameter int LANE_W = SMP_W + TAP_W + 1
+    parameter int LANE_W = 35
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -12,65 +12,65 @@ module hd_feq_lane
     input  logic               i_valid,
     input  cplx_t              i_x,
     input  ctap_t              i_w,
-    output logic  [LANE_W-1:0] o_re,
-    output logic  [LANE_W-1:0] o_im
+    output logic  [LANE_W-1:0] o_re_sum,
+    output logic  [LANE_W-1:0] o_re_carry,
+    output logic  [LANE_W-1:0] o_im_sum,
+    output logic  [LANE_W-1:0] o_im_carry
 );
 
-  localparam int SPLIT = 9;
-  localparam int PART_W = SMP_W + SPLIT + 1;
-  localparam int PROD_W = SMP_W + TAP_W;
+  localparam int DIGITS = SMP_W / 2;
+  localparam int PICK_W = TAP_W + 1;
+  localparam int N_PRODUCT_ROW = DIGITS + 1;
+  localparam int N_ROW = 2 * N_PRODUCT_ROW;
 
-  typedef logic signed [PART_W-1:0] part_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef booth_t [DIGITS-1:0] digits_t;
+  typedef logic [N_PRODUCT_ROW-1:0][LANE_W-1:0] product_rows_t;
+  typedef logic [N_ROW-1:0][LANE_W-1:0] part_rows_t;
 
-  // Split tap, signed upper and unsigned lower part
-  typedef struct packed {
-    part_t hi;
-    part_t lo;
-  } split_t;
+  // Bits that the rows of one product can set
+  function automatic product_rows_t product_mask();
+    product_rows_t mask;
+    mask = '0;
+    for (int j = 0; j < DIGITS; j++) begin
+      mask[j] = mask[j] | (LANE_W'({PICK_W{1'b1}}) << (2 * j));
+      mask[j+1][2*j] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // Pair the rows of two products by weight
+  function automatic part_rows_t interleave(product_rows_t first, product_rows_t second);
+    part_rows_t rows;
+    for (int j = 0; j < N_PRODUCT_ROW; j++) begin
+      rows[2*j]   = first[j];
+      rows[2*j+1] = second[j];
+    end
+    return rows;
+  endfunction
+
+  localparam part_rows_t ROW_MASK = interleave(product_mask(), product_mask());
 
   logic clk_op;
-  logic clk_part;
-  logic clk_prod;
-  logic clk_cplx;
-
   logic op_vld_r;
-  logic part_vld_r;
-  logic prod_vld_r;
-  logic cplx_vld_r;
-
   cplx_t x_r;
   ctap_t w_r;
 
-  split_t rr_r;
-  split_t ii_r;
-  split_t ri_r;
-  split_t ir_r;
+  digits_t re_digits;
+  digits_t im_digits;
+  digits_t im_digits_neg;
+  part_rows_t re_rows;
+  part_rows_t im_rows;
 
-  prod_t rr_prod_r;
-  prod_t ii_prod_r;
-  prod_t ri_prod_r;
-  prod_t ir_prod_r;
-
-  logic [LANE_W-1:0] re_r;
-  logic [LANE_W-1:0] im_r;
-
-  // Valid chain
+  // Valid of the operand stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      op_vld_r   <= 1'b0;
-      part_vld_r <= 1'b0;
-      prod_vld_r <= 1'b0;
-      cplx_vld_r <= 1'b0;
+      op_vld_r <= 1'b0;
     end else begin
-      op_vld_r   <= i_valid;
-      part_vld_r <= op_vld_r;
-      prod_vld_r <= part_vld_r;
-      cplx_vld_r <= prod_vld_r;
+      op_vld_r <= i_valid;
     end
   end
 
-  // Stage clock gates
+  // Register operands
   hd_clock_gate u_gate_op (
       .i_clk    (i_clk),
       .i_en     ((i_en & i_valid) | ~i_rst_n),
@@ -78,68 +78,99 @@ module hd_feq_lane
       .o_clk    (clk_op)
   );
 
-  hd_clock_gate u_gate_part (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & op_vld_r) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_part)
-  );
-
-  hd_clock_gate u_gate_prod (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & part_vld_r) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_prod)
-  );
-
-  hd_clock_gate u_gate_cplx (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & prod_vld_r) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_cplx)
-  );
-
-  // Register operands
   always_ff @(posedge clk_op) begin
     x_r <= i_x;
     w_r <= i_w;
   end
 
-  // Form partial products, first half of each multiply
-  function automatic split_t multiply_part(smp_t x, tap_t w);
-    split_t part;
-    part.hi = PART_W'(x) * PART_W'($signed(w[TAP_W-1:SPLIT]));
-    part.lo = PART_W'(x) * PART_W'($signed({1'b0, w[SPLIT-1:0]}));
-    return part;
+  // Recode the sample into radix-4 digits
+  // A lane that is not valid gets zero digits, so its rows sum to the sign offsets alone.
+  function automatic digits_t recode(smp_t sample, logic valid);
+    digits_t digits;
+    logic [SMP_W:0] bits;
+    bits = {sample, 1'b0};
+    for (int j = 0; j < DIGITS; j++) begin
+      logic high;
+      logic middle;
+      logic low;
+      high = bits[2*j+2];
+      middle = bits[2*j+1];
+      low = bits[2*j];
+      digits[j].neg = high & valid;
+      digits[j].one = (middle ^ low) & valid;
+      digits[j].two = ((high & ~middle & ~low) | (~high & middle & low)) & valid;
+    end
+    return digits;
   endfunction
 
-  always_ff @(posedge clk_part) begin
-    rr_r <= multiply_part(x_r.re, w_r.re);
-    ii_r <= multiply_part(x_r.im, w_r.im);
-    ri_r <= multiply_part(x_r.re, w_r.im);
-    ir_r <= multiply_part(x_r.im, w_r.re);
-  end
-
-  // Combine partial products
-  function automatic prod_t combine(split_t part);
-    return (PROD_W'($signed(part.hi)) <<< SPLIT) + PROD_W'($signed(part.lo));
+  // Negate every digit
+  function automatic digits_t negate(digits_t digits);
+    digits_t negated;
+    for (int j = 0; j < DIGITS; j++) begin
+      negated[j] = '{neg: ~digits[j].neg, two: digits[j].two, one: digits[j].one};
+    end
+    return negated;
   endfunction
 
-  always_ff @(posedge clk_prod) begin
-    rr_prod_r <= combine(rr_r);
-    ii_prod_r <= combine(ii_r);
-    ri_prod_r <= combine(ri_r);
-    ir_prod_r <= combine(ir_r);
-  end
+  assign re_digits = recode(x_r.re, op_vld_r);
+  assign im_digits = recode(x_r.im, op_vld_r);
+  assign im_digits_neg = negate(im_digits);
 
-  // Form complex product
-  always_ff @(posedge clk_cplx) begin
-    re_r <= unsigned'(LANE_W'(rr_prod_r) - LANE_W'(ii_prod_r));
-    im_r <= unsigned'(LANE_W'(ri_prod_r) + LANE_W'(ir_prod_r));
-  end
+  // Pick the rows of one product
+  // Each row flips its sign bit instead of extending it, so every row is a positive number.
+  // The rows of one product sum to the product plus a fixed offset, which hd_feq removes
+  // once per slot. The negate bit of digit j rides in the free low bits of row j+1.
+  function automatic product_rows_t pick(digits_t digits, tap_t tap);
+    product_rows_t rows;
+    rows = '0;
+    for (int j = 0; j < DIGITS; j++) begin
+      logic [PICK_W-1:0] magnitude;
+      logic [PICK_W-1:0] picked;
+      if (digits[j].two) begin
+        magnitude = PICK_W'(tap) << 1;
+      end else if (digits[j].one) begin
+        magnitude = PICK_W'(tap);
+      end else begin
+        magnitude = '0;
+      end
+      picked = magnitude ^ {PICK_W{digits[j].neg}};
+      rows[j] = rows[j] | (LANE_W'({~picked[PICK_W-1], picked[PICK_W-2:0]}) << (2 * j));
+      rows[j+1][2*j] = digits[j].neg;
+    end
+    return rows;
+  endfunction
 
-  // Idle or disabled lane adds zero
-  assign o_re = cplx_vld_r ? re_r : '0;
-  assign o_im = cplx_vld_r ? im_r : '0;
+  // Real part xr*wr - xi*wi, imaginary part xr*wi + xi*wr
+  assign re_rows = interleave(pick(re_digits, w_r.re), pick(im_digits_neg, w_r.im));
+  assign im_rows = interleave(pick(re_digits, w_r.im), pick(im_digits, w_r.re));
+
+  // Reduce each part to carry-save form
+  hd_adapt_csa #(
+      .N_ROW   (N_ROW),
+      .W       (LANE_W),
+      .ROW_MASK(ROW_MASK)
+  ) u_csa_re (
+      .i_rows (re_rows),
+      .o_sum  (o_re_sum),
+      .o_carry(o_re_carry)
+  );
+
+  hd_adapt_csa #(
+      .N_ROW   (N_ROW),
+      .W       (LANE_W),
+      .ROW_MASK(ROW_MASK)
+  ) u_csa_im (
+      .i_rows (im_rows),
+      .o_sum  (o_im_sum),
+      .o_carry(o_im_carry)
+  );
+
+`ifndef SYNTHESIS
+  // Assertions
+  initial begin
+    assert (SMP_W % 2 == 0);
+    assert (LANE_W >= PICK_W + 2 * DIGITS);
+  end
+`endif
 
 endmodule
