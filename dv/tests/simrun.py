@@ -81,7 +81,7 @@ def build(name, top, sources, defines=(), extra_args=(), threads=None):
     cmd = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "-x-assign", "unique", "-x-initial", "unique",
-        "--top-module", top, "-Mdir", str(out / "obj"), "-j", str(jobs),
+        "--top-module", top, "-Mdir", str(out / "obj"),
         # Keep gcc 12 from vectorizing copies of wide signals with aligned stores to members that
         # are only 8-byte aligned, which crashed the full testbench
         "-CFLAGS", "-fno-tree-vectorize -I" + str(ROOT / "rtl"),
@@ -99,8 +99,13 @@ def build(name, top, sources, defines=(), extra_args=(), threads=None):
         paths += [ROOT / bound for target, bound in COVER_BINDS.items() if target in sources]
     cmd += [str(p) for p in paths]
 
-    # Skip the build when neither the sources nor the command changed
+    # Skip the build when neither the sources nor the command changed. The thread count stays out of
+    # the digest, so that a binary built up front on every core serves the test workers.
     digest = hashlib.sha256(repr(cmd).encode())
+
+    # Group the C++ files in twice as many parts as threads. Verilator makes one part per thread by
+    # default, and the part with the root module's files then compiles alone long after the others.
+    cmd[cmd.index("-Mdir") + 2:cmd.index("-Mdir") + 2] = ["-j", str(jobs), "--output-groups", str(2 * jobs)]
     for p in paths:
         digest.update(p.read_bytes())
     stamp = out / "stamp"
