@@ -10,7 +10,8 @@ MEMORY_GB := $(shell awk '/^MemTotal:/ { print int($$2 / 1048576) }' /proc/memin
 # A test worker takes up to 2 GB besides the builds, which build_slot() bounds on its own
 JOBS ?= $(shell n=$$(( $(MEMORY_GB) / 2 )); [ $$n -lt 1 ] && n=1; [ $$n -gt $(CORES) ] && n=$(CORES); echo $$n)
 
-# Every mutant builds its own testbench of up to 4 GB, so allow one mutant per 5 GB
+# Every mutant builds its own testbench of up to 4 GB, so allow one mutant per 5 GB. The mutants
+# that run at once share the cores for their builds.
 MUTANT_JOBS ?= $(shell n=$$(( $(MEMORY_GB) / 5 )); [ $$n -lt 1 ] && n=1; [ $$n -gt $(CORES) ] && n=$(CORES); echo $$n)
 TOP := hd_top
 
@@ -62,9 +63,8 @@ elab:
 	  awk -f scripts/undriven.awk $(BUILD_DIR)/elab/$$b.il || exit 1; \
 	done
 
+# The equivalent mutants are proved again in the same pool as the test runs
 mutants:
-	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv M03 M13 M30
-	$(PYTHON) formal/run.py hd_adapt_err_mut hd_carrier_rot_mut
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) --timeout 2400 \
 	  --equivalent M03 M13 M30 M31 M39 M42 --waive M80
 

@@ -150,10 +150,33 @@ def default_jobs():
 
 
 def mutant_env(build_jobs):
-    """Environment of a mutant run: one build thread and no coverage instrumentation."""
+    """Environment of a mutant run: its share of the cores and no coverage instrumentation."""
     env = {key: value for key, value in os.environ.items() if not key.startswith("HD_COVERAGE")}
     env["HD_BUILD_JOBS"] = str(build_jobs)
     return env
+
+
+def run_proof(row, timeout, jobs):
+    """Prove an equivalent mutant again, with eqy or with the proof in formal/ that its row names."""
+    if not line_present(row):
+        return row, "line-gone", ""
+    started = time.monotonic()
+    if row["test"].startswith("formal/"):
+        cmd = [sys.executable, str(ROOT / "formal" / "run.py"), "--jobs", str(jobs), Path(row["test"]).stem]
+        try:
+            result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return row, "proof timeout", ""
+        proved = result.returncode == 0
+        detail = result.stdout[-2000:]
+    else:
+        _, verdict = equiv_one(row, jobs)
+        proved = verdict == "proved equivalent"
+        detail = verdict
+    seconds = time.monotonic() - started
+    if proved:
+        return row, f"proved equivalent in {seconds:.0f} s", ""
+    return row, "not proved", detail
 
 
 def run_one(row, timeout, build_jobs):
@@ -190,6 +213,16 @@ def run_one(row, timeout, build_jobs):
     return row, "error", output[-2000:]
 
 
+def expected_cost(row):
+    """Rank of a row's run time, so that the longest runs start first and the short ones fill in."""
+    test = row["test"]
+    if "_top.py" in test:
+        return 0
+    if not test.startswith("dv/"):
+        return 1
+    return 2 if "::" not in test else 3
+
+
 def run(args):
     rows = read_table(Path(args.table))
     if not rows:
@@ -200,48 +233,65 @@ def run(args):
     if len(waived) > 2:
         print(f"[mutants] {len(waived)} waivers, at most 2 are allowed")
         return 1
+
+    # Pick the listed rows, and try one of them against another test before its row names it
+    if args.ids:
+        known = {row["id"] for row in rows}
+        missing = [ident for ident in args.ids if ident not in known]
+        if missing:
+            print(f"[mutants] no such rows: {' '.join(missing)}")
+            return 1
+        rows = [row for row in rows if row["id"] in args.ids]
+    if args.test:
+        if len(rows) != 1 or rows[0]["id"] in proved:
+            print("[mutants] --test takes exactly one row that is not proved equivalent")
+            return 1
+        rows[0] = dict(rows[0], test=args.test)
+
     killed = failures = skipped = 0
     started = time.monotonic()
     jobs = args.jobs or default_jobs()
-    print(f"[mutants] {len(rows)} mutants, {jobs} at a time", flush=True)
+    cores = len(os.sched_getaffinity(0))
 
-    # Run no test for a mutant proved equivalent, but still check that its line is there
-    to_run = []
+    # Share the cores among the mutants that run at once, each building its own testbench
+    build_jobs = max(1, cores // jobs)
+    print(f"[mutants] {len(rows)} mutants, {jobs} at a time, {build_jobs} build threads each", flush=True)
+
+    # Prove the equivalent mutants again beside the test runs, one run per proof file
+    proofs = {}
+    tests = []
     for row in rows:
         if row["id"] in proved:
-            verdict = "proved equivalent" if line_present(row) else "line-gone"
-            if verdict == "line-gone":
-                failures += 1
-            else:
-                skipped += 1
-            print(f"[mutants] {row['id']} {row['file']}:{row['line']} {verdict}", flush=True)
+            proofs.setdefault(row["test"] if row["test"].startswith("formal/") else row["id"], []).append(row)
         else:
-            to_run.append(row)
+            tests.append(row)
+    tests.sort(key=expected_cost)
 
-    # Build each mutant's testbench on one thread, because a compile job of the larger testbenches holds
-    # about 2.5 GB beside the 1.6 GB of Verilator itself
-    build_jobs = 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_one, row, args.timeout, build_jobs) for row in to_run]
+        futures = {pool.submit(run_proof, group[0], args.timeout, build_jobs): group for group in proofs.values()}
+        futures.update({pool.submit(run_one, row, args.timeout, build_jobs): [row] for row in tests})
         for job in concurrent.futures.as_completed(futures):
-            row, verdict, detail = job.result()
-            if verdict == "survived" and row["id"] in waived:
-                verdict = "survived, waived"
-                skipped += 1
-            elif verdict.startswith("killed"):
-                killed += 1
-            else:
-                failures += 1
-                if detail:
-                    print(detail)
-            print(f"[mutants] {row['id']} {row['file']}:{row['line']} {verdict}", flush=True)
+            _, verdict, detail = job.result()
+            for row in futures[job]:
+                if verdict.startswith("proved"):
+                    skipped += 1
+                elif verdict == "survived" and row["id"] in waived:
+                    verdict = "survived, waived"
+                    skipped += 1
+                elif verdict.startswith("killed"):
+                    killed += 1
+                else:
+                    failures += 1
+                    if detail:
+                        print(detail)
+                print(f"[mutants] {row['id']} {row['file']}:{row['line']} {verdict}", flush=True)
     minutes = (time.monotonic() - started) / 60
     print(f"[mutants] {killed} killed, {failures} failed, {skipped} proved or waived, {minutes:.1f} minutes")
     return 1 if failures else 0
 
 
-def equiv_one(row):
-    """Prove one surviving mutant equivalent to the original unit with eqy."""
+def equiv_one(row, jobs=1):
+    """Prove one surviving mutant equivalent to the original unit with eqy, on `jobs` partitions at once."""
     ident = row["id"]
     dest = WORK / "equiv" / ident
     if dest.exists():
@@ -265,7 +315,7 @@ def equiv_one(row):
     config += "[strategy sat]\nuse sat\ndepth 5\n"
     (dest / "proof.eqy").write_text(config)
     print(f"[equiv] {ident}: eqy on {top}", flush=True)
-    result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=dest, capture_output=True, text=True,
+    result = subprocess.run(["eqy", "-f", "-j", str(jobs), "proof.eqy"], cwd=dest, capture_output=True, text=True,
                             env={**os.environ, "TMPDIR": "/tmp"})
     proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
     return ident, "proved equivalent" if proved else "not proved"
@@ -275,8 +325,9 @@ def equiv(args):
     """Prove the listed surviving mutants equivalent, in parallel."""
     rows = {r["id"]: r for r in read_table(Path(args.table))}
     failures = 0
+    jobs = max(1, len(os.sched_getaffinity(0)) // len(args.ids))
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(args.ids)) as pool:
-        for ident, verdict in pool.map(equiv_one, [rows[i] for i in args.ids]):
+        for ident, verdict in pool.map(equiv_one, [rows[i] for i in args.ids], [jobs] * len(args.ids)):
             print(f"[equiv] {ident} {verdict}", flush=True)
             failures += verdict != "proved equivalent"
     print(f"{len(args.ids) - failures} passed, {failures} failed")
@@ -300,6 +351,8 @@ def main():
     p_draw.add_argument("--test", required=True)
     p_run = sub.add_parser("run", help="apply every mutant to a copy and run its test")
     p_run.add_argument("--table", required=True)
+    p_run.add_argument("ids", nargs="*", help="rows to run, all when empty")
+    p_run.add_argument("--test", help="test to run the one listed row against instead of its own")
     p_run.add_argument("--jobs", type=int, default=0,
                        help="mutants at a time, by default from the cores and the memory")
     p_run.add_argument("--timeout", type=int, default=900)
