@@ -103,9 +103,9 @@ def build(name, top, sources, defines=(), extra_args=(), threads=None):
     # the digest, so that a binary built up front on every core serves the test workers.
     digest = hashlib.sha256(repr(cmd).encode())
 
-    # Group the C++ files in twice as many parts as threads. Verilator makes one part per thread by
-    # default, and the part with the root module's files then compiles alone long after the others.
-    cmd[cmd.index("-Mdir") + 2:cmd.index("-Mdir") + 2] = ["-j", str(jobs), "--output-groups", str(2 * jobs)]
+    # Compile every C++ file on its own. Verilator concatenates them into one part per thread by
+    # default, and gcc takes several times longer on such a part than on its files one by one.
+    cmd[cmd.index("-Mdir") + 2:cmd.index("-Mdir") + 2] = ["-j", str(jobs), "--output-groups", "0"]
     for p in paths:
         digest.update(p.read_bytes())
     stamp = out / "stamp"
