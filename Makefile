@@ -38,17 +38,18 @@ lint-slang:
 	  slang -f rtl/hd_$$b.f --top $(TOP) -Werror || exit 1; \
 	done
 
-# Every run of the suite also writes its coverage data for make coverage
+# Every run of the suite also writes its coverage data for make coverage. The top-level testbenches
+# are built on every core while the first unit cases run.
 test:
 	rm -rf $(BUILD_DIR)/coverage
-	HD_COVERAGE=1 $(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m "not slow" --durations=20 dv/tests
+	HD_COVERAGE=1 $(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m "not slow" --durations=30 --prebuild dv/tests
 
 # Line, branch and cover point coverage of the last make test
 coverage:
 	$(PYTHON) scripts/coverage.py --data $(BUILD_DIR)/coverage --exclusions dv/coverage_exclusions.tsv
 
 test-slow:
-	$(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m slow --durations=20 dv/tests
+	$(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m slow --durations=20 --prebuild dv/tests
 
 test-accuracy:
 	$(PYTHON) -m pytest -v -s -m slow dv/tests/test_adapt_top.py -k accuracy

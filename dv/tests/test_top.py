@@ -392,11 +392,11 @@ def check_loss(bit, flt, limit=1.0):
 _BUILT = {}
 
 
-def build_top(name):
+def build_top(name, threads=None):
     if name not in _BUILT:
         defines, sources = simrun.file_list(name)
         print(f"[top] building the {name} testbench", flush=True)
-        _BUILT[name] = simrun.build(f"tb_top_{name}", TOP_TB, sources + TOP_TB_SOURCES, defines)
+        _BUILT[name] = simrun.build(f"tb_top_{name}", TOP_TB, sources + TOP_TB_SOURCES, defines, threads=threads)
     return _BUILT[name]
 
 
