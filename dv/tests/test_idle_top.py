@@ -1,7 +1,6 @@
 """Top-level idle mode against the bit-true chain"""
 
 import copy
-import subprocess
 import sys
 import time
 from pathlib import Path
@@ -11,7 +10,6 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
-import simrun  # noqa: E402
 import test_top as top  # noqa: E402
 from hd_model import acq, idle  # noqa: E402
 from test_acq_top import ACQ_CTRL, ACQ_STATUS, CTRL_START, acq_fields, acq_writes  # noqa: E402
@@ -43,32 +41,19 @@ def report(text):
 class IdleRun(top.TopRun):
     """Top-level run that records the idle request, the enables and the source."""
 
+    folder = "tb_idle"
+    tag = "idle"
+    timeout = 600
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.flags.append("power_record")
+
     def run(self):
-        binary = top.build_top(self.build.name)
-        run_dir = simrun.BUILD / "tb_idle_large" / self.name
-        run_dir.mkdir(parents=True, exist_ok=True)
-        self.band_limit_noise(run_dir)
-        (run_dir / "script.txt").write_text("\n".join(self.lines) + "\n")
-        args = [f"+{key}={value}" for key, value in self.plusargs.items()]
-        args += [f"+{flag}" for flag in self.flags] + ["+power_record"]
-        args += [f"+script={run_dir / 'script.txt'}", f"+outdir={run_dir}", f"+max_cycles={self.max_cycles}"]
-        report(f"{self.name}: simulating at {self.baud / 1e6:g} Mbaud")
-        start = time.time()
-        cmd = [str(binary), f"+verilator+seed+{self.seed}", "+verilator+rand+reset+2",
-               "+verilator+error+limit+1000"] + args + simrun.coverage_args(binary)
-        result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, timeout=600,
-                                cwd=run_dir)
-        (run_dir / "sim.log").write_text(result.stdout)
-        for line in result.stdout.splitlines():
-            if line.startswith("TB") or "Error" in line or "ERROR" in line:
-                report(f"  {line}")
-        report(f"{self.name}: {time.time() - start:.1f} s, exit {result.returncode}")
-        if "TB:" not in result.stdout:
-            raise AssertionError(f"{self.name}: simulation did not start (exit {result.returncode})")
-        records = top.Records(run_dir, self.build, result)
+        records = super().run()
 
         # Align the power record with the input record, which closes a cycle earlier
-        table = np.loadtxt(run_dir / "power.txt", dtype=np.int64, ndmin=2)[: records.cycle.size]
+        table = np.loadtxt(records.dir / "power.txt", dtype=np.int64, ndmin=2)[: records.cycle.size]
         assert np.array_equal(table[:, 0], records.cycle), "power and input records cover different cycles"
         records.idle, records.src_open, records.en_front, records.en_timing = (table[:, k].astype(bool)
                                                                                for k in range(1, 5))

@@ -1,15 +1,12 @@
 """Top-level tests of power control"""
 
-import subprocess
 import sys
-import time
 from pathlib import Path
 
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
-import simrun  # noqa: E402
 import test_acq_top as acq_top  # noqa: E402
 import test_top as top  # noqa: E402
 from test_adapt_top import adapt_fields, adapt_writes  # noqa: E402
@@ -34,38 +31,12 @@ def report(text):
     print(f"[pwr] {text}", flush=True)
 
 
-def build_power(name="large"):
-    """The top-level testbench inside the power wrapper, which can change the channel in mid-run."""
-    return top.build_top(name)
-
-
 class PowerRun(top.TopRun):
-    """A top-level run inside hd_power_tb; the extra plusargs drive the wrapper."""
+    """A top-level run whose extra plusargs drive the power wrapper, which can change the channel in mid-run."""
 
-    def run(self):
-        binary = build_power(self.build.name)
-        run_dir = simrun.BUILD / f"tb_power_{self.build.name}" / self.name
-        run_dir.mkdir(parents=True, exist_ok=True)
-        self.band_limit_noise(run_dir)
-        (run_dir / "script.txt").write_text("\n".join(self.lines) + "\n")
-        args = [f"+{key}={value}" for key, value in self.plusargs.items()]
-        args += [f"+{flag}" for flag in self.flags]
-        args += [f"+script={run_dir / 'script.txt'}", f"+outdir={run_dir}", f"+max_cycles={self.max_cycles}"]
-        report(f"{self.name}: simulating at {self.baud / 1e6:g} Mbaud")
-        start = time.time()
-        cmd = [str(binary), f"+verilator+seed+{self.seed}", "+verilator+rand+reset+2",
-               "+verilator+error+limit+1000"] + args + simrun.coverage_args(binary)
-        result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                timeout=1800, cwd=run_dir)
-        (run_dir / "sim.log").write_text(result.stdout)
-        for line in result.stdout.splitlines():
-            if line.startswith(("TB", "POWER")) or "Error" in line:
-                report(f"  {line}")
-        report(f"{self.name}: {time.time() - start:.1f} s, exit {result.returncode}")
-        if result.returncode != 0 and "TB:" not in result.stdout:
-            print(result.stdout[-3000:], flush=True)
-            raise AssertionError(f"{self.name}: simulation did not start (exit {result.returncode})")
-        return top.Records(run_dir, self.build, result)
+    folder = "tb_power"
+    tag = "pwr"
+    echo = ("TB", "POWER")
 
 
 def power_scenario(name, **fields):

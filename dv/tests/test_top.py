@@ -113,6 +113,12 @@ def register_writes(cfg):
 class TopRun:
     """One simulation: plusargs, the host script, and the records it leaves."""
 
+    # Records folder, log tag, echoed testbench lines and time limit, which the power and idle runs change
+    folder = "tb_top"
+    tag = "top"
+    echo = ("TB",)
+    timeout = 1800
+
     def __init__(self, name, build, baud, ppm=0.0, order=0, esn0=30.0, cfo=0.0, seed=1):
         self.name = name
         self.build = build
@@ -211,26 +217,26 @@ class TopRun:
 
     def run(self):
         binary = build_top(self.build.name)
-        run_dir = simrun.BUILD / f"tb_top_{self.build.name}" / self.name
+        run_dir = simrun.BUILD / f"{self.folder}_{self.build.name}" / self.name
         run_dir.mkdir(parents=True, exist_ok=True)
         self.band_limit_noise(run_dir)
         (run_dir / "script.txt").write_text("\n".join(self.lines) + "\n")
         args = [f"+{key}={value}" for key, value in self.plusargs.items()]
         args += [f"+{flag}" for flag in self.flags]
         args += [f"+script={run_dir / 'script.txt'}", f"+outdir={run_dir}", f"+max_cycles={self.max_cycles}"]
-        print(f"[top] {self.name}: simulating {self.build.name} build at {self.baud / 1e6:g} Mbaud", flush=True)
+        print(f"[{self.tag}] {self.name}: simulating {self.build.name} build at {self.baud / 1e6:g} Mbaud", flush=True)
         start = time.time()
         cmd = [str(binary), f"+verilator+seed+{self.seed}", "+verilator+rand+reset+2",
                "+verilator+error+limit+1000"] + args + simrun.coverage_args(binary)
         result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                timeout=1800, cwd=run_dir)
+                                timeout=self.timeout, cwd=run_dir)
         (run_dir / "sim.log").write_text(result.stdout)
         lines = result.stdout.splitlines()
         for line in lines:
-            if line.startswith("TB") or "Error" in line or "ERROR" in line:
-                print(f"[top]   {line}", flush=True)
-        print(f"[top] {self.name}: {time.time() - start:.1f} s, exit {result.returncode}", flush=True)
-        if result.returncode != 0 and "TB:" not in result.stdout:
+            if line.startswith(self.echo) or "Error" in line or "ERROR" in line:
+                print(f"[{self.tag}]   {line}", flush=True)
+        print(f"[{self.tag}] {self.name}: {time.time() - start:.1f} s, exit {result.returncode}", flush=True)
+        if "TB:" not in result.stdout:
             print(result.stdout[-3000:], flush=True)
             raise AssertionError(f"{self.name}: simulation did not start (exit {result.returncode})")
         return Records(run_dir, self.build, result)
