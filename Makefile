@@ -10,7 +10,8 @@ MEMORY_GB := $(shell awk '/^MemTotal:/ { print int($$2 / 1048576) }' /proc/memin
 # A test worker takes up to 2 GB besides the builds, which build_slot() bounds on its own
 JOBS ?= $(shell n=$$(( $(MEMORY_GB) / 2 )); [ $$n -lt 1 ] && n=1; [ $$n -gt $(CORES) ] && n=$(CORES); echo $$n)
 
-# Every mutant builds its own testbench of up to 4 GB, so allow one mutant per 5 GB
+# Every mutant builds its own testbench of up to 4 GB, so allow one mutant per 5 GB. The mutants
+# that run at once share the cores for their builds.
 MUTANT_JOBS ?= $(shell n=$$(( $(MEMORY_GB) / 5 )); [ $$n -lt 1 ] && n=1; [ $$n -gt $(CORES) ] && n=$(CORES); echo $$n)
 TOP := hd_top
 
@@ -37,17 +38,18 @@ lint-slang:
 	  slang -f rtl/hd_$$b.f --top $(TOP) -Werror || exit 1; \
 	done
 
-# Every run of the suite also writes its coverage data for make coverage
+# Every run of the suite also writes its coverage data for make coverage. The top-level testbenches
+# are built on every core while the first unit cases run.
 test:
 	rm -rf $(BUILD_DIR)/coverage
-	HD_COVERAGE=1 $(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m "not slow" --durations=20 dv/tests
+	HD_COVERAGE=1 $(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m "not slow" --durations=30 --prebuild dv/tests
 
 # Line, branch and cover point coverage of the last make test
 coverage:
 	$(PYTHON) scripts/coverage.py --data $(BUILD_DIR)/coverage --exclusions dv/coverage_exclusions.tsv
 
 test-slow:
-	$(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m slow --durations=20 dv/tests
+	$(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m slow --durations=20 --prebuild dv/tests
 
 test-accuracy:
 	$(PYTHON) -m pytest -v -s -m slow dv/tests/test_adapt_top.py -k accuracy
@@ -62,9 +64,8 @@ elab:
 	  awk -f scripts/undriven.awk $(BUILD_DIR)/elab/$$b.il || exit 1; \
 	done
 
+# The equivalent mutants are proved again in the same pool as the test runs
 mutants:
-	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv M03 M13 M30
-	$(PYTHON) formal/run.py hd_adapt_err_mut hd_carrier_rot_mut
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) --timeout 2400 \
 	  --equivalent M03 M13 M30 M31 M39 M42 --waive M80
 
