@@ -14,6 +14,7 @@ for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
     os.environ.setdefault(_name, "1")
 
 import numpy as np  # noqa: E402
+from scipy.signal import lfilter  # noqa: E402
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv" / "model"))
 from hd_model import acq, chain, channel, judge, qam, signal, wiener  # noqa: E402
@@ -27,6 +28,9 @@ ACQ_LIMIT = 60_000
 IID_LIMIT = 200_000
 MAX_JOBS = 3
 JUDGE_RATE = {1: 0.01, 3: 0.5}
+
+# Noise band of the stimulus in symbol rates, that of the top-level tests
+NOISE_BAND = 1.5
 
 # A run ends once both lock flags have held for this many symbols
 HELD_LOCK = 8192
@@ -122,12 +126,22 @@ def samples(index, order, echoes, cfo, esn0, rng, tone_db=None, amplitude=AMPLIT
         if tone_db is not None:
             wave += channel.tone_amplitude(tone_db) * np.exp(2j * np.pi * 0.21 * BAUD * np.arange(nsamples)
                                                             / SAMPLE_RATE)
-        sigma = math.sqrt(SAMPLE_RATE / BAUD / 10 ** (esn0 / 10) / 2)
-        wave += sigma * (rng.standard_normal(nsamples) + 1j * rng.standard_normal(nsamples))
+        wave += band_noise(nsamples, esn0, rng)
         part_re, part_im = signal.quantize(wave * amplitude)
         re.append(part_re)
         im.append(part_im)
     return np.array(re), np.array(im)
+
+
+def band_noise(nsamples, esn0, rng):
+    """Noise at Es/N0 in the band the down-converter passes, 1.5 times the symbol rate.
+
+    White noise at the input rate is filtered as in the top-level testbench, so the density in
+    the band stays at the value set by Es/N0.
+    """
+    sigma = math.sqrt(SAMPLE_RATE / BAUD / 10 ** (esn0 / 10) / 2)
+    white = sigma * (rng.standard_normal(nsamples) + 1j * rng.standard_normal(nsamples))
+    return lfilter(channel.noise_filter(NOISE_BAND * BAUD), 1.0, white)
 
 
 def mmse_bound_db(level_db, esn0):
