@@ -62,10 +62,16 @@ ORDER_SETTINGS = {
 
 # Float budget of every seed: the input of the Wiener bound and the stages of the float loop, run at
 # zero carrier offset on noise and data of their own
-BUDGET_SYMBOLS = 50_000
+BUDGET_SYMBOLS = 66_000
 BUDGET_SEED = 7000
 BUDGET_STAGES = (("cma", (1, 14), 4000), ("cma", (1, 15), 6000), ("cma", (1, 16), 10000), ("cma", (1, 17), 12000),
                  ("sag", (1, 16), 6000), ("dd", (1, 16), 6000))
+
+# Blind schedule with the feedback section, on the same samples: CMA with the section off, CMA with SOFT
+# feedback, then SAG and DD with HARD feedback. Entries are (mode, step, symbols, feedback, feedback step).
+DFE_SCHEDULE = (("cma", (1, 13), 4000, "off", (1, 14)), ("cma", (1, 14), 6000, "soft", (1, 13)),
+                ("cma", (1, 15), 10000, "soft", (1, 14)), ("sag", (1, 16), 8000, "hard", (1, 14)),
+                ("dd", (1, 16), 10000, "hard", (1, 15)), ("dd", (1, 17), 10000, "hard", (1, 16)))
 
 # Echo bins of the acquisition table
 DELAY_BINS = (1.0, 4.0, 7.0, 10.0)
@@ -164,9 +170,20 @@ def acq_budget(setup):
     re, im = samples(index, order, setup["echoes"], 0.0, 30.0, rng)
     budget = wiener.Budget(wiener.equalizer_input(re, im, run_cfg(order)), wiener.symbols_of(index, order), order)
     best = budget.bound()
+    joint = budget.dfe_bound()
     stages = budget.adapt(list(BUDGET_STAGES))
+
+    # Feedback figures at the reference symbol that the float CMA settles on
+    reference = stages[3][3]
+    blind = budget.dfe_at(reference)
+    soft = [row["soft_db"] for row in blind]
+    schedule = budget.adapt(list(DFE_SCHEDULE))
     return {"bound": min(row["mer_db"] for row in best), "delay": [row["delay"] for row in best],
-            "stages": [min(mers) for _, _, mers in stages]}
+            "stages": [min(mers) for _, _, mers, _ in stages],
+            "dfe": min(row["mer_db"] for row in joint), "dfe_delay": [row["delay"] for row in joint],
+            "reference": reference, "blind": min(row["hard_db"] for row in blind),
+            "soft": None if None in soft else min(soft),
+            "schedule": [min(mers) for _, _, mers, _ in schedule]}
 
 
 def judge_model(result, index, order, rate, from_count=0, worst=None):
@@ -259,20 +276,31 @@ def stage_names():
     return [f"{mode} {mant}/2^{shift}" for mode, (mant, shift), _ in BUDGET_STAGES]
 
 
+def schedule_names():
+    return [f"{mode}+{feedback[0].upper()}" for mode, _, _, feedback, _ in DFE_SCHEDULE]
+
+
+def _db(value):
+    return f"{'unst':>6}" if value is None else f"{value:6.2f}"
+
+
 def acq_row(row):
     name = row["seed"] if row["kind"] is None else "nmp"
     budget = row["budget"]
-    line = f"{name:>5} {row['delay']:6.2f} {row['level']:6.2f} {row['offset'] * 100:+7.3f} {budget['bound']:8.2f}"
+    line = (f"{name:>5} {row['delay']:6.2f} {row['level']:6.2f} {row['offset'] * 100:+7.3f} {budget['bound']:8.2f} "
+            f"{budget['dfe']:6.2f} {budget['blind']:6.2f} {_db(budget['soft'])}")
     if "locked" not in row:
-        return line + "".join(f" {value:9.2f}" for value in budget["stages"])
+        return (line + "".join(f" {value:9.2f}" for value in budget["stages"]) + " |"
+                + "".join(f" {value:6.2f}" for value in budget["schedule"]))
     return (f"{line} {budget['stages'][-1]:8.2f} {str(row['first'][0]):>7} {str(row['first'][1]):>7} "
             f"{row['false']:5d} {row['restarts']:4d} {row['last']:>7} {'lock' if row['locked'] else 'miss':>5}")
 
 
 def acq_header(budget_only):
-    line = f"{'seed':>5} {'delay':>6} {'level':>6} {'offset%':>7} {'bound dB':>8}"
+    line = f"{'seed':>5} {'delay':>6} {'level':>6} {'offset%':>7} {'bound dB':>8} {'DFE':>6} {'blind':>6} {'SOFT':>6}"
     if budget_only:
-        return line + "".join(f" {name:>9}" for name in stage_names())
+        return (line + "".join(f" {name:>9}" for name in stage_names()) + " |"
+                + "".join(f" {name:>6}" for name in schedule_names()))
     return (f"{line} {'float DD':>8} {'lock H':>7} {'lock V':>7} {'false':>5} {'rst':>4} {'state':>7} "
             f"{'result':>5}")
 
@@ -307,6 +335,12 @@ def target_acq(seeds, jobs, minutes=None, budget_only=False):
           f"{MSE_THRESHOLDS[3][0]}", flush=True)
     print(f"[target-acq] float stages after the bound: " + ", ".join(
         f"{name} for {count}" for name, (_, _, count) in zip(stage_names(), BUDGET_STAGES)), flush=True)
+    print(f"[target-acq] bound dB: linear butterfly, DFE: with the feedback section fed the transmitted symbols at "
+          f"the best delay, blind: the same at the reference symbol of the float CMA, SOFT: the recursion of that "
+          f"solution (unst where unstable)", flush=True)
+    print(f"[target-acq] blind schedule after the bar, each stage's MER: " + ", ".join(
+        f"{mode} {m}/2^{s} with {fb} feedback {fm}/2^{fs} for {count}"
+        for mode, (m, s), count, fb, (fm, fs) in DFE_SCHEDULE), flush=True)
     header = acq_header(budget_only)
     print(header, flush=True)
     cases = [(seed, None, budget_only) for seed in seeds] + [(1000, "nonminimum", budget_only)]
@@ -332,6 +366,13 @@ def target_acq(seeds, jobs, minutes=None, budget_only=False):
     print(f"[target-acq] {len(reachable)} of {len(seeded)} seeds have a bound at or above {handoff:.2f} dB: "
           f"{reachable}", flush=True)
     print(f"[target-acq] seeds below the hand-off threshold (seed, bound dB): {below}", flush=True)
+    for name, key in (("DFE bound", "dfe"), ("blind DFE bound", "blind"), ("SOFT figure", "soft")):
+        above = [r["seed"] for r in seeded if r["budget"][key] is not None and r["budget"][key] >= handoff]
+        print(f"[target-acq] {len(above)} of {len(seeded)} seeds have a {name} at or above {handoff:.2f} dB",
+              flush=True)
+    reached = [r["seed"] for r in seeded if r["budget"]["schedule"][-1] >= handoff]
+    print(f"[target-acq] {len(reached)} of {len(seeded)} seeds end the float blind schedule at or above "
+          f"{handoff:.2f} dB: {reached}", flush=True)
     if budget_only:
         return len(seeded) == SEEDS
 
@@ -373,6 +414,69 @@ def trace_acq(seed, symbols):
                         f"{'b' if window['bad'][p] else '-'} " for p in range(2))
         print(f"{m:7d} {acq.STATE_NAMES[states[m]]:>7} {window['gear']:4d} {window['E'][0]:6d} {window['E'][1]:6d} {disp[0]:7.0f} "
               f"{disp[1]:7.0f} {window['P'][0]:5d} {flags:>12} {freq[0, m]:8d} {freq[1, m]:8d}", flush=True)
+
+
+# Guard statistic
+
+GUARD_ECHO = (10.0, -1.0, 0.7)
+GUARD_SYMBOLS = 60_000
+GUARD_SEED = 4242
+GUARD_WINDOWS = (256, 1024)
+
+
+def guard_windows(budget, trace, win, skip=4096):
+    """Per window of HARD symbols: true symbol errors, clamped decisions, slicer MSE and large errors."""
+    order = budget.order
+    a = LEVEL_A[order] / 2048.0
+    levels = qam.num_levels(order)
+    rows = []
+    for pol in range(budget.spec.npol):
+        z, d = trace["z"][pol], trace["d"][pol]
+        n = trace["first"] + np.arange(z.size)
+        wrong = np.abs(d - budget.s[pol, n - trace["delays"][pol]]) > 1e-9
+        e = z - d
+        edge = levels * a
+        clamp = (z.real >= edge) | (z.real < -edge) | (z.imag >= edge) | (z.imag < -edge)
+        large = (np.abs(e.real) > 0.75 * a) | (np.abs(e.imag) > 0.75 * a)
+        for first in range(skip, z.size - win + 1, win):
+            part = slice(first, first + win)
+            rows.append((wrong[part].sum(), clamp[part].sum(), np.mean(np.abs(e[part]) ** 2) * (1 << 22),
+                         large[part].sum()))
+    return np.array(rows, float)
+
+
+def target_guard():
+    """HARD feedback with correct and with decided symbols fed back, window statistics of both."""
+    delay, level, phase = GUARD_ECHO
+    print(f"[guard] 256-QAM, 30 dB, echo {delay:g} symbols late at {level:g} dB, taps from the joint MMSE "
+          f"solution, DD at 2^-18 on both sections, {GUARD_SYMBOLS} symbols", flush=True)
+    rng = np.random.default_rng(GUARD_SEED)
+    index = draw_symbols(GUARD_SYMBOLS, 3, rng)
+    echoes = [(0.0, 1.0), (delay, 10 ** (level / 20) * np.exp(1j * phase))]
+    re, im = samples(index, 3, echoes, 0.0, 30.0, rng)
+    budget = wiener.Budget(wiener.equalizer_input(re, im, run_cfg(3)), wiener.symbols_of(index, 3), 3)
+    linear = budget.bound()
+    joint = budget.dfe_bound()
+    print(f"[guard] linear bound {min(r['mer_db'] for r in linear):.2f} dB, DFE bound "
+          f"{min(r['mer_db'] for r in joint):.2f} dB", flush=True)
+    start = (np.array([r["w"] for r in joint]) / budget.scale, -np.array([r["g"] for r in joint]))
+    delays = [r["delay"] for r in joint]
+    traces = {}
+    for feedback in ("known", "hard"):
+        report = budget.adapt([("dd", (1, 18), GUARD_SYMBOLS - 8000, feedback, (1, 18))], start=start, record=True,
+                              delays=delays)
+        traces[feedback] = dict(budget.trace, delays=delays)
+        print(f"[guard] {feedback} symbols fed back: MER {min(report[-1][2]):.2f} dB over the last 2048", flush=True)
+    print(f"[guard] {'window':>6} {'statistic':>9} {'correct p50':>11} {'correct p99':>11} {'HARD p50':>8} "
+          f"{'HARD above p99':>14}", flush=True)
+    for win in GUARD_WINDOWS:
+        known = guard_windows(budget, traces["known"], win)
+        hard = guard_windows(budget, traces["hard"], win)
+        for column, name in enumerate(("errors", "clamps", "MSE", "large")):
+            limit = np.percentile(known[:, column], 99)
+            print(f"[guard] {win:6d} {name:>9} {np.median(known[:, column]):11.0f} {limit:11.0f} "
+                  f"{np.median(hard[:, column]):8.0f} {np.mean(hard[:, column] > limit):14.2f}", flush=True)
+    return True
 
 
 # Robustness target
@@ -458,7 +562,7 @@ def target_robust(seeds, cases, jobs, minutes=None):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("target", choices=["acq", "robust"])
+    parser.add_argument("target", choices=["acq", "robust", "guard"])
     parser.add_argument("--seeds", type=int, default=SEEDS, help="number of seeds, 40 for the target")
     parser.add_argument("--first-seed", type=int, default=0)
     parser.add_argument("--cases", nargs="*", default=list(ROBUST_CASES))
@@ -473,6 +577,8 @@ def main():
         return
     seeds = list(range(args.first_seed, args.first_seed + args.seeds))
     jobs = max(1, min(args.jobs, MAX_JOBS))
+    if args.target == "guard":
+        sys.exit(0 if target_guard() else 1)
     if args.target == "acq":
         ok = target_acq(seeds, jobs, args.minutes, args.budget)
     else:

@@ -3,10 +3,16 @@
 import math
 
 import numpy as np
+from scipy.signal import lfilter
 
 from . import floatchain, timing
 from .adapt import cma_r2_exact
 from .params import D_ADAPT, LEVEL_A, get_build
+
+# Feedback taps of the decision-feedback section, symbol-spaced, and their update delay
+DFE_TAPS = 16
+D_DFE = 4
+
 
 def symbols_of(index, order):
     """Complex symbols at unit mean energy from (I or Q, NPOL, count) level indices."""
@@ -69,6 +75,64 @@ def mmse(x, s, delays):
         error = energy - float(np.real(np.vdot(cross, taps)))
         results.append((delay, max(error, 1e-12) / energy, taps))
     return results
+
+
+def lag_correlation(x, s, lags):
+    """c[j, i] = mean over n of conj(x[n, j]) s(n - lags[i]), from one FFT per column."""
+    size = 1 << int(np.ceil(np.log2(x.shape[0] + s.size + 2 * max(abs(lag) for lag in lags))))
+    spectra = np.conj(np.fft.fft(x, size, axis=0)) * np.fft.fft(s, size)[:, None]
+    corr = np.fft.ifft(spectra, axis=0)
+    return corr[[(-lag) % size for lag in lags]].T / x.shape[0]
+
+
+def joint_mmse(x, s, delays, nfb=DFE_TAPS):
+    """Joint feed-forward and feedback MMSE of s(n - D) with the symbols s(n - D - k) known, k = 1 .. nfb.
+
+    Returns a list of (D, mse, w, g) per delay, the estimate being x(n) w + sum of g[k-1] s(n - D - k),
+    so a section that subtracts b[k] f(n - k) has b = -g. The error is relative to the mean symbol energy.
+    """
+    nsym = x.shape[0]
+    rxx = x.conj().T @ x / nsym
+    lags = list(range(min(delays), max(delays) + nfb + 1))
+    cxs = lag_correlation(x, s, lags)
+    auto = np.array([np.vdot(s[: s.size - k], s[k:]) / s.size for k in range(nfb + 1)])
+    rff = np.array([[np.conj(auto[j - i]) if j >= i else auto[i - j] for j in range(nfb)] for i in range(nfb)])
+    energy = float(np.real(auto[0]))
+    results = []
+    for delay in delays:
+        first = delay - lags[0]
+        rxf = cxs[:, first + 1:first + nfb + 1]
+        r = np.block([[rxx, rxf], [rxf.conj().T, rff]])
+        cross = np.concatenate([cxs[:, first], auto[1:nfb + 1]])
+        taps = np.linalg.solve(r, cross)
+        error = energy - float(np.real(np.vdot(cross, taps)))
+        results.append((delay, max(error, 1e-12) / energy, taps[: x.shape[1]], taps[x.shape[1]:]))
+    return results
+
+
+def recursion_stable(g):
+    """True when z(n) = r(n) + sum of g[k-1] z(n - k) is a stable recursion."""
+    roots = np.roots(np.concatenate([[1.0], -np.asarray(g)]))
+    return bool(roots.size == 0 or np.max(np.abs(roots)) < 1.0)
+
+
+def soft_mse(x, s, delay, g, w=None):
+    """MSE of the recursion z = x w + sum of g[k-1] z(n - k) against s(n - D), with w chosen for it.
+
+    The recursion feeds back its own output, as the section does in SOFT mode. With w None the
+    feed-forward taps are the least-squares solution of the filtered regressors, which is the best w for
+    that recursion. Returns (mse, w), or (inf, None) for an unstable recursion.
+    """
+    if not recursion_stable(g):
+        return math.inf, None
+    poles = np.concatenate([[1.0], -np.asarray(g)])
+    rows, target = _pairs(x, s, delay)
+    if w is None:
+        filtered = lfilter([1.0], poles, rows, axis=0)
+        w = np.linalg.lstsq(filtered, target, rcond=None)[0]
+    z = lfilter([1.0], poles, rows @ w)
+    energy = float(np.mean(np.abs(target) ** 2))
+    return float(np.mean(np.abs(z - target) ** 2)) / energy, w
 
 
 def decide(z, order):
@@ -137,33 +201,95 @@ class Budget:
         self.best = result
         return result
 
-    def adapt(self, stages, centre=None, gain=1.0, measure=2048):
-        """Float CMA and DD stages from a centre spike, with the update delay of the chain.
+    def dfe_bound(self, span=64, nfb=DFE_TAPS):
+        """Best joint MMSE of the butterfly and the feedback section over the delay, per output polarization."""
+        x = self.x[self.skip:]
+        result = []
+        for pol in range(self.spec.npol):
+            s = self.s[pol, self.skip:]
+            centre = coarse_delay(x[:, pol * self.ntaps:(pol + 1) * self.ntaps], s, self.ntaps)
+            rows = joint_mmse(x, s, range(centre - span // 2, centre + span // 2 + 1), nfb)
+            delay, error, w, g = min(rows, key=lambda row: row[1])
+            result.append({"mer_db": -10 * math.log10(error), "delay": delay, "w": w, "g": g})
+        self.dfe_best = result
+        return result
 
-        stages: list of (mode, step, symbols), mode 'cma', 'sag' or 'dd'. SAG and DD run on an ideal
-        carrier, the phase of the best fit at their start. Returns the MER over the last `measure` symbols of
-        every stage, as a list of (mode, step, mer_db per polarization).
+    def dfe_at(self, delays, nfb=DFE_TAPS):
+        """HARD and SOFT figures per polarization at the given reference delays.
+
+        HARD is the joint MMSE with correct decisions fed back. SOFT runs the recursion of that solution's
+        feedback taps on its own output, with the feed-forward taps refitted, and is None where the
+        recursion is unstable.
+        """
+        x = self.x[self.skip:]
+        result = []
+        for pol, delay in enumerate(delays):
+            s = self.s[pol, self.skip:]
+            _, error, w, g = joint_mmse(x, s, [delay], nfb)[0]
+            soft, _ = soft_mse(x, s, delay, g)
+            result.append({"delay": delay, "hard_db": -10 * math.log10(error),
+                           "soft_db": None if math.isinf(soft) else -10 * math.log10(soft), "w": w, "g": g})
+        return result
+
+    def adapt(self, stages, centre=None, gain=1.0, measure=2048, start=None, record=False, bursts=(),
+              delays=None):
+        """Float CMA and DD stages from a centre spike, with the update delays of the chain.
+
+        stages: list of (mode, step, symbols) or (mode, step, symbols, feedback, feedback step), mode
+        'cma', 'sag' or 'dd' and feedback 'off', 'soft' or 'hard' (off without it), or 'known', which feeds back
+        the transmitted symbols at the reference delay. SAG and DD run on an
+        ideal carrier, the phase of the best fit at their start. start: optional (w, b) that replaces the
+        spike, with b the feedback taps per polarization. bursts: list of (first symbol, count, RMS), noise of
+        that RMS (units of the symbol energy) added to z over the symbols of each burst, counted from the
+        first symbol of the stages. It reaches the decisions fed back. Returns the MER over the last `measure` symbols of every stage, as a list of
+        (mode, step, mer_db per polarization, reference delay per polarization). delays: the reference delays
+        to start the MER search from, by default the coarse delays of the bound. With record, self.trace holds
+        z, the decisions and the feedback mode of every symbol.
         """
         npol, ntaps = self.spec.npol, self.ntaps
         centre = ntaps // 2 if centre is None else centre
         w = np.zeros((npol, npol * ntaps), complex)
-        for pol in range(npol):
-            w[pol, pol * ntaps + centre] = gain
+        b = np.zeros((npol, DFE_TAPS), complex)
+        if start is None:
+            for pol in range(npol):
+                w[pol, pol * ntaps + centre] = gain
+        else:
+            w = np.array(start[0], complex)
+            b = np.array(start[1], complex)
+        history = np.zeros((npol, DFE_TAPS), complex)
         r2 = cma_r2_exact(self.order) / float(1 << 22)
+        a = LEVEL_A[self.order] / 2048.0
+        outer = ((2 << self.order) - 1) * a
         x = self.x * self.scale
-        delays = [row["centre"] for row in self.best]
+        if delays is None:
+            delays = [row["centre"] for row in self.best]
+        delays = list(delays)
         n = self.skip
         pending = []
+        pending_fb = []
         report = []
-        rotated = False
-        for mode, step, count in stages:
+        rotated = start is not None
+        total = sum(stage[2] for stage in stages)
+        trace = {"z": np.zeros((npol, total), complex), "d": np.zeros((npol, total), complex),
+                 "mode": np.zeros(total, np.int64), "first": n} if record else None
+        extra = np.zeros((npol, total), complex)
+        for first, length, scale in bursts:
+            rng = np.random.default_rng(first)
+            extra[:, first:first + length] = scale * (rng.standard_normal((npol, length))
+                                                      + 1j * rng.standard_normal((npol, length))) / math.sqrt(2)
+        k_all = 0
+        y_last = None
+        for stage in stages:
+            mode, step, count = stage[:3]
+            feedback = stage[3] if len(stage) > 3 else "off"
             mu = step_gain(step)
+            mu_fb = step_gain(stage[4]) if len(stage) > 4 else 0.0
             y_stage = np.zeros((npol, count), complex)
             if mode != "cma" and not rotated:
                 rotated = True
                 # Rotate the taps onto the transmitted phase once, as a locked carrier would
                 for pol in range(npol):
-                    y0 = x[n - measure:n] @ w[pol]
+                    y0 = x[n - measure:n] @ w[pol] if y_last is None else y_last[pol]
                     s0 = self.s[pol, n - measure - delays[pol]:n - delays[pol]]
                     gain_fit = np.vdot(y0, s0)
                     if abs(gain_fit) > 0:
@@ -172,30 +298,66 @@ class Budget:
                 if n >= x.shape[0]:
                     raise ValueError("budget input too short for the stages")
                 regressor = x[n]
-                y = w @ regressor
+
+                # Filter, then subtract the post-cursor of the symbols fed back
+                r = w @ regressor
+                if feedback == "off":
+                    history[:] = 0
+                    y = r
+                else:
+                    y = r - np.sum(b * history, axis=1)
+                y = y + extra[:, k_all]
                 y_stage[:, k] = y
+                d = decide(y, self.order)
                 cma = y * (np.abs(y) ** 2 - r2)
                 if mode == "cma":
                     error = cma
                 elif mode == "sag":
-                    dd = y - decide(y, self.order)
+                    dd = y - d
                     error = (np.where((dd.real < 0) == (cma.real < 0), dd.real, 0)
                              + 1j * np.where((dd.imag < 0) == (cma.imag < 0), dd.imag, 0))
                 else:
-                    error = y - decide(y, self.order)
+                    error = y - d
                 pending.append((error, regressor))
 
-                # Apply the error of symbol n - D_ADAPT
+                # Feed back the clamped output or the decision, with the error of its mode
+                if feedback == "soft":
+                    fed = np.clip(y.real, -outer, outer) + 1j * np.clip(y.imag, -outer, outer)
+                    pending_fb.append((cma, history.copy()))
+                elif feedback == "hard":
+                    fed = d
+                    pending_fb.append((y - d, history.copy()))
+                elif feedback == "known":
+                    fed = np.array([self.s[pol, n - delays[pol]] for pol in range(npol)])
+                    pending_fb.append((y - d, history.copy()))
+                else:
+                    fed = np.zeros(npol, complex)
+                    pending_fb.append(None)
+                if record:
+                    trace["z"][:, k_all] = y
+                    trace["d"][:, k_all] = d
+                    trace["mode"][k_all] = ("off", "soft", "hard", "known").index(feedback)
+                history = np.concatenate([fed[:, None], history[:, :-1]], axis=1)
+
+                # Apply the errors of symbols n - D_ADAPT and n - D_DFE
                 if len(pending) > D_ADAPT:
                     old_error, old_regressor = pending.pop(0)
                     w -= mu * np.outer(old_error, old_regressor.conj())
+                if len(pending_fb) > D_DFE:
+                    old = pending_fb.pop(0)
+                    if old is not None and mu_fb > 0:
+                        b += mu_fb * old[0][:, None] * np.conj(old[1])
                 n += 1
+                k_all += 1
+            y_last = y_stage[:, count - measure:]
             mers = []
             for pol in range(npol):
                 window = range(delays[pol] - self.ntaps // 2, delays[pol] + self.ntaps // 2 + 1)
                 mer, delays[pol] = _tail_mer(y_stage[pol, count - measure:], self.s[pol], n - measure, window)
                 mers.append(mer)
-            report.append((mode, step, mers))
+            report.append((mode, step, mers, list(delays)))
+        self.w, self.b = w, b
+        self.trace = trace
         return report
 
 
