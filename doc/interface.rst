@@ -89,8 +89,8 @@ polarizations even after a long stall of TREADY.
 Register bus
 ------------
 
-The register block is an APB4 slave with zero wait states, except for a ``CAP_DATA_LO`` read (see
-`Capture access`_). A transfer takes two cycles (setup and access phase), and back-to-back transfers
+The register block is an APB4 slave with zero wait states, except for a ``TAP_DATA_I`` read (see
+`Tap access`_) and a ``CAP_DATA_LO`` read (see `Capture access`_). A transfer takes two cycles (setup and access phase), and back-to-back transfers
 are accepted.
 
 * PREADY is low while ``i_rst_n`` is low and in the first cycle after ``i_rst_n`` rises. A transfer
@@ -221,10 +221,14 @@ and then wraps to 0, and at the wrap the path advances to the next path (after V
 small build the path stays HH. A full path is read with one ``TAP_ADDR`` write followed by ``NTAPS``
 pairs of ``TAP_DATA_I`` and ``TAP_DATA_Q`` reads.
 
-The addressed tap is presented to the register block one cycle after the address changes. The address
-is updated at the end of the access phase, so a tap read whose setup phase follows in the next cycle
-already sees the new tap. The tap write is issued in the setup phase of the ``TAP_DATA_Q`` write, so a
-read of the same tap that follows immediately returns the written value.
+The tap address is held in registers that drive the tap store directly. The address is updated at
+the end of the access phase, and the tap store registers the addressed tap one cycle later. A
+``TAP_DATA_I`` read therefore has exactly one wait state. PREADY is low in the first cycle of the
+access phase, while the tap store registers the tap at the address of the setup phase, and rises in
+the next cycle with the real part in PRDATA and the imaginary part stored. A ``TAP_DATA_Q`` read and
+every tap write answer without wait states. The tap write is issued in the setup phase of the
+``TAP_DATA_Q`` write, so a read of the same tap that follows immediately returns the written
+value.
 
 Acquisition
 -----------
@@ -316,7 +320,7 @@ every ``CAP_DATA_HI`` read that answers OKAY, and it wraps from 4095 to 0.
 The fetch adds wait states to the ``CAP_DATA_LO`` read. The request leaves the register block in the
 first cycle of the access phase, and PREADY stays low until the data have arrived and been
 registered. The RAM answers 1 to 4 cycles after the request, so the read has 2 to 5 wait states.
-Every other register, ``CAP_DATA_HI`` included, answers without wait states.
+Every other register except ``TAP_DATA_I``, ``CAP_DATA_HI`` included, answers without wait states.
 
 While a capture or a snapshot runs (``CAP_STATUS.BUSY`` = 1), reads of ``CAP_DATA_LO`` and
 ``CAP_DATA_HI`` answer PSLVERR, return zero and leave the address unchanged. The check uses the state
@@ -575,10 +579,11 @@ Signal               Direction  Behaviour
 ``i_hw_event``       in         One-cycle pulses (``hw_event_t``) that set ``ACQ_FAIL``,
                                 ``CAPTURE_DONE`` and ``SNAPSHOT_DONE`` in ``IRQ_STATUS``.
 ``i_sat``            in         One bit per counter, counted in every cycle in which it is high.
-``o_tap_path``,      out        Combinational. The tap address that ``TAP_ADDR`` holds from the next
-``o_tap_idx``                   cycle on, so the tap store can register the addressed tap in time.
+``o_tap_path``,      out        Registered. The tap address that ``TAP_ADDR`` holds.
+``o_tap_idx``
 ``i_tap_rdata``      in         The tap at the address presented in the previous cycle (registered in
-                                the tap store).
+                                the tap store). A ``TAP_DATA_I`` read takes it in its first access
+                                cycle, with PREADY low.
 ``o_tap_we``,        out        Combinational. One-cycle write pulse in the setup phase of an accepted
 ``o_tap_wdata``                 ``TAP_DATA_Q`` write with at least one strobe set. ``re`` is the staged
                                 real part, ``im`` the written imaginary part merged by strobes into the
@@ -1037,7 +1042,8 @@ TAP_DATA_I (0x124)
 Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
 17:0   DATA        RW      0           Write: staged real part. Read: real part of the
-                                       addressed tap, bits 31:18 copy bit 17.
+                                       addressed tap, bits 31:18 copy bit 17. The
+                                       read adds one wait state.
 =====  ==========  ======  ==========  ================================================
 
 TAP_DATA_Q (0x128)

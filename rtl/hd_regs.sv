@@ -51,13 +51,14 @@ module hd_regs
   // APB phases
   logic ready_r;
   logic cap_wait;
+  logic tap_wait;
   logic decide;
   logic access;
   logic [APB_ADDR_W-1:0] offset;
   logic [31:0] wmask;
   logic [31:0] wbits;
 
-  assign o_pready = ready_r & ~cap_wait & i_rst_n;
+  assign o_pready = ready_r & ~cap_wait & ~tap_wait & i_rst_n;
   assign decide = i_psel & (~i_penable | ~ready_r) & i_rst_n;
   assign access = i_psel & i_penable & o_pready;
   assign offset = {i_paddr[APB_ADDR_W-1:2], 2'b00};
@@ -234,6 +235,10 @@ module hd_regs
   logic [BANK_IDX_W-1:0] tap_bank;
   logic [PATH_IDX_W-1:0] tap_path;
   tap_t tap_hold_im;
+  logic tap_fetch;
+
+  // Fetch the addressed tap in the setup phase of a TAP_DATA_I read
+  assign tap_fetch = decide & ~i_pwrite & ~error & (offset == REG_TAP_DATA_I);
 
   hd_regs_tap u_tap (
       .i_clk         (i_clk),
@@ -250,6 +255,8 @@ module hd_regs
       .i_error_r     (error_r),
       .i_running     (running),
       .i_freeze      (committed.adapt.freeze),
+      .i_fetch       (tap_fetch),
+      .o_wait        (tap_wait),
       .o_refused     (tap_refused),
       .o_addr_word   (tap_addr_word),
       .o_bank        (tap_bank),
@@ -317,7 +324,6 @@ module hd_regs
       .i_tap_addr_word   (tap_addr_word),
       .i_tap_bank        (tap_bank),
       .i_tap_path        (tap_path),
-      .i_tap_re          (i_tap_rdata.re),
       .i_tap_hold_im     (tap_hold_im),
       .i_tap_refused     (tap_refused),
       .i_cap_addr_word   (cap_addr_word),
@@ -336,6 +342,8 @@ module hd_regs
       error_r <= error;
     end else if (i_cap_rvalid) begin
       rdata_r <= i_cap_rdata[31:0];
+    end else if (tap_wait) begin
+      rdata_r <= 32'(i_tap_rdata.re);
     end
   end
 

@@ -29,7 +29,6 @@ module hd_regs_map
     input  logic    [           31:0] i_tap_addr_word,
     input  logic    [ BANK_IDX_W-1:0] i_tap_bank,
     input  logic    [ PATH_IDX_W-1:0] i_tap_path,
-    input  tap_t                      i_tap_re,
     input  tap_t                      i_tap_hold_im,
     input  logic                      i_tap_refused,
     input  logic    [           31:0] i_cap_addr_word,
@@ -167,10 +166,7 @@ module hd_regs_map
         read_data = i_tap_addr_word;
         writable  = 1'b1;
       end
-      REG_TAP_DATA_I: begin
-        read_data = 32'(i_tap_re);
-        writable  = 1'b1;
-      end
+      REG_TAP_DATA_I: writable = 1'b1;
       REG_TAP_DATA_Q: begin
         read_data = 32'(i_tap_hold_im);
         writable  = 1'b1;

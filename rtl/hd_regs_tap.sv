@@ -17,6 +17,8 @@ module hd_regs_tap
     input  logic                   i_error_r,
     input  logic                   i_running,
     input  logic  [           3:0] i_freeze,
+    input  logic                   i_fetch,
+    output logic                   o_wait,
     output logic                   o_refused,
     output logic  [          31:0] o_addr_word,
     output logic  [BANK_IDX_W-1:0] o_bank,
@@ -43,6 +45,7 @@ module hd_regs_tap
   tap_t stage_re_r;
   tap_t stage_im_r;
   tap_t hold_im_r;
+  logic wait_r;
   tap_t write_im;
   logic [31:0] wbits;
   logic refused;
@@ -76,7 +79,7 @@ module hd_regs_tap
   assign o_tap_wdata = '{re: stage_re_r, im: write_im};
 
   // Prepare the next tap address in the setup phase. The APB signals are stable into the access
-  // phase, which then only selects it, so the combinational address outputs stay short.
+  // phase, which then only selects it, so the path into the address flops stays short.
   assign addr_hit = i_pwrite & ~i_error & (i_offset == REG_TAP_ADDR);
   assign q_hit = (i_offset == REG_TAP_DATA_Q) & (~i_pwrite | (~i_error & (i_pstrb != '0)));
   assign addr_written = (o_addr_word & ~i_wmask) | wbits;
@@ -121,8 +124,9 @@ module hd_regs_tap
     end
   end
 
-  assign o_tap_idx  = index_nxt;
-  assign o_tap_path = (NPATH > 1) ? path_nxt : '0;
+  // Drive the tap store from the address flops, because the read multiplexer behind them is wide
+  assign o_tap_idx  = index_r;
+  assign o_tap_path = (NPATH > 1) ? path_r : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -133,6 +137,7 @@ module hd_regs_tap
       stage_im_r <= '0;
       we_r <= 1'b0;
       hold_im_r <= '0;
+      wait_r <= 1'b0;
     end else begin
       index_r <= index_nxt;
       path_r  <= path_nxt;
@@ -149,8 +154,10 @@ module hd_regs_tap
         stage_im_r <= write_im;
       end
 
-      // Keep the imaginary part of the pair whose real part is being read
-      if (i_decide && !i_pwrite && i_offset == REG_TAP_DATA_I) begin
+      // Wait one cycle for the tap store to register the addressed tap, then keep the imaginary
+      // part of the pair whose real part is being read
+      wait_r <= i_fetch;
+      if (wait_r) begin
         hold_im_r <= i_tap_rdata_im;
       end
     end
@@ -160,11 +167,19 @@ module hd_regs_tap
   assign o_bank = index_r[TAP_IDX_W-1-:BANK_IDX_W];
   assign o_path = path_r;
   assign o_hold_im = hold_im_r;
+  assign o_wait = wait_r;
 
 `ifndef SYNTHESIS
   a_tap_write_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tap_we |-> (!i_running || i_freeze[o_tap_path]));
+
+  a_tap_fetch_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fetch |-> i_decide && !i_pwrite && i_offset == REG_TAP_DATA_I);
+
+  a_tap_wait_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r |-> !i_fetch && !o_tap_we);
 
   a_tap_write_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap_we |-> i_decide && i_pwrite);

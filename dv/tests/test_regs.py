@@ -153,6 +153,10 @@ class Script:
     def r(self, addr, expect=0, mask=0xFFFFFFFF, err=0):
         self.lines.append(f"R {addr:03x} {expect & 0xFFFFFFFF:08x} {mask & 0xFFFFFFFF:08x} {err:x}")
 
+        # A tap read waits one cycle for the registered address to reach the tap store
+        if addr == TAP_DATA_I and not err:
+            self.wait_lines[len(self.lines)] = 1
+
     def at(self, offset, op, a=0, b=0):
         self.lines.append(f"AT {offset} {op} {a:x} {b:x}")
 
