@@ -129,11 +129,12 @@ value, except for the tap data registers.
 In the small build every entry of polarization V (and of paths HV, VH and VV) reads as zero and
 ignores writes. Such a write answers as it would in the large build, so a write to a read-only entry
 answers PSLVERR. This covers the second entry of every per-polarization register, ``TRIM_MASK[1]``
-to ``TRIM_MASK[3]``, the counters of V events, ``EQ_FREEZE`` bits 3 to 1, ``TAP_ADDR.PATH``,
-``MON_CTRL.CAP_POL``, ``STATUS.LOCK_V`` and ``ACQ_STATUS.LOCK_V``. The most significant bit of
+to ``TRIM_MASK[3]``, the counters of V events, ``EQ_FREEZE`` bits 3 to 1, ``DFE_CTRL`` bit 13, the V
+fields of ``DFE_STATUS``, ``MON_CTRL.CAP_POL``, ``STATUS.LOCK_V`` and ``ACQ_STATUS.LOCK_V``. Only
+bit 10 of ``TAP_ADDR.PATH`` is kept there, so the path reads as 0 or 4. The most significant bit of
 ``EQ_CTRL.CENTER``, ``TAP_ADDR.INDEX`` and each ``ACQ_CENTER`` entry also reads as zero there,
 because the small build has 32 taps per path, and ``TRIM_MASK[0]`` has 8 bits for its 8 banks. The
-ten interrupt bits are kept in both builds.
+eleven interrupt bits are kept in both builds.
 
 Configuration and commit
 ------------------------
@@ -197,8 +198,15 @@ acquisition sequencer run when ``ACQ_CTRL.SEQ_EN`` is 1 (see `Acquisition`_). It
 Tap access
 ----------
 
-You reach the equalizer taps through a window of three registers. ``TAP_ADDR`` selects the path and
-the tap index. Taps are complex Q2.15 values with 18 bits per part (1.0 = 32768).
+You reach the equalizer taps and the feedback taps of the decision-feedback sections through a
+window of three registers. ``TAP_ADDR`` selects the path and the tap index. Paths 0 to 3 are the
+equalizer paths HH, HV, VH and VV with ``NTAPS`` taps each. Paths 4 and 5 are the feedback taps of
+polarizations H and V, where index ``k`` (0 to 15) selects ``b[k + 1]``. Taps are complex Q2.15
+values with 18 bits per part (1.0 = 32768).
+
+``TAP_ADDR`` keeps only addresses that exist. A written path of 6 or 7 is stored as 4 or 5, and with
+path 4 or 5 only bits 3 to 0 of the index are kept. In the small build every equalizer path is
+stored as 0 and every feedback path as 4.
 
 To read a tap, you read ``TAP_DATA_I`` and then ``TAP_DATA_Q``. The read of ``TAP_DATA_I`` returns
 the real part of the addressed tap, sign-extended to 32 bits, and at the same time stores the
@@ -211,15 +219,18 @@ a second staging register and writes both staged parts into the addressed tap. B
 written data are used in both registers.
 
 The tap store refuses the write, and ``TAP_DATA_Q`` answers PSLVERR, while the sequencer is running
-(``STATUS.RUNNING`` = 1) and the addressed path is not frozen in the committed ``EQ_FREEZE``. The
-check uses the state in the setup phase. A refused write changes neither the tap nor the staging
-registers nor the address.
+(``STATUS.RUNNING`` = 1) and the addressed path is not frozen. An equalizer path is frozen by its
+bit of the committed ``EQ_FREEZE``, and a feedback path by the bit of its polarization in the
+committed ``DFE_CTRL.FREEZE``. The check uses the state in the setup phase. A refused write changes
+neither the tap nor the staging registers nor the address. An accepted write of a feedback tap also
+clears the extra fraction bits of its accumulator.
 
 When ``TAP_ADDR.AUTO_INC`` is 1, the address advances after every ``TAP_DATA_Q`` read and after every
-accepted ``TAP_DATA_Q`` write that has at least one strobe set. The index counts up to ``NTAPS - 1``
-and then wraps to 0, and at the wrap the path advances to the next path (after VV back to HH). In the
-small build the path stays HH. A full path is read with one ``TAP_ADDR`` write followed by ``NTAPS``
-pairs of ``TAP_DATA_I`` and ``TAP_DATA_Q`` reads.
+accepted ``TAP_DATA_Q`` write that has at least one strobe set. On an equalizer path the index
+counts up to ``NTAPS - 1`` and then wraps to 0, and at the wrap the path advances to the next path
+(after VV back to HH). On a feedback path the index wraps after 15, and the path alternates between
+4 and 5. In the small build the path stays HH or 4. A full path is read with one ``TAP_ADDR`` write
+followed by ``NTAPS`` (or 16) pairs of ``TAP_DATA_I`` and ``TAP_DATA_Q`` reads.
 
 The tap address is held in registers that drive the tap store directly. The address is updated at
 the end of the access phase, and the tap store registers the addressed tap one cycle later. A
@@ -250,6 +261,11 @@ also reaches the taps while the sequencer runs, and it leaves the sequencer stat
 
 After idle mode the sequencer confirms lock in DD before it reports LOCKED again, so you see LOSS
 and then LOCK around an idle period that starts in LOCKED.
+
+The error-propagation guard of a decision-feedback section can also end the lock of its
+polarization. With ``DFE_GUARD.LOSS`` above 0, a run of that many guard trips while tracking clears
+the lock flag ``ACQ_DELAY`` (32) symbols later, and LOSS is raised as for a loss on MSE. When neither
+flag is left set, the sequencer acquires again from SETTLE.
 
 Bring-up at 1024-QAM and 4096-QAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -295,15 +311,17 @@ The capture RAM holds 4,096 words of 36 bits. You fill it in one of two ways:
   ``ACTION_COUNT + a`` goes to address ``a``. The word holds the real part in bits 31:16, the
   imaginary part in bits 15:0 and bits 3 to 0 of the symbol count in bits 35:32.
 * ``CTRL.SNAPSHOT`` copies every tap. Tap ``k`` of path ``q`` goes to address ``q * NTAPS + k``,
-  with the real part in bits 35:18 and the imaginary part in bits 17:0 (18-bit Q2.15 each). Tap
-  updates are held in the 64 slots (32 in the small build) that follow the slot of the action, so
-  every copied tap belongs to the same set and the symbols filtered in those slots all use it.
-  Updates due in those slots are dropped.
+  and feedback tap ``b[k + 1]`` of polarization ``p`` follows at address
+  ``NPATH * NTAPS + 16p + k`` (addresses 256 to 287 in the large build, 32 to 47 in the small
+  build). The real part is in bits 35:18 and the imaginary part in bits 17:0 (18-bit Q2.15 each).
+  Equalizer and feedback updates are held in the 72 slots (12 in the small build) that follow the
+  slot of the action, four taps being copied per slot, so every copied tap belongs to the same set
+  and the symbols processed in those slots all use it. Updates due in those slots are dropped.
 
 Both actions take the committed ``MON_CTRL`` as it stands when the action is issued.
 ``CAP_STATUS.BUSY`` is 1 from the cycle after the action until the last word is written, and then
 ``IRQ_STATUS.CAPTURE_DONE`` or ``IRQ_STATUS.SNAPSHOT_DONE`` is set. At 110 Mbaud a capture takes about
-17,900 cycles and a snapshot about 290 cycles.
+17,900 cycles, and a snapshot takes its 72 held slots and a few cycles.
 
 The RAM is not reset, so a word that neither a capture nor a snapshot wrote since power-up is
 undefined. Reads work in idle mode.
@@ -379,7 +397,8 @@ LOSS            5    A lock flag of either polarization went from 1 to 0
 ACQ_FAIL        6    An acquisition attempt reached ``ACQ_CTRL.MAX_RESTARTS`` and gave up
 CAPTURE_DONE    7    The monitor finished a capture
 SNAPSHOT_DONE   8    The monitor finished a snapshot
-SAT             9    Any of the 38 saturation and overflow events of ``SAT_COUNT``
+SAT             9    Any of the saturation and overflow events of ``SAT_COUNT`` 0 to 41
+GUARD           10   An error-propagation guard tripped (``SAT_COUNT`` 42 or 43)
 ==============  ===  ===========================================================================
 
 Saturation counters
@@ -389,7 +408,9 @@ Every saturation and overflow point of the datapath has a 32-bit counter ``SAT_C
 ``0x400 + 4i``. The counter advances by one in every cycle in which its event occurs (at most once
 per sample or symbol of the unit) and stops at ``2^32 - 1``. A write of any value with at least one
 strobe set clears it. ``SAT_SUMMARY`` bit ``i`` is 1 while ``SAT_COUNT[i]`` is not zero, for
-counters 0 to 31, and ``SAT_SUMMARY_HI`` bit ``i - 32`` does the same for counters 32 to 37.
+counters 0 to 31, and ``SAT_SUMMARY_HI`` bit ``i - 32`` does the same for counters 32 to 43.
+Counters 42 and 43 count the trips of the error-propagation guards, which set ``IRQ_STATUS.GUARD``
+instead of ``IRQ_STATUS.SAT``.
 
 =====  ==================  ============================================
 Index  Name                Event
@@ -432,6 +453,12 @@ Index  Name                Event
 35     SAT_UPD_ERR_V       Adaptation error clamped after step scaling, V
 36     SAT_CAR_FD_H        Frequency detector output clamped, H
 37     SAT_CAR_FD_V        Frequency detector output clamped, V
+38     SAT_DFE_H           Decision-feedback output clamped, H
+39     SAT_DFE_V           Decision-feedback output clamped, V
+40     SAT_DFE_TAP_H       Feedback tap or scaled error clamped, H
+41     SAT_DFE_TAP_V       Feedback tap or scaled error clamped, V
+42     DFE_GUARD_H         Error-propagation guard tripped, H
+43     DFE_GUARD_V         Error-propagation guard tripped, V
 =====  ==================  ============================================
 
 
@@ -578,14 +605,17 @@ Signal               Direction  Behaviour
                                 capture data reads answer PSLVERR.
 ``i_hw_event``       in         One-cycle pulses (``hw_event_t``) that set ``ACQ_FAIL``,
                                 ``CAPTURE_DONE`` and ``SNAPSHOT_DONE`` in ``IRQ_STATUS``.
-``i_sat``            in         One bit per counter, counted in every cycle in which it is high.
-``o_tap_path``,      out        Registered. The tap address that ``TAP_ADDR`` holds.
-``o_tap_idx``
-``i_tap_rdata``      in         The tap at the address presented in the previous cycle (registered in
-                                the tap store). A ``TAP_DATA_I`` read takes it in its first access
-                                cycle, with PREADY low.
+``i_sat``            in         One bit per counter, counted in every cycle in which it is high. The
+                                guard trip bits set ``GUARD`` and the others ``SAT``.
+``o_tap_path``,      out        Registered. The tap address that ``TAP_ADDR`` holds. Bit 2 of the path
+``o_tap_idx``                   selects the feedback taps, and bit 0 then the polarization.
+``i_tap_rdata``,     in         The equalizer tap and the feedback tap at the address presented in the
+``i_dfe_tap_rdata``             previous cycle (registered in the tap store and in the section). A
+                                ``TAP_DATA_I`` read takes the one of the addressed path in its first
+                                access cycle, with PREADY low.
 ``o_tap_we``,        out        Combinational. One-cycle write pulse in the setup phase of an accepted
-``o_tap_wdata``                 ``TAP_DATA_Q`` write with at least one strobe set. ``re`` is the staged
+``o_dfe_tap_we``,               ``TAP_DATA_Q`` write with at least one strobe set, on ``o_tap_we`` for an
+``o_tap_wdata``                 equalizer path and on ``o_dfe_tap_we`` for a feedback path. ``re`` is the staged
                                 real part, ``im`` the written imaginary part merged by strobes into the
                                 staged one. ``o_tap_path`` and ``o_tap_idx`` give the addressed tap.
 ``o_cap_rd``,        out        Registered. One-cycle read request of capture word ``o_cap_addr`` in the
@@ -615,6 +645,11 @@ named differently.
 ``mon``        MON_CTRL                                    None
 ``pwr``        PWR_CTRL, TRIM_THRESH, RELEASE_MSE,         ``trim_thresh``, ``release_mse``,
                PROBE_INTERVAL                              ``probe_interval`` (VALUE)
+``dfe``        DFE_CTRL, DFE_STEP_SOFT, DFE_STEP_HARD,     ``step_soft`` to ``step_track`` (MANT and
+               DFE_STEP_TRACK, DFE_GUARD, DFE_DWELL        SHIFT of the step registers), ``guard_en``,
+                                                           ``guard_win``, ``guard_loss``,
+                                                           ``guard_trip`` (fields of ``DFE_GUARD``),
+                                                           ``guard_dwell`` (DWELL)
 =============  ==========================================  ===========================================
 
 Register map
@@ -641,7 +676,7 @@ Offset  Register            Access  Update     Reset       Content
 0x024   IRQ_STATUS          W1C     immediate  0x00000000  Interrupt status
 0x028   IRQ_ENABLE          RW      immediate  0x00000000  Interrupt enable
 0x02C   SAT_SUMMARY         RO      --         0x00000000  Non-zero saturation counters 0 to 31
-0x030   SAT_SUMMARY_HI      RO      --         0x00000000  Non-zero saturation counters 32 to 37
+0x030   SAT_SUMMARY_HI      RO      --         0x00000000  Non-zero saturation counters 32 to 43
 0x040   FRONT_CTRL          RW      shadowed   0x0A61A1C1  Front end control
 0x044   AGC_TARGET          RW      shadowed   0x00400000  AGC target power
 0x048   IQ_GAIN_OVR         RW      shadowed   0x00000000  IQ gain override
@@ -709,10 +744,17 @@ Offset  Register            Access  Update     Reset       Content
 0x2CC   PROBE_INTERVAL      RW      shadowed   0x00010000  Trimming probe interval
 0x2E0   TRIM_MASK[q]        RO      --         --          Trimmed banks of a path
 0x300   OUT_LEVEL[p]        RO      --         --          Output buffer fill level
+0x340   DFE_CTRL            RW      shadowed   0x00000000  Decision-feedback modes and freeze
+0x344   DFE_STEP_SOFT       RW      shadowed   0x000000E1  Feedback step in SOFT mode
+0x348   DFE_STEP_HARD       RW      shadowed   0x00000101  Feedback step in HARD mode
+0x34C   DFE_STEP_TRACK      RW      shadowed   0x00000121  Feedback step while tracking
+0x350   DFE_GUARD           RW      shadowed   0x00100080  Error-propagation guard
+0x354   DFE_DWELL           RW      shadowed   0x00001000  Guard fallback dwell
+0x358   DFE_STATUS          RO      --         --          Decision-feedback state
 0x400   SAT_COUNT[i]        RW      immediate  0x00000000  Saturation and overflow counters
 ======  ==================  ======  =========  ==========  ========================================
 
-Every other offset answers PSLVERR. ``SAT_COUNT`` covers ``0x400`` to ``0x494``.
+Every other offset answers PSLVERR. ``SAT_COUNT`` covers ``0x400`` to ``0x4AC``.
 
 Fields
 ------
@@ -853,6 +895,7 @@ Bits   Field           Access  Reset       Description
 7      CAPTURE_DONE    W1C     0
 8      SNAPSHOT_DONE   W1C     0
 9      SAT             W1C     0
+10     GUARD           W1C     0
 =====  ==============  ======  ==========  ================================================
 
 SAT_SUMMARY (0x02C)
@@ -870,7 +913,7 @@ SAT_SUMMARY_HI (0x030)
 =====  ==========  ======  ==========  ================================================
 Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
-5:0    NONZERO     RO      0           Bit ``i`` is 1 while ``SAT_COUNT[32 + i]`` is not zero
+11:0   NONZERO     RO      0           Bit ``i`` is 1 while ``SAT_COUNT[32 + i]`` is not zero
 =====  ==========  ======  ==========  ================================================
 
 FRONT_CTRL (0x040)
@@ -1030,8 +1073,10 @@ TAP_ADDR (0x120)
 =====  ==========  ======  ==========  ================================================
 Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
-5:0    INDEX       RW      0           Tap index, 0 to ``NTAPS - 1``
-9:8    PATH        RW      0           Path, 0 = HH, 1 = HV, 2 = VH, 3 = VV
+5:0    INDEX       RW      0           Tap index, 0 to ``NTAPS - 1``, or 0 to 15 on a
+                                       feedback path
+10:8   PATH        RW      0           Path, 0 = HH, 1 = HV, 2 = VH, 3 = VV, 4 = feedback
+                                       taps of H, 5 = feedback taps of V
 16     AUTO_INC    RW      0           Advance the address after each ``TAP_DATA_Q`` access
 =====  ==========  ======  ==========  ================================================
 
@@ -1362,6 +1407,72 @@ OUT_LEVEL (0x300 + 4p)
 Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
 11:0   LEVEL       RO      0           Symbols in the output buffer of polarization ``p``
+=====  ==========  ======  ==========  ================================================
+
+DFE_CTRL (0x340)
+~~~~~~~~~~~~~~~~
+
+Each mode field selects the feedback mode of the symbols of one equalizer mode (0 OFF, 1 SOFT, 2
+and 3 HARD). ``MODE_TRACK`` applies to every symbol with the tracking flag set, and whitening
+symbols are always OFF. The decision-feedback section in the datapath description gives the modes.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+1:0    MODE_HOLD   RW      0           Mode of ``EQ_HOLD`` symbols
+3:2    MODE_CMA    RW      0           Mode of ``EQ_CMA`` symbols
+5:4    MODE_SAG    RW      0           Mode of ``EQ_SAG`` symbols
+7:6    MODE_DD     RW      0           Mode of ``EQ_DD`` symbols
+9:8    MODE_TRACK  RW      0           Mode of symbols with the tracking flag set
+11:10  FALLBACK    RW      0           Mode that replaces HARD while the guard is in
+                                       fallback (0 OFF, 1 to 3 SOFT)
+13:12  FREEZE      RW      0           Bit ``p`` holds the feedback taps of polarization
+                                       ``p`` and allows host writes to them
+=====  ==========  ======  ==========  ================================================
+
+DFE_STEP_SOFT, DFE_STEP_HARD, DFE_STEP_TRACK (0x344 to 0x34C)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The feedback steps have the format of ``STEP_WHITEN``. ``DFE_STEP_TRACK`` applies while the tracking
+flag is set, and otherwise ``DFE_STEP_SOFT`` or ``DFE_STEP_HARD`` by the mode of the symbol. They
+reset to the values of ``STEP_CMA``, ``STEP_DD`` and ``STEP_TRACK``.
+
+DFE_GUARD (0x350)
+~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+0      EN          RW      0           Guard enable
+7:4    WIN         RW      8           Guard window, ``2^WIN`` HARD symbols, below 4
+                                       acts as 4
+11:8   LOSS        RW      0           Run of trips that requests a loss of lock while
+                                       tracking, 0 never
+31:16  TRIP        RW      16          Clamped decisions in a window above which the
+                                       guard trips
+=====  ==========  ======  ==========  ================================================
+
+DFE_DWELL (0x354)
+~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+23:0   DWELL       RW      4096        HARD symbols that the guard stays in fallback
+=====  ==========  ======  ==========  ================================================
+
+DFE_STATUS (0x358)
+~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+1:0    MODE_H      RO      0           Effective mode of the last symbol of H
+3:2    MODE_V      RO      0           Effective mode of the last symbol of V
+4      FALLBACK_H  RO      0           Guard of H in fallback
+5      FALLBACK_V  RO      0           Guard of V in fallback
+11:8   TRIPS_H     RO      0           Run of trips of the guard of H
+15:12  TRIPS_V     RO      0           Run of trips of the guard of V
 =====  ==========  ======  ==========  ================================================
 
 SAT_COUNT (0x400 + 4i)

@@ -546,7 +546,7 @@ module hd_adapt_err
 
   // Read the entry of the next update slot in phase 3 of the slot before
   // The entry of symbol n is written 36 cycles after its slot starts (34 in the small build), and
-  // phase 3 of slot n + D_ADAPT - 1 starts no earlier than 39 cycles after it, so the read never
+  // phase 3 of slot n + D_ADAPT - 1 starts no earlier than 47 cycles after it, so the read never
   // meets the write of its own entry.
   entry_t read_entry;
   logic read_now;

@@ -77,12 +77,12 @@ module hd_carrier_loop
   localparam int PHASE_W = CAR_PHASE_W;
   localparam longint INTEG_MAX = (64'sd1 <<< (INTEG_W - 1)) - 64'sd1;
   localparam longint INTEG_MIN = -(64'sd1 <<< (INTEG_W - 1));
-  localparam int QUEUE_DEPTH = 8;
+  localparam int QUEUE_DEPTH = 2 ** $clog2(D_CAR);
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int STORE_DEPTH = 4;
   localparam int STORE_PTR_W = $clog2(STORE_DEPTH);
 
-  // Detector queue, six zeros after reset
+  // Detector queue, D_CAR zeros after reset
   logic signed [PD_W-1:0] queue_u_r[QUEUE_DEPTH];
   logic signed [CAR_FD_W-1:0] queue_f_r[QUEUE_DEPTH];
   logic [QUEUE_PTR_W-1:0] queue_rd_r;
@@ -355,7 +355,7 @@ module hd_carrier_loop
     queue_fill_r <= (QUEUE_PTR_W + 1)'(D_CAR))
   else $error("hd_carrier_loop: delay queue above the loop delay");
 
-  // Number pushes and pops, six zeros after reset having numbers 0 to 5
+  // Number pushes and pops, the zeros after reset having numbers 0 to D_CAR - 1
   logic [7:0] push_number_r;
   logic [7:0] pop_number_r;
   logic [7:0] queue_number_r[QUEUE_DEPTH];
@@ -394,7 +394,7 @@ module hd_carrier_loop
     i_push |-> hold_number_r == push_number_r - 8'(D_CAR) + 8'd1)
   else $error("hd_carrier_loop: DD detector output not from the pushed symbol");
 
-  // The entry popped by a symbol is the one its sixth predecessor pushed
+  // The entry popped by a symbol is the one pushed D_CAR symbols before it
   assert property (@(posedge i_clk_queue) disable iff (!i_rst_n)
     i_pop |-> queue_number_r[queue_rd_r] == pop_number_r)
   else $error("hd_carrier_loop: loop delay broken");

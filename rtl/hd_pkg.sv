@@ -28,8 +28,8 @@ package hd_pkg;
   localparam int POL_V = 1;
 
   // Symbol-domain loop delays, in symbols
-  localparam int D_ADAPT = 10;
-  localparam int D_CAR = 6;
+  localparam int D_ADAPT = 12;
+  localparam int D_CAR = 8;
 
   // Widths
   localparam int IN_W = 14;
@@ -43,6 +43,7 @@ package hd_pkg;
   localparam int ORDER_W = 3;
   localparam int TAP_IDX_W = $clog2(NTAPS);
   localparam int PATH_IDX_W = 2;
+  localparam int TAP_PATH_W = 3;
   localparam int BANK_IDX_W = $clog2(NBANK);
 
   // Stream formats
@@ -82,10 +83,6 @@ package hd_pkg;
   localparam int CAP_POINT_ERR = 2;
   localparam int CAP_POINT_DEC = 3;
   localparam int CAP_COUNT_W = CAP_WORD_W - 2 * SMP_W;
-  localparam int SNAP_SLOTS = BUILD_SMALL ? 32 : 64;
-  localparam int SNAP_WORDS = NPATH * NTAPS;
-  localparam int SNAP_COPY_SLOTS = SNAP_WORDS / FOLD;
-  localparam int SNAP_SLOT_W = $clog2(SNAP_SLOTS);
 
   // Power control
   localparam int PWR_DRAIN_CYCLES = 64;
@@ -318,6 +315,16 @@ package hd_pkg;
     logic [23:0] guard_dwell;
   } cfg_dfe_t;
 
+  // Tap window paths of the feedback taps, H and V
+  localparam logic [TAP_PATH_W-1:0] TAP_PATH_DFE_H = 3'd4;
+  localparam logic [TAP_PATH_W-1:0] TAP_PATH_DFE_V = 3'd5;
+
+  // Tap snapshot: equalizer taps, then the feedback taps, four per slot
+  localparam int SNAP_WORDS = NPATH * NTAPS + NPOL * DFE_TAPS;
+  localparam int SNAP_SLOTS = SNAP_WORDS / FOLD;
+  localparam int SNAP_COPY_SLOTS = SNAP_WORDS / FOLD;
+  localparam int SNAP_SLOT_W = $clog2(SNAP_SLOTS);
+
   // Acquisition sequencer states
   typedef enum logic [3:0] {
     ACQ_IDLE    = 4'd0,
@@ -453,6 +460,7 @@ package hd_pkg;
     cfg_acq_t acq;
     cfg_mon_t mon;
     cfg_pwr_t pwr;
+    cfg_dfe_t dfe;
   } cfg_t;
 
   // Status read by hd_regs, two polarizations in every build
@@ -476,6 +484,9 @@ package hd_pkg;
     logic cap_busy;
     logic [3:0][15:0] trim;
     logic [3:0][15:0][23:0] bank_energy;
+    logic [1:0][1:0] dfe_mode;
+    logic [1:0] dfe_fallback;
+    logic [1:0][3:0] dfe_trips;
   } status_t;
 
   // Hardware events that set interrupt bits, one-cycle pulses
@@ -524,8 +535,14 @@ package hd_pkg;
   localparam int SAT_UPD_ERR_V = 35;
   localparam int SAT_CAR_FD_H = 36;
   localparam int SAT_CAR_FD_V = 37;
+  localparam int SAT_DFE_H = 38;
+  localparam int SAT_DFE_V = 39;
+  localparam int SAT_DFE_TAP_H = 40;
+  localparam int SAT_DFE_TAP_V = 41;
+  localparam int DFE_GUARD_H = 42;
+  localparam int DFE_GUARD_V = 43;
 
-  localparam int NSAT = 38;
+  localparam int NSAT = 44;
 
   // Register map, byte offsets
   localparam int APB_ADDR_W = 12;
@@ -647,7 +664,8 @@ package hd_pkg;
   localparam int IRQ_CAPTURE_DONE = 7;
   localparam int IRQ_SNAPSHOT_DONE = 8;
   localparam int IRQ_SAT = 9;
-  localparam int NIRQ = 10;
+  localparam int IRQ_GUARD = 10;
+  localparam int NIRQ = 11;
 
   // Software reset length, long enough for every gate to open and every unit to reload
   localparam int SRST_CYCLES = 8;

@@ -34,10 +34,12 @@ module hd_regs
     input  hw_event_t                  i_hw_event,
     input  logic      [      NSAT-1:0] i_sat,
     output logic                       o_tap_we,
-    output logic      [PATH_IDX_W-1:0] o_tap_path,
+    output logic                       o_dfe_tap_we,
+    output logic      [TAP_PATH_W-1:0] o_tap_path,
     output logic      [ TAP_IDX_W-1:0] o_tap_idx,
     output ctap_t                      o_tap_wdata,
     input  ctap_t                      i_tap_rdata,
+    input  ctap_t                      i_dfe_tap_rdata,
     output logic                       o_cap_rd,
     output logic      [CAP_ADDR_W-1:0] o_cap_addr,
     input  logic      [CAP_WORD_W-1:0] i_cap_rdata,
@@ -84,6 +86,7 @@ module hd_regs
   logic shadow_hit;
   logic [31:0] shadow_rdata;
   logic commit_apply;
+  cfg_t committed_main;
   cfg_t committed;
 
   hd_regs_shadow u_shadow (
@@ -96,8 +99,31 @@ module hd_regs
       .i_apply(commit_apply),
       .o_hit  (shadow_hit),
       .o_rdata(shadow_rdata),
-      .o_cfg  (committed)
+      .o_cfg  (committed_main)
   );
+
+  // Decision-feedback registers, committed with the same commit
+  logic dfe_hit;
+  logic [31:0] dfe_rdata;
+  cfg_dfe_t committed_dfe;
+
+  hd_regs_dfe u_dfe (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_addr (offset),
+      .i_write(write & dfe_hit),
+      .i_wdata(i_pwdata),
+      .i_wmask(wmask),
+      .i_apply(commit_apply),
+      .o_hit  (dfe_hit),
+      .o_rdata(dfe_rdata),
+      .o_cfg  (committed_dfe)
+  );
+
+  always_comb begin
+    committed = committed_main;
+    committed.dfe = committed_dfe;
+  end
 
   assign o_cfg = committed;
 
@@ -233,9 +259,13 @@ module hd_regs
   logic tap_refused;
   logic [31:0] tap_addr_word;
   logic [BANK_IDX_W-1:0] tap_bank;
-  logic [PATH_IDX_W-1:0] tap_path;
+  logic [TAP_PATH_W-1:0] tap_path;
   tap_t tap_hold_im;
   logic tap_fetch;
+  ctap_t tap_rdata;
+
+  // Take the feedback taps from the section and the others from the tap store
+  assign tap_rdata = tap_path[TAP_PATH_W-1] ? i_dfe_tap_rdata : i_tap_rdata;
 
   // Fetch the addressed tap in the setup phase of a TAP_DATA_I read
   assign tap_fetch = decide & ~i_pwrite & ~error & (offset == REG_TAP_DATA_I);
@@ -255,6 +285,7 @@ module hd_regs
       .i_error_r     (error_r),
       .i_running     (running),
       .i_freeze      (committed.adapt.freeze),
+      .i_dfe_freeze  (committed.dfe.freeze),
       .i_fetch       (tap_fetch),
       .o_wait        (tap_wait),
       .o_refused     (tap_refused),
@@ -263,10 +294,11 @@ module hd_regs
       .o_path        (tap_path),
       .o_hold_im     (tap_hold_im),
       .o_tap_we      (o_tap_we),
+      .o_dfe_tap_we  (o_dfe_tap_we),
       .o_tap_path    (o_tap_path),
       .o_tap_idx     (o_tap_idx),
       .o_tap_wdata   (o_tap_wdata),
-      .i_tap_rdata_im(i_tap_rdata.im)
+      .i_tap_rdata_im(tap_rdata.im)
   );
 
   // Capture window
@@ -321,6 +353,8 @@ module hd_regs
       .i_sat_count       (sat_count),
       .i_shadow_hit      (shadow_hit),
       .i_shadow_rdata    (shadow_rdata),
+      .i_dfe_hit         (dfe_hit),
+      .i_dfe_rdata       (dfe_rdata),
       .i_tap_addr_word   (tap_addr_word),
       .i_tap_bank        (tap_bank),
       .i_tap_path        (tap_path),
@@ -343,7 +377,7 @@ module hd_regs
     end else if (i_cap_rvalid) begin
       rdata_r <= i_cap_rdata[31:0];
     end else if (tap_wait) begin
-      rdata_r <= 32'(i_tap_rdata.re);
+      rdata_r <= 32'(tap_rdata.re);
     end
   end
 

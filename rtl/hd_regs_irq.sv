@@ -19,6 +19,11 @@ module hd_regs_irq
     output logic                 o_irq
 );
 
+  // Guard trips are counted beside the saturations but set their own bit
+  localparam logic [NSAT-1:0] GUARD_EVENTS = (NSAT'(1) << DFE_GUARD_H) | (NSAT'(1) << DFE_GUARD_V);
+  localparam logic [NSAT-1:0] GUARD_PRESENT =
+      (NSAT'(1) << DFE_GUARD_H) | (NSAT'(NPOL > 1) << DFE_GUARD_V);
+
   logic [NIRQ-1:0] status_r;
   logic [NIRQ-1:0] enable_r;
   logic [1:0] lock_r;
@@ -40,7 +45,8 @@ module hd_regs_irq
     set[IRQ_ACQ_FAIL] = i_hw_event.acq_fail;
     set[IRQ_CAPTURE_DONE] = i_hw_event.capture_done;
     set[IRQ_SNAPSHOT_DONE] = i_hw_event.snapshot_done;
-    set[IRQ_SAT] = |i_sat;
+    set[IRQ_SAT] = |(i_sat & ~GUARD_EVENTS);
+    set[IRQ_GUARD] = |(i_sat & GUARD_PRESENT);
 
     clear = i_status_write ? wbits : '0;
   end

@@ -26,9 +26,11 @@ module hd_regs_map
     input  logic    [      CNT_W-1:0] i_sat_count,
     input  logic                      i_shadow_hit,
     input  logic    [           31:0] i_shadow_rdata,
+    input  logic                      i_dfe_hit,
+    input  logic    [           31:0] i_dfe_rdata,
     input  logic    [           31:0] i_tap_addr_word,
     input  logic    [ BANK_IDX_W-1:0] i_tap_bank,
-    input  logic    [ PATH_IDX_W-1:0] i_tap_path,
+    input  logic    [ TAP_PATH_W-1:0] i_tap_path,
     input  tap_t                      i_tap_hold_im,
     input  logic                      i_tap_refused,
     input  logic    [           31:0] i_cap_addr_word,
@@ -53,6 +55,10 @@ module hd_regs_map
   localparam int ACQ_STATUS_LOCK_V_LSB = 17;
 
   localparam int CAP_STATUS_BUSY_LSB = 0;
+
+  localparam int DFE_STATUS_MODE_LSB = 0;
+  localparam int DFE_STATUS_FALLBACK_LSB = 4;
+  localparam int DFE_STATUS_TRIPS_LSB = 8;
 
   localparam int BUILD_NTAPS_LSB = 0;
   localparam int BUILD_NBANK_LSB = 8;
@@ -90,9 +96,14 @@ module hd_regs_map
   // Status words
   logic [31:0] status_word;
   logic [31:0] acq_status_word;
+  logic [31:0] dfe_status_word;
+  logic [31:0] energy_word;
   logic [PATH_IDX_W-1:0] energy_path;
 
-  assign energy_path = (NPATH > 1) ? i_tap_path : '0;
+  // Bank energy of the addressed equalizer path, zero for the feedback paths
+  assign energy_path = (NPATH > 1) ? i_tap_path[PATH_IDX_W-1:0] : '0;
+  assign energy_word = i_tap_path[TAP_PATH_W-1] ? '0
+      : 32'(i_status.bank_energy[energy_path][i_tap_bank][BANK_ENERGY_W-1:0]);
 
   always_comb begin
     status_word = '0;
@@ -110,6 +121,13 @@ module hd_regs_map
     acq_status_word[ACQ_STATUS_RESTARTS_LSB+:4] = i_status.acq_restarts;
     acq_status_word[ACQ_STATUS_LOCK_H_LSB] = i_lock[POL_H];
     acq_status_word[ACQ_STATUS_LOCK_V_LSB] = i_lock[POL_V];
+
+    dfe_status_word = '0;
+    for (int pol = 0; pol < NPOL; pol++) begin
+      dfe_status_word[DFE_STATUS_MODE_LSB+2*pol+:2]  = i_status.dfe_mode[pol];
+      dfe_status_word[DFE_STATUS_FALLBACK_LSB+pol]   = i_status.dfe_fallback[pol];
+      dfe_status_word[DFE_STATUS_TRIPS_LSB+4*pol+:4] = i_status.dfe_trips[pol];
+    end
   end
 
   // Read data and access rights by address
@@ -171,8 +189,7 @@ module hd_regs_map
         read_data = 32'(i_tap_hold_im);
         writable  = 1'b1;
       end
-      REG_BANK_ENERGY:
-      read_data = 32'(i_status.bank_energy[energy_path][i_tap_bank][BANK_ENERGY_W-1:0]);
+      REG_BANK_ENERGY: read_data = energy_word;
       REG_CAR_FREQ: read_data = pol_word(32'(i_status.car_freq[0]), 0);
       REG_CAR_FREQ + ENTRY_STRIDE: read_data = pol_word(32'(i_status.car_freq[1]), 1);
       REG_CAR_PHASE: read_data = pol_word(32'(i_status.car_phase[0]), 0);
@@ -201,9 +218,13 @@ module hd_regs_map
       REG_TRIM_MASK + 3 * ENTRY_STRIDE: read_data = trim_word(i_status.trim[3][NBANK-1:0], 3);
       REG_OUT_LEVEL: read_data = pol_word(32'(i_status.out_level[0]), 0);
       REG_OUT_LEVEL + ENTRY_STRIDE: read_data = pol_word(32'(i_status.out_level[1]), 1);
+      REG_DFE_STATUS: read_data = dfe_status_word;
       default: begin
         if (i_shadow_hit) begin
           read_data = i_shadow_rdata;
+          writable  = 1'b1;
+        end else if (i_dfe_hit) begin
+          read_data = i_dfe_rdata;
           writable  = 1'b1;
         end else if (i_sat_hit) begin
           read_data = i_sat_count;
@@ -235,6 +256,13 @@ module hd_regs_map
 
   // Bank energies and trim masks above the build size, and the lock taken from i_lock
   logic unused_status;
-  assign unused_status = ^{i_status.trim, i_status.bank_energy, i_status.lock};
+  assign unused_status = ^{
+    i_status.trim,
+    i_status.bank_energy,
+    i_status.lock,
+    i_status.dfe_mode,
+    i_status.dfe_fallback,
+    i_status.dfe_trips
+  };
 
 endmodule

@@ -44,6 +44,9 @@ module hd_regs_sat
       mask[SAT_DEC_ERR_V] = 1'b0;
       mask[SAT_UPD_ERR_V] = 1'b0;
       mask[SAT_CAR_FD_V] = 1'b0;
+      mask[SAT_DFE_V] = 1'b0;
+      mask[SAT_DFE_TAP_V] = 1'b0;
+      mask[DFE_GUARD_V] = 1'b0;
     end
     return mask;
   endfunction

@@ -17,15 +17,17 @@ module hd_regs_tap
     input  logic                   i_error_r,
     input  logic                   i_running,
     input  logic  [           3:0] i_freeze,
+    input  logic  [           1:0] i_dfe_freeze,
     input  logic                   i_fetch,
     output logic                   o_wait,
     output logic                   o_refused,
     output logic  [          31:0] o_addr_word,
     output logic  [BANK_IDX_W-1:0] o_bank,
-    output logic  [PATH_IDX_W-1:0] o_path,
+    output logic  [TAP_PATH_W-1:0] o_path,
     output tap_t                   o_hold_im,
     output logic                   o_tap_we,
-    output logic  [PATH_IDX_W-1:0] o_tap_path,
+    output logic                   o_dfe_tap_we,
+    output logic  [TAP_PATH_W-1:0] o_tap_path,
     output logic  [ TAP_IDX_W-1:0] o_tap_idx,
     output ctap_t                  o_tap_wdata,
     input  tap_t                   i_tap_rdata_im
@@ -35,11 +37,30 @@ module hd_regs_tap
   localparam int TAP_ADDR_INDEX_LSB = 0;
   localparam int TAP_ADDR_PATH_LSB = 8;
   localparam int TAP_ADDR_AUTO_INC_LSB = 16;
+  localparam int FEEDBACK_BIT = TAP_PATH_W - 1;
+  localparam logic [TAP_IDX_W-1:0] FEEDBACK_INDEX_MASK = TAP_IDX_W'(DFE_TAPS - 1);
+
+  // Keep only paths that exist: 0 to NPATH - 1 and the feedback paths of each polarization
+  function automatic logic [TAP_PATH_W-1:0] kept_path(input logic [TAP_PATH_W-1:0] path);
+    logic [TAP_PATH_W-1:0] kept;
+    if (path[FEEDBACK_BIT]) begin
+      kept = (NPOL > 1 && path[0]) ? TAP_PATH_DFE_V : TAP_PATH_DFE_H;
+    end else begin
+      kept = (NPATH > 1) ? {1'b0, path[PATH_IDX_W-1:0]} : '0;
+    end
+    return kept;
+  endfunction
+
+  // Feedback paths hold DFE_TAPS taps
+  function automatic logic [TAP_IDX_W-1:0] kept_index(input logic [TAP_PATH_W-1:0] path,
+                                                      input logic [TAP_IDX_W-1:0] index);
+    return path[FEEDBACK_BIT] ? (index & FEEDBACK_INDEX_MASK) : index;
+  endfunction
 
   logic [TAP_IDX_W-1:0] index_r;
   logic [TAP_IDX_W-1:0] index_nxt;
-  logic [PATH_IDX_W-1:0] path_r;
-  logic [PATH_IDX_W-1:0] path_nxt;
+  logic [TAP_PATH_W-1:0] path_r;
+  logic [TAP_PATH_W-1:0] path_nxt;
   logic auto_r;
   logic auto_nxt;
   tap_t stage_re_r;
@@ -49,15 +70,20 @@ module hd_regs_tap
   tap_t write_im;
   logic [31:0] wbits;
   logic refused;
+  logic frozen;
+  logic feedback;
 
-  assign wbits   = i_wdata & i_wmask;
-  assign refused = i_running & ~i_freeze[path_r];
+  // Refuse writes to a path that adapts while the sequencer runs
+  assign wbits = i_wdata & i_wmask;
+  assign feedback = path_r[FEEDBACK_BIT];
+  assign frozen = feedback ? i_dfe_freeze[path_r[0]] : i_freeze[path_r[PATH_IDX_W-1:0]];
+  assign refused = i_running & ~frozen;
 
   // TAP_ADDR word
   always_comb begin
     o_addr_word = '0;
     o_addr_word[TAP_ADDR_INDEX_LSB+:TAP_IDX_W] = index_r;
-    o_addr_word[TAP_ADDR_PATH_LSB+:PATH_IDX_W] = path_r;
+    o_addr_word[TAP_ADDR_PATH_LSB+:TAP_PATH_W] = path_r;
     o_addr_word[TAP_ADDR_AUTO_INC_LSB] = auto_r;
   end
 
@@ -65,17 +91,21 @@ module hd_regs_tap
   logic q_hit;
   logic [31:0] addr_written;
   logic [TAP_IDX_W-1:0] index_step;
-  logic [PATH_IDX_W-1:0] path_step;
+  logic [TAP_PATH_W-1:0] path_step;
   logic we_r;
   logic move_r;
   logic [TAP_IDX_W-1:0] index_move_r;
-  logic [PATH_IDX_W-1:0] path_move_r;
+  logic [TAP_PATH_W-1:0] path_move_r;
+  logic [TAP_PATH_W-1:0] path_written;
+  logic write_hit;
   logic auto_move_r;
 
   // Issue the tap write in the setup phase, so the address can move on in the access phase
   // and the next tap read already sees the new tap
   assign write_im = (stage_im_r & ~i_wmask[TAP_W-1:0]) | wbits[TAP_W-1:0];
-  assign o_tap_we = i_decide & i_pwrite & (i_offset == REG_TAP_DATA_Q) & ~refused & (i_pstrb != '0);
+  assign write_hit = i_decide & i_pwrite & (i_offset == REG_TAP_DATA_Q) & ~refused & (i_pstrb != '0);
+  assign o_tap_we = write_hit & ~feedback;
+  assign o_dfe_tap_we = write_hit & feedback;
   assign o_tap_wdata = '{re: stage_re_r, im: write_im};
 
   // Prepare the next tap address in the setup phase. The APB signals are stable into the access
@@ -83,12 +113,19 @@ module hd_regs_tap
   assign addr_hit = i_pwrite & ~i_error & (i_offset == REG_TAP_ADDR);
   assign q_hit = (i_offset == REG_TAP_DATA_Q) & (~i_pwrite | (~i_error & (i_pstrb != '0)));
   assign addr_written = (o_addr_word & ~i_wmask) | wbits;
-  assign index_step = index_r + 1'b1;
+  assign path_written = kept_path(addr_written[TAP_ADDR_PATH_LSB+:TAP_PATH_W]);
+  assign index_step = kept_index(path_r, index_r + 1'b1);
 
+  // Step to the next path at the last tap, the equalizer paths and the feedback paths in
+  // separate rings
   always_comb begin
     path_step = path_r;
-    if (index_r == TAP_IDX_W'(NTAPS - 1)) begin
-      path_step = (path_r == PATH_IDX_W'(NPATH - 1)) ? '0 : path_r + 1'b1;
+    if (feedback) begin
+      if (index_r == FEEDBACK_INDEX_MASK) begin
+        path_step = kept_path(path_r ^ TAP_PATH_W'(1));
+      end
+    end else if (index_r == TAP_IDX_W'(NTAPS - 1)) begin
+      path_step = (path_r == TAP_PATH_W'(NPATH - 1)) ? '0 : path_r + 1'b1;
     end
   end
 
@@ -101,8 +138,8 @@ module hd_regs_tap
     end else if (i_decide) begin
       move_r <= addr_hit | (auto_r & q_hit);
       if (addr_hit) begin
-        index_move_r <= addr_written[TAP_ADDR_INDEX_LSB+:TAP_IDX_W];
-        path_move_r  <= (NPATH > 1) ? addr_written[TAP_ADDR_PATH_LSB+:PATH_IDX_W] : '0;
+        index_move_r <= kept_index(path_written, addr_written[TAP_ADDR_INDEX_LSB+:TAP_IDX_W]);
+        path_move_r  <= path_written;
         auto_move_r  <= addr_written[TAP_ADDR_AUTO_INC_LSB];
       end else begin
         index_move_r <= index_step;
@@ -126,7 +163,7 @@ module hd_regs_tap
 
   // Drive the tap store from the address flops, because the read multiplexer behind them is wide
   assign o_tap_idx  = index_r;
-  assign o_tap_path = (NPATH > 1) ? path_r : '0;
+  assign o_tap_path = path_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -172,7 +209,18 @@ module hd_regs_tap
 `ifndef SYNTHESIS
   a_tap_write_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tap_we |-> (!i_running || i_freeze[o_tap_path]));
+    o_tap_we |-> (!i_running || i_freeze[o_tap_path[PATH_IDX_W-1:0]]));
+
+  a_dfe_tap_write_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dfe_tap_we |-> (!i_running || i_dfe_freeze[o_tap_path[0]]));
+
+  a_tap_path_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap_path == kept_path(o_tap_path));
+
+  a_feedback_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tap_path[FEEDBACK_BIT] |-> o_tap_idx <= FEEDBACK_INDEX_MASK);
 
   a_tap_fetch_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -195,7 +243,8 @@ module hd_regs_tap
 
   if (NPATH == 1) begin : g_small_checks
     a_tap_path_small :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap_path == '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tap_path == '0 || o_tap_path == TAP_PATH_DFE_H);
   end
 `endif
 

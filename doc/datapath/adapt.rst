@@ -80,7 +80,7 @@ Loop timing
 Symbols are counted from 0 after a reset, and slot m is the slot of symbol m in the filter. W_m
 denotes the taps that the filter reads in slot m (tap k in phase k mod 4).
 
-The error of symbol n updates the taps in slot m = n + ``D_ADAPT`` (``D_ADAPT`` = 10), using the
+The error of symbol n updates the taps in slot m = n + ``D_ADAPT`` (``D_ADAPT`` = 12), using the
 regressor of symbol n. In phase f of slot m, ``i_reg_x[p][b]`` holds x_p(n - k/2) for tap
 k = 4b+f (see the filter document), so path q updates tap k with x_{q mod 2}(n - k/2). The update of
 tap k in phase f of a slot that starts in cycle S is written at the clock edge that ends cycle
@@ -93,7 +93,7 @@ at every symbol rate. The derotated error of symbol n arrives 32 cycles after it
 large build (30 in the small build), and its scaled error is written to the error queue four cycles
 later. The queue entry of symbol m - ``D_ADAPT`` is read in phase 3 of slot m - 1 and held in a
 register, so that the recoding of eps into radix-4 digits has a cycle of its own before phase 0 of
-slot m. Phase 3 of slot n + ``D_ADAPT`` - 1 starts at least 39 cycles after slot n, so the entry is
+slot m. Phase 3 of slot n + ``D_ADAPT`` - 1 starts at least 47 cycles after slot n, so the entry is
 always there when it is read. The read is tied to the slot count, not to a cycle count, so the loop
 delay stays ``D_ADAPT`` symbols at every symbol rate.
 

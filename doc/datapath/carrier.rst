@@ -14,7 +14,7 @@ one of two detectors drives a proportional-integral loop filter:
 * The decision-directed phase detector (DD mode) compares ``z`` with the
   slicer decision ``d`` and is used once the eye is open.
 
-Every detector output is applied to the loop exactly ``D_CAR = 6`` symbols
+Every detector output is applied to the loop exactly ``D_CAR = 8`` symbols
 later, so the loop behaves the same at every symbol rate and with any idle
 cycles between symbols.
 

@@ -86,8 +86,8 @@ Delay line
 ----------
 
 Position k of the delay line of a polarization holds x(n - k/2) during the
-slot of symbol n, for k = 0 to ``NTAPS + 2*D_ADAPT - 1`` (83 in the large
-build, 51 in the small build). Position 0 holds the on-time sample x(n) and
+slot of symbol n, for k = 0 to ``NTAPS + 2*D_ADAPT - 1`` (87 in the large
+build, 55 in the small build). Position 0 holds the on-time sample x(n) and
 position 1 the mid-symbol sample x(n-1/2).
 
 The delay line reads as zero until filled after either reset. Every pair

@@ -47,10 +47,12 @@ module hd_regs_tb;
   logic [CAP_WORD_W-1:0] cap_rdata = '0;
   logic cap_rvalid = 1'b0;
   logic tap_we;
-  logic [PATH_IDX_W-1:0] tap_path;
+  logic dfe_tap_we;
+  logic [TAP_PATH_W-1:0] tap_path;
   logic [TAP_IDX_W-1:0] tap_idx;
   ctap_t tap_wdata;
   ctap_t tap_rdata;
+  ctap_t dfe_tap_rdata;
 
   hd_regs u_regs (
       .i_clk       (clk),
@@ -83,11 +85,13 @@ module hd_regs_tb;
       .i_status    (status),
       .i_hw_event  (hw_event),
       .i_sat       (sat),
-      .o_tap_we    (tap_we),
-      .o_tap_path  (tap_path),
-      .o_tap_idx   (tap_idx),
-      .o_tap_wdata (tap_wdata),
-      .i_tap_rdata (tap_rdata),
+      .o_tap_we       (tap_we),
+      .o_dfe_tap_we   (dfe_tap_we),
+      .o_tap_path     (tap_path),
+      .o_tap_idx      (tap_idx),
+      .o_tap_wdata    (tap_wdata),
+      .i_tap_rdata    (tap_rdata),
+      .i_dfe_tap_rdata(dfe_tap_rdata),
       .o_cap_rd    (cap_rd),
       .o_cap_addr  (cap_addr),
       .i_cap_rdata (cap_rdata),
@@ -111,21 +115,39 @@ module hd_regs_tb;
       .i_pslverr(pslverr)
   );
 
-  // Tap store: written at the end of the write cycle, read data registered
+  // Tap store and feedback taps: written at the end of the write cycle, read data registered
   ctap_t taps[NPATH][NTAPS];
+  ctap_t dfe_taps[NPOL][DFE_TAPS];
 
   initial begin
     for (int q = 0; q < NPATH; q++) for (int k = 0; k < NTAPS; k++) taps[q][k] = '0;
+    for (int p = 0; p < NPOL; p++) for (int k = 0; k < DFE_TAPS; k++) dfe_taps[p][k] = '0;
   end
 
   always @(posedge clk) begin
     if (tap_we) begin
       if (int'(tap_path) < NPATH) taps[tap_path][tap_idx] <= tap_wdata;
+      else fail($sformatf("equalizer tap write to path %0d", tap_path));
       log_line($sformatf(
                "TAPWE %0d %0d %05h %05h", tap_path, tap_idx, 18'(tap_wdata.re), 18'(tap_wdata.im)));
     end
+    if (dfe_tap_we) begin
+      if (tap_path[TAP_PATH_W-1] && int'(tap_path[0]) < NPOL && int'(tap_idx) < DFE_TAPS)
+        dfe_taps[tap_path[0]][tap_idx] <= tap_wdata;
+      else fail($sformatf("feedback tap write to path %0d index %0d", tap_path, tap_idx));
+      log_line($sformatf(
+               "TAPWE %0d %0d %05h %05h", tap_path, tap_idx, 18'(tap_wdata.re), 18'(tap_wdata.im)));
+    end
+    if (tap_we && dfe_tap_we) fail("both tap write enables high");
     tap_rdata <= (int'(tap_path) < NPATH) ? taps[tap_path][tap_idx] : '0;
+    dfe_tap_rdata <= (int'(tap_path[0]) < NPOL) ? dfe_taps[tap_path[0]][tap_idx[DFE_IDX_W-1:0]] : '0;
   end
+
+  // Tap of the script's path numbering, 4 and 5 being the feedback taps
+  function automatic ctap_t script_tap(input int path, input int index);
+    if (path >= 4) return dfe_taps[path-4][index];
+    return taps[path][index];
+  endfunction
 
   // Capture RAM model with a response delay of 1 to 4 cycles set by the script
   logic [CAP_WORD_W-1:0] cap_mem[CAP_DEPTH];
@@ -298,6 +320,9 @@ module hd_regs_tb;
     else if (field == "cap_busy") status.cap_busy = value[0];
     else if (field == "trim") status.trim[index] = value[15:0];
     else if (field == "bank_energy") status.bank_energy[index/16][index%16] = value[23:0];
+    else if (field == "dfe_mode") status.dfe_mode[index] = value[1:0];
+    else if (field == "dfe_fallback") status.dfe_fallback[index] = value[0];
+    else if (field == "dfe_trips") status.dfe_trips[index] = value[3:0];
     else fail($sformatf("unknown status field %s", field));
   endtask
 
@@ -430,16 +455,17 @@ module hd_regs_tb;
       end else if (op == "CAPSET") begin
         cap_mem[a] = {c[CAP_WORD_W-33:0], b[31:0]};
       end else if (op == "TAPSET") begin
-        taps[a][b] = '{re: c[17:0], im: d[17:0]};
+        if (a >= 4) dfe_taps[a-4][b] = '{re: c[17:0], im: d[17:0]};
+        else taps[a][b] = '{re: c[17:0], im: d[17:0]};
       end else if (op == "TAPCHECK") begin
-        if (taps[a][b] !== ctap_t'{re: c[17:0], im: d[17:0]})
+        if (script_tap(int'(a), int'(b)) !== ctap_t'{re: c[17:0], im: d[17:0]})
           fail($sformatf(
                "line %0d: tap %0d/%0d = %05h %05h, expected %05h %05h",
                line_no,
                a,
                b,
-               18'(taps[a][b].re),
-               18'(taps[a][b].im),
+               18'(script_tap(int'(a), int'(b)).re),
+               18'(script_tap(int'(a), int'(b)).im),
                c[17:0],
                d[17:0]
                ));
@@ -464,6 +490,21 @@ module hd_regs_tb;
     else if (pin == "car_loop_en") seen = 32'(cfg.carrier.loop_en);
     else if (pin == "eq_freeze") seen = 32'(cfg.adapt.freeze);
     else if (pin == "tim_inc") seen = cfg.timing.inc;
+    else if (pin == "dfe_ctrl")
+      seen = 32'({
+        cfg.dfe.freeze,
+        cfg.dfe.fallback,
+        cfg.dfe.mode_track,
+        cfg.dfe.mode_dd,
+        cfg.dfe.mode_sag,
+        cfg.dfe.mode_cma,
+        cfg.dfe.mode_hold
+      });
+    else if (pin == "dfe_steps")
+      seen = 32'({cfg.dfe.step_soft, cfg.dfe.step_hard, cfg.dfe.step_track});
+    else if (pin == "dfe_guard")
+      seen = {cfg.dfe.guard_trip, 4'd0, cfg.dfe.guard_loss, cfg.dfe.guard_win, 3'd0, cfg.dfe.guard_en};
+    else if (pin == "dfe_dwell") seen = 32'(cfg.dfe.guard_dwell);
     else begin
       fail($sformatf("line %0d: unknown pin %s", line_no, pin));
       seen = value;

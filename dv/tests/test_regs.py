@@ -26,6 +26,8 @@ CAP_ADDR, CAP_DATA_LO, CAP_DATA_HI, CAP_STATUS = 0x2A0, 0x2A4, 0x2A8, 0x2AC
 TRIM_MASK = 0x2E0
 CAR_CTRL, CAR_FREQ_INIT, ORDER, LLR_SCALE = 0x180, 0x18C, 0x1C0, 0x1C4
 OUT_LEVEL, SAT_COUNT = 0x300, 0x400
+DFE_CTRL, DFE_STEP_SOFT, DFE_STEP_HARD, DFE_STEP_TRACK = 0x340, 0x344, 0x348, 0x34C
+DFE_GUARD, DFE_DWELL, DFE_STATUS = 0x350, 0x354, 0x358
 
 CTRL_START, CTRL_STOP, CTRL_SRST, CTRL_IDLE, CTRL_RESTART = 1, 2, 4, 8, 64
 CTRL_CAPTURE, CTRL_SNAPSHOT = 16, 32
@@ -34,12 +36,17 @@ COMMIT_GO, COMMIT_AT = 1, 2
 PENDING, TAGGED, LATE = 1 << 8, 1 << 9, 1 << 10
 IRQ_OVF_H, IRQ_OVF_V, IRQ_COMMIT_DONE, IRQ_COMMIT_LATE, IRQ_SAT = 1, 2, 4, 8, 1 << 9
 IRQ_LOCK, IRQ_LOSS, IRQ_ACQ_FAIL, IRQ_CAPTURE_DONE, IRQ_SNAPSHOT_DONE = 16, 32, 64, 128, 256
+IRQ_GUARD = 1 << 10
+IRQ_ALL = 0x7FF
 HW_ACQ_FAIL, HW_CAPTURE_DONE, HW_SNAPSHOT_DONE = 4, 2, 1
 OVF_OUT_H = 30
 SAT_ERR_H, SAT_DEC_ERR_H, SAT_UPD_ERR_H, SAT_CAR_FD_H = 18, 32, 34, 36
-NSAT = 38
+SAT_DFE_H, SAT_DFE_TAP_H, DFE_GUARD_H = 38, 40, 42
+NSAT = 44
+GUARD_EVENTS = {42, 43}
 SRST_CYCLES = 8
-V_EVENTS = {1, 3, 5, 7, 11, 13, 15, 16, 17, 19, 21, 23, 25, 27, 29, 31, 33, 35, 37}
+V_EVENTS = {1, 3, 5, 7, 11, 13, 15, 16, 17, 19, 21, 23, 25, 27, 29, 31, 33, 35, 37, 39, 41, 43}
+DFE_TAPS = 16
 CAP_DEPTH = 4096
 
 
@@ -59,7 +66,7 @@ def register_map(build):
         (CAP_ADDR, "RW", 0, 0x10FFF),
         (CAP_STATUS, "RO", 0, 0xFFFFFFFF),
         (COMMIT_COUNT, "RW", 0, 0xFFFFFFFF),
-        (IRQ_ENABLE, "RW", 0, 0x3FF),
+        (IRQ_ENABLE, "RW", 0, IRQ_ALL),
         (FRONT_CTRL, "RW", 0x0A61A1C1, 0x0FF3F3F1),
         (AGC_TARGET, "RW", 0x00400000, 0x03FFFFFF),
         (0x048, "RW", 0, 0xFFFF),
@@ -73,7 +80,7 @@ def register_map(build):
         (0x110, "RW", 0xE1, 0x1FF),
         (0x114, "RW", 0x101, 0x1FF),
         (0x118, "RW", 0x121, 0x1FF),
-        (TAP_ADDR, "RW", 0, 0x1001F if small else 0x1033F),
+        (TAP_ADDR, "TAP", 0, 0x1041F if small else 0x1073F),
         (CAR_CTRL, "RW", 0x1, 0xF),
         (0x184, "RW", 0x00710001, 0x01FF01FF),
         (0x188, "RW", 0x00A10840, 0x01FFFFFF),
@@ -98,6 +105,13 @@ def register_map(build):
         (0x2C4, "RW", 0x20, 0xFFFFFF),
         (0x2C8, "RW", 0x8000, 0xFFFFFF),
         (0x2CC, "RW", 0x10000, 0xFFFFFF),
+        (DFE_CTRL, "RW", 0, 0x1FFF if small else 0x3FFF),
+        (DFE_STEP_SOFT, "RW", 0xE1, 0x1FF),
+        (DFE_STEP_HARD, "RW", 0x101, 0x1FF),
+        (DFE_STEP_TRACK, "RW", 0x121, 0x1FF),
+        (DFE_GUARD, "RW", 0x00100080, 0xFFFF0FF1),
+        (DFE_DWELL, "RW", 0x1000, 0xFFFFFF),
+        (DFE_STATUS, "RO", 0, 0xFFFFFFFF),
     ]
     for p in range(2):
         mask_v = 0 if (small and p == 1) else 1
@@ -123,8 +137,22 @@ def register_map(build):
 
 
 UNMAPPED = [0x034, 0x03C, 0x070, 0x07C, 0x08C, 0x0FC, 0x11C, 0x130, 0x17C, 0x1A0, 0x1BC, 0x1DC,
-            0x1FC, 0x23C, 0x254, 0x27C, 0x29C, 0x2B0, 0x2D0, 0x2DC, 0x2F0, 0x308, 0x3FC, 0x498,
-            0x49C, 0x800, 0xFFC]
+            0x1FC, 0x23C, 0x254, 0x27C, 0x29C, 0x2B0, 0x2D0, 0x2DC, 0x2F0, 0x308, 0x33C, 0x35C,
+            0x3FC, 0x4B0, 0x4BC, 0x800, 0xFFC]
+
+
+def tap_addr_kept(word, small):
+    """TAP_ADDR as stored: paths that do not exist fold onto one that does, and the feedback
+    paths keep four index bits."""
+    index, path, auto = word & 0x3F, (word >> 8) & 0x7, (word >> 16) & 1
+    if small:
+        index &= 0x1F
+    if path & 4:
+        path = 4 if small else 4 | (path & 1)
+        index &= DFE_TAPS - 1
+    elif small:
+        path = 0
+    return index | path << 8 | auto << 16
 
 
 class Script:
@@ -196,7 +224,13 @@ def case_reset_and_access(s):
     # Write ones, zeros and a pattern into every RW register and back to the reset value
     s.mark("access types")
     for offset, access, reset, mask in regs:
-        if access == "RW":
+        if access == "TAP":
+            for pattern in (0xFFFFFFFF, 0x00000000, 0xA5A5A5A5, 0x5A5A5A5A, 0x0000033F, 0x0001062A):
+                s.w(offset, pattern)
+                s.r(offset, tap_addr_kept(pattern, s.small))
+            s.w(offset, reset)
+            s.r(offset, reset & mask)
+        elif access == "RW":
             for pattern in (0xFFFFFFFF, 0x00000000, 0xA5A5A5A5, 0x5A5A5A5A):
                 s.w(offset, pattern)
                 s.r(offset, pattern & mask)
@@ -251,8 +285,8 @@ def case_reset_and_access(s):
     s.r(STATUS, 0x100 if s.small else 0x300, mask=0x300)
     s.status("lock", 0, 0)
     s.step("WAIT", 4)
-    s.r(IRQ_STATUS, 0x30, mask=0x3FF)
-    s.w(IRQ_STATUS, 0x3FF)
+    s.r(IRQ_STATUS, 0x30, mask=IRQ_ALL)
+    s.w(IRQ_STATUS, IRQ_ALL)
     s.step("COUNT", 0x12345678)
     s.r(SYMBOL_COUNT, 0x12345678)
     s.step("COUNT", 0)
@@ -272,7 +306,7 @@ def case_irq_and_counters(s):
             summary |= 1 << index
     s.r(SAT_SUMMARY, summary & 0xFFFFFFFF)
     s.r(SAT_SUMMARY_HI, summary >> 32)
-    s.r(IRQ_STATUS, IRQ_SAT | IRQ_OVF_H | (0 if s.small else IRQ_OVF_V), mask=0x3FF)
+    s.r(IRQ_STATUS, IRQ_SAT | IRQ_GUARD | IRQ_OVF_H | (0 if s.small else IRQ_OVF_V), mask=IRQ_ALL)
 
     # Clear needs a strobe, and a clear meeting an event reads 1
     s.w(SAT_COUNT + 4 * 8, 0, strb=0)
@@ -316,7 +350,7 @@ def case_irq_and_counters(s):
     s.r(SAT_SUMMARY_HI, 0)
 
     # The carrier and slicer decision errors count apart, and a new counter sets the SAT interrupt
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
     s.step("SAT", SAT_DEC_ERR_H, 3)
     s.r(SAT_COUNT + 4 * SAT_DEC_ERR_H, 3)
     s.r(SAT_COUNT + 4 * SAT_ERR_H, 0)
@@ -330,7 +364,7 @@ def case_irq_and_counters(s):
     s.r(SAT_SUMMARY_HI, 0)
 
     # W1C with and without a meeting event
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
     s.r(IRQ_STATUS, 0)
     s.step("SAT", OVF_OUT_H, 1)
     s.r(IRQ_STATUS, IRQ_OVF_H | IRQ_SAT)
@@ -355,13 +389,13 @@ def case_irq_and_counters(s):
     s.w(IRQ_ENABLE, 0)
     s.step("WAIT", 2)
     s.expect("irq", 0)
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
     s.w(SAT_COUNT + 4 * OVF_OUT_H, 0)
 
 
 def case_commit(s):
     s.mark("commit at the next symbol")
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
     s.w(ORDER, 3)
     s.expect("order", 0)
     s.w(COMMIT, COMMIT_GO)
@@ -407,7 +441,7 @@ def case_commit(s):
     s.step("TAGDONE")
     s.r(COMMIT, COMMIT_AT)
     s.r(IRQ_STATUS, IRQ_COMMIT_DONE)
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
 
     s.mark("late commit")
     s.w(ORDER, 2)
@@ -421,7 +455,7 @@ def case_commit(s):
     s.step("TAGDONE")
     s.r(COMMIT, LATE | COMMIT_AT)
     s.r(IRQ_STATUS, IRQ_COMMIT_LATE | IRQ_COMMIT_DONE)
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
 
     s.mark("commit across the count wrap")
     s.w(ORDER, 4)
@@ -437,7 +471,7 @@ def case_commit(s):
     s.r(COMMIT, PENDING | TAGGED | LATE | COMMIT_AT)
     s.r(COMMIT_DONE, 1)
     s.step("TAGDONE")
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
 
     s.mark("shadow writes around the commit slot")
     s.w(COMMIT_COUNT, 400)
@@ -458,7 +492,7 @@ def case_commit(s):
     s.r(COMMIT, PENDING | TAGGED)
     s.step("TAGDONE")
     s.r(COMMIT, 0)
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
 
     s.mark("software reset ends a tagged commit, keeps an untagged one")
     s.w(ORDER, 2)
@@ -469,7 +503,7 @@ def case_commit(s):
     s.srst_pulses.append(SRST_CYCLES)
     s.r(COMMIT, 0)
     s.r(IRQ_STATUS, IRQ_COMMIT_DONE)
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
     s.step("WAIT", 10)
     s.w(ORDER, 1)
     s.w(COMMIT_COUNT, 600)
@@ -484,7 +518,7 @@ def case_commit(s):
     s.r(COMMIT, PENDING | TAGGED | COMMIT_AT)
     s.step("TAGDONE")
     s.r(COMMIT, COMMIT_AT)
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
 
     s.mark("software reset in the cycle of the commit slot")
     s.w(ORDER, 3)
@@ -495,13 +529,13 @@ def case_commit(s):
     s.r(COMMIT, 0)
     s.expect("order", 3)
     s.r(IRQ_STATUS, IRQ_COMMIT_DONE)
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
     s.step("WAIT", 10)
 
 
 def case_commit_timing(s):
     s.mark("commit write in the cycle before a slot start")
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
     s.w(ORDER, 2)
     s.at(1, "SLOTSTART", 800)
     s.w(COMMIT, COMMIT_GO)
@@ -537,7 +571,7 @@ def case_commit_timing(s):
     s.r(COMMIT, PENDING | TAGGED | COMMIT_AT)
     s.step("TAGDONE")
     s.r(IRQ_STATUS, IRQ_COMMIT_DONE)
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
 
     s.mark("late commit on a slot that follows another")
     s.w(ORDER, 1)
@@ -549,7 +583,7 @@ def case_commit_timing(s):
     s.r(COMMIT, PENDING | TAGGED | LATE | COMMIT_AT)
     s.step("TAGDONE")
     s.r(IRQ_STATUS, IRQ_COMMIT_DONE | IRQ_COMMIT_LATE)
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
 
 
 def case_actions(s):
@@ -605,7 +639,7 @@ def case_actions(s):
     s.r(STATUS, 0, mask=0x3F)
 
     s.mark("hardware event interrupts")
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
     for event, bit in ((HW_ACQ_FAIL, IRQ_ACQ_FAIL), (HW_CAPTURE_DONE, IRQ_CAPTURE_DONE),
                        (HW_SNAPSHOT_DONE, IRQ_SNAPSHOT_DONE)):
         s.step("HWEVENT", event)
@@ -613,7 +647,7 @@ def case_actions(s):
         s.expect("irq", 0)
         s.w(IRQ_ENABLE, bit)
         s.expect("irq", 1)
-        s.w(IRQ_ENABLE, 0x3FF & ~bit)
+        s.w(IRQ_ENABLE, IRQ_ALL & ~bit)
         s.expect("irq", 0)
         s.at(1, "HWEVENT", event)
         s.w(IRQ_STATUS, bit)
@@ -623,7 +657,7 @@ def case_actions(s):
         s.w(IRQ_ENABLE, 0)
     s.step("HWEVENT", HW_ACQ_FAIL | HW_CAPTURE_DONE | HW_SNAPSHOT_DONE)
     s.r(IRQ_STATUS, IRQ_ACQ_FAIL | IRQ_CAPTURE_DONE | IRQ_SNAPSHOT_DONE)
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
 
 
 def case_status_new(s):
@@ -641,7 +675,7 @@ def case_status_new(s):
     s.status("acq_state", 0, 0)
     s.status("acq_restarts", 0, 0)
     s.r(ACQ_STATUS, 0)
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
     values = {"acq_mse": (ACQ_MSE, 0xABCDEF, 0xFFFFFF), "acq_disp": (ACQ_DISP, 0x123456, 0xFFFFFF),
               "mer": (MER, 0x9876, 0xFFFF), "mer_err": (MER_ERR, 0xFEDCBA98, 0xFFFFFFFF),
               "mer_sig": (MER_SIG, 0x76543210, 0xFFFFFFFF)}
@@ -888,13 +922,13 @@ def case_taps(s):
     s.w(COMMIT, COMMIT_GO)
     s.step("SLOT", 2001)
     s.step("TAGDONE")
-    s.w(IRQ_STATUS, 0x3FF)
+    s.w(IRQ_STATUS, IRQ_ALL)
 
 
 def case_hard_reset(s):
     s.mark("hard reset with an access in the first cycle after")
     s.w(ORDER, 5)
-    s.w(IRQ_ENABLE, 0x3FF)
+    s.w(IRQ_ENABLE, IRQ_ALL)
     s.step("SAT", OVF_OUT_H, 3)
     s.step("HRST", 6)
     s.r(ORDER, 0)
@@ -911,8 +945,144 @@ def case_hard_reset(s):
     s.r(ORDER, 0)
 
 
+def case_dfe(s):
+    s.mark("decision-feedback registers commit with the other shadows")
+    s.w(IRQ_STATUS, IRQ_ALL)
+    ctrl = 2 | 1 << 2 | 1 << 4 | 2 << 6 | 3 << 8 | 1 << 10 | 2 << 12
+    ctrl_kept = ctrl & (0x1FFF if s.small else 0x3FFF)
+    steps = (0x0C3, 0x0F2, 0x137)
+    guard = 1 | 10 << 4 | 3 << 8 | 0x0123 << 16
+    s.w(DFE_CTRL, ctrl)
+    for offset, value in zip((DFE_STEP_SOFT, DFE_STEP_HARD, DFE_STEP_TRACK), steps):
+        s.w(offset, value)
+    s.w(DFE_GUARD, guard)
+    s.w(DFE_DWELL, 0xABCDEF)
+    s.r(DFE_CTRL, ctrl_kept)
+    s.expect("dfe_ctrl", 0)
+    s.expect("dfe_steps", 0xE1 << 18 | 0x101 << 9 | 0x121)
+    s.expect("dfe_guard", 0x00100080)
+    s.expect("dfe_dwell", 0x1000)
+    s.w(COMMIT, COMMIT_GO)
+    s.step("SLOT", 2100)
+    s.expect("dfe_ctrl", ctrl_kept)
+    s.expect("dfe_steps", steps[0] << 18 | steps[1] << 9 | steps[2])
+    s.expect("dfe_guard", guard)
+    s.expect("dfe_dwell", 0xABCDEF)
+    s.step("TAGDONE")
+    s.r(COMMIT, 0)
+
+    s.mark("decision-feedback status")
+    s.status("dfe_mode", 0, 2)
+    s.status("dfe_mode", 1, 1)
+    s.status("dfe_fallback", 0, 1)
+    s.status("dfe_trips", 0, 0xA)
+    s.status("dfe_trips", 1, 0x5)
+    s.r(DFE_STATUS, 0x0A12 if s.small else 0x5A16)
+    s.status("dfe_fallback", 0, 0)
+    s.status("dfe_fallback", 1, 1)
+    s.r(DFE_STATUS, 0x0A02 if s.small else 0x5A26)
+    s.w(DFE_STATUS, 0xFFFF, err=1)
+    for field in ("dfe_mode", "dfe_fallback", "dfe_trips"):
+        for pol in range(2):
+            s.status(field, pol, 0)
+    s.r(DFE_STATUS, 0)
+
+    s.mark("guard trips set GUARD and the saturations of the section set SAT")
+    s.w(IRQ_STATUS, IRQ_ALL)
+    s.step("SAT", DFE_GUARD_H, 2)
+    s.r(SAT_COUNT + 4 * DFE_GUARD_H, 2)
+    s.r(IRQ_STATUS, IRQ_GUARD)
+    s.r(SAT_SUMMARY_HI, 1 << (DFE_GUARD_H - 32))
+    s.w(IRQ_STATUS, IRQ_GUARD)
+    s.step("SAT", DFE_GUARD_H + 1, 1)
+    s.r(IRQ_STATUS, 0 if s.small else IRQ_GUARD)
+    s.w(IRQ_STATUS, IRQ_ALL)
+    for index in (SAT_DFE_H, SAT_DFE_TAP_H):
+        s.step("SAT", index, 3)
+        s.r(SAT_COUNT + 4 * index, 3)
+        s.r(IRQ_STATUS, IRQ_SAT)
+        s.w(IRQ_STATUS, IRQ_ALL)
+    s.w(IRQ_ENABLE, IRQ_GUARD)
+    s.step("SAT", DFE_GUARD_H, 1)
+    s.step("WAIT", 2)
+    s.expect("irq", 1)
+    s.w(IRQ_STATUS, IRQ_GUARD)
+    s.expect("irq", 0)
+    s.w(IRQ_ENABLE, 0)
+    for index in range(SAT_DFE_H, NSAT):
+        s.w(SAT_COUNT + 4 * index, 0)
+    s.r(SAT_SUMMARY_HI, 0)
+
+    s.mark("feedback taps through the tap window")
+    npol = 1 if s.small else 2
+    s.w(DFE_CTRL, 0)
+    s.w(COMMIT, COMMIT_GO)
+    s.step("SLOT", 2101)
+    s.step("TAGDONE")
+    s.w(TAP_ADDR, 1 << 16 | 4 << 8)
+    expect = {}
+    for pol in range(npol):
+        for k in range(DFE_TAPS):
+            re_part = ((pol * 389 + k * 157) * 41 + 0x20000) & 0x3FFFF
+            im_part = ((pol * 811 + k * 97) * 29) & 0x3FFFF
+            expect[(4 + pol, k)] = (re_part, im_part)
+            s.w(TAP_DATA_I, re_part)
+            s.w(TAP_DATA_Q, im_part | 0xFFFC0000)
+    s.r(TAP_ADDR, 1 << 16 | 4 << 8)
+    for (path, k), (re_part, im_part) in expect.items():
+        s.lines.append(f"TAPCHECK {path:x} {k:x} {re_part:x} {im_part:x}")
+    for pol in range(npol):
+        for k in range(DFE_TAPS):
+            s.r(TAP_DATA_I, sext18(expect[(4 + pol, k)][0]))
+            s.r(TAP_DATA_Q, sext18(expect[(4 + pol, k)][1]))
+    last = 4 + npol - 1
+    s.w(TAP_ADDR, 1 << 16 | last << 8 | (DFE_TAPS - 1))
+    s.r(TAP_DATA_I, sext18(expect[(last, DFE_TAPS - 1)][0]))
+    s.r(TAP_DATA_Q, sext18(expect[(last, DFE_TAPS - 1)][1]))
+    s.r(TAP_ADDR, 1 << 16 | 4 << 8)
+    s.r(BANK_ENERGY, 0)
+
+    # A host change of a feedback tap between the two reads stays out of the pair
+    s.w(TAP_ADDR, last << 8 | 9)
+    s.r(TAP_DATA_I, sext18(expect[(last, 9)][0]))
+    s.lines.append(f"TAPSET {last:x} 9 2345 5432")
+    s.r(TAP_DATA_Q, sext18(expect[(last, 9)][1]))
+    s.r(TAP_DATA_I, 0x2345)
+    s.r(TAP_DATA_Q, 0x5432)
+    expect[(last, 9)] = (0x2345, 0x5432)
+
+    s.mark("feedback tap writes follow the section's freeze")
+    s.w(TAP_ADDR, 4 << 8 | 2)
+    s.w(EQ_FREEZE, 0xF)
+    s.w(COMMIT, COMMIT_GO)
+    s.step("SLOT", 2102)
+    s.step("TAGDONE")
+    s.w(CTRL, CTRL_START)
+    s.w(TAP_DATA_I, 0x0ABCD)
+    s.w(TAP_DATA_Q, 0x1DCBA, err=1)
+    s.lines.append(f"TAPCHECK 4 2 {expect[(4, 2)][0]:x} {expect[(4, 2)][1]:x}")
+    s.w(DFE_CTRL, 1 << 12)
+    s.w(COMMIT, COMMIT_GO)
+    s.step("SLOT", 2103)
+    s.step("TAGDONE")
+    s.w(TAP_DATA_Q, 0x1DCBA)
+    s.lines.append("TAPCHECK 4 2 abcd 1dcba")
+    if not s.small:
+        s.w(TAP_ADDR, 5 << 8 | 2)
+        s.w(TAP_DATA_Q, 0x1DCBA, err=1)
+        s.lines.append(f"TAPCHECK 5 2 {expect[(5, 2)][0]:x} {expect[(5, 2)][1]:x}")
+    s.w(CTRL, CTRL_STOP)
+    for offset in (EQ_FREEZE, DFE_CTRL):
+        s.w(offset, 0)
+    s.w(COMMIT, COMMIT_GO)
+    s.step("SLOT", 2104)
+    s.step("TAGDONE")
+    s.w(TAP_ADDR, 0)
+    s.w(IRQ_STATUS, IRQ_ALL)
+
+
 CASES = [case_reset_and_access, case_commit, case_commit_timing, case_restart, case_actions,
-         case_status_new, case_capture, case_software_reset, case_taps, case_hard_reset,
+         case_status_new, case_capture, case_software_reset, case_taps, case_dfe, case_hard_reset,
          case_irq_and_counters]
 
 
