@@ -26,6 +26,9 @@ module hd_acq
     input  meta_t                                          i_dec_meta,
     input  logic                                           i_llr_valid,
     input  meta_t                                          i_llr_meta,
+    input  logic                                           i_dfe_valid,
+    input  symcnt_t                                        i_dfe_count,
+    input  logic       [       NPOL-1:0]                   i_guard_loss,
     output eq_mode_e                                       o_eq_mode,
     output logic                                           o_track,
     output logic                                           o_fd_mode,
@@ -186,6 +189,34 @@ module hd_acq
 
   assign o_mse_valid = mse_valid;
 
+  // Keep the guard's loss request of every symbol until the step that takes it
+  // The request after symbol m is the one the section shows while symbol m + 1 leaves it. The step of
+  // slot n takes the request of symbol n - ACQ_DELAY, like the window results.
+  localparam int LOSS_DEPTH = 2 * ACQ_DELAY;
+  localparam int LOSS_IDX_W = $clog2(LOSS_DEPTH);
+
+  logic [LOSS_DEPTH-1:0][NPOL-1:0] loss_hist_r;
+  logic [LOSS_IDX_W-1:0] loss_wr_idx;
+  logic [LOSS_IDX_W-1:0] loss_rd_idx;
+  logic [NPOL-1:0] loss_r;
+
+  assign loss_wr_idx = LOSS_IDX_W'(i_dfe_count - symcnt_t'(1));
+  assign loss_rd_idx = LOSS_IDX_W'(i_slot_count - symcnt_t'(ACQ_DELAY));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loss_hist_r <= '0;
+      loss_r      <= '0;
+    end else if (i_en) begin
+      if (i_dfe_valid) begin
+        loss_hist_r[loss_wr_idx] <= i_guard_loss;
+      end
+      if (i_slot_valid && i_slot_phase == 2'd2) begin
+        loss_r <= loss_hist_r[loss_rd_idx];
+      end
+    end
+  end
+
   // Check the butterfly determinant, large build only
   logic det_valid;
   symcnt_t det_count;
@@ -324,6 +355,7 @@ module hd_acq
       .i_gain          (gain_r),
       .i_good          (good_win_r),
       .i_bad           (bad_win_r),
+      .i_loss          (loss_r),
       .i_singular      (singular_r),
       .i_llr_valid     (i_llr_valid),
       .i_llr_count     (i_llr_meta.count),
@@ -355,7 +387,7 @@ module hd_acq
   a_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_en |=> $stable({eq_count_r, eq_k_r, eq_have_r, open_r, ring_r, line_r, gain_r, mse_count_r, mse_have_r,
-                         good_win_r, bad_win_r, det_count_r, det_have_r, singular_r, due_r, window_len_r}))
+                         good_win_r, bad_win_r, loss_hist_r, loss_r, det_count_r, det_have_r, singular_r, due_r, window_len_r}))
   else $error("hd_acq: window state changed with the unit enable low");
 
   a_step_needs_enable :

@@ -22,6 +22,7 @@ module hd_acq_seq
     input  acq_gain_t  [       NPOL-1:0] i_gain,
     input  logic       [       NPOL-1:0] i_good,
     input  logic       [       NPOL-1:0] i_bad,
+    input  logic       [       NPOL-1:0] i_loss,
     input  logic                         i_singular,
     input  logic                         i_llr_valid,
     input  symcnt_t                      i_llr_count,
@@ -202,17 +203,28 @@ module hd_acq_seq
             state_nxt = ACQ_DD;
             lock_nxt  = '0;
             enter     = 1'b1;
-          end else if (window) begin
-            good_nxt = good_count;
-            bad_nxt  = bad_count;
-            for (int p = 0; p < NPOL; p++) begin
-              if (lock_r[p] && bad_count[p] >= loss_windows) begin
-                lock_nxt[p] = 1'b0;
-              end else if (!lock_r[p] && good_count[p] >= lock_windows) begin
-                lock_nxt[p] = 1'b1;
+          end else begin
+            if (window) begin
+              good_nxt = good_count;
+              bad_nxt  = bad_count;
+              for (int p = 0; p < NPOL; p++) begin
+                if (lock_r[p] && bad_count[p] >= loss_windows) begin
+                  lock_nxt[p] = 1'b0;
+                end else if (!lock_r[p] && good_count[p] >= lock_windows) begin
+                  lock_nxt[p] = 1'b1;
+                end
               end
             end
-            if (lock_nxt == '0) begin
+
+            // Drop the lock of a polarization whose guard asks for it, in any step
+            for (int p = 0; p < NPOL; p++) begin
+              if (i_loss[p]) begin
+                lock_nxt[p] = 1'b0;
+                good_nxt[p] = '0;
+              end
+            end
+
+            if ((window || |i_loss) && lock_nxt == '0) begin
               state_nxt    = ACQ_SETTLE;
               restarts_nxt = '0;
               list_nxt     = '0;
