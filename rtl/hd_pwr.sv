@@ -15,6 +15,7 @@ module hd_pwr
     input  logic     [TRIM_ALIGN_W-1:0]                                     i_slot_count_lsb,
     input  logic                                                            i_eq_valid,
     input  logic                                                            i_rot_valid,
+    input  logic                                                            i_dfe_valid,
     input  logic                                                            i_dec_valid,
     input  logic                                                            i_err_valid,
     input  logic                                                            i_llr_valid,
@@ -29,6 +30,7 @@ module hd_pwr
     output logic                                                            o_en_feq,
     output logic                                                            o_en_adapt,
     output logic                                                            o_en_carrier,
+    output logic                                                            o_en_dfe,
     output logic                                                            o_en_slicer,
     output logic                                                            o_en_acq,
     output logic                                                            o_en_mon,
@@ -234,6 +236,7 @@ module hd_pwr
   assign o_en_feq     = unit_en_r;
   assign o_en_adapt   = unit_en_r;
   assign o_en_carrier = unit_en_r;
+  assign o_en_dfe     = unit_en_r;
   assign o_en_slicer  = unit_en_r;
   assign o_en_acq     = unit_en_r;
   assign o_en_mon     = unit_en_r;
@@ -243,7 +246,7 @@ module hd_pwr
 
   a_no_symbol_gated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((i_hs_strobe && src_open_r) || i_eq_valid || i_rot_valid || i_dec_valid ||
+      ((i_hs_strobe && src_open_r) || i_eq_valid || i_rot_valid || i_dfe_valid || i_dec_valid ||
        i_err_valid || i_llr_valid) |-> unit_en_r);
 
   a_enable_between_slots :

@@ -23,7 +23,7 @@ import test_top as top  # noqa: E402
 from hd_model import acq, channel, registers  # noqa: E402
 
 OUT = ROOT / "build" / "power"
-ENABLE_UNITS = ["u_timing", "u_feq", "u_adapt", "u_carrier", "u_slicer", "u_acq", "u_mon", "g_out"]
+ENABLE_UNITS = ["u_timing", "u_feq", "u_adapt", "u_carrier", "u_dfe", "u_slicer", "u_acq", "u_mon", "g_out"]
 ENABLE_LIMIT = 0.30
 
 # The unit gate of hd_timing clocks the NCO, the divider, the loop filter and the input delay line,
@@ -317,7 +317,7 @@ def enable_sequencer_figure(args):
 # hd_pwr are never gated. The sample-rate enables fall one cycle after en_feq and rise one cycle
 # before it, so the front end and the timing unit are judged by their own enables.
 GATED_UNITS = {"g_front": "en_front", "u_timing": "en_timing", "u_feq": "en_feq", "u_adapt": "en_feq",
-               "u_carrier": "en_feq", "u_slicer": "en_feq", "u_acq": "en_feq", "u_mon": "en_feq"}
+               "u_carrier": "en_feq", "u_dfe": "en_feq", "u_slicer": "en_feq", "u_acq": "en_feq", "u_mon": "en_feq"}
 UNGATED_NAMES = re.compile(r"^(rd_|read_)")
 
 

@@ -31,7 +31,7 @@ Port                      Dir    Description
 ``i_restart_center``
 ``i_bank_energy``         in     ``bank_energy`` from ``hd_adapt``
 ``o_en_front`` to         out    Unit enables (front, timing, feq, adapt,
-``o_en_out``                     carrier, slicer, acq, mon, out)
+``o_en_out``                     carrier, dfe, slicer, acq, mon, out)
 ``o_bank_en``             out    MAC and update lane enable per path and bank
 ``o_trim``                out    Trimmed banks, per path and bank
 ========================= ====== ==============================================

@@ -30,7 +30,7 @@ module hd_power_tb;
 
   // Report the unit enables seen high in each idle period, from its second cycle on, because the
   // sample-rate enables fall one cycle after the symbol-rate ones
-  logic [8:0] idle_enables = '0;
+  logic [9:0] idle_enables = '0;
   bit in_idle = 1'b0;
   longint idle_from = 0;
   logic [31:0] idle_count = '0;
@@ -45,7 +45,7 @@ module hd_power_tb;
       idle_enables <= '0;
     end else if (stopped) begin
       idle_enables <= idle_enables | {u_tb.u_top.en_front, u_tb.u_top.en_timing, u_tb.u_top.en_feq,
-                                      u_tb.u_top.en_adapt, u_tb.u_top.en_carrier, u_tb.u_top.en_slicer,
+                                      u_tb.u_top.en_adapt, u_tb.u_top.en_carrier, u_tb.u_top.en_dfe, u_tb.u_top.en_slicer,
                                       u_tb.u_top.en_acq, u_tb.u_top.en_mon, u_tb.u_top.en_out};
     end else if (in_idle) begin
       in_idle <= 1'b0;

@@ -49,6 +49,7 @@ module hd_pwr_tb;
   logic en_feq;
   logic en_adapt;
   logic en_carrier;
+  logic en_dfe;
   logic en_slicer;
   logic en_acq;
   logic en_mon;
@@ -69,6 +70,7 @@ module hd_pwr_tb;
       .i_slot_count_lsb(slot_count[TRIM_ALIGN_W-1:0]),
       .i_eq_valid      (eq_valid),
       .i_rot_valid     (rot_valid),
+      .i_dfe_valid     (rot_valid),
       .i_dec_valid     (dec_valid),
       .i_err_valid     (err_valid),
       .i_llr_valid     (llr_valid),
@@ -83,6 +85,7 @@ module hd_pwr_tb;
       .o_en_feq        (en_feq),
       .o_en_adapt      (en_adapt),
       .o_en_carrier    (en_carrier),
+      .o_en_dfe        (en_dfe),
       .o_en_slicer     (en_slicer),
       .o_en_acq        (en_acq),
       .o_en_mon        (en_mon),
@@ -256,7 +259,7 @@ module hd_pwr_tb;
                 src_open, hs_strobe, hs_last, slot_valid, flags[7], slot_phase, en_front);
     end
     last_flags = flags;
-    if ({en_adapt, en_carrier, en_slicer, en_acq, en_mon, en_out} != {6{en_feq}}) begin
+    if ({en_adapt, en_carrier, en_dfe, en_slicer, en_acq, en_mon, en_out} != {7{en_feq}}) begin
       $fdisplay(fd, "X %0d unit enables differ", cycle - 1);
     end
     if (en_front != en_timing) begin

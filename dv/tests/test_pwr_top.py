@@ -188,7 +188,7 @@ def test_rain_fade_restores_cross_banks():
 # Idle mode at the top level
 
 CTRL_IDLE = 1 << 3
-UNIT_ENABLES = ("front", "timing", "feq", "adapt", "carrier", "slicer", "acq", "mon", "out")
+UNIT_ENABLES = ("front", "timing", "feq", "adapt", "carrier", "dfe", "slicer", "acq", "mon", "out")
 
 
 def idle_periods(records):
