@@ -12,6 +12,7 @@ module hd_mon
     input  logic     [           1:0]                 i_slot_phase,
     input  symcnt_t                                   i_slot_count,
     input  ctap_t    [     NPATH-1:0][     NTAPS-1:0] i_taps,
+    input  ctap_t    [      NPOL-1:0][  DFE_TAPS-1:0] i_dfe_taps,
     input  logic                                      i_eq_valid,
     input  cplx_t    [      NPOL-1:0]                 i_eq_y,
     input  symcnt_t                                   i_eq_count,
@@ -212,8 +213,8 @@ module hd_mon
     end
   end
 
-  // Copy four taps per held slot
-  assign taps_flat = i_taps;
+  // Copy four taps per held slot, the feedback taps after the equalizer taps
+  assign taps_flat = {i_dfe_taps, i_taps};
   assign snap_idx = SNAP_IDX_W'({snap_slot_r, i_slot_phase});
   assign snap_take = snap_hold_r && i_slot_valid &&
       ((SNAP_SLOT_W + 1)'(snap_slot_r) < (SNAP_SLOT_W + 1)'(SNAP_COPY_SLOTS));

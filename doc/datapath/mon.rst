@@ -21,6 +21,7 @@ Port                Dir    Description
 ``i_slot_phase``,
 ``i_slot_count``
 ``i_taps``          in     Tap bus of the tap store (18-bit view)
+``i_dfe_taps``      in     Feedback taps of the decision-feedback sections
 ``i_eq_*``          in     Equalizer output ``eq_valid``, ``eq_y``, ``eq_meta``
 ``i_rot_*``         in     Rotator output ``rot_valid``, ``rot_z``, ``rot_meta``
 ``i_dec_*``         in     Slicer output ``dec_valid``, ``dec``, ``dec_err``,
@@ -32,7 +33,7 @@ Port                Dir    Description
 ``o_cap_rdata``,    out    Read data, valid in the cycle of ``o_cap_rvalid``
 ``o_cap_rvalid``
 ``o_cap_busy``      out    A capture or snapshot is in progress
-``o_snap_hold``     out    Tap updates are held (to ``hd_adapt``)
+``o_snap_hold``     out    Tap updates are held (to ``hd_adapt`` and ``hd_dfe``)
 ``o_mer``,          out    MER and the window means per polarization
 ``o_mer_err``,
 ``o_mer_sig``
@@ -161,9 +162,12 @@ Tap snapshot
 A snapshot copies every tap into the RAM while tap updates are held, so the
 copy is coherent and the adaptation stays symbol-indexed. When
 ``CTRL.SNAPSHOT`` acts in the slot of symbol ``n``, updates are held in the
-slots of symbols ``n + 1`` to ``n + SNAP_SLOTS``. ``SNAP_SLOTS`` is 64 in the
-large build and 32 in the small build. An update due in a held slot is
-dropped, not deferred. The slot of symbol ``n`` itself updates normally.
+slots of symbols ``n + 1`` to ``n + SNAP_SLOTS``. ``SNAP_SLOTS`` is the number
+of slots that every tap needs at four per slot, 72 in the large build (256
+equalizer and 32 feedback taps) and 12 in the small build (32 and 16). The
+hold applies to the equalizer taps and to the feedback taps. An update due in
+a held slot is dropped, not deferred. The slot of symbol ``n`` itself updates
+normally.
 
 ``o_snap_hold`` rises in the cycle after phase 3 of slot ``n`` and falls in
 the cycle after phase 3 of slot ``n + SNAP_SLOTS``, so it is high in every
@@ -172,10 +176,10 @@ cycle of the held slots and in the gaps between them. It is registered.
 Four taps are copied per slot. In phase ``f`` of held slot ``j`` (``j`` = 0
 for symbol ``n + 1``), the tap at address ``a = 4j + f`` is read from the tap
 bus, and it is written to the RAM in the next cycle. Path ``q``, tap ``k``
-goes to address ``q * NTAPS + k``. The copy takes the first 64 held slots in
-the large build (256 taps) and the first 8 in the small build (32 taps). The
-other RAM addresses keep their contents. The copied taps are the ones that
-filter symbols ``n + 1`` to ``n + SNAP_SLOTS``.
+goes to address ``q * NTAPS + k``, and feedback tap ``b[k + 1]`` of
+polarization ``p`` to address ``NPATH * NTAPS + 16p + k``. The copy takes
+every held slot. The other RAM addresses keep their contents. The copied taps
+are the ones that process symbols ``n + 1`` to ``n + SNAP_SLOTS``.
 
 .. list-table:: Snapshot word
    :header-rows: 1

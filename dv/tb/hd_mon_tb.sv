@@ -32,6 +32,7 @@ module hd_mon_tb;
   logic [1:0] slot_phase = '0;
   symcnt_t slot_count = '0;
   ctap_t [NPATH-1:0][NTAPS-1:0] taps;
+  ctap_t [NPOL-1:0][DFE_TAPS-1:0] dfe_taps;
   logic eq_valid = 1'b0;
   cplx_t [NPOL-1:0] eq_y;
   symcnt_t eq_count;
@@ -69,6 +70,7 @@ module hd_mon_tb;
       .i_slot_phase   (slot_phase),
       .i_slot_count   (slot_count),
       .i_taps         (taps),
+      .i_dfe_taps     (dfe_taps),
       .i_eq_valid     (eq_valid),
       .i_eq_y         (eq_y),
       .i_eq_count     (eq_count),
@@ -147,6 +149,12 @@ module hd_mon_tb;
       for (int k = 0; k < NTAPS; k++) begin
         taps[q][k].re = tap_t'($urandom);
         taps[q][k].im = tap_t'($urandom);
+      end
+    end
+    for (int p = 0; p < NPOL; p++) begin
+      for (int k = 0; k < DFE_TAPS; k++) begin
+        dfe_taps[p][k].re = tap_t'($urandom);
+        dfe_taps[p][k].im = tap_t'($urandom);
       end
     end
   endtask
@@ -258,6 +266,12 @@ module hd_mon_tb;
             for (int k = 0; k < NTAPS; k++) begin
               $fdisplay(fd, "W %0d %0d %0d %0d %0d", slot_count, q, k, int'(taps[q][k].re),
                         int'(taps[q][k].im));
+            end
+          end
+          for (int p = 0; p < NPOL; p++) begin
+            for (int k = 0; k < DFE_TAPS; k++) begin
+              $fdisplay(fd, "F %0d %0d %0d %0d %0d", slot_count, p, k, int'(dfe_taps[p][k].re),
+                        int'(dfe_taps[p][k].im));
             end
           end
         end

@@ -29,6 +29,10 @@ FIRST_WIN = 3
 POINT_EQ, POINT_ROT, POINT_ERR, POINT_DEC = 0, 1, 2, 3
 ACTION_CAPTURE, ACTION_SNAPSHOT, ACTION_BOTH = 1, 2, 3
 READ_LATENCY = 3
+DFE_TAPS = 16
+
+# Slots a snapshot holds, every tap at four per slot
+SNAP_SLOTS = {"large": (4 * 64 + 2 * DFE_TAPS) // 4, "small": (32 + DFE_TAPS) // 4}
 
 
 def build(name):
@@ -81,6 +85,10 @@ class Stimulus:
         for r in recs["W"]:
             slot, q, k, re, im = (int(x) for x in r)
             self.taps[slot][q, k] = (re, im)
+        self.dfe_taps = defaultdict(lambda: np.zeros((npol, DFE_TAPS, 2), dtype=np.int64))
+        for r in recs["F"]:
+            slot, p, k, re, im = (int(x) for x in r)
+            self.dfe_taps[slot][p, k] = (re, im)
 
     def point_value(self, n, point, pol):
         # Y columns: equalizer, rotator, decision, error
@@ -127,7 +135,7 @@ def check_mer(recs, stim, mon):
 
 def expected_ram(recs, stim, mon):
     """Replay the actions by the specification's rules; return writes, done and busy events."""
-    slots = 64 if stim.build == "large" else 32
+    slots = SNAP_SLOTS[stim.build]
     writes = []
     done = []
     busy = []
@@ -146,7 +154,9 @@ def expected_ram(recs, stim, mon):
                 writes = [w for w in writes if not (w[2] == capture["id"] and w[0] > cycle + 1)]
                 done = [d for d in done if d[2] != capture["id"]]
                 busy[-1] = (busy[-1][0], None)
-            words = mon.snapshot_words(stim.taps[n + 1])
+            # Equalizer taps first, then the feedback taps, H section first
+            words = np.concatenate([mon.snapshot_words(stim.taps[n + 1]),
+                                    mon.snapshot_words(stim.dfe_taps[n + 1])])
             end = stim.phase3[n + slots] + 2
             for a, word in enumerate(words):
                 writes.append((end - 1, a, ("snap", n), int(word)))
@@ -212,7 +222,7 @@ def check_capture(recs, stim, mon):
     # Updates held in exactly the snapshot slots
     held = set()
     accepted = [w[2][1] for w in writes if w[2][0] == "snap" and w[1] == 0]
-    slots = 64 if stim.build == "large" else 32
+    slots = SNAP_SLOTS[stim.build]
     for n in accepted:
         held.update(range(n + 1, n + slots + 1))
     for (slot, phase), hold in stim.hold.items():
