@@ -52,10 +52,12 @@ module hd_top
 
   // Host tap access
   logic tap_we;
-  logic [PATH_IDX_W-1:0] tap_path;
+  logic dfe_tap_we;
+  logic [TAP_PATH_W-1:0] tap_path;
   logic [TAP_IDX_W-1:0] tap_idx;
   ctap_t tap_wdata;
   ctap_t tap_rdata;
+  ctap_t dfe_tap_rdata;
 
   // Clock enables
   logic en_front;
@@ -63,6 +65,7 @@ module hd_top
   logic en_feq;
   logic en_adapt;
   logic en_carrier;
+  logic en_dfe;
   logic en_slicer;
   logic en_out;
   logic en_acq;
@@ -137,6 +140,20 @@ module hd_top
   logic [NPOL-1:0] sat_car_fd;
   logic car_fd_mode;
 
+  // Decision feedback
+  logic dfe_valid;
+  cplx_t [NPOL-1:0] dfe_z;
+  meta_t dfe_meta;
+  ctap_t [NPOL-1:0][DFE_TAPS-1:0] dfe_taps;
+  logic [NPOL-1:0][1:0] dfe_mode;
+  logic [NPOL-1:0] dfe_fallback;
+  logic [NPOL-1:0][3:0] dfe_trips;
+  logic [NPOL-1:0] dfe_guard_trip;
+  logic [NPOL-1:0] dfe_guard_loss;
+  logic [NPOL-1:0] sat_dfe;
+  logic [NPOL-1:0] sat_dfe_tap;
+  logic [NPOL-1:0] sat_dfe_err;
+
   logic dec_valid;
   cplx_t [NPOL-1:0] dec;
   cplx_t [NPOL-1:0] dec_err;
@@ -195,11 +212,13 @@ module hd_top
       .i_status    (status),
       .i_hw_event  (hw_event),
       .i_sat       (sat),
-      .o_tap_we    (tap_we),
-      .o_tap_path  (tap_path),
-      .o_tap_idx   (tap_idx),
-      .o_tap_wdata (tap_wdata),
-      .i_tap_rdata (tap_rdata),
+      .o_tap_we       (tap_we),
+      .o_dfe_tap_we   (dfe_tap_we),
+      .o_tap_path     (tap_path),
+      .o_tap_idx      (tap_idx),
+      .o_tap_wdata    (tap_wdata),
+      .i_tap_rdata    (tap_rdata),
+      .i_dfe_tap_rdata(dfe_tap_rdata),
       .o_cap_rd    (cap_rd),
       .o_cap_addr  (cap_addr),
       .i_cap_rdata (cap_rdata),
@@ -220,6 +239,7 @@ module hd_top
       .i_slot_count_lsb(slot_count[TRIM_ALIGN_W-1:0]),
       .i_eq_valid      (eq_valid),
       .i_rot_valid     (rot_valid),
+      .i_dfe_valid     (dfe_valid),
       .i_dec_valid     (dec_valid),
       .i_err_valid     (err_valid),
       .i_llr_valid     (llr_valid),
@@ -234,6 +254,7 @@ module hd_top
       .o_en_feq        (en_feq),
       .o_en_adapt      (en_adapt),
       .o_en_carrier    (en_carrier),
+      .o_en_dfe        (en_dfe),
       .o_en_slicer     (en_slicer),
       .o_en_acq        (en_acq),
       .o_en_mon        (en_mon),
@@ -340,7 +361,7 @@ module hd_top
       .i_restart_init  (acq_restart_init),
       .i_restart_gain  (acq_restart_gain),
       .i_tap_we        (tap_we),
-      .i_tap_path      (tap_path),
+      .i_tap_path      (tap_path[PATH_IDX_W-1:0]),
       .i_tap_idx       (tap_idx),
       .i_tap_wdata     (tap_wdata),
       .o_tap_rdata     (tap_rdata),
@@ -383,6 +404,46 @@ module hd_top
       .o_sat_fd    (sat_car_fd)
   );
 
+  // Decision feedback, one section per output polarization
+  hd_dfe u_dfe (
+      .i_clk       (i_clk),
+      .i_rst_n     (dp_rst_n),
+      .i_test_en   (i_test_en),
+      .i_en        (en_dfe),
+      .i_cfg       (cfg.dfe),
+      .i_order     (cfg.slicer.order),
+      .i_leak_shift(cfg.adapt.leak_shift),
+      .i_decim_m1  (cfg.adapt.decim_m1),
+      .i_slot_start(slot_start),
+      .i_slot_valid(slot_valid),
+      .i_slot_phase(slot_phase),
+      .i_slot_count(slot_count),
+      .i_mode      (eq_mode),
+      .i_track     (acq_track),
+      .i_restart   (acq_restart),
+      .i_snap_hold (snap_hold),
+      .i_valid     (rot_valid),
+      .i_r         (rot_z),
+      .i_meta      (rot_meta),
+      .o_valid     (dfe_valid),
+      .o_z         (dfe_z),
+      .o_meta      (dfe_meta),
+      .i_tap_we    (dfe_tap_we),
+      .i_tap_pol   (tap_path[0]),
+      .i_tap_idx   (tap_idx[DFE_IDX_W-1:0]),
+      .i_tap_wdata (tap_wdata),
+      .o_tap_rdata (dfe_tap_rdata),
+      .o_taps      (dfe_taps),
+      .o_mode      (dfe_mode),
+      .o_fallback  (dfe_fallback),
+      .o_trips     (dfe_trips),
+      .o_guard_trip(dfe_guard_trip),
+      .o_guard_loss(dfe_guard_loss),
+      .o_sat       (sat_dfe),
+      .o_sat_tap   (sat_dfe_tap),
+      .o_sat_err   (sat_dfe_err)
+  );
+
   // Slicer and soft demapper
   hd_slicer u_slicer (
       .i_clk      (i_clk),
@@ -390,9 +451,9 @@ module hd_top
       .i_test_en  (i_test_en),
       .i_en       (en_slicer),
       .i_cfg      (cfg.slicer),
-      .i_valid    (rot_valid),
-      .i_z        (rot_z),
-      .i_meta     (rot_meta),
+      .i_valid    (dfe_valid),
+      .i_z        (dfe_z),
+      .i_meta     (dfe_meta),
       .o_dec_valid(dec_valid),
       .o_dec      (dec),
       .o_dec_err  (dec_err),
@@ -428,6 +489,9 @@ module hd_top
       .i_dec_meta      (dec_meta),
       .i_llr_valid     (llr_valid),
       .i_llr_meta      (llr_meta),
+      .i_dfe_valid     (dfe_valid),
+      .i_dfe_count     (dfe_meta.count),
+      .i_guard_loss    (dfe_guard_loss),
       .o_eq_mode       (eq_mode),
       .o_track         (acq_track),
       .o_fd_mode       (car_fd_mode),
@@ -457,6 +521,7 @@ module hd_top
       .i_slot_phase   (slot_phase),
       .i_slot_count   (slot_count),
       .i_taps         (taps),
+      .i_dfe_taps     (dfe_taps),
       .i_eq_valid     (eq_valid),
       .i_eq_y         (eq_y),
       .i_eq_count     (eq_meta.count),
@@ -538,6 +603,11 @@ module hd_top
     status.tim_integ = tim_integ;
     status.car_freq = car_freq;
     status.car_phase = car_phase;
+    for (int p = 0; p < NPOL; p++) begin
+      status.dfe_mode[p] = dfe_mode[p];
+      status.dfe_fallback[p] = dfe_fallback[p];
+      status.dfe_trips[p] = dfe_trips[p];
+    end
   end
 
   // Saturation and overflow events
@@ -560,6 +630,9 @@ module hd_top
       sat[SAT_MER_H+p] = sat_mer[p];
       sat[SAT_UPD_ERR_H+p] = sat_upd_err[p];
       sat[SAT_CAR_FD_H+p] = sat_car_fd[p];
+      sat[SAT_DFE_H+p] = sat_dfe[p];
+      sat[SAT_DFE_TAP_H+p] = sat_dfe_tap[p] | sat_dfe_err[p];
+      sat[DFE_GUARD_H+p] = dfe_guard_trip[p];
     end
     for (int path = 0; path < NPATH; path++) begin
       sat[SAT_TAP_HH+path] = sat_tap[path];

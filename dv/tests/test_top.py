@@ -30,8 +30,12 @@ IRQ_STATUS = 0x024
 FRONT_CTRL, AGC_TARGET, TIM_CTRL, TIM_INC = 0x040, 0x044, 0x080, 0x084
 EQ_CTRL, EQ_FREEZE, TAP_ADDR, TAP_DATA_I, TAP_DATA_Q = 0x100, 0x104, 0x120, 0x124, 0x128
 CAR_CTRL, CAR_GAIN, CAR_FREQ_INIT, ORDER, LLR_SCALE = 0x180, 0x184, 0x18C, 0x1C0, 0x1C4
+DFE_CTRL, DFE_STEP_SOFT, DFE_STEP_HARD, DFE_STEP_TRACK = 0x340, 0x344, 0x348, 0x34C
+DFE_GUARD, DFE_DWELL, DFE_STATUS = 0x350, 0x354, 0x358
 SAT_COUNT = 0x400
 OVF_OUT = (30, 31)
+SAT_DFE, SAT_DFE_TAP, DFE_GUARD_TRIPS = (38, 39), (40, 41), (42, 43)
+NSAT = 44
 CTRL_SRST, CTRL_RESTART = 1 << 2, 1 << 6
 PENDING = 1 << 8
 ID_VALUE = 0x48440001
@@ -107,6 +111,33 @@ def register_writes(cfg):
         (ORDER, slicer["order"]),
     ]
     writes += [(LLR_SCALE + 4 * k, value) for k, value in enumerate(slicer["llr_scale"])]
+    if "dfe" in cfg:
+        writes += dfe_register_writes(cfg["dfe"])
+    return writes
+
+
+def step_word(step):
+    mant, shift = step
+    return mant | shift << 4
+
+
+def dfe_register_writes(dfe):
+    """Shadow register writes of the decision-feedback fields that a committed set gives."""
+    writes = []
+    fields = ("mode_hold", "mode_cma", "mode_sag", "mode_dd", "mode_track", "fallback", "freeze")
+    if any(name in dfe for name in fields):
+        ctrl = 0
+        for position, name in enumerate(fields):
+            ctrl |= (dfe.get(name, 0) & 3) << (2 * position)
+        writes.append((DFE_CTRL, ctrl))
+    for addr, name in ((DFE_STEP_SOFT, "step_soft"), (DFE_STEP_HARD, "step_hard"), (DFE_STEP_TRACK, "step_track")):
+        if name in dfe:
+            writes.append((addr, step_word(dfe[name])))
+    if any(name in dfe for name in ("guard_en", "guard_win", "guard_loss", "guard_trip")):
+        writes.append((DFE_GUARD, dfe.get("guard_en", 0) | dfe.get("guard_win", 8) << 4
+                       | dfe.get("guard_loss", 0) << 8 | dfe.get("guard_trip", 16) << 16))
+    if "guard_dwell" in dfe:
+        writes.append((DFE_DWELL, dfe["guard_dwell"]))
     return writes
 
 
