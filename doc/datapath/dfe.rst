@@ -13,6 +13,12 @@ The section is diagonal, so each output feeds back only its own symbols. Everyth
 ``z``: the slicer (decisions, error and LLRs), the carrier's phase detector and its derotated error
 for the adaptation unit, the sequencer's metrics and detectors, and the monitor's MER.
 
+Two inputs stay ahead of the section. The ring frequency detector selects its symbols on the
+rotator input and forms its fourth power from the rotator output ``r``, because it runs before any
+decision can be trusted. The sequencer's terms of the equalizer output (energy, kurtosis, ring
+dispersion and lag-one correlation) still take ``y``, and only its error terms take the slicer
+error of ``z``.
+
 Because the section works in the decision frame after the rotator, a constant carrier offset turns an
 echo into a constant feedback tap, so the section can work while the carrier loop pulls in.
 
@@ -182,9 +188,11 @@ except for the sign, because the section subtracts its sum:
     a'   = sat30(a - L + D),  L = a >> LEAK_SHIFT if LEAK_SHIFT > 0, otherwise 0
 
 Every tap part is a 30-bit accumulator whose bits 29 to 12 are the 18-bit tap. ``LEAK_SHIFT`` is
-``EQ_CTRL.LEAK_SHIFT``. ``o_sat_tap[p]`` is set for an update in which a part of a tap of section
-``p`` was clamped, and ``o_sat_err[p]`` for one in which ``eps`` was clamped. Both are counted with
-the tap saturation of the section.
+``EQ_CTRL.LEAK_SHIFT`` of symbol ``m``, like the freeze and the decimation, while the mode, the
+step and the order belong to the error symbol ``n``. ``o_sat_tap[p]`` is set for an update in which
+a part of a tap of section ``p`` was clamped, and ``o_sat_err[p]`` for one in which ``eps`` was
+clamped. Both flags are raised only for an update that is applied, and both are counted with the
+tap saturation of the section.
 
 The update between symbols ``m`` and ``m + 1`` is applied only when all of these hold:
 
@@ -242,6 +250,24 @@ sequencer, which handles it as a loss of lock on MSE. The guard is enabled by ``
 cleared to ARMED with an empty window and a zero run whenever the feedback taps are cleared (restart)
 and by either reset.
 
+The guard takes each symbol after its decision, so its state after symbol ``n`` governs symbol
+``n + 1``:
+
+* A window ends with the symbol that brings its length to ``2^WIN``. A trip there makes
+  ``n + 1`` the first symbol in FALLBACK.
+* The dwell counts the symbols scheduled as HARD from ``n + 1`` on. The one that brings the count
+  to ``DFE_DWELL`` is the last in FALLBACK, and a ``DFE_DWELL`` of 0 acts as 1.
+* The run of trips saturates at 15.
+* While ``DFE_GUARD.EN`` is low the guard is held cleared, so it never trips, never falls back and
+  requests no loss of lock.
+* The loss request after symbol ``n`` is set when the run is at or above a nonzero
+  ``DFE_GUARD.LOSS`` and the tracking flag of ``n`` is set. A restart in the slot of ``n`` clears it.
+
+The sequencer takes the loss request of symbol ``n - ACQ_DELAY`` in its step of symbol ``n``, as it
+takes the window results. In LOCKED, a polarization with the request loses its lock and its count
+of good windows is cleared. When no polarization is left locked, the sequencer returns to SETTLE,
+as it does after a loss of lock on MSE. In every other state the request is ignored.
+
 Host access and snapshot
 ------------------------
 
@@ -250,10 +276,13 @@ The feedback taps are reached through the tap window with ``TAP_ADDR.PATH`` 4 (H
 the section is not frozen. A host write takes effect for the symbols whose section stage follows it
 and clears the tap's extra fraction bits.
 
-The tap snapshot copies the feedback taps after the equalizer taps, H section first. The snapshot of
+The tap snapshot copies the feedback taps after the equalizer taps, H section first, so ``b[k + 1]``
+of section ``p`` is at address ``NPATH * NTAPS + 16 p + k``. The snapshot of
 symbol ``n`` holds the equalizer updates and the section updates for ``SNAP_SLOTS`` symbols, the
 number of slots that all taps need at four per slot (72 in the large build, 12 in the small build),
-and copies ``W_(n+1)`` and ``B_(n+1)``.
+and copies ``W_(n+1)`` and ``B_(n+1)``. The hold of the slot of symbol ``m`` drops the section's
+update between ``m`` and ``m + 1``, so the held updates are those after symbols ``n + 1`` to
+``n + SNAP_SLOTS``.
 
 Loop delays
 -----------
