@@ -1,0 +1,342 @@
+"""Decision-feedback model checks"""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from hd_model import dfe, qam  # noqa: E402
+from hd_model.adapt import CMA_R2, EQ_CMA, EQ_DD, EQ_HOLD, EQ_SAG, EQ_WHITEN  # noqa: E402
+from hd_model.params import LEVEL_A  # noqa: E402
+
+
+def report(text):
+    print(text, flush=True)
+
+
+def symbols(count, order, seed):
+    _, re, im = qam.random_symbols(count, order, np.random.default_rng(seed))
+    return re + 1j * im
+
+
+def two_ray(s, delay, gain, noise=0.0, seed=0):
+    """Integer r(n) = s(n) + gain s(n - delay) + noise."""
+    r = s.astype(complex).copy()
+    r[delay:] += gain * s[:-delay]
+    if noise:
+        rng = np.random.default_rng(seed)
+        r += noise * (rng.normal(size=r.size) + 1j * rng.normal(size=r.size))
+    return np.floor(r.real + 0.5) + 1j * np.floor(r.imag + 0.5)
+
+
+def start_with_restart(count):
+    flags = np.zeros(count, bool)
+    flags[0] = True
+    return flags
+
+
+# Floating-point reference
+
+def nearest(value, order):
+    """Nearest level per axis in floating point, clamped to the outermost levels."""
+    a = LEVEL_A[order]
+    levels = 2 << order
+
+    def axis(x):
+        index = np.clip(np.floor((x + levels * a) / (2 * a)), 0, levels - 1)
+        return (2 * index + 1 - levels) * a
+
+    return axis(value.real) + 1j * axis(value.imag)
+
+
+def float_section(r, order, mode, taps=None, step=None, delay=4):
+    """Section in floating point: HARD DD-LMS or SOFT CMA, tap step mu = M 2^(-19-s) in units of 1.0."""
+    b = np.zeros(dfe.DFE_TAPS, complex) if taps is None else np.asarray(taps, complex).copy()
+    mu = 0.0 if step is None else step[0] * 2.0 ** (-19 - step[1])
+    history = np.zeros(dfe.DFE_TAPS, complex)
+    pending = []
+    z = np.zeros(r.size, complex)
+    edge = ((2 << order) - 1) * LEVEL_A[order]
+    for n in range(r.size):
+        z[n] = r[n] - np.dot(b, history)
+        d = nearest(z[n], order)
+        if mode == dfe.HARD:
+            f, e = d, z[n] - d
+        else:
+            f = np.clip(z[n].real, -edge, edge) + 1j * np.clip(z[n].imag, -edge, edge)
+            e = z[n] * (abs(z[n]) ** 2 - CMA_R2[order]) / 2 ** 22
+        pending.append((e, history.copy()))
+        if n >= 2 * delay and len(pending) > delay:
+            e_old, x_old = pending[-1 - delay]
+            b += mu * e_old * np.conj(x_old)
+        history = np.concatenate([[f], history[:-1]])
+    return z, b
+
+
+# Output sum
+
+@pytest.mark.parametrize("order", [1, 3, 5])
+def test_exact_sum_with_random_taps(order):
+    """Every z of HARD mode matches an exact integer sum of random taps and decisions."""
+    rng = np.random.default_rng(10 + order)
+    count = 400
+    taps = rng.integers(-(1 << 17), 1 << 17, dfe.DFE_TAPS) + 1j * rng.integers(-(1 << 17), 1 << 17, dfe.DFE_TAPS)
+    r = rng.integers(-12000, 12000, count) + 1j * rng.integers(-12000, 12000, count)
+    out = dfe.run_section({"r": r, "cfg": {"mode_dd": 2}, "order": order, "eq_mode": EQ_DD, "taps": taps,
+                           "history": np.zeros(dfe.DFE_TAPS, complex)})
+    b_re, b_im = taps.real.astype(np.int64).tolist(), taps.imag.astype(np.int64).tolist()
+    a = LEVEL_A[order]
+    levels = 2 << order
+    f_re, f_im = [0] * dfe.DFE_TAPS, [0] * dfe.DFE_TAPS
+    clamped = 0
+    for n in range(count):
+        s_re = sum(b_re[k] * f_re[k] - b_im[k] * f_im[k] for k in range(dfe.DFE_TAPS))
+        s_im = sum(b_re[k] * f_im[k] + b_im[k] * f_re[k] for k in range(dfe.DFE_TAPS))
+        raw = (int(r[n].real) - ((s_re + (1 << 14)) >> 15), int(r[n].imag) - ((s_im + (1 << 14)) >> 15))
+        z = tuple(min(max(v, -32768), 32767) for v in raw)
+        clamped += z != raw
+        assert (out["z_re"][n], out["z_im"][n]) == z, f"symbol {n}"
+        assert out["sat"][n] == (z != raw)
+        d = [(2 * min(max((v + levels * a) // (2 * a), 0), levels - 1) + 1 - levels) * a for v in z]
+        assert (out["f_re"][n], out["f_im"][n]) == tuple(d)
+        f_re, f_im = [d[0]] + f_re[:-1], [d[1]] + f_im[:-1]
+    report(f"order {order}: {count} symbols equal to the exact sum, {clamped} clamped")
+    assert clamped > 0
+
+
+@pytest.mark.parametrize("order", [0, 3, 5])
+def test_known_echo_is_cancelled(order):
+    """A noiseless two-ray channel with its echo tap given gives back the sent symbols."""
+    s = symbols(3000, order, 20 + order)
+    gain = 0.55 - 0.3j
+    delay = 3
+    b = np.zeros(dfe.DFE_TAPS, complex)
+    b[delay - 1] = np.round(gain.real * 2 ** 15) + 1j * np.round(gain.imag * 2 ** 15)
+    r = two_ray(s, delay, b[delay - 1] / 2 ** 15)
+    out = dfe.run_section({"r": r, "cfg": {"mode_dd": 2}, "order": order, "eq_mode": EQ_DD, "taps": b,
+                           "restart": np.zeros(r.size, bool)})
+    z = out["z_re"] + 1j * out["z_im"]
+    z_float, _ = float_section(r, order, dfe.HARD, b / 2 ** 15)
+    worst = max(np.max(np.abs(z.real - s.real)), np.max(np.abs(z.imag - s.imag)))
+    report(f"order {order}: largest |z - s| per axis {worst}, float reference "
+           f"{np.max(np.abs(z_float - s)):.2f}")
+    assert worst <= 1
+    assert np.max(np.abs(z - z_float)) <= 1.5
+
+
+def test_off_bypasses_and_clears_history():
+    """OFF gives z = r and clears the history, so feedback restarts from the next symbols only."""
+    order = 3
+    s = symbols(200, order, 31)
+    b = np.zeros(dfe.DFE_TAPS, complex)
+    b[0] = 1 << 14
+    cfgs = [{"mode_dd": 2}] * 200
+    cfgs = [{"mode_dd": 0} if 100 <= n < 103 else cfg for n, cfg in enumerate(cfgs)]
+    out = dfe.run_section({"r": s, "cfg": cfgs, "order": order, "eq_mode": EQ_DD, "taps": b,
+                           "history": np.zeros(dfe.DFE_TAPS, complex)})
+    z = out["z_re"] + 1j * out["z_im"]
+    report(f"modes around the OFF stretch: {out['mode'][98:106].tolist()}")
+    assert np.array_equal(out["mode"][100:103], [dfe.OFF] * 3)
+    assert np.array_equal(z[100:103], s[100:103])
+    assert not out["sat"][100:103].any()
+    assert z[103] == s[103], "the symbol after OFF sees an empty history"
+    echo = np.floor(s[103].real / 2 + 0.5) + 1j * np.floor(s[103].imag / 2 + 0.5)
+    assert z[104] == s[104] - echo
+
+
+# Schedule of modes
+
+def test_schedule_follows_equalizer_mode():
+    cfg = dfe.full_cfg({"mode_hold": 1, "mode_cma": 1, "mode_sag": 3, "mode_dd": 2, "mode_track": 0})
+    expected = {EQ_HOLD: dfe.SOFT, EQ_WHITEN: dfe.OFF, EQ_CMA: dfe.SOFT, EQ_SAG: dfe.HARD, EQ_DD: dfe.HARD}
+    for eq_mode, mode in expected.items():
+        assert dfe.scheduled_mode(cfg, eq_mode, False) == mode
+        assert dfe.scheduled_mode(cfg, eq_mode, True) == dfe.OFF
+    report("every equalizer mode and the tracking flag map to their DFE_CTRL fields")
+
+
+# Adaptation
+
+@pytest.mark.parametrize("delay, gain", [(1, 0.6 + 0.2j), (4, -0.45 + 0.35j), (10, 0.7j)])
+def test_dd_lms_converges_to_the_echo(delay, gain):
+    """HARD DD-LMS from zero taps reaches the echo tap, as the floating-point reference does."""
+    order = 3
+    s = symbols(30000, order, 40 + delay)
+    r = two_ray(s, delay, gain, noise=25.0, seed=delay)
+    step = (1, 11)
+    out = dfe.run_section({"r": r, "cfg": {"mode_dd": 2, "step_hard": step}, "order": order,
+                           "eq_mode": EQ_DD, "restart": start_with_restart(r.size)})
+    b = (out["taps_re"][-1] + 1j * out["taps_im"][-1]) / 2 ** 15
+    _, b_float = float_section(r, order, dfe.HARD, step=step)
+    others = np.delete(b, delay - 1)
+    report(f"echo {gain} at {delay}: tap {b[delay - 1]:.4f}, float {b_float[delay - 1]:.4f}, "
+           f"largest other {np.max(np.abs(others)):.4f}")
+    assert abs(b[delay - 1] - gain) < 0.01
+    assert abs(b[delay - 1] - b_float[delay - 1]) < 0.01
+    assert np.max(np.abs(others)) < 0.01
+
+
+def test_soft_recursion_is_stable_for_a_weaker_echo():
+    """SOFT feedback with a post-cursor weaker than the reference keeps z on the sent symbols."""
+    order = 3
+    s = symbols(5000, order, 50)
+    gain = 0.8 + 0.1j
+    b = np.zeros(dfe.DFE_TAPS, complex)
+    b[1] = np.round(gain.real * 2 ** 15) + 1j * np.round(gain.imag * 2 ** 15)
+    r = two_ray(s, 2, b[1] / 2 ** 15)
+    out = dfe.run_section({"r": r, "cfg": {"mode_dd": 1}, "order": order, "eq_mode": EQ_DD, "taps": b,
+                           "history": np.zeros(dfe.DFE_TAPS, complex)})
+    z = out["z_re"] + 1j * out["z_im"]
+    z_float, _ = float_section(r, order, dfe.SOFT, b / 2 ** 15)
+    bound = abs(gain) * 8 * np.sqrt(2) / (1 - abs(gain)) + 2
+    worst = np.max(np.abs(z - s))
+    report(f"SOFT with echo {gain}: largest |z - s| {worst:.1f} (bound {bound:.1f}), float reference "
+           f"{np.max(np.abs(z_float - s)):.2e}")
+    assert worst < bound
+    assert np.max(np.abs(z - z_float)) < bound
+
+
+def test_soft_cma_converges_to_the_echo():
+    """SOFT mode adapts by the CMA gradient of z towards the echo tap from zero taps."""
+    order = 1
+    s = symbols(40000, order, 60)
+    gain = 0.4 - 0.25j
+    r = two_ray(s, 2, gain, noise=20.0, seed=6)
+    step = (1, 13)
+    out = dfe.run_section({"r": r, "cfg": {"mode_cma": 1, "step_soft": step}, "order": order,
+                           "eq_mode": EQ_CMA, "restart": start_with_restart(r.size)})
+    b = (out["taps_re"][-1] + 1j * out["taps_im"][-1]) / 2 ** 15
+    _, b_float = float_section(r, order, dfe.SOFT, step=step)
+    report(f"CMA echo {gain}: tap {b[1]:.4f}, float {b_float[1]:.4f}")
+    assert abs(b[1] - gain) < 0.05
+    assert abs(b[1] - b_float[1]) < 0.02
+
+
+def test_restart_blanks_and_first_update_uses_the_next_error():
+    order = 1
+    s = symbols(60, order, 70)
+    r = two_ray(s, 1, 0.5)
+    restart = np.zeros(s.size, bool)
+    restart[20] = True
+    out = dfe.run_section({"r": r, "cfg": {"mode_dd": 2, "step_hard": (8, 0)}, "order": order,
+                           "eq_mode": EQ_DD, "restart": restart, "taps": np.full(dfe.DFE_TAPS, 1000 + 0j),
+                           "history": np.zeros(dfe.DFE_TAPS, complex)})
+    updated = np.flatnonzero(out["updated"]).tolist()
+    report(f"updates after symbols {updated[:3]} ... {updated[14:20]}")
+    assert updated[0] == dfe.D_DFE
+    assert not out["updated"][21: 21 + dfe.D_DFE].any()
+    assert out["updated"][21 + dfe.D_DFE]
+    assert not np.any(out["taps_re"][20]) and not np.any(out["taps_im"][20])
+    # The first update after the restart uses the error of symbol 21 with its empty history
+    assert not np.any(out["taps_re"][25]) and not np.any(out["taps_im"][25])
+    assert np.any(out["taps_re"][26] != 0) or np.any(out["taps_im"][26] != 0)
+
+
+def test_decimation_freeze_hold_and_writes():
+    order = 2
+    count = 80
+    s = symbols(count, order, 80)
+    r = two_ray(s, 1, 0.3, noise=30.0, seed=8)
+    hold = np.zeros(count, bool)
+    hold[40:44] = True
+    cfgs = [{"mode_dd": 2, "step_hard": (1, 4), "freeze": 1 if 60 <= n < 64 else 2} for n in range(count)]
+    writes = {52: [(3, 1234, -77)]}
+    out = dfe.run_section({"r": r, "cfg": cfgs, "order": order, "eq_mode": EQ_DD, "decim_m1": 2,
+                           "snap_hold": hold, "writes": writes, "restart": start_with_restart(count)})
+    updated = np.flatnonzero(out["updated"])
+    report(f"updates after {updated.tolist()}")
+    assert updated[0] == 1 + dfe.D_DFE
+    candidates = [m for m in range(1 + dfe.D_DFE, count, 3) if not hold[m] and not 60 <= m < 64]
+    assert updated.tolist() == candidates
+    written = (out["taps_re"][52][3], out["taps_im"][52][3])
+    report(f"tap b[4] after symbol 51 {(out['taps_re'][51][3], out['taps_im'][51][3])}, after the write {written}")
+    assert written == (1234, -77)
+    assert (out["taps_re"][53][3], out["taps_im"][53][3]) != written
+
+
+# Saturation
+
+def test_tap_and_error_saturation_flags():
+    """The first update after a reset pushes a full-scale tap further and clamps both eps and the tap."""
+    count = 8
+    taps = np.zeros(dfe.DFE_TAPS, complex)
+    taps[15] = (1 << 17) - 1
+    history = np.full(dfe.DFE_TAPS, 1448 + 1448j)
+    out = dfe.run_section({"r": np.full(count, 10000 + 10000j), "cfg": {"mode_dd": 2, "step_hard": (15, 0)},
+                           "order": 0, "eq_mode": EQ_DD, "taps": taps, "history": history})
+    report(f"updates {np.flatnonzero(out['updated']).tolist()}, eps clamped "
+           f"{np.flatnonzero(out['sat_err']).tolist()}, taps clamped {np.flatnonzero(out['sat_tap']).tolist()}")
+    assert np.flatnonzero(out["updated"]).tolist() == list(range(dfe.D_DFE, count))
+    assert out["sat_err"][dfe.D_DFE] and out["sat_tap"][dfe.D_DFE]
+    assert out["taps_re"][dfe.D_DFE][15] == (1 << 17) - 1
+    assert not out["sat_err"][: dfe.D_DFE].any() and not out["sat_tap"][: dfe.D_DFE].any()
+
+
+# Guard
+
+def guard_cfg(**fields):
+    cfg = {"mode_dd": 2, "mode_track": 2, "fallback": 1, "guard_en": 1, "guard_win": 4, "guard_trip": 2,
+           "guard_dwell": 8, "guard_loss": 2}
+    cfg.update(fields)
+    return cfg
+
+
+def test_guard_trips_on_clamped_decisions():
+    """Windows of 16 HARD symbols with three clamped decisions trip, fall back and build a run."""
+    order = 1
+    count = 100
+    s = symbols(count, order, 90)
+    r = s.copy()
+    for first in (3, 27):
+        r[first: first + 6: 2] = 3000 + 0j
+    out = dfe.run_section({"r": r, "cfg": guard_cfg(), "order": order, "eq_mode": EQ_DD, "track": 1,
+                           "history": np.zeros(dfe.DFE_TAPS, complex), "taps": np.zeros(dfe.DFE_TAPS, complex)})
+    trips = np.flatnonzero(out["trip"]).tolist()
+    fallback = np.flatnonzero(out["mode"] == dfe.SOFT).tolist()
+    report(f"trips after {trips}, SOFT symbols {fallback}, loss after {np.flatnonzero(out['loss']).tolist()}")
+    assert trips == [15, 39]
+    assert fallback == list(range(16, 24)) + list(range(40, 48))
+    assert out["trips"][15] == 1 and out["trips"][39] == 2 and out["trips"][63] == 0
+    assert np.flatnonzero(out["loss"]).tolist() == list(range(39, 63))
+
+
+def test_guard_sees_an_error_propagation_burst():
+    """Wrong decisions injected into a strong echo cancelled by HARD feedback trip the guard."""
+    order = 3
+    count = 4000
+    s = symbols(count, order, 91)
+    gain = 0.85 - 0.3j
+    b = np.zeros(dfe.DFE_TAPS, complex)
+    b[0] = np.round(gain.real * 2 ** 15) + 1j * np.round(gain.imag * 2 ** 15)
+    r = two_ray(s, 1, b[0] / 2 ** 15, noise=15.0, seed=9)
+    burst = 2000
+    r[burst: burst + 8] += 12 * LEVEL_A[order] * (1 + 1j)
+    cfg = guard_cfg(guard_win=6, guard_trip=3, guard_dwell=64, guard_loss=0)
+    out = dfe.run_section({"r": r, "cfg": cfg, "order": order, "eq_mode": EQ_DD,
+                           "history": np.zeros(dfe.DFE_TAPS, complex), "taps": b})
+    z = out["z_re"] + 1j * out["z_im"]
+    wrong = np.flatnonzero(np.abs(nearest(z, order) - s) > 0)
+    trips = np.flatnonzero(out["trip"]).tolist()
+    report(f"{wrong.size} wrong decisions from symbol {wrong.min() if wrong.size else None}, trips after {trips}")
+    assert not np.any(out["trip"][:burst])
+    assert any(burst <= t < burst + 128 for t in trips)
+
+
+def test_guard_disabled_and_restart_clear():
+    order = 1
+    count = 64
+    r = np.full(count, 3000 + 0j)
+    restart = np.zeros(count, bool)
+    restart[20] = True
+    off = dfe.run_section({"r": r, "cfg": guard_cfg(guard_en=0), "order": order, "eq_mode": EQ_DD, "track": 1,
+                           "taps": np.zeros(dfe.DFE_TAPS, complex)})
+    on = dfe.run_section({"r": r, "cfg": guard_cfg(), "order": order, "eq_mode": EQ_DD, "track": 1,
+                          "taps": np.zeros(dfe.DFE_TAPS, complex), "restart": restart})
+    report(f"disabled: {off['trip'].sum()} trips; enabled with a restart after 20: trips after "
+           f"{np.flatnonzero(on['trip']).tolist()}")
+    assert not off["trip"].any() and not off["fallback"].any() and not off["loss"].any()
+    assert np.flatnonzero(on["trip"]).tolist() == [15, 36, 60]
+    assert on["trips"][20] == 0 and on["trips"][36] == 1
