@@ -9,7 +9,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from hd_model import acq, adapt, carrier, chain, channel, feq, floatchain, front, maxlog, out, qam, signal, slicer, timing  # noqa: E402,E501
-from hd_model.params import LEVEL_A, TAP_FRAC  # noqa: E402
+from hd_model.params import D_ADAPT, D_CAR, LEVEL_A, TAP_FRAC  # noqa: E402
 
 ORDERS = range(6)
 
@@ -584,7 +584,7 @@ def test_carrier_open_loop_rotation():
     assert worst < 1.2
 
 
-def test_carrier_delay_is_six_symbols():
+def test_carrier_delay_is_d_car_symbols():
     rng = np.random.default_rng(17)
     bits, symbols = signal.random_qam(200, 0, rng)
     y = np.rint(symbols * 2048)
@@ -595,7 +595,7 @@ def test_carrier_delay_is_six_symbols():
     moved = carrier.run(np.rint(bumped.real)[None], np.rint(bumped.imag)[None], cfg, build="small")
     differ = np.flatnonzero(base["phi"][0] != moved["phi"][0])
     report(f"phase first differs at symbol {differ[0]}")
-    assert differ[0] == 50 + 6
+    assert differ[0] == 50 + D_CAR
 
 
 def test_carrier_tag_reloads_integrator():
@@ -848,7 +848,7 @@ def test_feq_regressor_positions():
     for n in (0, 3, 60, 123, 199):
         for bank in (0, 7, 15):
             for phase in range(4):
-                index = 2 * n + 1 - 20 - (4 * bank + phase)
+                index = 2 * n + 1 - 2 * D_ADAPT - (4 * bank + phase)
                 assert reg_re[n, bank, phase] == (stream_re[index] if index >= 0 else 0)
                 assert reg_im[n, bank, phase] == (stream_im[index] if index >= 0 else 0)
 
@@ -1137,7 +1137,7 @@ def run_engine(slots, fields, restart_at=(), hold=(), mode_of=None, spec="large"
 @pytest.mark.parametrize("decim", [1, 2, 8, 64])
 def test_engine_update_slots_and_decimation(decim):
     updated, _ = run_engine(400, engine_fields(decim_m1=decim - 1))
-    assert updated[0] == 10, "slots 0 to D_ADAPT - 1 after a reset are blanked"
+    assert updated[0] == D_ADAPT, "slots 0 to D_ADAPT - 1 after a reset are blanked"
     assert np.all(np.diff(updated) == decim)
 
 
@@ -1145,7 +1145,7 @@ def test_engine_restart_blanks_and_restarts_decimation():
     updated, _ = run_engine(200, engine_fields(decim_m1=2), restart_at={50})
     before = [m for m in updated if m < 50]
     after = [m for m in updated if m >= 50]
-    assert before[-1] < 50 and after[0] == 50 + 10 + 1, "first update after a restart in slot s is s + D_ADAPT + 1"
+    assert before[-1] < 50 and after[0] == 50 + D_ADAPT + 1, "first update after a restart in slot s is s + D_ADAPT + 1"
     assert np.all(np.diff(after) == 3)
 
 
@@ -1159,7 +1159,7 @@ def test_engine_hold_symbols_update_nothing_and_the_error_symbol_decides():
     # Updates follow the mode of the error symbol, D_ADAPT slots earlier
     fields = engine_fields()
     updated, _ = run_engine(120, fields, mode_of=lambda m: adapt.EQ_DD if 30 <= m < 60 else adapt.EQ_HOLD)
-    assert updated == list(range(40, 70))
+    assert updated == list(range(30 + D_ADAPT, 60 + D_ADAPT))
 
 
 def test_engine_loop_timing_matches_update_taps():
@@ -1178,15 +1178,15 @@ def test_engine_loop_timing_matches_update_taps():
         mode = [adapt.EQ_DD, adapt.EQ_CMA, adapt.EQ_SAG, adapt.EQ_WHITEN][m % 4]
         errors.append((mode, y, err))
         result = engine.step(cfg=fields, mode=mode, track=False, order=3, y=y, err=err, reg=reg)
-        if m >= 10:
-            old_mode, old_y, old_err = errors[m - 10]
+        if m >= D_ADAPT:
+            old_mode, old_y, old_err = errors[m - D_ADAPT]
             e = adapt.mode_error(old_mode, old_y, old_err, 3)
             eps = adapt.scale_error(e, adapt.step_of(fields, old_mode, False))[:2]
             acc, _ = adapt.update_taps(acc, eps, reg, leak_shift=9, freeze=0, whiten=old_mode == adapt.EQ_WHITEN,
                                        center=32)
             assert result["updated"]
         assert np.array_equal(engine.acc[0], acc[0]) and np.array_equal(engine.acc[1], acc[1])
-    report("engine: 30 update slots follow update_taps with the error of symbol m - D_ADAPT")
+    report(f"engine: {40 - D_ADAPT} update slots follow update_taps with the error of symbol m - D_ADAPT")
 
 
 def test_engine_restart_uses_the_last_pass():
@@ -1504,7 +1504,7 @@ def test_fd_entry_delay_and_restart_reload():
     moved = carrier.run(np.rint(bumped.real)[None], np.rint(bumped.imag)[None], cfg, fd_mode=1, build="small")
     differ = np.flatnonzero(base["phi"][0] != moved["phi"][0])
     report(f"FD entry of symbol 80 first moves the phase of symbol {differ[0]}")
-    assert differ[0] == 86
+    assert differ[0] == 80 + D_CAR
 
     # A restarted loop behaves like symbol 0 after reset
     restarted = carrier.run(y[:1], y[1:], cfg, fd_mode=1, restarts=[120], build="small")

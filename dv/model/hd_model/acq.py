@@ -1,5 +1,6 @@
 """Acquisition sequencer"""
 
+from collections import deque
 from dataclasses import dataclass
 from fractions import Fraction
 
@@ -248,6 +249,7 @@ class Sequencer:
         self.windows = []
         self.mse = [0] * self.spec.npol
         self.disp = [0] * self.spec.npol
+        self.guard = deque([(False,) * self.spec.npol] * ACQ_DELAY)
         self.current = self._outputs(0, self.active, fail=False, restart=None, mse_valid=False,
                                      sat=(False,) * self.spec.npol)
 
@@ -332,9 +334,13 @@ class Sequencer:
         return result
 
     # Sequencer step
-    def step(self, n, y, d, e, taps=None, run=True, idle=False):
+    def step(self, n, y, d, e, taps=None, run=True, idle=False, guard_loss=None):
         """Take symbol n (equalizer output y, decision d, slicer error e per polarization and the taps
-        filtered for it) and return the controls of slot n + 1."""
+        filtered for it) and return the controls of slot n + 1.
+
+        guard_loss: the decision-feedback guard's loss request after symbol n per polarization (None
+        for none). The step of n acts on the request of n - ACQ_DELAY, as on the window results.
+        """
         if n != self.next_symbol:
             raise ValueError(f"step of symbol {n} while the model is at slot {self.next_symbol}")
         cfg = self.active
@@ -353,7 +359,11 @@ class Sequencer:
         if evaluated is not None and self.timer < evaluated["W"] + ACQ_DELAY:
             evaluated = None
 
-        fail, restart = self._transition(cfg, bool(run), bool(idle), evaluated)
+        # Take the guard's loss request of n - ACQ_DELAY
+        self.guard.append(tuple(bool(flag) for flag in (guard_loss or (False,) * self.spec.npol))[: self.spec.npol])
+        guard = self.guard.popleft()
+
+        fail, restart = self._transition(cfg, bool(run), bool(idle), evaluated, guard)
 
         # Move to the slot of n + 1
         self.next_symbol = n + 1
@@ -362,7 +372,7 @@ class Sequencer:
         self.current = self._outputs(self.next_symbol, self.active, fail, restart, window_end, tuple(sat))
         return self.current
 
-    def _transition(self, cfg, run, idle, result):
+    def _transition(self, cfg, run, idle, result, guard=()):
         acq = cfg["acq"]
         state = self.state
         centers = list(acq["center_list"])
@@ -426,14 +436,21 @@ class Sequencer:
         elif state == LOCKED:
             if idle:
                 target = DD
-            elif result is not None:
-                self.good = [min(g + 1, COUNT_MAX) if ok else 0 for g, ok in zip(self.good, result["good"])]
-                self.bad = [min(b + 1, COUNT_MAX) if bad else 0 for b, bad in zip(self.bad, result["bad"])]
-                for pol in range(self.spec.npol):
-                    if self.lock[pol] and self.bad[pol] >= loss_windows:
+            elif result is not None or any(guard):
+                if result is not None:
+                    self.good = [min(g + 1, COUNT_MAX) if ok else 0 for g, ok in zip(self.good, result["good"])]
+                    self.bad = [min(b + 1, COUNT_MAX) if bad else 0 for b, bad in zip(self.bad, result["bad"])]
+                    for pol in range(self.spec.npol):
+                        if self.lock[pol] and self.bad[pol] >= loss_windows:
+                            self.lock[pol] = False
+                        elif not self.lock[pol] and self.good[pol] >= lock_windows:
+                            self.lock[pol] = True
+
+                # Drop the lock of a polarization whose guard asks for it
+                for pol, flag in enumerate(guard):
+                    if flag:
                         self.lock[pol] = False
-                    elif not self.lock[pol] and self.good[pol] >= lock_windows:
-                        self.lock[pol] = True
+                        self.good[pol] = 0
                 if not any(self.lock):
                     target = SETTLE
                     self.restarts, self.index = 0, 0

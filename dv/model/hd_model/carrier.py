@@ -153,7 +153,7 @@ def rotate(y_re, y_im, c, s):
     return z_re, z_im, flag_re or flag_im
 
 
-LOOP_FIELDS = ("z_re", "z_im", "d_re", "d_im", "e_re", "e_im", "pd", "err_re", "err_im", "freq", "phase", "phi",
+LOOP_FIELDS = ("r_re", "r_im", "z_re", "z_im", "d_re", "d_im", "e_re", "e_im", "pd", "err_re", "err_im", "freq", "phase", "phi",
                "sat_rot", "sat_loop", "sat_err", "hit", "pe", "fd", "sat_fd", "u", "f", "age")
 
 
@@ -172,14 +172,17 @@ class Loop:
         self.age = [FD_AGE_NONE] * npol
         self.restart_next = False
 
-    def step(self, n, y_re, y_im, commit=None, fd_mode=False, restart=False, restart_now=None, gains=None):
+    def step(self, n, y_re, y_im, commit=None, fd_mode=False, restart=False, restart_now=None, gains=None,
+             section=None):
         """Symbol n of every polarization.
 
         commit: the committed set loaded by a tagged symbol n, or None. fd_mode is car_fd_mode of
         symbol n. restart is acq_restart in the slot of symbol n, which restarts the loop at
         symbol n + 1. restart_now forces (True) or suppresses (False) a restart at symbol n itself,
         for callers that list the restarted symbols. gains: the sequencer's kp, ki, kf and dd_weight
-        for symbol n in place of the committed ones, or None. Returns a dict of lists per polarization with
+        for symbol n in place of the committed ones, or None. section: None, or a function of
+        (polarization, r_re, r_im, order) that gives the decision-feedback output z of the rotated
+        symbol r. The frequency detector keeps r. Returns a dict of lists per polarization with
         the LOOP_FIELDS names, and 'order', 'llr_scale'.
         """
         # Restart the loop at the first symbol after the pulse
@@ -221,9 +224,10 @@ class Loop:
             previous_phi = 0 if restarting else self.phi[pol]
             self.phi[pol] = (previous_phi + step) & 0xFFFFFF
 
-            # Rotate
+            # Rotate, and pass the decision-feedback section
             c, s = cos_sin(self.phi[pol])
-            z_re, z_im, flag = rotate(int(y_re[pol]), int(y_im[pol]), c, s)
+            r_re, r_im, flag = rotate(int(y_re[pol]), int(y_im[pol]), c, s)
+            z_re, z_im = (r_re, r_im) if section is None else section(pol, r_re, r_im, self.order)
 
             # Decide
             d_re, e_re = slicer.decide_scalar(z_re, self.order)
@@ -241,7 +245,7 @@ class Loop:
             age = self.age[pol]
             pe, fd, sat_fd = 0, 0, False
             if hit:
-                w_re, w_im = fourth_power(z_re, z_im, gain)
+                w_re, w_im = fourth_power(r_re, r_im, gain)
                 pe = 4 * w_im
                 if 1 <= age <= span:
                     fd, sat_fd = pair_term(w_re, w_im, self.ref[pol][0], self.ref[pol][1], age)
@@ -261,7 +265,7 @@ class Loop:
             err_re, clamp_re = _sat16((e_re * c + e_im * s + (1 << 15)) >> 16)
             err_im, clamp_im = _sat16((e_im * c - e_re * s + (1 << 15)) >> 16)
 
-            values = {"z_re": z_re, "z_im": z_im, "d_re": d_re, "d_im": d_im, "e_re": e_re, "e_im": e_im,
+            values = {"r_re": r_re, "r_im": r_im, "z_re": z_re, "z_im": z_im, "d_re": d_re, "d_im": d_im, "e_re": e_re, "e_im": e_im,
                       "pd": pd, "err_re": err_re, "err_im": err_im, "freq": self.integ[pol] >> 8,
                       "phase": self.phi[pol] >> 8, "phi": self.phi[pol], "sat_rot": flag, "sat_loop": sat_loop,
                       "sat_err": clamp_re or clamp_im, "hit": hit, "pe": pe, "fd": fd, "sat_fd": sat_fd,

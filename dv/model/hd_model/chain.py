@@ -8,7 +8,7 @@ more, from the input sample one cycle later. Front-end samples near a commit are
 
 import numpy as np
 
-from . import acq, adapt, carrier, feq, front, out, registers, slicer, timing
+from . import acq, adapt, carrier, dfe, feq, front, out, registers, slicer, timing
 from .fixed import as_int, split_complex, step_value
 from .params import D_ADAPT, TAP_FRAC, get_build, path_output, path_source
 
@@ -24,6 +24,7 @@ def default_cfg():
         "adapt": {"init_mode": adapt.INIT_CENTER, "center": 0},
         "carrier": dict(carrier.DEFAULT_CFG),
         "slicer": dict(carrier.DEFAULT_SLICER),
+        "dfe": dict(dfe.DEFAULT_CFG),
     }
 
 
@@ -44,9 +45,17 @@ def _normalize_actions(actions):
             restarts.append(int(action[1]))
         elif kind == "taps":
             tap_writes.append((int(action[1]), action[2]))
+        elif kind == "dfe_taps":
+            continue
         else:
             raise ValueError(f"unknown action {kind}")
     return commits, sorted(restarts), sorted(tap_writes, key=lambda item: item[0])
+
+
+def dfe_tap_writes(actions):
+    """{first symbol: complex taps (NPOL, DFE_TAPS)} of the ('dfe_taps', first_symbol, taps) actions."""
+    return {int(action[1]): np.atleast_2d(np.asarray(action[2], complex)) for action in actions or []
+            if action[0] == "dfe_taps"}
 
 
 def committed_sets(cfg, commits):
@@ -116,7 +125,8 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     'carrier': {...}, 'slicer': {...}} with cfg_t field names (missing fields take default_cfg()).
     taps: complex integer array (NPATH, NTAPS), the tap store content after reset.
     actions: list of ('commit', commit_done_count, cfg update), ('restart', action_count) and
-    ('taps', first_symbol, taps).
+    ('taps', first_symbol, taps), and ('dfe_taps', first_symbol, taps) with the feedback taps
+    (NPOL, DFE_TAPS) written before that symbol reaches the section.
     lock: lock flag per polarization (scalar or (NPOL, nsym)).
     holds: (first slot, slot count) pairs in which tap updates are dropped; keep: slots whose taps
     are kept in the adaptation records.
@@ -174,7 +184,7 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
         filtered, loop, engine = closed_loop(tim["z_re"], tim["z_im"], tim["last"], cfg_sets, commits, restarts,
                                              tap_writes, taps, spec, holds, keep, sequencer,
                                              idle=None if power is None else power.step_idle(slot_start),
-                                             until=until)
+                                             until=until, dfe_writes=dfe_tap_writes(actions))
         nsym = filtered["count"].size
         filtered["slot_start"] = slot_start
         events = engine["restarts"]
@@ -213,9 +223,11 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
 # Closed adaptation loop
 
 def adaptive(cfg_sets):
-    """True when any committed set selects an adaptation mode other than hold or enables the sequencer."""
+    """True when any committed set selects an adaptation mode other than hold, enables the sequencer or
+    selects a feedback mode other than OFF."""
     return any(int(full["adapt"].get("mode", adapt.EQ_HOLD)) != adapt.EQ_HOLD
-               or int(full.get("acq", {}).get("seq_en", 0)) for _, full in cfg_sets)
+               or int(full.get("acq", {}).get("seq_en", 0))
+               or any(int(full.get("dfe", {}).get(name, 0)) for name in dfe.MODE_FIELDS) for _, full in cfg_sets)
 
 
 def padded_streams(hs_re, hs_im, nsym, spec):
@@ -255,8 +267,8 @@ def regressor_pair(streams, n, spec):
 
 
 def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, taps, spec, holds=(), keep=(),
-                sequencer=False, idle=None, until=None):
-    """Filter, carrier, slicer and tap updates stepped one symbol at a time.
+                sequencer=False, idle=None, until=None, dfe_writes=None):
+    """Filter, carrier, decision feedback, slicer and tap updates stepped one symbol at a time.
 
     The error of symbol n updates the taps in the slot of symbol n + D_ADAPT with the regressor of
     symbol n, after the filter has read them for that slot. Without the sequencer the engine mode is
@@ -265,11 +277,19 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     holds: (first slot, slot count) pairs in which no update is applied (tap snapshots).
     keep: slots whose taps W_m are kept in the records.
     idle: per step, CTRL.IDLE was high since the step before (None for never).
+    dfe_writes: {first symbol: feedback taps (NPOL, DFE_TAPS)} written before that symbol reaches the
+    section. The section of each polarization takes the rotated symbol r and the slicer, the carrier's
+    phase detector and error, and the sequencer's error terms take its output z. It sees the
+    equalizer mode, tracking flag, restart and snapshot hold of the engine's slot, cfg.dfe and the
+    order committed for the symbol, and EQ_CTRL.LEAK_SHIFT and DECIM_M1.
     Returns (filtered, loop, records) in the layouts of feq.run and carrier.run, and a dict with the
     per-slot results of the engine: 'updated' (nsym,), 'sat_tap' (nsym, NPATH), 'sat_err'
     (NPOL, nsym), 'taps' {slot: complex taps}, 'final' (complex taps after the last slot),
     'restarts' (list of (first symbol, mode, sat)) and 'engine'; with the sequencer also 'locks'
-    (NPOL, nsym), 'states' (nsym,) and 'seq'. until ends the run early, as in run().
+    (NPOL, nsym), 'states' (nsym,) and 'seq'. The section's results are under 'dfe': arrays
+    (NPOL, nsym) with the names of dfe.run_section except the taps, under 'dfe_taps' the taps
+    B_m {slot: complex (NPOL, DFE_TAPS)} used for the symbols of the kept slots, and under
+    'dfe_final' the taps after the last symbol. until ends the run early, as in run().
     """
     hs_re = np.atleast_2d(as_int(hs_re))
     hs_im = np.atleast_2d(as_int(hs_im))
@@ -296,7 +316,12 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
                                 "slicer": full["slicer"]})
         for first in restarts:
             seq.host_restart(first - 1)
-    names = ("z_re", "z_im", "d_re", "d_im", "e_re", "e_im", "pd", "err_re", "err_im", "freq", "phase", "phi",
+    sections = [dfe.Section(pol, spec) for pol in range(spec.npol)]
+    dfe_writes = dict(dfe_writes or {})
+    dfe_records = {name: np.zeros((spec.npol, nsym), bool if name in dfe.BOOL_FIELDS else np.int64)
+                   for name in dfe.RESULT_FIELDS}
+    records_dfe_taps = {}
+    names = ("r_re", "r_im", "z_re", "z_im", "d_re", "d_im", "e_re", "e_im", "pd", "err_re", "err_im", "freq", "phase", "phi",
              "sat_rot", "sat_loop", "sat_err")
     trace = {name: np.zeros((spec.npol, nsym), np.int64) for name in names}
     orders = np.zeros(nsym, np.int64)
@@ -309,12 +334,14 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
                "locks": np.zeros((spec.npol, nsym), np.int64), "states": np.zeros(nsym, np.int64)}
     sets = dict(cfg_sets[1:])
     fields = engine_cfg(base["adapt"], spec)
+    dfe_fields = dfe.full_cfg(base.get("dfe"))
 
     active = base
     for n in range(nsym):
         if n in sets:
             active = sets[n]
             fields = engine_cfg(active["adapt"], spec)
+            dfe_fields = dfe.full_cfg(active.get("dfe"))
 
         # Controls of this slot
         if seq is not None:
@@ -350,9 +377,29 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         y_im[:, n] = np.clip(raw_im, -32768, 32767)
         y_sat[:, n] = (y_re[:, n] != raw_re) | (y_im[:, n] != raw_im)
 
-        # Rotate, decide and derotate the error
+        # Take feedback tap writes that reach this symbol
+        if n in dfe_writes:
+            for pol, row in enumerate(dfe_writes[n][: spec.npol]):
+                for index, value in enumerate(row):
+                    sections[pol].write(index, int(value.real), int(value.imag))
+        if n in keep:
+            records_dfe_taps[n] = np.array([np.array(part[0]) + 1j * np.array(part[1])
+                                            for part in (section.taps() for section in sections)])
+
+        # Rotate, subtract the feedback, decide and derotate the error
+        dfe_step = [None] * spec.npol
+
+        def feedback(pol, r_re, r_im, order):
+            result = sections[pol].step(r_re, r_im, dfe_fields, order, fields["leak_shift"], fields["decim_m1"],
+                                        mode, track, restart=restart, snap_hold=bool(held[n]))
+            dfe_step[pol] = result
+            return result["z_re"], result["z_im"]
+
         step = loop.step(n, y_re[:, n], y_im[:, n], sets.get(n) if n in sets else None, fd_mode=fd_mode,
-                         restart=carrier_restart, gains=None if seq is None else ctl.carrier)
+                         restart=carrier_restart, gains=None if seq is None else ctl.carrier, section=feedback)
+        for pol, result in enumerate(dfe_step):
+            for name in dfe.RESULT_FIELDS:
+                dfe_records[name][pol, n] = result[name]
         for name in names:
             trace[name][:, n] = step[name]
         orders[n] = step["order"]
@@ -380,7 +427,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         if seq is not None:
             seq.step(n, y_re[:, n] + 1j * y_im[:, n], np.array(step["d_re"]) + 1j * np.array(step["d_im"]),
                      np.array(step["e_re"]) + 1j * np.array(step["e_im"]), w,
-                     idle=idle is not None and bool(idle[n]))
+                     idle=idle is not None and bool(idle[n]), guard_loss=[result["loss"] for result in dfe_step])
 
         # Stop early when the caller has seen enough
         if until is not None and n & 1023 == 1023 and n + 1 < nsym and until(n, records):
@@ -396,6 +443,10 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         records[name] = records[name][:nsym]
     for name in ("sat_err", "locks"):
         records[name] = records[name][:, :nsym]
+    records["dfe"] = {name: value[:, :nsym] for name, value in dfe_records.items()}
+    records["dfe_taps"] = records_dfe_taps
+    records["dfe_final"] = np.array([np.array(part[0]) + 1j * np.array(part[1])
+                                     for part in (section.taps() for section in sections)])
 
     filtered = {
         "y": y_re.astype(float) + 1j * y_im.astype(float),
@@ -407,6 +458,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     }
     for name in ("sat_rot", "sat_loop", "sat_err"):
         trace[name] = trace[name].astype(bool)
+    trace["sat_dfe"] = records["dfe"]["sat"]
     trace["order"] = orders
     trace["llr_scale"] = scales
     llrs = np.zeros((spec.npol, nsym, 12), np.int64)

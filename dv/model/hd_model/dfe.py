@@ -30,6 +30,7 @@ DEFAULT_CFG = {
 }
 
 MODE_FIELD = {EQ_HOLD: "mode_hold", EQ_CMA: "mode_cma", EQ_SAG: "mode_sag", EQ_DD: "mode_dd"}
+MODE_FIELDS = ("mode_hold", "mode_cma", "mode_sag", "mode_dd", "mode_track")
 
 
 def full_cfg(cfg=None):
