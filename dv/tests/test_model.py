@@ -1288,8 +1288,12 @@ def test_capture_and_snapshot_words():
     taps[2, 5] = (-(1 << 17), (1 << 17) - 1)
     snap = mon.snapshot_words(taps)
     assert snap.shape == (256,) and snap[2 * 64 + 5] == (0x20000 << 18) | 0x1FFFF
-    assert mon.snapshot_hold(100, "large") == (101, 164) and mon.snapshot_hold(7, "small") == (8, 39)
-    assert mon.snapshot_accepted([10, 40, 74, 75, 140], "large") == [True, False, False, True, True]
+    feedback = np.zeros((2, 16, 2), np.int64)
+    feedback[1, 3] = (-1, 2)
+    snap = mon.snapshot_words(taps, feedback)
+    assert snap.shape == (288,) and snap[256 + 16 + 3] == (0x3FFFF << 18) | 2 and snap[2 * 64 + 5] != 0
+    assert mon.snapshot_hold(100, "large") == (101, 172) and mon.snapshot_hold(7, "small") == (8, 19)
+    assert mon.snapshot_accepted([10, 40, 82, 83, 160], "large") == [True, False, False, True, True]
 
 # Misconvergence judge
 

@@ -10,7 +10,7 @@ LOG_TABLE = np.array([round(4096 * math.log2(1 + i / 128)) for i in range(128)],
 MER_SCALE = 12330
 ACC_MAX = (1 << 40) - 1
 CAP_DEPTH = 4096
-SNAP_SLOTS = {"large": 64, "small": 32}
+SNAP_SLOTS = {"large": 72, "small": 12}
 
 
 def log2_q12(x):
@@ -77,11 +77,21 @@ def capture_words(values, first_count):
     return np.array([capture_word(values[a], first_count + a) for a in range(values.shape[0])], np.int64)
 
 
-def snapshot_words(taps):
-    """Words of every tap at address path * NTAPS + k: real part 35:18, imaginary part 17:0."""
+def _words(taps):
     taps = np.asarray(taps, np.int64)
     words = ((taps[..., 0] & 0x3FFFF) << 18) | (taps[..., 1] & 0x3FFFF)
     return words.reshape(-1)
+
+
+def snapshot_words(taps, dfe_taps=None):
+    """Words of every tap at address path * NTAPS + k: real part 35:18, imaginary part 17:0.
+
+    dfe_taps, (NPOL, DFE_TAPS, 2) like taps, puts b[k + 1] of section p at NPATH * NTAPS + 16 p + k.
+    """
+    words = _words(taps)
+    if dfe_taps is None:
+        return words
+    return np.concatenate([words, _words(dfe_taps)])
 
 
 def snapshot_hold(action_count, build):
