@@ -8,7 +8,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from hd_model import dfe, qam  # noqa: E402
+from hd_model import chain, dfe, qam, signal, slicer  # noqa: E402
 from hd_model.adapt import CMA_R2, EQ_CMA, EQ_DD, EQ_HOLD, EQ_SAG, EQ_WHITEN  # noqa: E402
 from hd_model.params import LEVEL_A  # noqa: E402
 
@@ -340,3 +340,80 @@ def test_guard_disabled_and_restart_clear():
     assert not off["trip"].any() and not off["fallback"].any() and not off["loss"].any()
     assert np.flatnonzero(on["trip"]).tolist() == [15, 36, 60]
     assert on["trips"][20] == 0 and on["trips"][36] == 1
+
+
+# Closed-loop chain
+
+def chain_input(nsym, seed):
+    rng = np.random.default_rng(seed)
+    count = nsym * 8 - 200
+    re, im = [], []
+    for _ in range(2):
+        _, sent = signal.random_qam(nsym, 2, rng)
+        wave = signal.qam_waveform(sent, 60e6, count, delay=0.625, freq=2e-5)
+        part_re, part_im = signal.quantize(wave)
+        re.append(part_re)
+        im.append(part_im)
+    return np.array(re), np.array(im), np.ones((2, count), bool)
+
+
+def chain_cfg():
+    taps = np.zeros((4, 64), complex)
+    taps[0, 32] = taps[3, 32] = 1 << 15
+    cfg = {"timing": {"inc": signal.timing_increment(60e6), "loop_en": 0, "kp": (1, 0), "ki": (1, 8)},
+           "slicer": {"order": 2, "llr_scale": [4096] * 6},
+           "carrier": {"loop_en": 1, "kp": (1, 2), "ki": (3, 12), "freq_init": 0},
+           "adapt": {"mode": EQ_DD, "center": 32, "step_dd": (1, 14)}}
+    return cfg, taps
+
+
+def test_chain_with_the_section_off_passes_r():
+    re, im, valid = chain_input(1200, 95)
+    cfg, taps = chain_cfg()
+    result = chain.run(re, im, valid, cfg, taps)
+    loop = result["carrier"]
+    records = result["adapt"]["dfe"]
+    report(f"{loop['z_re'].shape[1]} symbols per polarization, modes {sorted(set(records['mode'].ravel().tolist()))}")
+    assert np.array_equal(loop["z_re"], loop["r_re"]) and np.array_equal(loop["z_im"], loop["r_im"])
+    assert not records["mode"].any() and not records["updated"].any()
+
+
+def test_chain_section_follows_its_slot_controls():
+    """The chain's sections give what run_section gives for the r, controls and commits they saw."""
+    re, im, valid = chain_input(1600, 96)
+    cfg, taps = chain_cfg()
+    cfg["dfe"] = {"mode_dd": 2, "step_hard": (1, 12), "guard_en": 1, "guard_win": 5, "guard_trip": 1,
+                  "guard_dwell": 20, "fallback": 1}
+    later = {"dfe": {"mode_dd": 1, "step_soft": (1, 15), "freeze": 2}, "adapt": {"mode": EQ_DD, "center": 32,
+                                                                                 "leak_shift": 12, "decim_m1": 1}}
+    actions = [("restart", 300), ("commit", 900, later), ("dfe_taps", 1200, np.full((2, 16), 300 - 200j))]
+    result = chain.run(re, im, valid, cfg, taps, actions)
+    loop = result["carrier"]
+    records = result["adapt"]["dfe"]
+    count = loop["z_re"].shape[1]
+    committed = [chain._cfg_for_symbol(chain.committed_sets(cfg, {900: later}), n) for n in range(count)]
+    for pol in range(2):
+        stimulus = {
+            "r": (loop["r_re"][pol], loop["r_im"][pol]),
+            "cfg": [full["dfe"] for full in committed],
+            "order": loop["order"],
+            "leak_shift": [int(full["adapt"].get("leak_shift", 0)) for full in committed],
+            "decim_m1": [int(full["adapt"].get("decim_m1", 0)) for full in committed],
+            "eq_mode": EQ_DD,
+            "restart": np.arange(count) == 299,
+            "writes": {1200: [(k, 300, -200) for k in range(16)]},
+            "pol": pol,
+        }
+        alone = dfe.run_section(stimulus)
+        report(f"pol {pol}: {records['updated'][pol].sum()} updates, {records['trip'][pol].sum()} trips, "
+               f"modes {sorted(set(records['mode'][pol].tolist()))}")
+        assert np.array_equal(alone["z_re"], loop["z_re"][pol]) and np.array_equal(alone["z_im"], loop["z_im"][pol])
+        for name in ("mode", "updated", "trip", "fallback", "sat_tap"):
+            assert np.array_equal(alone[name], records[name][pol]), name
+        final = result["adapt"]["dfe_final"][pol]
+        assert np.array_equal(alone["taps_re"][-1], final.real) and np.array_equal(alone["taps_im"][-1], final.imag)
+        assert records["updated"][pol].any()
+
+        # The slicer and the carrier decide z
+        _, d_re, _ = slicer.decide_axis(loop["z_re"][pol], loop["order"])
+        assert np.array_equal(d_re, loop["d_re"][pol])
