@@ -8,7 +8,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from hd_model import chain, dfe, qam, signal, slicer  # noqa: E402
+from hd_model import acq, chain, dfe, qam, signal, slicer  # noqa: E402
 from hd_model.adapt import CMA_R2, EQ_CMA, EQ_DD, EQ_HOLD, EQ_SAG, EQ_WHITEN  # noqa: E402
 from hd_model.params import LEVEL_A  # noqa: E402
 
@@ -417,3 +417,34 @@ def test_chain_section_follows_its_slot_controls():
         # The slicer and the carrier decide z
         _, d_re, _ = slicer.decide_axis(loop["z_re"][pol], loop["order"])
         assert np.array_equal(d_re, loop["d_re"][pol])
+
+
+# Sequencer input
+
+def test_sequencer_drops_lock_on_the_guard_request():
+    """The request of symbol q unlocks its polarization at the step of q + ACQ_DELAY, both send LOCKED to SETTLE."""
+    rng = np.random.default_rng(97)
+    count = 16000
+    levels = qam.num_levels(1)
+    index = rng.integers(0, levels, (2, 2, count))
+    y = ((2 * index[0] - levels + 1) + 1j * (2 * index[1] - levels + 1)) * LEVEL_A[1]
+    taps = np.zeros((4, 64), complex)
+    taps[0, 32] = taps[3, 32] = 1 << 15
+    cfg = {"acq": {"seq_en": 1, "metric_win": 10, "t_settle": 100, "t_whiten": 200, "t_cma": 5000,
+                   "t_sag": 5000, "t_dd": 5000}, "slicer": {"order": 1}}
+    free = acq.run(y, y, np.zeros_like(y), taps, cfg)
+    locked = int(np.flatnonzero(free["state"] == acq.LOCKED)[0])
+    first, second = locked + 500, locked + 3000
+    loss = np.zeros((2, count), bool)
+    loss[1, first] = True
+    loss[:, second] = True
+    result = acq.run(y, y, np.zeros_like(y), taps, cfg, guard_loss=loss)
+    lock = result["lock"]
+    report(f"LOCKED from slot {locked}, V request after {first}, both after {second}")
+    assert np.array_equal(result["state"][: first + acq.ACQ_DELAY + 1], free["state"][: first + acq.ACQ_DELAY + 1])
+    assert lock[first + acq.ACQ_DELAY].all()
+    assert lock[first + acq.ACQ_DELAY + 1].tolist() == [True, False]
+    assert not lock[first + acq.ACQ_DELAY + 1: first + acq.ACQ_DELAY + 1025, 1].any()
+    assert result["state"][first + acq.ACQ_DELAY + 1] == acq.LOCKED
+    assert result["state"][second + acq.ACQ_DELAY] == acq.LOCKED
+    assert result["state"][second + acq.ACQ_DELAY + 1] == acq.SETTLE

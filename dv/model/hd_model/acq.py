@@ -360,7 +360,8 @@ class Sequencer:
             evaluated = None
 
         # Take the guard's loss request of n - ACQ_DELAY
-        self.guard.append(tuple(bool(flag) for flag in (guard_loss or (False,) * self.spec.npol))[: self.spec.npol])
+        flags = (False,) * self.spec.npol if guard_loss is None else tuple(bool(flag) for flag in guard_loss)
+        self.guard.append(flags[: self.spec.npol])
         guard = self.guard.popleft()
 
         fail, restart = self._transition(cfg, bool(run), bool(idle), evaluated, guard)
@@ -521,13 +522,14 @@ class Sequencer:
                         acq_fail=fail, sat=tuple(sat) + pad)
 
 
-def run(y, d, e, taps, cfg, actions=None, build="large", run=None, idle=None):
+def run(y, d, e, taps, cfg, actions=None, build="large", run=None, idle=None, guard_loss=None):
     """Open-loop sequencer over a recorded symbol stream.
 
     y, d, e: complex arrays (NPOL, nsym). taps: one (NPATH, NTAPS) array or (first_symbol, taps)
     segments. actions: ('commit', symbol, update) and ('restart', symbol), the host restart pulse
     in the slot of symbol. run, idle: bool arrays (nsym,) per step, None for always running and
-    never idle. Returns arrays with the Controls field names, entry n being the slot of symbol n
+    never idle. guard_loss: bool array (NPOL, nsym) of the decision-feedback loss request after
+    each symbol, None for none. Returns arrays with the Controls field names, entry n being the slot of symbol n
     (nsym + 1 entries), and 'windows', the list of window results in symbol order.
     """
     spec = get_build(build)
@@ -541,6 +543,7 @@ def run(y, d, e, taps, cfg, actions=None, build="large", run=None, idle=None):
         segments = [(0, np.asarray(taps))]
     run = np.ones(nsym, bool) if run is None else np.asarray(run, bool)
     idle = np.zeros(nsym, bool) if idle is None else np.asarray(idle, bool)
+    guard_loss = np.zeros((spec.npol, nsym), bool) if guard_loss is None else np.atleast_2d(np.asarray(guard_loss, bool))
 
     sequencer = Sequencer(cfg, spec)
     for action in actions or []:
@@ -557,7 +560,7 @@ def run(y, d, e, taps, cfg, actions=None, build="large", run=None, idle=None):
         while segment + 1 < len(segments) and segments[segment + 1][0] <= n:
             segment += 1
         entries.append(sequencer.step(n, y[:, n], d[:, n], e[:, n], segments[segment][1], run=run[n],
-                                      idle=idle[n]))
+                                      idle=idle[n], guard_loss=guard_loss[:, n]))
     out = {name: np.array([getattr(entry, name) for entry in entries]) for name in CONTROL_FIELDS}
     out["windows"] = sequencer.windows
     return out
