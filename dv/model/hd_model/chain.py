@@ -122,7 +122,8 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     re, im, valid: arrays (NPOL, nsamples) of the input samples in every cycle after the datapath
     reset is released (14-bit I and Q, TVALID).
     cfg: the committed set at reset, {'front': {...}, 'timing': {...}, 'adapt': {...},
-    'carrier': {...}, 'slicer': {...}} with cfg_t field names (missing fields take default_cfg()).
+    'carrier': {...}, 'slicer': {...}, 'dfe': {...}} with cfg_t field names (missing fields take
+    default_cfg()). The feedback taps and history start at zero.
     taps: complex integer array (NPATH, NTAPS), the tap store content after reset.
     actions: list of ('commit', commit_done_count, cfg update), ('restart', action_count) and
     ('taps', first_symbol, taps), and ('dfe_taps', first_symbol, taps) with the feedback taps
