@@ -214,10 +214,12 @@ every feedback tap, with its extra fraction bits, the history and the guard. Sym
 first one whose ``z`` uses the cleared taps and history. Symbols ``s + 1`` to ``s + D_DFE`` are
 blanked, so the first update uses the error of symbol ``s + 1``.
 
-The taps and the history are data and are not reset. After a hard reset you must restart, or write
-the taps through the tap window, before you select a mode other than OFF. The active copy of the
+The taps and the history values are data and are not reset. After a hard reset you must restart, or
+write the taps through the tap window, before you select a mode other than OFF. The active copy of the
 configuration, the guard and the blanking and decimation counters are reset, and the first
-``D_DFE`` symbols after a reset are blanked.
+``D_DFE`` symbols after a reset are blanked. The length of the history is control state and is reset
+too, so the first symbols after a reset see an empty history (``f(m) = 0`` for every ``m`` before the
+reset), as after an OFF symbol.
 
 Error-propagation guard
 -----------------------
