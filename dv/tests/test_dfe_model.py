@@ -85,8 +85,7 @@ def test_exact_sum_with_random_taps(order):
     count = 400
     taps = rng.integers(-(1 << 17), 1 << 17, dfe.DFE_TAPS) + 1j * rng.integers(-(1 << 17), 1 << 17, dfe.DFE_TAPS)
     r = rng.integers(-12000, 12000, count) + 1j * rng.integers(-12000, 12000, count)
-    out = dfe.run_section({"r": r, "cfg": {"mode_dd": 2}, "order": order, "eq_mode": EQ_DD, "taps": taps,
-                           "history": np.zeros(dfe.DFE_TAPS, complex)})
+    out = dfe.run_section({"r": r, "cfg": {"mode_dd": 2}, "order": order, "eq_mode": EQ_DD, "taps": taps})
     b_re, b_im = taps.real.astype(np.int64).tolist(), taps.imag.astype(np.int64).tolist()
     a = LEVEL_A[order]
     levels = 2 << order
@@ -135,8 +134,7 @@ def test_off_bypasses_and_clears_history():
     b[0] = 1 << 14
     cfgs = [{"mode_dd": 2}] * 200
     cfgs = [{"mode_dd": 0} if 100 <= n < 103 else cfg for n, cfg in enumerate(cfgs)]
-    out = dfe.run_section({"r": s, "cfg": cfgs, "order": order, "eq_mode": EQ_DD, "taps": b,
-                           "history": np.zeros(dfe.DFE_TAPS, complex)})
+    out = dfe.run_section({"r": s, "cfg": cfgs, "order": order, "eq_mode": EQ_DD, "taps": b})
     z = out["z_re"] + 1j * out["z_im"]
     report(f"modes around the OFF stretch: {out['mode'][98:106].tolist()}")
     assert np.array_equal(out["mode"][100:103], [dfe.OFF] * 3)
@@ -187,8 +185,7 @@ def test_soft_recursion_is_stable_for_a_weaker_echo():
     b = np.zeros(dfe.DFE_TAPS, complex)
     b[1] = np.round(gain.real * 2 ** 15) + 1j * np.round(gain.imag * 2 ** 15)
     r = two_ray(s, 2, b[1] / 2 ** 15)
-    out = dfe.run_section({"r": r, "cfg": {"mode_dd": 1}, "order": order, "eq_mode": EQ_DD, "taps": b,
-                           "history": np.zeros(dfe.DFE_TAPS, complex)})
+    out = dfe.run_section({"r": r, "cfg": {"mode_dd": 1}, "order": order, "eq_mode": EQ_DD, "taps": b})
     z = out["z_re"] + 1j * out["z_im"]
     z_float, _ = float_section(r, order, dfe.SOFT, b / 2 ** 15)
     bound = abs(gain) * 8 * np.sqrt(2) / (1 - abs(gain)) + 2
@@ -222,8 +219,7 @@ def test_restart_blanks_and_first_update_uses_the_next_error():
     restart = np.zeros(s.size, bool)
     restart[20] = True
     out = dfe.run_section({"r": r, "cfg": {"mode_dd": 2, "step_hard": (8, 0)}, "order": order,
-                           "eq_mode": EQ_DD, "restart": restart, "taps": np.full(dfe.DFE_TAPS, 1000 + 0j),
-                           "history": np.zeros(dfe.DFE_TAPS, complex)})
+                           "eq_mode": EQ_DD, "restart": restart, "taps": np.full(dfe.DFE_TAPS, 1000 + 0j)})
     updated = np.flatnonzero(out["updated"]).tolist()
     report(f"updates after symbols {updated[:3]} ... {updated[14:20]}")
     assert updated[0] == dfe.D_DFE
@@ -260,19 +256,21 @@ def test_decimation_freeze_hold_and_writes():
 # Saturation
 
 def test_tap_and_error_saturation_flags():
-    """The first update after a reset pushes a full-scale tap further and clamps both eps and the tap."""
-    count = 8
+    """A full-scale b[16] is pushed further by the first update whose history reaches it."""
+    count = 24
     taps = np.zeros(dfe.DFE_TAPS, complex)
     taps[15] = (1 << 17) - 1
-    history = np.full(dfe.DFE_TAPS, 1448 + 1448j)
     out = dfe.run_section({"r": np.full(count, 10000 + 10000j), "cfg": {"mode_dd": 2, "step_hard": (15, 0)},
-                           "order": 0, "eq_mode": EQ_DD, "taps": taps, "history": history})
+                           "order": 0, "eq_mode": EQ_DD, "taps": taps})
     report(f"updates {np.flatnonzero(out['updated']).tolist()}, eps clamped "
            f"{np.flatnonzero(out['sat_err']).tolist()}, taps clamped {np.flatnonzero(out['sat_tap']).tolist()}")
     assert np.flatnonzero(out["updated"]).tolist() == list(range(dfe.D_DFE, count))
-    assert out["sat_err"][dfe.D_DFE] and out["sat_tap"][dfe.D_DFE]
-    assert out["taps_re"][dfe.D_DFE][15] == (1 << 17) - 1
-    assert not out["sat_err"][: dfe.D_DFE].any() and not out["sat_tap"][: dfe.D_DFE].any()
+    assert out["sat_err"][dfe.D_DFE:].all() and not out["sat_err"][: dfe.D_DFE].any()
+
+    # The error of symbol 16 is the first whose history holds f(n - 16)
+    first = 16 + dfe.D_DFE
+    assert not out["sat_tap"][:first].any() and out["sat_tap"][first]
+    assert out["taps_re"][first - 1][15] == out["taps_re"][first][15] == (1 << 17) - 1
 
 
 # Guard
@@ -292,8 +290,7 @@ def test_guard_trips_on_clamped_decisions():
     r = s.copy()
     for first in (3, 27):
         r[first: first + 6: 2] = 3000 + 0j
-    out = dfe.run_section({"r": r, "cfg": guard_cfg(), "order": order, "eq_mode": EQ_DD, "track": 1,
-                           "history": np.zeros(dfe.DFE_TAPS, complex), "taps": np.zeros(dfe.DFE_TAPS, complex)})
+    out = dfe.run_section({"r": r, "cfg": guard_cfg(), "order": order, "eq_mode": EQ_DD, "track": 1, "taps": np.zeros(dfe.DFE_TAPS, complex)})
     trips = np.flatnonzero(out["trip"]).tolist()
     fallback = np.flatnonzero(out["mode"] == dfe.SOFT).tolist()
     report(f"trips after {trips}, SOFT symbols {fallback}, loss after {np.flatnonzero(out['loss']).tolist()}")
@@ -315,8 +312,7 @@ def test_guard_sees_an_error_propagation_burst():
     burst = 2000
     r[burst: burst + 8] += 12 * LEVEL_A[order] * (1 + 1j)
     cfg = guard_cfg(guard_win=6, guard_trip=3, guard_dwell=64, guard_loss=0)
-    out = dfe.run_section({"r": r, "cfg": cfg, "order": order, "eq_mode": EQ_DD,
-                           "history": np.zeros(dfe.DFE_TAPS, complex), "taps": b})
+    out = dfe.run_section({"r": r, "cfg": cfg, "order": order, "eq_mode": EQ_DD, "taps": b})
     z = out["z_re"] + 1j * out["z_im"]
     wrong = np.flatnonzero(np.abs(nearest(z, order) - s) > 0)
     trips = np.flatnonzero(out["trip"]).tolist()

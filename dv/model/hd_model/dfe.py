@@ -101,20 +101,17 @@ def scale_error(e_re, e_im, step):
 class Section:
     """One polarization of hd_dfe, one symbol per step() from the reset on.
 
-    taps and history are the data left from before the reset (18-bit taps b[1..16] and
-    f(-1)..f(-16)), zero when not given. The state is kept in Python integers, which are faster
-    than NumPy arrays of 16 entries.
+    taps are the 18-bit taps b[1..16] left from before the reset, zero when not given. The history
+    starts empty, because its length is reset. The state is kept in Python integers, which are
+    faster than NumPy arrays of 16 entries.
     """
 
-    def __init__(self, pol=0, build="large", taps=None, history=None):
+    def __init__(self, pol=0, build="large", taps=None):
         self.pol = int(pol)
         self.spec = get_build(build)
         values = np.zeros(DFE_TAPS, complex) if taps is None else np.asarray(taps)
         self.acc_re = [int(v) << EXTRA_BITS for v in np.real(values)]
         self.acc_im = [int(v) << EXTRA_BITS for v in np.imag(values)]
-        values = np.zeros(DFE_TAPS, complex) if history is None else np.asarray(history)
-        self.hist_re = [int(v) for v in np.real(values)]
-        self.hist_im = [int(v) for v in np.imag(values)]
         self.reset()
 
     def reset(self):
@@ -123,6 +120,8 @@ class Section:
         self.decim = 0
         self.clear_guard()
         self.queue = deque([None] * D_DFE)
+        self.hist_re = [0] * DFE_TAPS
+        self.hist_im = [0] * DFE_TAPS
 
     def clear_guard(self):
         self.state = ARMED
@@ -324,10 +323,9 @@ def run_section(stimulus, build="large"):
     'writes'      {n: [(index, re, im), ...]}: host writes of b[index + 1] (index 0..15, 18-bit
                   parts) that land after the update between n - 1 and n and before the sum of n
     'pol'         polarization of the section, 0 (H) or 1 (V), for the freeze bit; default 0
-    'taps', 'history'
-                  data held from before the reset: 16 complex b[1..16] and f(-1)..f(-16); zero
-                  when absent. After a hard reset both are undefined, so a test starts with an
-                  OFF symbol or a restart, or writes the taps, before it uses them.
+    'taps'        16 complex taps b[1..16] held from before the reset, zero when absent. After a
+                  hard reset they are undefined, so a test restarts or writes them before it uses
+                  them. The history is empty after the reset.
 
     Returns a dict of arrays of length nsym (entry n is symbol n):
 
@@ -366,7 +364,7 @@ def run_section(stimulus, build="large"):
                                     ("restart", 0), ("snap_hold", 0))}
     writes = stimulus.get("writes", {}) or {}
 
-    section = Section(stimulus.get("pol", 0), spec, stimulus.get("taps"), stimulus.get("history"))
+    section = Section(stimulus.get("pol", 0), spec, stimulus.get("taps"))
     out = {name: np.zeros(count, bool if name in BOOL_FIELDS else np.int64) for name in RESULT_FIELDS}
     taps_re = np.zeros((count, DFE_TAPS), np.int64)
     taps_im = np.zeros((count, DFE_TAPS), np.int64)
