@@ -444,3 +444,68 @@ def test_sequencer_drops_lock_on_the_guard_request():
     assert result["state"][first + acq.ACQ_DELAY + 1] == acq.LOCKED
     assert result["state"][second + acq.ACQ_DELAY] == acq.LOCKED
     assert result["state"][second + acq.ACQ_DELAY + 1] == acq.SETTLE
+
+
+# Update arithmetic
+
+def reference_run(r, taps, order, mode, step, leak):
+    """Every symbol in one mode from a reset, written from the formulas of the specification."""
+    a = LEVEL_A[order]
+    levels = 2 << order
+    acc = [[int(t.real) << 12, int(t.imag) << 12] for t in taps]
+    history = [(0, 0)] * 16
+    queue = []
+    out = []
+    mant, shift = step
+    for n, value in enumerate(r):
+        b = [(re >> 12, im >> 12) for re, im in acc]
+        s_re = sum(br * fr - bi * fi for (br, bi), (fr, fi) in zip(b, history))
+        s_im = sum(br * fi + bi * fr for (br, bi), (fr, fi) in zip(b, history))
+        z = [min(max(int(value.real) - ((s_re + (1 << 14)) >> 15), -32768), 32767),
+             min(max(int(value.imag) - ((s_im + (1 << 14)) >> 15), -32768), 32767)]
+        d = [(2 * min(max((v + levels * a) // (2 * a), 0), levels - 1) + 1 - levels) * a for v in z]
+        if mode == dfe.HARD:
+            f, e = d, [z[0] - d[0], z[1] - d[1]]
+        else:
+            edge = (levels - 1) * a
+            f = [((min(max(v, -edge), edge) + 8) >> 4) * 16 for v in z]
+            p = z[0] ** 2 + z[1] ** 2 - CMA_R2[order]
+            q = (p + 512) >> 10
+            e = [(v * q + 2048) >> 12 for v in z]
+        eps = [min(max((v * mant * 65536 + ((1 << (shift - 1)) if shift else 0)) >> shift, -(1 << 17)),
+                   (1 << 17) - 1) for v in e]
+        queue.append((eps, list(history)))
+        if n >= 4:
+            (e_re, e_im), x = queue[n - 4]
+            for k in range(16):
+                x_re, x_im = x[k]
+                grad = ((e_re * x_re + e_im * x_im + 128) >> 8, (e_im * x_re - e_re * x_im + 128) >> 8)
+                for part in range(2):
+                    old = acc[k][part]
+                    acc[k][part] = min(max(old - ((old >> leak) if leak else 0) + grad[part], -(1 << 29)),
+                                       (1 << 29) - 1)
+        history = [tuple(f)] + history[:-1]
+        out.append((z[0], z[1], [(re >> 12, im >> 12) for re, im in acc]))
+    return out
+
+
+@pytest.mark.parametrize("mode, order, step, leak", [(dfe.HARD, 3, (5, 9), 0), (dfe.HARD, 5, (15, 3), 7),
+                                                     (dfe.HARD, 0, (15, 0), 0), (dfe.SOFT, 1, (3, 12), 0),
+                                                     (dfe.SOFT, 4, (9, 10), 11)])
+def test_update_matches_the_formulas(mode, order, step, leak):
+    rng = np.random.default_rng(100 + order)
+    count = 300
+    taps = rng.integers(-40000, 40000, 16) + 1j * rng.integers(-40000, 40000, 16)
+    if step == (15, 0):
+        # Start next to full scale so that updates clamp
+        taps = rng.choice([-1, 1], 16) * 130900 + 1j * rng.choice([-1, 1], 16) * 130900
+    r = rng.integers(-6000, 6000, count) + 1j * rng.integers(-6000, 6000, count)
+    cfg = {"mode_dd": mode, "step_hard": step, "step_soft": step}
+    out = dfe.run_section({"r": r, "cfg": cfg, "order": order, "eq_mode": EQ_DD, "leak_shift": leak, "taps": taps})
+    want = reference_run(r, taps, order, mode, step, leak)
+    for n, (z_re, z_im, b) in enumerate(want):
+        assert (out["z_re"][n], out["z_im"][n]) == (z_re, z_im), f"z of symbol {n}"
+        assert list(zip(out["taps_re"][n].tolist(), out["taps_im"][n].tolist())) == b, f"taps after symbol {n}"
+    report(f"mode {mode} order {order}: {count} symbols and "
+           f"{out['updated'].sum()} updates equal to the formulas, {out['sat_tap'].sum()} with a clamped tap")
+    assert out["sat_tap"].any() == (step == (15, 0))
