@@ -1,5 +1,6 @@
 """Acquisition sequencer"""
 
+from collections import deque
 from dataclasses import dataclass
 from fractions import Fraction
 
@@ -248,6 +249,7 @@ class Sequencer:
         self.windows = []
         self.mse = [0] * self.spec.npol
         self.disp = [0] * self.spec.npol
+        self.guard = deque([(False,) * self.spec.npol] * ACQ_DELAY)
         self.current = self._outputs(0, self.active, fail=False, restart=None, mse_valid=False,
                                      sat=(False,) * self.spec.npol)
 
@@ -332,9 +334,13 @@ class Sequencer:
         return result
 
     # Sequencer step
-    def step(self, n, y, d, e, taps=None, run=True, idle=False):
+    def step(self, n, y, d, e, taps=None, run=True, idle=False, guard_loss=None):
         """Take symbol n (equalizer output y, decision d, slicer error e per polarization and the taps
-        filtered for it) and return the controls of slot n + 1."""
+        filtered for it) and return the controls of slot n + 1.
+
+        guard_loss: the decision-feedback guard's loss request after symbol n per polarization (None
+        for none). The step of n acts on the request of n - ACQ_DELAY, as on the window results.
+        """
         if n != self.next_symbol:
             raise ValueError(f"step of symbol {n} while the model is at slot {self.next_symbol}")
         cfg = self.active
@@ -353,7 +359,12 @@ class Sequencer:
         if evaluated is not None and self.timer < evaluated["W"] + ACQ_DELAY:
             evaluated = None
 
-        fail, restart = self._transition(cfg, bool(run), bool(idle), evaluated)
+        # Take the guard's loss request of n - ACQ_DELAY
+        flags = (False,) * self.spec.npol if guard_loss is None else tuple(bool(flag) for flag in guard_loss)
+        self.guard.append(flags[: self.spec.npol])
+        guard = self.guard.popleft()
+
+        fail, restart = self._transition(cfg, bool(run), bool(idle), evaluated, guard)
 
         # Move to the slot of n + 1
         self.next_symbol = n + 1
@@ -362,7 +373,7 @@ class Sequencer:
         self.current = self._outputs(self.next_symbol, self.active, fail, restart, window_end, tuple(sat))
         return self.current
 
-    def _transition(self, cfg, run, idle, result):
+    def _transition(self, cfg, run, idle, result, guard=()):
         acq = cfg["acq"]
         state = self.state
         centers = list(acq["center_list"])
@@ -426,14 +437,21 @@ class Sequencer:
         elif state == LOCKED:
             if idle:
                 target = DD
-            elif result is not None:
-                self.good = [min(g + 1, COUNT_MAX) if ok else 0 for g, ok in zip(self.good, result["good"])]
-                self.bad = [min(b + 1, COUNT_MAX) if bad else 0 for b, bad in zip(self.bad, result["bad"])]
-                for pol in range(self.spec.npol):
-                    if self.lock[pol] and self.bad[pol] >= loss_windows:
+            elif result is not None or any(guard):
+                if result is not None:
+                    self.good = [min(g + 1, COUNT_MAX) if ok else 0 for g, ok in zip(self.good, result["good"])]
+                    self.bad = [min(b + 1, COUNT_MAX) if bad else 0 for b, bad in zip(self.bad, result["bad"])]
+                    for pol in range(self.spec.npol):
+                        if self.lock[pol] and self.bad[pol] >= loss_windows:
+                            self.lock[pol] = False
+                        elif not self.lock[pol] and self.good[pol] >= lock_windows:
+                            self.lock[pol] = True
+
+                # Drop the lock of a polarization whose guard asks for it
+                for pol, flag in enumerate(guard):
+                    if flag:
                         self.lock[pol] = False
-                    elif not self.lock[pol] and self.good[pol] >= lock_windows:
-                        self.lock[pol] = True
+                        self.good[pol] = 0
                 if not any(self.lock):
                     target = SETTLE
                     self.restarts, self.index = 0, 0
@@ -504,13 +522,14 @@ class Sequencer:
                         acq_fail=fail, sat=tuple(sat) + pad)
 
 
-def run(y, d, e, taps, cfg, actions=None, build="large", run=None, idle=None):
+def run(y, d, e, taps, cfg, actions=None, build="large", run=None, idle=None, guard_loss=None):
     """Open-loop sequencer over a recorded symbol stream.
 
     y, d, e: complex arrays (NPOL, nsym). taps: one (NPATH, NTAPS) array or (first_symbol, taps)
     segments. actions: ('commit', symbol, update) and ('restart', symbol), the host restart pulse
     in the slot of symbol. run, idle: bool arrays (nsym,) per step, None for always running and
-    never idle. Returns arrays with the Controls field names, entry n being the slot of symbol n
+    never idle. guard_loss: bool array (NPOL, nsym) of the decision-feedback loss request after
+    each symbol, None for none. Returns arrays with the Controls field names, entry n being the slot of symbol n
     (nsym + 1 entries), and 'windows', the list of window results in symbol order.
     """
     spec = get_build(build)
@@ -524,6 +543,7 @@ def run(y, d, e, taps, cfg, actions=None, build="large", run=None, idle=None):
         segments = [(0, np.asarray(taps))]
     run = np.ones(nsym, bool) if run is None else np.asarray(run, bool)
     idle = np.zeros(nsym, bool) if idle is None else np.asarray(idle, bool)
+    guard_loss = np.zeros((spec.npol, nsym), bool) if guard_loss is None else np.atleast_2d(np.asarray(guard_loss, bool))
 
     sequencer = Sequencer(cfg, spec)
     for action in actions or []:
@@ -540,7 +560,7 @@ def run(y, d, e, taps, cfg, actions=None, build="large", run=None, idle=None):
         while segment + 1 < len(segments) and segments[segment + 1][0] <= n:
             segment += 1
         entries.append(sequencer.step(n, y[:, n], d[:, n], e[:, n], segments[segment][1], run=run[n],
-                                      idle=idle[n]))
+                                      idle=idle[n], guard_loss=guard_loss[:, n]))
     out = {name: np.array([getattr(entry, name) for entry in entries]) for name in CONTROL_FIELDS}
     out["windows"] = sequencer.windows
     return out
