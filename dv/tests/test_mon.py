@@ -155,8 +155,7 @@ def expected_ram(recs, stim, mon):
                 done = [d for d in done if d[2] != capture["id"]]
                 busy[-1] = (busy[-1][0], None)
             # Equalizer taps first, then the feedback taps, H section first
-            words = np.concatenate([mon.snapshot_words(stim.taps[n + 1]),
-                                    mon.snapshot_words(stim.dfe_taps[n + 1])])
+            words = mon.snapshot_words(stim.taps[n + 1], stim.dfe_taps[n + 1])
             end = stim.phase3[n + slots] + 2
             for a, word in enumerate(words):
                 writes.append((end - 1, a, ("snap", n), int(word)))
