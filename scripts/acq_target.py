@@ -422,6 +422,12 @@ GUARD_ECHO = (10.0, -1.0, 0.7)
 GUARD_SYMBOLS = 60_000
 GUARD_SEED = 4242
 GUARD_WINDOWS = (256, 1024)
+GUARD_TRIPS = {256: (1, 2, 4, 8, 16), 1024: (4, 8, 12, 16, 24, 32, 45)}
+
+
+def min_soft(rows):
+    values = [row["soft_db"] for row in rows]
+    return None if None in values else min(values)
 
 
 def guard_windows(budget, trace, win, skip=4096):
@@ -457,8 +463,9 @@ def target_guard():
     budget = wiener.Budget(wiener.equalizer_input(re, im, run_cfg(3)), wiener.symbols_of(index, 3), 3)
     linear = budget.bound()
     joint = budget.dfe_bound()
+    soft = budget.dfe_at([r["delay"] for r in joint])
     print(f"[guard] linear bound {min(r['mer_db'] for r in linear):.2f} dB, DFE bound "
-          f"{min(r['mer_db'] for r in joint):.2f} dB", flush=True)
+          f"{min(r['mer_db'] for r in joint):.2f} dB, SOFT recursion {_db(min_soft(soft))} dB", flush=True)
     start = (np.array([r["w"] for r in joint]) / budget.scale, -np.array([r["g"] for r in joint]))
     delays = [r["delay"] for r in joint]
     traces = {}
@@ -476,6 +483,15 @@ def target_guard():
             limit = np.percentile(known[:, column], 99)
             print(f"[guard] {win:6d} {name:>9} {np.median(known[:, column]):11.0f} {limit:11.0f} "
                   f"{np.median(hard[:, column]):8.0f} {np.mean(hard[:, column] > limit):14.2f}", flush=True)
+
+    # Share of windows that trip at each threshold of the clamp count
+    print(f"[guard] windows above a clamp count threshold, correct and HARD feedback", flush=True)
+    for win in GUARD_WINDOWS:
+        known = guard_windows(budget, traces["known"], win)[:, 1]
+        hard = guard_windows(budget, traces["hard"], win)[:, 1]
+        for trip in GUARD_TRIPS[win]:
+            print(f"[guard] {win:6d} TRIP {trip:3d}: correct {np.mean(known > trip):5.2f}, HARD {np.mean(hard > trip):5.2f}",
+                  flush=True)
     return True
 
 

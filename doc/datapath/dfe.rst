@@ -270,6 +270,61 @@ takes the window results. In LOCKED, a polarization with the request loses its l
 of good windows is cleared. When no polarization is left locked, the sequencer returns to SETTLE,
 as it does after a loss of lock on MSE. In every other state the request is ignored.
 
+Choosing the trip threshold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``python3 scripts/acq_target.py guard`` measures the guard's statistic in the floating-point chain
+at 256-QAM and 30 dB on a -1 dB echo 10 symbols late, the hardest corner of the acquisition target
+for the section. Its linear bound is 9.1 dB and its decision-feedback bound
+26.5 dB. Both sections start from the joint MMSE taps and track with DD at 2^-18, once with the
+transmitted symbols fed back and once with the decisions (HARD). The run with the transmitted
+symbols shows normal operation without propagation, at 25.5 dB. With HARD feedback the MER falls to
+19.4 dB and the median symbol error rate rises from 2.9 % to 23 %. The table gives the statistics
+per window of 1,024 symbols. A large error has ``|e| > 0.75 A`` on either axis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Statistic per window
+     - Correct feedback, median
+     - Correct feedback, 99th percentile
+     - HARD, median
+     - HARD windows above that percentile
+   * - Symbol errors
+     - 30
+     - 126
+     - 238
+     - 89 %
+   * - Clamped decisions (the guard's count)
+     - 3
+     - 45
+     - 18
+     - 5 %
+   * - Slicer MSE
+     - 7,612
+     - 12,065
+     - 11,322
+     - 37 %
+   * - Large errors
+     - 120
+     - 250
+     - 216
+     - 29 %
+
+On this channel the propagation does not come in bursts. It is the normal state of HARD mode, and
+89 % of its windows have more errors than nearly every window with correct feedback. The clamp count
+rises six times in the median, but the run with correct feedback has stretches of clamped decisions
+of its own, so no threshold separates the two. With ``WIN`` = 10, a ``TRIP`` of 8 trips on 92 % of
+the HARD windows and on 24 % of the windows with correct feedback, and a ``TRIP`` of 45 on 4 % and
+1 %. Windows of 256 symbols separate no better (``TRIP`` = 2 trips on 71 % and 17 %). The MSE and the
+large-error count do not separate the two either.
+
+The clamp count therefore does not see this propagation on its own. Where HARD mode is kept on such
+a channel, use ``WIN`` = 10 and ``TRIP`` = 8, so the guard spends most of its time in SOFT fallback.
+SOFT is the better mode there, because the recursion built from the joint MMSE taps reaches 21.9 dB
+against the 19.4 dB of HARD. None of the statistics that the section can observe told the two runs
+apart window by window, and a statistic that does was not found.
+
 Host access and snapshot
 ------------------------
 
