@@ -68,10 +68,12 @@ BUDGET_STAGES = (("cma", (1, 14), 4000), ("cma", (1, 15), 6000), ("cma", (1, 16)
                  ("sag", (1, 16), 6000), ("dd", (1, 16), 6000))
 
 # Blind schedule with the feedback section, on the same samples: CMA with the section off, CMA with SOFT
-# feedback, then SAG and DD with HARD feedback. Entries are (mode, step, symbols, feedback, feedback step).
-DFE_SCHEDULE = (("cma", (1, 13), 4000, "off", (1, 14)), ("cma", (1, 14), 6000, "soft", (1, 13)),
-                ("cma", (1, 15), 10000, "soft", (1, 14)), ("sag", (1, 16), 8000, "hard", (1, 14)),
-                ("dd", (1, 16), 10000, "hard", (1, 15)), ("dd", (1, 17), 10000, "hard", (1, 16)))
+# feedback in three gears, then SAG and DD with HARD feedback in two gears each, 58,000 symbols in all.
+# Entries are (mode, step, symbols, feedback, feedback step).
+DFE_SCHEDULE = (("cma", (1, 13), 4000, "off", (1, 13)), ("cma", (1, 13), 4000, "soft", (1, 13)),
+                ("cma", (1, 14), 8000, "soft", (1, 13)), ("cma", (1, 15), 8000, "soft", (1, 14)),
+                ("sag", (1, 14), 8000, "hard", (1, 13)), ("sag", (1, 15), 10000, "hard", (1, 14)),
+                ("dd", (1, 16), 10000, "hard", (1, 15)), ("dd", (1, 17), 6000, "hard", (1, 16)))
 
 # Echo bins of the acquisition table
 DELAY_BINS = (1.0, 4.0, 7.0, 10.0)

@@ -1,0 +1,511 @@
+"""Top-level tests of the decision-feedback section"""
+
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "scripts"))
+import acq_target  # noqa: E402
+import test_acq_top as acq_top  # noqa: E402
+import test_top as top  # noqa: E402
+from hd_model import acq, chain, dfe, judge, mon  # noqa: E402
+from test_adapt_top import echo_channel, mode_schedule, run_dir, schedule_actions, stage  # noqa: E402
+from test_mon_top import CTRL_SNAPSHOT, capture_words, read_capture, wait_idle_capture  # noqa: E402
+
+BAUD = 110e6
+SAMPLE_RATE = top.SAMPLE_RATE
+OFF, SOFT, HARD = dfe.OFF, dfe.SOFT, dfe.HARD
+FEEDBACK_PATH = 4
+AUTO_INC = 1 << 16
+IRQ_GUARD = 1 << 10
+LOCKED = acq.STATE_NAMES.index("LOCKED")
+STATUS_FALLBACK = (1 << 4, 1 << 5)
+
+# Symbol errors allowed against the transmitted symbols once the section has cancelled the echo
+ERROR_RATE = 1e-3
+
+
+def report(text):
+    print(f"[dfe] {text}", flush=True)
+
+
+def echo_gain(level_db, phase_deg):
+    return 10 ** (level_db / 20) * np.exp(1j * np.radians(phase_deg))
+
+
+def echo_taps(build, echoes):
+    """Feedback taps b[k] of every output for integer echoes (delay, level dB, phase deg), Q2.15.
+
+    After the matched filter and a carrier aligned with the direct path, an echo k symbols late adds
+    g s(n - k) to the decision frame, so b[k] = g cancels it.
+    """
+    taps = np.zeros((build.npol, dfe.DFE_TAPS), complex)
+    for delay, level, phase in echoes:
+        gain = echo_gain(level, phase) * (1 << 15)
+        taps[:, int(delay) - 1] += round(gain.real) + 1j * round(gain.imag)
+    return taps
+
+
+def scaled_centre_taps(build, echoes):
+    """Matched centre taps that undo the AGC's scaling of the echo power, so the direct path has unit gain."""
+    power = 1.0 + sum(10 ** (level / 10) for _, level, _ in echoes)
+    return top.centre_taps(build, scale=math.sqrt(power))
+
+
+def write_feedback_taps(sim, taps):
+    """Write b[1] to b[16] of every section through the tap window, H first."""
+    sim.w(top.TAP_ADDR, AUTO_INC | FEEDBACK_PATH << 8)
+    for row in taps:
+        for value in row:
+            sim.w(top.TAP_DATA_I, int(value.real) & 0x3FFFF)
+            sim.w(top.TAP_DATA_Q, int(value.imag) & 0x3FFFF)
+
+
+def read_feedback_taps(sim, build):
+    sim.w(top.TAP_ADDR, AUTO_INC | FEEDBACK_PATH << 8)
+    for _ in range(build.npol * dfe.DFE_TAPS):
+        sim.d(top.TAP_DATA_I)
+        sim.d(top.TAP_DATA_Q)
+
+
+def feedback_words(records, build, index=-1):
+    """The feedback taps of the index-th full read of read_feedback_taps."""
+    count = build.npol * dfe.DFE_TAPS
+    real, imag = records.reads(top.TAP_DATA_I), records.reads(top.TAP_DATA_Q)
+    last = len(real) if index == -1 else (index + 1) * count
+    values = [((i ^ 0x80000000) - 0x80000000) + 1j * ((q ^ 0x80000000) - 0x80000000)
+              for i, q in zip(real[last - count:last], imag[last - count:last])]
+    return np.array(values).reshape(build.npol, dfe.DFE_TAPS)
+
+
+def preamble(sim, cfg, taps, feedback):
+    """The common preamble with the feedback taps written while the input is muted.
+
+    The taps are data, so they survive the software reset that starts the stream, and the model takes
+    them before symbol 0.
+    """
+    sim.mark("configure")
+    sim.r(0x000, top.ID_VALUE)
+    sim.program(cfg)
+    sim.load_taps(taps)
+    write_feedback_taps(sim, feedback)
+    sim.commit_wait()
+    sim.add("WAIT", int(2 * (sim.build.ntaps + 24) * SAMPLE_RATE / sim.baud) + 400)
+    sim.mark("start")
+    sim.add("MUTE", 0)
+    sim.add("SRST")
+    sim.add("DPWAIT")
+    sim.r(0x000, top.ID_VALUE)
+
+
+def hold_cfg(build, order, **dfe_fields):
+    """Fixed equalizer taps (EQ_HOLD), carrier loop open on a channel without offset, section fields."""
+    cfg = top.run_cfg(build, BAUD, order=order, carrier_loop=0)
+    cfg["dfe"] = dict(dfe.DEFAULT_CFG, **dfe_fields)
+    return cfg
+
+
+def decision_error_rate(records, pol, beats, order, from_count):
+    """Share of beats from from_count on whose LLR signs give another symbol than the one sent."""
+    tx = judge.read_tx(records.dir / f"tx_{'hv'[pol]}.txt")
+    kept = [beat for beat in beats if (beat[2] & 0xFFFFFFFF) >= from_count]
+    assert len(kept) >= 500, f"pol {pol}: only {len(kept)} beats to judge"
+    rx = judge.beat_decisions(kept)
+    offset, turns = judge.align(tx, rx["count"], rx["i"], rx["q"], order)
+    errors = judge.decision_errors(tx, rx["count"], rx["i"], rx["q"], order, offset, turns)
+    return float(errors.mean())
+
+
+def check_decisions(records, beats, order, from_count, limit=ERROR_RATE):
+    for pol, pol_beats in enumerate(beats):
+        rate = decision_error_rate(records, pol, pol_beats, order, from_count)
+        report(f"pol {pol}: decision error rate {rate:.5f} from count {from_count}")
+        assert rate <= limit, f"pol {pol}: decision error rate {rate:.4f} above {limit}"
+
+
+def model_mer(result, first):
+    loop = result["carrier"]
+    values = []
+    for pol in range(len(loop["z_re"])):
+        z = loop["z_re"][pol, first:] + 1j * loop["z_im"][pol, first:]
+        d = loop["d_re"][pol, first:] + 1j * loop["d_im"][pol, first:]
+        values.append(top.mer_db(z, d))
+    return values
+
+
+# Fixed taps, host-written feedback taps in HARD
+
+TWO_RAY = {1: [(4, -6.0, 40.0)], 3: [(3, -10.0, -70.0)]}
+TWO_RAY_ESN0 = {1: 30.0, 3: 36.0}
+
+
+def fixed_feedback_run(name, build, order, nsym):
+    echoes = TWO_RAY[order]
+    sim = top.TopRun(name, build, BAUD, order=order, esn0=TWO_RAY_ESN0[order])
+    echo_channel(sim, run_dir(sim), echoes, BAUD)
+    cfg = hold_cfg(build, order, mode_hold=HARD)
+    taps = scaled_centre_taps(build, echoes)
+    feedback = echo_taps(build, echoes)
+    preamble(sim, cfg, taps, feedback)
+    sim.wait_symbols(nsym)
+    read_feedback_taps(sim, build)
+    sim.finish()
+    records = sim.run()
+    top.check_invariants(records)
+    result = top.model_segment(records, records.segments()[-1], cfg, taps, actions=[("dfe_taps", 0, feedback)])
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    top.compare(result, beats, f"{name} beats", require=nsym // 2)
+    report(f"{name}: model MER with the section {model_mer(result, nsym // 2)}")
+    assert np.array_equal(feedback_words(records, build), feedback), "feedback taps moved in EQ_HOLD"
+    check_decisions(records, beats, order, 1000)
+    return records, result
+
+
+@pytest.mark.parametrize("order", [1, 3], ids=["16qam", "256qam"])
+def test_fixed_feedback_two_ray(order):
+    fixed_feedback_run(f"dfe_fixed_{order}", top.Build("large"), order, 4000)
+
+
+def test_small_build_256qam_two_ray():
+    fixed_feedback_run("dfe_small_256", top.Build("small"), 3, 4000)
+
+
+# Host access through the tap window
+
+def test_feedback_tap_window():
+    build = top.Build("large")
+    rng = np.random.default_rng(21)
+    sim = top.TopRun("dfe_tap_window", build, BAUD, order=1, esn0=30.0)
+    cfg = hold_cfg(build, 1)
+    taps = top.centre_taps(build)
+    first = rng.integers(-3000, 3001, (build.npol, dfe.DFE_TAPS, 2))
+    first = first[..., 0] + 1j * first[..., 1]
+    second = rng.integers(-(1 << 17), 1 << 17, (build.npol, dfe.DFE_TAPS, 2))
+    second = second[..., 0] + 1j * second[..., 1]
+    preamble(sim, cfg, taps, first)
+    sim.wait_symbols(500)
+    read_feedback_taps(sim, build)
+
+    # Overwrite both sections while OFF, read back, then read V alone from its own path
+    sim.mark("second tap set")
+    write_feedback_taps(sim, second)
+    read_feedback_taps(sim, build)
+    sim.w(top.TAP_ADDR, AUTO_INC | (FEEDBACK_PATH + 1) << 8 | 5)
+    sim.d(top.TAP_DATA_I)
+    sim.d(top.TAP_DATA_Q)
+
+    # Switch the section on at a known count, so the model takes the second set from there
+    sim.mark("HARD from a committed count")
+    sim.w(top.DFE_CTRL, HARD)
+    sim.add("WCOUNT", f"{top.COMMIT_COUNT:03x}", 600)
+    sim.w(top.COMMIT, 3)
+    sim.add("POLL", f"{top.COMMIT:03x}", f"{top.PENDING:08x}", "00000000")
+    sim.d(top.COMMIT_DONE)
+    sim.wait_symbols(1500)
+    read_feedback_taps(sim, build)
+    sim.finish()
+    records = sim.run()
+    top.check_invariants(records)
+    assert np.array_equal(feedback_words(records, build, 0), first), "first set read back differs"
+    assert np.array_equal(feedback_words(records, build, 1), second), "second set read back differs"
+    v5 = records.reads(top.TAP_DATA_I)[2 * build.npol * dfe.DFE_TAPS]
+    assert ((v5 ^ 0x80000000) - 0x80000000) == int(second[1, 5].real), "path 5, index 5 read the wrong tap"
+    assert np.array_equal(feedback_words(records, build), second), "taps moved in EQ_HOLD"
+
+    at = records.reads(top.COMMIT_DONE)[-1]
+    actions = [("dfe_taps", 0, first), ("dfe_taps", at, second), ("commit", at, {"dfe": {"mode_hold": HARD}})]
+    result = top.model_segment(records, records.segments()[-1], cfg, taps, actions=actions)
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    top.compare(result, beats, "beats before and after the switch to HARD", require=1500)
+
+
+# Tap snapshot with the section adapting
+
+def test_snapshot_with_feedback():
+    build = top.Build("large")
+    nsym = 2500
+    echoes = TWO_RAY[1]
+    sim = top.TopRun("dfe_snapshot", build, BAUD, order=1, esn0=30.0)
+    echo_channel(sim, run_dir(sim), echoes, BAUD)
+    cfg = hold_cfg(build, 1, mode_dd=HARD, step_hard=(1, 12))
+    taps = scaled_centre_taps(build, echoes)
+    feedback = np.round(echo_taps(build, echoes) / 2)
+    preamble(sim, cfg, taps, feedback)
+    stages = [(200, stage(build, "dd", step_dd=(1, 15)))]
+    mode_schedule(sim, stages)
+    sim.wait_symbols(300)
+    sim.w(top.CTRL, CTRL_SNAPSHOT)
+    wait_idle_capture(sim)
+    sim.d(top.ACTION_COUNT)
+    words = build.npath * build.ntaps + build.npol * dfe.DFE_TAPS
+    read_capture(sim, words)
+    sim.wait_symbols(nsym - 600)
+    sim.finish()
+    records = sim.run()
+    top.check_invariants(records)
+
+    first = records.reads(top.ACTION_COUNT)[-1]
+    held, _ = mon.snapshot_hold(first - 1, build.name)
+    actions = [("dfe_taps", 0, feedback)] + schedule_actions(records, stages, first_done=1)
+    start, end = records.segments()[-1]
+    result = chain.run(records.re[:, start:end], records.im[:, start:end], records.valid[:, start:end].astype(bool),
+                       cfg, taps, actions=actions, build="large", holds=[(held, mon.SNAP_SLOTS["large"])],
+                       keep=[held])
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    top.compare(result, beats, "beats around the snapshot", require=nsym - 100)
+    updated = result["adapt"]["updated"]
+    assert not updated[held: held + mon.SNAP_SLOTS["large"]].any()
+
+    w = result["adapt"]["taps"][held]
+    b = result["adapt"]["dfe_taps"][held]
+    want = mon.snapshot_words(np.stack([w.real, w.imag], axis=-1).astype(np.int64),
+                              np.stack([b.real, b.imag], axis=-1).astype(np.int64))
+    got = capture_words(records, words)
+    report(f"snapshot at count {first}: {int(np.sum(got == want))} of {want.size} words equal")
+    assert np.array_equal(got, want)
+    assert not np.array_equal(b, feedback), "the feedback taps did not adapt before the snapshot"
+
+
+# Resets in mid-traffic with random feedback taps
+
+def test_resets_with_feedback_taps():
+    build = top.Build("large")
+    rng = np.random.default_rng(9)
+    sim = top.TopRun("dfe_resets", build, BAUD, order=0, esn0=30.0)
+    cfg = hold_cfg(build, 0, mode_hold=HARD)
+    taps = top.centre_taps(build)
+    values = rng.integers(-1500, 1501, (build.npol, dfe.DFE_TAPS, 2))
+    feedback = values[..., 0] + 1j * values[..., 1]
+    preamble(sim, cfg, taps, feedback)
+    sim.add("READY", 0, 800, 0, 1, 1)
+    sim.wait_symbols(1500)
+
+    sim.mark("software reset in mid-traffic")
+    sim.add("SRST")
+    sim.add("DPWAIT")
+    sim.r(0x000, top.ID_VALUE)
+    sim.r(top.DFE_CTRL, HARD)
+    sim.wait_symbols(1500)
+
+    sim.mark("hard reset in mid-traffic")
+    sim.add("HRST", 20)
+    sim.r(0x000, top.ID_VALUE)
+    sim.r(top.DFE_CTRL, 0)
+    sim.wait_symbols(800)
+    read_feedback_taps(sim, build)
+    sim.wait_symbols(800)
+    sim.finish()
+    records = sim.run()
+    top.check_invariants(records)
+    spans = records.segments()[1:]
+    assert len(spans) == 3, f"expected three datapath segments after the start, found {len(spans)}"
+    groups = [top.beat_segments(b)[-3:] for b in records.beats]
+    assert np.array_equal(feedback_words(records, build), feedback), "feedback taps changed across the resets"
+
+    # Each stretch starts with an empty history and the taps left behind
+    kept = [("dfe_taps", 0, feedback)]
+    first = top.model_segment(records, spans[0], cfg, taps, actions=kept)
+    top.compare(first, [g[0] for g in groups], "before the software reset", require=1000)
+    second = top.model_segment(records, spans[1], cfg, taps, actions=kept)
+    top.compare(second, [g[1] for g in groups], "after the software reset", require=1000)
+    third = top.model_segment(records, spans[2], top.reset_cfg(build), taps, actions=kept)
+    top.compare(third, [g[-1] for g in groups], "after the hard reset", require=1000)
+
+
+# Sequencer with the feedback modes set by registers
+
+# The feedback modes of the blind schedule, with one step per state where the float schedule steps
+# through gears, and the guard at the threshold of the guard section
+TARGET_DFE = {"mode_cma": SOFT, "mode_sag": HARD, "mode_dd": HARD, "mode_track": HARD, "fallback": SOFT,
+              "step_soft": (1, 13), "step_hard": (1, 14), "step_track": (1, 16), "guard_en": 1, "guard_win": 10,
+              "guard_trip": 8, "guard_loss": 0, "guard_dwell": 4096}
+TARGET_STEPS = {"step_cma": (1, 14), "step_sag": (1, 15), "step_dd": (1, 16)}
+ECHO_SYMBOLS = 30_000
+
+
+def test_echo_8_symbols_256qam_locks():
+    build = top.Build("large")
+    echoes = [(8, -1.0, 30.0)]
+    cfg = acq_target.run_cfg(3)
+    cfg["adapt"].update(TARGET_STEPS)
+    cfg["dfe"] = dict(dfe.DEFAULT_CFG, **TARGET_DFE)
+    fields = acq_top.acq_fields(**cfg["acq"])
+    sim = top.TopRun("dfe_echo_8", build, BAUD, order=3, esn0=30.0, seed=3)
+    sim.max_cycles = 60_000_000
+    echo_channel(sim, run_dir(sim), echoes, BAUD)
+    taps = acq_target.centre_taps()
+
+    sim.mark("configure")
+    sim.program(cfg)
+    for addr, value in target_writes(cfg) + acq_top.acq_writes(dict(fields, seq_en=0)):
+        sim.w(addr, value)
+    sim.load_taps(taps)
+    sim.commit_wait()
+    sim.add("WAIT", int(2 * (build.ntaps + 24) * SAMPLE_RATE / BAUD) + 400)
+    sim.mark("start")
+    sim.add("MUTE", 0)
+    sim.add("SRST")
+    sim.add("DPWAIT")
+    sim.w(top.CTRL, acq_top.CTRL_START)
+    sim.w(acq_top.ACQ_CTRL, acq_top.acq_writes(fields)[0][1])
+    sim.commit_wait()
+    for _ in range(ECHO_SYMBOLS // 4000 + 1):
+        sim.wait_symbols(4000)
+        sim.d(acq_top.ACQ_STATUS)
+    sim.finish()
+    records = sim.run()
+    top.check_invariants(records)
+    for cycle, text in acq_top.status_trace(records):
+        report(f"  cycle {cycle}: {text}")
+
+    # Compare the first 12,000 symbols with the model, then judge the lock
+    tagged = records.reads(top.COMMIT_DONE)[1]
+    start, end = records.segments()[-1]
+    end = min(end, start + int(12200 * SAMPLE_RATE / BAUD))
+    result = chain.run(records.re[:, start:end], records.im[:, start:end], records.valid[:, start:end].astype(bool),
+                       dict(cfg, acq=dict(fields, seq_en=0)), taps,
+                       actions=[("commit", tagged, {"acq": {"seq_en": 1}})], build="large", sequencer=True)
+    beats = [[beat for beat in top.beat_segments(b)[-1] if (beat[2] & 0xFFFFFFFF) < 12000] for b in records.beats]
+    top.compare(result, beats, "beats with the sequencer and the section", require=6000)
+    verdicts = acq_top.judge_locks(records, 3, rate=0.01)
+    assert all(v["locked"] for v in verdicts), "no DD lock declared within the run"
+    assert all(v["false_windows"] == 0 for v in verdicts), "lock declared with decision errors above 1 %"
+
+
+def target_writes(cfg):
+    from test_acq_target_top import target_writes as writes  # noqa: PLC0415
+
+    return writes(cfg)
+
+
+# Guard trip in LOCKED and recovery
+
+GUARD_DFE = {"mode_dd": HARD, "mode_track": HARD, "fallback": SOFT, "step_hard": (1, 14), "step_track": (1, 16),
+             "guard_en": 1, "guard_win": 6, "guard_trip": 4, "guard_loss": 0, "guard_dwell": 1000}
+GUARD_SURGE = (26_000, 400, -4.0)
+GUARD_SYMBOLS = 34_000
+
+
+def test_guard_trip_in_locked():
+    scenario = acq_top.Scenario("dfe_guard", order=1, esn0=30.0)
+    scenario.cfg["dfe"] = dict(dfe.DEFAULT_CFG, **GUARD_DFE)
+    echo_channel(scenario.sim, run_dir(scenario.sim), [(3, -10.0, 20.0)], BAUD)
+    start, length, depth = GUARD_SURGE
+    scenario.sim.plusargs["fade"] = f"{start}:{length}:{depth}"
+    scenario.start()
+    scenario.symbols(start - 2000, every=2000)
+    scenario.sim.d(top.SAT_COUNT + 4 * 42)
+    scenario.sim.d(top.SAT_COUNT + 4 * 43)
+    scenario.symbols(GUARD_SYMBOLS - start + 2000, every=2000)
+    for index in (42, 43):
+        scenario.sim.d(top.SAT_COUNT + 4 * index)
+    scenario.sim.d(top.DFE_STATUS)
+    records = scenario.run()
+    top.check_invariants(records)
+
+    trips = [records.reads(top.SAT_COUNT + 4 * index) for index in (42, 43)]
+    report(f"guard trips before the surge {[t[0] for t in trips]}, after {[t[-1] for t in trips]}")
+    irq = records.reads(top.IRQ_STATUS)[-1]
+    status = records.reads(top.DFE_STATUS)[-1]
+    assert any(t[-1] > t[0] for t in trips), "the surge tripped neither guard"
+    assert irq & IRQ_GUARD, f"IRQ_STATUS 0x{irq:08x} without GUARD"
+    assert not status & (STATUS_FALLBACK[0] | STATUS_FALLBACK[1]), f"DFE_STATUS 0x{status:08x} still in fallback"
+
+    # Lock held through the surge, with no restart, and decisions correct after it
+    trace = [(cycle, int(row[2], 16)) for row in records.apb if int(row[1], 16) == acq_top.ACQ_STATUS
+             for cycle in [int(row[0])]]
+    locked_from = next((k for k, (_, value) in enumerate(trace) if value & 15 == LOCKED), None)
+    assert locked_from is not None, "the link did not lock before the surge"
+    after = trace[locked_from:]
+    assert all(value & 15 == LOCKED for _, value in after), "the sequencer left LOCKED"
+    assert len({value >> 8 & 15 for _, value in after}) == 1, "a restart was counted"
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    surge_end = acq_top.switch_count(records, BAUD, start + length)
+    check_decisions(records, beats, 1, surge_end + 3000)
+
+    result = top.model_segment(records, records.segments()[-1], dict(scenario.cfg, acq=dict(scenario.cfg["acq"],
+                                                                                                seq_en=0)),
+                               scenario.taps, actions=scenario.actions(records))
+    top.compare(result, beats, "beats through the guard trip", require=GUARD_SYMBOLS // 2)
+
+
+# Order switch in tracking with the feedback taps in place
+
+# Lock thresholds per order, 0.6 and 0.9 times 2^22 / (M - 1) at 4096-QAM
+SWITCH_THRESHOLDS = {0: {"mse_lock": 0xA3D7, "mse_loss": 0x147AE}, 5: {"mse_lock": 600, "mse_loss": 900}}
+SWITCH_AHEAD = 3000
+TX_MARGIN = 1000
+
+
+def switch_order(scenario, order):
+    """Commit the order and its lock thresholds SWITCH_AHEAD symbols after the count of the last beat.
+
+    The front end keeps its settings, because a change of its loop settings in mid-stream is not
+    bit-exact between the block and the model.
+    """
+    sim = scenario.sim
+    sim.program(chain._merge(scenario.cfg, {"slicer": {"order": order}}))
+    for addr, name in ((acq_top.ACQ_LIMITS["mse_lock"], "mse_lock"), (acq_top.ACQ_LIMITS["mse_loss"], "mse_loss")):
+        sim.w(addr, SWITCH_THRESHOLDS[order][name])
+    sim.add("WCOUNT", f"{top.COMMIT_COUNT:03x}", SWITCH_AHEAD)
+    sim.w(top.COMMIT, 3)
+    sim.add("POLL", f"{top.COMMIT:03x}", f"{top.PENDING:08x}", "00000000")
+    sim.d(top.COMMIT_DONE)
+
+
+def check_switch(records, pol, target, old, new):
+    """Counts without a gap, the order changing exactly at the target, lock kept from the switch on."""
+    beats = top.beat_segments(records.beats[pol])[-1]
+    counts = np.array([user & 0xFFFFFFFF for _, _, user in beats])
+    orders = np.array([user >> 32 & 7 for _, _, user in beats])
+    locks = np.array([user >> 35 & 1 for _, _, user in beats])
+    assert np.all(np.diff(counts) == 1), f"pol {pol}: a symbol was lost or repeated"
+    near = (counts >= target - 2000) & (counts < target + 2000)
+    assert np.all(orders[near & (counts < target)] == old), f"pol {pol}: order {new} before count {target}"
+    assert np.all(orders[near & (counts >= target)] == new), f"pol {pol}: order {old} from count {target} on"
+    assert np.all(locks[counts >= target - SWITCH_AHEAD]), f"pol {pol}: lock lost around the switch at {target}"
+
+
+def test_order_switch_with_feedback():
+    scenario = acq_top.Scenario("dfe_order_switch", order=0, esn0=42.0, **SWITCH_THRESHOLDS[0])
+    scenario.cfg["dfe"] = dict(dfe.DEFAULT_CFG, mode_dd=HARD, mode_track=HARD, step_hard=(1, 13),
+                               step_track=(1, 15))
+    echo_channel(scenario.sim, run_dir(scenario.sim), [(5, -14.0, 60.0)], BAUD)
+    scenario.start()
+    scenario.wait_lock(60000)
+
+    # Up to 4096-QAM, then back to QPSK, the transmitter following the receiver each time
+    switch_order(scenario, 5)
+    scenario.symbols(SWITCH_AHEAD + TX_MARGIN, every=1000)
+    scenario.sim.add("TXORDER", 5)
+    scenario.symbols(5000, every=1000)
+    switch_order(scenario, 0)
+    scenario.symbols(SWITCH_AHEAD - TX_MARGIN, every=1000)
+    scenario.sim.add("TXORDER", 0)
+    scenario.symbols(4000, every=1000)
+    records = scenario.run()
+    top.check_invariants(records)
+    up, down = [int(text.split()[2]) + SWITCH_AHEAD for _, text in records.event_values("WCOUNT")]
+    for pol in range(2):
+        check_switch(records, pol, up, 0, 5)
+        check_switch(records, pol, down, 5, 0)
+
+    # The model takes the commits of the sequencer start and of both switches
+    done = records.reads(top.COMMIT_DONE)
+    assert up in done and down in done, f"switches at {up} and {down}, COMMIT_DONE {done}"
+    switches = [("commit", at, {"slicer": {"order": order}, "acq": dict(SWITCH_THRESHOLDS[order])})
+                for at, order in ((up, 5), (down, 0))]
+    cfg = dict(scenario.cfg, acq=dict(scenario.cfg["acq"], seq_en=0))
+    result = top.model_segment(records, records.segments()[-1], cfg, scenario.taps,
+                               actions=scenario.actions(records) + switches)
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    top.compare(result, beats, "beats through both switches", require=down)
+    taps = result["adapt"]["dfe_final"]
+    report(f"feedback tap b[5] at the end {np.round(taps[:, 4] / 32768, 3)}")
+    assert np.all(np.abs(taps[:, 4]) > 0.5 * 10 ** (-14 / 20) * 32768), "the feedback taps were not in place"
+    check_decisions(records, beats, 0, down + 500)
