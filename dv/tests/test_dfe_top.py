@@ -26,8 +26,12 @@ IRQ_GUARD = 1 << 10
 LOCKED = acq.STATE_NAMES.index("LOCKED")
 STATUS_FALLBACK = (1 << 4, 1 << 5)
 
-# Symbol errors allowed against the transmitted symbols once the section has cancelled the echo
-ERROR_RATE = 1e-3
+# Symbol errors allowed against the transmitted symbols once the section has cancelled the echo. At
+# 256-QAM the fixed matched taps leave the model chain at an MER of 29 to 32 dB even on a flat channel
+# at 36 and 40 dB, with up to 3 % symbol errors on one output, so the limit there is set above that
+# floor and the section's own effect is checked against the model without it.
+ERROR_RATE = {0: 1e-3, 1: 1e-3, 3: 0.05}
+SECTION_GAIN_DB = 6.0
 
 
 def report(text):
@@ -121,7 +125,8 @@ def decision_error_rate(records, pol, beats, order, from_count):
     return float(errors.mean())
 
 
-def check_decisions(records, beats, order, from_count, limit=ERROR_RATE):
+def check_decisions(records, beats, order, from_count, limit=None):
+    limit = ERROR_RATE[order] if limit is None else limit
     for pol, pol_beats in enumerate(beats):
         rate = decision_error_rate(records, pol, pol_beats, order, from_count)
         report(f"pol {pol}: decision error rate {rate:.5f} from count {from_count}")
@@ -140,8 +145,9 @@ def model_mer(result, first):
 
 # Fixed taps, host-written feedback taps in HARD
 
+DEFAULT_OFF = dict(dfe.DEFAULT_CFG)
 TWO_RAY = {1: [(4, -6.0, 40.0)], 3: [(3, -10.0, -70.0)]}
-TWO_RAY_ESN0 = {1: 30.0, 3: 36.0}
+TWO_RAY_ESN0 = {1: 30.0, 3: 40.0}
 
 
 def fixed_feedback_run(name, build, order, nsym):
@@ -157,10 +163,16 @@ def fixed_feedback_run(name, build, order, nsym):
     sim.finish()
     records = sim.run()
     top.check_invariants(records)
-    result = top.model_segment(records, records.segments()[-1], cfg, taps, actions=[("dfe_taps", 0, feedback)])
+    span = records.segments()[-1]
+    result = top.model_segment(records, span, cfg, taps, actions=[("dfe_taps", 0, feedback)])
     beats = [top.beat_segments(b)[-1] for b in records.beats]
     top.compare(result, beats, f"{name} beats", require=nsym // 2)
-    report(f"{name}: model MER with the section {model_mer(result, nsym // 2)}")
+
+    # The section must remove the echo that the fixed taps leave
+    plain = top.model_segment(records, span, dict(cfg, dfe=dict(DEFAULT_OFF)), taps)
+    with_section, without = model_mer(result, nsym // 2), model_mer(plain, nsym // 2)
+    report(f"{name}: model MER {np.round(with_section, 2)} dB with the section, {np.round(without, 2)} dB without")
+    assert min(np.subtract(with_section, without)) >= SECTION_GAIN_DB, "the section did not remove the echo"
     assert np.array_equal(feedback_words(records, build), feedback), "feedback taps moved in EQ_HOLD"
     check_decisions(records, beats, order, 1000)
     return records, result
