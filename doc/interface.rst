@@ -546,8 +546,8 @@ Host tap write before the update of that tap in the same      The update is appl
 slot
 ``TAP_DATA_I`` read while the taps adapt                      Real and imaginary parts are taken in the same
                                                               cycle
-Commit applied between the setup and the access phase of a    The check uses the committed ``EQ_FREEZE`` of the
-``TAP_DATA_Q`` write                                          setup phase
+Commit applied between the setup and the access phase of a    The check uses the committed ``EQ_FREEZE`` and
+``TAP_DATA_Q`` write                                          ``DFE_CTRL.FREEZE`` of the setup phase
 Capture data read whose setup phase is in the cycle of a      The read returns the word as it was before the
 ``CAPTURE`` or ``SNAPSHOT`` action                            capture or snapshot writes it
 ``CAPTURE`` written while a capture or snapshot runs          Ignored, ``CAPTURE_DONE`` is not set
@@ -615,9 +615,10 @@ Signal               Direction  Behaviour
                                 access cycle, with PREADY low.
 ``o_tap_we``,        out        Combinational. One-cycle write pulse in the setup phase of an accepted
 ``o_dfe_tap_we``,               ``TAP_DATA_Q`` write with at least one strobe set, on ``o_tap_we`` for an
-``o_tap_wdata``                 equalizer path and on ``o_dfe_tap_we`` for a feedback path. ``re`` is the staged
-                                real part, ``im`` the written imaginary part merged by strobes into the
-                                staged one. ``o_tap_path`` and ``o_tap_idx`` give the addressed tap.
+``o_tap_wdata``                 equalizer path and on ``o_dfe_tap_we`` for a feedback path. ``re`` is
+                                the staged real part, ``im`` the written imaginary part merged by
+                                strobes into the staged one. ``o_tap_path`` and ``o_tap_idx`` give the
+                                addressed tap.
 ``o_cap_rd``,        out        Registered. One-cycle read request of capture word ``o_cap_addr`` in the
 ``o_cap_addr``                  first access cycle of a ``CAP_DATA_LO`` read.
 ``i_cap_rdata``,     in         The requested word, with a one-cycle ``i_cap_rvalid`` pulse 1 to 4
