@@ -148,6 +148,96 @@ package hd_pkg;
   // Half level spacing per order, mean symbol energy about 2^22
   localparam int LEVEL_A[6] = '{1448, 648, 316, 157, 78, 39};
 
+  // Hard decision per axis, in three pipeline steps: offset and clamp, reciprocal, correction
+  localparam int DEC_INDEX_W = 6;
+  localparam int DEC_UC_W = 13;
+  localparam int DEC_RECIP_W = 10;
+  localparam int DEC_RECIP_SHIFT = 16;
+  localparam int DEC_QUOT_W = DEC_UC_W + DEC_RECIP_W - DEC_RECIP_SHIFT;
+  localparam int DEC_A_W = 12;
+  localparam int DEC_LEVEL_W = 8;
+  localparam int DEC_SPAN_W = 18;
+  localparam int DEC_THRESH_W = DEC_UC_W + DEC_QUOT_W;
+
+  typedef logic [DEC_UC_W-1:0] dec_offset_t;
+  typedef logic [DEC_QUOT_W-1:0] dec_quot_t;
+
+  typedef struct packed {
+    logic [DEC_INDEX_W-1:0] index;
+    logic signed [DEC_LEVEL_W-1:0] level;
+    smp_t value;
+  } dec_t;
+
+  function automatic logic [DEC_A_W-1:0] dec_level_a(input order_t order);
+    return (order > ORDER_4096) ? DEC_A_W'(LEVEL_A[5]) : DEC_A_W'(LEVEL_A[order]);
+  endfunction
+
+  function automatic logic [DEC_INDEX_W:0] dec_level_count(input order_t order);
+    return (DEC_INDEX_W + 1)'(2) << ((order > ORDER_4096) ? ORDER_4096 : order);
+  endfunction
+
+  // (L + offset) * A of an order, a table lookup
+  function automatic int dec_span(input order_t order, input int offset);
+    int code;
+    code = (order > ORDER_4096) ? 5 : int'(order);
+    return ((2 << code) + offset) * LEVEL_A[code];
+  endfunction
+
+  // ceil(2^16 / 2A), so the quotient is exact or one too large
+  function automatic logic [DEC_RECIP_W-1:0] dec_recip(input order_t order);
+    int a;
+    a = int'(dec_level_a(order));
+    return DEC_RECIP_W'(((1 << DEC_RECIP_SHIFT) + 2 * a - 1) / (2 * a));
+  endfunction
+
+  // Offset by L*A and clamp to 0 .. 2LA-1, flagging values outside the outermost levels
+  function automatic dec_offset_t dec_offset(input smp_t y, input order_t order);
+    logic signed [DEC_SPAN_W-1:0] shifted;
+    logic signed [DEC_SPAN_W-1:0] top;
+    shifted = DEC_SPAN_W'(y) + DEC_SPAN_W'(dec_span(order, 0));
+    top = DEC_SPAN_W'(2 * dec_span(order, 0) - 1);
+    if (shifted < 0) begin
+      return '0;
+    end else if (shifted > top) begin
+      return top[DEC_UC_W-1:0];
+    end
+    return shifted[DEC_UC_W-1:0];
+  endfunction
+
+  // The value lies below -LA or at or above LA, so the offset clamps
+  function automatic logic dec_clamped(input smp_t y, input order_t order);
+    logic signed [DEC_SPAN_W-1:0] span;
+    span = DEC_SPAN_W'(dec_span(order, 0));
+    return (DEC_SPAN_W'(y) < -span) || (DEC_SPAN_W'(y) >= span);
+  endfunction
+
+  function automatic dec_quot_t dec_quotient(input dec_offset_t offset, input order_t order);
+    logic [DEC_UC_W+DEC_RECIP_W-1:0] product;
+    product = (DEC_UC_W + DEC_RECIP_W)'(offset) * (DEC_UC_W + DEC_RECIP_W)'(dec_recip(order));
+    return DEC_QUOT_W'(product >> DEC_RECIP_SHIFT);
+  endfunction
+
+  // Correct the quotient against the exact threshold, giving index, level and value
+  function automatic dec_t dec_pick(input dec_offset_t offset, input dec_quot_t quot,
+                                    input order_t order);
+    logic [DEC_THRESH_W-1:0] thresh;
+    logic lower;
+    logic [DEC_INDEX_W-1:0] index;
+    logic signed [DEC_THRESH_W:0] edge_low;
+    logic signed [DEC_THRESH_W:0] edge_high;
+    dec_t result;
+    thresh = DEC_THRESH_W'(quot) * DEC_THRESH_W'({dec_level_a(order), 1'b0});
+    lower = DEC_THRESH_W'(offset) < thresh;
+    index = DEC_INDEX_W'(lower ? quot - DEC_QUOT_W'(1) : quot);
+    edge_high = (DEC_THRESH_W + 1)'(dec_span(order, -1));
+    edge_low = (DEC_THRESH_W + 1)'(dec_span(order, 1));
+    result.index = index;
+    result.level = DEC_LEVEL_W'({1'b0, index, 1'b1})
+        - DEC_LEVEL_W'(dec_level_count(order));
+    result.value = smp_t'($signed({1'b0, thresh}) - (lower ? edge_low : edge_high));
+    return result;
+  endfunction
+
   // Carrier frequency detector rings, smallest first, level 0 ends a row
   localparam int CAR_NRING = 8;
   localparam int CAR_RING_GAIN_W = 16;

@@ -18,67 +18,18 @@ module hd_slicer_axis
 );
 
   localparam int INDEX_W = AXIS_BITS;
-  localparam int SPAN_W = 18;
-  localparam int UC_W = 13;
-  localparam int RECIP_W = 10;
-  localparam int RECIP_SHIFT = 16;
-  localparam int PROD_W = UC_W + RECIP_W;
-  localparam int QUOT_W = PROD_W - RECIP_SHIFT;
-  localparam int A_W = 12;
-  localparam int LEVEL_W = 8;
   localparam int DELTA_W = 7;
   localparam int ADELTA_W = 11;
   localparam int ERROR_W = SMP_W + 1;
   localparam int WEIGHT_W = 18;
   localparam int WEIGHT_USED_W = 16;
 
-  // Per-order constants
-  function automatic int reciprocal(input int a);
-    return ((1 << RECIP_SHIFT) + 2 * a - 1) / (2 * a);
-  endfunction
-
-  localparam int RECIP[6] = '{
-      reciprocal(LEVEL_A[0]),
-      reciprocal(LEVEL_A[1]),
-      reciprocal(LEVEL_A[2]),
-      reciprocal(LEVEL_A[3]),
-      reciprocal(LEVEL_A[4]),
-      reciprocal(LEVEL_A[5])
-  };
-
-  function automatic logic [A_W-1:0] level_a(input order_t order);
-    return (order > ORDER_4096) ? A_W'(LEVEL_A[5]) : A_W'(LEVEL_A[order]);
-  endfunction
-
-  function automatic logic [RECIP_W-1:0] recip(input order_t order);
-    return (order > ORDER_4096) ? RECIP_W'(RECIP[5]) : RECIP_W'(RECIP[order]);
-  endfunction
-
-  function automatic logic [INDEX_W:0] level_count(input order_t order);
-    return (INDEX_W + 1)'(2) << order;
-  endfunction
-
   // Stage 0: offset and clamp
-  logic signed [SPAN_W-1:0] half_span_0;
-  logic signed [SPAN_W-1:0] shifted_0;
-  logic signed [SPAN_W-1:0] top_0;
-  logic [UC_W-1:0] offset_0;
+  dec_offset_t offset_0;
   smp_t y_s1_r;
-  logic [UC_W-1:0] offset_s1_r;
+  dec_offset_t offset_s1_r;
 
-  assign half_span_0 = SPAN_W'(level_count(i_order[0])) * SPAN_W'(level_a(i_order[0]));
-  assign shifted_0 = SPAN_W'(i_y) + half_span_0;
-  assign top_0 = (half_span_0 <<< 1) - SPAN_W'(1);
-
-  always_comb begin
-    if (shifted_0 < 0) begin
-      offset_0 = '0;
-    end else if (shifted_0 > top_0) begin
-      offset_0 = top_0[UC_W-1:0];
-    end else begin
-      offset_0 = shifted_0[UC_W-1:0];
-    end
-  end
+  assign offset_0 = dec_offset(i_y, i_order[0]);
 
   always_ff @(posedge i_clk_stage[1]) begin
     y_s1_r <= i_y;
@@ -87,42 +38,35 @@ module hd_slicer_axis
 
   // Stage 1: reciprocal multiply
   smp_t y_s2_r;
-  logic [UC_W-1:0] offset_s2_r;
-  logic [QUOT_W-1:0] quot_s2_r;
+  dec_offset_t offset_s2_r;
+  dec_quot_t quot_s2_r;
 
   always_ff @(posedge i_clk_stage[2]) begin
     y_s2_r <= y_s1_r;
     offset_s2_r <= offset_s1_r;
-    quot_s2_r <= QUOT_W'((PROD_W'(offset_s1_r) * PROD_W'(recip(i_order[1]))) >> RECIP_SHIFT);
+    quot_s2_r <= dec_quotient(offset_s1_r, i_order[1]);
   end
 
   // Stage 2: correction against the exact threshold
-  logic [QUOT_W-1:0] quot_2;
-  logic [UC_W+QUOT_W-1:0] thresh_2;
-  logic [QUOT_W-1:0] index_2;
+  dec_t pick_2;
   smp_t y_s3_r;
   logic [INDEX_W-1:0] index_s3_r;
+  smp_t dec_s3_r;
 
-  assign quot_2   = quot_s2_r;
-  assign thresh_2 = (UC_W + QUOT_W)'(quot_2) * (UC_W + QUOT_W)'({level_a(i_order[2]), 1'b0});
-  assign index_2  = ((UC_W + QUOT_W)'(offset_s2_r) < thresh_2) ? quot_2 - QUOT_W'(1) : quot_2;
+  assign pick_2 = dec_pick(offset_s2_r, quot_s2_r, i_order[2]);
 
   always_ff @(posedge i_clk_stage[3]) begin
     y_s3_r <= y_s2_r;
-    index_s3_r <= index_2[INDEX_W-1:0];
+    index_s3_r <= pick_2.index[INDEX_W-1:0];
+    dec_s3_r <= pick_2.value;
   end
 
   // Stage 3: level value and distance to every competing level
-  logic signed [LEVEL_W-1:0] level_3;
-  logic signed [LEVEL_W+A_W:0] dec_3;
   logic [AXIS_BITS-1:0][ADELTA_W-1:0] adelta_3;
   smp_t y_s4_r;
   smp_t dec_s4_r;
   logic [INDEX_W-1:0] index_s4_r;
   logic [AXIS_BITS-1:0][ADELTA_W-1:0] adelta_s4_r;
-
-  assign level_3 = $signed({1'b0, index_s3_r, 1'b1}) - $signed({1'b0, level_count(i_order[3])});
-  assign dec_3   = (LEVEL_W + A_W + 1)'(level_3) * $signed({1'b0, level_a(i_order[3])});
 
   always_comb begin
     for (int j = 0; j < AXIS_BITS; j++) begin
@@ -130,13 +74,13 @@ module hd_slicer_axis
       logic [DELTA_W-1:0] delta;
       low = DELTA_W'(index_s3_r) & ((DELTA_W'(1) << j) - DELTA_W'(1));
       delta = index_s3_r[j] ? low + DELTA_W'(1) : (DELTA_W'(1) << j) - low;
-      adelta_3[j] = ADELTA_W'(delta * level_a(i_order[3]));
+      adelta_3[j] = ADELTA_W'(delta * dec_level_a(i_order[3]));
     end
   end
 
   always_ff @(posedge i_clk_stage[4]) begin
     y_s4_r <= y_s3_r;
-    dec_s4_r <= smp_t'(dec_3);
+    dec_s4_r <= dec_s3_r;
     index_s4_r <= index_s3_r;
     adelta_s4_r <= adelta_3;
   end
@@ -203,6 +147,6 @@ module hd_slicer_axis
   // Collect unused bits
   logic unused_bits;
 
-  assign unused_bits = ^{index_2[QUOT_W-1], dec_3[LEVEL_W+A_W:SMP_W]};
+  assign unused_bits = ^pick_2.level;
 
 endmodule

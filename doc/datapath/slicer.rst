@@ -78,7 +78,11 @@ as::
 
 The hardware has no divider. It forms ``q = (uc * R) >> 16``, which is either
 ``floor(uc / (2A))`` or one more, and subtracts one when ``uc < q * 2A``. The
-result equals the formula above for every input.
+result equals the formula above for every input. The rule is kept in the
+package as three functions, one per pipeline stage (``dec_offset``,
+``dec_quotient`` and ``dec_pick``), which the decision-feedback section calls
+too. ``dec_pick`` also gives ``d`` as ``q * 2A - (L - 1) A``, or
+``q * 2A - (L + 1) A`` after the correction, so no multiply by the level follows.
 
 The slicer error per axis is ``e = y - d`` (17-bit signed) and goes out as
 ``o_dec_err = sat16(e)``, clamped to -32768 .. 32767. ``o_sat_err[p]`` is
@@ -152,8 +156,8 @@ Stage            Work                                             Cycle
 ================ ================================================ ==============
 input            order and scale selection, ``u``, clamp          0
 reciprocal       ``uc * R``                                       1
-correction       compare with ``q * 2A``, index ``i``             2
-level            ``d``, ``A * delta`` per bit                     3
+correction       compare with ``q * 2A``, index ``i``, ``d``      2
+level            ``A * delta`` per bit                            3
 error            ``o_dec``, ``o_dec_err``, ``A*delta + s*e``      4
 lane select      one axis into the LLR lanes                      5 + a
 metric           ``M / 4`` in two multiplier stages               5 + a, 6 + a
