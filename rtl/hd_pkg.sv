@@ -384,6 +384,18 @@ package hd_pkg;
   localparam int D_DFE = 4;
   localparam int DFE_SOFT_SHIFT = 4;
 
+  localparam int DFE_FB_W = 13;
+  localparam int DFE_HIST = 32;
+  localparam int DFE_HIST_W = $clog2(DFE_HIST);
+  localparam int DFE_LEN_W = $clog2(DFE_TAPS) + 1;
+  localparam int DFE_SUM_W = 40;
+
+  // Fed-back value, in the units of z
+  typedef struct packed {
+    logic signed [DFE_FB_W-1:0] re;
+    logic signed [DFE_FB_W-1:0] im;
+  } dfe_fb_t;
+
   typedef enum logic [1:0] {
     DFE_OFF  = 2'd0,
     DFE_SOFT = 2'd1,
@@ -407,6 +419,18 @@ package hd_pkg;
     logic [15:0] guard_trip;
     logic [23:0] guard_dwell;
   } cfg_dfe_t;
+
+  // Symbol of the decision-feedback section with its committed settings
+  typedef struct packed {
+    logic [DFE_HIST_W-1:0] count;
+    order_t order;
+    logic [3:0] leak_shift;
+    logic hold;
+    logic track;
+    logic restart;
+    dfe_mode_e sched;
+    cfg_dfe_t cfg;
+  } dfe_sym_t;
 
   // Acquisition sequencer states
   typedef enum logic [3:0] {

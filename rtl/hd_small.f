@@ -38,6 +38,12 @@ rtl/hd_carrier_rot.sv
 rtl/hd_carrier_err.sv
 rtl/hd_carrier_loop.sv
 rtl/hd_carrier.sv
+rtl/hd_dfe_guard.sv
+rtl/hd_dfe_err.sv
+rtl/hd_dfe_store.sv
+rtl/hd_dfe_sum.sv
+rtl/hd_dfe_loop.sv
+rtl/hd_dfe.sv
 rtl/hd_slicer_mul.sv
 rtl/hd_slicer_axis.sv
 rtl/hd_slicer_llr.sv

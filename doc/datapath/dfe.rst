@@ -286,9 +286,77 @@ and copies ``W_(n+1)`` and ``B_(n+1)``. The hold of the slot of symbol ``m`` dro
 update between ``m`` and ``m + 1``, so the held updates are those after symbols ``n + 1`` to
 ``n + SNAP_SLOTS``.
 
+Pipeline and latency
+--------------------
+
+``o_valid`` follows ``i_valid`` by 8 cycles in both builds, whatever the symbol spacing. Cycles in the
+table count from ``i_valid`` of symbol ``n``. Symbols are at least 4 cycles apart, so the work of
+one symbol on the taps and the history of the next is placed in the cycles before that symbol
+arrives. Each section has four update lanes and four pre-sum lanes, folded four to one like the
+adaptation unit's lanes. Lane ``j`` handles tap ``b[4j + 1]`` in phase 0, ``b[4j + 4]`` in phase 1,
+``b[4j + 3]`` in phase 2 and ``b[4j + 2]`` in phase 3, so ``b[2]``, which needs the newest value
+``f(n - 1)``, comes last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - Active configuration at a tagged symbol, slot inputs of the symbol read by count, scheduled
+       mode, blanking and decimation. The scaled error of symbol ``n - D_DFE`` is read from the
+       error queue.
+   * - ``p`` to ``p + 2``
+     - Update between ``n`` and ``n + 1``, phase ``p``: products of the scaled error with the history,
+       gradient step, leakage, sum and saturation. The tap is written at the end of cycle ``p + 2``.
+   * - ``3 + p`` to 10
+     - Pre-sum over ``b[2]`` to ``b[16]`` for symbol ``n + 1``: taps of phase ``p`` read in cycle
+       ``3 + p``, complex products, lane accumulators and two adder levels. The sum is held from
+       cycle 11.
+   * - 6
+     - Effective mode from the guard's state after ``n - 1``, step, history length. First stage of
+       ``b[1] * A`` for symbol ``n + 1``.
+   * - 7
+     - Output stage: ``z`` from ``r``, the pre-sum and the first-tap product. Second stage of
+       ``b[1] * A``, or ``16 b[1]`` in SOFT mode.
+   * - 8
+     - ``o_valid``. Decision offset and reciprocal product (HARD) or SOFT value, guard step.
+   * - 9
+     - Decision correction, level index and ``d``. ``f(n)`` is written to the history. Guard
+       state, trip and loss pulses.
+   * - 10
+     - First-tap product of symbol ``n + 1``: ``(b[1] A)`` times the level index, or ``(16 b[1])``
+       times ``f(n) / 16``.
+   * - 8 to 13
+     - Error and step: squares, ``P`` and ``Q``, ``z Q`` and ``c`` (SOFT) or ``z - d`` (HARD), ``e M``,
+       shift, rounding and saturation. The queue entry of ``n`` is written at the end of cycle 13.
+   * - 6
+     - ``o_sat_tap`` of the update after ``n``.
+
+The loop closes in four registered steps, from ``z(n)`` in cycle 7 through the decision in cycles 8
+and 9 and the product in cycle 10 to ``z(n + 1)``, which is formed no earlier than cycle 11. In HARD
+mode the product is the complex ``b[1] A`` times the level index ``2i + 1 - L`` (at most 7 bits),
+and the only full-width multiply in the loop's decision is the slicer's reciprocal. The first
+update lane writes ``b[1]`` at the end of cycle 2, and ``b[1] * A`` is formed from it in cycles 6 and
+7, before the next update can change it.
+
+The error of symbol ``n`` is due for the update after symbol ``n + D_DFE``, at least 16 cycles after
+``i_valid`` of ``n``, and the queue holds eight symbols. The update after symbol ``m`` writes tap
+``b[k]`` at the end of cycle ``p + 2`` and the pre-sum of ``m + 1`` reads it in cycle ``3 + p``, which
+is why the latency cannot be shorter than 8 cycles.
+
+Host writes land at the end of their cycle. A write of ``b[k]`` in phase ``p`` is used by the
+pre-sum of symbol ``n + 1`` when it lands before cycle ``3 + p`` of symbol ``n``, and a write of
+``b[1]`` before cycle 6. If it lands with an update write of the same tap, the host value is kept.
+A restart clears the taps at the update write of each phase of its symbol, and the restart wins
+over a host write of the same cycle.
+
 Loop delays
 -----------
 
 The section adds a fixed latency, so the loops around it are counted to its output. The carrier loop
 delay ``D_CAR`` is 8 symbols and the adaptation delay ``D_ADAPT`` is 12 symbols, both package
-constants.
+constants. The carrier's detector output is ready 30 cycles after the carrier's ``i_valid``, before
+the pop of ``n + D_CAR`` at 32 cycles. The derotated error of symbol ``n`` reaches the adaptation unit
+40 cycles after its slot starts (38 in the small build), its queue entry is written 4 cycles later,
+and it is read in phase 3 of slot ``n + D_ADAPT - 1``, at least 47 cycles after slot ``n`` starts.
