@@ -145,14 +145,13 @@ module hd_top
   cplx_t [NPOL-1:0] dfe_z;
   meta_t dfe_meta;
   ctap_t [NPOL-1:0][DFE_TAPS-1:0] dfe_taps;
-  logic [NPOL-1:0][1:0] dfe_mode;
+  dfe_mode_e [NPOL-1:0] dfe_mode;
   logic [NPOL-1:0] dfe_fallback;
   logic [NPOL-1:0][3:0] dfe_trips;
   logic [NPOL-1:0] dfe_guard_trip;
   logic [NPOL-1:0] dfe_guard_loss;
   logic [NPOL-1:0] sat_dfe;
   logic [NPOL-1:0] sat_dfe_tap;
-  logic [NPOL-1:0] sat_dfe_err;
 
   logic dec_valid;
   cplx_t [NPOL-1:0] dec;
@@ -440,8 +439,7 @@ module hd_top
       .o_guard_trip(dfe_guard_trip),
       .o_guard_loss(dfe_guard_loss),
       .o_sat       (sat_dfe),
-      .o_sat_tap   (sat_dfe_tap),
-      .o_sat_err   (sat_dfe_err)
+      .o_sat_tap   (sat_dfe_tap)
   );
 
   // Slicer and soft demapper
@@ -631,7 +629,7 @@ module hd_top
       sat[SAT_UPD_ERR_H+p] = sat_upd_err[p];
       sat[SAT_CAR_FD_H+p] = sat_car_fd[p];
       sat[SAT_DFE_H+p] = sat_dfe[p];
-      sat[SAT_DFE_TAP_H+p] = sat_dfe_tap[p] | sat_dfe_err[p];
+      sat[SAT_DFE_TAP_H+p] = sat_dfe_tap[p];
       sat[DFE_GUARD_H+p] = dfe_guard_trip[p];
     end
     for (int path = 0; path < NPATH; path++) begin
