@@ -190,26 +190,34 @@ module hd_acq
   assign o_mse_valid = mse_valid;
 
   // Keep the guard's loss request of every symbol until the step that takes it
-  // The request after symbol m is the one the section shows while symbol m + 1 leaves it. The step of
-  // slot n takes the request of symbol n - ACQ_DELAY, like the window results.
+  // The section pulses the request after symbol m in the cycle after m leaves it. The step of slot n
+  // takes the request of symbol n - ACQ_DELAY, like the window results.
   localparam int LOSS_DEPTH = 2 * ACQ_DELAY;
   localparam int LOSS_IDX_W = $clog2(LOSS_DEPTH);
 
   logic [LOSS_DEPTH-1:0][NPOL-1:0] loss_hist_r;
-  logic [LOSS_IDX_W-1:0] loss_wr_idx;
+  logic loss_valid_r;
+  logic [LOSS_IDX_W-1:0] loss_wr_idx_r;
   logic [LOSS_IDX_W-1:0] loss_rd_idx;
   logic [NPOL-1:0] loss_r;
 
-  assign loss_wr_idx = LOSS_IDX_W'(i_dfe_count - symcnt_t'(1));
   assign loss_rd_idx = LOSS_IDX_W'(i_slot_count - symcnt_t'(ACQ_DELAY));
+
+  // The history is addressed by the low bits of the count
+  logic unused_count;
+  assign unused_count = ^i_dfe_count[CNT_W-1:LOSS_IDX_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      loss_hist_r <= '0;
-      loss_r      <= '0;
+      loss_hist_r   <= '0;
+      loss_valid_r  <= 1'b0;
+      loss_wr_idx_r <= '0;
+      loss_r        <= '0;
     end else if (i_en) begin
-      if (i_dfe_valid) begin
-        loss_hist_r[loss_wr_idx] <= i_guard_loss;
+      loss_valid_r  <= i_dfe_valid;
+      loss_wr_idx_r <= LOSS_IDX_W'(i_dfe_count);
+      if (loss_valid_r) begin
+        loss_hist_r[loss_wr_idx_r] <= i_guard_loss;
       end
       if (i_slot_valid && i_slot_phase == 2'd2) begin
         loss_r <= loss_hist_r[loss_rd_idx];
@@ -379,6 +387,10 @@ module hd_acq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       due_r && step |-> mse_have_r && mse_count_r == eq_count_r);
 
+  // The section pulses a loss request only in the cycle after one of its symbols
+  a_loss_after_symbol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_guard_loss |-> loss_valid_r);
+
   a_det_window_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       due_r && step && !BUILD_SMALL |-> det_have_r && det_count_r == eq_count_r);
@@ -387,7 +399,7 @@ module hd_acq
   a_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_en |=> $stable({eq_count_r, eq_k_r, eq_have_r, open_r, ring_r, line_r, gain_r, mse_count_r, mse_have_r,
-                         good_win_r, bad_win_r, loss_hist_r, loss_r, det_count_r, det_have_r, singular_r, due_r, window_len_r}))
+                         good_win_r, bad_win_r, loss_hist_r, loss_valid_r, loss_wr_idx_r, loss_r, det_count_r, det_have_r, singular_r, due_r, window_len_r}))
   else $error("hd_acq: window state changed with the unit enable low");
 
   a_step_needs_enable :

@@ -42,7 +42,7 @@ Port                    Direction Width        Description
 ``i_llr_meta``          in        33           Count of that symbol
 ``i_dfe_valid``         in        1            Decision-feedback output strobe
 ``i_dfe_count``         in        32           Count of that symbol
-``i_guard_loss``        in        NPOL         Loss of lock request of each guard
+``i_guard_loss``        in        NPOL         Loss of lock pulse of each guard
 ``o_eq_mode``           out       eq_mode_e    Update mode of the slot (``eq_mode``)
 ``o_track``             out       1            Tracking step sizes (``acq_track``)
 ``o_fd_mode``           out       1            1 selects the ring frequency detector (``car_fd_mode``)
@@ -434,9 +434,9 @@ flag. The step of slot ``n`` takes the guard's request after symbol
 ``n - ACQ_DELAY``, in every step and not only at windows. In LOCKED a
 polarization with the request loses its flag and its ``G`` is cleared, and
 when no flag is left set the sequencer goes to SETTLE as above. In every other
-state the request is ignored. The request after symbol ``m`` is the value of
-``i_guard_loss`` in the cycle in which symbol ``m + 1`` leaves the section
-(``i_dfe_valid`` with ``i_dfe_count`` = ``m + 1``). It is kept by count for
+state the request is ignored. The section pulses the request after symbol
+``m`` on ``i_guard_loss`` in the cycle after ``i_dfe_valid`` of ``m`` (with
+``i_dfe_count`` = ``m``), and the sequencer keeps it by count for
 ``2 * ACQ_DELAY`` symbols.
 
 When ``CTRL.IDLE`` has been 1 in any cycle since the previous step, the step
