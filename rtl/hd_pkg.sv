@@ -335,7 +335,7 @@ package hd_pkg;
   localparam int ADAPT_CMA_Q_SHIFT = 10;
   localparam int ADAPT_CMA_SHIFT = 12;
   localparam int ADAPT_PROD_SHIFT = 8;
-  localparam int ADAPT_ERR_DEPTH = 16;
+  localparam int ADAPT_ERR_DEPTH = 2 ** $clog2(D_ADAPT + 1);
   localparam int ADAPT_SYM_DEPTH = 8;
   localparam int ADAPT_SYM_IDX_W = $clog2(ADAPT_SYM_DEPTH);
   localparam int ADAPT_TAG_W = 8;
