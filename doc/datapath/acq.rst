@@ -478,10 +478,9 @@ gears, followed by SAG and DD on an ideal carrier, with the update delay of
 the chain. The MER after each stage is measured over its last 2,048 symbols
 after the best complex gain and delay.
 
-The stimulus adds white noise at the 480 MHz input rate, and the timing
-interpolator folds the part outside the half-symbol band into it. Fixed
-matched taps on a flat channel therefore settle near an MSE of 7,200 (27.6
-dB) rather than at 30 dB, and the flat-channel bound is 27.7 dB.
+The noise is limited to 1.5 times the symbol rate by the filter of the
+top-level testbench, so Es/N0 is 30 dB in the band that the down-converter
+passes, as the specification assumes.
 
 DD can only declare lock when the slicer MSE stays below ``ACQ_MSE_LOCK``
 for ``LOCK_WINDOWS`` windows. The hand-off threshold is the MER whose
@@ -491,26 +490,98 @@ errors folded back into the cells. For 256-QAM and ``ACQ_MSE_LOCK`` =
 at that threshold whatever the loops do. A channel above it can lock only
 if CMA and SAG bring the eye close enough to the bound for DD to finish.
 
-The budget of the 40 seeds and the nonminimum-phase echo, printed by
-``make target-acq``, is summarized below. Bounds are the worse polarization,
-and the float CMA figure is the MER after gear 3 (2^-14 for 12,000 symbols).
+Beside the linear bound, ``make target-acq`` prints three figures of the decision-feedback section
+(see the decision-feedback section) with its 16 symbol-spaced taps:
 
-================ ============= ============= ============= ====================
-Echo delay       -6 to -4 dB   -4 to -2.5 dB -2.5 to -1 dB Float CMA, best seed
-================ ============= ============= ============= ====================
-1 to 4 symbols   24.7 to 26.0  24.3 to 25.7  15.1 to 22.6  19.6 dB (seed 25)
-4 to 7 symbols   22.5 to 25.3  21.0 to 24.1  13.2 to 19.5  15.8 dB (seed 22)
-7 to 10 symbols  18.4 to 22.3  15.7 to 17.2  11.5 to 14.3  13.6 dB (seed 27)
-================ ============= ============= ============= ====================
+* DFE: the joint MMSE of the butterfly and the section, fed with the transmitted symbols, at the
+  best decision delay.
+* blind: the same at the reference symbol that the float CMA settles on, which is the delay that a
+  blind start reaches.
+* SOFT: the MSE of the recursion that feeds back its own output, with the feedback taps of the
+  blind solution and feed-forward taps refitted for the recursion, or unstable when a root of the
+  recursion lies outside the unit circle. It is a reachable figure, not an optimum.
 
-Seven seeds (2, 3, 22, 25, 29, 30 and 36) have a bound at or above the
-hand-off threshold, with bounds of 24.66 to 26.01 dB. The other 33 lie below
-it, down to 11.5 dB for a -1.6 dB echo 8.7 symbols late. The
-nonminimum-phase echo has a bound of 16.6 dB. No seed's float CMA comes
-within 4.9 dB of the threshold after 32,000 symbols of gears, and SAG and DD
-on an ideal carrier add at most 0.8 dB from there, so at 256-QAM the
-linear equalizer with CMA does not open the eye far enough for DD on any
-channel of the set within the 60,000-symbol target.
+The budget of the 40 seeds and the nonminimum-phase echo is summarized below, with every figure
+taken on the worse polarization. The last column counts the seeds whose float blind schedule (see
+`Blind schedule with decision feedback`_) ends at or above the hand-off threshold.
+
+================ ============= ============= ============= ============= ============
+Echo delay       Echo level    Linear bound  DFE bound     Blind end     Seeds above
+================ ============= ============= ============= ============= ============
+1 to 4 symbols   -6 to -4 dB   26.4 to 27.5  27.5 to 28.2  25.8 to 26.7  4 of 4
+1 to 4 symbols   -4 to -2.5 dB 25.9 to 27.4  27.3 to 28.4  24.7 to 26.5  6 of 6
+1 to 4 symbols   -2.5 to -1 dB 16.4 to 24.4  27.4 to 27.9  13.9 to 16.3  0 of 3
+4 to 7 symbols   -6 to -4 dB   24.5 to 27.1  26.9 to 28.4  24.4 to 26.3  3 of 5
+4 to 7 symbols   -4 to -2.5 dB 22.8 to 25.7  26.8 to 28.2  21.8 to 24.6  1 of 4
+4 to 7 symbols   -2.5 to -1 dB 16.6 to 22.1  26.5 to 27.7  13.9 to 19.4  0 of 4
+7 to 10 symbols  -6 to -4 dB   20.2 to 23.9  25.9 to 27.9  17.2 to 24.5  0 of 6
+7 to 10 symbols  -4 to -2.5 dB 17.1 to 19.3  25.4 to 27.6  15.0 to 20.6  0 of 4
+7 to 10 symbols  -2.5 to -1 dB 13.7 to 16.2  26.6 to 27.4  10.6 to 16.5  0 of 4
+================ ============= ============= ============= ============= ============
+
+With the noise in the band, 15 seeds have a linear bound at or above the hand-off threshold, and the
+others lie down to 13.7 dB for a -1.7 dB echo 8.8 symbols late. The DFE bound lies between 25.4
+and 28.5 dB and the blind figure between 24.8 and 27.6 dB on every seed, so the section lifts every
+channel of the set above the threshold when its decisions are right. The SOFT
+figure reaches the threshold on 32 seeds. The nonminimum-phase echo has a linear bound of 17.3 dB, a
+DFE bound of 27.5 dB and an unstable SOFT recursion, as the echo is stronger than the direct path.
+
+The float CMA alone, through its four gears and then SAG and DD at 2^-16, reaches at most 20.9 dB
+(seed 25), so with the linear equalizer and that schedule no seed reaches the threshold.
+
+Blind schedule with decision feedback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The feedback mode of every symbol follows the sequencer state through the mode fields of
+``DFE_CTRL`` (see the decision-feedback section). ``make target-acq`` runs the schedule below in the
+floating-point budget of every seed, from a centre spike on the same samples as the bound, with the
+update delays of the chain and an ideal carrier, and prints the MER after each stage.
+
+===== ========= ============== ============= ============== =======
+Stage State     Equalizer step Feedback mode Feedback step  Symbols
+===== ========= ============== ============= ============== =======
+1     CMA       2^-13          OFF                          4,000
+2     CMA       2^-13          SOFT          2^-13          4,000
+3     CMA       2^-14          SOFT          2^-13          8,000
+4     CMA       2^-15          SOFT          2^-14          8,000
+5     SAG       2^-14          HARD          2^-13          8,000
+6     SAG       2^-15          HARD          2^-14          10,000
+7     DD        2^-16          HARD          2^-15          10,000
+8     DD        2^-17          HARD          2^-16          6,000
+===== ========= ============== ============= ============== =======
+
+In register terms this is ``MODE_CMA`` = 1 (SOFT), ``MODE_SAG``, ``MODE_DD`` and ``MODE_TRACK`` = 2
+(HARD) and ``FALLBACK`` = 1. The steps within a state change in gears, which the RTL sequencer does
+not have for either section, so the RTL runs one step per state (``EQ_STEP_CMA``, ``EQ_STEP_SAG``,
+``EQ_STEP_DD``, ``DFE_STEP_SOFT`` and ``DFE_STEP_HARD``) until gears are added.
+
+The schedule was chosen among 17 variants, run on some or all of seeds 0, 8, 13 and 25 of the
+target, and these results led to it:
+
+* SOFT feedback in CMA cancels the post-cursor of an echo weaker than the reference without any
+  decision, which the linear butterfly approaches only slowly through the notch of the echo. On seed
+  0 (-4.7 dB, 6.7 symbols) CMA reached 18.4 dB after 26,000 symbols with SOFT feedback and 14.4 dB
+  without it.
+* SAG with HARD feedback takes the eye from the floor of CMA's excess error at 256-QAM, near 18 to
+  20 dB, to the decision-feedback figure. SAG at 2^-14 and 2^-15 ended seed 25 at 26.7 dB. The same
+  seed ended at 24.1 dB when CMA ran for 36,000 symbols and SAG and DD then ran at 2^-17.
+* A first CMA gear of 2^-12 lost seeds 8 and 13, whose strong late echoes then kept the MER below
+  1 dB to the end, while 2^-13 kept them at 11 to 14 dB. The first stage keeps the section OFF in
+  every variant tried, and a SOFT start from the spike was not tried.
+
+Over the 40 seeds, 14 end the schedule at or above the hand-off threshold (seeds 2, 3, 11, 20, 22,
+24, 25, 26, 29, 30, 32, 33, 36 and 38), at 24.6 to 26.7 dB. Thirteen of them have a linear bound
+above the threshold as well, and only seed 33 (-3.2 dB, 5.0 symbols, linear bound 22.8 dB) is
+reached because of the section. Seeds 6 and 35, whose linear bounds are above the threshold, end at
+24.35 and 24.44 dB. Every echo of -2.5 dB or stronger, and every echo later than 7 symbols, ends
+between 10.6 and 24.5 dB, far below its DFE bound, and the nonminimum-phase echo ends at 9.1 dB.
+After the 24,000 symbols of CMA the MER of every seed lies between 9.7 and 18.9 dB, and every seed
+that ends above the threshold left CMA at 17.7 dB or more, so CMA does not open the eye far enough
+for SAG on the other channels. No variant in which the section stays OFF from start to end was run, so the
+share of the section in the gain over the previous schedule is not separated from that of the larger
+SAG steps. The acquisition target (38 of 40 seeds locked within 60,000 symbols) is therefore not
+met by this schedule even in the floating-point chain, and the bit-true chain has not been run with
+it.
 
 Verdict bound
 -------------
