@@ -28,8 +28,8 @@ package hd_pkg;
   localparam int POL_V = 1;
 
   // Symbol-domain loop delays, in symbols
-  localparam int D_ADAPT = 10;
-  localparam int D_CAR = 6;
+  localparam int D_ADAPT = 12;
+  localparam int D_CAR = 8;
 
   // Widths
   localparam int IN_W = 14;
@@ -43,6 +43,7 @@ package hd_pkg;
   localparam int ORDER_W = 3;
   localparam int TAP_IDX_W = $clog2(NTAPS);
   localparam int PATH_IDX_W = 2;
+  localparam int TAP_PATH_W = 3;
   localparam int BANK_IDX_W = $clog2(NBANK);
 
   // Stream formats
@@ -82,10 +83,6 @@ package hd_pkg;
   localparam int CAP_POINT_ERR = 2;
   localparam int CAP_POINT_DEC = 3;
   localparam int CAP_COUNT_W = CAP_WORD_W - 2 * SMP_W;
-  localparam int SNAP_SLOTS = BUILD_SMALL ? 32 : 64;
-  localparam int SNAP_WORDS = NPATH * NTAPS;
-  localparam int SNAP_COPY_SLOTS = SNAP_WORDS / FOLD;
-  localparam int SNAP_SLOT_W = $clog2(SNAP_SLOTS);
 
   // Power control
   localparam int PWR_DRAIN_CYCLES = 64;
@@ -147,6 +144,96 @@ package hd_pkg;
 
   // Half level spacing per order, mean symbol energy about 2^22
   localparam int LEVEL_A[6] = '{1448, 648, 316, 157, 78, 39};
+
+  // Hard decision per axis, in three pipeline steps: offset and clamp, reciprocal, correction
+  localparam int DEC_INDEX_W = 6;
+  localparam int DEC_UC_W = 13;
+  localparam int DEC_RECIP_W = 10;
+  localparam int DEC_RECIP_SHIFT = 16;
+  localparam int DEC_QUOT_W = DEC_UC_W + DEC_RECIP_W - DEC_RECIP_SHIFT;
+  localparam int DEC_A_W = 12;
+  localparam int DEC_LEVEL_W = 8;
+  localparam int DEC_SPAN_W = 18;
+  localparam int DEC_THRESH_W = DEC_UC_W + DEC_QUOT_W;
+
+  typedef logic [DEC_UC_W-1:0] dec_offset_t;
+  typedef logic [DEC_QUOT_W-1:0] dec_quot_t;
+
+  typedef struct packed {
+    logic [DEC_INDEX_W-1:0] index;
+    logic signed [DEC_LEVEL_W-1:0] level;
+    smp_t value;
+  } dec_t;
+
+  function automatic logic [DEC_A_W-1:0] dec_level_a(input order_t order);
+    return (order > ORDER_4096) ? DEC_A_W'(LEVEL_A[5]) : DEC_A_W'(LEVEL_A[order]);
+  endfunction
+
+  function automatic logic [DEC_INDEX_W:0] dec_level_count(input order_t order);
+    return (DEC_INDEX_W + 1)'(2) << ((order > ORDER_4096) ? ORDER_4096 : order);
+  endfunction
+
+  // (L + offset) * A of an order, a table lookup
+  function automatic int dec_span(input order_t order, input int offset);
+    int code;
+    code = (order > ORDER_4096) ? 5 : int'(order);
+    return ((2 << code) + offset) * LEVEL_A[code];
+  endfunction
+
+  // ceil(2^16 / 2A), so the quotient is exact or one too large
+  function automatic logic [DEC_RECIP_W-1:0] dec_recip(input order_t order);
+    int a;
+    a = int'(dec_level_a(order));
+    return DEC_RECIP_W'(((1 << DEC_RECIP_SHIFT) + 2 * a - 1) / (2 * a));
+  endfunction
+
+  // Offset by L*A and clamp to 0 .. 2LA-1, flagging values outside the outermost levels
+  function automatic dec_offset_t dec_offset(input smp_t y, input order_t order);
+    logic signed [DEC_SPAN_W-1:0] shifted;
+    logic signed [DEC_SPAN_W-1:0] top;
+    shifted = DEC_SPAN_W'(y) + DEC_SPAN_W'(dec_span(order, 0));
+    top = DEC_SPAN_W'(2 * dec_span(order, 0) - 1);
+    if (shifted < 0) begin
+      return '0;
+    end else if (shifted > top) begin
+      return top[DEC_UC_W-1:0];
+    end
+    return shifted[DEC_UC_W-1:0];
+  endfunction
+
+  // The value lies below -LA or at or above LA, so the offset clamps
+  function automatic logic dec_clamped(input smp_t y, input order_t order);
+    logic signed [DEC_SPAN_W-1:0] span;
+    span = DEC_SPAN_W'(dec_span(order, 0));
+    return (DEC_SPAN_W'(y) < -span) || (DEC_SPAN_W'(y) >= span);
+  endfunction
+
+  function automatic dec_quot_t dec_quotient(input dec_offset_t offset, input order_t order);
+    logic [DEC_UC_W+DEC_RECIP_W-1:0] product;
+    product = (DEC_UC_W + DEC_RECIP_W)'(offset) * (DEC_UC_W + DEC_RECIP_W)'(dec_recip(order));
+    return DEC_QUOT_W'(product >> DEC_RECIP_SHIFT);
+  endfunction
+
+  // Correct the quotient against the exact threshold, giving index, level and value
+  function automatic dec_t dec_pick(input dec_offset_t offset, input dec_quot_t quot,
+                                    input order_t order);
+    logic [DEC_THRESH_W-1:0] thresh;
+    logic lower;
+    logic [DEC_INDEX_W-1:0] index;
+    logic signed [DEC_THRESH_W:0] edge_low;
+    logic signed [DEC_THRESH_W:0] edge_high;
+    dec_t result;
+    thresh = DEC_THRESH_W'(quot) * DEC_THRESH_W'({dec_level_a(order), 1'b0});
+    lower = DEC_THRESH_W'(offset) < thresh;
+    index = DEC_INDEX_W'(lower ? quot - DEC_QUOT_W'(1) : quot);
+    edge_high = (DEC_THRESH_W + 1)'(dec_span(order, -1));
+    edge_low = (DEC_THRESH_W + 1)'(dec_span(order, 1));
+    result.index = index;
+    result.level = DEC_LEVEL_W'({1'b0, index, 1'b1})
+        - DEC_LEVEL_W'(dec_level_count(order));
+    result.value = smp_t'($signed({1'b0, thresh}) - (lower ? edge_low : edge_high));
+    return result;
+  endfunction
 
   // Carrier frequency detector rings, smallest first, level 0 ends a row
   localparam int CAR_NRING = 8;
@@ -248,7 +335,7 @@ package hd_pkg;
   localparam int ADAPT_CMA_Q_SHIFT = 10;
   localparam int ADAPT_CMA_SHIFT = 12;
   localparam int ADAPT_PROD_SHIFT = 8;
-  localparam int ADAPT_ERR_DEPTH = 16;
+  localparam int ADAPT_ERR_DEPTH = 2 ** $clog2(D_ADAPT + 1);
   localparam int ADAPT_SYM_DEPTH = 8;
   localparam int ADAPT_SYM_IDX_W = $clog2(ADAPT_SYM_DEPTH);
   localparam int ADAPT_TAG_W = 8;
@@ -294,6 +381,18 @@ package hd_pkg;
   localparam int D_DFE = 4;
   localparam int DFE_SOFT_SHIFT = 4;
 
+  localparam int DFE_FB_W = 13;
+  localparam int DFE_HIST = 32;
+  localparam int DFE_HIST_W = $clog2(DFE_HIST);
+  localparam int DFE_LEN_W = $clog2(DFE_TAPS) + 1;
+  localparam int DFE_SUM_W = 40;
+
+  // Fed-back value, in the units of z
+  typedef struct packed {
+    logic signed [DFE_FB_W-1:0] re;
+    logic signed [DFE_FB_W-1:0] im;
+  } dfe_fb_t;
+
   typedef enum logic [1:0] {
     DFE_OFF  = 2'd0,
     DFE_SOFT = 2'd1,
@@ -317,6 +416,28 @@ package hd_pkg;
     logic [15:0] guard_trip;
     logic [23:0] guard_dwell;
   } cfg_dfe_t;
+
+  // Tap window paths of the feedback taps, H and V
+  localparam logic [TAP_PATH_W-1:0] TAP_PATH_DFE_H = 3'd4;
+  localparam logic [TAP_PATH_W-1:0] TAP_PATH_DFE_V = 3'd5;
+
+  // Tap snapshot: equalizer taps, then the feedback taps, four per slot
+  localparam int SNAP_WORDS = NPATH * NTAPS + NPOL * DFE_TAPS;
+  localparam int SNAP_SLOTS = SNAP_WORDS / FOLD;
+  localparam int SNAP_COPY_SLOTS = SNAP_WORDS / FOLD;
+  localparam int SNAP_SLOT_W = $clog2(SNAP_SLOTS);
+
+  // Symbol of the decision-feedback section with its committed settings
+  typedef struct packed {
+    logic [DFE_HIST_W-1:0] count;
+    order_t order;
+    logic [3:0] leak_shift;
+    logic hold;
+    logic track;
+    logic restart;
+    dfe_mode_e sched;
+    cfg_dfe_t cfg;
+  } dfe_sym_t;
 
   // Acquisition sequencer states
   typedef enum logic [3:0] {
@@ -453,6 +574,7 @@ package hd_pkg;
     cfg_acq_t acq;
     cfg_mon_t mon;
     cfg_pwr_t pwr;
+    cfg_dfe_t dfe;
   } cfg_t;
 
   // Status read by hd_regs, two polarizations in every build
@@ -476,6 +598,9 @@ package hd_pkg;
     logic cap_busy;
     logic [3:0][15:0] trim;
     logic [3:0][15:0][23:0] bank_energy;
+    logic [1:0][1:0] dfe_mode;
+    logic [1:0] dfe_fallback;
+    logic [1:0][3:0] dfe_trips;
   } status_t;
 
   // Hardware events that set interrupt bits, one-cycle pulses
@@ -524,8 +649,14 @@ package hd_pkg;
   localparam int SAT_UPD_ERR_V = 35;
   localparam int SAT_CAR_FD_H = 36;
   localparam int SAT_CAR_FD_V = 37;
+  localparam int SAT_DFE_H = 38;
+  localparam int SAT_DFE_V = 39;
+  localparam int SAT_DFE_TAP_H = 40;
+  localparam int SAT_DFE_TAP_V = 41;
+  localparam int DFE_GUARD_H = 42;
+  localparam int DFE_GUARD_V = 43;
 
-  localparam int NSAT = 38;
+  localparam int NSAT = 44;
 
   // Register map, byte offsets
   localparam int APB_ADDR_W = 12;
@@ -647,7 +778,8 @@ package hd_pkg;
   localparam int IRQ_CAPTURE_DONE = 7;
   localparam int IRQ_SNAPSHOT_DONE = 8;
   localparam int IRQ_SAT = 9;
-  localparam int NIRQ = 10;
+  localparam int IRQ_GUARD = 10;
+  localparam int NIRQ = 11;
 
   // Software reset length, long enough for every gate to open and every unit to reload
   localparam int SRST_CYCLES = 8;

@@ -13,6 +13,12 @@ The section is diagonal, so each output feeds back only its own symbols. Everyth
 ``z``: the slicer (decisions, error and LLRs), the carrier's phase detector and its derotated error
 for the adaptation unit, the sequencer's metrics and detectors, and the monitor's MER.
 
+Two inputs stay ahead of the section. The ring frequency detector selects its symbols on the
+rotator input and forms its fourth power from the rotator output ``r``, because it runs before any
+decision can be trusted. The sequencer's terms of the equalizer output (energy, kurtosis, ring
+dispersion and lag-one correlation) still take ``y``, and only its error terms take the slicer
+error of ``z``.
+
 Because the section works in the decision frame after the rotator, a constant carrier offset turns an
 echo into a constant feedback tap, so the section can work while the carrier loop pulls in.
 
@@ -182,9 +188,11 @@ except for the sign, because the section subtracts its sum:
     a'   = sat30(a - L + D),  L = a >> LEAK_SHIFT if LEAK_SHIFT > 0, otherwise 0
 
 Every tap part is a 30-bit accumulator whose bits 29 to 12 are the 18-bit tap. ``LEAK_SHIFT`` is
-``EQ_CTRL.LEAK_SHIFT``. ``o_sat_tap[p]`` is set for an update in which a part of a tap of section
-``p`` was clamped, and ``o_sat_err[p]`` for one in which ``eps`` was clamped. Both are counted with
-the tap saturation of the section.
+``EQ_CTRL.LEAK_SHIFT`` of symbol ``m``, like the freeze and the decimation, while the mode, the
+step and the order belong to the error symbol ``n``. ``o_sat_tap[p]`` is set for an update in which
+a part of a tap of section ``p`` was clamped, and ``o_sat_err[p]`` for one in which ``eps`` was
+clamped. Both flags are raised only for an update that is applied, and both are counted with the
+tap saturation of the section.
 
 The update between symbols ``m`` and ``m + 1`` is applied only when all of these hold:
 
@@ -206,10 +214,12 @@ every feedback tap, with its extra fraction bits, the history and the guard. Sym
 first one whose ``z`` uses the cleared taps and history. Symbols ``s + 1`` to ``s + D_DFE`` are
 blanked, so the first update uses the error of symbol ``s + 1``.
 
-The taps and the history are data and are not reset. After a hard reset you must restart, or write
-the taps through the tap window, before you select a mode other than OFF. The active copy of the
+The taps and the history values are data and are not reset. After a hard reset you must restart, or
+write the taps through the tap window, before you select a mode other than OFF. The active copy of the
 configuration, the guard and the blanking and decimation counters are reset, and the first
-``D_DFE`` symbols after a reset are blanked.
+``D_DFE`` symbols after a reset are blanked. The length of the history is control state and is reset
+too, so the first symbols after a reset see an empty history (``f(m) = 0`` for every ``m`` before the
+reset), as after an OFF symbol.
 
 Error-propagation guard
 -----------------------
@@ -242,6 +252,79 @@ sequencer, which handles it as a loss of lock on MSE. The guard is enabled by ``
 cleared to ARMED with an empty window and a zero run whenever the feedback taps are cleared (restart)
 and by either reset.
 
+The guard takes each symbol after its decision, so its state after symbol ``n`` governs symbol
+``n + 1``:
+
+* A window ends with the symbol that brings its length to ``2^WIN``. A trip there makes
+  ``n + 1`` the first symbol in FALLBACK.
+* The dwell counts the symbols scheduled as HARD from ``n + 1`` on. The one that brings the count
+  to ``DFE_DWELL`` is the last in FALLBACK, and a ``DFE_DWELL`` of 0 acts as 1.
+* The run of trips saturates at 15.
+* While ``DFE_GUARD.EN`` is low the guard is held cleared, so it never trips, never falls back and
+  requests no loss of lock.
+* The loss request after symbol ``n`` is set when the run is at or above a nonzero
+  ``DFE_GUARD.LOSS`` and the tracking flag of ``n`` is set. A restart in the slot of ``n`` clears it.
+
+The sequencer takes the loss request of symbol ``n - ACQ_DELAY`` in its step of symbol ``n``, as it
+takes the window results. In LOCKED, a polarization with the request loses its lock and its count
+of good windows is cleared. When no polarization is left locked, the sequencer returns to SETTLE,
+as it does after a loss of lock on MSE. In every other state the request is ignored.
+
+Choosing the trip threshold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``python3 scripts/acq_target.py guard`` measures the guard's statistic in the floating-point chain
+at 256-QAM and 30 dB on a -1 dB echo 10 symbols late, the hardest corner of the acquisition target
+for the section. Its linear bound is 9.1 dB and its decision-feedback bound
+26.5 dB. Both sections start from the joint MMSE taps and track with DD at 2^-18, once with the
+transmitted symbols fed back and once with the decisions (HARD). The run with the transmitted
+symbols shows normal operation without propagation, at 25.5 dB. With HARD feedback the MER falls to
+19.4 dB and the median symbol error rate rises from 2.9 % to 23 %. The table gives the statistics
+per window of 1,024 symbols. A large error has ``|e| > 0.75 A`` on either axis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Statistic per window
+     - Correct feedback, median
+     - Correct feedback, 99th percentile
+     - HARD, median
+     - HARD windows above that percentile
+   * - Symbol errors
+     - 30
+     - 126
+     - 238
+     - 89 %
+   * - Clamped decisions (the guard's count)
+     - 3
+     - 45
+     - 18
+     - 5 %
+   * - Slicer MSE
+     - 7,612
+     - 12,065
+     - 11,322
+     - 37 %
+   * - Large errors
+     - 120
+     - 250
+     - 216
+     - 29 %
+
+On this channel the propagation does not come in bursts. It is the normal state of HARD mode, and
+89 % of its windows have more errors than nearly every window with correct feedback. The clamp count
+rises six times in the median, but the run with correct feedback has stretches of clamped decisions
+of its own, so no threshold separates the two. With ``WIN`` = 10, a ``TRIP`` of 8 trips on 92 % of
+the HARD windows and on 24 % of the windows with correct feedback, and a ``TRIP`` of 45 on 4 % and
+1 %. Windows of 256 symbols separate no better (``TRIP`` = 2 trips on 71 % and 17 %). The MSE and the
+large-error count do not separate the two either.
+
+The clamp count therefore does not see this propagation on its own. Where HARD mode is kept on such
+a channel, use ``WIN`` = 10 and ``TRIP`` = 8, so the guard spends most of its time in SOFT fallback.
+SOFT is the better mode there, because the recursion built from the joint MMSE taps reaches 21.9 dB
+against the 19.4 dB of HARD. None of the statistics that the section can observe told the two runs
+apart window by window, and a statistic that does was not found.
+
 Host access and snapshot
 ------------------------
 
@@ -250,14 +333,85 @@ The feedback taps are reached through the tap window with ``TAP_ADDR.PATH`` 4 (H
 the section is not frozen. A host write takes effect for the symbols whose section stage follows it
 and clears the tap's extra fraction bits.
 
-The tap snapshot copies the feedback taps after the equalizer taps, H section first. The snapshot of
+The tap snapshot copies the feedback taps after the equalizer taps, H section first, so ``b[k + 1]``
+of section ``p`` is at address ``NPATH * NTAPS + 16 p + k``. The snapshot of
 symbol ``n`` holds the equalizer updates and the section updates for ``SNAP_SLOTS`` symbols, the
 number of slots that all taps need at four per slot (72 in the large build, 12 in the small build),
-and copies ``W_(n+1)`` and ``B_(n+1)``.
+and copies ``W_(n+1)`` and ``B_(n+1)``. The hold of the slot of symbol ``m`` drops the section's
+update between ``m`` and ``m + 1``, so the held updates are those after symbols ``n + 1`` to
+``n + SNAP_SLOTS``.
+
+Pipeline and latency
+--------------------
+
+``o_valid`` follows ``i_valid`` by 8 cycles in both builds, whatever the symbol spacing. Cycles in the
+table count from ``i_valid`` of symbol ``n``. Symbols are at least 4 cycles apart, so the work of
+one symbol on the taps and the history of the next is placed in the cycles before that symbol
+arrives. Each section has four update lanes and four pre-sum lanes, folded four to one like the
+adaptation unit's lanes. Lane ``j`` handles tap ``b[4j + 1]`` in phase 0, ``b[4j + 4]`` in phase 1,
+``b[4j + 3]`` in phase 2 and ``b[4j + 2]`` in phase 3, so ``b[2]``, which needs the newest value
+``f(n - 1)``, comes last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - Active configuration at a tagged symbol, slot inputs of the symbol read by count, scheduled
+       mode, blanking and decimation. The scaled error of symbol ``n - D_DFE`` is read from the
+       error queue.
+   * - ``p`` to ``p + 2``
+     - Update between ``n`` and ``n + 1``, phase ``p``: products of the scaled error with the history,
+       gradient step, leakage, sum and saturation. The tap is written at the end of cycle ``p + 2``.
+   * - ``3 + p`` to 10
+     - Pre-sum over ``b[2]`` to ``b[16]`` for symbol ``n + 1``: taps of phase ``p`` read in cycle
+       ``3 + p``, complex products, lane accumulators and two adder levels. The sum is held from
+       cycle 11.
+   * - 6
+     - Effective mode from the guard's state after ``n - 1``, step, history length. First stage of
+       ``b[1] * A`` for symbol ``n + 1``.
+   * - 7
+     - Output stage: ``z`` from ``r``, the pre-sum and the first-tap product. Second stage of
+       ``b[1] * A``, or ``16 b[1]`` in SOFT mode.
+   * - 8
+     - ``o_valid``. Decision offset and reciprocal product (HARD) or SOFT value, guard step.
+   * - 9
+     - Decision correction, level index and ``d``. ``f(n)`` is written to the history. Guard
+       state, trip and loss pulses.
+   * - 10
+     - First-tap product of symbol ``n + 1``: ``(b[1] A)`` times the level index, or ``(16 b[1])``
+       times ``f(n) / 16``.
+   * - 8 to 13
+     - Error and step: squares, ``P`` and ``Q``, ``z Q`` and ``c`` (SOFT) or ``z - d`` (HARD), ``e M``,
+       shift, rounding and saturation. The queue entry of ``n`` is written at the end of cycle 13.
+   * - 6
+     - ``o_sat_tap`` of the update after ``n``.
+
+The loop closes in four registered steps, from ``z(n)`` in cycle 7 through the decision in cycles 8
+and 9 and the product in cycle 10 to ``z(n + 1)``, which is formed no earlier than cycle 11. In HARD
+mode the product is the complex ``b[1] A`` times the level index ``2i + 1 - L`` (at most 7 bits),
+and the only full-width multiply in the loop's decision is the slicer's reciprocal. The first
+update lane writes ``b[1]`` at the end of cycle 2, and ``b[1] * A`` is formed from it in cycles 6 and
+7, before the next update can change it.
+
+The error of symbol ``n`` is due for the update after symbol ``n + D_DFE``, at least 16 cycles after
+``i_valid`` of ``n``, and the queue holds eight symbols. The update after symbol ``m`` writes tap
+``b[k]`` at the end of cycle ``p + 2`` and the pre-sum of ``m + 1`` reads it in cycle ``3 + p``, which
+is why the latency cannot be shorter than 8 cycles.
+
+Host writes land at the end of their cycle. A write of ``b[k]`` in phase ``p`` is used by the
+pre-sum of symbol ``n + 1`` when it lands before cycle ``3 + p`` of symbol ``n``, and a write of
+``b[1]`` before cycle 6. If it lands with an update write of the same tap, the host value is kept.
+A restart clears the taps at the update write of each phase of its symbol, and the restart wins
+over a host write of the same cycle.
 
 Loop delays
 -----------
 
 The section adds a fixed latency, so the loops around it are counted to its output. The carrier loop
 delay ``D_CAR`` is 8 symbols and the adaptation delay ``D_ADAPT`` is 12 symbols, both package
-constants.
+constants. The carrier's detector output is ready 30 cycles after the carrier's ``i_valid``, before
+the pop of ``n + D_CAR`` at 32 cycles. The derotated error of symbol ``n`` reaches the adaptation unit
+40 cycles after its slot starts (38 in the small build), its queue entry is written 4 cycles later,
+and it is read in phase 3 of slot ``n + D_ADAPT - 1``, at least 47 cycles after slot ``n`` starts.
