@@ -126,11 +126,30 @@ module hd_dfe
     end
   end
 
+  // Count of the next symbol, so that its queue entries are read from registers
+  logic [DFE_HIST_W-1:0] count_r;
+  logic clk_next;
+
+  hd_clock_gate u_gate_next (
+      .i_clk    (i_clk),
+      .i_en     ((i_en & i_valid) | ~i_rst_n),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_next)
+  );
+
+  always_ff @(posedge clk_next) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      count_r <= i_meta.count[DFE_HIST_W-1:0] + DFE_HIST_W'(1);
+    end
+  end
+
   // Scheduled mode of the symbol
   slot_t slot_0;
   dfe_mode_e sched_0;
 
-  assign slot_0 = slot_q_r[i_meta.count[QUEUE_W-1:0]];
+  assign slot_0 = slot_q_r[count_r[QUEUE_W-1:0]];
 
   function automatic dfe_mode_e mode_class(input logic [1:0] code);
     return (code >= 2'd2) ? DFE_HARD : dfe_mode_e'(code);
@@ -200,7 +219,7 @@ module hd_dfe
   assign carry_in = '{
           meta: i_meta,
           sym: '{
-              count: i_meta.count[DFE_HIST_W-1:0],
+              count: count_r,
               order: order_sel,
               leak_shift: leak_sel,
               hold: slot_0.mode == EQ_HOLD,
@@ -242,7 +261,7 @@ module hd_dfe
     logic [DFE_LEN_W-1:0] start_len;
     logic [DFE_HIST_W-1:0] start_base;
     dfe_fb_t [DFE_HIST-1:0] hist;
-    logic signed [1:0][DFE_SUM_W-1:0] sum;
+    dfe_sum_t [1:0] sum;
     logic sum_done;
     logic err_active;
     logic err_soft;
@@ -317,7 +336,7 @@ module hd_dfe
         .i_index    (sym_all[STAGES].count[QUEUE_W-1:0]),
         .i_z        (o_z[p]),
         .i_dec      (dec),
-        .i_rd_index (QUEUE_W'(i_meta.count[QUEUE_W-1:0] - QUEUE_W'(D_DFE))),
+        .i_rd_index (QUEUE_W'(count_r[QUEUE_W-1:0] - QUEUE_W'(D_DFE))),
         .o_rd_active(rd_active),
         .o_rd_eps   (rd_eps),
         .o_rd_clip  (rd_clip),
@@ -338,7 +357,7 @@ module hd_dfe
         .i_eps       (rd_eps),
         .i_clip      (rd_clip),
         .i_len       (rd_len),
-        .i_base      (DFE_HIST_W'(i_meta.count[DFE_HIST_W-1:0] - DFE_HIST_W'(D_DFE))),
+        .i_base      (count_r - DFE_HIST_W'(D_DFE)),
         .i_hist      (hist),
         .i_we        (i_tap_we & (int'(i_tap_pol) == p)),
         .i_idx       (i_tap_idx),
@@ -401,12 +420,16 @@ module hd_dfe
   // Collect unused bits
   logic unused_bits;
 
-  assign unused_bits = ^{i_slot_count[CNT_W-1:QUEUE_W], carry[STAGES].r, clk_stage};
+  assign unused_bits = ^{i_slot_count[CNT_W-1:QUEUE_W], carry[STAGES].r, clk_stage, i_meta.count};
 
 `ifndef SYNTHESIS
   // Symbols keep a slot apart
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> valid_r[SLOT_CYCLES-1:1] == '0)
   else $error("hd_dfe: symbols closer than %0d cycles", SLOT_CYCLES);
+
+  // Symbols are counted from 0 after a reset, one by one
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_meta.count[DFE_HIST_W-1:0] == count_r)
+  else $error("hd_dfe: symbol count %0d out of sequence", i_meta.count);
 
   // Slot inputs come in their phases
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart |-> i_slot_start)

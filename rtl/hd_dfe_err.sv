@@ -39,6 +39,10 @@ module hd_dfe_err
   localparam logic signed [ADAPT_EPS_W-1:0] EPS_MIN = {1'b1, {(ADAPT_EPS_W - 1) {1'b0}}};
 
   typedef logic signed [ADAPT_ERR_W-1:0] err_t;
+  typedef logic signed [SQ_PART_W-1:0] square_t;
+  typedef logic signed [CMA_PART_W-1:0] cma_part_t;
+  typedef logic signed [SMP_W:0] hard_t;
+  typedef logic signed [T_W-1:0] scaled_t;
 
   typedef struct packed {
     logic active;
@@ -124,7 +128,7 @@ module hd_dfe_err
   endfunction
 
   cplx_t z_a_r;
-  logic signed [3:0][SQ_PART_W-1:0] square_a_r;
+  square_t [3:0] square_a_r;
 
   always_ff @(posedge clk_data[1]) begin
     z_a_r <= i_z;
@@ -154,8 +158,8 @@ module hd_dfe_err
 
   // Multiply z by Q from 8-bit halves of z, and form the decision error
   logic signed [Q_W-1:0] q_c;
-  logic signed [1:0][1:0][CMA_PART_W-1:0] cma_c_r;
-  logic signed [1:0][SMP_W:0] hard_c_r;
+  cma_part_t [1:0][1:0] cma_c_r;
+  hard_t [1:0] hard_c_r;
 
   assign q_c = Q_W'(power_b_r >>> ADAPT_CMA_Q_SHIFT);
 
@@ -182,7 +186,7 @@ module hd_dfe_err
   end
 
   // Select the error of the mode
-  function automatic err_t cma_round(input logic signed [1:0][CMA_PART_W-1:0] part);
+  function automatic err_t cma_round(input cma_part_t [1:0] part);
     logic signed [CMA_W-1:0] full;
     full = (CMA_W'(part[0]) <<< HALF_W) + CMA_W'(part[1]) + CMA_W'(2 ** (ADAPT_CMA_SHIFT - 1));
     return ADAPT_ERR_W'(full >>> ADAPT_CMA_SHIFT);
@@ -197,7 +201,7 @@ module hd_dfe_err
   end
 
   // Apply the mantissa
-  logic signed [1:0][T_W-1:0] t_e_r;
+  scaled_t [1:0] t_e_r;
 
   always_ff @(posedge clk_data[5]) begin
     for (int a = 0; a < 2; a++) begin

@@ -5,29 +5,29 @@ module hd_dfe_loop
 #(
     parameter int STAGES = 8
 ) (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  logic                                        i_test_en,
-    input  logic                                        i_en,
-    input  logic        [      STAGES:0]                i_valid,
-    input  dfe_sym_t    [      STAGES:0]                i_sym,
-    input  cplx_t                                       i_r,
-    input  logic signed [           1:0][DFE_SUM_W-1:0] i_sum,
-    input  ctap_t                                       i_b1,
-    input  logic                                        i_fallback,
-    output cplx_t                                       o_z,
-    output logic                                        o_sat,
-    output dfe_mode_e                                   o_mode,
-    output logic                                        o_start,
-    output logic        [ DFE_LEN_W-1:0]                o_start_len,
-    output logic        [DFE_HIST_W-1:0]                o_start_base,
-    output dfe_fb_t     [  DFE_HIST-1:0]                o_hist,
-    output logic                                        o_err_active,
-    output logic                                        o_err_soft,
-    output step_t                                       o_err_step,
-    output logic        [ DFE_LEN_W-1:0]                o_err_len,
-    output cplx_t                                       o_dec,
-    output logic                                        o_clamp
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_test_en,
+    input  logic                       i_en,
+    input  logic      [      STAGES:0] i_valid,
+    input  dfe_sym_t  [      STAGES:0] i_sym,
+    input  cplx_t                      i_r,
+    input  dfe_sum_t  [           1:0] i_sum,
+    input  ctap_t                      i_b1,
+    input  logic                       i_fallback,
+    output cplx_t                      o_z,
+    output logic                       o_sat,
+    output dfe_mode_e                  o_mode,
+    output logic                       o_start,
+    output logic      [ DFE_LEN_W-1:0] o_start_len,
+    output logic      [DFE_HIST_W-1:0] o_start_base,
+    output dfe_fb_t   [  DFE_HIST-1:0] o_hist,
+    output logic                       o_err_active,
+    output logic                       o_err_soft,
+    output step_t                      o_err_step,
+    output logic      [ DFE_LEN_W-1:0] o_err_len,
+    output cplx_t                      o_dec,
+    output logic                       o_clamp
 );
 
   localparam int SUM_STAGE = 7;
@@ -41,6 +41,8 @@ module hd_dfe_loop
   localparam int COEF_PART_W = TAP_W + A_LO_W + 1;
   localparam int WIDE_W = SMP_W + DFE_SUM_W - 15 + 1;
   localparam logic [DFE_LEN_W-1:0] LEN_MAX = DFE_LEN_W'(DFE_TAPS);
+
+  typedef logic signed [G_W-1:0] factor_t;
 
   // History length as seen by the next symbol
   logic [DFE_LEN_W-1:0] len_r;
@@ -142,11 +144,12 @@ module hd_dfe_loop
 
   // First-tap coefficient of the next symbol: b[1] * A in HARD mode, b[1] * 16 in SOFT mode
   typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [COEF_PART_W-1:0] coef_part_t;
 
   logic clk_coef_a;
   logic clk_coef_b;
   ctap_t b1_a_r;
-  logic signed [1:0][1:0][COEF_PART_W-1:0] coef_a_r;
+  coef_part_t [1:0][1:0] coef_a_r;
   coef_t [1:0] coef_r;
 
   hd_clock_gate u_gate_coef_a (
@@ -184,7 +187,7 @@ module hd_dfe_loop
   end
 
   // Subtract the feedback sum
-  logic signed [1:0][DFE_SUM_W-1:0] loop_r;
+  dfe_sum_t [1:0] loop_r;
   logic [1:0] z_clamp;
   cplx_t z_sum;
   cplx_t z_r;
@@ -247,7 +250,7 @@ module hd_dfe_loop
   logic soft_8;
   dec_offset_t [1:0] offset_a_r;
   dec_quot_t [1:0] quot_a_r;
-  logic signed [1:0][G_W-1:0] soft_a_r;
+  factor_t [1:0] soft_a_r;
   logic hard_a_r;
   order_t order_a_r;
   logic [DFE_HIST_W-1:0] count_a_r;
@@ -296,7 +299,7 @@ module hd_dfe_loop
   logic [1:0] vld_b_r;
   logic clk_dec_b;
   dec_t [1:0] pick_b;
-  logic signed [1:0][G_W-1:0] factor_b_r;
+  factor_t [1:0] factor_b_r;
   cplx_t dec_b_r;
   dfe_fb_t fb_b;
 

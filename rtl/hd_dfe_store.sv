@@ -38,6 +38,7 @@ module hd_dfe_store
   localparam int PHASE_TAP[FOLD] = '{0, 3, 2, 1};
 
   typedef logic signed [TAP_ACC_W-1:0] acc_t;
+  typedef logic signed [D_W-1:0] grad_t;
 
   typedef struct packed {
     logic apply;
@@ -103,25 +104,18 @@ module hd_dfe_store
   logic [LANES-1:0][DFE_IDX_W-1:0] tap_0;
   logic [1:0] phase_0;
 
-  assign ctrl_0 = run ? ctrl_in : ctrl_r;
+  // Phase 0 takes the next symbol's error entry from registers, so no input reaches the products
+  assign ctrl_0 = (|phase_r) ? ctrl_r : ctrl_in;
 
   always_comb begin
     phase_0 = '0;
-    for (int p = 0; p < FOLD; p++) begin
-      if (phase[p]) begin
+    for (int p = 1; p < FOLD; p++) begin
+      if (phase_r[p]) begin
         phase_0 = 2'(p);
       end
     end
-  end
-
-  always_comb begin
     for (int j = 0; j < LANES; j++) begin
-      tap_0[j] = '0;
-      for (int p = 0; p < FOLD; p++) begin
-        if (phase[p]) begin
-          tap_0[j] = DFE_IDX_W'(FOLD * j + PHASE_TAP[p]);
-        end
-      end
+      tap_0[j] = DFE_IDX_W'(FOLD * j + PHASE_TAP[phase_0]);
     end
   end
 
@@ -189,7 +183,7 @@ module hd_dfe_store
     return (SUM_W'(part.high) <<< LO_W) + SUM_W'(part.low);
   endfunction
 
-  logic signed [LANES-1:0][1:0][D_W-1:0] step_b_r;
+  grad_t [LANES-1:0][1:0] step_b_r;
   logic [LANES-1:0][DFE_IDX_W-1:0] tap_b_r;
   logic zero_b_r;
   logic apply_b_r;
@@ -228,8 +222,8 @@ module hd_dfe_store
   acc_t [LANES-1:0][1:0] acc_next;
   logic [LANES-1:0] clamp_c;
 
-  function automatic acc_t leak_add(input acc_t acc, input logic signed [D_W-1:0] step,
-                                    input logic [3:0] shift, output logic clamp);
+  function automatic acc_t leak_add(input acc_t acc, input grad_t step, input logic [3:0] shift,
+                                    output logic clamp);
     logic signed [TAP_ACC_W+1:0] raw;
     acc_t leak;
     leak  = (shift == '0) ? '0 : acc >>> shift;

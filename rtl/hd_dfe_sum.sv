@@ -3,17 +3,17 @@
 module hd_dfe_sum
   import hd_pkg::*;
 (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  logic                                        i_test_en,
-    input  logic                                        i_en,
-    input  logic                                        i_start,
-    input  logic        [ DFE_LEN_W-1:0]                i_len,
-    input  logic        [DFE_HIST_W-1:0]                i_base,
-    input  ctap_t       [  DFE_TAPS-1:0]                i_taps,
-    input  dfe_fb_t     [  DFE_HIST-1:0]                i_hist,
-    output logic                                        o_done,
-    output logic signed [           1:0][DFE_SUM_W-1:0] o_sum
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_test_en,
+    input  logic                      i_en,
+    input  logic                      i_start,
+    input  logic     [ DFE_LEN_W-1:0] i_len,
+    input  logic     [DFE_HIST_W-1:0] i_base,
+    input  ctap_t    [  DFE_TAPS-1:0] i_taps,
+    input  dfe_fb_t  [  DFE_HIST-1:0] i_hist,
+    output logic                      o_done,
+    output dfe_sum_t [           1:0] o_sum
 );
 
   localparam int LANES = DFE_TAPS / FOLD;
@@ -24,6 +24,10 @@ module hd_dfe_sum
   localparam int PROD_W = TAP_W + DFE_FB_W + 1;
   localparam int LANE_W = PROD_W + 2;
   localparam int STAGES = FOLD + 4;
+
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [LANE_W-1:0] lane_t;
+  typedef logic signed [LANE_W:0] pair_t;
 
   // Tap of lane j in phase p is 4j + PHASE_TAP[p], so b[2] with the newest value comes last
   localparam int PHASE_TAP[FOLD] = '{0, 3, 2, 1};
@@ -123,7 +127,7 @@ module hd_dfe_sum
 
   // Stage 1: complex products
   logic clk_b;
-  logic signed [LANES-1:0][1:0][PROD_W-1:0] prod_b_r;
+  prod_t [LANES-1:0][1:0] prod_b_r;
   logic [1:0] phase_b_r;
 
   hd_clock_gate u_gate_b (
@@ -143,7 +147,7 @@ module hd_dfe_sum
 
   // Stage 2: lane accumulators, loaded in phase 0
   logic clk_c;
-  logic signed [LANES-1:0][1:0][LANE_W-1:0] lane_c_r;
+  lane_t [LANES-1:0][1:0] lane_c_r;
 
   hd_clock_gate u_gate_c (
       .i_clk    (i_clk),
@@ -163,8 +167,8 @@ module hd_dfe_sum
   // Adder tree, one register per level
   logic clk_d;
   logic clk_e;
-  logic signed [1:0][1:0][LANE_W:0] pair_d_r;
-  logic signed [1:0][DFE_SUM_W-1:0] sum_e_r;
+  pair_t [1:0][1:0] pair_d_r;
+  dfe_sum_t [1:0] sum_e_r;
 
   hd_clock_gate u_gate_d (
       .i_clk    (i_clk),

@@ -390,6 +390,8 @@ package hd_pkg;
   localparam int DFE_LEN_W = $clog2(DFE_TAPS) + 1;
   localparam int DFE_SUM_W = 40;
 
+  typedef logic signed [DFE_SUM_W-1:0] dfe_sum_t;
+
   // Fed-back value, in the units of z
   typedef struct packed {
     logic signed [DFE_FB_W-1:0] re;
