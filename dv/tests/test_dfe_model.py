@@ -391,7 +391,7 @@ def test_chain_section_follows_its_slot_controls():
     for pol in range(2):
         stimulus = {
             "r": (loop["r_re"][pol], loop["r_im"][pol]),
-            "cfg": [full["dfe"] for full in committed],
+            "cfg": [chain.dfe_cfg(full["dfe"]) for full in committed],
             "order": loop["order"],
             "leak_shift": [int(full["adapt"].get("leak_shift", 0)) for full in committed],
             "decim_m1": [int(full["adapt"].get("decim_m1", 0)) for full in committed],
@@ -509,3 +509,23 @@ def test_update_matches_the_formulas(mode, order, step, leak):
     report(f"mode {mode} order {order}: {count} symbols and "
            f"{out['updated'].sum()} updates equal to the formulas, {out['sat_tap'].sum()} with a clamped tap")
     assert out["sat_tap"].any() == (step == (15, 0))
+
+
+# Registers
+
+def test_feedback_register_fields():
+    from hd_model import registers  # noqa: PLC0415
+
+    cfg = registers.reset_cfg()["dfe"]
+    assert cfg == {"mode_hold": 0, "mode_cma": 0, "mode_sag": 0, "mode_dd": 0, "mode_track": 0, "fallback": 0,
+                   "freeze": 0, "step_soft": (1, 14), "step_hard": (1, 16), "step_track": (1, 18), "guard_en": 0,
+                   "guard_win": 8, "guard_loss": 0, "guard_trip": 16, "guard_dwell": 4096}
+    changed = registers.cfg_from_registers({0x340: 0x2E4B, 0x348: 0x1A7, 0x350: 0xBEEF0591, 0x354: 0xFFABCDEF})
+    fields = changed["dfe"]
+    report(f"DFE_CTRL 0x2E4B, DFE_GUARD 0xBEEF0591: {fields}")
+    assert (fields["mode_hold"], fields["mode_cma"], fields["mode_sag"], fields["mode_dd"]) == (3, 2, 0, 1)
+    assert (fields["mode_track"], fields["fallback"], fields["freeze"]) == (2, 3, 2)
+    assert fields["step_hard"] == (7, 26) and fields["step_soft"] == (1, 14)
+    assert (fields["guard_en"], fields["guard_win"], fields["guard_loss"], fields["guard_trip"]) == (1, 9, 5, 0xBEEF)
+    assert fields["guard_dwell"] == 0xABCDEF
+    assert registers.cfg_from_registers({0x340: 0x3000}, "small")["dfe"]["freeze"] == 1

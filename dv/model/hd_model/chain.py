@@ -24,7 +24,7 @@ def default_cfg():
         "adapt": {"init_mode": adapt.INIT_CENTER, "center": 0},
         "carrier": dict(carrier.DEFAULT_CFG),
         "slicer": dict(carrier.DEFAULT_SLICER),
-        "dfe": dict(dfe.DEFAULT_CFG),
+        "dfe": {},
     }
 
 
@@ -123,7 +123,8 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     reset is released (14-bit I and Q, TVALID).
     cfg: the committed set at reset, {'front': {...}, 'timing': {...}, 'adapt': {...},
     'carrier': {...}, 'slicer': {...}, 'dfe': {...}} with cfg_t field names (missing fields take
-    default_cfg()). The feedback taps and history start at zero.
+    default_cfg(), and missing feedback fields their register reset values). The feedback taps
+    start at zero.
     taps: complex integer array (NPATH, NTAPS), the tap store content after reset.
     actions: list of ('commit', commit_done_count, cfg update), ('restart', action_count) and
     ('taps', first_symbol, taps), and ('dfe_taps', first_symbol, taps) with the feedback taps
@@ -247,6 +248,13 @@ def window(streams, n, spec):
     return streams[:, stop - spec.ntaps: stop][:, ::-1]
 
 
+def dfe_cfg(fields, build="large"):
+    """cfg.dfe for the sections: reset values of the register map for missing fields."""
+    merged = dict(registers.reset_cfg(get_build(build).name)["dfe"])
+    merged.update(fields or {})
+    return merged
+
+
 def engine_cfg(fields, build="large"):
     """cfg.adapt for the update engine: reset values of the register map for missing fields, and
     the steps turned from the chain's (mant, shift) into the engine's (shift, mant)."""
@@ -335,14 +343,14 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
                "locks": np.zeros((spec.npol, nsym), np.int64), "states": np.zeros(nsym, np.int64)}
     sets = dict(cfg_sets[1:])
     fields = engine_cfg(base["adapt"], spec)
-    dfe_fields = dfe.full_cfg(base.get("dfe"))
+    dfe_fields = dfe_cfg(base.get("dfe"), spec)
 
     active = base
     for n in range(nsym):
         if n in sets:
             active = sets[n]
             fields = engine_cfg(active["adapt"], spec)
-            dfe_fields = dfe.full_cfg(active.get("dfe"))
+            dfe_fields = dfe_cfg(active.get("dfe"), spec)
 
         # Controls of this slot
         if seq is not None:

@@ -21,9 +21,15 @@ LAYOUT = {
     0x188: ("carrier", [("fd_span", 0, 8), ("fd_ring_tol", 8, 8), ("kf.mant", 16, 4), ("kf.shift", 20, 5)]),
     0x18C: ("carrier", [("freq_init", 0, 24)]),
     0x1C0: ("slicer", [("order", 0, 3)]),
+    0x340: ("dfe", [("mode_hold", 0, 2), ("mode_cma", 2, 2), ("mode_sag", 4, 2), ("mode_dd", 6, 2),
+                    ("mode_track", 8, 2), ("fallback", 10, 2), ("freeze", 12, 2)]),
+    0x350: ("dfe", [("guard_en", 0, 1), ("guard_win", 4, 4), ("guard_loss", 8, 4), ("guard_trip", 16, 16)]),
+    0x354: ("dfe", [("guard_dwell", 0, 24)]),
 }
 for _index, _name in enumerate(("step_whiten", "step_cma", "step_sag", "step_dd", "step_track")):
     LAYOUT[0x108 + 4 * _index] = ("adapt", [(f"{_name}.mant", 0, 4), (f"{_name}.shift", 4, 5)])
+for _index, _name in enumerate(("step_soft", "step_hard", "step_track")):
+    LAYOUT[0x344 + 4 * _index] = ("dfe", [(f"{_name}.mant", 0, 4), (f"{_name}.shift", 4, 5)])
 for _order in range(6):
     LAYOUT[0x1C4 + 4 * _order] = ("slicer", [(f"llr_scale.{_order}", 0, 16)])
 
@@ -32,7 +38,8 @@ RESET = {
     0x100: 0x00002000, 0x104: 0, 0x108: 0x000000C1, 0x10C: 0x000000E1, 0x110: 0x000000E1,
     0x114: 0x00000101, 0x118: 0x00000121, 0x180: 0x00000001, 0x184: 0x00710001, 0x188: 0x00A10840,
     0x18C: 0, 0x1C0: 0, 0x1C4: 0x1000, 0x1C8: 0x1000, 0x1CC: 0x1000, 0x1D0: 0x1000, 0x1D4: 0x1000,
-    0x1D8: 0x1000,
+    0x1D8: 0x1000, 0x340: 0, 0x344: 0x000000E1, 0x348: 0x00000101, 0x34C: 0x00000121, 0x350: 0x00100080,
+    0x354: 0x00001000,
 }
 SMALL_RESET = {0x100: 0x00001000}
 
@@ -52,7 +59,7 @@ def cfg_from_registers(values, build="large"):
     """
     registers = reset_registers(build)
     registers.update({int(offset): int(value) for offset, value in values.items()})
-    cfg = {part: {} for part in ("front", "timing", "adapt", "carrier", "slicer")}
+    cfg = {part: {} for part in ("front", "timing", "adapt", "carrier", "slicer", "dfe")}
     steps = {}
     scales = [0] * 6
 
@@ -75,6 +82,7 @@ def cfg_from_registers(values, build="large"):
     cfg["slicer"]["llr_scale"] = scales
     if get_build(build).small:
         cfg["adapt"]["center"] &= 0x1F
+        cfg["dfe"]["freeze"] &= 1
     return cfg
 
 
