@@ -115,7 +115,7 @@ class Section:
         self.reset()
 
     def reset(self):
-        """Either reset: control state only, the taps and the history are data."""
+        """Either reset: control state and the length of the history. The taps are data."""
         self.blank = D_DFE
         self.decim = 0
         self.clear_guard()
