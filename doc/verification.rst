@@ -363,6 +363,15 @@ Carrier tests
        13/512), then ``kf`` 1/128 for 600 symbols, then DD with the DD detector, each by a commit
      - ``CAR_FREQ`` within 5 % of the offset at the hand-off, DD MER above 20 dB after it, beats
        bit-exact with the model through both commits
+   * - ``test_fd_bit_exact_256qam``
+     - 256-QAM, 30 dB, 110 Mbaud, a 1 % carrier offset on a flat and on a two-ray channel, CMA with
+       the frequency detector from the start, the CMA step written by the host, 4,000 symbols
+     - Every beat bit-exact with the model. The pull-in figure is judged by
+       ``test_fd_pull_in_256qam`` on the same runs
+   * - ``test_front_top.py``
+     - 64-QAM at 110 Mbaud and 30 dB with a small carrier offset, each DC, IQ and AGC field of the
+       front end committed in mid-stream, 400 symbols apart (the AGC group on the small build too)
+     - Every beat bit-exact with the model, which applies each field at the committed sample
    * - ``test_phase_noise_linewidth_in_model``
      - Bit-true carrier loop, 4096-QAM, 42 dB, Wiener phase noise at the linewidth and loop gains
        that the carrier recovery description gives (22 Hz at 110 Mbaud)

@@ -13,9 +13,7 @@ import test_top as top  # noqa: E402
 from hd_model import acq, chain, channel, qam  # noqa: E402
 
 # Loop settings at 4096-QAM from the start: the AGC aimed at the mean energy of the order, slow IQ and
-# DC loops, and the weighted DD detector for pull-in. The front end stays as set, because it applies
-# agc_win and agc_step at later pipeline stages than the model, so a change in mid-stream is not
-# bit-exact.
+# DC loops, and the weighted DD detector for pull-in
 ACQUIRE_4096 = {
     "front": {"agc_target": int(qam.mean_energy(5)), "agc_win": 8, "agc_step": 8, "iq_step": 13, "dc_shift": 15},
     "carrier": {"dd_weight": 1},

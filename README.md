@@ -237,10 +237,10 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40) | Seven seeds have a Wiener bound above the 24.54 dB hand-off threshold and still miss. CMA's excess error at 256-QAM and 30 dB leaves every seed at least 4.9 dB below the threshold in the floating-point budget, SAG does not take the eye from there to DD, and the other 33 seeds and the nonminimum-phase echo lie below the threshold, out of reach of a linear equalizer as design review R1 expects |
 | The CMA gears and the carrier schedule (pull-in and tracking gains, `kf` lowered before the hand-off, `DD_WEIGHT` on until lock) exist in the model only | The RTL sequencer does not run a loop schedule yet, so the host sets the gains, and `CAR_CTRL.DD_WEIGHT` is switched by the host |
 | The acquisition target adds white noise at the 480 MHz input rate | The specification takes the input as band-limited by the down-converter and the top-level tests band-limit their noise to 1.5 times the symbol rate, so the target's flat-channel bound is 27.7 dB rather than near 30 dB. Band-limited noise raised the bounds of the seeds tried by 1.5 to 2 dB and the floating-point CMA by 0 to 0.7 dB |
-| `test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]` (expected failures) | The RTL and the model part from symbol 36 on (one LLR one step apart on the flat channel) with the frequency detector running in CMA at 256-QAM, and the cause is not located yet. Apart from that the ring detector does not pull in 1 % at 256-QAM and 30 dB, even in the model |
+| Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency word after 12,000 symbols is -6,988 and +6,427 on the flat channel and +56,264 and -71,051 on the two-ray channel, against -167,772 for the 1 % offset, in the RTL and the model alike. The RTL and the model agree on every beat of these runs (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The earlier disagreement came from the test, which did not write the CMA step to the block |
 | `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` and `[minus1pct-110M]` (expected failures, different data on H and V) | The frequency word read at the hand-off is 1.117 and 0.82 of the offset against the 5 % the test asks. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. The same cases with the same data on H and V pass |
 | Tone case of `make target-robust` judged false in 36 of 40 seeds | The sequencer restarts with a centre gain of 2 or 3 measured in the first whitening, and the link then locks. The notch leaves an MSE of 2.3 to 2.9 % and decision error rates of 1.4 to 3.8 %, so the 1 % judge cannot tell this noisy correct lock from a misconverged one. The top-level tone test judges at 0.1 and passes |
-| 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` (37.17/35.48 dB, and 0.72 dB below the floating-point chain on V against the 0.3 dB target), `test_accuracy_top.py::test_phase_noise_4096` (36.16/34.60 dB at the test plan's 22 Hz), `test_carrier_top.py::test_phase_noise_top` (fixed taps, about 34 dB without phase noise) and `make test-accuracy` are expected failures | The loss budget puts the largest costs in the AGC (2.39 dB) and the timing loop (1.63 dB). A slower tracking AGC gained about 2 dB in the floating-point chain, but a commit of `agc_win` or `agc_step` in mid-stream did not stay bit-exact between the RTL and the model on the branch where it was tried, so the tests keep the front end fixed from the start. Narrowing the timing loop lowered the MER, for a reason not found yet |
+| 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` (37.17/35.48 dB, and 0.72 dB below the floating-point chain on V against the 0.3 dB target), `test_accuracy_top.py::test_phase_noise_4096` (36.16/34.60 dB at the test plan's 22 Hz), `test_carrier_top.py::test_phase_noise_top` (fixed taps, about 34 dB without phase noise) and `make test-accuracy` are expected failures | The loss budget puts the largest costs in the AGC (2.39 dB) and the timing loop (1.63 dB). A slower tracking AGC gained about 2 dB in the floating-point chain. A commit of every front-end field in mid-stream is bit-exact between the RTL and the model (`test_front_top.py`), but the tests do not use a slower tracking AGC yet. A timing loop narrowed in one step loses MER because the wide loop's integrator error is kept by the narrow loop's small `ki`; narrowed in steps (`scripts/accuracy.py --bandwidth`) the floating-point MER rises to 40.49 dB at an eighth of the bandwidth, and the tests do not narrow it yet |
 | Order switch at 4096-QAM under the sequencer (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900. The host bring-up of `test_accuracy_top.py` (acquire at QPSK, then commit the order with the AGC target and the tracking values) switches both ways and holds lock |
 | `ACQ_MSE_LOCK` and `ACQ_MSE_LOSS` are absolute values, not scaled by the committed order | They must stay below 2^22/(M - 1) for the order in use, as the interface document states, so an order switch must commit them too |
 | Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD does not open the eye within 60,000 symbols (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | DD MER 24.3 dB with 30 % symbol errors, the same in the floating-point chain. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
