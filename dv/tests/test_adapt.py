@@ -10,6 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import simrun  # noqa: E402
+from hd_model.params import D_ADAPT  # noqa: E402
 
 BUILDS = {
     "large": {"define": "HD_LARGE", "npath": 4, "ntaps": 64},
@@ -767,9 +768,12 @@ def test_freeze_each_path(sim):
     lines = start_lines(build, rng)
     lines += steps_lines(((10, 3), (13, 5), (11, 7), (9, 15), (18, 1))) + ["A 4 0 0"]
     lines += pause_dump()
+
+    # Run past the hold that each dump leaves in the error queue
+    run = f"Q {12 + D_ADAPT}"
     for path in range(build.npath):
-        lines += [f"L 0 0 {1 << path}", "Q 12"] + pause_dump()
-    lines += ["L 0 0 15", "Q 12"] + pause_dump()
+        lines += [f"L 0 0 {1 << path}", run] + pause_dump()
+    lines += ["L 0 0 15", run] + pause_dump()
     dump, _, _ = check_adapt(sim, "freeze", lines)
     snaps = dump["T"]
     for path in range(build.npath):
