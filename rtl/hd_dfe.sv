@@ -41,7 +41,7 @@ module hd_dfe
 );
 
   localparam int SLOT_CYCLES = 4;
-  localparam int STAGES = 8;
+  localparam int STAGES = DFE_LATENCY;
   localparam int SUM_STAGE = STAGES - 1;
   localparam int QUEUE_W = 3;
   localparam int QUEUE_DEPTH = 1 << QUEUE_W;
@@ -102,7 +102,7 @@ module hd_dfe
 
   hd_clock_gate u_gate_slot (
       .i_clk    (i_clk),
-      .i_en     ((i_en & i_slot_valid) | ~i_rst_n),
+      .i_en     ((i_en & (i_slot_start | slot_write)) | ~i_rst_n),
       .i_test_en(i_test_en),
       .o_clk    (clk_slot)
   );
@@ -202,34 +202,94 @@ module hd_dfe
   end
 
   // Symbol carry
+  // The settings that only SOFT and HARD read take their own pipe, which an OFF symbol leaves
+  // stopped. Every stage reads them as zero for an OFF symbol.
+  typedef struct packed {
+    logic [DFE_HIST_W-1:0] count;
+    logic track;
+    logic restart;
+    dfe_mode_e sched;
+    logic guard_en;
+    logic [3:0] guard_loss;
+  } head_t;
+
   typedef struct packed {
     meta_t meta;
-    dfe_sym_t sym;
+    head_t head;
     cplx_t [NPOL-1:0] r;
   } carry_t;
 
+  typedef struct packed {
+    order_t order;
+    logic [3:0] leak_shift;
+    logic hold;
+    cfg_dfe_t cfg;
+  } setting_t;
+
+  function automatic dfe_sym_t join_sym(input head_t head, input setting_t setting);
+    dfe_sym_t sym;
+    sym = '0;
+    if (head.sched != DFE_OFF) begin
+      sym.order = setting.order;
+      sym.leak_shift = setting.leak_shift;
+      sym.hold = setting.hold;
+      sym.cfg = setting.cfg;
+    end
+    sym.count = head.count;
+    sym.track = head.track;
+    sym.restart = head.restart;
+    sym.sched = head.sched;
+    sym.cfg.guard_en = head.guard_en;
+    sym.cfg.guard_loss = head.guard_loss;
+    return sym;
+  endfunction
+
+  dfe_sym_t sym_in;
   carry_t carry_in;
+  setting_t setting_in;
+  logic setting_valid;
   logic [STAGES:1] valid_r;
+  logic [STAGES:1] setting_valid_r;
   logic [STAGES:1][$bits(carry_t)-1:0] carry_bits;
+  logic [STAGES:1][$bits(setting_t)-1:0] setting_bits;
   logic [STAGES:1] clk_stage;
+  logic [STAGES:1] clk_setting;
   carry_t [STAGES:1] carry;
   logic [STAGES:0] valid_all;
   dfe_sym_t [STAGES:0] sym_all;
 
+  assign sym_in = '{
+          count: count_r,
+          order: order_sel,
+          leak_shift: leak_sel,
+          hold: slot_0.mode == EQ_HOLD,
+          track: slot_0.track,
+          restart: slot_0.restart,
+          sched: sched_0,
+          cfg: cfg_sel
+      };
+
   assign carry_in = '{
           meta: i_meta,
-          sym: '{
-              count: count_r,
-              order: order_sel,
-              leak_shift: leak_sel,
-              hold: slot_0.mode == EQ_HOLD,
-              track: slot_0.track,
-              restart: slot_0.restart,
-              sched: sched_0,
-              cfg: cfg_sel
+          head: '{
+              count: sym_in.count,
+              track: sym_in.track,
+              restart: sym_in.restart,
+              sched: sym_in.sched,
+              guard_en: sym_in.cfg.guard_en,
+              guard_loss: sym_in.cfg.guard_loss
           },
           r: i_r
       };
+
+  assign setting_in = '{
+          order: sym_in.order,
+          leak_shift: sym_in.leak_shift,
+          hold: sym_in.hold,
+          cfg: sym_in.cfg
+      };
+
+  assign setting_valid = i_valid & (sched_0 != DFE_OFF);
 
   hd_pipe #(
       .WIDTH ($bits(carry_t)),
@@ -246,16 +306,33 @@ module hd_dfe
       .o_clk    (clk_stage)
   );
 
+  hd_pipe #(
+      .WIDTH ($bits(setting_t)),
+      .STAGES(STAGES)
+  ) u_pipe_setting (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_en     (i_en),
+      .i_valid  (setting_valid),
+      .i_data   (setting_in),
+      .o_valid  (setting_valid_r),
+      .o_data   (setting_bits),
+      .o_clk    (clk_setting)
+  );
+
   assign valid_all[0] = i_valid;
-  assign sym_all[0]   = carry_in.sym;
+  assign sym_all[0]   = sym_in;
 
   for (genvar s = 1; s <= STAGES; s++) begin : g_carry
     assign carry[s]     = carry_t'(carry_bits[s]);
     assign valid_all[s] = valid_r[s];
-    assign sym_all[s]   = carry[s].sym;
+    assign sym_all[s]   = join_sym(carry[s].head, setting_t'(setting_bits[s]));
   end
 
   // Sections
+  logic [NPOL-1:0] tap_written;
+
   for (genvar p = 0; p < NPOL; p++) begin : g_pol
     logic start;
     logic [DFE_LEN_W-1:0] start_len;
@@ -363,6 +440,7 @@ module hd_dfe
         .i_idx       (i_tap_idx),
         .i_wdata     (i_tap_wdata),
         .o_taps      (o_taps[p]),
+        .o_write     (tap_written[p]),
         .o_sat_tap   (o_sat_tap[p])
     );
 
@@ -394,12 +472,25 @@ module hd_dfe
   end
 
   // Host read of one tap
+  // Reload the read register only when the address moves or a tap of either section was written
+  // in the cycle before. It then holds the same value as a register loaded in every cycle, and a
+  // read still works in idle mode, where no tap changes.
   ctap_t rdata_r;
-  logic  clk_read;
+  logic [DFE_IDX_W:0] read_addr;
+  logic [DFE_IDX_W:0] read_addr_r;
+  logic written_r;
+  logic clk_read;
+
+  assign read_addr = {i_tap_pol, i_tap_idx};
+
+  always_ff @(posedge i_clk) begin
+    read_addr_r <= read_addr;
+    written_r   <= |tap_written;
+  end
 
   hd_clock_gate u_gate_read (
       .i_clk    (i_clk),
-      .i_en     (1'b1),
+      .i_en     (written_r | (read_addr != read_addr_r) | ~i_rst_n),
       .i_test_en(i_test_en),
       .o_clk    (clk_read)
   );
@@ -420,7 +511,8 @@ module hd_dfe
   // Collect unused bits
   logic unused_bits;
 
-  assign unused_bits = ^{i_slot_count[CNT_W-1:QUEUE_W], carry[STAGES].r, clk_stage, i_meta.count};
+  assign unused_bits = ^{i_slot_count[CNT_W-1:QUEUE_W], carry[STAGES].r, clk_stage, clk_setting,
+                       setting_valid_r, i_meta.count};
 
 `ifndef SYNTHESIS
   // Symbols keep a slot apart

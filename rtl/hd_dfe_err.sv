@@ -53,24 +53,34 @@ module hd_dfe_err
     logic [QUEUE_W-1:0] index;
   } ctrl_t;
 
-  // Control carry
-  ctrl_t ctrl_in;
+  // Control carry, with the fields of an active symbol on a pipe that an inactive one leaves stopped
+  typedef struct packed {
+    logic active;
+    logic [QUEUE_W-1:0] index;
+  } base_t;
+
+  typedef struct packed {
+    logic cma;
+    order_t order;
+    step_t step;
+    logic [LEN_W-1:0] len;
+  } field_t;
+
+  base_t base_in;
+  field_t field_in;
   logic [STAGES:1] vld_r;
-  logic [STAGES:1][$bits(ctrl_t)-1:0] ctrl_bits;
-  logic [STAGES:1] clk_ctrl;
+  logic [STAGES:1] field_vld_r;
+  logic [STAGES:1][$bits(base_t)-1:0] base_bits;
+  logic [STAGES:1][$bits(field_t)-1:0] field_bits;
+  logic [STAGES:1] clk_base;
+  logic [STAGES:1] clk_field;
   ctrl_t [STAGES:1] ctrl;
 
-  assign ctrl_in = '{
-          active: i_active,
-          cma: i_soft,
-          order: i_order,
-          step: i_step,
-          len: i_len,
-          index: i_index
-      };
+  assign base_in  = '{active: i_active, index: i_index};
+  assign field_in = '{cma: i_soft, order: i_order, step: i_step, len: i_len};
 
   hd_pipe #(
-      .WIDTH ($bits(ctrl_t)),
+      .WIDTH ($bits(base_t)),
       .STAGES(STAGES)
   ) u_pipe (
       .i_clk    (i_clk),
@@ -78,14 +88,41 @@ module hd_dfe_err
       .i_test_en(i_test_en),
       .i_en     (i_en),
       .i_valid  (i_valid),
-      .i_data   (ctrl_in),
+      .i_data   (base_in),
       .o_valid  (vld_r),
-      .o_data   (ctrl_bits),
-      .o_clk    (clk_ctrl)
+      .o_data   (base_bits),
+      .o_clk    (clk_base)
+  );
+
+  hd_pipe #(
+      .WIDTH ($bits(field_t)),
+      .STAGES(STAGES)
+  ) u_pipe_field (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_en     (i_en),
+      .i_valid  (i_valid & i_active),
+      .i_data   (field_in),
+      .o_valid  (field_vld_r),
+      .o_data   (field_bits),
+      .o_clk    (clk_field)
   );
 
   for (genvar s = 1; s <= STAGES; s++) begin : g_ctrl
-    assign ctrl[s] = ctrl_t'(ctrl_bits[s]);
+    base_t  base;
+    field_t field;
+
+    assign base = base_t'(base_bits[s]);
+    assign field = field_t'(field_bits[s]);
+    assign ctrl[s] = '{
+            active: base.active,
+            cma: field.cma,
+            order: field.order,
+            step: field.step,
+            len: field.len,
+            index: base.index
+        };
   end
 
   // Data stage gates, CMA stages only in SOFT mode
@@ -282,6 +319,6 @@ module hd_dfe_err
   // Collect unused bits
   logic unused_bits;
 
-  assign unused_bits = ^{clk_ctrl, clk_cma[STAGES:STAGES-1]};
+  assign unused_bits = ^{clk_base, clk_field, field_vld_r, clk_cma[STAGES:STAGES-1]};
 
 endmodule

@@ -20,6 +20,7 @@ module hd_dfe_store
     input  logic    [ DFE_IDX_W-1:0] i_idx,
     input  ctap_t                    i_wdata,
     output ctap_t   [  DFE_TAPS-1:0] o_taps,
+    output logic                     o_write,
     output logic                     o_sat_tap
 );
 
@@ -251,6 +252,7 @@ module hd_dfe_store
   logic lane_write;
 
   assign lane_write = i_rst_n & i_en & vld_r[1] & (zero_b_r | apply_b_r);
+  assign o_write = lane_write | (i_rst_n & i_we);
 
   for (genvar t = 0; t < DFE_TAPS; t++) begin : g_tap
     localparam int LANE = t / FOLD;

@@ -379,6 +379,7 @@ package hd_pkg;
   localparam int DFE_TAPS = 16;
   localparam int DFE_IDX_W = $clog2(DFE_TAPS);
   localparam int D_DFE = 4;
+  localparam int DFE_LATENCY = 8;
   localparam int DFE_SOFT_SHIFT = 4;
 
   localparam int DFE_FB_W = 13;
