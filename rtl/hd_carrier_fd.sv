@@ -2,9 +2,11 @@
 
 module hd_carrier_fd
   import hd_pkg::*;
-(
+#(
+    parameter int PUSH_STAGE = CAR_FD_PUSH
+) (
     input  logic                                i_rst_n,
-    input  logic        [CAR_FD_PUSH:CAR_FD_EN] i_clk_fd,
+    input  logic        [ PUSH_STAGE:CAR_FD_EN] i_clk_fd,
     input  logic                                i_clk_scale_first,
     input  logic                                i_clk_scale_second,
     input  logic                                i_clk_ref_first,
@@ -341,9 +343,28 @@ module hd_carrier_fd
     pe_r22  <= pe_r21;
   end
 
-  assign o_pe  = pe_r22;
-  assign o_fd  = fd_r22;
-  assign o_sat = sat_r22;
+  // Carry the result to the push, which can wait for the DD detector behind a later section
+  typedef struct packed {
+    logic signed [CAR_PE_W-1:0] pe;
+    logic signed [CAR_FD_W-1:0] fd;
+    logic sat;
+  } result_t;
+
+  result_t [PUSH_STAGE:CAR_FD_PUSH] result;
+
+  assign result[CAR_FD_PUSH] = '{pe: pe_r22, fd: fd_r22, sat: sat_r22};
+
+  for (genvar s = CAR_FD_PUSH + 1; s <= PUSH_STAGE; s++) begin : g_push
+    result_t result_r;
+
+    always_ff @(posedge i_clk_fd[s]) result_r <= result[s-1];
+
+    assign result[s] = result_r;
+  end
+
+  assign o_pe  = result[PUSH_STAGE].pe;
+  assign o_fd  = result[PUSH_STAGE].fd;
+  assign o_sat = result[PUSH_STAGE].sat;
 
 `ifndef SYNTHESIS
   logic signed [SMP_W+GAIN_W-1:0] v_re_full_13;

@@ -4,12 +4,13 @@ module hd_carrier_loop
   import hd_pkg::*;
 #(
     parameter int ROT_STAGES = 10,
-    parameter int DEC_STAGES = 7
+    parameter int DEC_STAGES = 7,
+    parameter int PUSH_STAGE = CAR_FD_PUSH
 ) (
     input  logic                                i_rst_n,
     input  logic        [         ROT_STAGES:1] i_clk_rot,
     input  logic        [         DEC_STAGES:1] i_clk_dec,
-    input  logic        [CAR_FD_PUSH:CAR_FD_EN] i_clk_fd,
+    input  logic        [ PUSH_STAGE:CAR_FD_EN] i_clk_fd,
     input  logic                                i_clk_scale_first,
     input  logic                                i_clk_scale_second,
     input  logic                                i_clk_ref_first,
@@ -253,7 +254,9 @@ module hd_carrier_loop
   assign o_z = z;
 
   // Frequency detector
-  hd_carrier_fd u_fd (
+  hd_carrier_fd #(
+      .PUSH_STAGE(PUSH_STAGE)
+  ) u_fd (
       .i_rst_n           (i_rst_n),
       .i_clk_fd          (i_clk_fd),
       .i_clk_scale_first (i_clk_scale_first),

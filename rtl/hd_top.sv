@@ -371,7 +371,11 @@ module hd_top
   );
 
   // Carrier recovery
-  hd_carrier u_carrier (
+  // Delay the carrier's queue push by the section latency, so that it takes the DD detector output
+  // of its own symbol
+  hd_carrier #(
+      .DEC_DELAY(DFE_LATENCY)
+  ) u_carrier (
       .i_clk       (i_clk),
       .i_rst_n     (dp_rst_n),
       .i_test_en   (i_test_en),

@@ -41,7 +41,7 @@ Port               Dir    Meaning
 ``o_sat_rot[p]``   out    rotator output saturated, with ``o_valid``
 ``o_sat_loop[p]``  out    loop integrator clamped, one cycle per symbol
 ``o_sat_err[p]``   out    derotated error clamped, with ``o_err_valid``
-``o_sat_fd[p]``    out    frequency detector clamped, with the queue push (cycle 22)
+``o_sat_fd[p]``    out    frequency detector clamped, with the queue push (cycle 22 + ``DEC_DELAY``)
 ================== ====== ==================================================
 
 In the small build ``o_freq[1]`` and ``o_phase[1]`` are zero.
@@ -498,8 +498,9 @@ in quadrants 1 and 3, and the value read at ``1023-k`` takes the other role,
 so each value is multiplied with both parts of ``y`` in its own cycle and the
 sums swap their operands in odd quadrants.
 
-The slicer returns the decision 5 cycles after ``o_valid`` (cycle 15). The
-error path multiplies the error with the two stored table values in its cycles
+The figures of this paragraph are for the carrier unit with the slicer right
+after it, as in its unit testbench. The slicer returns the decision 5 cycles
+after ``o_valid`` (cycle 15). The error path multiplies the error with the two stored table values in its cycles
 0 and 1 and forms the raw detector products in cycle 2. The derotated error
 leaves in cycle 4. The weight index is found in parallel: the larger part of
 the decision is registered in cycle 0, multiplied by the reciprocal
@@ -508,9 +509,16 @@ the decision is registered in cycle 0, multiplied by the reciprocal
 3, or set to 256 when ``dd_weight`` is 0. The raw output is rounded in cycle 4
 and multiplied by the weight in cycles 5 and 6, so the detector output is ready
 in cycle 7 (cycle 22 of the symbol), the cycle of the queue push of the same
-symbol. The entry of symbol ``n`` is written at the end of cycle 22, and symbol
-``n + 6`` pops it at the earliest in cycle 24, so the loop delay of 6 symbols
-holds at the highest symbol rate with one cycle to spare. The order and
+symbol. The entry of symbol ``n`` is written at the end of cycle 22.
+
+In the block the decision-feedback section sits between the rotator and the
+slicer and adds ``DFE_LATENCY`` (8) cycles, so the decision comes in cycle 23
+and the detector output in cycle 30. ``hd_top`` therefore sets the parameter
+``DEC_DELAY`` of ``hd_carrier`` to ``DFE_LATENCY``, which moves the queue push
+to cycle ``22 + DEC_DELAY`` = 30 and carries the frequency detector result
+through as many extra gated stages. Symbol ``n + D_CAR`` pops the entry at the
+earliest in cycle 32, so the loop delay of 8 symbols holds at the highest
+symbol rate with one cycle to spare. ``o_sat_fd`` comes with the push. The order and
 ``dd_weight`` of each symbol are held by count from its arrival to its
 decision, like the mode, because a tagged symbol can change the active order
 while earlier symbols are still in the error path.
