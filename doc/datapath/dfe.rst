@@ -406,12 +406,55 @@ pre-sum of symbol ``n + 1`` when it lands before cycle ``3 + p`` of symbol ``n``
 A restart clears the taps at the update write of each phase of its symbol, and the restart wins
 over a host write of the same cycle.
 
+Clock gates
+-----------
+
+Every register of the section sits behind a clock gate whose enable is the unit enable ``i_en`` and
+the valid of its own stage, so between symbols every section clock is stopped. Only the valid
+chains and the two registers of the host read port (below) run on the free clock. The section's
+own clocks also follow the mode of each symbol:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Clocked for
+   * - Carry of ``r``, ``meta``, count, scheduled mode, tracking flag, restart,
+       ``DFE_GUARD.EN`` and ``DFE_GUARD.LOSS``, and the ``z`` output register
+     - Every symbol. In OFF mode these registers are the bypass, which keeps the latency at 8 cycles
+   * - Order, leakage shift, hold flag and the other ``DFE_CTRL``, step and guard fields
+     - Symbols scheduled SOFT or HARD. For an OFF symbol the later stages read them as zero
+   * - History length, effective mode and step, guard state, error queue flags
+     - Every symbol, because an OFF symbol clears the history and a loss request can change
+   * - Pre-sum lanes
+     - Symbols not in OFF mode, with a history, and not restarted
+   * - ``b[1]`` coefficient, decision and fed-back value, history entry, first-tap product, error
+       and step stages
+     - Symbols in SOFT or HARD mode (the CMA stages in SOFT mode only)
+   * - Update lanes and taps
+     - Updates that are applied, restarts and host writes. A tap register is clocked only when it
+       is written
+   * - Slot queue
+     - Phases 0 and 1 of each slot
+
+In OFF mode the section therefore holds its taps, its history values and its error queue, and only
+the bypass and the small control registers are clocked. The host read register is reloaded only
+when the tap address changes or a tap was written in the cycle before, so it returns the same value
+as a register loaded in every cycle. Its address copy and write flag run on the free clock, so that
+a read also works in idle mode.
+
+Idle mode lowers ``i_en`` between slots, after the pipelines have drained, so every gate above
+closes and every register keeps its value. The gates of the control registers are forced open
+while ``i_rst_n`` is low, so a reset reaches them behind a closed unit enable.
+
 Loop delays
 -----------
 
-The section adds a fixed latency, so the loops around it are counted to its output. The carrier loop
-delay ``D_CAR`` is 8 symbols and the adaptation delay ``D_ADAPT`` is 12 symbols, both package
-constants. The carrier's detector output is ready 30 cycles after the carrier's ``i_valid``, before
-the pop of ``n + D_CAR`` at 32 cycles. The derotated error of symbol ``n`` reaches the adaptation unit
+The section adds a fixed latency (``DFE_LATENCY`` = 8 cycles in ``hd_pkg``), so the loops around it
+are counted to its output. The carrier loop delay ``D_CAR`` is 8 symbols and the adaptation delay
+``D_ADAPT`` is 12 symbols, both package constants. The carrier's DD detector output is ready 30
+cycles after the carrier's ``i_valid``. ``hd_top`` sets the carrier's ``DEC_DELAY`` to
+``DFE_LATENCY``, so the carrier pushes that output into its loop queue in cycle 30, before the pop
+of ``n + D_CAR`` at 32 cycles. The derotated error of symbol ``n`` reaches the adaptation unit
 40 cycles after its slot starts (38 in the small build), its queue entry is written 4 cycles later,
 and it is read in phase 3 of slot ``n + D_ADAPT - 1``, at least 47 cycles after slot ``n`` starts.
