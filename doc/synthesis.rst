@@ -102,6 +102,13 @@ depth of the worst path is counted in cells, buffers included.
      - 3,586
      - 197
      - ``i_cfg`` (order) to the offset register of the first axis stage
+   * - ``hd_dfe``
+     - 220,307
+     - 27,578
+     - 13,409
+     - 111
+     - ``count_r`` through the error queue read of ``hd_dfe_err`` into the partial products
+       ``part_a_r`` of the update lanes, 43 cells
    * - ``hd_acq``
      - not counted
      - 12,397
@@ -170,6 +177,14 @@ The unit gained 21 registers and six saturation counters in the same change. Wit
 incrementer in every counter it came to 24,406 cells and 3,085 flops. Sharing one incrementer among
 the counters, which keep seven low bits and a pending carry each, brought it to the figures in the
 table. The counter block, now including the counter read multiplexer, has 9,109 cells.
+
+The ``hd_dfe`` row was measured with ``make synth UNIT=hd_dfe`` on both sections of the large
+build. The unit has 199 clock gates. Every path meets the clock at the WC corner, so the one-symbol
+loop keeps its register per cycle (decision offset and reciprocal, level pick, first-tap product,
+subtract) without a change. Before the settings carry and the host read register were gated by mode
+and by address, the same target gave 219,908 cells, 13,452 flops, 181 clock gates, an area of
+27,550 and a slack of 102 ps, on the path from the history length register into the partial
+products of the pre-sum (43 cells).
 
 No unit contains a latch, and Yosys and OpenSTA report no multiply driven net and no
 combinational loop. The clock gates are the only latch-based cells.
