@@ -7,10 +7,10 @@ for QPSK to 4096-QAM at 6 to 110 Mbaud. It runs on one 480 MHz clock and is writ
 SystemVerilog for the ASAP7 flow.
 
 ```
- s_axis[p] -> hd_front[p] -> hd_timing --(2 samples/symbol)--> hd_feq --> hd_carrier --> hd_slicer --> hd_out[p] -> m_axis[p]
-              DC, IQ, AGC    NCO, Farrow[p],                   2x2 FIR     rotator, FD,   decisions,    elastic buffer,
-                             Gardner, PI loop                  4:1 folded  DD PLL         LLRs          AXI4-Stream
-                                                                 ^ taps        ^     |        |
+ s_axis[p] -> hd_front[p] -> hd_timing --(2 samples/symbol)--> hd_feq --> hd_carrier --> hd_dfe[p] --> hd_slicer --> hd_out[p] -> m_axis[p]
+              DC, IQ, AGC    NCO, Farrow[p],                   2x2 FIR     rotator, FD,   16-tap         decisions,    elastic buffer,
+                             Gardner, PI loop                  4:1 folded  DD PLL         feedback,      LLRs          AXI4-Stream
+                                                                 ^ taps        ^     |    guard  |           |
                                                                hd_adapt <-- error, decisions, phase
                                                                (update engine, tap store)
               hd_acq: metrics, misconvergence detectors, mode sequence, restarts, lock
@@ -28,13 +28,14 @@ SystemVerilog for the ASAP7 flow.
 | Equalizer | 2x2 butterfly, 64 taps per path (18-bit Q2.15), 64 complex MAC lanes folded four to one, exact sum with one final rounding |
 | Adaptation | Whitening with the even-distance rule, CMA 2-2, stop-and-go DD and DD-LMS, step as shift and 4-bit mantissa per mode and for tracking, leakage, tap saturation with counted events, decimation 1 to 64, per-path freeze, one complex update multiplier per bank lane folded four to one |
 | Taps | Host access through an indirect window, restart initialization with the reflection of the kept row and automatic row choice from the bank energies of both outputs, bank energies walked one bank per slot by one squarer |
-| Carrier | Rotator after the equalizer, ring-based frequency detector, decision-directed PLL with a loop delay of 6 symbols and a detector weighted by the decision level for pull-in at 256-QAM and above, hand-off between the two, 4,096-step sine table |
+| Carrier | Rotator after the equalizer, ring-based frequency detector, decision-directed PLL with a loop delay of 8 symbols counted to the feedback section's output and a detector weighted by the decision level for pull-in at 256-QAM and above, hand-off between the two, 4,096-step sine table |
+| Decision feedback | 16 symbol-spaced complex feedback taps per output polarization between the rotator and the slicer, modes OFF, SOFT (clipped output fed back, CMA update) and HARD (decisions fed back, DD-LMS update) chosen per sequencer state, the one-symbol loop closed in the four-cycle slot, step as shift and mantissa per mode, leakage, saturation counts, decimation, freeze, and an error-propagation guard with fallback, dwell and loss of lock |
 | Slicer | Gray-mapped square QAM from 4 to 4,096 points, exact max-log LLRs by index arithmetic on six time-shared lanes, 6-bit LLRs with sign equal to the decision |
 | Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list with a centre gain measured in the first whitening, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
-| Monitor | MER per polarization in 1/256 dB, 4,096-symbol constellation capture at four points, coherent tap snapshot that holds updates for 64 slots |
+| Monitor | MER per polarization in 1/256 dB, 4,096-symbol constellation capture at four points, coherent tap snapshot of the equalizer and feedback taps that holds updates for 72 slots (12 in the small build) |
 | Power | Unit and bank clock enables, idle mode that drains the pipelines and then stops every datapath clock including the front end and timing unit, gates that open during reset, trimming of outer banks with restore on MSE, restart and probe |
 | Output | 2,048-symbol elastic buffer per polarization, prefetch FIFO, one beat per clock, full 32-bit symbol count, order, lock and gap flags in TUSER |
-| Control | APB4 register map with shadow copies committed at a symbol count, interrupts, 38 saturating counters, capture window |
+| Control | APB4 register map with shadow copies committed at a symbol count, interrupts, 44 saturating counters, capture window |
 | Builds | Large (two polarizations, 64 taps, 4096-QAM) and small (one polarization, 32 taps, 1024-QAM) from one package |
 
 The register map, ports and reset behaviour are in `doc/interface.rst`. The arithmetic of every
