@@ -170,7 +170,12 @@ Tests
        offset, WHITEN, CMA, SAG and DD committed in turn, beats and final taps bit-exact.
        ``test_whiten_notches_tone``: whitening against a tone 10 dB above the data, the tone is
        notched, the reference taps stay at 2^15 and the odd-distance taps at zero.
-       ``test_small_cma_then_dd``: 1024-QAM, CMA then DD (expected to fail, see its reason).
+       ``test_small_cma_then_dd``: 1024-QAM at Es/N0 35 dB on the small build, from a centre spike,
+       CMA and then DD committed in turn. Beats bit-exact, MER after DD within 0.3 dB of the
+       floating-point chain, and the same MER taken against the transmitted symbols at most 1 dB below
+       the Wiener bound of the 32-tap T/2 equalizer. The bound is solved directly (least-squares MMSE
+       at the best delay) on the output of the floating-point front end and timing loop for the run's
+       samples. Expected to fail, see its reason.
        ``test_echo_256qam_converges`` and ``test_accuracy_4096qam`` (``make test-accuracy``) are slow
        and expected to fail.
      - both

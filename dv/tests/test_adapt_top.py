@@ -9,7 +9,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import simrun  # noqa: E402
-from hd_model import adapt, channel, floatchain, registers  # noqa: E402
+from hd_model import adapt, channel, floatchain, registers, wiener  # noqa: E402
 from hd_model.params import LEVEL_A  # noqa: E402
 from test_top import (COMMIT, COMMIT_COUNT, COMMIT_DONE, PENDING, SAMPLE_RATE, TAP_ADDR, TAP_DATA_I,  # noqa: E402
                       TAP_DATA_Q, Build, TopRun, beat_segments, check_invariants, compare, model_segment,
@@ -117,6 +117,43 @@ def symbol_error_rate(records, span, loop, pol, order, start, stop, baud, search
             for turn in (1, 1j, -1, -1j):
                 best = min(best, float(np.mean(d != turn * window)))
     return best
+
+
+def symbol_mer(records, span, loop, pol, order, start, stop, baud, search=80):
+    """MER of the bit-true output over symbols start to stop against the transmitted symbols.
+
+    Every symbol offset around the reset and either transmitter is tried, each with its least-squares
+    complex gain, which takes up the rotation and the scale that the blind modes leave.
+    """
+    z = loop["z_re"][pol, start:stop] + 1j * loop["z_im"][pol, start:stop]
+    centre = int(round(records.cycle[span[0]] * baud / SAMPLE_RATE))
+    best = -np.inf
+    for source in range(records.build.npol):
+        sent = transmitted(records, source) * LEVEL_A[order]
+        for offset in range(centre - search, centre + search + 1):
+            if start + offset < 0 or stop + offset > sent.size:
+                continue
+            window = sent[start + offset: stop + offset]
+            gain = np.vdot(z, window) / np.vdot(z, z).real
+            best = max(best, mer_db(gain * z, window))
+    return float(best)
+
+
+def wiener_bound(records, span, cfg, order, baud, skip=1000):
+    """Wiener bound per output of the build's T/2 equalizer on the samples and symbols of the run.
+
+    The samples from the software reset on pass the floating-point front end and timing loop, and the
+    bound is the least-squares MMSE of the transmitted symbols at the best delay, after `skip` symbols.
+    """
+    start, end = span
+    z = wiener.equalizer_input(records.re[:, start:end], records.im[:, start:end], cfg, build=records.build.name)
+
+    # Align the transmitted symbols with the reset
+    first = int(round(records.cycle[start] * baud / SAMPLE_RATE))
+    sent = [transmitted(records, pol)[first:] for pol in range(records.build.npol)]
+    count = min(row.size for row in sent)
+    symbols = np.array([row[:count] for row in sent]) * LEVEL_A[order] / 2048.0
+    return wiener.Budget(z, symbols, order, build=records.build.name, skip=skip).bound()
 
 
 def read_tap_words(records, build):
@@ -286,9 +323,15 @@ def test_whiten_notches_tone():
 
 # Small build
 
-@pytest.mark.xfail(strict=True, reason="with the small build's doubled timing gains the loops settle within "
-                   "the first 300 symbols, so the spike alone reaches 25.4 dB and CMA then DD add 4.6 dB, short "
-                   "of the 5 dB the test asks; bit-exact and within 0.3 dB of the floating-point chain")
+class BoundMissed(AssertionError):
+    """The MER missed the Wiener bound of the run, with every beat bit-exact."""
+
+
+@pytest.mark.xfail(strict=True, raises=BoundMissed,
+                   reason="beats bit-exact and within 0.3 dB of the floating-point chain, but after CMA and DD the "
+                          "MER against the transmitted symbols is 24.1 dB, 6.6 dB below the 30.7 dB Wiener bound of "
+                          "the run, in the floating-point chain too (24.3 dB). Most decisions are wrong at that "
+                          "MER, so DD cannot improve on CMA, and the MER against the decisions reads 29.8 dB")
 def test_small_cma_then_dd():
     build = Build("small")
     baud = 110e6
@@ -314,16 +357,23 @@ def test_small_cma_then_dd():
     compare(result, beats, "small build beats", require=8500)
     updated = result["adapt"]["updated"]
     assert updated[310:].all() and not updated[:310].any()
+    check_invariants(records)
 
-    # Report the MER at the start and at the end, and the float chain's on the same samples
-    start, end = window_mer(result["carrier"], 0, 300), window_mer(result["carrier"], 8000, 9000)
+    # Compare the MER after DD with the float chain's on the same samples
+    end = window_mer(result["carrier"], 8000, 9000)
     flt = float_chain(records, spans[-1], cfg, taps, actions, result)
     reference = float_mer(flt, 8000, 9000)
-    print(f"[top]   MER {start[0]:.1f} dB with the spike, {end[0]:.1f} dB after DD, "
-          f"float chain {reference[0]:.1f} dB", flush=True)
-    assert end[0] > start[0] + 5.0, "CMA and DD did not improve on the spike"
+    print(f"[top]   MER after DD {end[0]:.2f} dB against the decisions, float chain {reference[0]:.2f} dB",
+          flush=True)
     assert abs(end[0] - reference[0]) <= 0.3, "bit-true MER more than 0.3 dB from the float chain"
-    check_invariants(records)
+
+    # Judge the MER against the transmitted symbols, because the decisions hide errors at this MER
+    bound = wiener_bound(records, spans[-1], cfg, 4, baud)[0]
+    sent = symbol_mer(records, spans[-1], result["carrier"], 0, 4, 8000, 9000, baud)
+    print(f"[top]   MER after DD {sent:.2f} dB against the transmitted symbols, Wiener bound "
+          f"{bound['mer_db']:.2f} dB at delay {bound['delay']} symbols ({sent - bound['mer_db']:+.2f} dB)", flush=True)
+    if sent < bound["mer_db"] - 1.0:
+        raise BoundMissed(f"MER after DD {sent:.2f} dB, more than 1 dB below the Wiener bound")
 
 
 # Long runs: convergence on the two-ray channel and the accuracy target
