@@ -165,6 +165,14 @@ Tests
        22 Hz at 110 Mbaud, beats bit-exact, MER at least 39 dB (expected to fail).
      - large
      - CI
+   * - ``test_small_1024_mer``
+     - 1024-QAM at 110 Mbaud, Es/N0 36 dB, 2 kHz carrier offset, flat channel, matched-filter taps,
+       the AGC target at the order's mean energy and slow DC and AGC loops, 12,000 symbols. Beats
+       bit-exact, MER over the second half within 0.3 dB of the floating-point chain. The test also
+       prints the MER against the transmitted symbols and the Wiener bound of the 32-tap equalizer on
+       the run, with the carrier offset taken off its input.
+     - small
+     - CI
    * - ``test_adapt_top.py``
      - ``test_mode_sequence_bit_exact``: 256-QAM, two-ray echo -6 dB at 3 symbols, 0.2 % carrier
        offset, WHITEN, CMA, SAG and DD committed in turn, beats and final taps bit-exact.

@@ -9,6 +9,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import test_acq_top as acq_top  # noqa: E402
+import test_adapt_top as adapt_top  # noqa: E402
 import test_top as top  # noqa: E402
 from hd_model import acq, chain, channel, qam  # noqa: E402
 
@@ -223,3 +224,40 @@ def test_round_trip_4096():
     held = [check_switch(records, pol, up, 0, 5, up - SWITCH_AHEAD + 1000) for pol in range(2)]
     held += [check_switch(records, pol, down, 5, 0, down - SWITCH_AHEAD) for pol in range(2)]
     assert all(held), "lock lost after a switch"
+
+
+# Small build at 1024-QAM
+
+# The accuracy case of the small build: the AGC aimed at the order's mean energy and slow front-end loops
+SMALL_1024_FRONT = {"dc_shift": 12, "agc_win": 8, "agc_step": 10, "agc_target": int(qam.mean_energy(4))}
+
+
+def test_small_1024_mer():
+    build = top.Build("small")
+    baud = 110e6
+    nsym = 12000
+    cfo = 2000.0
+    sim = top.TopRun("small_1024", build, baud, order=4, esn0=36.0, cfo=cfo)
+    sim.max_cycles = 4_000_000
+    cfg = top.run_cfg(build, baud, order=4)
+    cfg["front"].update(SMALL_1024_FRONT)
+    taps = top.centre_taps(build)
+    sim.preamble(cfg, taps)
+    sim.wait_symbols(nsym)
+    sim.finish()
+    records = sim.run()
+    top.check_invariants(records)
+    span = records.segments()[-1]
+    result = top.model_segment(records, span, cfg, taps)
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    top.compare(result, beats, "1024-QAM beats", require=nsym // 2)
+
+    # Take the MER of the second half from the model, whose beats matched the RTL bit for bit
+    mer, flt = top.mer_report(result, "small build, 1024-QAM", records, span, cfg, taps)
+    loop = result["carrier"]
+    count = loop["z_re"].shape[1]
+    sent = adapt_top.symbol_mer(records, span, loop, 0, 4, count // 2, count, baud)
+    bound = adapt_top.wiener_bound(records, span, cfg, 4, baud, skip=count // 2, cfo=cfo)[0]
+    report(f"small build, 1024-QAM: MER {mer[0]:.2f} dB against the decisions, {sent:.2f} dB against the "
+           f"transmitted symbols, floating-point chain {flt[0]:.2f} dB, Wiener bound {bound['mer_db']:.2f} dB")
+    assert abs(mer[0] - flt[0]) <= 0.3, "bit-true MER more than 0.3 dB from the floating-point chain"

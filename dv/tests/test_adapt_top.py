@@ -139,14 +139,16 @@ def symbol_mer(records, span, loop, pol, order, start, stop, baud, search=80):
     return float(best)
 
 
-def wiener_bound(records, span, cfg, order, baud, skip=1000):
+def wiener_bound(records, span, cfg, order, baud, skip=1000, cfo=0.0):
     """Wiener bound per output of the build's T/2 equalizer on the samples and symbols of the run.
 
     The samples from the software reset on pass the floating-point front end and timing loop, and the
     bound is the least-squares MMSE of the transmitted symbols at the best delay, after `skip` symbols.
+    The carrier offset `cfo` of the channel is taken off first, as a locked carrier loop would.
     """
     start, end = span
     z = wiener.equalizer_input(records.re[:, start:end], records.im[:, start:end], cfg, build=records.build.name)
+    z = z * np.exp(-2j * np.pi * cfo / (2 * baud) * np.arange(z.shape[1]))
 
     # Align the transmitted symbols with the reset
     first = int(round(records.cycle[start] * baud / SAMPLE_RATE))
