@@ -165,7 +165,7 @@ Tests
        22 Hz at 110 Mbaud, beats bit-exact, MER at least 39 dB (expected to fail).
      - large
      - CI
-   * - ``test_small_1024_mer``
+   * - ``test_accuracy_top.py::test_small_1024_mer``
      - 1024-QAM at 110 Mbaud, Es/N0 36 dB, 2 kHz carrier offset, flat channel, matched-filter taps,
        the AGC target at the order's mean energy and slow DC and AGC loops, 12,000 symbols. Beats
        bit-exact, MER over the second half within 0.3 dB of the floating-point chain. The test also
