@@ -136,6 +136,7 @@ def symbol_mer(records, span, loop, pol, order, start, stop, baud, search=80):
             window = sent[start + offset: stop + offset]
             gain = np.vdot(z, window) / np.vdot(z, z).real
             best = max(best, mer_db(gain * z, window))
+    assert np.isfinite(best), "no symbol offset lies within the transmitted symbols"
     return float(best)
 
 
@@ -374,6 +375,11 @@ def test_small_cma_then_dd():
     sent = symbol_mer(records, spans[-1], result["carrier"], 0, 4, 8000, 9000, baud)
     print(f"[top]   MER after DD {sent:.2f} dB against the transmitted symbols, Wiener bound "
           f"{bound['mer_db']:.2f} dB at delay {bound['delay']} symbols ({sent - bound['mer_db']:+.2f} dB)", flush=True)
+
+    # Check the alignment, because the slicer must turn that MER into the one against the decisions
+    seen = -10 * np.log10(wiener.slicer_mse(sent, 4))
+    print(f"[top]   slicer view of {sent:.2f} dB: {seen:.2f} dB", flush=True)
+    assert abs(seen - end[0]) <= 0.5, "MER against the transmitted symbols does not fit the decisions"
     if sent < bound["mer_db"] - 1.0:
         raise BoundMissed(f"MER after DD {sent:.2f} dB, more than 1 dB below the Wiener bound")
 
