@@ -165,12 +165,25 @@ Tests
        22 Hz at 110 Mbaud, beats bit-exact, MER at least 39 dB (expected to fail).
      - large
      - CI
+   * - ``test_accuracy_top.py::test_small_1024_mer``
+     - 1024-QAM at 110 Mbaud, Es/N0 36 dB, 2 kHz carrier offset, flat channel, matched-filter taps,
+       the AGC target at the order's mean energy and slow DC and AGC loops, 12,000 symbols. Beats
+       bit-exact, MER over the second half within 0.3 dB of the floating-point chain. The test also
+       prints the MER against the transmitted symbols and the Wiener bound of the 32-tap equalizer on
+       the run, with the carrier offset taken off its input.
+     - small
+     - CI
    * - ``test_adapt_top.py``
      - ``test_mode_sequence_bit_exact``: 256-QAM, two-ray echo -6 dB at 3 symbols, 0.2 % carrier
        offset, WHITEN, CMA, SAG and DD committed in turn, beats and final taps bit-exact.
        ``test_whiten_notches_tone``: whitening against a tone 10 dB above the data, the tone is
        notched, the reference taps stay at 2^15 and the odd-distance taps at zero.
-       ``test_small_cma_then_dd``: 1024-QAM, CMA then DD (expected to fail, see its reason).
+       ``test_small_cma_then_dd``: 1024-QAM at Es/N0 35 dB on the small build, from a centre spike,
+       CMA and then DD committed in turn. Beats bit-exact, MER after DD within 0.3 dB of the
+       floating-point chain, and the same MER taken against the transmitted symbols at most 1 dB below
+       the Wiener bound of the 32-tap T/2 equalizer. The bound is solved directly (least-squares MMSE
+       at the best delay) on the output of the floating-point front end and timing loop for the run's
+       samples. Expected to fail, see its reason.
        ``test_echo_256qam_converges`` and ``test_accuracy_4096qam`` (``make test-accuracy``) are slow
        and expected to fail.
      - both
