@@ -253,7 +253,6 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Order switch at 4096-QAM under the sequencer (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900. The host bring-up of `test_accuracy_top.py` (acquire at QPSK, then commit the order with the AGC target and the tracking values) switches both ways and holds lock |
 | `ACQ_MSE_LOCK` and `ACQ_MSE_LOSS` are absolute values, not scaled by the committed order | They must stay below 2^22/(M - 1) for the order in use, as the interface document states, so an order switch must commit them too |
 | Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD does not open the eye within 60,000 symbols (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | DD MER 24.3 dB with 30 % symbol errors, the same in the floating-point chain. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
-| Top-level runs of both builds stop on the `hd_carrier_loop` assertion "DD detector output not from the pushed symbol" (`test_top.py::test_qpsk_rates[110M]` and `[small_110M]`, `test_top.py::test_every_order[small]`, `test_adapt_top.py::test_small_cma_then_dd`, `test_accuracy_top.py::test_small_1024_mer`) | The assertion fires on every polarization from the first symbols after reset, while the host still configures the block, since the decision-feedback section was merged. The two small-build tests of `test_adapt_top.py` and `test_accuracy_top.py` ran without it on the RTL before that merge. In a copy of the small build with the assertion turned into a print, the count of DD detector outputs at each push stays two below what the loop delay `D_CAR` of 8 expects, and 7,646 of the 11,994 beats of `test_small_1024_mer` differ from the model from count 9 on. The cause is not located, and no other large-build test was run |
 | `test_adapt_top.py::test_small_cma_then_dd` expected failure | After CMA and DD at 1024-QAM and 35 dB the MER against the transmitted symbols is 24.1 dB, 6.6 dB below the 30.7 dB Wiener bound of the run, and the floating-point chain reaches 24.3 dB. Most decisions are wrong at that MER, so DD does not improve on CMA. The MER against the decisions reads 29.8 dB, because the slicer hides the errors that cross a decision boundary |
 | Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise |
 | Power toggle target missed on the two-ray channel (`make power-toggle`, 65.1 % against 35 %) | Each trimming pass raises the MSE above `RELEASE_MSE`, so every bank is restored one window later. Trimming with hysteresis and an energy budget per pass was built and kept out of this release, because it left the rain-fade MER 1.5 dB below its value before the fade (the test allows 1 dB) and trimmed no bank on the two-ray channel (80.5 %) |
