@@ -227,7 +227,7 @@ module hd_dfe_store
                                     output logic clamp);
     logic signed [TAP_ACC_W+1:0] raw;
     acc_t leak;
-    leak  = (shift == '0) ? '0 : acc >>> shift;
+    leak  = (shift == '0) ? acc_t'(0) : acc >>> shift;
     raw   = (TAP_ACC_W + 2)'(acc) - (TAP_ACC_W + 2)'(leak) + (TAP_ACC_W + 2)'(step);
     clamp = (raw > (TAP_ACC_W + 2)'(ACC_MAX)) || (raw < (TAP_ACC_W + 2)'(ACC_MIN));
     if (raw > (TAP_ACC_W + 2)'(ACC_MAX)) begin
