@@ -179,7 +179,8 @@ the counters, which keep seven low bits and a pending carry each, brought it to 
 table. The counter block, now including the counter read multiplexer, has 9,109 cells.
 
 The ``hd_dfe`` row was measured with ``make synth UNIT=hd_dfe`` on both sections of the large
-build. The unit has 199 clock gates. Every path meets the clock at the WC corner, so the one-symbol
+build, before the leak term of the tap update was made an arithmetic shift, which was not
+synthesized again. The unit has 199 clock gates. Every path meets the clock at the WC corner, so the one-symbol
 loop keeps its register per cycle (decision offset and reciprocal, level pick, first-tap product,
 subtract) without a change. Before the settings carry and the host read register were gated by mode
 and by address, the same target gave 219,908 cells, 13,452 flops, 181 clock gates, an area of
