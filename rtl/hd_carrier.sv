@@ -2,9 +2,7 @@
 
 module hd_carrier
   import hd_pkg::*;
-#(
-    parameter int DEC_DELAY = 0
-) (
+#(parameter int DEC_DELAY = 0) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_test_en,
@@ -43,8 +41,6 @@ module hd_carrier
   localparam int LOOP_STAGE = 3;
   localparam int STORE_STAGE = 7;
   localparam int SLOT_CYCLES = 4;
-  // The decisions come DEC_DELAY cycles later when a section sits before the slicer, and the queue
-  // push waits for them by as many cycles.
   localparam int PIPE_STAGES = CAR_FD_PUSH + DEC_DELAY;
   localparam int WIDTH_STAGE = 6;
   localparam int AGE_STAGE = 14;
@@ -507,8 +503,7 @@ module hd_carrier
   for (genvar p = 0; p < NPOL; p++) begin : g_pol
     hd_carrier_loop #(
         .ROT_STAGES(ROT_STAGES),
-        .DEC_STAGES(DEC_STAGES),
-        .PUSH_STAGE(PIPE_STAGES)
+        .DEC_STAGES(DEC_STAGES), .PUSH_STAGE(PIPE_STAGES)
     ) u_loop (
         .i_rst_n           (i_rst_n),
         .i_clk_rot         (clk_rot),

@@ -2,9 +2,7 @@
 
 module hd_carrier_fd
   import hd_pkg::*;
-#(
-    parameter int PUSH_STAGE = CAR_FD_PUSH
-) (
+#(parameter int PUSH_STAGE = CAR_FD_PUSH) (
     input  logic                                i_rst_n,
     input  logic        [ PUSH_STAGE:CAR_FD_EN] i_clk_fd,
     input  logic                                i_clk_scale_first,
