@@ -1,7 +1,7 @@
 `verilator_config
 
-// Stream field positions, order codes and build constants are read by software and the testbench,
-// not by the RTL
+// Stream field positions and order codes have their copies in the model and the software header, the
+// capture point code is read by the monitor testbench and the RAM macro threshold by the synthesis wrapper
 lint_off -rule UNUSEDPARAM -file "*hd_pkg.sv"
 
 // Both polarizations share one sample valid and one tag, so the V copies are not read
@@ -22,8 +22,7 @@ lint_off -rule UNUSEDSIGNAL -file "*hd_pwr.sv" -match "*'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_acq*.sv" -match "*'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_acq.sv" -match "*'i_llr_meta'*"
 
-// Products, shifted sums and distances of the acquisition metrics keep only the bits of their scale,
-// and the last stage of the metric pipeline reads only the fields still needed
+// Products, shifted sums and distances of the acquisition metrics keep only the bits of their scale
 lint_off -rule UNUSEDSIGNAL -file "*hd_acq_terms.sv" -match "*Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_acq_cmp.sv" -match "*'product_u'*"
 lint_off -rule UNUSEDSIGNAL -file "*hd_acq_det.sv" -match "*'value'*"
