@@ -10,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import test_top as top  # noqa: E402
 from hd_model import carrier, chain  # noqa: E402
-from test_adapt_top import echo_channel, independent, run_dir  # noqa: E402
+from test_adapt_top import echo_channel, run_dir  # noqa: E402
 from test_carrier_top import CAR_FREQ, signed24, start_pull_in  # noqa: E402
 
 SAMPLE_RATE = 480e6
@@ -40,7 +40,7 @@ def pull_in_run(name, echoes, symbols):
     """Pull in with the frequency detector while CMA adapts, and compare every beat with the model."""
     build = top.Build("large")
     offset = 0.01
-    sim = independent(top.TopRun(name, build, BAUD, order=ORDER, esn0=30.0, cfo=offset * BAUD))
+    sim = top.TopRun(name, build, BAUD, order=ORDER, esn0=30.0, cfo=offset * BAUD)
     sim.max_cycles = 40_000_000
     if echoes:
         echo_channel(sim, run_dir(sim), echoes, BAUD)

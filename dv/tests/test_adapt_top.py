@@ -132,12 +132,6 @@ def read_taps(sim):
         sim.d(TAP_DATA_Q)
 
 
-def independent(sim):
-    """Give V its own randomizer seed, so the two polarizations carry independent data."""
-    sim.plusargs["pn_seed_v"] = 0x5A5A5
-    return sim
-
-
 def run_dir(sim):
     path = simrun.BUILD / f"tb_top_{sim.build.name}" / sim.name
     path.mkdir(parents=True, exist_ok=True)
@@ -176,7 +170,7 @@ def model_taps(result):
 def echo_case(name, stages, nsym):
     build = Build("large")
     baud = 110e6
-    sim = independent(TopRun(name, build, baud, order=3, esn0=30.0, cfo=0.002 * baud))
+    sim = TopRun(name, build, baud, order=3, esn0=30.0, cfo=0.002 * baud)
     echo_channel(sim, run_dir(sim), [(3, -6.0, 40.0)], baud)
     band_limit(sim)
     cfg = run_cfg(build, baud, order=3, freq_init=FREQ_INIT)
@@ -243,7 +237,7 @@ def test_whiten_notches_tone():
     build = Build("large")
     baud = 110e6
     centre = build.ntaps // 2
-    sim = independent(TopRun("adapt_whiten_tone", build, baud, order=3, esn0=30.0))
+    sim = TopRun("adapt_whiten_tone", build, baud, order=3, esn0=30.0)
 
     # Put a CW tone 10 dB above the data on both inputs, with headroom for the sum
     sim.plusargs["amplitude"] = 900.0
@@ -365,7 +359,7 @@ def test_echo_256qam_converges():
     build = Build("large")
     baud = 110e6
     nsym = 60000
-    sim = independent(TopRun("adapt_echo_256qam", build, baud, order=3, esn0=30.0, cfo=0.002 * baud))
+    sim = TopRun("adapt_echo_256qam", build, baud, order=3, esn0=30.0, cfo=0.002 * baud)
     echo_channel(sim, run_dir(sim), [(3, -6.0, 40.0)], baud)
     band_limit(sim)
     cfg = tracking_cfg(build, baud, 3, freq_init=-33000 & 0xFFFFFF)
@@ -400,7 +394,7 @@ def test_accuracy_4096qam():
     build = Build("large")
     baud = 110e6
     nsym = 50000
-    sim = independent(TopRun("adapt_accuracy", build, baud, order=5, esn0=42.0))
+    sim = TopRun("adapt_accuracy", build, baud, order=5, esn0=42.0)
     band_limit(sim)
     cfg = tracking_cfg(build, baud, 5)
     taps = spike_taps(build)

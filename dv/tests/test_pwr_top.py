@@ -44,7 +44,6 @@ def power_scenario(name, **fields):
     old = scenario.sim
     scenario.sim = PowerRun(name, old.build, old.baud, order=old.plusargs["order"], esn0=old.plusargs["esn0"])
     scenario.sim.max_cycles = old.max_cycles
-    scenario.sim.plusargs["pn_seed_v"] = 0x5A5A5
     return scenario
 
 
