@@ -1004,7 +1004,8 @@ testbench's own cycle watchdog is a kill. A mutant proved equivalent runs no tes
 still be present. The stage prints the test case that killed each mutant and its own run time.
 
 Mutants run in parallel, one per core, but no more than the free memory allows at 4 GB per
-testbench build, and each build uses one compile thread (``MUTANT_JOBS`` overrides the count). The
+testbench build (``MUTANT_JOBS`` overrides the count). The mutants that run at once share the cores
+equally for their builds. The
 builds of a mutant never carry coverage instrumentation, because the script removes every
 ``HD_COVERAGE`` variable from the environment of its tests.
 
