@@ -67,7 +67,7 @@ elab:
 # The equivalent mutants are proved again in the same pool as the test runs
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) --timeout 2400 \
-	  --equivalent M03 M13 M30 M31 M39 M42 --waive M80
+	  --equivalent M03 M13 M30 M31 M39 M42 M87 --waive M80
 
 # Target runs on the bit-true model, 40 seeds each
 target-acq:

@@ -957,7 +957,9 @@ Mutant equivalence
 
 A mutant that survives its test is proved equivalent to the original unit in one of two ways. When
 the mutated line gives the same value for every value of the registers, ``scripts/mutants.py equiv``
-proves it with eqy. When the equivalence holds only in reachable states, a SymbiYosys proof binds a
+proves it in Yosys with the registers of the two copies matched by name. ``equiv_struct -icells``
+merges the identical logic of the copies first, so only the mutated cone goes to the SAT solver. When
+that proof fails, the script tries eqy on the same pair. When the equivalence holds only in reachable states, a SymbiYosys proof binds a
 module into the original unit or wraps it. It shows that in every reachable state the mutated
 expression gives the value of the original one, or that a copy of the mutated register, loaded on the
 same clock, never changes a value that leaves the stage. The original and the mutant, started from the
@@ -978,9 +980,9 @@ cut loose, so the proof holds for any order of the clock enables and any table c
    * - Mutant
      - Unit
      - Status
-   * - M03, M13, M30
-     - ``hd_feq``, ``hd_front``, ``hd_carrier_fd``
-     - Equivalent, eqy
+   * - M03, M13, M30, M87
+     - ``hd_feq``, ``hd_front``, ``hd_carrier_fd``, ``hd_dfe_sum``
+     - Equivalent, ``scripts/mutants.py equiv``
    * - M39, M42
      - ``hd_adapt_err``
      - Equivalent, ``formal/hd_adapt_err_mut.sby``
@@ -993,7 +995,7 @@ The reasons are given in the header of ``dv/mutants.tsv``. One mutant, M80, is w
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 71 one-line mutants as old text, new text and the test that kills each
+``dv/mutants.tsv`` holds 75 one-line mutants as old text, new text and the test that kills each
 one. Most rows name one test case. Ten rows (M05, M07, M17, M40, M53, M54, M55, M60, M63 and M82)
 name a whole test file, because the single case first chosen for them let the mutant survive and
 the file kills it. M80 survives every test and is waived with its reason in the header of the table. ``make mutants`` first runs the equivalence proofs, then applies every other mutant to its

@@ -308,6 +308,10 @@ def equiv_one(row, jobs=1):
     (dest / "gate.sv").write_text("".join(lines))
     top = re.search(r"^module\s+(\w+)", source, re.M).group(1)
     others = [str(ROOT / name) for name in file_sources() if name != row["file"]]
+
+    # Try the matched-register proof of Yosys first and fall back to eqy
+    if structural_equiv(dest, top, others, ROOT / row["file"], dest / "gate.sv"):
+        return ident, "proved equivalent"
     config = ""
     for side, path in (("gold", ROOT / row["file"]), ("gate", dest / "gate.sv")):
         config += (f"[{side}]\nread_slang -D HD_SMALL --ignore-assertions {' '.join(others)} {path} "
@@ -319,6 +323,39 @@ def equiv_one(row, jobs=1):
                             env={**os.environ, "TMPDIR": "/tmp"})
     proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
     return ident, "proved equivalent" if proved else "not proved"
+
+
+def structural_equiv(dest, top, others, gold, gate):
+    """Prove a mutated unit equivalent with registers matched by name, in one Yosys run.
+
+    equiv_struct -icells merges the identical cones of the two copies before any SAT call, which
+    eqy's partitions do not do, so identical multipliers cost nothing here.
+    """
+    renamed = dest / "gate_renamed.sv"
+    renamed.write_text(re.sub(rf"^module\s+{top}\b", f"module {top}_gate", gate.read_text(), flags=re.M))
+    script = dest / "structural.ys"
+    script.write_text(
+        f"read_slang -D HD_SMALL --ignore-assertions {' '.join(others)} {gold} {renamed} "
+        f"--top {top} --top {top}_gate\n"
+        "setattr -mod -unset top *\n"
+        "proc\nflatten\nasync2sync\nopt_clean\n"
+        f"equiv_make {top} {top}_gate equiv\n"
+        "hierarchy -top equiv\n"
+        "equiv_struct -icells\n"
+        "equiv_simple -seq 2\n"
+        "equiv_induct\n"
+        "equiv_status -assert\n")
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", "structural.log", "structural.ys"], cwd=dest,
+                                capture_output=True, text=True, timeout=600, env={**os.environ, "TMPDIR": "/tmp"})
+    except subprocess.TimeoutExpired:
+        print(f"[equiv] {dest.name}: structural proof timed out, trying eqy", flush=True)
+        return False
+    log = (dest / "structural.log").read_text() if (dest / "structural.log").exists() else ""
+    found = re.search(r"Found (\d+) \$equiv cells in", log)
+    proved = result.returncode == 0 and found is not None and int(found.group(1)) > 0
+    print(f"[equiv] {dest.name}: structural proof {'passed' if proved else 'failed, trying eqy'}", flush=True)
+    return proved
 
 
 def equiv(args):
