@@ -10,7 +10,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 # Files whose cases run longest, started first so that parallel workers finish together
 LONG_FIRST = ["test_acq_top.py", "test_carrier_top.py", "test_idle_top.py", "test_pwr_top.py",
-              "test_acq_target_top.py", "test_top.py", "test_mon_top.py", "test_adapt_top.py"]
+              "test_dfe_top.py", "test_acq_target_top.py", "test_top.py", "test_mon_top.py",
+              "test_adapt_top.py"]
 
 # Top-level builds made up front by --prebuild, and what became of them
 TOP_BUILDS = ("large", "small")
