@@ -476,6 +476,31 @@ def test_dfe_soft_fixed(build):
 
 
 @pytest.mark.parametrize("build", BUILDS)
+def test_dfe_soft_overload(build):
+    """SOFT with fixed taps and one sample in ten overloaded to between 2^14 and full scale."""
+    npol = get_build(build).npol
+    rng = np.random.default_rng(11)
+    count = 300
+    coefs = [{1: 0.35 + 0.1j, 4: -0.1}, {2: 0.25j, 5: 0.08}]
+    orders = np.repeat([0, 2, 3], count // 3)
+    s = [np.concatenate([qam_symbols(count // 3, o, rng) for o in (0, 2, 3)]) for p in range(npol)]
+    r = [echo_channel(s[p], coefs[p], 30.0, rng) for p in range(npol)]
+
+    # Overload a tenth of the samples
+    for p in range(npol):
+        hits = rng.choice(count, count // 10, replace=False)
+        signs = rng.choice([-1, 1], (2, hits.size))
+        sizes = rng.integers(1 << 14, SMP_MAX + 1, (2, hits.size))
+        r[p][hits] = signs[0] * sizes[0] + 1j * signs[1] * sizes[1]
+
+    cfg = {"mode_cma": 1, "mode_dd": 1, "freeze": 3}
+    symbols = build_symbols(npol, count, cfg, r, order=orders, eq_mode=rng.choice([EQ_CMA, EQ_DD], count))
+    symbols[0]["writes"] = sum((tap_writes(p, echo_taps(coefs[p])) for p in range(npol)), [])
+    seen, model = run_case(build, "soft_overload", symbols)
+    assert compare(f"{build} soft_overload", symbols, seen, model, build) == 0
+
+
+@pytest.mark.parametrize("build", BUILDS)
 def test_dfe_dd_lms(build):
     """DD-LMS from zero taps with steps, leakage and decimation 1, 2 and 8, then eps and tap saturation."""
     npol = get_build(build).npol
