@@ -396,6 +396,101 @@ of the first 20,000 symbols of both polarizations matches the model, through SET
 SAG. The robustness cases are shown on the RTL by the PN and tone scenarios above, which use the same
 stimulus.
 
+Decision feedback
+-----------------
+
+The top-level tests of the decision-feedback section are in ``dv/tests/test_dfe_top.py``. Each one
+compares every beat that it checks bit for bit with ``hd_model.chain.run``, which steps the section
+one symbol at a time with the equalizer, carrier, slicer, adaptation and sequencer. Feedback taps
+written through the tap window reach the model as ``dfe_taps`` actions. Unless the table says
+otherwise, the runs use 110 Mbaud and the large build.
+
+Where a test judges decisions, it compares the LLR signs with the symbols that the transmitter
+model wrote. The limit is 0.1 % of the symbols at QPSK and 16-QAM and 5 % at 256-QAM. The 256-QAM
+limit is not the model's floor on these channels. On the 256-QAM two-ray channel at 40 dB with the
+cancelling taps, the model gives 0.03 to 1.1 % symbol errors per output over 3,000 symbols, and
+with fixed matched taps on a flat channel it gives none at 40 dB and 0.7 to 1.1 % at 30 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Test
+     - Stimulus
+     - Pass rule
+   * - ``test_fixed_feedback_two_ray``
+     - Fixed matched taps in ``EQ_HOLD`` with the carrier loop open, feedback taps equal to the
+       echo gain written before the start, HARD feedback for ``EQ_HOLD`` symbols, 4,000 symbols.
+       16-QAM at 30 dB with an echo 4 symbols late at -6 dB, and 256-QAM at 40 dB with an echo
+       3 symbols late at -10 dB
+     - Beats bit-exact from the middle of the run, model MER at least 6 dB above the same model
+       with the section off, feedback taps read back unchanged, decision error rate within the
+       limit from count 1,000
+   * - ``test_small_build_256qam_two_ray``
+     - The 256-QAM case above on the small build
+     - As above
+   * - ``test_feedback_tap_window``
+     - Random feedback taps written before the start and read back, a second random set over the
+       full 18-bit range written and read back in OFF mode, one tap of V read alone through
+       ``TAP_ADDR.PATH`` 5, then HARD committed at a count
+     - Both sets read back exactly, the V tap from its own path, beats bit-exact before and after
+       the switch to HARD
+   * - ``test_resets_with_feedback_taps``
+     - QPSK, random feedback taps, HARD in ``EQ_HOLD``, random TREADY, a software reset and later a
+       hard reset in mid-traffic
+     - Feedback taps read back unchanged after both resets, beats bit-exact in all three stretches,
+       the last one on the reset values
+   * - ``test_snapshot_with_feedback``
+     - 16-QAM, echo 4 symbols late at -6 dB, feedback taps at half the echo gain, DD with HARD
+       feedback committed at count 200, snapshot at about count 300
+     - Snapshot words equal the model's equalizer and feedback taps of the held slot, no update in
+       the hold, the feedback taps moved before the snapshot, beats bit-exact
+   * - ``test_snapshot_in_locked``
+     - The same channel under the sequencer, HARD feedback in DD and tracking, snapshot 1,000
+       symbols after both lock flags are set
+     - Snapshot taken in LOCKED with the section in HARD and ``b[4]`` trained to at least half the
+       echo gain, snapshot words equal the model's, beats bit-exact for the whole run
+   * - ``test_reset_values_256qam``
+     - 256-QAM at 30 dB, carrier offset +1 % of the symbol rate, an echo 8 symbols late at -1 dB or
+       the nonminimum-phase echo 3 symbols late at +1 dB. Only ``ORDER`` and the data of both tap
+       stores are written before the start. After ``CTRL.START`` the host only reads. 20,000
+       symbols, and 60,000 in ``test_reset_values_256qam_full`` (slow)
+     - Beats bit-exact for the whole run, DD lock declared on both polarizations, decision error rate
+       within the limit from 2,048 symbols after the later lock
+   * - ``test_echo_8_symbols_256qam_locks``
+     - The echo 8 symbols late with the settings of the acquisition target and the blind schedule
+       of the section (SOFT in CMA, HARD in SAG, DD and tracking, guard at ``WIN`` 10 and ``TRIP``
+       8) written before the start, and ``SEQ_EN`` committed after it, 30,000 symbols
+     - The first 12,000 symbols bit-exact, DD lock declared, no locked window above 1 % decision
+       errors
+   * - ``test_guard_trip_in_locked``
+     - 16-QAM, echo 3 symbols late at -10 dB, HARD feedback in DD and tracking, guard at ``WIN`` 6,
+       ``TRIP`` 4 and ``DWELL`` 1,000, SOFT fallback, a surge of the signal by 4 dB for 400 symbols
+       in LOCKED
+     - Guard counter raised and ``IRQ_STATUS.GUARD`` set, no guard in fallback at the end, LOCKED
+       held with no restart, decision error rate within the limit from 3,000 symbols after the
+       surge, beats bit-exact
+   * - ``test_guard_trip_256qam_in_locked``
+     - The same at 33 dB, with the order switched to 256-QAM after lock (``ACQ_MSE_LOCK`` 12,000,
+       ``ACQ_MSE_LOSS`` 16,000) and the surge well after the switch
+     - As above at 256-QAM, the order changing at exactly the committed count, no model trip
+       before the switch
+   * - ``test_guard_held_loses_lock_and_reacquires``
+     - 16-QAM, guard at ``LOSS`` 2 and ``DWELL`` 256, ``ACQ_MSE_LOSS`` at its largest value so that
+       only the guard can end the lock, a fade of 25 dB for 4,000 symbols in LOCKED
+     - At least two trips per polarization, the lock flag dropped inside the fade after a loss
+       request in the model, both locks set again at the end with no false lock, beats bit-exact
+   * - ``test_order_switch_with_feedback``
+     - QPSK at 42 dB, echo 5 symbols late at -14 dB, HARD feedback in DD and tracking. After lock,
+       4096-QAM and then QPSK are committed at a count, the transmitter following each time
+     - No symbol lost or repeated, the order changing at exactly each committed count, lock held,
+       ``b[5]`` at least half the echo gain at the end, beats bit-exact
+   * - ``test_order_switch_4096_qpsk_and_back``
+     - The same with a third switch back to 4096-QAM
+     - As above for the switches from 4096-QAM to QPSK and back, ``b[5]`` in place at both switches
+       and at the end, decisions of the QPSK stretch within the limit
+
+
 Power
 -----
 

@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "scripts"))
 import acq_target  # noqa: E402
 import test_acq_top as acq_top  # noqa: E402
 import test_top as top  # noqa: E402
-from hd_model import acq, chain, dfe, judge, mon  # noqa: E402
+from hd_model import acq, chain, dfe, judge, mon, registers  # noqa: E402
 from test_adapt_top import echo_channel, mode_schedule, run_dir, schedule_actions, stage  # noqa: E402
 from test_mon_top import CTRL_SNAPSHOT, capture_words, read_capture, wait_idle_capture  # noqa: E402
 
@@ -26,10 +26,8 @@ IRQ_GUARD = 1 << 10
 LOCKED = acq.STATE_NAMES.index("LOCKED")
 STATUS_FALLBACK = (1 << 4, 1 << 5)
 
-# Symbol errors allowed against the transmitted symbols once the section has cancelled the echo. At
-# 256-QAM the fixed matched taps leave the model chain at an MER of 29 to 32 dB even on a flat channel
-# at 36 and 40 dB, with up to 3 % symbol errors on one output, so the limit there is set above that
-# floor and the section's own effect is checked against the model without it.
+# Symbol errors allowed against the transmitted symbols once the section has cancelled the echo. The
+# 256-QAM limit sits well above the model, which gives 0.8 % and 0 % on the two-ray case at 40 dB.
 ERROR_RATE = {0: 1e-3, 1: 1e-3, 3: 0.05}
 SECTION_GAIN_DB = 6.0
 
@@ -40,6 +38,14 @@ def report(text):
 
 def echo_gain(level_db, phase_deg):
     return 10 ** (level_db / 20) * np.exp(1j * np.radians(phase_deg))
+
+
+def two_ray_channel(sim, echoes):
+    """Channel of the direct path and the echoes given as (delay in symbols, level dB, phase deg).
+
+    The channel file holds only the paths it is given, so the direct path is added here.
+    """
+    echo_channel(sim, run_dir(sim), [(0, 0.0, 0.0)] + list(echoes), BAUD)
 
 
 def echo_taps(build, echoes):
@@ -153,7 +159,7 @@ TWO_RAY_ESN0 = {1: 30.0, 3: 40.0}
 def fixed_feedback_run(name, build, order, nsym):
     echoes = TWO_RAY[order]
     sim = top.TopRun(name, build, BAUD, order=order, esn0=TWO_RAY_ESN0[order])
-    echo_channel(sim, run_dir(sim), echoes, BAUD)
+    two_ray_channel(sim, echoes)
     cfg = hold_cfg(build, order, mode_hold=HARD)
     taps = scaled_centre_taps(build, echoes)
     feedback = echo_taps(build, echoes)
@@ -243,7 +249,7 @@ def test_snapshot_with_feedback():
     nsym = 2500
     echoes = TWO_RAY[1]
     sim = top.TopRun("dfe_snapshot", build, BAUD, order=1, esn0=30.0)
-    echo_channel(sim, run_dir(sim), echoes, BAUD)
+    two_ray_channel(sim, echoes)
     cfg = hold_cfg(build, 1, mode_dd=HARD, step_hard=(1, 12))
     taps = scaled_centre_taps(build, echoes)
     feedback = np.round(echo_taps(build, echoes) / 2)
@@ -349,7 +355,7 @@ def test_echo_8_symbols_256qam_locks():
     fields = acq_top.acq_fields(**cfg["acq"])
     sim = top.TopRun("dfe_echo_8", build, BAUD, order=3, esn0=30.0, seed=3)
     sim.max_cycles = 60_000_000
-    echo_channel(sim, run_dir(sim), echoes, BAUD)
+    two_ray_channel(sim, echoes)
     taps = acq_target.centre_taps()
 
     sim.mark("configure")
@@ -406,7 +412,7 @@ GUARD_SYMBOLS = 34_000
 def test_guard_trip_in_locked():
     scenario = acq_top.Scenario("dfe_guard", order=1, esn0=30.0)
     scenario.cfg["dfe"] = dict(dfe.DEFAULT_CFG, **GUARD_DFE)
-    echo_channel(scenario.sim, run_dir(scenario.sim), [(3, -10.0, 20.0)], BAUD)
+    two_ray_channel(scenario.sim, [(3, -10.0, 20.0)])
     start, length, depth = GUARD_SURGE
     scenario.sim.plusargs["fade"] = f"{start}:{length}:{depth}"
     scenario.start()
@@ -450,6 +456,7 @@ def test_guard_trip_in_locked():
 
 # Lock thresholds per order, 0.6 and 0.9 times 2^22 / (M - 1) at 4096-QAM
 SWITCH_THRESHOLDS = {0: {"mse_lock": 0xA3D7, "mse_loss": 0x147AE}, 5: {"mse_lock": 600, "mse_loss": 900}}
+SWITCH_THRESHOLDS[3] = dict(zip(("mse_lock", "mse_loss"), acq_target.MSE_THRESHOLDS[3]))
 SWITCH_AHEAD = 3000
 TX_MARGIN = 1000
 
@@ -487,7 +494,7 @@ def test_order_switch_with_feedback():
     scenario = acq_top.Scenario("dfe_order_switch", order=0, esn0=42.0, **SWITCH_THRESHOLDS[0])
     scenario.cfg["dfe"] = dict(dfe.DEFAULT_CFG, mode_dd=HARD, mode_track=HARD, step_hard=(1, 13),
                                step_track=(1, 15))
-    echo_channel(scenario.sim, run_dir(scenario.sim), [(5, -14.0, 60.0)], BAUD)
+    two_ray_channel(scenario.sim, [(5, -14.0, 60.0)])
     scenario.start()
     scenario.wait_lock(60000)
 
@@ -521,3 +528,332 @@ def test_order_switch_with_feedback():
     report(f"feedback tap b[5] at the end {np.round(taps[:, 4] / 32768, 3)}")
     assert np.all(np.abs(taps[:, 4]) > 0.5 * 10 ** (-14 / 20) * 32768), "the feedback taps were not in place"
     check_decisions(records, beats, 0, down + 500)
+
+
+# Acquisition from the register reset values
+
+# Echo of each case as (delay in symbols, level dB, phase deg), 256-QAM at 30 dB and +1 % of the
+# symbol rate, as in the acquisition target
+RESET_ECHOES = {"echo_8": [(8, -1.0, 30.0)], "nonminimum_phase": [(3, 1.0, 30.0)]}
+RESET_OFFSET = 0.01
+RESET_SYMBOLS = 20_000
+RESET_SYMBOLS_SLOW = 60_000
+RESET_REASON = ("The reset values do not acquire at 256-QAM: ACQ_CTRL.SEQ_EN and DFE_CTRL reset to 0 and "
+                "ACQ_MSE_LOCK to 0xA3D7, above 2^22/255, so after CTRL.START the sequencer stays in IDLE and "
+                "no lock is declared")
+
+
+def reset_value_run(name, echoes, nsym):
+    """Write ORDER and the data of both tap stores, start, and only read after that."""
+    build = top.Build("large")
+    sim = top.TopRun(name, build, BAUD, order=3, esn0=30.0, cfo=RESET_OFFSET * BAUD, seed=3)
+    sim.max_cycles = int(2 * nsym * SAMPLE_RATE / BAUD) + 2_000_000
+    two_ray_channel(sim, echoes)
+    taps = top.centre_taps(build)
+    feedback = np.zeros((build.npol, dfe.DFE_TAPS), complex)
+
+    # Load the tap stores, which hold data that no reset clears
+    sim.mark("configure")
+    sim.w(top.ORDER, 3)
+    sim.load_taps(taps)
+    write_feedback_taps(sim, feedback)
+    sim.commit_wait()
+    sim.add("WAIT", int(2 * (build.ntaps + 24) * SAMPLE_RATE / BAUD) + 400)
+
+    # Start, then read the state every 4,000 symbols
+    sim.mark("start")
+    sim.add("MUTE", 0)
+    sim.add("SRST")
+    sim.add("DPWAIT")
+    sim.w(top.CTRL, acq_top.CTRL_START)
+    for _ in range(nsym // 4000):
+        sim.wait_symbols(4000)
+        sim.d(acq_top.ACQ_STATUS)
+    sim.finish()
+    sim.d(top.IRQ_STATUS)
+    records = sim.run()
+    top.check_invariants(records)
+    for cycle, text in acq_top.status_trace(records):
+        report(f"  cycle {cycle}: {text}")
+
+    # The model cannot place CTRL.START to a slot, so it needs the sequencer off at reset
+    assert not acq.DEFAULT_ACQ["seq_en"], "SEQ_EN resets to 1: map CTRL.START to its slot before comparing"
+    cfg = registers.reset_cfg("large")
+    cfg["slicer"]["order"] = 3
+    result = top.model_segment(records, records.segments()[-1], cfg, taps, actions=[("dfe_taps", 0, feedback)])
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    top.compare(result, beats, f"{name} beats from the reset values", require=nsym - 1000)
+
+    # Lock declared, and the LLR signs give the sent symbols from two windows after it
+    verdicts = acq_top.judge_locks(records, 3, rate=ERROR_RATE[3])
+    assert all(v["locked"] for v in verdicts), "no DD lock declared within the run"
+    first = max(v["first_lock"] for v in verdicts)
+    check_decisions(records, beats, 3, first + 2048)
+
+
+@pytest.mark.xfail(reason=RESET_REASON)
+@pytest.mark.parametrize("case", list(RESET_ECHOES))
+def test_reset_values_256qam(case):
+    reset_value_run(f"dfe_reset_{case}", RESET_ECHOES[case], RESET_SYMBOLS)
+
+
+@pytest.mark.slow
+@pytest.mark.xfail(reason=RESET_REASON)
+@pytest.mark.parametrize("case", list(RESET_ECHOES))
+def test_reset_values_256qam_full(case):
+    reset_value_run(f"dfe_reset_{case}_full", RESET_ECHOES[case], RESET_SYMBOLS_SLOW)
+
+
+# Guard at 256-QAM, reached through an order switch after lock at 16-QAM
+
+GUARD_256_ESN0 = 33.0
+GUARD_256_SURGE = (30_000, 400, -4.0)
+GUARD_256_SYMBOLS = 38_000
+GUARD_256_LOCK_BY = 18_000
+GUARD_256_TX_DELAY = 200
+
+
+def guard_counts(records):
+    return [records.reads(top.SAT_COUNT + 4 * index) for index in top.DFE_GUARD_TRIPS]
+
+
+def acq_trace(records):
+    return [(int(row[0]), int(row[2], 16)) for row in records.apb if int(row[1], 16) == acq_top.ACQ_STATUS]
+
+
+def test_guard_trip_256qam_in_locked():
+    scenario = acq_top.Scenario("dfe_guard_256", order=1, esn0=GUARD_256_ESN0)
+    scenario.cfg["dfe"] = dict(dfe.DEFAULT_CFG, **GUARD_DFE)
+    two_ray_channel(scenario.sim, [(3, -10.0, 20.0)])
+    start, length, depth = GUARD_256_SURGE
+    scenario.sim.plusargs["fade"] = f"{start}:{length}:{depth}"
+    sim = scenario.sim
+
+    # Lock at 16-QAM, then switch the receiver and shortly after it the transmitter
+    scenario.start()
+    scenario.wait_lock(GUARD_256_LOCK_BY)
+    switch_order(scenario, 3)
+    scenario.sim.wait_symbols(SWITCH_AHEAD + GUARD_256_TX_DELAY)
+    sim.add("TXORDER", 3)
+    scenario.symbols(4000, every=1000)
+    for index in top.DFE_GUARD_TRIPS:
+        sim.d(top.SAT_COUNT + 4 * index)
+    sim.d(top.DFE_STATUS)
+
+    # Run through the surge and well past it
+    scenario.symbols(GUARD_256_SYMBOLS - GUARD_256_LOCK_BY - SWITCH_AHEAD - 4000, every=2000)
+    for index in top.DFE_GUARD_TRIPS:
+        sim.d(top.SAT_COUNT + 4 * index)
+    sim.d(top.DFE_STATUS)
+    records = scenario.run()
+    top.check_invariants(records)
+
+    # The switch lands before the surge
+    (_, text), = records.event_values("WCOUNT")
+    switch = int(text.split()[2]) + SWITCH_AHEAD
+    surge_start = acq_top.switch_count(records, BAUD, start)
+    surge_end = acq_top.switch_count(records, BAUD, start + length)
+    report(f"order switch at count {switch}, surge from count {surge_start} to {surge_end}")
+    assert switch in records.reads(top.COMMIT_DONE), f"switch at {switch} not in COMMIT_DONE"
+    assert switch + 2000 < surge_start, "the order switch did not land well before the surge"
+    for pol in range(2):
+        check_switch(records, pol, switch, 1, 3)
+
+    # Trip counted and raised, then released
+    trips = guard_counts(records)
+    status = records.reads(top.DFE_STATUS)
+    irq = records.reads(top.IRQ_STATUS)[-1]
+    report(f"guard trips before the surge {[t[0] for t in trips]}, after {[t[-1] for t in trips]}, "
+           f"DFE_STATUS 0x{status[0]:08x} then 0x{status[-1]:08x}")
+    assert any(t[-1] > t[0] for t in trips), "the surge tripped neither guard"
+    assert irq & IRQ_GUARD, f"IRQ_STATUS 0x{irq:08x} without GUARD"
+    assert not status[-1] & (STATUS_FALLBACK[0] | STATUS_FALLBACK[1]), "a guard is still in fallback"
+
+    # Lock held through the surge with no restart, decisions correct after it
+    trace = acq_trace(records)
+    locked_from = next((k for k, (_, value) in enumerate(trace) if value & 15 == LOCKED), None)
+    assert locked_from is not None, "the link did not lock"
+    after = trace[locked_from:]
+    assert all(value & 15 == LOCKED for _, value in after), "the sequencer left LOCKED"
+    assert len({value >> 8 & 15 for _, value in after}) == 1, "a restart was counted"
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    check_decisions(records, beats, 3, surge_end + 3000)
+
+    # Bit-exact through the switch and the surge, the model tripping where the block does
+    commit = ("commit", switch, {"slicer": {"order": 3}, "acq": dict(SWITCH_THRESHOLDS[3])})
+    cfg = dict(scenario.cfg, acq=dict(scenario.cfg["acq"], seq_en=0))
+    result = top.model_segment(records, records.segments()[-1], cfg, scenario.taps,
+                               actions=scenario.actions(records) + [commit])
+    top.compare(result, beats, "beats through the switch and the guard trip", require=GUARD_256_SYMBOLS // 2)
+    section = result["adapt"]["dfe"]
+    tripped = [np.flatnonzero(section["trip"][pol]) for pol in range(2)]
+    report(f"model trips at symbols {[list(t[:6]) for t in tripped]}")
+    assert all(np.all(t >= switch) for t in tripped if t.size), "the model tripped before the switch"
+    assert not section["fallback"][:, -1].any(), "the model ends in fallback"
+
+
+# A guard that keeps tripping ends the lock
+
+GUARD_HELD_DFE = dict(GUARD_DFE, guard_loss=2, guard_dwell=256)
+GUARD_HELD_FADE = (24_000, 4000, 25.0)
+GUARD_HELD_SYMBOLS = 48_000
+
+
+def test_guard_held_loses_lock_and_reacquires():
+    # Loss on MSE is set out of reach, so only the guard can end the lock
+    scenario = acq_top.Scenario("dfe_guard_held", order=1, esn0=30.0, mse_loss=0xFFFFFF)
+    scenario.cfg["dfe"] = dict(dfe.DEFAULT_CFG, **GUARD_HELD_DFE)
+    two_ray_channel(scenario.sim, [(3, -10.0, 20.0)])
+    start, length, depth = GUARD_HELD_FADE
+    scenario.sim.plusargs["fade"] = f"{start}:{length}:{depth}"
+    sim = scenario.sim
+
+    scenario.start()
+    scenario.symbols(start - 2000, every=2000)
+    for index in top.DFE_GUARD_TRIPS:
+        sim.d(top.SAT_COUNT + 4 * index)
+    scenario.symbols(GUARD_HELD_SYMBOLS - start + 2000, every=1000)
+    for index in top.DFE_GUARD_TRIPS:
+        sim.d(top.SAT_COUNT + 4 * index)
+    sim.d(top.STATUS)
+    records = scenario.run()
+    top.check_invariants(records)
+
+    fade_start = acq_top.switch_count(records, BAUD, start)
+    fade_end = acq_top.switch_count(records, BAUD, start + length)
+    trips = guard_counts(records)
+    irq = records.reads(top.IRQ_STATUS)[-1]
+    report(f"fade from count {fade_start} to {fade_end}, guard trips {[t[0] for t in trips]} before, "
+           f"{[t[-1] for t in trips]} after")
+    assert all(t[-1] - t[0] >= GUARD_HELD_DFE["guard_loss"] for t in trips), "fewer trips than the loss run"
+    assert irq & IRQ_GUARD, f"IRQ_STATUS 0x{irq:08x} without GUARD"
+
+    # Locked before the fade, lock flag dropped in it, locked again after it
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    drops = []
+    for pol in range(2):
+        counts = np.array([user & 0xFFFFFFFF for _, _, user in beats[pol]])
+        locks = np.array([user >> 35 & 1 for _, _, user in beats[pol]])
+        assert locks[counts < fade_start].any(), f"pol {pol}: no lock before the fade"
+        assert locks[counts == fade_start - 1].all(), f"pol {pol}: lock lost before the fade"
+        lost = counts[(counts >= fade_start) & (locks == 0)]
+        assert lost.size, f"pol {pol}: lock held through the fade"
+        drops.append(int(lost[0]))
+        assert locks[-1], f"pol {pol}: not locked again at the end"
+    report(f"lock dropped at counts {drops}")
+    assert all(drop < fade_end for drop in drops), "the lock dropped only after the fade"
+    status = records.reads(top.STATUS)[-1]
+    assert status & acq_top.STATUS_LOCK == acq_top.STATUS_LOCK, f"STATUS 0x{status:08x} without both locks"
+    verdicts = acq_top.judge_locks(records, 1, skip=(fade_start - 200, max(drops) + 200))
+    assert all(v["false_windows"] == 0 for v in verdicts), "false lock"
+
+    # The model ends the lock on the guard's request, as the block does
+    cfg = dict(scenario.cfg, acq=dict(scenario.cfg["acq"], seq_en=0))
+    result = top.model_segment(records, records.segments()[-1], cfg, scenario.taps, actions=scenario.actions(records))
+    top.compare(result, beats, "beats through the held trips and the reacquisition", require=GUARD_HELD_SYMBOLS // 2)
+    requests = [np.flatnonzero(result["adapt"]["dfe"]["loss"][pol]) for pol in range(2)]
+    assert all(r.size and r[0] < drop for r, drop in zip(requests, drops)), "the model saw no loss request"
+
+
+# Order switch 4096-QAM to QPSK and back
+
+def test_order_switch_4096_qpsk_and_back():
+    scenario = acq_top.Scenario("dfe_order_round_trip", order=0, esn0=42.0, **SWITCH_THRESHOLDS[0])
+    scenario.cfg["dfe"] = dict(dfe.DEFAULT_CFG, mode_dd=HARD, mode_track=HARD, step_hard=(1, 13),
+                               step_track=(1, 15))
+    two_ray_channel(scenario.sim, [(5, -14.0, 60.0)])
+    scenario.start()
+    scenario.wait_lock(60000)
+
+    # Bring the link up at 4096-QAM, then down to QPSK and back, the transmitter following each time
+    switch_order(scenario, 5)
+    scenario.symbols(SWITCH_AHEAD + TX_MARGIN, every=1000)
+    scenario.sim.add("TXORDER", 5)
+    scenario.symbols(4000, every=1000)
+    switch_order(scenario, 0)
+    scenario.symbols(SWITCH_AHEAD - TX_MARGIN, every=1000)
+    scenario.sim.add("TXORDER", 0)
+    scenario.symbols(3000, every=1000)
+    switch_order(scenario, 5)
+    scenario.symbols(SWITCH_AHEAD + TX_MARGIN, every=1000)
+    scenario.sim.add("TXORDER", 5)
+    scenario.symbols(3000, every=1000)
+    records = scenario.run()
+    top.check_invariants(records)
+    up, down, back = [int(text.split()[2]) + SWITCH_AHEAD for _, text in records.event_values("WCOUNT")]
+    for pol in range(2):
+        check_switch(records, pol, down, 5, 0)
+        check_switch(records, pol, back, 0, 5)
+
+    done = records.reads(top.COMMIT_DONE)
+    assert {up, down, back} <= set(done), f"switches at {up}, {down} and {back}, COMMIT_DONE {done}"
+    switches = [("commit", at, {"slicer": {"order": order}, "acq": dict(SWITCH_THRESHOLDS[order])})
+                for at, order in ((up, 5), (down, 0), (back, 5))]
+    cfg = dict(scenario.cfg, acq=dict(scenario.cfg["acq"], seq_en=0))
+    start, end = records.segments()[-1]
+    result = chain.run(records.re[:, start:end], records.im[:, start:end], records.valid[:, start:end].astype(bool),
+                       cfg, scenario.taps, actions=scenario.actions(records) + switches, build="large",
+                       sequencer=True, keep=[down, back])
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    top.compare(result, beats, "beats through the three switches", require=back)
+    for label, taps in (("at the switch to QPSK", result["adapt"]["dfe_taps"][down]),
+                        ("at the switch back", result["adapt"]["dfe_taps"][back]),
+                        ("at the end", result["adapt"]["dfe_final"])):
+        report(f"feedback tap b[5] {label} {np.round(taps[:, 4] / 32768, 3)}")
+        assert np.all(np.abs(taps[:, 4]) > 0.5 * 10 ** (-14 / 20) * 32768), f"feedback taps not in place {label}"
+
+    # Decisions of the QPSK stretch
+    qpsk = [[beat for beat in pol_beats if (beat[2] & 0xFFFFFFFF) < back] for pol_beats in beats]
+    check_decisions(records, qpsk, 0, down + 500)
+
+
+# Tap snapshot in LOCKED with the section in HARD
+
+SNAPSHOT_DFE = {"mode_dd": HARD, "mode_track": HARD, "step_hard": (1, 14), "step_track": (1, 16)}
+
+
+def test_snapshot_in_locked():
+    build = top.Build("large")
+    scenario = acq_top.Scenario("dfe_snapshot_locked", order=1, esn0=30.0)
+    scenario.cfg["dfe"] = dict(dfe.DEFAULT_CFG, **SNAPSHOT_DFE)
+    two_ray_channel(scenario.sim, TWO_RAY[1])
+    sim = scenario.sim
+    scenario.start()
+    scenario.wait_lock(30000)
+    sim.wait_symbols(1000)
+    sim.w(top.CTRL, CTRL_SNAPSHOT)
+    wait_idle_capture(sim)
+    sim.d(top.ACTION_COUNT)
+    sim.d(acq_top.ACQ_STATUS)
+    words = build.npath * build.ntaps + build.npol * dfe.DFE_TAPS
+    read_capture(sim, words)
+    sim.wait_symbols(1000)
+    records = scenario.run()
+    top.check_invariants(records)
+
+    # Model with the snapshot hold, keeping the taps of its first held slot
+    first = records.reads(top.ACTION_COUNT)[-1]
+    held, _ = mon.snapshot_hold(first - 1, build.name)
+    cfg = dict(scenario.cfg, acq=dict(scenario.cfg["acq"], seq_en=0))
+    start, end = records.segments()[-1]
+    result = chain.run(records.re[:, start:end], records.im[:, start:end], records.valid[:, start:end].astype(bool),
+                       cfg, scenario.taps, actions=scenario.actions(records), build="large", sequencer=True,
+                       holds=[(held, mon.SNAP_SLOTS["large"])], keep=[held])
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    top.compare(result, beats, "beats around the snapshot in LOCKED", require=held)
+
+    # Taken in LOCKED with the section in HARD and its taps trained
+    engine = result["adapt"]
+    report(f"snapshot at count {first}, state {acq.STATE_NAMES[engine['states'][held]]}, "
+           f"feedback mode {engine['dfe']['mode'][:, held]}")
+    assert engine["states"][held] == LOCKED, "the snapshot was not taken in LOCKED"
+    assert np.all(engine["dfe"]["mode"][:, held] == HARD), "the section was not in HARD at the snapshot"
+    assert not engine["updated"][held: held + mon.SNAP_SLOTS["large"]].any()
+    w = engine["taps"][held]
+    b = engine["dfe_taps"][held]
+    assert np.all(np.abs(b[:, 3]) > 0.5 * 10 ** (-6 / 20) * 32768), "the feedback taps did not train on the echo"
+    want = mon.snapshot_words(np.stack([w.real, w.imag], axis=-1).astype(np.int64),
+                              np.stack([b.real, b.imag], axis=-1).astype(np.int64))
+    got = capture_words(records, words)
+    report(f"snapshot words equal to the model: {int(np.sum(got == want))} of {want.size}")
+    assert np.array_equal(got, want)
