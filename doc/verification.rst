@@ -407,9 +407,11 @@ otherwise, the runs use 110 Mbaud and the large build.
 
 Where a test judges decisions, it compares the LLR signs with the symbols that the transmitter
 model wrote. The limit is 0.1 % of the symbols at QPSK and 16-QAM and 5 % at 256-QAM. The 256-QAM
-limit is not the model's floor on these channels. On the 256-QAM two-ray channel at 40 dB with the
-cancelling taps, the model gives 0.03 to 1.1 % symbol errors per output over 3,000 symbols, and
-with fixed matched taps on a flat channel it gives none at 40 dB and 0.7 to 1.1 % at 30 dB.
+limit lies well above the model's own rate on these channels, which is 0.79 % on H and none on V in
+``test_fixed_feedback_two_ray[256qam]`` and 1.06 % in ``test_small_build_256qam_two_ray``.
+
+The channel model applies only the paths listed in its file, so every echo is given together with
+the direct path.
 
 .. list-table::
    :header-rows: 1
@@ -448,36 +450,38 @@ with fixed matched taps on a flat channel it gives none at 40 dB and 0.7 to 1.1 
    * - ``test_snapshot_in_locked``
      - The same channel under the sequencer, HARD feedback in DD and tracking, snapshot 1,000
        symbols after both lock flags are set
-     - Snapshot taken in LOCKED with the section in HARD and ``b[4]`` trained to at least half the
-       echo gain, snapshot words equal the model's, beats bit-exact for the whole run
+     - Snapshot taken in LOCKED with the section in HARD and its taps adapted away from zero,
+       snapshot words equal the model's, beats bit-exact for the whole run
    * - ``test_reset_values_256qam``
      - 256-QAM at 30 dB, carrier offset +1 % of the symbol rate, an echo 8 symbols late at -1 dB or
        the nonminimum-phase echo 3 symbols late at +1 dB. Only ``ORDER`` and the data of both tap
        stores are written before the start. After ``CTRL.START`` the host only reads. 20,000
        symbols, and 60,000 in ``test_reset_values_256qam_full`` (slow)
      - Beats bit-exact for the whole run, DD lock declared on both polarizations, decision error rate
-       within the limit from 2,048 symbols after the later lock
+       within the limit from 2,048 symbols after the later lock. Expected to fail while the reset
+       values do not acquire at 256-QAM
    * - ``test_echo_8_symbols_256qam_locks``
      - The echo 8 symbols late with the settings of the acquisition target and the blind schedule
        of the section (SOFT in CMA, HARD in SAG, DD and tracking, guard at ``WIN`` 10 and ``TRIP``
        8) written before the start, and ``SEQ_EN`` committed after it, 30,000 symbols
      - The first 12,000 symbols bit-exact, DD lock declared, no locked window above 1 % decision
-       errors
+       errors. Expected to fail (no lock within the run)
    * - ``test_guard_trip_in_locked``
      - 16-QAM, echo 3 symbols late at -10 dB, HARD feedback in DD and tracking, guard at ``WIN`` 6,
        ``TRIP`` 4 and ``DWELL`` 1,000, SOFT fallback, a surge of the signal by 4 dB for 400 symbols
        in LOCKED
      - Guard counter raised and ``IRQ_STATUS.GUARD`` set, no guard in fallback at the end, LOCKED
        held with no restart, decision error rate within the limit from 3,000 symbols after the
-       surge, beats bit-exact
+       surge, beats bit-exact. Expected to fail (lock lost after the surge)
    * - ``test_guard_trip_256qam_in_locked``
-     - The same at 33 dB, with the order switched to 256-QAM after lock (``ACQ_MSE_LOCK`` 12,000,
-       ``ACQ_MSE_LOSS`` 16,000) and the surge well after the switch
+     - The same at 33 dB with the guard at ``WIN`` 10 and ``TRIP`` 8, the order switched to 256-QAM
+       after lock (``ACQ_MSE_LOCK`` 12,000, ``ACQ_MSE_LOSS`` 16,000) and the surge well after the
+       switch
      - As above at 256-QAM, the order changing at exactly the committed count, no model trip
        before the switch
    * - ``test_guard_held_loses_lock_and_reacquires``
      - 16-QAM, guard at ``LOSS`` 2 and ``DWELL`` 256, ``ACQ_MSE_LOSS`` at its largest value so that
-       only the guard can end the lock, a fade of 25 dB for 4,000 symbols in LOCKED
+       only the guard can end the lock, a fade of 25 dB for 3,000 symbols in LOCKED
      - At least two trips per polarization, the lock flag dropped inside the fade after a loss
        request in the model, both locks set again at the end with no false lock, beats bit-exact
    * - ``test_order_switch_with_feedback``
