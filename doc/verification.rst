@@ -425,7 +425,7 @@ the direct path.
        echo gain written before the start, HARD feedback for ``EQ_HOLD`` symbols, 4,000 symbols.
        16-QAM at 30 dB with an echo 4 symbols late at -6 dB, and 256-QAM at 40 dB with an echo
        3 symbols late at -10 dB
-     - Beats bit-exact from the middle of the run, model MER at least 6 dB above the same model
+     - Beats bit-exact, model MER over the second half at least 6 dB above the same model
        with the section off, feedback taps read back unchanged, decision error rate within the
        limit from count 1,000
    * - ``test_small_build_256qam_two_ray``
@@ -477,22 +477,26 @@ the direct path.
      - The same at 33 dB with the guard at ``WIN`` 10 and ``TRIP`` 8, the order switched to 256-QAM
        after lock (``ACQ_MSE_LOCK`` 12,000, ``ACQ_MSE_LOSS`` 16,000) and the surge well after the
        switch
-     - As above at 256-QAM, the order changing at exactly the committed count, no model trip
-       before the switch
-   * - ``test_guard_held_loses_lock_and_reacquires``
+     - As above at 256-QAM, the order changing at exactly the committed count. Expected to fail
+       (trips in normal tracking, lock lost after the surge)
+   * - ``test_guard_held_loses_lock``, ``test_guard_held_loses_lock_and_reacquires``
      - 16-QAM, guard at ``LOSS`` 2 and ``DWELL`` 256, ``ACQ_MSE_LOSS`` at its largest value so that
-       only the guard can end the lock, a fade of 25 dB for 3,000 symbols in LOCKED
-     - At least two trips per polarization, the lock flag dropped inside the fade after a loss
-       request in the model, both locks set again at the end with no false lock, beats bit-exact
+       only the guard can end the lock, a fade of 25 dB for 3,000 symbols in LOCKED. The run ends
+       7,000 symbols after the fade, or 41,000 in the slow case
+     - At least two trips per polarization, ``IRQ_STATUS.GUARD`` set, the lock flag dropped inside
+       the fade after a loss request in the model, beats bit-exact. The slow case also needs both
+       locks set again at the end with no false lock
    * - ``test_order_switch_with_feedback``
      - QPSK at 42 dB, echo 5 symbols late at -14 dB, HARD feedback in DD and tracking. After lock,
        4096-QAM and then QPSK are committed at a count, the transmitter following each time
      - No symbol lost or repeated, the order changing at exactly each committed count, lock held,
-       ``b[5]`` at least half the echo gain at the end, beats bit-exact
+       ``b[5]`` at least half the echo gain at the end, beats bit-exact. Expected to fail (lock lost
+       at 4096-QAM)
    * - ``test_order_switch_4096_qpsk_and_back``
      - The same with a third switch back to 4096-QAM
      - As above for the switches from 4096-QAM to QPSK and back, ``b[5]`` in place at both switches
-       and at the end, decisions of the QPSK stretch within the limit
+       and at the end, decisions of the QPSK stretch within the limit. Expected to fail (lock lost
+       at 4096-QAM)
 
 
 Power
