@@ -438,8 +438,8 @@ the direct path.
      - Both sets read back exactly, the V tap from its own path, beats bit-exact before and after
        the switch to HARD
    * - ``test_resets_with_feedback_taps``
-     - QPSK, random feedback taps, HARD in ``EQ_HOLD``, random TREADY, a software reset and later a
-       hard reset in mid-traffic
+     - QPSK, random feedback taps, HARD in ``EQ_HOLD``, random TREADY on H, a software reset and
+       later a hard reset in mid-traffic
      - Feedback taps read back unchanged after both resets, beats bit-exact in all three stretches,
        the last one on the reset values
    * - ``test_snapshot_with_feedback``
@@ -497,7 +497,6 @@ the direct path.
      - As above for the switches from 4096-QAM to QPSK and back, ``b[5]`` in place at both switches
        and at the end, decisions of the QPSK stretch within the limit. Expected to fail (lock lost
        at 4096-QAM)
-
 
 Power
 -----

@@ -606,7 +606,8 @@ def test_reset_values_256qam(case):
 
 
 @pytest.mark.slow
-@pytest.mark.xfail(reason=RESET_REASON)
+@pytest.mark.xfail(reason="The reset values do not acquire at 256-QAM, as in test_reset_values_256qam. The "
+                          "60,000-symbol run has not been run")
 @pytest.mark.parametrize("case", list(RESET_ECHOES))
 def test_reset_values_256qam_full(case):
     reset_value_run(f"dfe_reset_{case}_full", RESET_ECHOES[case], RESET_SYMBOLS_SLOW)
