@@ -27,8 +27,8 @@ LOCKED = acq.STATE_NAMES.index("LOCKED")
 STATUS_FALLBACK = (1 << 4, 1 << 5)
 
 # Symbol errors allowed against the transmitted symbols once the section has cancelled the echo. The
-# 256-QAM limit sits well above the model, which gives 0.8 % and 0 % on the two-ray case at 40 dB.
-ERROR_RATE = {0: 1e-3, 1: 1e-3, 3: 0.05}
+# model gives 0.8 % and 0 % on the two-ray case at 256-QAM and 40 dB, and 1.1 % on the small build.
+ERROR_RATE = {0: 1e-3, 1: 1e-3, 3: 0.02}
 SECTION_GAIN_DB = 6.0
 
 
