@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part in it. They worked
 concrete cases through it and reported only faults that they could show. A second reading of the
-architecture and the requirements added the cases marked S. Every case is kept here with its
+architecture and the requirements added the cases marked S, and a review of the decision-feedback
+change by a reader who had no part in it added the cases marked D. Every case is kept here with its
 severity, the change it led to and the test or run that covers it. A case without a test says so.
 
 .. list-table::
@@ -138,3 +139,60 @@ severity, the change it led to and the test or run that covers it. A case withou
      - The buffer pointers and the prefetch FIFO are flushed during the reset. Only the offered beat
        is kept, and new symbols are accepted behind it when the reset ends.
      - ``test_out.py::test_soft_reset`` and ``test_top.py::test_srst_with_offered_beat``.
+   * - D1
+     - high
+     - Nonminimum-phase echo 1 dB above the direct path at 30 dB. With correct feedback the bound is
+       near 30 dB, but only with the weaker, earlier ray as the reference. SOFT feedback is unstable
+       there, so CMA settles on the later ray and DD keeps that reference at the linear bound.
+     - The float budget prints both bounds per channel. The hand-over that restarts with the
+       reference k symbols earlier and seeds the feedback tap from the two dominant taps is not
+       built, because the float chain has not yet shown a schedule that passes with it.
+     - ``make target-acq`` prints the linear bound (17.3 dB), the decision-feedback bound (27.5 dB)
+       and the unstable SOFT recursion of this echo, and the float blind schedule ends at 9.1 dB.
+       ``test_dfe_top.py::test_reset_values_256qam[nonminimum_phase]`` runs it at the top level and
+       is an expected failure.
+   * - D2
+     - high
+     - A -1 dB echo 10 symbols late with HARD feedback. The symbol error rate rises from 1.2e-3 to
+       1.6e-2 while the large-error count, the MSE and the MER hardly move, so a guard on large
+       errors never trips on error propagation.
+     - The guard counts clamped decisions over windows of 2^WIN symbols. Its statistic was measured
+       against the true symbol error rate in the float chain, and no statistic that the section can
+       observe separates propagation from normal operation on this channel window by window.
+     - ``python3 scripts/acq_target.py guard``, with the table in the guard section of the
+       decision-feedback page. ``test_dfe_top.py::test_guard_trip_256qam_in_locked`` (error burst in
+       LOCKED at 256-QAM) is an expected failure, because the guard also trips in normal tracking.
+   * - D3
+     - high
+     - The guard trips in a fade and never releases, because release was judged with frozen taps on
+       the fallback's linear error. A restart cleared the taps but not the guard.
+     - The fallback keeps adapting, release is a timed retry into HARD after ``DWELL`` symbols judged
+       by the trip rule, ``LOSS`` trips in a row in LOCKED request loss of lock, and the guard is
+       cleared with the taps on restart and software reset.
+     - ``test_dfe_model.py::test_guard_disabled_and_restart_clear`` and
+       ``test_sequencer_drops_lock_on_the_guard_request`` on the model.
+       ``test_dfe_top.py::test_guard_held_loses_lock`` (held guard, loss of lock) passes, and its slow
+       twin ``test_guard_held_loses_lock_and_reacquires`` relocked without a false lock.
+       ``test_guard_trip_in_locked`` (16-QAM surge, recovery without restart) is an expected
+       failure, because the guard trips again at every return to ARMED.
+   * - D4
+     - medium
+     - SOFT fed back z in LSB and HARD an odd integer, so the same echo needed taps about 150 times apart
+       and an order change needed a new set of taps. Feeding back the decided value put two
+       multiplies and a divide in the one-symbol loop.
+     - The fed-back value is in the units of z in every mode, and the loop product uses a first-tap
+       product formed outside the loop, so the loop closes in the four-cycle slot.
+     - ``make synth UNIT=hd_dfe``: 220,307 cells and +110.8 ps of slack at 480 MHz on the slow
+       corner. ``test_dfe_top.py::test_order_switch_4096_qpsk_and_back`` and
+       ``test_order_switch_with_feedback`` are expected failures, because lock is lost at
+       4096-QAM with HARD feedback before the switch back.
+   * - D5
+     - medium
+     - The snapshot held updates for 64 slots, too few for 256 feed-forward and 32 feedback taps, so
+       the feedback taps came from other symbols. A misconverged-lock verdict on the feed-forward
+       taps alone would call every lock that relies on the section a closed eye.
+     - The hold is derived in ``hd_pkg`` from the total tap count, 72 slots in the large build and
+       12 in the small one. The lock verdicts of the tests and the target runs count decision
+       errors against the transmitted symbols, so they judge the output of both sections.
+     - ``test_dfe_top.py::test_snapshot_with_feedback`` and ``test_snapshot_in_locked``, every
+       snapshot word bit-exact with the model, the second in LOCKED with HARD feedback.
