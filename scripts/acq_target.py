@@ -44,20 +44,21 @@ TARGET_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 10,
               "t_holdoff": 1000}
 
 # Settings of 256-QAM that differ from the common set. The AGC is faster so that it settles within
-# SETTLE. With GEAR_EN, CMA starts at 2^-11 and steps down a gear each time the dispersion of both
-# outputs falls below the gear's level (near 9, 11 and 14 dB of MER for Gaussian error), ending at
-# 2^-14, and hands off to SAG near 16 dB, which the float budget reaches in about 30,000 symbols behind
-# the weaker echoes. The gears and the carrier schedule exist in the model only, so the target leaves
-# them off and measures what the RTL does. To study them, set gear_en and car_sched to 1, with t_cma at
-# 40,000 and disp_open at 0x8000.
+# SETTLE, and the DD detector is weighted for pull-in at 256-QAM. The feedback section runs SOFT in CMA
+# and HARD from SAG on, falling back to SOFT, with one step per state as the RTL sequencer has them.
+# The CMA gears and the carrier schedule exist in the model only, so the target leaves them off. To
+# study them, set gear_en and car_sched to 1, with t_cma at 40,000 and disp_open at 0x8000.
 ORDER_SETTINGS = {
     1: {},
     3: {"front": {"agc_step": 7},
-        "adapt": {"step_cma": (1, 16), "step_sag": (1, 16), "step_dd": (1, 16)},
-        "carrier": {"kf": (1, 4)},
-        "acq": {"t_settle": 3000, "disp_open": 0x10000, "gear_en": 0,
-                "step_gear": ((1, 14), (1, 15), (1, 16), (1, 17)), "disp_gear": (0x50000, 0x20000, 0x10000),
-                "car_sched": 0, "kp_track": (4, 2), "ki_track": (13, 11), "kf_low": (1, 8)}},
+        "adapt": {"step_cma": (1, 14), "step_sag": (1, 14), "step_dd": (1, 15)},
+        "carrier": {"kf": (1, 4), "dd_weight": 1},
+        "acq": {"t_settle": 3000, "t_cma": 24000, "t_sag": 18000, "t_dd": 16000, "disp_open": 0x10000,
+                "gear_en": 0, "step_gear": ((1, 14), (1, 15), (1, 16), (1, 17)),
+                "disp_gear": (0x50000, 0x20000, 0x10000), "car_sched": 0, "kp_track": (4, 2), "ki_track": (13, 11),
+                "kf_low": (1, 8)},
+        "dfe": {"mode_cma": 1, "mode_sag": 2, "mode_dd": 2, "mode_track": 2, "fallback": 1, "step_soft": (1, 13),
+                "step_hard": (1, 14)}},
 }
 
 # Float budget of every seed: the input of the Wiener bound and the stages of the float loop, run at
@@ -67,13 +68,13 @@ BUDGET_SEED = 7000
 BUDGET_STAGES = (("cma", (1, 14), 4000), ("cma", (1, 15), 6000), ("cma", (1, 16), 10000), ("cma", (1, 17), 12000),
                  ("sag", (1, 16), 6000), ("dd", (1, 16), 6000))
 
-# Blind schedule with the feedback section, on the same samples: CMA with the section off, CMA with SOFT
-# feedback in three gears, then SAG and DD with HARD feedback in two gears each, 58,000 symbols in all.
+# Blind schedule with the feedback section, on the same samples, with the steps and feedback modes of
+# ORDER_SETTINGS in the state lengths of its timers: CMA with SOFT feedback, then SAG and DD with HARD
+# feedback, each state split in two halves so that its middle is reported, 58,000 symbols in all.
 # Entries are (mode, step, symbols, feedback, feedback step).
-DFE_SCHEDULE = (("cma", (1, 13), 4000, "off", (1, 13)), ("cma", (1, 13), 4000, "soft", (1, 13)),
-                ("cma", (1, 14), 8000, "soft", (1, 13)), ("cma", (1, 15), 8000, "soft", (1, 14)),
-                ("sag", (1, 14), 8000, "hard", (1, 13)), ("sag", (1, 15), 10000, "hard", (1, 14)),
-                ("dd", (1, 16), 10000, "hard", (1, 15)), ("dd", (1, 17), 6000, "hard", (1, 16)))
+DFE_SCHEDULE = (("cma", (1, 14), 12000, "soft", (1, 13)), ("cma", (1, 14), 12000, "soft", (1, 13)),
+                ("sag", (1, 14), 9000, "hard", (1, 14)), ("sag", (1, 14), 9000, "hard", (1, 14)),
+                ("dd", (1, 15), 8000, "hard", (1, 14)), ("dd", (1, 15), 8000, "hard", (1, 14)))
 
 # Echo bins of the acquisition table
 DELAY_BINS = (1.0, 4.0, 7.0, 10.0)
@@ -92,6 +93,7 @@ def run_cfg(order):
                     "fd_span": 8, "fd_ring_tol": 128, "kf": (1, 2)},
         "slicer": {"order": order, "llr_scale": [4096] * 6},
         "acq": dict(TARGET_ACQ, mse_lock=MSE_THRESHOLDS[order][0], mse_loss=MSE_THRESHOLDS[order][1]),
+        "dfe": {},
     }
     for unit, fields in ORDER_SETTINGS[order].items():
         cfg[unit].update(fields)
@@ -164,13 +166,22 @@ def handoff_db(order=3):
     return wiener.handoff_mer_db(order, MSE_THRESHOLDS[order][0])
 
 
-def acq_budget(setup):
-    """Wiener bound of the 64-tap butterfly and the float loop's MER after every stage, worst polarization."""
+def acq_budget(setup, schedule_only=False):
+    """Wiener bound of the 64-tap butterfly and the float loop's MER after every stage, worst polarization.
+
+    With schedule_only, only the blind schedule runs, from the coarse delay of each polarization.
+    """
     order = 3
     rng = np.random.default_rng(BUDGET_SEED + setup["seed"])
     index = draw_symbols(BUDGET_SYMBOLS, order, rng)
     re, im = samples(index, order, setup["echoes"], 0.0, 30.0, rng)
     budget = wiener.Budget(wiener.equalizer_input(re, im, run_cfg(order)), wiener.symbols_of(index, order), order)
+    if schedule_only:
+        x = budget.x[budget.skip:]
+        delays = [wiener.coarse_delay(x[:, pol * budget.ntaps:(pol + 1) * budget.ntaps], budget.s[pol, budget.skip:],
+                                      budget.ntaps) for pol in range(budget.spec.npol)]
+        schedule = budget.adapt(list(DFE_SCHEDULE), delays=delays)
+        return {"schedule": [min(mers) for _, _, mers, _ in schedule]}
     best = budget.bound()
     joint = budget.dfe_bound()
     stages = budget.adapt(list(BUDGET_STAGES))
@@ -220,8 +231,8 @@ def judge_model(result, index, order, rate, from_count=0, worst=None):
 
 def print_settings(order):
     cfg = run_cfg(order)
-    for unit in ("front", "adapt", "carrier", "acq"):
-        fields = ", ".join(f"{name} {value}" for name, value in cfg[unit].items())
+    for unit in ("front", "adapt", "carrier", "acq", "dfe"):
+        fields = ", ".join(f"{name} {value}" for name, value in cfg[unit].items()) or "reset values"
         print(f"[settings] {unit}: {fields}", flush=True)
 
 
@@ -255,11 +266,11 @@ def acq_setup(seed, kind=None):
 
 
 def acq_case(case):
-    seed, kind, budget_only = case
+    seed, kind, budget_only, model_only = case
     order = 3
     setup = acq_setup(seed, kind)
     start = time.time()
-    budget = acq_budget(setup)
+    budget = None if model_only else acq_budget(setup, schedule_only=budget_only == "schedule")
     if budget_only:
         return {"seed": seed, "kind": kind, "delay": setup["delay"], "level": setup["level"], "phase": setup["phase"],
                 "offset": setup["offset"], "budget": budget, "seconds": time.time() - start}
@@ -289,8 +300,13 @@ def _db(value):
 def acq_row(row):
     name = row["seed"] if row["kind"] is None else "nmp"
     budget = row["budget"]
-    line = (f"{name:>5} {row['delay']:6.2f} {row['level']:6.2f} {row['offset'] * 100:+7.3f} {budget['bound']:8.2f} "
-            f"{budget['dfe']:6.2f} {budget['blind']:6.2f} {_db(budget['soft'])}")
+    line = f"{name:>5} {row['delay']:6.2f} {row['level']:6.2f} {row['offset'] * 100:+7.3f}"
+    if budget is not None and "bound" not in budget:
+        return line + " |" + "".join(f" {value:6.2f}" for value in budget["schedule"])
+    if budget is None:
+        return (f"{line} {row['first'][0]!s:>7} {row['first'][1]!s:>7} {row['false']:5d} {row['restarts']:4d} "
+                f"{row['last']:>7} {'lock' if row['locked'] else 'miss':>5}")
+    line += (f" {budget['bound']:8.2f} {budget['dfe']:6.2f} {budget['blind']:6.2f} {_db(budget['soft'])}")
     if "locked" not in row:
         return (line + "".join(f" {value:9.2f}" for value in budget["stages"]) + " |"
                 + "".join(f" {value:6.2f}" for value in budget["schedule"]))
@@ -298,8 +314,13 @@ def acq_row(row):
             f"{row['false']:5d} {row['restarts']:4d} {row['last']:>7} {'lock' if row['locked'] else 'miss':>5}")
 
 
-def acq_header(budget_only):
-    line = f"{'seed':>5} {'delay':>6} {'level':>6} {'offset%':>7} {'bound dB':>8} {'DFE':>6} {'blind':>6} {'SOFT':>6}"
+def acq_header(budget_only, model_only=False):
+    line = f"{'seed':>5} {'delay':>6} {'level':>6} {'offset%':>7}"
+    if budget_only == "schedule":
+        return line + " |" + "".join(f" {name:>6}" for name in schedule_names())
+    if model_only:
+        return (f"{line} {'lock H':>7} {'lock V':>7} {'false':>5} {'rst':>4} {'state':>7} {'result':>5}")
+    line += f" {'bound dB':>8} {'DFE':>6} {'blind':>6} {'SOFT':>6}"
     if budget_only:
         return (line + "".join(f" {name:>9}" for name in stage_names()) + " |"
                 + "".join(f" {name:>6}" for name in schedule_names()))
@@ -327,9 +348,13 @@ def acq_table(rows):
         print(f"{DELAY_BINS[d]:5.1f} to {DELAY_BINS[d + 1]:4.1f}  {' '.join(cells)}", flush=True)
 
 
-def target_acq(seeds, jobs, minutes=None, budget_only=False):
+def target_acq(seeds, jobs, minutes=None, budget_only=False, model_only=False):
     handoff = handoff_db()
     what = "float budget only" if budget_only else f"DD lock within {ACQ_LIMIT} symbols"
+    if budget_only == "schedule":
+        what = "float blind schedule only"
+    if model_only:
+        what += ", bit-true model without the float budget"
     print(f"[target-acq] 256-QAM, 110 Mbaud, 30 dB, {len(seeds)} seeds and the nonminimum-phase echo, "
           f"{what}, {jobs} processes", flush=True)
     print_settings(3)
@@ -343,9 +368,9 @@ def target_acq(seeds, jobs, minutes=None, budget_only=False):
     print(f"[target-acq] blind schedule after the bar, each stage's MER: " + ", ".join(
         f"{mode} {m}/2^{s} with {fb} feedback {fm}/2^{fs} for {count}"
         for mode, (m, s), count, fb, (fm, fs) in DFE_SCHEDULE), flush=True)
-    header = acq_header(budget_only)
+    header = acq_header(budget_only, model_only)
     print(header, flush=True)
-    cases = [(seed, None, budget_only) for seed in seeds] + [(1000, "nonminimum", budget_only)]
+    cases = [(seed, None, budget_only, model_only) for seed in seeds] + [(1000, "nonminimum", budget_only, model_only)]
     rows = []
     stop = None if minutes is None else time.time() + 60 * minutes
     with multiprocessing.Pool(jobs) as pool:
@@ -363,6 +388,13 @@ def target_acq(seeds, jobs, minutes=None, budget_only=False):
     print(header, flush=True)
     for row in seeded + [r for r in rows if r["kind"] is not None]:
         print(acq_row(row), flush=True)
+    if model_only:
+        return judge_acq(rows, seeded, None)
+    if budget_only == "schedule":
+        reached = [r["seed"] for r in seeded if r["budget"]["schedule"][-1] >= handoff]
+        print(f"[target-acq] {len(reached)} of {len(seeded)} seeds end the float blind schedule at or above "
+              f"{handoff:.2f} dB: {reached}", flush=True)
+        return len(seeded) == SEEDS
     reachable = [r["seed"] for r in seeded if r["budget"]["bound"] >= handoff]
     below = [(r["seed"], round(r["budget"]["bound"], 1)) for r in seeded if r["budget"]["bound"] < handoff]
     print(f"[target-acq] {len(reachable)} of {len(seeded)} seeds have a bound at or above {handoff:.2f} dB: "
@@ -378,14 +410,24 @@ def target_acq(seeds, jobs, minutes=None, budget_only=False):
     if budget_only:
         return len(seeded) == SEEDS
 
-    # Judge the run
+    return judge_acq(rows, seeded, reachable)
+
+
+def judge_acq(rows, seeded, reachable):
+    """Lock count against 38 of 40, and the seeds above the hand-off threshold that missed."""
     acq_table(seeded)
     locked = sum(r["locked"] for r in seeded)
     misses = [r["seed"] for r in seeded if not r["locked"]]
-    owed = [seed for seed in reachable if seed in misses]
     nmp = [("lock" if r["locked"] else "miss") for r in rows if r["kind"] is not None]
     print(f"[target-acq] {locked} of {len(seeded)} seeds locked (target 38 of 40), misses: {misses}, "
           f"nonminimum-phase echo: {nmp[0] if nmp else 'not run'}", flush=True)
+
+    # Fail a run without the budget, because the seeds that the design owes are unknown
+    if reachable is None:
+        print(f"[target-acq] float budget not run, so the seeds above the hand-off threshold are not checked and "
+              f"the run does not pass", flush=True)
+        return False
+    owed = [seed for seed in reachable if seed in misses]
     print(f"[target-acq] seeds above the hand-off threshold that did not lock: {owed}", flush=True)
     return locked >= 38 and len(seeded) == SEEDS and not owed
 
@@ -589,6 +631,10 @@ def main():
     parser.add_argument("--symbols", type=int, default=ACQ_LIMIT, help="symbols of a trace")
     parser.add_argument("--minutes", type=float, help="stop taking results after this time and tabulate them")
     parser.add_argument("--budget", action="store_true", help="run only the float budget of the acquisition seeds")
+    parser.add_argument("--schedule", action="store_true",
+                        help="run only the float blind schedule of the acquisition seeds, without the bounds")
+    parser.add_argument("--model-only", action="store_true",
+                        help="run the acquisition seeds on the bit-true model without the float budget (never passes)")
     args = parser.parse_args()
     if args.trace is not None:
         trace_acq(args.trace, args.symbols)
@@ -598,7 +644,8 @@ def main():
     if args.target == "guard":
         sys.exit(0 if target_guard() else 1)
     if args.target == "acq":
-        ok = target_acq(seeds, jobs, args.minutes, args.budget)
+        budget = "schedule" if args.schedule else args.budget
+        ok = target_acq(seeds, jobs, args.minutes, budget, args.model_only)
     else:
         ok = target_robust(seeds, args.cases, jobs, args.minutes)
     sys.exit(0 if ok else 1)

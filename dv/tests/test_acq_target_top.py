@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "scripts"))
 import acq_target  # noqa: E402
 import test_acq_top as acqtop  # noqa: E402
 import test_top as top  # noqa: E402
-from hd_model import acq, chain, channel  # noqa: E402
+from hd_model import acq, chain, channel, dfe  # noqa: E402
 
 SAMPLE_RATE = 480e6
 STEP_REGISTERS = {"step_whiten": 0x108, "step_cma": 0x10C, "step_sag": 0x110, "step_dd": 0x114, "step_track": 0x118}
@@ -30,7 +30,8 @@ def target_writes(cfg):
     writes = [(offset, cfg["adapt"][name][0] | cfg["adapt"][name][1] << 4) for name, offset in STEP_REGISTERS.items()
               if name in cfg["adapt"]]
     carrier = cfg["carrier"]
-    writes.append((top.CAR_CTRL, carrier["loop_en"] | carrier["freeze"] << 1 | carrier["fd_en"] << 2))
+    writes.append((top.CAR_CTRL, carrier["loop_en"] | carrier["freeze"] << 1 | carrier["fd_en"] << 2
+                   | carrier.get("dd_weight", 0) << 3))
     writes.append((CAR_FD, carrier["fd_span"] | carrier["fd_ring_tol"] << 8 | carrier["kf"][0] << 16
                    | carrier["kf"][1] << 20))
     return writes
@@ -94,3 +95,8 @@ def test_target_acq_setup_bit_exact(seed):
     beats = [[beat for beat in top.beat_segments(b)[-1] if (beat[2] & 0xFFFFFFFF) < SYMBOLS] for b in records.beats]
     top.compare(result, beats, "beats of the target setup", require=SYMBOLS // 2)
     assert {"SETTLE", "WHITEN", "CMA", "SAG"} <= {name for _, name in changes}
+
+    # Check that the feedback section ran SOFT in CMA and HARD in SAG
+    modes = set(np.unique(result["adapt"]["dfe"]["mode"]).tolist())
+    report(f"feedback modes of the section: {sorted(modes)}")
+    assert {dfe.SOFT, dfe.HARD} <= modes
