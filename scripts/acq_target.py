@@ -43,22 +43,23 @@ TARGET_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 10,
               "loss_windows": 3, "t_settle": 1000, "t_whiten": 1, "t_cma": 20000, "t_sag": 10000, "t_dd": 10000,
               "t_holdoff": 1000}
 
+# Feedback section of both targets: SOFT in CMA, HARD from SAG on with SOFT fallback, guard off
+TARGET_DFE = {"mode_cma": 1, "mode_sag": 2, "mode_dd": 2, "mode_track": 2, "fallback": 1, "step_soft": (1, 13),
+              "step_hard": (1, 14)}
+
 # Settings of 256-QAM that differ from the common set. The AGC is faster so that it settles within
-# SETTLE, and the DD detector is weighted for pull-in at 256-QAM. The feedback section runs SOFT in CMA
-# and HARD from SAG on, falling back to SOFT, with one step per state as the RTL sequencer has them.
-# The CMA gears and the carrier schedule exist in the model only, so the target leaves them off. To
-# study them, set gear_en and car_sched to 1, with t_cma at 40,000 and disp_open at 0x8000.
+# SETTLE. Steps change once per state, as the RTL sequencer has them. The CMA gears and the carrier
+# schedule exist in the model only, so the target leaves them off. To study them, set gear_en and
+# car_sched to 1, with t_cma at 40,000 and disp_open at 0x8000.
 ORDER_SETTINGS = {
     1: {},
     3: {"front": {"agc_step": 7},
         "adapt": {"step_cma": (1, 14), "step_sag": (1, 14), "step_dd": (1, 15)},
-        "carrier": {"kf": (1, 4), "dd_weight": 1},
+        "carrier": {"kf": (1, 4)},
         "acq": {"t_settle": 3000, "t_cma": 24000, "t_sag": 18000, "t_dd": 16000, "disp_open": 0x10000,
                 "gear_en": 0, "step_gear": ((1, 14), (1, 15), (1, 16), (1, 17)),
                 "disp_gear": (0x50000, 0x20000, 0x10000), "car_sched": 0, "kp_track": (4, 2), "ki_track": (13, 11),
-                "kf_low": (1, 8)},
-        "dfe": {"mode_cma": 1, "mode_sag": 2, "mode_dd": 2, "mode_track": 2, "fallback": 1, "step_soft": (1, 13),
-                "step_hard": (1, 14)}},
+                "kf_low": (1, 8)}},
 }
 
 # Float budget of every seed: the input of the Wiener bound and the stages of the float loop, run at
@@ -93,7 +94,7 @@ def run_cfg(order):
                     "fd_span": 8, "fd_ring_tol": 128, "kf": (1, 2)},
         "slicer": {"order": order, "llr_scale": [4096] * 6},
         "acq": dict(TARGET_ACQ, mse_lock=MSE_THRESHOLDS[order][0], mse_loss=MSE_THRESHOLDS[order][1]),
-        "dfe": {},
+        "dfe": dict(TARGET_DFE),
     }
     for unit, fields in ORDER_SETTINGS[order].items():
         cfg[unit].update(fields)
