@@ -502,21 +502,24 @@ Beside the linear bound, ``make target-acq`` prints three figures of the decisio
   recursion lies outside the unit circle. It is a reachable figure, not an optimum.
 
 The budget of the 40 seeds and the nonminimum-phase echo is summarized below, with every figure
-taken on the worse polarization. The last column counts the seeds whose float blind schedule (see
-`Blind schedule with decision feedback`_) ends at or above the hand-off threshold.
+taken on the worse polarization. The blind end is the MER at the end of the float blind schedule
+(see `Blind schedule with decision feedback`_), and the last column counts the seeds that end at or
+above the hand-off threshold. The bounds are from ``make target-acq`` with the section OFF, and the
+last two columns from ``python3 scripts/acq_target.py acq --schedule``, which runs the schedule alone
+on the same samples.
 
 ================ ============= ============= ============= ============= ============
 Echo delay       Echo level    Linear bound  DFE bound     Blind end     Seeds above
 ================ ============= ============= ============= ============= ============
-1 to 4 symbols   -6 to -4 dB   26.4 to 27.5  27.5 to 28.2  25.8 to 26.7  4 of 4
-1 to 4 symbols   -4 to -2.5 dB 25.9 to 27.4  27.3 to 28.4  24.7 to 26.5  6 of 6
-1 to 4 symbols   -2.5 to -1 dB 16.4 to 24.4  27.4 to 27.9  13.9 to 16.3  0 of 3
-4 to 7 symbols   -6 to -4 dB   24.5 to 27.1  26.9 to 28.4  24.4 to 26.3  3 of 5
-4 to 7 symbols   -4 to -2.5 dB 22.8 to 25.7  26.8 to 28.2  21.8 to 24.6  1 of 4
-4 to 7 symbols   -2.5 to -1 dB 16.6 to 22.1  26.5 to 27.7  13.9 to 19.4  0 of 4
-7 to 10 symbols  -6 to -4 dB   20.2 to 23.9  25.9 to 27.9  17.2 to 24.5  0 of 6
-7 to 10 symbols  -4 to -2.5 dB 17.1 to 19.3  25.4 to 27.6  15.0 to 20.6  0 of 4
-7 to 10 symbols  -2.5 to -1 dB 13.7 to 16.2  26.6 to 27.4  10.6 to 16.5  0 of 4
+1 to 4 symbols   -6 to -4 dB   26.4 to 27.5  27.5 to 28.2  26.3 to 27.1  4 of 4
+1 to 4 symbols   -4 to -2.5 dB 25.9 to 27.4  27.3 to 28.4  23.0 to 26.8  4 of 6
+1 to 4 symbols   -2.5 to -1 dB 16.4 to 24.4  27.4 to 27.9  16.0 to 17.9  0 of 3
+4 to 7 symbols   -6 to -4 dB   24.5 to 27.1  26.9 to 28.4  25.5 to 26.6  5 of 5
+4 to 7 symbols   -4 to -2.5 dB 22.8 to 25.7  26.8 to 28.2  25.3 to 26.3  4 of 4
+4 to 7 symbols   -2.5 to -1 dB 16.6 to 22.1  26.5 to 27.7  16.6 to 21.1  0 of 4
+7 to 10 symbols  -6 to -4 dB   20.2 to 23.9  25.9 to 27.9  19.9 to 24.4  0 of 6
+7 to 10 symbols  -4 to -2.5 dB 17.1 to 19.3  25.4 to 27.6  18.3 to 24.3  0 of 4
+7 to 10 symbols  -2.5 to -1 dB 13.7 to 16.2  26.6 to 27.4  13.5 to 18.1  0 of 4
 ================ ============= ============= ============= ============= ============
 
 With the noise in the band, 15 seeds have a linear bound at or above the hand-off threshold, and the
@@ -533,55 +536,91 @@ Blind schedule with decision feedback
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The feedback mode of every symbol follows the sequencer state through the mode fields of
-``DFE_CTRL`` (see the decision-feedback section). ``make target-acq`` runs the schedule below in the
-floating-point budget of every seed, from a centre spike on the same samples as the bound, with the
-update delays of the chain and an ideal carrier, and prints the MER after each stage.
+``DFE_CTRL`` (see the decision-feedback section). The RTL sequencer has one equalizer step per state
+and ``DFE_CTRL`` one feedback mode per state, so ``make target-acq`` programs the schedule below at
+256-QAM. The float budget runs the same steps and modes for the lengths of the state timers, from a
+centre spike on the same samples as the bound, with the update delays of the chain and an ideal
+carrier.
 
-===== ========= ============== ============= ============== =======
-Stage State     Equalizer step Feedback mode Feedback step  Symbols
-===== ========= ============== ============= ============== =======
-1     CMA       2^-13          OFF                          4,000
-2     CMA       2^-13          SOFT          2^-13          4,000
-3     CMA       2^-14          SOFT          2^-13          8,000
-4     CMA       2^-15          SOFT          2^-14          8,000
-5     SAG       2^-14          HARD          2^-13          8,000
-6     SAG       2^-15          HARD          2^-14          10,000
-7     DD        2^-16          HARD          2^-15          10,000
-8     DD        2^-17          HARD          2^-16          6,000
-===== ========= ============== ============= ============== =======
+========= ============== ============= ============== ================
+State     Equalizer step Feedback mode Feedback step  Timer (symbols)
+========= ============== ============= ============== ================
+CMA       2^-14          SOFT          2^-13          24,000
+SAG       2^-14          HARD          2^-14          18,000
+DD        2^-15          HARD          2^-14          16,000
+LOCKED    2^-18          HARD          2^-18
+========= ============== ============= ============== ================
 
-In register terms this is ``MODE_CMA`` = 1 (SOFT), ``MODE_SAG``, ``MODE_DD`` and ``MODE_TRACK`` = 2
-(HARD) and ``FALLBACK`` = 1. The steps within a state change in gears, which the RTL sequencer does
-not have for either section, so the RTL runs one step per state (``EQ_STEP_CMA``, ``EQ_STEP_SAG``,
-``EQ_STEP_DD``, ``DFE_STEP_SOFT`` and ``DFE_STEP_HARD``) until gears are added.
+In register terms this is ``MODE_CMA`` = 1, ``MODE_SAG``, ``MODE_DD`` and ``MODE_TRACK`` = 2,
+``FALLBACK`` = 1, ``DFE_STEP_SOFT`` = 2^-13 and ``DFE_STEP_HARD`` = 2^-14, with ``EQ_STEP_TRACK``,
+``DFE_STEP_TRACK`` and the guard at their reset values. The guard is left off, because no threshold
+of its statistic separates error propagation from correct feedback (see the decision-feedback
+section). ``CAR_CTRL.DD_WEIGHT`` is left clear, because setting it changed nothing in the bit-true
+runs described below.
 
-The schedule was chosen among 17 variants, run on some or all of seeds 0, 8, 13 and 25 of the
-target, and these results led to it:
+An earlier float schedule changed the step and the feedback mode inside each state (CMA with the
+section OFF for 4,000 symbols and then SOFT in three gears, SAG and DD with HARD feedback in two gears
+each). It brought 14 of the 40 seeds to the hand-off threshold, but the RTL cannot run it. The
+one-step schedule was chosen among five variants of the float budget on eight seeds, run with the
+schedule edited in ``DFE_SCHEDULE``. The table gives the MER at the end of each variant:
 
-* SOFT feedback in CMA cancels the post-cursor of an echo weaker than the reference without any
-  decision, which the linear butterfly approaches only slowly through the notch of the echo. On seed
-  0 (-4.7 dB, 6.7 symbols) CMA reached 18.4 dB after 26,000 symbols with SOFT feedback and 14.4 dB
-  without it.
-* SAG with HARD feedback takes the eye from the floor of CMA's excess error at 256-QAM, near 18 to
-  20 dB, to the decision-feedback figure. SAG at 2^-14 and 2^-15 ended seed 25 at 26.7 dB. The same
-  seed ended at 24.1 dB when CMA ran for 36,000 symbols and SAG and DD then ran at 2^-17.
-* A first CMA gear of 2^-12 lost seeds 8 and 13, whose strong late echoes then kept the MER below
-  1 dB to the end, while 2^-13 kept them at 11 to 14 dB. The first stage keeps the section OFF in
-  every variant tried, and a SOFT start from the spike was not tried.
+* A, the schedule above.
+* B, as A with DD at 2^-16.
+* C, as B with CMA at 2^-13 and every feedback step at 2^-13.
+* D, as B with the section OFF in CMA.
+* E, as B with CMA for 8,000 symbols, SAG for 24,000 and DD for 20,000.
 
-Over the 40 seeds, 14 end the schedule at or above the hand-off threshold (seeds 2, 3, 11, 20, 22,
-24, 25, 26, 29, 30, 32, 33, 36 and 38), at 24.6 to 26.7 dB. Thirteen of them have a linear bound
-above the threshold as well, and only seed 33 (-3.2 dB, 5.0 symbols, linear bound 22.8 dB) is
-reached because of the section. Seeds 6 and 35, whose linear bounds are above the threshold, end at
-24.35 and 24.44 dB. Every echo of -2.5 dB or stronger, and every echo later than 7 symbols, ends
-between 10.6 and 24.5 dB, far below its DFE bound, and the nonminimum-phase echo ends at 9.1 dB.
-After the 24,000 symbols of CMA the MER of every seed lies between 9.7 and 18.9 dB, and every seed
-that ends above the threshold left CMA at 17.7 dB or more, so CMA does not open the eye far enough
-for SAG on the other channels. No variant in which the section stays OFF from start to end was run, so the
-share of the section in the gain over the previous schedule is not separated from that of the larger
-SAG steps. The acquisition target (38 of 40 seeds locked within 60,000 symbols) is therefore not
-met by this schedule even in the floating-point chain, and the bit-true chain has not been run with
-it.
+==== ======= ======= ============ ====== ====== ====== ====== ======
+Seed Delay   Level   Linear bound A      B      C      D      E
+==== ======= ======= ============ ====== ====== ====== ====== ======
+0    6.73    -4.65   24.52        26.57  25.75  18.84  15.84  23.94
+6    5.84    -4.28   25.21        26.41  24.23  19.09  15.43  21.97
+8    3.94    -1.06   16.40        15.99  16.00  16.24  10.61  10.94
+11   2.16    -3.50   26.17        23.01  21.22  18.40  19.93  22.28
+13   8.78    -1.72   13.71        14.70  14.93  14.84  7.66   10.15
+20   3.52    -3.69   26.07        23.98  22.46  18.93  18.76  20.16
+25   2.45    -6.00   27.50        27.13  26.56  19.24  26.45  26.67
+33   4.99    -3.16   22.84        26.22  24.81  19.31  15.42  18.83
+==== ======= ======= ============ ====== ====== ====== ====== ======
+
+SOFT feedback in CMA is needed on every seed but 25, the weakest echo, and the shorter CMA of E
+loses 1.8 to 6.0 dB on six of the eight seeds. Steps of 2^-13 hold every seed below 19.4 dB. DD at
+2^-15 ends six seeds 0.6 to 2.2 dB higher than at 2^-16, and seeds 8 and 13, whose strong echoes
+hold them near 15 dB, gain nothing from it.
+
+Over the 40 seeds, 17 end this schedule at or above the hand-off threshold (seeds 0, 2, 3, 6, 16, 22,
+24, 25, 26, 29, 30, 32, 33, 35, 36, 38 and 39), at 25.3 to 27.1 dB, against 14 with the earlier gear
+schedule. Seeds 11 and 20 have a linear bound above the threshold but end at 23.0 and 24.0 dB,
+although the gear schedule reached both. Every echo of -2.5 dB or stronger, and every echo later
+than 7 symbols, ends between 13.5 and 24.4 dB, far below its DFE bound, and the nonminimum-phase
+echo ends at 9.0 dB. The schedule is therefore 21 seeds short of the target even in the
+floating-point chain.
+
+The bit-true chain does not follow the float budget, for three reasons that the float budget cannot
+show. They were found on seeds 0 and 2 with the schedule above, in single runs of the bit-true model
+with the setting named changed.
+
+* SAG does not hand off to DD. Rule 8 requires the slicer MSE of every polarization to be at or
+  below ``ACQ_MSE_LOSS`` (16,000 at 256-QAM, just below the 16,448 of a random point). Even with the
+  carrier pinned (zero offset, detector off, ``KI`` = 0), SAG at 2^-14 or 2^-15 stays at an MSE of
+  17,500 to 20,000 for the whole of ``ACQ_T_SAG``, so every attempt times out in SAG and restarts.
+  The float SAG ends these seeds at 21.5 and 22.0 dB, and the float DD, entered on time, takes them
+  to 26.3 and 26.6 dB. ``ACQ_MSE_LOSS`` cannot be raised, because it also declares the loss of lock,
+  so the hand-off needs a threshold of its own in ``hd_acq``.
+* DD does not converge. With ``ACQ_MSE_LOSS`` raised to 24,576 for a trial and the carrier pinned,
+  SAG hands off to DD about 2,000 symbols after it starts, but DD at 2^-15 then stays at an MSE of
+  16,900 to 20,000 for the whole of ``ACQ_T_DD`` on both seeds, with ``KP`` at 4 x 2^-1 or 4 x 2^-3
+  and ``DD_WEIGHT`` on or off. The cause of this difference from the float DD is not found yet.
+* The carrier loop does not acquire. With the offset of the seed (-0.82 % on seed 2, a frequency
+  word of 136,930), the words of H and V stayed between -102,000 and 90,000 without settling, with
+  ``DD_WEIGHT`` on or off and with ``KF`` at 2^-2, 2^-4 or 2^-6. At zero offset with the detector on,
+  they wandered up to 48,000.
+
+``python3 scripts/acq_target.py acq --model-only --minutes 16`` ran the bit-true model with this
+schedule on seeds 0 to 24 before its time limit, and none of them locked within 60,000 symbols. Each
+was still restarting in CMA or SAG at the end, after one to three restarts. Seeds 25 to 39 and the
+nonminimum-phase echo were not run with this schedule. ``make target-acq`` with the section OFF
+locked 0 of 40 seeds and missed the nonminimum-phase echo.
 
 Verdict bound
 -------------

@@ -153,6 +153,14 @@ The effective mode is the scheduled mode, except that a scheduled HARD becomes `
 (0 OFF, 1 SOFT, 2 and 3 SOFT) while the guard of that polarization is in fallback. The
 committed ``DFE_CTRL`` fields and steps switch at the tagged symbol, as the slicer's order does.
 
+For blind acquisition behind a strong echo, set ``MODE_CMA`` to SOFT and ``MODE_SAG``, ``MODE_DD`` and
+``MODE_TRACK`` to HARD, with ``FALLBACK`` at SOFT. SOFT feedback needs no correct decision, so it can
+cancel the post-cursor while CMA opens the eye, and HARD feedback takes over once SAG can trust its
+decisions. ``MODE_HOLD`` stays OFF, so the section is bypassed in IDLE, SETTLE and HOLDOFF. The reset
+value of ``DFE_CTRL`` is 0, which leaves the section OFF in every state, so you program the
+modes with the rest of the acquisition settings. The steps and state timers of the 256-QAM target,
+and why they were chosen, are given in the acquisition budget of the sequencer section.
+
 Tap update
 ----------
 

@@ -166,24 +166,38 @@ The 40-seed targets ran on the bit-true model:
 
 | Target | Result | Target |
 |---|---|---|
-| `make target-acq`: 256-QAM, 110 Mbaud, 30 dB, offset up to 1 %, two-ray echoes 1 to 10 symbols at -6 to -1 dB and the nonminimum-phase echo | 0 of 40 seeds lock within 60,000 symbols (missed), and the nonminimum-phase echo does not lock | 38 of 40 |
+| `make target-acq`: 256-QAM, 110 Mbaud, 30 dB, offset up to 1 %, two-ray echoes 1 to 10 symbols at -6 to -1 dB and the nonminimum-phase echo | With the section OFF, 0 of 40 seeds lock within 60,000 symbols (missed) and the nonminimum-phase echo does not lock. With the section in the schedule of this release, none of seeds 0 to 24 locks (`scripts/acq_target.py acq --model-only --minutes 16`, stopped before the other seeds) | 38 of 40 |
 | `make target-robust`, PN periods 63, 255 and 256, 16-QAM | 0 false locks in 40 seeds each, and every seed locks after the data turns independent | at most 1 false lock per case |
 | `make target-robust`, CW tone 10 dB above the data | 36 of 40 seeds judged false at a decision error rate of 1 % (worst 3.8 %), seed 21 without lock (missed) | at most 1 false lock |
 
 `make target-acq` prints a budget for every seed from the floating-point chain: the Wiener (MMSE)
-bound of the 64-tap T/2 butterfly at the best delay, the MER of a floating-point CMA through four
-step gears, and the MER after SAG and DD on an ideal carrier. DD can declare lock only above the
-hand-off threshold of 24.54 dB (the MER whose slicer MSE equals `ACQ_MSE_LOCK` = 12,000 at 256-QAM).
-Seven seeds (2, 3, 22, 25, 29, 30 and 36) have a bound above it, from 24.66 to 26.01 dB, and each of
-them is a miss that the design owes. The other 33 seeds lie below it, down to 11.5 dB, and the
-nonminimum-phase echo has a bound of 16.6 dB. The best floating-point CMA reaches 19.6 dB (seed 25),
-4.96 dB short of the threshold, and SAG and DD add at most 0.8 dB. The table by echo delay and level
-is in the budget section of `doc/datapath/acq.rst`. The last run of the target used the CMA gears and
-the carrier schedule, which exist in the model only. `make target-acq` now leaves them off, as the
-RTL has them not, and the earlier run without them also locked 0 of 40. The robustness figures are
-from the previous release and were made in several runs, each with part of the seeds.
-`test_acq_target_top.py` shows seeds 0 and 3 of the target setup bit-exact on the RTL over 20,000
-symbols.
+bound of the 64-tap T/2 butterfly at the best delay, the same with the decision-feedback section fed
+the transmitted symbols (DFE bound), and the MER of a floating-point blind schedule on an ideal
+carrier. DD can declare lock only above the hand-off threshold of 24.54 dB (the MER whose slicer MSE
+equals `ACQ_MSE_LOCK` = 12,000 at 256-QAM). The run of `make target-acq` with the section OFF
+(the settings before this release) locked 0 of 40 seeds and missed the nonminimum-phase echo. Its
+budget gives 15 seeds (2, 3, 6, 11, 20, 22, 24, 25, 26, 29, 30, 32, 35, 36 and 38) a linear bound
+above the threshold, from 25.21 to 27.50 dB, and each of them is a miss that the design owes. The
+other 25 seeds lie below it, down to 13.71 dB (seed 13), and the nonminimum-phase echo has a linear
+bound of 17.25 dB. The DFE bound is above the threshold on all 40 seeds (25.40 to 28.45 dB) and on
+the nonminimum-phase echo (27.53 dB).
+
+`make target-acq` now runs the section SOFT in CMA and HARD from SAG on, with one step per state,
+because the RTL sequencer has no step gears. The float blind schedule with those settings (`python3
+scripts/acq_target.py acq --schedule`) brings 17 of 40 seeds to the threshold (0, 2, 3, 6, 16, 22,
+24, 25, 26, 29, 30, 32, 33, 35, 36, 38 and 39), against 14 with the earlier float schedule, whose
+step gears the RTL does not have. Seeds 11 and 20 have a linear bound above the threshold and end
+the float schedule at 23.0 and 24.0 dB, and the nonminimum-phase echo ends at 9.0 dB. The bit-true
+model with the same settings locked none of seeds 0 to 24 (`python3 scripts/acq_target.py acq
+--model-only --minutes 16`, which stopped before seeds 25 to 39 and the nonminimum-phase echo). The
+three causes found in the bit-true chain are listed in the known issues below. The schedule, the
+variants it was chosen from and those causes are described in the budget section of
+`doc/datapath/acq.rst`.
+
+The robustness figures in the table are from the previous release, with the section OFF, and were
+made in several runs, each with part of the seeds. `test_acq_target_top.py` showed seeds 0 and 3 of
+the target setup bit-exact on the RTL over 20,000 symbols with the section OFF, and it has not been
+run with the section on.
 
 Power, at 16-QAM, Es/N0 30 dB and -20 dB cross-polar coupling, measured in the previous release
 with the same trimming rule and the same data on H and V (not run again):
@@ -234,7 +248,10 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 
 | Item | Reason |
 |---|---|
-| Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40) | Seven seeds have a Wiener bound above the 24.54 dB hand-off threshold and still miss. CMA's excess error at 256-QAM and 30 dB leaves every seed at least 4.9 dB below the threshold in the floating-point budget, SAG does not take the eye from there to DD, and the other 33 seeds and the nonminimum-phase echo lie below the threshold, out of reach of a linear equalizer as design review R1 expects |
+| Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40), with the section OFF and with the section in the schedule of this release | Fifteen seeds have a linear bound above the 24.54 dB hand-off threshold and all 40 a DFE bound above it. With the one-step schedule the float chain brings 17 seeds to the threshold, and every echo of -2.5 dB or stronger or later than 7 symbols stays below it, as does the nonminimum-phase echo. The bit-true chain locks none, for the three reasons below |
+| SAG never hands off to DD at 256-QAM | Rule 8 of the sequencer compares the slicer MSE with `ACQ_MSE_LOSS` (16,000), and SAG stays at 17,500 to 20,000 even with the carrier pinned, so every attempt times out in SAG. `ACQ_MSE_LOSS` also declares the loss of lock and cannot be raised, so `hd_acq` needs a hand-off threshold of its own |
+| Bit-true DD at 256-QAM stays at an MSE of 16,900 to 20,000 | Found with the hand-off threshold raised to 24,576 for a trial and the carrier pinned, on seeds 0 and 2. The float DD on the same seeds reaches 26.3 and 26.6 dB. The cause is not found |
+| The carrier loop does not acquire at 256-QAM behind the target's echoes | On seed 2 (-0.82 %) the frequency words stayed between -102,000 and 90,000 against the 136,930 needed, with `DD_WEIGHT` on or off and `KF` at 2^-2, 2^-4 or 2^-6, and at zero offset they wandered up to 48,000 |
 | The CMA gears and the carrier schedule (pull-in and tracking gains, `kf` lowered before the hand-off, `DD_WEIGHT` on until lock) exist in the model only | The RTL sequencer does not run a loop schedule yet, so the host sets the gains, and `CAR_CTRL.DD_WEIGHT` is switched by the host |
 | The acquisition target adds white noise at the 480 MHz input rate | The specification takes the input as band-limited by the down-converter and the top-level tests band-limit their noise to 1.5 times the symbol rate, so the target's flat-channel bound is 27.7 dB rather than near 30 dB. Band-limited noise raised the bounds of the seeds tried by 1.5 to 2 dB and the floating-point CMA by 0 to 0.7 dB |
 | `test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]` (expected failures) | The RTL and the model part from symbol 36 on (one LLR one step apart on the flat channel) with the frequency detector running in CMA at 256-QAM, and the cause is not located yet. Apart from that the ring detector does not pull in 1 % at 256-QAM and 30 dB, even in the model |
