@@ -195,9 +195,13 @@ variants it was chosen from and those causes are described in the budget section
 `doc/datapath/acq.rst`.
 
 The robustness figures in the table are from the previous release, with the section OFF, and were
-made in several runs, each with part of the seeds. `test_acq_target_top.py` showed seeds 0 and 3 of
-the target setup bit-exact on the RTL over 20,000 symbols with the section OFF, and it has not been
-run with the section on.
+made in several runs, each with part of the seeds. With the section in the schedule of this release
+at 16-QAM as well, `python3 scripts/acq_target.py robust --minutes 8` finished 3 seeds of PN period
+63 and 2 each of periods 255 and 256, with no false lock and every seed locked after the data turns
+independent, and 1 seed of the tone case, which did not lock within 200,000 symbols (7 restarts).
+The other seeds were not run, and `make target-robust` has no idle-tributary case.
+`test_acq_target_top.py` showed seeds 0 and 3 of the target setup bit-exact on the RTL over 20,000
+symbols with the section OFF, and it has not been run with the section on.
 
 Power, at 16-QAM, Es/N0 30 dB and -20 dB cross-polar coupling, measured in the previous release
 with the same trimming rule and the same data on H and V (not run again):
@@ -256,6 +260,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | The acquisition target adds white noise at the 480 MHz input rate | The specification takes the input as band-limited by the down-converter and the top-level tests band-limit their noise to 1.5 times the symbol rate, so the target's flat-channel bound is 27.7 dB rather than near 30 dB. Band-limited noise raised the bounds of the seeds tried by 1.5 to 2 dB and the floating-point CMA by 0 to 0.7 dB |
 | `test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]` (expected failures) | The RTL and the model part from symbol 36 on (one LLR one step apart on the flat channel) with the frequency detector running in CMA at 256-QAM, and the cause is not located yet. Apart from that the ring detector does not pull in 1 % at 256-QAM and 30 dB, even in the model |
 | `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` and `[minus1pct-110M]` (expected failures, different data on H and V) | The frequency word read at the hand-off is 1.117 and 0.82 of the offset against the 5 % the test asks. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. The same cases with the same data on H and V pass |
+| Tone case of `make target-robust` with the section on: seed 0 does not lock within 200,000 symbols | Found in a run stopped after 8 minutes that reached only this seed of the case. The cause has not been looked into, and the other 39 seeds were not run with the section on |
 | Tone case of `make target-robust` judged false in 36 of 40 seeds | The sequencer restarts with a centre gain of 2 or 3 measured in the first whitening, and the link then locks. The notch leaves an MSE of 2.3 to 2.9 % and decision error rates of 1.4 to 3.8 %, so the 1 % judge cannot tell this noisy correct lock from a misconverged one. The top-level tone test judges at 0.1 and passes |
 | 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` (37.17/35.48 dB, and 0.72 dB below the floating-point chain on V against the 0.3 dB target), `test_accuracy_top.py::test_phase_noise_4096` (36.16/34.60 dB at the test plan's 22 Hz), `test_carrier_top.py::test_phase_noise_top` (fixed taps, about 34 dB without phase noise) and `make test-accuracy` are expected failures | The loss budget puts the largest costs in the AGC (2.39 dB) and the timing loop (1.63 dB). A slower tracking AGC gained about 2 dB in the floating-point chain, but a commit of `agc_win` or `agc_step` in mid-stream did not stay bit-exact between the RTL and the model on the branch where it was tried, so the tests keep the front end fixed from the start. Narrowing the timing loop lowered the MER, for a reason not found yet |
 | Order switch at 4096-QAM under the sequencer (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900. The host bring-up of `test_accuracy_top.py` (acquire at QPSK, then commit the order with the AGC target and the tracking values) switches both ways and holds lock |
