@@ -39,12 +39,22 @@ Item                   Setting
 Clock                  ``i_clk``, 2,083 ps (480 MHz), ideal in synthesis, propagated
                        after the clock tree
 Input delay            833 ps maximum (40 percent of the period) and 20 ps minimum on
-                       every data input, ``i_rst_n`` included
-Output delay           833 ps maximum and 20 ps minimum on every output
+                       every data input, ``i_rst_n`` included, from the reference flop
+Output delay           833 ps maximum and 20 ps minimum on every output, from the
+                       reference flop
+Reference flop         The first register clock pin of the unit in name order
 Corners                WC (ASAP7 RVT SS libraries) and BC (FF libraries), each for setup
                        and hold
 Wire load              None in synthesis, extracted parasitics in the layout
 =====================  ==================================================================
+
+The port delays count from the clock edge at the reference flop (``-reference_pin``), not from
+the ideal edge at ``i_clk``. In the block the flops of the neighbouring unit sit on the same clock
+tree, so a port sees the clock as late as the flops behind it. Before the clock tree is built the
+reference flop has the ideal clock and nothing changes. After it, the input and output delays move
+with the tree latency at each corner, and the hold repair only covers the skew between the
+reference flop and the other flops. The reference is chosen by name so that every run of a unit
+picks the same flop. The written SDC of each layout step names it.
 
 The I/O budget assumes that ports are registered on both sides. A path that runs combinationally
 from an input port to an output port therefore gets only 417 ps in a unit run. In the block such a
@@ -249,12 +259,16 @@ Hold margin                 20 ps at both corners
 Repair buffer limit         The instance count (the flow's default is a fifth of it)
 ==========================  ===============================================================
 
-The minimum input delay of 20 ps is counted from the ideal clock edge at the port, while the
-capturing flop sees the propagated clock. In ``hd_out`` the clock reaches the flops behind a clock
-gate about 380 ps after the edge at WC and 260 ps after it at BC. Every input that a flop captures
-directly therefore needs hold buffers in a unit layout, and the flow's default buffer limit stops
-the run in the clock tree step. ``syn/repair_buffers.tcl`` raises the limit. In the block the
-driving flops sit on the same clock tree, so these buffers cost area that the block would not need.
+With the port delays counted from the reference flop, the clock tree step of ``hd_regs`` found no
+hold violation at either corner, and the inputs need no hold buffers for the tree latency. In a
+unit with clock gates the reference flop can sit on either side of a gate, and the ports then see
+the delay of the gate and its subtree as skew, so hold buffers on inputs or outputs can still be
+needed.
+``syn/repair_buffers.tcl`` raises the buffer limit of timing repair for that case. When the port
+delays counted from the ideal edge, every input that a flop captures needed about 380 ps of hold
+buffers at WC in ``hd_out`` and the default limit stopped the run in the clock tree step. A layout
+of ``hd_regs`` under those constraints showed -169 ps of setup slack during repair and was not
+finished.
 
 Layout results
 ~~~~~~~~~~~~~~
