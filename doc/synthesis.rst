@@ -307,7 +307,15 @@ the extracted parasitics, with TNS 0 where no endpoint fails.
 ``hd_out`` has 1,996 cells after synthesis, so about 2,500 of the 4,510 are hold buffers on the
 input ports. The worst setup path runs from ``i_rst_n`` to ``o_tvalid``, port to port, and the worst
 hold paths end at the RAM macros. The run took 63 minutes on four threads of a loaded machine,
-54 of them in the detailed router, and at most 5.2 GB.
+54 of them in the detailed router, and at most 5.2 GB. The ``hd_out`` row was measured with the port
+delays counted from the ideal edge and has not been run again with the reference flop.
+
+``make pnr UNIT=hd_regs`` with the reference flop passed the clock tree step with no hold violation
+at either corner and one resized cell, and left the global routing step with 6.8 ps of setup slack
+and no hold violation after repair (``5_1_grt.log``). The detailed router, on four threads of a
+loaded machine, needed 33 minutes and 9.0 GB for its first pass, which ended with 9,764 violations
+to be cleared by the following passes. The run had not finished when this page was written, so
+``hd_regs`` has no sign-off figures yet.
 
 Units above 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~~
