@@ -624,12 +624,12 @@ Cover points
      - ``test_every_order``
    * - Symbol rates 6, 28, 110 Mbaud and +-200 ppm
      - ``test_qpsk_rates``
-   * - Overflow with gap flag, TREADY random and bursty
+   * - Overflow with gap flag, TREADY random, bursty and held low
      - ``test_backpressure_order_change``, ``test_long_stall_*``
    * - Commit at a count, late commit, commit across the count wrap
      - ``test_backpressure_order_change``, ``test_regs``
    * - Software reset in every cycle of a tag's flight
-     - ``test_srst_in_commit_flight``
+     - ``test_srst_in_commit_flight`` (cycles 2 and later), ``test_regs`` (cycles 0, 1 and 7)
    * - Software reset between slots, with an offered beat, in mid-traffic
      - ``test_srst_between_slots_6mbaud``, ``test_srst_with_offered_beat``, ``test_resets_mid_traffic``
    * - Hard reset in mid-traffic, access in the first cycle after each reset
@@ -709,6 +709,12 @@ them. The files that observe ``hd_regs`` and ``hd_adapt`` are also bound into th
 of those modules, so ``test_regs`` and ``test_adapt`` count too. ``get_coverage()`` returns 0 in
 Verilator, so the bins are read from the data files.
 
+Every bind is compiled with ``default_nettype none``. A signal name in a bind that the target
+module does not declare would otherwise become an implicit net, and the testbench builds turn the
+warning off. This happened when ``hd_regs`` was split into submodules: ``cg_commit``,
+``cg_srst_flight`` and ``cg_first_access`` then watched undriven nets and missed cases that the
+tests reach.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 26 50
@@ -726,7 +732,9 @@ Verilator, so the bins are read from the data files.
    * - ``cg_ready``, ``cg_gap``
      - ``hd_cover.sv``
      - TREADY random and bursty while beats are accepted. A gap beat after drops under random,
-       bursty and held-low TREADY, taken from the sink pattern at the drop
+       bursty and held-low TREADY, taken from the sink pattern at the first drop of the run that
+       the gap beat ends. Drops go on for a few cycles after the pattern changes while the buffer
+       is full, so a later drop would name the pattern that followed
    * - ``cg_srst``, ``cg_hard_reset``
      - ``hd_cover.sv``
      - Software reset between slots (slots at least 16 cycles apart, none in the request cycle),
@@ -738,8 +746,9 @@ Verilator, so the bins are read from the data files.
        after wrapping
    * - ``cg_srst_flight``
      - ``hd_cover_regs.sv``
-     - Software reset request in each cycle 0 to 34 of a tag's flight, counted from the slot start
-       that applies the commit (35 cycles at 110 Mbaud, as ``test_srst_in_commit_flight`` measures)
+     - Software reset request in each cycle 0 to 37 of a tag's flight, counted from the slot start
+       that applies the commit (38 cycles at 110 Mbaud in the large build, as
+       ``test_srst_in_commit_flight`` measures)
    * - ``cg_first_access``
      - ``hd_cover_regs.sv``
      - APB access in the first cycle after a hard reset and after a software reset

@@ -543,9 +543,10 @@ def test_backpressure_order_change():
     cfg = run_cfg(build, baud, order=5)
     taps = centre_taps(build)
     sim.preamble(cfg, taps)
-    sim.mark("random ready with long stalls")
+    # Keep V's ready rate below the symbol rate, so that random TREADY alone fills its buffer
+    sim.mark("random ready with long stalls on H, slow random ready on V")
     sim.add("READY", 0, 600, 2, 200, 4000)
-    sim.add("READY", 1, 500, 1, 100, 6000)
+    sim.add("READY", 1, 100, 0, 1, 1)
     sim.wait_symbols(6000)
     sim.mark("moderate ready, order change at a count from TUSER")
     sim.add("READY", 0, 700, 0, 1, 1)
@@ -611,9 +612,11 @@ def test_resets_mid_traffic():
     sim.add("READY", 0, 800, 0, 1, 1)
     sim.wait_symbols(1500)
 
+    # Wait out the 8 reset cycles instead of DPWAIT, which returns in the first cycle after the
+    # reset, so that the read's setup phase falls in that cycle
     sim.mark("software reset in mid-traffic")
     sim.add("SRST")
-    sim.add("DPWAIT")
+    sim.add("WAIT", 8)
     sim.r(0x000, ID_VALUE)
     sim.r(ORDER, 0)
     sim.wait_symbols(1500)
