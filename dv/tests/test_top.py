@@ -30,8 +30,12 @@ IRQ_STATUS = 0x024
 FRONT_CTRL, AGC_TARGET, TIM_CTRL, TIM_INC = 0x040, 0x044, 0x080, 0x084
 EQ_CTRL, EQ_FREEZE, TAP_ADDR, TAP_DATA_I, TAP_DATA_Q = 0x100, 0x104, 0x120, 0x124, 0x128
 CAR_CTRL, CAR_GAIN, CAR_FREQ_INIT, ORDER, LLR_SCALE = 0x180, 0x184, 0x18C, 0x1C0, 0x1C4
+DFE_CTRL, DFE_STEP_SOFT, DFE_STEP_HARD, DFE_STEP_TRACK = 0x340, 0x344, 0x348, 0x34C
+DFE_GUARD, DFE_DWELL, DFE_STATUS = 0x350, 0x354, 0x358
 SAT_COUNT = 0x400
 OVF_OUT = (30, 31)
+SAT_DFE, SAT_DFE_TAP, DFE_GUARD_TRIPS = (38, 39), (40, 41), (42, 43)
+NSAT = 44
 CTRL_SRST, CTRL_RESTART = 1 << 2, 1 << 6
 PENDING = 1 << 8
 ID_VALUE = 0x48440001
@@ -107,11 +111,44 @@ def register_writes(cfg):
         (ORDER, slicer["order"]),
     ]
     writes += [(LLR_SCALE + 4 * k, value) for k, value in enumerate(slicer["llr_scale"])]
+    if "dfe" in cfg:
+        writes += dfe_register_writes(cfg["dfe"])
+    return writes
+
+
+def step_word(step):
+    mant, shift = step
+    return mant | shift << 4
+
+
+def dfe_register_writes(dfe):
+    """Shadow register writes of the decision-feedback fields that a committed set gives."""
+    writes = []
+    fields = ("mode_hold", "mode_cma", "mode_sag", "mode_dd", "mode_track", "fallback", "freeze")
+    if any(name in dfe for name in fields):
+        ctrl = 0
+        for position, name in enumerate(fields):
+            ctrl |= (dfe.get(name, 0) & 3) << (2 * position)
+        writes.append((DFE_CTRL, ctrl))
+    for addr, name in ((DFE_STEP_SOFT, "step_soft"), (DFE_STEP_HARD, "step_hard"), (DFE_STEP_TRACK, "step_track")):
+        if name in dfe:
+            writes.append((addr, step_word(dfe[name])))
+    if any(name in dfe for name in ("guard_en", "guard_win", "guard_loss", "guard_trip")):
+        writes.append((DFE_GUARD, dfe.get("guard_en", 0) | dfe.get("guard_win", 8) << 4
+                       | dfe.get("guard_loss", 0) << 8 | dfe.get("guard_trip", 16) << 16))
+    if "guard_dwell" in dfe:
+        writes.append((DFE_DWELL, dfe["guard_dwell"]))
     return writes
 
 
 class TopRun:
     """One simulation: plusargs, the host script, and the records it leaves."""
+
+    # Records folder, log tag, echoed testbench lines and time limit, which the power and idle runs change
+    folder = "tb_top"
+    tag = "top"
+    echo = ("TB",)
+    timeout = 1800
 
     def __init__(self, name, build, baud, ppm=0.0, order=0, esn0=30.0, cfo=0.0, seed=1):
         self.name = name
@@ -211,26 +248,26 @@ class TopRun:
 
     def run(self):
         binary = build_top(self.build.name)
-        run_dir = simrun.BUILD / f"tb_top_{self.build.name}" / self.name
+        run_dir = simrun.BUILD / f"{self.folder}_{self.build.name}" / self.name
         run_dir.mkdir(parents=True, exist_ok=True)
         self.band_limit_noise(run_dir)
         (run_dir / "script.txt").write_text("\n".join(self.lines) + "\n")
         args = [f"+{key}={value}" for key, value in self.plusargs.items()]
         args += [f"+{flag}" for flag in self.flags]
         args += [f"+script={run_dir / 'script.txt'}", f"+outdir={run_dir}", f"+max_cycles={self.max_cycles}"]
-        print(f"[top] {self.name}: simulating {self.build.name} build at {self.baud / 1e6:g} Mbaud", flush=True)
+        print(f"[{self.tag}] {self.name}: simulating {self.build.name} build at {self.baud / 1e6:g} Mbaud", flush=True)
         start = time.time()
         cmd = [str(binary), f"+verilator+seed+{self.seed}", "+verilator+rand+reset+2",
                "+verilator+error+limit+1000"] + args + simrun.coverage_args(binary)
         result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                timeout=1800, cwd=run_dir)
+                                timeout=self.timeout, cwd=run_dir)
         (run_dir / "sim.log").write_text(result.stdout)
         lines = result.stdout.splitlines()
         for line in lines:
-            if line.startswith("TB") or "Error" in line or "ERROR" in line:
-                print(f"[top]   {line}", flush=True)
-        print(f"[top] {self.name}: {time.time() - start:.1f} s, exit {result.returncode}", flush=True)
-        if result.returncode != 0 and "TB:" not in result.stdout:
+            if line.startswith(self.echo) or "Error" in line or "ERROR" in line:
+                print(f"[{self.tag}]   {line}", flush=True)
+        print(f"[{self.tag}] {self.name}: {time.time() - start:.1f} s, exit {result.returncode}", flush=True)
+        if "TB:" not in result.stdout:
             print(result.stdout[-3000:], flush=True)
             raise AssertionError(f"{self.name}: simulation did not start (exit {result.returncode})")
         return Records(run_dir, self.build, result)
@@ -392,11 +429,11 @@ def check_loss(bit, flt, limit=1.0):
 _BUILT = {}
 
 
-def build_top(name):
+def build_top(name, threads=None):
     if name not in _BUILT:
         defines, sources = simrun.file_list(name)
         print(f"[top] building the {name} testbench", flush=True)
-        _BUILT[name] = simrun.build(f"tb_top_{name}", TOP_TB, sources + TOP_TB_SOURCES, defines)
+        _BUILT[name] = simrun.build(f"tb_top_{name}", TOP_TB, sources + TOP_TB_SOURCES, defines, threads=threads)
     return _BUILT[name]
 
 
