@@ -711,9 +711,8 @@ Verilator, so the bins are read from the data files.
 
 Every bind is compiled with ``default_nettype none``. A signal name in a bind that the target
 module does not declare would otherwise become an implicit net, and the testbench builds turn the
-warning off. This happened when ``hd_regs`` was split into submodules: ``cg_commit``,
-``cg_srst_flight`` and ``cg_first_access`` then watched undriven nets and missed cases that the
-tests reach.
+warning off. After ``hd_regs`` was split into submodules, ``cg_commit``, ``cg_srst_flight`` and
+``cg_first_access`` watched such nets for this reason and missed cases that the tests reach.
 
 .. list-table::
    :header-rows: 1
@@ -787,12 +786,37 @@ data, and 33 bins of ``cg_srst_flight`` were not hit.
      - ``hd_regs_sat`` 62.5 %, ``hd_regs_shadow`` 79.9 %, ``hd_timing_loop`` 85.4 %
      -
 
-``test_regs.py`` hit every bin of ``cg_commit`` (next symbol, at a count, late, across the wrap)
-and of ``cg_first_access``, and cycles 0 and 7 of ``cg_srst_flight``. The other cycles of a tag's
-flight are the work of ``test_srst_in_commit_flight``, which did not run. ``test_cover_acq.py``
-adds the sequencer settings at the edges of their fields, bit-exact against the model: a
-``METRIC_WIN`` below its minimum in both builds, ``ACQ_T_SETTLE`` and ``ACQ_T_WHITEN`` of 0, and an
-order code of 7.
+The register and gap covergroups were measured apart from the run above, with ``HD_COVERAGE=1``
+on ``test_regs.py`` (both builds) and on ``test_srst_in_commit_flight``,
+``test_backpressure_order_change``, ``test_resets_mid_traffic`` and ``test_long_stall_reduced``,
+then read with ``scripts/coverage.py``. The top-level tests ran without the decision-feedback
+section in the chain, where the tag flight was 38 cycles. With the section in the chain, every
+top-level run stopped on the assertion of ``hd_carrier_loop`` that checks the DD detector output
+against the pushed symbol, so the flight with the section has not been measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Covergroup
+     - Bins hit
+     - Hit by
+   * - ``cg_commit``
+     - 4 of 4
+     - ``test_regs`` (all four), ``test_backpressure_order_change`` (at a count)
+   * - ``cg_first_access``
+     - 2 of 2
+     - ``test_regs`` (both), ``test_resets_mid_traffic`` (both)
+   * - ``cg_srst_flight``
+     - 38 of 38
+     - ``test_regs`` (cycles 0, 1 and 7), ``test_srst_in_commit_flight`` (cycles 2 to 37)
+   * - ``cg_gap``
+     - 3 of 3
+     - ``test_backpressure_order_change`` (random and bursty), ``test_long_stall_reduced`` (held)
+
+``test_cover_acq.py`` adds the sequencer settings at the edges of their fields, bit-exact against
+the model: a ``METRIC_WIN`` below its minimum in both builds, ``ACQ_T_SETTLE`` and ``ACQ_T_WHITEN``
+of 0, and an order code of 7.
 
 Cost
 ~~~~
