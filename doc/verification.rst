@@ -165,12 +165,25 @@ Tests
        22 Hz at 110 Mbaud, beats bit-exact, MER at least 39 dB (expected to fail).
      - large
      - CI
+   * - ``test_accuracy_top.py::test_small_1024_mer``
+     - 1024-QAM at 110 Mbaud, Es/N0 36 dB, 2 kHz carrier offset, flat channel, matched-filter taps,
+       the AGC target at the order's mean energy and slow DC and AGC loops, 12,000 symbols. Beats
+       bit-exact, MER over the second half within 0.3 dB of the floating-point chain. The test also
+       prints the MER against the transmitted symbols and the Wiener bound of the 32-tap equalizer on
+       the run, with the carrier offset taken off its input.
+     - small
+     - CI
    * - ``test_adapt_top.py``
      - ``test_mode_sequence_bit_exact``: 256-QAM, two-ray echo -6 dB at 3 symbols, 0.2 % carrier
        offset, WHITEN, CMA, SAG and DD committed in turn, beats and final taps bit-exact.
        ``test_whiten_notches_tone``: whitening against a tone 10 dB above the data, the tone is
        notched, the reference taps stay at 2^15 and the odd-distance taps at zero.
-       ``test_small_cma_then_dd``: 1024-QAM, CMA then DD (expected to fail, see its reason).
+       ``test_small_cma_then_dd``: 1024-QAM at Es/N0 35 dB on the small build, from a centre spike,
+       CMA and then DD committed in turn. Beats bit-exact, MER after DD within 0.3 dB of the
+       floating-point chain, and the same MER taken against the transmitted symbols at most 1 dB below
+       the Wiener bound of the 32-tap T/2 equalizer. The bound is solved directly (least-squares MMSE
+       at the best delay) on the output of the floating-point front end and timing loop for the run's
+       samples. Expected to fail, see its reason.
        ``test_echo_256qam_converges`` and ``test_accuracy_4096qam`` (``make test-accuracy``) are slow
        and expected to fail.
      - both
@@ -363,6 +376,15 @@ Carrier tests
        13/512), then ``kf`` 1/128 for 600 symbols, then DD with the DD detector, each by a commit
      - ``CAR_FREQ`` within 5 % of the offset at the hand-off, DD MER above 20 dB after it, beats
        bit-exact with the model through both commits
+   * - ``test_fd_bit_exact_256qam``
+     - 256-QAM, 30 dB, 110 Mbaud, a 1 % carrier offset on a flat and on a two-ray channel, CMA with
+       the frequency detector from the start, the CMA step written by the host, 4,000 symbols
+     - Every beat bit-exact with the model. The pull-in figure is judged by
+       ``test_fd_pull_in_256qam`` on the same runs
+   * - ``test_front_top.py``
+     - 64-QAM at 110 Mbaud and 30 dB with a small carrier offset, each DC, IQ and AGC field of the
+       front end committed in mid-stream, 400 symbols apart (the AGC group on the small build too)
+     - Every beat bit-exact with the model, which applies each field at the committed sample
    * - ``test_phase_noise_linewidth_in_model``
      - Bit-true carrier loop, 4096-QAM, 42 dB, Wiener phase noise at the linewidth and loop gains
        that the carrier recovery description gives (22 Hz at 110 Mbaud)
