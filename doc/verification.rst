@@ -767,8 +767,8 @@ warning off. After ``hd_regs`` was split into submodules, ``cg_commit``, ``cg_sr
        after wrapping
    * - ``cg_srst_flight``
      - ``hd_cover_regs.sv``
-     - Software reset request in each cycle 0 to 37 of a tag's flight, counted from the slot start
-       that applies the commit (38 cycles at 110 Mbaud in the large build, as
+     - Software reset request in each cycle 0 to 45 of a tag's flight, counted from the slot start
+       that applies the commit (46 cycles at 110 Mbaud in the large build, as
        ``test_srst_in_commit_flight`` measures)
    * - ``cg_first_access``
      - ``hd_cover_regs.sv``
@@ -811,10 +811,11 @@ data, and 33 bins of ``cg_srst_flight`` were not hit.
 The register and gap covergroups were measured apart from the run above, with ``HD_COVERAGE=1``
 on ``test_regs.py`` (both builds) and on ``test_srst_in_commit_flight``,
 ``test_backpressure_order_change``, ``test_resets_mid_traffic`` and ``test_long_stall_reduced``,
-then read with ``scripts/coverage.py``. The top-level tests ran without the decision-feedback
-section in the chain, where the tag flight was 38 cycles. With the section in the chain, every
-top-level run stopped on the assertion of ``hd_carrier_loop`` that checks the DD detector output
-against the pushed symbol, so the flight with the section has not been measured.
+then read with ``scripts/coverage.py``. The tag flight was 38 cycles before the decision-feedback
+section joined the chain and is 46 cycles with it, so ``TAG_FLIGHT`` of ``hd_cover_regs`` must follow
+the flight that ``test_srst_in_commit_flight`` prints. The table gives the runs with the section
+and ``TAG_FLIGHT`` = 38. Cycles 38 to 45 were not yet binned in these runs, and the test sweeps the
+reset over cycles 2 to 61 of the flight.
 
 .. list-table::
    :header-rows: 1

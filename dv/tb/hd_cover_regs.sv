@@ -3,7 +3,7 @@
 module hd_cover_regs
   import hd_pkg::*;
 #(
-    parameter int TAG_FLIGHT = 38
+    parameter int TAG_FLIGHT = 46
 ) (
     input logic    i_clk,
     input logic    i_rst_n,
