@@ -813,9 +813,9 @@ on ``test_regs.py`` (both builds) and on ``test_srst_in_commit_flight``,
 ``test_backpressure_order_change``, ``test_resets_mid_traffic`` and ``test_long_stall_reduced``,
 then read with ``scripts/coverage.py``. The tag flight was 38 cycles before the decision-feedback
 section joined the chain and is 46 cycles with it, so ``TAG_FLIGHT`` of ``hd_cover_regs`` must follow
-the flight that ``test_srst_in_commit_flight`` prints. The table gives the runs with the section
-and ``TAG_FLIGHT`` = 38. Cycles 38 to 45 were not yet binned in these runs, and the test sweeps the
-reset over cycles 2 to 61 of the flight.
+the flight that ``test_srst_in_commit_flight`` prints. The table gives the runs with the section.
+``test_srst_in_commit_flight`` was run again with ``TAG_FLIGHT`` = 46 and hit cycles 2 to 45, and
+``test_regs.py`` was not run again with that value.
 
 .. list-table::
    :header-rows: 1
@@ -831,8 +831,8 @@ reset over cycles 2 to 61 of the flight.
      - 2 of 2
      - ``test_regs`` (both), ``test_resets_mid_traffic`` (both)
    * - ``cg_srst_flight``
-     - 38 of 38
-     - ``test_regs`` (cycles 0, 1 and 7), ``test_srst_in_commit_flight`` (cycles 2 to 37)
+     - 46 of 46
+     - ``test_regs`` (cycles 0, 1 and 7), ``test_srst_in_commit_flight`` (cycles 2 to 45)
    * - ``cg_gap``
      - 3 of 3
      - ``test_backpressure_order_change`` (random and bursty), ``test_long_stall_reduced`` (held)
