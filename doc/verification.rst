@@ -748,12 +748,12 @@ Cover points
      - ``test_every_order``
    * - Symbol rates 6, 28, 110 Mbaud and +-200 ppm
      - ``test_qpsk_rates``
-   * - Overflow with gap flag, TREADY random and bursty
+   * - Overflow with gap flag, TREADY random, bursty and held low
      - ``test_backpressure_order_change``, ``test_long_stall_*``
    * - Commit at a count, late commit, commit across the count wrap
      - ``test_backpressure_order_change``, ``test_regs``
    * - Software reset in every cycle of a tag's flight
-     - ``test_srst_in_commit_flight``
+     - ``test_srst_in_commit_flight`` (cycles 2 and later), ``test_regs`` (cycles 0, 1 and 7)
    * - Software reset between slots, with an offered beat, in mid-traffic
      - ``test_srst_between_slots_6mbaud``, ``test_srst_with_offered_beat``, ``test_resets_mid_traffic``
    * - Hard reset in mid-traffic, access in the first cycle after each reset
@@ -833,6 +833,11 @@ them. The files that observe ``hd_regs`` and ``hd_adapt`` are also bound into th
 of those modules, so ``test_regs`` and ``test_adapt`` count too. ``get_coverage()`` returns 0 in
 Verilator, so the bins are read from the data files.
 
+Every bind is compiled with ``default_nettype none``. A signal name in a bind that the target
+module does not declare would otherwise become an implicit net, and the testbench builds turn the
+warning off. After ``hd_regs`` was split into submodules, ``cg_commit``, ``cg_srst_flight`` and
+``cg_first_access`` watched such nets for this reason and missed cases that the tests reach.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 26 50
@@ -850,7 +855,9 @@ Verilator, so the bins are read from the data files.
    * - ``cg_ready``, ``cg_gap``
      - ``hd_cover.sv``
      - TREADY random and bursty while beats are accepted. A gap beat after drops under random,
-       bursty and held-low TREADY, taken from the sink pattern at the drop
+       bursty and held-low TREADY, taken from the sink pattern at the first drop of the run that
+       the gap beat ends. Drops go on for a few cycles after the pattern changes while the buffer
+       is full, so a later drop would name the pattern that followed
    * - ``cg_srst``, ``cg_hard_reset``
      - ``hd_cover.sv``
      - Software reset between slots (slots at least 16 cycles apart, none in the request cycle),
@@ -862,8 +869,9 @@ Verilator, so the bins are read from the data files.
        after wrapping
    * - ``cg_srst_flight``
      - ``hd_cover_regs.sv``
-     - Software reset request in each cycle 0 to 34 of a tag's flight, counted from the slot start
-       that applies the commit (35 cycles at 110 Mbaud, as ``test_srst_in_commit_flight`` measures)
+     - Software reset request in each cycle 0 to 45 of a tag's flight, counted from the slot start
+       that applies the commit (46 cycles at 110 Mbaud in the large build, as
+       ``test_srst_in_commit_flight`` measures)
    * - ``cg_first_access``
      - ``hd_cover_regs.sv``
      - APB access in the first cycle after a hard reset and after a software reset
@@ -902,12 +910,38 @@ data, and 33 bins of ``cg_srst_flight`` were not hit.
      - ``hd_regs_sat`` 62.5 %, ``hd_regs_shadow`` 79.9 %, ``hd_timing_loop`` 85.4 %
      -
 
-``test_regs.py`` hit every bin of ``cg_commit`` (next symbol, at a count, late, across the wrap)
-and of ``cg_first_access``, and cycles 0 and 7 of ``cg_srst_flight``. The other cycles of a tag's
-flight are the work of ``test_srst_in_commit_flight``, which did not run. ``test_cover_acq.py``
-adds the sequencer settings at the edges of their fields, bit-exact against the model: a
-``METRIC_WIN`` below its minimum in both builds, ``ACQ_T_SETTLE`` and ``ACQ_T_WHITEN`` of 0, and an
-order code of 7.
+The register and gap covergroups were measured apart from the run above, with ``HD_COVERAGE=1``
+on ``test_regs.py`` (both builds) and on ``test_srst_in_commit_flight``,
+``test_backpressure_order_change``, ``test_resets_mid_traffic`` and ``test_long_stall_reduced``,
+then read with ``scripts/coverage.py``. The tag flight was 38 cycles before the decision-feedback
+section joined the chain and is 46 cycles with it, so ``TAG_FLIGHT`` of ``hd_cover_regs`` must follow
+the flight that ``test_srst_in_commit_flight`` prints. The table gives the runs with the section.
+``test_srst_in_commit_flight`` was run again with ``TAG_FLIGHT`` = 46 and hit cycles 2 to 45, and
+``test_regs.py`` was not run again with that value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Covergroup
+     - Bins hit
+     - Hit by
+   * - ``cg_commit``
+     - 4 of 4
+     - ``test_regs`` (all four), ``test_backpressure_order_change`` (at a count)
+   * - ``cg_first_access``
+     - 2 of 2
+     - ``test_regs`` (both), ``test_resets_mid_traffic`` (both)
+   * - ``cg_srst_flight``
+     - 46 of 46
+     - ``test_regs`` (cycles 0, 1 and 7), ``test_srst_in_commit_flight`` (cycles 2 to 45)
+   * - ``cg_gap``
+     - 3 of 3
+     - ``test_backpressure_order_change`` (random and bursty), ``test_long_stall_reduced`` (held)
+
+``test_cover_acq.py`` adds the sequencer settings at the edges of their fields, bit-exact against
+the model: a ``METRIC_WIN`` below its minimum in both builds, ``ACQ_T_SETTLE`` and ``ACQ_T_WHITEN``
+of 0, and an order code of 7.
 
 Cost
 ~~~~
