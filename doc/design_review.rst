@@ -59,8 +59,9 @@ severity, the change it led to and the test or run that covers it. A case withou
        values, for example 4096-QAM decisions on a QPSK signal.
      - hd_regs keeps the last committed set, and every unit reloads its active copy from it during a
        software reset.
-     - ``test_top.py::test_srst_in_commit_flight``: a software reset in each of the 35 cycles of a
-       tag's flight, bit-exact against the model afterwards.
+     - ``test_top.py::test_srst_in_commit_flight``: a software reset in each cycle of a tag's flight
+       from the third on (46 cycles with the decision-feedback section), bit-exact against the model
+       afterwards. ``test_regs.py`` places the reset in the first two cycles.
    * - R6
      - high
      - Restart for both outputs on one polarization reversed the H row end to end, moving the
