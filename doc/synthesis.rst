@@ -108,6 +108,20 @@ depth of the worst path is counted in cells, buffers included.
      - about 7,600
      - 0.2
      - Not recorded
+   * - ``hd_feq_lane`` (one of 64)
+     - 6,012
+     - 697
+     - 69
+     - 464
+     - ``x_r`` through the digits, the row selection and the 3:2 levels to ``o_re_carry``,
+       charged 833 ps of output delay in the unit run
+   * - ``hd_feq_tree`` (one of 2)
+     - 15,577
+     - 2,389
+     - 684
+     - 743
+     - ``i_im`` (the lane outputs, charged 833 ps of input delay) through the first six 3:2
+       levels into ``im_mid_r``
    * - ``hd_adapt_lane`` (one of 64)
      - 8,893
      - 1,111
@@ -154,6 +168,14 @@ multiplier saved another 2,700 cells. ``hd_slicer`` was 108,245 cells and 6,147 
 slack before its LLR multipliers were shared over the slot. ``hd_carrier`` was 62,856 cells without
 the frequency detector, and 121,786 cells with -92 ps once the detector was added and before its
 once-per-symbol arithmetic was folded.
+
+The ``hd_feq_lane`` and ``hd_feq_tree`` rows were measured with ``make synth UNIT=hd_feq_lane`` and
+``make synth UNIT=hd_feq_tree``, whose default parameters are those of the large build. Before the
+lanes formed their products in carry-save form, the same targets gave 8,556 cells, 1,102 um2,
+482 flops and 814 ps of slack for the lane, which then registered its outputs. The lane and the
+first tree levels share one cycle, so each unit run charges 833 ps of port delay to its half of a
+path that has the whole period in the block. The slack of the whole path from ``x_r`` to
+``im_mid_r`` comes from ``make synth UNIT=hd_feq``.
 
 The ``hd_pwr`` and ``hd_mon`` rows were measured with ``make synth`` on the RTL of this release,
 where ``hd_regs`` gave 22,967 cells with 124 ps of slack and ``hd_out``, with its output word

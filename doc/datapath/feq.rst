@@ -131,23 +131,23 @@ computed separately as ``Re = wr*xr - wi*xi`` and ``Im = wr*xi + wi*xr``.
    :header-rows: 1
 
    * - Quantity
-     - Width (signed)
+     - Width
      - Note
    * - Sample x
-     - 16
+     - 16, signed
      - integer
    * - Tap w
-     - 18
+     - 18, signed
      - Q2.15, 1.0 = 2^15
-   * - Real product
-     - 34
-     - exact
+   * - Partial product row
+     - 19, sign bit inverted
+     - one per radix-4 digit of the sample and product
    * - Lane output (Re or Im)
-     - 35
-     - exact
+     - 35, unsigned, as sum and carry
+     - exact, offset by 2L (see below)
    * - Adder tree output
-     - 35 + log2(leaves), 40 (large) or 38 (small)
-     - pairwise, one register per level
+     - 35 + log2(leaves), 40 (large) or 38 (small), unsigned, as sum and carry
+     - exact, offset by 2L per leaf
    * - Accumulator
      - 44
      - cannot overflow, so the order of summation does not matter
@@ -164,6 +164,78 @@ p was clamped. In the small build the sum runs over path HH only.
 
 A tap of 1.0 (2^15) at position 0 of a direct path, with every other tap at
 zero, passes x(n) through unchanged.
+
+Multipliers and adder tree
+--------------------------
+
+Each MAC lane registers its sample and tap and recodes both parts of the
+sample into eight radix-4 digits from -2 to 2. A digit selects zero, the tap
+or twice the tap, inverted when the digit is negative, which gives one 19-bit
+row per digit and product. The +1 that completes the negation is placed in a
+free low bit of the next row, and the last one in a row of its own. The real
+part is formed from the digits of xr with wr and the negated digits of xi
+with wi, and the imaginary part from the digits of xr with wi and of xi with
+wr, so every part has 18 rows and no subtraction.
+
+The sign bit of every row is inverted instead of being extended. Every row is
+then a positive number, and the rows of one product sum to the product plus
+the offset
+
+.. math::
+
+   L = 2^{18} \sum_{j=0}^{7} 4^j = 2^{18} \cdot 21845
+
+which does not depend on the operands. A lane that is not valid gets zero
+digits, so its rows sum to exactly 2L per part. Carry-save adders (3:2)
+reduce the 18 rows of each part to a sum and a carry of 35 bits in the cycle
+after the operand register. The lane has no carry-propagate adder and no
+register after its operands.
+
+The tree of an output takes the sum and carry of every lane of its two paths
+as rows (64 in the large build, 16 in the small build) and continues the 3:2
+reduction. Its first six levels (five in the small build) run in the same
+cycle as the lane and leave 7 rows per part in the large build and 3 in the
+small build for the middle register. The remaining levels reduce them to a
+sum and a carry, which are registered. Because every
+row is positive and the total fits in the tree width, no carry is lost.
+
+The accumulator adds the sum and the carry of the tree in each phase. Instead
+of 2^14 it starts each slot from
+
+.. math::
+
+   2^{14} - 4 \cdot 2 \, N_{leaf} \, L \bmod 2^{44}
+
+which takes back the offsets of every lane over the four phases (N_leaf is 32
+in the large build and 8 in the small build). All sums are taken modulo
+2^44, and A fits in 44 bits, so the result is exact. The only carry-propagate
+adder of the datapath is the accumulator.
+
+.. list-table:: Pipeline, for phase f of the slot that starts in cycle S
+   :header-rows: 1
+
+   * - Register
+     - Loaded at the end of cycle
+     - Contents
+   * - Lane operands
+     - S+f
+     - x and w, when the lane is valid
+   * - Tree middle
+     - S+f+1
+     - 7 rows (large) or 3 rows (small) per part and output
+   * - Tree output
+     - S+f+2
+     - sum and carry per part and output
+   * - Accumulator
+     - S+f+3
+     - A, complete after phase 3
+   * - Output stages
+     - S+7 to S+LAT-1
+     - saturated output, 7 stages (large) or 5 (small)
+
+The datapath needs fewer cycles than ``LAT``, and the saturated output
+(2 times 32 bits and the saturation flags) is the narrowest place to hold it,
+so the output stages make up the difference.
 
 Latency and output
 ------------------
