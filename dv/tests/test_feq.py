@@ -10,6 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import simrun  # noqa: E402
+from hd_model.params import D_ADAPT  # noqa: E402
 
 BUILDS = {
     "large": {"define": "HD_LARGE", "npol": 2, "ntaps": 64},
@@ -26,7 +27,6 @@ SOURCES = [
     "dv/tb/hd_feq_tb.sv",
 ]
 FOLD = 4
-D_ADAPT = 10
 TAP_FRAC = 15
 LATENCY = {"large": 14, "small": 12}
 TAP_MIN, TAP_MAX = -(1 << 17), (1 << 17) - 1
