@@ -108,6 +108,13 @@ depth of the worst path is counted in cells, buffers included.
      - about 7,600
      - 0.2
      - Not recorded
+   * - ``hd_feq``
+     - 446,556
+     - 54,121
+     - 12,190
+     - 758
+     - ``o_slot_phase`` through the regressor multiplexer to the ``o_reg_x`` port, 9 cells,
+       charged 833 ps of output delay
    * - ``hd_feq_lane`` (one of 64)
      - 6,012
      - 697
@@ -138,11 +145,11 @@ depth of the worst path is counted in cells, buffers included.
        squarers before
    * - ``hd_adapt_err``
      - 33,432
-     - not recorded
-     - not counted
+     - 4,340
+     - 3,547
      - 625
-     - Not recorded. The error queue entry of the next update slot is now read and registered in
-       the slot before, so the eps recoding in ``hd_adapt`` has a cycle of its own (-39 ps before)
+     - ``c_r`` (the equalizer output) through the CMA product of y and Q into ``cma_d_r``,
+       29 cells
    * - ``hd_out``
      - 1,869
      - 10,419
@@ -174,8 +181,23 @@ The ``hd_feq_lane`` and ``hd_feq_tree`` rows were measured with ``make synth UNI
 lanes formed their products in carry-save form, the same targets gave 8,556 cells, 1,102 um2,
 482 flops and 814 ps of slack for the lane, which then registered its outputs. The lane and the
 first tree levels share one cycle, so each unit run charges 833 ps of port delay to its half of a
-path that has the whole period in the block. The slack of the whole path from ``x_r`` to
-``im_mid_r`` comes from ``make synth UNIT=hd_feq``.
+path that has the whole period in the block.
+
+The ``hd_feq`` row was measured with ``make synth UNIT=hd_feq`` on the carry-save version, and the
+paths between registers were then reported with OpenSTA ``report_checks`` on the same netlist. The
+whole path from ``x_r`` of a lane through the lane and the first six tree levels into ``re_mid_r``
+has 773 ps of slack at 27 cells, and the worst path into the accumulator has 1,196 ps. In the run of
+``hd_top`` (see Whole block), which still had the lanes with registered products, ``hd_feq`` had
+611,615 cells and 79,989 um2. The carry-save version is 165,059 cells and 25,868 um2 smaller
+(27 and 32 percent), although one figure comes from the block and the other from the unit alone.
+
+The ``hd_adapt_err`` row was measured with ``make synth UNIT=hd_adapt_err``, and the paths that end
+in eps were reported with ``report_checks`` on the same netlist. Every one of them meets 480 MHz.
+The scaled error reaches the eps fields of the error file from ``u_r`` with 1,199 ps of slack,
+``i_read_count`` reaches the eps read register with 771 ps, and that register reaches the
+``o_read_eps`` port with 1,152 ps. Before the entry of the next update slot was read and registered
+in the slot before, the path from ``i_read_count`` to ``o_read_eps`` ran port to port and had
+-39 ps of slack in the same target.
 
 The ``hd_pwr`` and ``hd_mon`` rows were measured with ``make synth`` on the RTL of this release,
 where ``hd_regs`` gave 22,967 cells with 124 ps of slack and ``hd_out``, with its output word
@@ -334,7 +356,7 @@ Unit               Cells (synthesis)   Planned layout
 ``hd_timing``      62,545              Small build
 ``hd_carrier``     81,059              Small build
 ``hd_acq``         not counted         Small build
-``hd_feq``         not counted         Sub-units (``hd_feq_lane``, ``hd_feq_tree``)
+``hd_feq``         446,556             Sub-units (``hd_feq_lane``, ``hd_feq_tree``)
 ``hd_adapt``       about 773,000       Sub-units (``hd_adapt_lane``, ``hd_adapt_err``, and
                                        ``hd_adapt_energy`` in the small build)
 =================  ==================  ==========================================================
@@ -382,7 +404,8 @@ corners. The following was not run:
 
 * The layout of ``hd_regs``, ``hd_pwr`` and ``hd_front``, and of every unit above 40,000 cells.
 * The small build (``HD_SMALL``).
-* ``hd_feq`` and ``hd_adapt`` on their own in synthesis. Their figures come from the run of
-  ``hd_top`` only.
+* ``hd_adapt`` on its own in synthesis. Its figures come from the run of ``hd_top`` only.
+* ``hd_feq`` on its own before the carry-save change. Its figures before the change come from the
+  run of ``hd_top``.
 * The gate-level reset check and a top-level test on the netlist of ``hd_top``.
 * KLayout DRC and LVS of the final layouts. The router's own DRC is the only layout check.

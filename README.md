@@ -217,6 +217,7 @@ issues), and `doc/synthesis.rst` gives the cells of every unit. The units synthe
 | hd_slicer | 42,795 | 197 |
 | hd_mon | 41,010 | 636 |
 | hd_pwr | 5,445 | 671 |
+| hd_feq (carry-save products) | 446,556 | 758 |
 | hd_adapt_lane (one of 64) | 8,893 | 85 (from an input port) |
 | hd_adapt_err | 33,432 | 625 |
 | hd_adapt_energy | 12,868 | 621 |
