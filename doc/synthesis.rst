@@ -186,10 +186,11 @@ path that has the whole period in the block.
 The ``hd_feq`` row was measured with ``make synth UNIT=hd_feq`` on the carry-save version, and the
 paths between registers were then reported with OpenSTA ``report_checks`` on the same netlist. The
 whole path from ``x_r`` of a lane through the lane and the first six tree levels into ``re_mid_r``
-has 773 ps of slack at 27 cells, and the worst path into the accumulator has 1,196 ps. In the run of
-``hd_top`` (see Whole block), which still had the lanes with registered products, ``hd_feq`` had
-611,615 cells and 79,989 um2. The carry-save version is 165,059 cells and 25,868 um2 smaller
-(27 and 32 percent), although one figure comes from the block and the other from the unit alone.
+has 773 ps of slack at 27 cells, and the worst path into the accumulator has 1,196 ps. The same
+target on the version before, whose lanes registered their products, gave 610,899 cells, 80,015 um2,
+41,448 flops and 760 ps of slack on the same port path, and its worst path between registers ran
+from ``x_r`` through the lane multiplier into the product register ``ir_r`` with 814 ps (24 cells). The
+carry-save version is therefore 164,343 cells (27 percent), 25,894 um2 (32 percent) and 29,258 flops smaller.
 
 The ``hd_adapt_err`` row was measured with ``make synth UNIT=hd_adapt_err``, and the paths that end
 in eps were reported with ``report_checks`` on the same netlist. Every one of them meets 480 MHz.
@@ -405,7 +406,5 @@ corners. The following was not run:
 * The layout of ``hd_regs``, ``hd_pwr`` and ``hd_front``, and of every unit above 40,000 cells.
 * The small build (``HD_SMALL``).
 * ``hd_adapt`` on its own in synthesis. Its figures come from the run of ``hd_top`` only.
-* ``hd_feq`` on its own before the carry-save change. Its figures before the change come from the
-  run of ``hd_top``.
 * The gate-level reset check and a top-level test on the netlist of ``hd_top``.
 * KLayout DRC and LVS of the final layouts. The router's own DRC is the only layout check.
