@@ -165,12 +165,25 @@ Tests
        22 Hz at 110 Mbaud, beats bit-exact, MER at least 39 dB (expected to fail).
      - large
      - CI
+   * - ``test_accuracy_top.py::test_small_1024_mer``
+     - 1024-QAM at 110 Mbaud, Es/N0 36 dB, 2 kHz carrier offset, flat channel, matched-filter taps,
+       the AGC target at the order's mean energy and slow DC and AGC loops, 12,000 symbols. Beats
+       bit-exact, MER over the second half within 0.3 dB of the floating-point chain. The test also
+       prints the MER against the transmitted symbols and the Wiener bound of the 32-tap equalizer on
+       the run, with the carrier offset taken off its input.
+     - small
+     - CI
    * - ``test_adapt_top.py``
      - ``test_mode_sequence_bit_exact``: 256-QAM, two-ray echo -6 dB at 3 symbols, 0.2 % carrier
        offset, WHITEN, CMA, SAG and DD committed in turn, beats and final taps bit-exact.
        ``test_whiten_notches_tone``: whitening against a tone 10 dB above the data, the tone is
        notched, the reference taps stay at 2^15 and the odd-distance taps at zero.
-       ``test_small_cma_then_dd``: 1024-QAM, CMA then DD (expected to fail, see its reason).
+       ``test_small_cma_then_dd``: 1024-QAM at Es/N0 35 dB on the small build, from a centre spike,
+       CMA and then DD committed in turn. Beats bit-exact, MER after DD within 0.3 dB of the
+       floating-point chain, and the same MER taken against the transmitted symbols at most 1 dB below
+       the Wiener bound of the 32-tap T/2 equalizer. The bound is solved directly (least-squares MMSE
+       at the best delay) on the output of the floating-point front end and timing loop for the run's
+       samples. Expected to fail, see its reason.
        ``test_echo_256qam_converges`` and ``test_accuracy_4096qam`` (``make test-accuracy``) are slow
        and expected to fail.
      - both
@@ -404,6 +417,108 @@ of the acquisition target on the RTL with the target's echo, offset and register
 of the first 20,000 symbols of both polarizations matches the model, through SETTLE, WHITEN, CMA and
 SAG. The robustness cases are shown on the RTL by the PN and tone scenarios above, which use the same
 stimulus.
+
+Decision feedback
+-----------------
+
+The top-level tests of the decision-feedback section are in ``dv/tests/test_dfe_top.py``. Each one
+compares every beat that it checks bit for bit with ``hd_model.chain.run``, which steps the section
+one symbol at a time with the equalizer, carrier, slicer, adaptation and sequencer. Feedback taps
+written through the tap window reach the model as ``dfe_taps`` actions. Unless the table says
+otherwise, the runs use 110 Mbaud and the large build.
+
+Where a test judges decisions, it compares the LLR signs with the symbols that the transmitter
+model wrote. The limit is 0.1 % of the symbols at QPSK and 16-QAM and 5 % at 256-QAM. The 256-QAM
+limit lies well above the model's own rate on these channels, which is 0.79 % on H and none on V in
+``test_fixed_feedback_two_ray[256qam]`` and 1.06 % in ``test_small_build_256qam_two_ray``.
+
+The channel model applies only the paths listed in its file, so every echo is given together with
+the direct path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Test
+     - Stimulus
+     - Pass rule
+   * - ``test_fixed_feedback_two_ray``
+     - Fixed matched taps in ``EQ_HOLD`` with the carrier loop open, feedback taps equal to the
+       echo gain written before the start, HARD feedback for ``EQ_HOLD`` symbols, 4,000 symbols.
+       16-QAM at 30 dB with an echo 4 symbols late at -6 dB, and 256-QAM at 40 dB with an echo
+       3 symbols late at -10 dB
+     - Beats bit-exact, model MER over the second half at least 6 dB above the same model
+       with the section off, feedback taps read back unchanged, decision error rate within the
+       limit from count 1,000
+   * - ``test_small_build_256qam_two_ray``
+     - The 256-QAM case above on the small build
+     - As above
+   * - ``test_feedback_tap_window``
+     - Random feedback taps written before the start and read back, a second random set over the
+       full 18-bit range written and read back in OFF mode, one tap of V read alone through
+       ``TAP_ADDR.PATH`` 5, then HARD committed at a count
+     - Both sets read back exactly, the V tap from its own path, beats bit-exact before and after
+       the switch to HARD
+   * - ``test_resets_with_feedback_taps``
+     - QPSK, random feedback taps, HARD in ``EQ_HOLD``, random TREADY on H, a software reset and
+       later a hard reset in mid-traffic
+     - Feedback taps read back unchanged after both resets, beats bit-exact in all three stretches,
+       the last one on the reset values
+   * - ``test_snapshot_with_feedback``
+     - 16-QAM, echo 4 symbols late at -6 dB, feedback taps at half the echo gain, DD with HARD
+       feedback committed at count 200, snapshot at about count 300
+     - Snapshot words equal the model's equalizer and feedback taps of the held slot, no update in
+       the hold, the feedback taps moved before the snapshot, beats bit-exact
+   * - ``test_snapshot_in_locked``
+     - The same channel under the sequencer, HARD feedback in DD and tracking, snapshot 1,000
+       symbols after both lock flags are set
+     - Snapshot taken in LOCKED with the section in HARD and its taps adapted away from zero,
+       snapshot words equal the model's, beats bit-exact for the whole run
+   * - ``test_reset_values_256qam``
+     - 256-QAM at 30 dB, carrier offset +1 % of the symbol rate, an echo 8 symbols late at -1 dB or
+       the nonminimum-phase echo 3 symbols late at +1 dB. Only ``ORDER`` and the data of both tap
+       stores are written before the start. After ``CTRL.START`` the host only reads. 20,000
+       symbols, and 60,000 in ``test_reset_values_256qam_full`` (slow)
+     - Beats bit-exact for the whole run, DD lock declared on both polarizations, decision error rate
+       within the limit from 2,048 symbols after the later lock. Expected to fail while the reset
+       values do not acquire at 256-QAM
+   * - ``test_echo_8_symbols_256qam_locks``
+     - The echo 8 symbols late with the settings of the acquisition target and the blind schedule
+       of the section (SOFT in CMA, HARD in SAG, DD and tracking, guard at ``WIN`` 10 and ``TRIP``
+       8) written before the start, and ``SEQ_EN`` committed after it, 30,000 symbols
+     - The first 12,000 symbols bit-exact, DD lock declared, no locked window above 1 % decision
+       errors. Expected to fail (no lock within the run)
+   * - ``test_guard_trip_in_locked``
+     - 16-QAM, echo 3 symbols late at -10 dB, HARD feedback in DD and tracking, guard at ``WIN`` 6,
+       ``TRIP`` 4 and ``DWELL`` 1,000, SOFT fallback, a surge of the signal by 4 dB for 400 symbols
+       in LOCKED
+     - Guard counter raised and ``IRQ_STATUS.GUARD`` set, no guard in fallback at the end, LOCKED
+       held with no restart, decision error rate within the limit from 3,000 symbols after the
+       surge, beats bit-exact. Expected to fail (lock lost after the surge)
+   * - ``test_guard_trip_256qam_in_locked``
+     - The same at 33 dB with the guard at ``WIN`` 10 and ``TRIP`` 8, the order switched to 256-QAM
+       after lock (``ACQ_MSE_LOCK`` 12,000, ``ACQ_MSE_LOSS`` 16,000) and the surge well after the
+       switch
+     - As above at 256-QAM, the order changing at exactly the committed count. Expected to fail
+       (trips in normal tracking, lock lost after the surge)
+   * - ``test_guard_held_loses_lock``, ``test_guard_held_loses_lock_and_reacquires``
+     - 16-QAM, guard at ``LOSS`` 2 and ``DWELL`` 256, ``ACQ_MSE_LOSS`` at its largest value so that
+       only the guard can end the lock, a fade of 25 dB for 3,000 symbols in LOCKED. The run ends
+       7,000 symbols after the fade, or 41,000 in the slow case
+     - At least two trips per polarization, ``IRQ_STATUS.GUARD`` set, the lock flag dropped inside
+       the fade after a loss request in the model, beats bit-exact. The slow case also needs both
+       locks set again at the end with no false lock
+   * - ``test_order_switch_with_feedback``
+     - QPSK at 42 dB, echo 5 symbols late at -14 dB, HARD feedback in DD and tracking. After lock,
+       4096-QAM and then QPSK are committed at a count, the transmitter following each time
+     - No symbol lost or repeated, the order changing at exactly each committed count, lock held,
+       ``b[5]`` at least half the echo gain at the end, beats bit-exact. Expected to fail (lock lost
+       at 4096-QAM)
+   * - ``test_order_switch_4096_qpsk_and_back``
+     - The same with a third switch back to 4096-QAM
+     - As above for the switches from 4096-QAM to QPSK and back, ``b[5]`` in place at both switches
+       and at the end, decisions of the QPSK stretch within the limit. Expected to fail (lock lost
+       at 4096-QAM)
 
 Power
 -----
@@ -966,7 +1081,9 @@ Mutant equivalence
 
 A mutant that survives its test is proved equivalent to the original unit in one of two ways. When
 the mutated line gives the same value for every value of the registers, ``scripts/mutants.py equiv``
-proves it with eqy. When the equivalence holds only in reachable states, a SymbiYosys proof binds a
+proves it in Yosys with the registers of the two copies matched by name. ``equiv_struct -icells``
+merges the identical logic of the copies first, so only the mutated cone goes to the SAT solver. When
+that proof fails, the script tries eqy on the same pair. When the equivalence holds only in reachable states, a SymbiYosys proof binds a
 module into the original unit or wraps it. It shows that in every reachable state the mutated
 expression gives the value of the original one, or that a copy of the mutated register, loaded on the
 same clock, never changes a value that leaves the stage. The original and the mutant, started from the
@@ -987,9 +1104,9 @@ cut loose, so the proof holds for any order of the clock enables and any table c
    * - Mutant
      - Unit
      - Status
-   * - M03, M13, M30
-     - ``hd_feq``, ``hd_front``, ``hd_carrier_fd``
-     - Equivalent, eqy
+   * - M03, M13, M30, M87
+     - ``hd_feq``, ``hd_front``, ``hd_carrier_fd``, ``hd_dfe_sum``
+     - Equivalent, ``scripts/mutants.py equiv``
    * - M39, M42
      - ``hd_adapt_err``
      - Equivalent, ``formal/hd_adapt_err_mut.sby``
@@ -1002,7 +1119,7 @@ The reasons are given in the header of ``dv/mutants.tsv``. One mutant, M80, is w
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 71 one-line mutants as old text, new text and the test that kills each
+``dv/mutants.tsv`` holds 75 one-line mutants as old text, new text and the test that kills each
 one. Most rows name one test case. Ten rows (M05, M07, M17, M40, M53, M54, M55, M60, M63 and M82)
 name a whole test file, because the single case first chosen for them let the mutant survive and
 the file kills it. M80 survives every test and is waived with its reason in the header of the table. ``make mutants`` first runs the equivalence proofs, then applies every other mutant to its
@@ -1013,7 +1130,8 @@ testbench's own cycle watchdog is a kill. A mutant proved equivalent runs no tes
 still be present. The stage prints the test case that killed each mutant and its own run time.
 
 Mutants run in parallel, one per core, but no more than the free memory allows at 4 GB per
-testbench build, and each build uses one compile thread (``MUTANT_JOBS`` overrides the count). The
+testbench build (``MUTANT_JOBS`` overrides the count). The mutants that run at once share the cores
+equally for their builds. The
 builds of a mutant never carry coverage instrumentation, because the script removes every
 ``HD_COVERAGE`` variable from the environment of its tests.
 

@@ -7,10 +7,10 @@ for QPSK to 4096-QAM at 6 to 110 Mbaud. It runs on one 480 MHz clock and is writ
 SystemVerilog for the ASAP7 flow.
 
 ```
- s_axis[p] -> hd_front[p] -> hd_timing --(2 samples/symbol)--> hd_feq --> hd_carrier --> hd_slicer --> hd_out[p] -> m_axis[p]
-              DC, IQ, AGC    NCO, Farrow[p],                   2x2 FIR     rotator, FD,   decisions,    elastic buffer,
-                             Gardner, PI loop                  4:1 folded  DD PLL         LLRs          AXI4-Stream
-                                                                 ^ taps        ^     |        |
+ s_axis[p] -> hd_front[p] -> hd_timing --(2 samples/symbol)--> hd_feq --> hd_carrier --> hd_dfe[p] --> hd_slicer --> hd_out[p] -> m_axis[p]
+              DC, IQ, AGC    NCO, Farrow[p],                   2x2 FIR     rotator, FD,   16-tap         decisions,    elastic buffer,
+                             Gardner, PI loop                  4:1 folded  DD PLL         feedback,      LLRs          AXI4-Stream
+                                                                 ^ taps        ^     |    guard  |           |
                                                                hd_adapt <-- error, decisions, phase
                                                                (update engine, tap store)
               hd_acq: metrics, misconvergence detectors, mode sequence, restarts, lock
@@ -28,13 +28,14 @@ SystemVerilog for the ASAP7 flow.
 | Equalizer | 2x2 butterfly, 64 taps per path (18-bit Q2.15), 64 complex MAC lanes folded four to one, exact sum with one final rounding |
 | Adaptation | Whitening with the even-distance rule, CMA 2-2, stop-and-go DD and DD-LMS, step as shift and 4-bit mantissa per mode and for tracking, leakage, tap saturation with counted events, decimation 1 to 64, per-path freeze, one complex update multiplier per bank lane folded four to one |
 | Taps | Host access through an indirect window, restart initialization with the reflection of the kept row and automatic row choice from the bank energies of both outputs, bank energies walked one bank per slot by one squarer |
-| Carrier | Rotator after the equalizer, ring-based frequency detector, decision-directed PLL with a loop delay of 6 symbols and a detector weighted by the decision level for pull-in at 256-QAM and above, hand-off between the two, 4,096-step sine table |
+| Carrier | Rotator after the equalizer, ring-based frequency detector, decision-directed PLL with a loop delay of 8 symbols counted to the feedback section's output and a detector weighted by the decision level for pull-in at 256-QAM and above, hand-off between the two, 4,096-step sine table |
+| Decision feedback | 16 symbol-spaced complex feedback taps per output polarization between the rotator and the slicer, modes OFF, SOFT (clipped output fed back, CMA update) and HARD (decisions fed back, DD-LMS update) chosen per sequencer state, the one-symbol loop closed in the four-cycle slot, step as shift and mantissa per mode, leakage, saturation counts, decimation, freeze, and an error-propagation guard with fallback, dwell and loss of lock |
 | Slicer | Gray-mapped square QAM from 4 to 4,096 points, exact max-log LLRs by index arithmetic on six time-shared lanes, 6-bit LLRs with sign equal to the decision |
 | Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list with a centre gain measured in the first whitening, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
-| Monitor | MER per polarization in 1/256 dB, 4,096-symbol constellation capture at four points, coherent tap snapshot that holds updates for 64 slots |
+| Monitor | MER per polarization in 1/256 dB, 4,096-symbol constellation capture at four points, coherent tap snapshot of the equalizer and feedback taps that holds updates for 72 slots (12 in the small build) |
 | Power | Unit and bank clock enables, idle mode that drains the pipelines and then stops every datapath clock including the front end and timing unit, gates that open during reset, trimming of outer banks with restore on MSE, restart and probe |
 | Output | 2,048-symbol elastic buffer per polarization, prefetch FIFO, one beat per clock, full 32-bit symbol count, order, lock and gap flags in TUSER |
-| Control | APB4 register map with shadow copies committed at a symbol count, interrupts, 38 saturating counters, capture window |
+| Control | APB4 register map with shadow copies committed at a symbol count, interrupts, 44 saturating counters, capture window |
 | Builds | Large (two polarizations, 64 taps, 4096-QAM) and small (one polarization, 32 taps, 1024-QAM) from one package |
 
 The register map, ports and reset behaviour are in `doc/interface.rst`. The arithmetic of every
@@ -144,6 +145,14 @@ The top-level tests check the same bound on their own runs: `test_qpsk_rates` an
 `test_every_order` fail when the bit-true MER is more than 1 dB below the floating-point chain on
 the same samples.
 
+The small build's 1024-QAM case of the table also runs at the top level
+(`pytest dv/tests/test_accuracy_top.py::test_small_1024_mer`, fixed matched taps, 2 kHz carrier
+offset, 12,000 symbols of the testbench's own stimulus). With every beat bit-exact, the MER over the
+second half is 33.40 dB against the decisions and 33.39 dB against the transmitted symbols, and the
+floating-point chain reaches 33.34 dB on the same samples, which meets the 0.3 dB target. The Wiener
+bound of the 32-tap T/2 equalizer on that run is 35.17 dB. These figures were measured on the RTL
+before the decision-feedback section was merged (see known issues).
+
 Acquisition and robustness (`test_acq_top.py`, `test_carrier_top.py`, bit-exact with the model):
 the sequencer locks on independent 16-QAM data at 110 Mbaud and at an exactly integer resampling ratio
 (60 Mbaud), after PN-reset randomizers of period 63, 255 and 256 once the data turns independent, on
@@ -245,7 +254,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Order switch at 4096-QAM under the sequencer (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900. The host bring-up of `test_accuracy_top.py` (acquire at QPSK, then commit the order with the AGC target and the tracking values) switches both ways and holds lock |
 | `ACQ_MSE_LOCK` and `ACQ_MSE_LOSS` are absolute values, not scaled by the committed order | They must stay below 2^22/(M - 1) for the order in use, as the interface document states, so an order switch must commit them too |
 | Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD does not open the eye within 60,000 symbols (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | DD MER 24.3 dB with 30 % symbol errors, the same in the floating-point chain. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
-| `test_adapt_top.py::test_small_cma_then_dd` expected failure | CMA then DD add 4.6 dB over the spike, short of the 5 dB the test asks. A rule against the Wiener bound of the run is written but has not run |
+| `test_adapt_top.py::test_small_cma_then_dd` expected failure | After CMA and DD at 1024-QAM and 35 dB the MER against the transmitted symbols is 24.1 dB, 6.6 dB below the 30.7 dB Wiener bound of the run, and the floating-point chain reaches 24.3 dB. Most decisions are wrong at that MER, so DD does not improve on CMA. The MER against the decisions reads 29.8 dB, because the slicer hides the errors that cross a decision boundary |
 | Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise |
 | Power toggle target missed on the two-ray channel (`make power-toggle`, 65.1 % against 35 %) | Each trimming pass raises the MSE above `RELEASE_MSE`, so every bank is restored one window later. Trimming with hysteresis and an energy budget per pass was built and kept out of this release, because it left the rain-fade MER 1.5 dB below its value before the fade (the test allows 1 dB) and trimmed no bank on the two-ray channel (80.5 %) |
 | Trimming is not in the model | `test_pwr_top.py::test_rain_fade_restores_cross_banks` compares beats with the model only up to the first trim |
