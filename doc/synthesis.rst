@@ -196,8 +196,10 @@ whole path from ``x_r`` of a lane through the lane and the first six tree levels
 has 773 ps of slack at 27 cells, and the worst path into the accumulator has 1,196 ps. The same
 target on the version before, whose lanes registered their products, gave 610,899 cells, 80,015 um2,
 41,448 flops and 760 ps of slack on the same port path, and its worst path between registers ran
-from ``x_r`` through the lane multiplier into the product register ``ir_r`` with 814 ps (24 cells). The
-carry-save version is therefore 164,343 cells (27 percent), 25,894 um2 (32 percent) and 29,258 flops smaller.
+from ``x_r`` through the lane multiplier into the product register ``ir_r`` with 814 ps
+(24 cells). The carry-save version is therefore 164,343 cells (27 percent), 25,894 um2
+(32 percent) and 29,258 flops smaller. Both runs predate the rise of ``D_ADAPT`` from 10 to 12
+symbols, which lengthens each delay line by four samples.
 
 The ``hd_adapt_err`` row was measured with ``make synth UNIT=hd_adapt_err``, and the paths that end
 in eps were reported with ``report_checks`` on the same netlist. Every one of them meets 480 MHz.
