@@ -125,6 +125,27 @@ depth of the worst path is counted in cells, buffers included.
      - about 7,600
      - 0.2
      - Not recorded
+   * - ``hd_feq``
+     - 446,556
+     - 54,121
+     - 12,190
+     - 758
+     - ``o_slot_phase`` through the regressor multiplexer to the ``o_reg_x`` port, 9 cells,
+       charged 833 ps of output delay
+   * - ``hd_feq_lane`` (one of 64)
+     - 6,012
+     - 697
+     - 69
+     - 464
+     - ``x_r`` through the digits, the row selection and the 3:2 levels to ``o_re_carry``,
+       charged 833 ps of output delay in the unit run
+   * - ``hd_feq_tree`` (one of 2)
+     - 15,577
+     - 2,389
+     - 684
+     - 743
+     - ``i_im`` (the lane outputs, charged 833 ps of input delay) through the first six 3:2
+       levels into ``im_mid_r``
    * - ``hd_adapt_lane`` (one of 64)
      - 8,893
      - 1,111
@@ -141,11 +162,11 @@ depth of the worst path is counted in cells, buffers included.
        squarers before
    * - ``hd_adapt_err``
      - 33,432
-     - not recorded
-     - not counted
+     - 4,340
+     - 3,547
      - 625
-     - Not recorded. The error queue entry of the next update slot is now read and registered in
-       the slot before, so the eps recoding in ``hd_adapt`` has a cycle of its own (-39 ps before)
+     - ``c_r`` (the equalizer output) through the CMA product of y and Q into ``cma_d_r``,
+       29 cells
    * - ``hd_out``
      - 1,869
      - 10,419
@@ -171,6 +192,32 @@ multiplier saved another 2,700 cells. ``hd_slicer`` was 108,245 cells and 6,147 
 slack before its LLR multipliers were shared over the slot. ``hd_carrier`` was 62,856 cells without
 the frequency detector, and 121,786 cells with -92 ps once the detector was added and before its
 once-per-symbol arithmetic was folded.
+
+The ``hd_feq_lane`` and ``hd_feq_tree`` rows were measured with ``make synth UNIT=hd_feq_lane`` and
+``make synth UNIT=hd_feq_tree``, whose default parameters are those of the large build. Before the
+lanes formed their products in carry-save form, the same targets gave 8,556 cells, 1,102 um2,
+482 flops and 814 ps of slack for the lane, which then registered its outputs. The lane and the
+first tree levels share one cycle, so each unit run charges 833 ps of port delay to its half of a
+path that has the whole period in the block.
+
+The ``hd_feq`` row was measured with ``make synth UNIT=hd_feq`` on the carry-save version, and the
+paths between registers were then reported with OpenSTA ``report_checks`` on the same netlist. The
+whole path from ``x_r`` of a lane through the lane and the first six tree levels into ``re_mid_r``
+has 773 ps of slack at 27 cells, and the worst path into the accumulator has 1,196 ps. The same
+target on the version before, whose lanes registered their products, gave 610,899 cells, 80,015 um2,
+41,448 flops and 760 ps of slack on the same port path, and its worst path between registers ran
+from ``x_r`` through the lane multiplier into the product register ``ir_r`` with 814 ps
+(24 cells). The carry-save version is therefore 164,343 cells (27 percent), 25,894 um2
+(32 percent) and 29,258 flops smaller. Both runs predate the rise of ``D_ADAPT`` from 10 to 12
+symbols, which lengthens each delay line by four samples.
+
+The ``hd_adapt_err`` row was measured with ``make synth UNIT=hd_adapt_err``, and the paths that end
+in eps were reported with ``report_checks`` on the same netlist. Every one of them meets 480 MHz.
+The scaled error reaches the eps fields of the error file from ``u_r`` with 1,199 ps of slack,
+``i_read_count`` reaches the eps read register with 771 ps, and that register reaches the
+``o_read_eps`` port with 1,152 ps. Before the entry of the next update slot was read and registered
+in the slot before, the path from ``i_read_count`` to ``o_read_eps`` ran port to port and had
+-39 ps of slack in the same target.
 
 The ``hd_pwr`` and ``hd_mon`` rows were measured with ``make synth`` on the RTL of this release,
 where ``hd_regs`` gave 22,967 cells with 124 ps of slack and ``hd_out``, with its output word
@@ -350,7 +397,7 @@ Unit               Cells (synthesis)   Planned layout
 ``hd_timing``      62,545              Small build
 ``hd_carrier``     81,059              Small build
 ``hd_acq``         not counted         Small build
-``hd_feq``         not counted         Sub-units (``hd_feq_lane``, ``hd_feq_tree``)
+``hd_feq``         446,556             Sub-units (``hd_feq_lane``, ``hd_feq_tree``)
 ``hd_adapt``       about 773,000       Sub-units (``hd_adapt_lane``, ``hd_adapt_err``, and
                                        ``hd_adapt_energy`` in the small build)
 =================  ==================  ==========================================================
@@ -398,7 +445,6 @@ corners. The following was not run:
 
 * The layout of ``hd_regs``, ``hd_pwr`` and ``hd_front``, and of every unit above 40,000 cells.
 * The small build (``HD_SMALL``).
-* ``hd_feq`` and ``hd_adapt`` on their own in synthesis. Their figures come from the run of
-  ``hd_top`` only.
+* ``hd_adapt`` on its own in synthesis. Its figures come from the run of ``hd_top`` only.
 * The gate-level reset check and a top-level test on the netlist of ``hd_top``.
 * KLayout DRC and LVS of the final layouts. The router's own DRC is the only layout check.
