@@ -267,7 +267,6 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Bit-true DD at 256-QAM stays at an MSE of 16,900 to 20,000 | Found with the hand-off threshold raised to 24,576 for a trial and the carrier pinned, on seeds 0 and 2. The float DD on the same seeds reaches 26.3 and 26.6 dB. The cause is not found |
 | The carrier loop does not acquire at 256-QAM behind the target's echoes | On seed 2 (-0.82 %) the frequency words stayed between -102,000 and 90,000 against the 136,930 needed, with `DD_WEIGHT` on or off and `KF` at 2^-2, 2^-4 or 2^-6, and at zero offset they wandered up to 48,000 |
 | The CMA gears and the carrier schedule (pull-in and tracking gains, `kf` lowered before the hand-off, `DD_WEIGHT` on until lock) exist in the model only | The RTL sequencer does not run a loop schedule yet, so the host sets the gains, and `CAR_CTRL.DD_WEIGHT` is switched by the host |
-| The acquisition target adds white noise at the 480 MHz input rate | The specification takes the input as band-limited by the down-converter and the top-level tests band-limit their noise to 1.5 times the symbol rate, so the target's flat-channel bound is 27.7 dB rather than near 30 dB. Band-limited noise raised the bounds of the seeds tried by 1.5 to 2 dB and the floating-point CMA by 0 to 0.7 dB |
 | Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency word after 12,000 symbols is -6,988 and +6,427 on the flat channel and +56,264 and -71,051 on the two-ray channel, against -167,772 for the 1 % offset, in the RTL and the model alike. The RTL and the model agree on every beat of these runs (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The earlier disagreement came from the test, which did not write the CMA step to the block |
 | `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` and `[minus1pct-110M]` (expected failures, different data on H and V) | The frequency word read at the hand-off is 1.117 and 0.82 of the offset against the 5 % the test asks. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. The same cases with the same data on H and V pass |
 | Tone case of `make target-robust` with the section on: seed 0 does not lock within 200,000 symbols | Found in a run stopped after 8 minutes that reached only this seed of the case. The cause has not been looked into, and the other 39 seeds were not run with the section on |
