@@ -7,8 +7,8 @@
 #define HD_ID_VALUE                           0x48440001u
 #define HD_ID_VALUE_LSB                       0u
 #define HD_ID_VALUE_MASK                      0xFFFFFFFFu
-#define HD_NSAT                               38u
-#define HD_NIRQ                               10u
+#define HD_NSAT                               44u
+#define HD_NIRQ                               11u
 #define HD_SRST_CYCLES                        8u
 #define HD_NTAPS_LARGE                        64u
 #define HD_NTAPS_SMALL                        32u
@@ -89,6 +89,13 @@
 #define HD_REG_PROBE_INTERVAL                 0x2CCu
 #define HD_REG_TRIM_MASK                      0x2E0u
 #define HD_REG_OUT_LEVEL                      0x300u
+#define HD_REG_DFE_CTRL                       0x340u
+#define HD_REG_DFE_STEP_SOFT                  0x344u
+#define HD_REG_DFE_STEP_HARD                  0x348u
+#define HD_REG_DFE_STEP_TRACK                 0x34Cu
+#define HD_REG_DFE_GUARD                      0x350u
+#define HD_REG_DFE_DWELL                      0x354u
+#define HD_REG_DFE_STATUS                     0x358u
 #define HD_REG_SAT_COUNT                      0x400u
 
 /* Indexed entries: polarization, path, order code or counter */
@@ -190,6 +197,8 @@
 #define HD_IRQ_SNAPSHOT_DONE_MASK             0x00000100u
 #define HD_IRQ_SAT_LSB                        9u
 #define HD_IRQ_SAT_MASK                       0x00000200u
+#define HD_IRQ_GUARD_LSB                      10u
+#define HD_IRQ_GUARD_MASK                     0x00000400u
 #define HD_IRQ_STATUS_RESET                   0x00000000u
 #define HD_IRQ_ENABLE_RESET                   0x00000000u
 
@@ -198,7 +207,7 @@
 #define HD_SAT_SUMMARY_NONZERO_MASK           0xFFFFFFFFu
 #define HD_SAT_SUMMARY_RESET                  0x00000000u
 #define HD_SAT_SUMMARY_HI_NONZERO_LSB         0u
-#define HD_SAT_SUMMARY_HI_NONZERO_MASK        0x0000003Fu
+#define HD_SAT_SUMMARY_HI_NONZERO_MASK        0x00000FFFu
 #define HD_SAT_SUMMARY_HI_RESET               0x00000000u
 
 /* FRONT_CTRL */
@@ -291,7 +300,7 @@
 #define HD_TAP_ADDR_INDEX_LSB                 0u
 #define HD_TAP_ADDR_INDEX_MASK                0x0000003Fu
 #define HD_TAP_ADDR_PATH_LSB                  8u
-#define HD_TAP_ADDR_PATH_MASK                 0x00000300u
+#define HD_TAP_ADDR_PATH_MASK                 0x00000700u
 #define HD_TAP_ADDR_AUTO_INC_LSB              16u
 #define HD_TAP_ADDR_AUTO_INC_MASK             0x00010000u
 #define HD_TAP_ADDR_RESET                     0x00000000u
@@ -304,11 +313,13 @@
 #define HD_BANK_ENERGY_ENERGY_LSB             0u
 #define HD_BANK_ENERGY_ENERGY_MASK            0x00FFFFFFu
 
-/* Equalizer paths */
+/* Tap window paths */
 #define HD_PATH_HH                            0u
 #define HD_PATH_HV                            1u
 #define HD_PATH_VH                            2u
 #define HD_PATH_VV                            3u
+#define HD_PATH_DFE_H                         4u
+#define HD_PATH_DFE_V                         5u
 
 /* Carrier */
 #define HD_CAR_CTRL_LOOP_EN_LSB               0u
@@ -467,9 +478,70 @@
 #define HD_TRIM_MASK_BANKS_LSB                0u
 #define HD_TRIM_MASK_BANKS_MASK               0x0000FFFFu
 
-/* Output level and saturation counters */
+/* Output level */
 #define HD_OUT_LEVEL_LEVEL_LSB                0u
 #define HD_OUT_LEVEL_LEVEL_MASK               0x00000FFFu
+
+/* Decision feedback */
+#define HD_DFE_CTRL_MODE_HOLD_LSB             0u
+#define HD_DFE_CTRL_MODE_HOLD_MASK            0x00000003u
+#define HD_DFE_CTRL_MODE_CMA_LSB              2u
+#define HD_DFE_CTRL_MODE_CMA_MASK             0x0000000Cu
+#define HD_DFE_CTRL_MODE_SAG_LSB              4u
+#define HD_DFE_CTRL_MODE_SAG_MASK             0x00000030u
+#define HD_DFE_CTRL_MODE_DD_LSB               6u
+#define HD_DFE_CTRL_MODE_DD_MASK              0x000000C0u
+#define HD_DFE_CTRL_MODE_TRACK_LSB            8u
+#define HD_DFE_CTRL_MODE_TRACK_MASK           0x00000300u
+#define HD_DFE_CTRL_FALLBACK_LSB              10u
+#define HD_DFE_CTRL_FALLBACK_MASK             0x00000C00u
+#define HD_DFE_CTRL_FREEZE_LSB                12u
+#define HD_DFE_CTRL_FREEZE_MASK               0x00003000u
+#define HD_DFE_CTRL_RESET                     0x00000000u
+#define HD_DFE_STEP_SOFT_RESET                0x000000E1u
+#define HD_DFE_STEP_HARD_RESET                0x00000101u
+#define HD_DFE_STEP_TRACK_RESET               0x00000121u
+#define HD_DFE_GUARD_EN_LSB                   0u
+#define HD_DFE_GUARD_EN_MASK                  0x00000001u
+#define HD_DFE_GUARD_WIN_LSB                  4u
+#define HD_DFE_GUARD_WIN_MASK                 0x000000F0u
+#define HD_DFE_GUARD_LOSS_LSB                 8u
+#define HD_DFE_GUARD_LOSS_MASK                0x00000F00u
+#define HD_DFE_GUARD_TRIP_LSB                 16u
+#define HD_DFE_GUARD_TRIP_MASK                0xFFFF0000u
+#define HD_DFE_GUARD_RESET                    0x00100080u
+#define HD_DFE_DWELL_DWELL_LSB                0u
+#define HD_DFE_DWELL_DWELL_MASK               0x00FFFFFFu
+#define HD_DFE_DWELL_RESET                    0x00001000u
+#define HD_DFE_STATUS_MODE_H_LSB              0u
+#define HD_DFE_STATUS_MODE_H_MASK             0x00000003u
+#define HD_DFE_STATUS_MODE_V_LSB              2u
+#define HD_DFE_STATUS_MODE_V_MASK             0x0000000Cu
+#define HD_DFE_STATUS_FALLBACK_H_LSB          4u
+#define HD_DFE_STATUS_FALLBACK_H_MASK         0x00000010u
+#define HD_DFE_STATUS_FALLBACK_V_LSB          5u
+#define HD_DFE_STATUS_FALLBACK_V_MASK         0x00000020u
+#define HD_DFE_STATUS_TRIPS_H_LSB             8u
+#define HD_DFE_STATUS_TRIPS_H_MASK            0x00000F00u
+#define HD_DFE_STATUS_TRIPS_V_LSB             12u
+#define HD_DFE_STATUS_TRIPS_V_MASK            0x0000F000u
+/* DFE_STATUS fields of H, add STRIDE for V */
+#define HD_DFE_STATUS_MODE_LSB                0u
+#define HD_DFE_STATUS_MODE_MASK               0x00000003u
+#define HD_DFE_STATUS_MODE_STRIDE             2u
+#define HD_DFE_STATUS_FALLBACK_LSB            4u
+#define HD_DFE_STATUS_FALLBACK_MASK           0x00000010u
+#define HD_DFE_STATUS_FALLBACK_STRIDE         1u
+#define HD_DFE_STATUS_TRIPS_LSB               8u
+#define HD_DFE_STATUS_TRIPS_MASK              0x00000F00u
+#define HD_DFE_STATUS_TRIPS_STRIDE            4u
+
+/* Decision-feedback modes */
+#define HD_DFE_OFF                            0u
+#define HD_DFE_SOFT                           1u
+#define HD_DFE_HARD                           2u
+
+/* Saturation counters */
 #define HD_SAT_COUNT_COUNT_LSB                0u
 #define HD_SAT_COUNT_COUNT_MASK               0xFFFFFFFFu
 #define HD_SAT_COUNT_RESET                    0x00000000u
@@ -513,5 +585,11 @@
 #define HD_SAT_UPD_ERR_V                      35u
 #define HD_SAT_CAR_FD_H                       36u
 #define HD_SAT_CAR_FD_V                       37u
+#define HD_SAT_DFE_H                          38u
+#define HD_SAT_DFE_V                          39u
+#define HD_SAT_DFE_TAP_H                      40u
+#define HD_SAT_DFE_TAP_V                      41u
+#define HD_DFE_GUARD_H                        42u
+#define HD_DFE_GUARD_V                        43u
 
 #endif /* HD_REGS_H */
