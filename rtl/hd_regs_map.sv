@@ -56,9 +56,12 @@ module hd_regs_map
 
   localparam int CAP_STATUS_BUSY_LSB = 0;
 
-  localparam int DFE_STATUS_MODE_LSB = 0;
-  localparam int DFE_STATUS_FALLBACK_LSB = 4;
-  localparam int DFE_STATUS_TRIPS_LSB = 8;
+  localparam int DFE_STATUS_MODE_H_LSB = 0;
+  localparam int DFE_STATUS_MODE_V_LSB = 2;
+  localparam int DFE_STATUS_FALLBACK_H_LSB = 4;
+  localparam int DFE_STATUS_FALLBACK_V_LSB = 5;
+  localparam int DFE_STATUS_TRIPS_H_LSB = 8;
+  localparam int DFE_STATUS_TRIPS_V_LSB = 12;
 
   localparam int BUILD_NTAPS_LSB = 0;
   localparam int BUILD_NBANK_LSB = 8;
@@ -124,9 +127,12 @@ module hd_regs_map
 
     dfe_status_word = '0;
     for (int pol = 0; pol < NPOL; pol++) begin
-      dfe_status_word[DFE_STATUS_MODE_LSB+2*pol+:2]  = i_status.dfe_mode[pol];
-      dfe_status_word[DFE_STATUS_FALLBACK_LSB+pol]   = i_status.dfe_fallback[pol];
-      dfe_status_word[DFE_STATUS_TRIPS_LSB+4*pol+:4] = i_status.dfe_trips[pol];
+      dfe_status_word[(pol == POL_H ? DFE_STATUS_MODE_H_LSB : DFE_STATUS_MODE_V_LSB)+:2] =
+          i_status.dfe_mode[pol];
+      dfe_status_word[pol == POL_H ? DFE_STATUS_FALLBACK_H_LSB : DFE_STATUS_FALLBACK_V_LSB] =
+          i_status.dfe_fallback[pol];
+      dfe_status_word[(pol == POL_H ? DFE_STATUS_TRIPS_H_LSB : DFE_STATUS_TRIPS_V_LSB)+:4] =
+          i_status.dfe_trips[pol];
     end
   end
 

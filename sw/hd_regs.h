@@ -525,16 +525,6 @@
 #define HD_DFE_STATUS_TRIPS_H_MASK            0x00000F00u
 #define HD_DFE_STATUS_TRIPS_V_LSB             12u
 #define HD_DFE_STATUS_TRIPS_V_MASK            0x0000F000u
-/* DFE_STATUS fields of H, add STRIDE for V */
-#define HD_DFE_STATUS_MODE_LSB                0u
-#define HD_DFE_STATUS_MODE_MASK               0x00000003u
-#define HD_DFE_STATUS_MODE_STRIDE             2u
-#define HD_DFE_STATUS_FALLBACK_LSB            4u
-#define HD_DFE_STATUS_FALLBACK_MASK           0x00000010u
-#define HD_DFE_STATUS_FALLBACK_STRIDE         1u
-#define HD_DFE_STATUS_TRIPS_LSB               8u
-#define HD_DFE_STATUS_TRIPS_MASK              0x00000F00u
-#define HD_DFE_STATUS_TRIPS_STRIDE            4u
 
 /* Decision-feedback modes */
 #define HD_DFE_OFF                            0u
