@@ -590,7 +590,9 @@ def test_carrier_phase_noise_4096():
     rng = np.random.default_rng(47)
     count, skip = 8000, 2000
     linewidth = 2e-7
-    gains = dict(TRACK, kp=(12, 2), ki=(10, 7))
+    # Weight the DD detector, because with the loop delay of 8 symbols the raw detector false-locks on
+    # one polarization of this seed (40.3/25.1 dB in the model) before the phase noise matters
+    gains = dict(TRACK, kp=(12, 2), ki=(10, 7), dd_weight=1)
     reset_cfg = {"carrier": gains, "slicer": {"order": 5, "llr_scale": SCALES}}
     tx = np.stack([symbols(5, count, rng) for _ in range(2)])
     amplitude = np.sqrt(np.mean(np.abs(tx) ** 2) / 2) / 10 ** (42.0 / 20)
