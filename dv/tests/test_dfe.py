@@ -172,40 +172,33 @@ def assign_tags(symbols):
 # Model
 
 def run_model(symbols, build):
-    """Model results of every polarization, one segment per reset, in the dump layout."""
-    npol = get_build(build).npol
+    """Model results of every polarization over the whole run, in the dump layout.
+
+    One section model runs through every hard reset, because the reset keeps the taps with their
+    extra fraction bits. Rebuilding the model from the 18-bit taps would drop those bits.
+    """
+    spec = get_build(build)
     count = len(symbols)
-    starts = [0] + [n for n, sym in enumerate(symbols) if sym["reset_before"]] + [count]
     results = []
-    for p in range(npol):
-        taps = None
-        merged = {}
-        for a, b in zip(starts[:-1], starts[1:]):
-            seg = symbols[a:b]
-            writes = {}
-            for i, sym in enumerate(seg):
-                chosen = [(index, re, im) for pol, index, re, im in sym["writes"] if pol == p]
-                if chosen:
-                    writes[i] = chosen
-            stimulus = {
-                "r": (np.array([int(s["r"][p].real) for s in seg]), np.array([int(s["r"][p].imag) for s in seg])),
-                "cfg": [s["cfg"] for s in seg],
-                "order": np.array([s["order"] for s in seg]),
-                "leak_shift": [s["leak_shift"] for s in seg],
-                "decim_m1": [s["decim_m1"] for s in seg],
-                "eq_mode": [s["eq_mode"] for s in seg],
-                "track": [s["track"] for s in seg],
-                "restart": [s["restart"] for s in seg],
-                "snap_hold": [s["snap_hold"] for s in seg],
-                "writes": writes,
-                "pol": p,
-                "taps": taps,
-            }
-            out = dfe.run_section(stimulus, build)
-            taps = out["taps_re"][-1] + 1j * out["taps_im"][-1]
-            for key, value in out.items():
-                merged.setdefault(key, []).append(np.asarray(value))
-        results.append({key: np.concatenate(value) for key, value in merged.items()})
+    for p in range(spec.npol):
+        section = dfe.Section(p, spec)
+        out = {name: np.zeros(count, bool if name in dfe.BOOL_FIELDS else np.int64) for name in dfe.RESULT_FIELDS}
+        taps_re = np.zeros((count, dfe.DFE_TAPS), np.int64)
+        taps_im = np.zeros((count, dfe.DFE_TAPS), np.int64)
+        for n, sym in enumerate(symbols):
+            if sym["reset_before"]:
+                section.reset()
+            writes = [(index, re, im) for pol, index, re, im in sym["writes"] if pol == p]
+            result = section.step(int(sym["r"][p].real), int(sym["r"][p].imag), dfe.full_cfg(sym["cfg"]),
+                                  min(int(sym["order"]), spec.max_order), sym["leak_shift"], sym["decim_m1"],
+                                  sym["eq_mode"], bool(sym["track"]), restart=bool(sym["restart"]),
+                                  snap_hold=bool(sym["snap_hold"]), writes=writes)
+            for name in dfe.RESULT_FIELDS:
+                out[name][n] = result[name]
+            taps_re[n], taps_im[n] = section.taps()
+        out["taps_re"] = taps_re
+        out["taps_im"] = taps_im
+        results.append(out)
     return results
 
 
