@@ -370,10 +370,14 @@ Carrier tests
    * - Test
      - Stimulus
      - Pass rule
-   * - ``test_fd_pull_in_cma_then_dd``
+   * - ``test_fd_pull_in_cma_then_dd``, ``test_fd_pull_in_cma_then_dd_6m``,
+       ``test_fd_pull_in_cma_then_dd_6m_full``
      - 16-QAM, 30 dB, carrier offset of +1 % and -1 % of the symbol rate at 110 and 6 Mbaud, CMA
        with the frequency detector (span 8, ring tolerance 128, ``kf`` 1/4, ``kp`` 2, ``ki``
-       13/512), then ``kf`` 1/128 for 600 symbols, then DD with the DD detector, each by a commit
+       13/512), then ``kf`` 1/128 for 600 symbols, then DD with the DD detector, each by a commit.
+       The pull-in and DD stretches last 8,000 and 3,000 symbols at 110 Mbaud. At 6 Mbaud they last
+       3,000 and 1,500 symbols in CI and 6,000 and 3,000 symbols in the slow case, except for the
+       expected failure at +1 % with independent data, which runs at full length in CI.
      - ``CAR_FREQ`` within 5 % of the offset at the hand-off, DD MER above 20 dB after it, beats
        bit-exact with the model through both commits
    * - ``test_fd_bit_exact_256qam``

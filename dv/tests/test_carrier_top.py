@@ -97,7 +97,7 @@ HANDOFF_WORD_MISSED = pytest.mark.xfail(
 
 # The cases with the same data on H and V are the ones that passed before V had its own data, and
 # they stay as they were
-@pytest.mark.parametrize("baud,offset,data", [
+FD_PULL_CASES = [
     (110e6, 0.01, "same"),
     (6e6, 0.01, "same"),
     (110e6, -0.01, "same"),
@@ -106,14 +106,51 @@ HANDOFF_WORD_MISSED = pytest.mark.xfail(
     pytest.param(6e6, 0.01, "independent", marks=HANDOFF_WORD_MISSED),
     pytest.param(110e6, -0.01, "independent", marks=HANDOFF_WORD_MISSED),
     (6e6, -0.01, "independent"),
-], ids=["plus1pct-110M-same", "plus1pct-6M-same", "minus1pct-110M-same", "minus1pct-6M-same",
-        "plus1pct-110M", "plus1pct-6M", "minus1pct-110M", "minus1pct-6M"])
+]
+FD_PULL_IDS = ["plus1pct-110M-same", "plus1pct-6M-same", "minus1pct-110M-same", "minus1pct-6M-same",
+               "plus1pct-110M", "plus1pct-6M", "minus1pct-110M", "minus1pct-6M"]
+
+# Pull-in and DD lengths in symbols of the full runs and of the CI runs at 6 Mbaud
+FD_PULL_FULL = {"110M": (8000, 3000), "6M": (6000, 3000)}
+FD_PULL_CI_6M = (3000, 1500)
+
+
+def fd_pull_params(keep):
+    return [case for case, name in zip(FD_PULL_CASES, FD_PULL_IDS) if keep(name)]
+
+
+def fd_pull_ids(keep):
+    return [name for name in FD_PULL_IDS if keep(name)]
+
+
+# The expected failure at 6 Mbaud keeps its full length in CI. Shortened, its frequency word is
+# within 5 % at the hand-off and the case fails on the DD MER of H instead (10.5 dB).
+def is_short_6m(name):
+    return "-6M" in name and name != "plus1pct-6M"
+
+
+@pytest.mark.parametrize("baud,offset,data", fd_pull_params(lambda name: not is_short_6m(name)),
+                         ids=fd_pull_ids(lambda name: not is_short_6m(name)))
 def test_fd_pull_in_cma_then_dd(baud, offset, data):
+    fd_pull_run(baud, offset, data, *FD_PULL_FULL["110M" if baud > 50e6 else "6M"])
+
+
+# At 6 Mbaud a symbol is 80 samples, so the CI runs halve the pull-in and the DD run
+@pytest.mark.parametrize("baud,offset,data", fd_pull_params(is_short_6m), ids=fd_pull_ids(is_short_6m))
+def test_fd_pull_in_cma_then_dd_6m(baud, offset, data):
+    fd_pull_run(baud, offset, data, *FD_PULL_CI_6M, suffix="_ci")
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("baud,offset,data", fd_pull_params(is_short_6m), ids=fd_pull_ids(is_short_6m))
+def test_fd_pull_in_cma_then_dd_6m_full(baud, offset, data):
+    fd_pull_run(baud, offset, data, *FD_PULL_FULL["6M"])
+
+
+def fd_pull_run(baud, offset, data, pull_symbols, dd_symbols, suffix=""):
     build = top.Build("large")
     order = 1
-    pull_symbols = 8000 if baud > 50e6 else 6000
-    dd_symbols = 3000
-    name = f"fd_pull_{int(baud / 1e6)}M_{'plus' if offset > 0 else 'minus'}_{data}"
+    name = f"fd_pull_{int(baud / 1e6)}M_{'plus' if offset > 0 else 'minus'}_{data}{suffix}"
     sim = top.TopRun(name, build, baud, order=order, esn0=30.0, cfo=offset * baud)
     if data == "same":
         sim.plusargs["pn_seed_v"] = top.PN_SEED_H
