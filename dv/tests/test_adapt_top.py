@@ -10,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import simrun  # noqa: E402
 from hd_model import adapt, channel, floatchain, registers, wiener  # noqa: E402
-from hd_model.params import LEVEL_A  # noqa: E402
+from hd_model.params import D_ADAPT, LEVEL_A  # noqa: E402
 from test_top import (COMMIT, COMMIT_COUNT, COMMIT_DONE, PENDING, SAMPLE_RATE, TAP_ADDR, TAP_DATA_I,  # noqa: E402
                       TAP_DATA_Q, Build, TopRun, beat_segments, check_invariants, compare, model_segment,
                       run_cfg)
@@ -251,7 +251,7 @@ def test_mode_sequence_bit_exact():
 
     # Updates ran in every mode and the taps read back equal the model's
     updated = result["adapt"]["updated"]
-    counts = [int(updated[a + 10: b + 10].sum()) for (a, _), (b, _) in zip(stages[:-1], stages[1:])]
+    counts = [int(updated[a + D_ADAPT: b + D_ADAPT].sum()) for (a, _), (b, _) in zip(stages[:-1], stages[1:])]
     print(f"[top]   update slots per stage {counts}", flush=True)
     assert all(count > 0 for count in counts)
     read = read_tap_words(records, build)
@@ -353,7 +353,8 @@ def test_small_cma_then_dd():
     beats = [beat_segments(b)[-1] for b in records.beats]
     compare(result, beats, "small build beats", require=8500)
     updated = result["adapt"]["updated"]
-    assert updated[310:].all() and not updated[:310].any()
+    first = stages[0][0] + D_ADAPT
+    assert updated[first:].all() and not updated[:first].any()
     check_invariants(records)
 
     # Compare the MER after DD with the float chain's on the same samples
