@@ -87,12 +87,11 @@ def start_pull_in(sim, order, fd_settings, front=None, step_cma=None):
 # Frequency pull-in with the equalizer in CMA, then hand-off to DD
 
 # With independent data on H and V the frequency word at the hand-off misses the offset by more
-# than 5 % on one polarization in two of the four cases
+# than 5 % on one polarization of the +1 % case at 6 Mbaud
 HANDOFF_WORD_MISSED = pytest.mark.xfail(
-    strict=True, reason="the frequency word still carries the FD jitter of kf 1/8 when kf drops to 1/128 (0.63 "
-    "to 1.29 of the offset in the -1 % 110 Mbaud run), and 600 symbols at 1/128 move it by less than a tenth of "
-    "the offset, so the word read at the hand-off is 1.117 (+1 %, 6 Mbaud, H) and 0.82 (-1 %, 110 Mbaud, V) "
-    "of the offset")
+    strict=True, reason="the frequency word still carries the FD jitter of kf 1/8 when kf drops to 1/128, and "
+    "600 symbols at 1/128 move it by less than a tenth of the offset, so the word read at the hand-off was 1.117 "
+    "of the offset on H before the decision-feedback section was merged")
 
 
 # The cases with the same data on H and V are the ones that passed before V had its own data, and
@@ -104,7 +103,7 @@ FD_PULL_CASES = [
     (6e6, -0.01, "same"),
     (110e6, 0.01, "independent"),
     pytest.param(6e6, 0.01, "independent", marks=HANDOFF_WORD_MISSED),
-    pytest.param(110e6, -0.01, "independent", marks=HANDOFF_WORD_MISSED),
+    (110e6, -0.01, "independent"),
     (6e6, -0.01, "independent"),
 ]
 FD_PULL_IDS = ["plus1pct-110M-same", "plus1pct-6M-same", "minus1pct-110M-same", "minus1pct-6M-same",
