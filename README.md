@@ -231,9 +231,11 @@ bit-exact with the model, every unit enable checked against the idle state table
 a hard and a software reset in idle mode.
 
 Synthesis on ASAP7 at the slow corner and 2,083 ps (`make synth`). The integrated large build
-(`make synth UNIT=hd_top`) is 1,730,440 cells, 109,444 flops, 754 clock gates and eight RAM macros,
-245,221 square micrometres, before placement. Its worst data path has -1,373 ps of slack (see known
-issues), and `doc/synthesis.rst` gives the cells of every unit. The units synthesized alone:
+without the decision-feedback section (`make synth UNIT=hd_top`, not repeated in this release) was
+1,730,440 cells, 109,444 flops, 754 clock gates and eight RAM macros, 245,221 square micrometres,
+before placement, and its worst data path had -1,373 ps of slack (see known issues).
+`doc/synthesis.rst` gives the cells of every unit. The units synthesized alone (`hd_feq` and
+`hd_dfe` in this release, the others earlier):
 
 | Unit | Cells | Worst setup slack (ps) |
 |---|---|---|
@@ -245,6 +247,7 @@ issues), and `doc/synthesis.rst` gives the cells of every unit. The units synthe
 | hd_mon | 41,010 | 636 |
 | hd_pwr | 5,445 | 671 |
 | hd_feq (carry-save products) | 446,556 | 758 |
+| hd_dfe (both polarizations) | 220,307 | 110.8 |
 | hd_adapt_lane (one of 64) | 8,893 | 85 (from an input port) |
 | hd_adapt_err | 33,432 | 625 |
 | hd_adapt_energy | 12,868 | 621 |
@@ -252,7 +255,9 @@ issues), and `doc/synthesis.rst` gives the cells of every unit. The units synthe
 
 Layout (`make pnr UNIT=hd_out`): `hd_out` is routed with every net wired and no router DRC
 violation, 4,510 cells including hold buffers, with setup slack of 28.3 ps at WC and 240.0 ps at BC
-and hold slack of 76.9 ps at WC and 21.9 ps at BC. No other unit has been laid out.
+and hold slack of 76.9 ps at WC and 21.9 ps at BC. That run used the earlier constraints, which
+counted the port delays from the ideal clock, and it has not been repeated with the port delays
+referenced to the clock tree. No other unit has been laid out to the end (see known issues).
 
 Gate level (`make gate`): the synthesized netlists of `hd_out`, `hd_regs`, `hd_pwr` and `hd_mon`
 and the routed netlist of `hd_out` leave reset from X with every control output known. The first
@@ -268,7 +273,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | The carrier loop does not acquire at 256-QAM behind the target's echoes | On seed 2 (-0.82 %) the frequency words stayed between -102,000 and 90,000 against the 136,930 needed, with `DD_WEIGHT` on or off and `KF` at 2^-2, 2^-4 or 2^-6, and at zero offset they wandered up to 48,000 |
 | The CMA gears and the carrier schedule (pull-in and tracking gains, `kf` lowered before the hand-off, `DD_WEIGHT` on until lock) exist in the model only | The RTL sequencer does not run a loop schedule yet, so the host sets the gains, and `CAR_CTRL.DD_WEIGHT` is switched by the host |
 | Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency word after 12,000 symbols is -6,988 and +6,427 on the flat channel and +56,264 and -71,051 on the two-ray channel, against -167,772 for the 1 % offset, in the RTL and the model alike. The RTL and the model agree on every beat of these runs (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The earlier disagreement came from the test, which did not write the CMA step to the block |
-| `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` and `[minus1pct-110M]` (expected failures, different data on H and V) | The frequency word read at the hand-off is 1.117 and 0.82 of the offset against the 5 % the test asks. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. The same cases with the same data on H and V pass |
+| `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` (expected failure, different data on H and V) | The frequency word read at the hand-off was 1.117 of the offset on H against the 5 % the test asks, before the section was merged. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. `[minus1pct-110M]`, an expected failure before, passes with the section in place (words 165,152 and 162,236 against 167,772, DD MER 22.8/22.2 dB). Shortened to 3,000 pull-in symbols, `[plus1pct-6M]` reads words within 5 % but a DD MER of 10.5 dB on H, so the 5 % rule alone does not show a good hand-off, and the case keeps its full length in CI |
 | Tone case of `make target-robust` with the section on: seed 0 does not lock within 200,000 symbols | Found in a run stopped after 8 minutes that reached only this seed of the case. The cause has not been looked into, and the other 39 seeds were not run with the section on |
 | Tone case of `make target-robust` judged false in 36 of 40 seeds | The sequencer restarts with a centre gain of 2 or 3 measured in the first whitening, and the link then locks. The notch leaves an MSE of 2.3 to 2.9 % and decision error rates of 1.4 to 3.8 %, so the 1 % judge cannot tell this noisy correct lock from a misconverged one. The top-level tone test judges at 0.1 and passes |
 | 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` (37.17/35.48 dB, and 0.72 dB below the floating-point chain on V against the 0.3 dB target), `test_accuracy_top.py::test_phase_noise_4096` (36.16/34.60 dB at the test plan's 22 Hz), `test_carrier_top.py::test_phase_noise_top` (fixed taps, about 34 dB without phase noise) and `make test-accuracy` are expected failures | The loss budget puts the largest costs in the AGC (2.39 dB) and the timing loop (1.63 dB). A slower tracking AGC gained about 2 dB in the floating-point chain. A commit of every front-end field in mid-stream is bit-exact between the RTL and the model (`test_front_top.py`), but the tests do not use a slower tracking AGC yet. A timing loop narrowed in one step loses MER because the wide loop's integrator error is kept by the narrow loop's small `ki`; narrowed in steps (`scripts/accuracy.py --bandwidth`) the floating-point MER rises to 40.49 dB at an eighth of the bandwidth, and the tests do not narrow it yet |
@@ -279,11 +284,24 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise |
 | Power toggle target missed on the two-ray channel (`make power-toggle`, 65.1 % against 35 %) | Each trimming pass raises the MSE above `RELEASE_MSE`, so every bank is restored one window later. Trimming with hysteresis and an energy budget per pass was built and kept out of this release, because it left the rain-fade MER 1.5 dB below its value before the fade (the test allows 1 dB) and trimmed no bank on the two-ray channel (80.5 %) |
 | Trimming is not in the model | `test_pwr_top.py::test_rain_fade_restores_cross_banks` compares beats with the model only up to the first trim |
-| The integrated block fails 480 MHz in synthesis (`make synth UNIT=hd_top`, -1,373 ps on data paths before placement) | The tap window index and path leave `hd_regs` without a register and drive the 9,216-bit tap read multiplexer of `hd_adapt`, so an APB input reaches the tap read flops in one cycle. They must be registered. The other failing paths have not been sorted yet |
-| Area | The integrated block is 1.73 million cells, of which `hd_adapt` has 701,547 (64 update lanes of 8,893 cells) and `hd_feq` 611,615, well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not there yet |
-| Only `hd_out` is laid out (`make pnr`) | The layout of `hd_regs` was stopped in detailed routing. Every unit layout needs hold buffers on its input ports, because the minimum input delay is counted from the ideal clock edge while the flops see the propagated clock, about 380 ps later at WC |
+| Regression: `test_acq_top.py::test_acq_fail_holdoff_and_retry` (expected failure) | The case passed before the decision-feedback section was merged. `HOLDOFF` is still reached and left, but once the data turns independent at symbol 30,000 neither polarization locks before the poll limit. The cause is not found |
+| The reset values do not acquire: `DFE_CTRL` resets to 0 (every state OFF) and `ACQ_CTRL.SEQ_EN` to 0 (`test_dfe_top.py::test_reset_values_256qam[echo_8]` and `[nonminimum_phase]`, expected failures) | The architecture asks that the reset values acquire the target's channels with no host write. No schedule that does has been found, so the reset values stay as they were |
+| `test_dfe_top.py::test_echo_8_symbols_256qam_locks` (expected failure) | With the target's settings written by the host, no lock within 30,000 symbols on a -1 dB echo 8 symbols late: the sequencer is in CMA after two restarts |
+| The guard trips in normal HARD tracking and after a short surge (`test_dfe_top.py::test_guard_trip_in_locked` and `test_guard_trip_256qam_in_locked`, expected failures) | After a 400-symbol surge of +4 dB at 16-QAM the guard trips again at every return to ARMED and lock is lost on the MSE. At 256-QAM it trips in normal tracking even at `WIN` 10 and `TRIP` 8, as the guard study of the decision-feedback page predicts, because the clamp count does not separate error propagation from normal operation. Reacquisition after a held guard took 29,747 symbols and three restarts, against 9,248 for the first lock |
+| Lock lost at 4096-QAM with HARD feedback (`test_dfe_top.py::test_order_switch_with_feedback` and `test_order_switch_4096_qpsk_and_back`, expected failures) | Both polarizations lose lock on `ACQ_MSE_LOSS` (900) about 7,000 symbols after the switch to 4096-QAM with a -14 dB echo at 42 dB, before the switch back, in the RTL and the model alike. The order switch with feedback taps in place is therefore not shown at 4096-QAM |
+| The nonminimum-phase hand-over of design review D1 is not built | The float chain has not shown a schedule that passes with it. The nonminimum-phase echo ends the float blind schedule at 9.0 dB |
+| Several two-ray cases ran on one delayed ray | The channel file applies only the paths it is given, and `test_adapt_top.py` (`test_mode_sequence_bit_exact`, `test_echo_256qam_converges`) and `test_acq_schedule_top.py` (`[two_ray]` cases) pass only the echo. Their figures in this README describe a single delayed ray. The decision-feedback tests pass the direct path too |
+| The raw DD detector false-locks more often at 4096-QAM with the loop delay of 8 symbols | In the carrier unit's phase-noise case the model gives 40.3/25.1, 40.4/33.9 and 32.5/37.1 dB on three seeds without `DD_WEIGHT`. The case now runs with `DD_WEIGHT` set (40.10/40.05 dB in the RTL) |
+| The CMA error multiply of `hd_dfe_err` takes the whole sample and splits it inside the function | Passing the 8-bit halves as arguments gave a sign-extended low half in the small-build simulation (Verilator 5.052). Other places that pass a slice into a function and zero-extend it there have not been searched |
+| `make synth UNIT=hd_dfe` figures predate the last two changes of the section | The leak shift fix of `hd_dfe_store` and the CMA multiply of `hd_dfe_err` were not synthesized again |
+| `TAG_FLIGHT` in `dv/tb/hd_cover_regs.sv` is a fixed number (46) | If the flight of a commit tag grows again, the cycles past it go unbinned without a failure. It must follow the flight that `test_srst_in_commit_flight` prints |
+| `make mutants` run alone does not check that each row's test passes without the mutant | In `.ci/run` the mutant stage runs only after `make test` passed |
+| The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24 |
+| The idle drain of `hd_pwr` was not rechecked for the section's 8 extra cycles | `test_idle_top.py` passes with every beat bit-exact, but the margin of the drain count was not measured |
+| The integrated block is not shown to meet 480 MHz (`make synth UNIT=hd_top` gave -1,373 ps on data paths before placement, before the section was added) | The tap window index and path that drove the 9,216-bit tap read multiplexer of `hd_adapt` straight from APB are now registered in `hd_regs_tap`, and a host tap read takes several cycles with its ready, as the interface document states. The integrated top with the section was not synthesized again in this release, so its slack and the other failing paths are not known |
+| Area | The integrated block was 1.73 million cells before the section, of which `hd_adapt` had 701,547 (64 update lanes of 8,893 cells). `hd_feq` fell from 611,615 to 446,556 cells with carry-save products, and `hd_dfe` adds 220,307. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not there yet |
+| Only `hd_out` is laid out (`make pnr`), and before the port delays were referenced to the clock tree | The constraints now count every port delay from the clock at a flop of the unit (`-reference_pin`), because the neighbouring units share the clock tree, which removes the hold buffers that the ideal-clock reference put on every input. A layout of `hd_regs` with them passed clock-tree synthesis and global routing with positive setup slack and no hold violation (WC setup 9.6 ps and hold 50.4 ps, BC 213.1 ps and 31.2 ps, timed on placement-estimated wires, not sign-off figures), and was stopped in the third detailed-routing pass with 1,923 violations left. The detailed router needs over an hour and about 9 GB for a unit of 23,000 cells |
 | No gate-level test of `hd_top` | The netlist of the integrated block (1.73 million cells) has not been simulated, neither for the reset check nor for a top-level test |
-| 39 cover bins listed as not reached (`dv/coverage_exclusions.tsv`) | The covergroups of the software reset in each cycle of a tag's flight, the late and wrapped commits, the access after a software reset and drops under bursty or held TREADY see none of these cases in `make test`, although the tests that the test plan names for them run. The covergroups have not been checked against those tests |
 | `.ci/run` not measured as one run on the final commit, nor on two cores | A run pinned to two cores was started on an earlier commit and stopped, because the build change that followed cut the full testbench build by about two thirds. Whether the stages fit in 120 minutes on two cores is not known |
 | `make test` takes 16 minutes on 8 cores, above the ten minutes aimed at, and single cases take up to nine minutes | The top-level testbench build (about nine minutes on two threads) is waited for by every top-level case, and the acquisition scenarios need their full length to reach the states that they check |
 | Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
