@@ -21,13 +21,14 @@ severity, the change it led to and the test or run that covers it. A case withou
      - 256-QAM at 30 dB SNR with a two-ray echo of -1 dB at 10 symbols. A linear equalizer spanning
        32 symbols reaches about 8.6 dB SINR, and no linear equalizer of any length reaches more than
        about 23 dB, so part of the acquisition target's channel set cannot lock correctly.
-     - None in the first release. The target stands and is measured as stated, with a table by echo
-       delay and level. The decision-feedback section of the later work is the remedy.
+     - The decision-feedback section (``hd_dfe``) is part of the first release. The target stands and
+       is measured as stated, with a table by echo delay and level.
      - ``make target-acq`` on the bit-true model, which prints the Wiener (MMSE) bound of the 64-tap
-       T/2 butterfly for every seed beside the result. 33 of the 40 seeds and the nonminimum-phase
-       echo have a bound below the 24.54 dB that DD needs at 256-QAM. The run locked none of the 40
-       seeds, so the seven seeds above the bound are misses too, and the miss is wider than this
-       case.
+       T/2 butterfly and the bound with the section fed the transmitted symbols for every seed. 25 of
+       the 40 seeds and the nonminimum-phase echo have a linear bound below the 24.54 dB that DD
+       needs at 256-QAM, and every seed has a decision-feedback bound above it. The bit-true model
+       locks none of the seeds that were run, with or without the section, so the target is missed
+       (see the acquisition budget).
    * - R2
      - high
      - Locked at 4096-QAM with the cross-path banks trimmed, a rain fade lowers the cross-polar
