@@ -82,23 +82,27 @@ Longer runs have their own targets:
 
 Every figure below names the target or test that measured it.
 
-CI. On a clean clone with an empty HOME on the 8-core, 24 GB machine of this release, `.ci/run`
-passed lint, `make test` (16 minutes 12 seconds), elab and `make coverage`, and stopped in
-`make formal` on a fault of the proof runner that is now fixed. `make formal` and `make mutants` were
-then run on their own in the same clone, with the times given below, so the whole run comes to about
-an hour on 8 cores. The stages were not measured as one run, nor on two cores (see known issues).
+CI. `.ci/run` was run on a clean clone of the release candidate with an empty HOME on the 8-core,
+24 GB machine of this release. It passed lint, `make test` (21 minutes 39 seconds, with one other
+top-level simulation on the machine for part of the time) and elab, and stopped in `make coverage`
+on an exclusion whose line the runs now reach. The exclusion was removed, `make coverage` then passed
+on the same data, and `make formal` and `make mutants` were run in the same clone, side by side, with
+the times given below. Lint, test, elab and coverage took 28.5 minutes together. A run pinned to two
+cores was not made in this release (see known issues).
 
-Tests. `make test` runs 501 tests (unit and top level, both builds, random initial state,
-assertions on): 492 pass and 9 are expected failures, each with its reason in the test
-and in the known issues below. The top-level runs compare every beat bit for bit with the
-closed-loop model (equalizer, carrier, slicer, adaptation, sequencer and idle mode stepped one symbol
-at a time). The longest cases take five to nine minutes on a loaded worker, most of it waiting for the
-top-level testbench build. H and V carry different data in every top-level test unless the
-test says why they share it.
+Tests. `make test` runs 571 tests (unit and top level, both builds, random initial state,
+assertions on): 555 pass and 16 are expected failures, each with its reason in the test and in the
+known issues below. The top-level runs compare every beat bit for bit with the closed-loop model
+(equalizer, carrier, decision-feedback section, slicer, adaptation, sequencer and idle mode stepped
+one symbol at a time). The longest test call took 6.4 minutes
+(`test_acq_fail_holdoff_and_retry`), five more took over five minutes, and the longest setup waited
+6.7 minutes for a testbench build, so `make test` stays above the ten minutes aimed at. H and V carry different data in every top-level test unless the test says
+why they share it.
 
-Coverage (`make coverage`, from the same `make test`): 96.6 % of the RTL's lines (4,791 of 4,959)
-and 96.6 % of its branches (5,265 of 5,451) over both builds. Four lines are excluded with their reasons. The cover bins of the test plan are reported
-bin by bin, and 39 of them are listed as not reached with their reasons (see known issues).
+Coverage (`make coverage`, from the same `make test`): 96.2 % of the RTL's lines (5,484 of 5,700)
+and 96.2 % of its branches (5,987 of 6,224) over both builds, `hd_dfe` included. Three lines are
+excluded with their reasons. Every one of the 81 cover bins of the test plan is reached, and none is
+excluded.
 
 Formal (`make formal`): twelve SymbiYosys tasks pass in 3.4 minutes on 8 cores, the sequencer
 bound taking 3.4 of them. The tasks prove, in every reachable state, that the sequencer
@@ -302,8 +306,8 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Area | The integrated block was 1.73 million cells before the section, of which `hd_adapt` had 701,547 (64 update lanes of 8,893 cells). `hd_feq` fell from 611,615 to 446,556 cells with carry-save products, and `hd_dfe` adds 220,307. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not there yet |
 | Only `hd_out` is laid out (`make pnr`), and before the port delays were referenced to the clock tree | The constraints now count every port delay from the clock at a flop of the unit (`-reference_pin`), because the neighbouring units share the clock tree, which removes the hold buffers that the ideal-clock reference put on every input. A layout of `hd_regs` with them passed clock-tree synthesis and global routing with positive setup slack and no hold violation (WC setup 9.6 ps and hold 50.4 ps, BC 213.1 ps and 31.2 ps, timed on placement-estimated wires, not sign-off figures), and was stopped in the third detailed-routing pass with 1,923 violations left. The detailed router needs over an hour and about 9 GB for a unit of 23,000 cells |
 | No gate-level test of `hd_top` | The netlist of the integrated block (1.73 million cells) has not been simulated, neither for the reset check nor for a top-level test |
-| `.ci/run` not measured as one run on the final commit, nor on two cores | A run pinned to two cores was started on an earlier commit and stopped, because the build change that followed cut the full testbench build by about two thirds. Whether the stages fit in 120 minutes on two cores is not known |
-| `make test` takes 16 minutes on 8 cores, above the ten minutes aimed at, and single cases take up to nine minutes | The top-level testbench build (about nine minutes on two threads) is waited for by every top-level case, and the acquisition scenarios need their full length to reach the states that they check |
+| `.ci/run` not measured as one run on the final commit, nor on two cores | The run on 8 cores stopped in `make coverage` on a stale exclusion, and `make formal` and `make mutants` were run after it by hand. No run pinned to two cores was made, so whether the stages fit in 120 minutes on two cores is not known |
+| `make test` takes 21.7 minutes on 8 cores, above the ten minutes aimed at, and six test calls take over five minutes | The top-level testbench builds are waited for by the first top-level cases, and the acquisition scenarios need their full length to reach the states that they check. The 6 Mbaud pull-in cases run at half length in CI, with their full length under `make test-slow` |
 | Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
 | The mutant stage takes about 38 minutes on 8 cores | The three eqy proofs run one after another for several minutes each, and every adaptation row builds the adaptation testbench of its own copy for about five minutes. On two cores the stage alone would take well over an hour |
 | One mutant waived (M80) | See the mutant results above. It is not proved equivalent |
