@@ -104,21 +104,26 @@ and 96.2 % of its branches (5,987 of 6,224) over both builds, `hd_dfe` included.
 excluded with their reasons. Every one of the 81 cover bins of the test plan is reached, and none is
 excluded.
 
-Formal (`make formal`): twelve SymbiYosys tasks pass in 3.4 minutes on 8 cores, the sequencer
-bound taking 3.4 of them. The tasks prove, in every reachable state, that the sequencer
-reaches a verdict within its bound at 4-bit timers and every restart limit (`hd_acq_bound.sby`), that
-the elastic buffer keeps order, drops only when full, flags every gap and makes progress at buffer
-depths of 4, 8 and 16 (`hd_out_order.sby`, k-induction on queue invariants), that every saturating
-counter equals a full-width count that holds at 2^32 - 1 (`hd_regs_sat.sby`), and that mutants M31,
-M39 and M42 are equivalent to their units (`hd_carrier_rot_mut.sby`, `hd_adapt_err_mut.sby`).
+Formal (`make formal`, in the same clone): twelve SymbiYosys tasks pass, in 6.1 minutes on 8 cores
+with the mutant stage running beside them, the sequencer bound taking 364 s. One task
+(`hd_adapt_err_mut`) first reported an error because the mutant stage ran the same proof in the same
+build folder at the same time, and it passed when run again alone. The tasks prove, in every
+reachable state, that the sequencer reaches a verdict within its bound at 4-bit timers and every
+restart limit (`hd_acq_bound.sby`), that the elastic buffer keeps order, drops only when full, flags
+every gap and makes progress at buffer depths of 4, 8 and 16 (`hd_out_order.sby`, k-induction on
+queue invariants), that every saturating counter equals a full-width count that holds at 2^32 - 1
+(`hd_regs_sat.sby`), and that mutants M31, M39 and M42 are equivalent to their units
+(`hd_carrier_rot_mut.sby`, `hd_adapt_err_mut.sby`).
 
-Mutants (`make mutants`): the 71 rows of `dv/mutants.tsv` are deliberate test bugs, each applied to a
-copy of the repository and run against the test it names. Six are proved equivalent (M03, M13 and
-M30 with eqy, M31, M39 and M42 in SymbiYosys). In the clean run on 8 cores, four at a time, the stage
-took 37.6 minutes: 54 mutants were killed by the single test case their row named, and 11 survived
-it. Ten of these rows now name the test file that kills them, and runs of those rows killed each one.
-M80 survives every test and is waived with its reason in the table (a valid flag set during reset
-that reaches only an accumulation which the next slot replaces, reasoned and not proved).
+Mutants (`make mutants`, in the same clone): the 75 rows of `dv/mutants.tsv` are deliberate test bugs,
+each applied to a copy of the repository and run against the test it names. The stage took 25.3
+minutes on 8 cores, four at a time, with `make formal` beside it: 67 mutants were killed by their
+row's test, six were proved equivalent (M03, M13, M30 and M87 by a structural Yosys proof or eqy,
+M39 and M42 in SymbiYosys) and M80 is waived with its reason in the table (a valid flag set during
+reset that reaches only an accumulation which the next slot replaces, reasoned and not proved). The
+proof of M31 collided with the same task of `make formal` and failed to run, and it proved equivalent
+when run again alone, so M31 has a proof and no kill test. The four rows of `hd_dfe` (M85 to M88) are
+killed by cases of `test_dfe.py` or, for M87, proved equivalent.
 
 Accuracy (`make accuracy`, the error budget in the accuracy section of `doc/datapath.rst`). The
 fixed-point stages add less than -62 dB of error against the floating-point chain on the same samples
@@ -309,7 +314,6 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | `.ci/run` not measured as one run on the final commit, nor on two cores | The run on 8 cores stopped in `make coverage` on a stale exclusion, and `make formal` and `make mutants` were run after it by hand. No run pinned to two cores was made, so whether the stages fit in 120 minutes on two cores is not known |
 | `make test` takes 21.7 minutes on 8 cores, above the ten minutes aimed at, and six test calls take over five minutes | The top-level testbench builds are waited for by the first top-level cases, and the acquisition scenarios need their full length to reach the states that they check. The 6 Mbaud pull-in cases run at half length in CI, with their full length under `make test-slow` |
 | Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
-| The mutant stage takes about 38 minutes on 8 cores | The three eqy proofs run one after another for several minutes each, and every adaptation row builds the adaptation testbench of its own copy for about five minutes. On two cores the stage alone would take well over an hour |
 | One mutant waived (M80) | See the mutant results above. It is not proved equivalent |
 | `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
 | The row choice of `INIT_AUTO` weighs the bank energies of both outputs | It assumes that each input port carries more of its own polarization. In a model study near a 45 degree rotation one seed of the H case kept V at its second restart and ended unseparated, a seed that the earlier rule handled |
