@@ -8,7 +8,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from hd_model import acq, chain, dfe, qam, signal, slicer  # noqa: E402
+from hd_model import acq, chain, dfe, floatchain, qam, signal, slicer  # noqa: E402
 from hd_model.adapt import CMA_R2, EQ_CMA, EQ_DD, EQ_HOLD, EQ_SAG, EQ_WHITEN  # noqa: E402
 from hd_model.params import LEVEL_A  # noqa: E402
 
@@ -175,6 +175,36 @@ def test_dd_lms_converges_to_the_echo(delay, gain):
     assert abs(b[delay - 1] - gain) < 0.01
     assert abs(b[delay - 1] - b_float[delay - 1]) < 0.01
     assert np.max(np.abs(others)) < 0.01
+
+
+@pytest.mark.parametrize("decim_m1, leak", [(0, 0), (0, 18), (3, 0)])
+def test_float_chain_section_follows_the_bit_true_section(decim_m1, leak):
+    """The section of the floating-point chain reaches the taps and output of the bit-true one."""
+    order = 3
+    delay, gain = 4, -0.45 + 0.35j
+    s = symbols(20000, order, 70 + decim_m1)
+    r = two_ray(s, delay, gain, noise=25.0, seed=decim_m1)
+
+    # Start both sections at 80 % of the echo, so neither goes through a burst of wrong decisions
+    start = np.zeros(dfe.DFE_TAPS, complex)
+    start[delay - 1] = np.round(0.8 * gain.real * 2 ** 15) + 1j * np.round(0.8 * gain.imag * 2 ** 15)
+    cfg = dfe.full_cfg({"mode_dd": 2, "step_hard": (1, 11)})
+    out = dfe.run_section({"r": r, "cfg": cfg, "order": order, "eq_mode": EQ_DD, "decim_m1": decim_m1,
+                           "leak_shift": leak, "taps": start})
+    b = (out["taps_re"][-1] + 1j * out["taps_im"][-1]) / 2 ** 15
+
+    # Step the float section through the same symbols
+    section = floatchain.FloatSection()
+    section.taps = start.copy()
+    z_float = np.array([section.step(value, cfg, order, leak, decim_m1, EQ_DD, False) for value in r])
+    b_float = section.taps / 2 ** 15
+    z = out["z_re"] + 1j * out["z_im"]
+    rms = np.sqrt(np.mean(np.abs(z[-5000:] - z_float[-5000:]) ** 2))
+    report(f"decimation {decim_m1 + 1}, leak {leak}: echo tap {b[delay - 1]:.4f}, float {b_float[delay - 1]:.4f}, "
+           f"largest tap difference {np.max(np.abs(b - b_float)):.4f}, output difference {rms:.2f} LSB rms")
+    assert abs(b[delay - 1] - gain) < 0.01
+    assert np.max(np.abs(b - b_float)) < 0.005
+    assert rms < 8
 
 
 def test_soft_recursion_is_stable_for_a_weaker_echo():

@@ -5,11 +5,12 @@ saturation and no table quantization. The NCOs keep their wrap rules, so both ch
 their strobes and symbols on the same samples while the loops agree.
 """
 
+import functools
 import math
 
 import numpy as np
 
-from . import adapt, chain, front, qam, timing
+from . import adapt, chain, dfe, front, qam, timing
 from .fixed import split_complex, step_value
 from .params import D_ADAPT, D_CAR, LEVEL_A, get_build, path_output, path_source
 from .schedule import Schedule
@@ -216,13 +217,20 @@ def decide(value, order):
     return (2 * index + 1 - levels) * a
 
 
+@functools.lru_cache(maxsize=None)
+def _weight_norm(order):
+    # Keep the norm per order, because its exact sum over every point is slow at 4096-QAM
+    norm, floor = chain.carrier.dd_weight_norm(order)
+    return float(norm), floor
+
+
 def dd_weight(d, order, weight=True):
     """Weight N / max(m, c)^2 of the DD detector for the decision d, or 1 with the weight off."""
     if not weight:
         return 1.0
-    norm, floor = chain.carrier.dd_weight_norm(order)
+    norm, floor = _weight_norm(order)
     level = max(abs(d.real), abs(d.imag)) / LEVEL_A[order]
-    return float(norm) / max(level, floor) ** 2
+    return norm / max(level, floor) ** 2
 
 
 def _round(value):
@@ -320,11 +328,13 @@ def soft_llr(z, order, scale):
     return out
 
 
-def run(re, im, valid, cfg, taps, actions=None, build="large", switch_cycle=None, holds=(), keep=()):
+def run(re, im, valid, cfg, taps, actions=None, build="large", switch_cycle=None, holds=(), keep=(), track_from=None):
     """Float chain with the arguments of chain.run.
 
     switch_cycle: optional {commit symbol: first sample-rate cycle with the new set}, for example
     the 'switch_cycle' of a bit-true run, else computed from this chain's own slots.
+    track_from: first symbol with the tracking flag set, which selects the tracking steps of the
+    equalizer and the feedback section and MODE_TRACK, or None for never.
     Returns a dict: 'front' (NPOL, nsamples), 'timing', 'y' (equalizer output), 'z', 'd', 'llr'
     (NPOL, nsym, 12) and 'mer_db' per polarization over every symbol.
     """
@@ -357,7 +367,7 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", switch_cycle=None
     engine = None
     if chain.adaptive(cfg_sets):
         loop = closed_loop(tim["z"], tim["last"][: 2 * nsym], cfg_sets, restarts, tap_writes, taps, spec, holds,
-                           keep)
+                           keep, track_from)
         y, engine = loop["y"], loop
     else:
         segments, _ = chain.tap_schedule(taps, cfg_sets, restarts, tap_writes, nsym, spec)
@@ -383,6 +393,72 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", switch_cycle=None
 
 # Closed adaptation loop
 
+class FloatSection:
+    """Decision-feedback section of one polarization with real arithmetic, as dfe.Section.
+
+    Taps keep the Q2.15 units of the bit-true section. The error-propagation guard is not modelled,
+    so a scheduled HARD symbol is always HARD.
+    """
+
+    def __init__(self, pol=0):
+        self.pol = int(pol)
+        self.taps = np.zeros(dfe.DFE_TAPS, complex)
+        self.history = np.zeros(dfe.DFE_TAPS, complex)
+        self.queue = [None] * dfe.D_DFE
+        self.blank = dfe.D_DFE
+        self.decim = 0
+
+    def step(self, r, cfg, order, leak_shift, decim_m1, eq_mode, track):
+        """Section output z of the rotated symbol r, and the update due after it."""
+        mode = dfe.scheduled_mode(cfg, eq_mode, track)
+        z = r if mode == dfe.OFF else r - np.dot(self.taps, self.history) / 2 ** 15
+        d = decide(z.real, order) + 1j * decide(z.imag, order)
+
+        # Feed back the decision, or the clamped output in SOFT mode
+        if mode == dfe.HARD:
+            fed = d
+        elif mode == dfe.SOFT:
+            edge = ((2 << order) - 1) * LEVEL_A[order]
+            fed = complex(min(max(z.real, -edge), edge), min(max(z.imag, -edge), edge))
+        else:
+            fed = 0.0
+
+        # Queue the scaled error with the history it belongs to
+        entry = None
+        if mode != dfe.OFF and int(eq_mode) != adapt.EQ_HOLD:
+            if mode == dfe.HARD:
+                error = z - d
+            else:
+                error = z * (abs(z) ** 2 - adapt.cma_r2_exact(order)) / 2 ** 22
+            name = "step_track" if track else ("step_soft" if mode == dfe.SOFT else "step_hard")
+            mant, shift = step_value(cfg[name])
+            entry = (error * mant * 2.0 ** -(shift + 4), self.history.copy())
+        self.queue.append(entry)
+        due = self.queue.pop(0)
+
+        # Apply the update after the symbol, with the rules of the bit-true section
+        blanked = self.blank > 0
+        if blanked:
+            self.blank -= 1
+        frozen = (int(cfg["freeze"]) >> self.pol) & 1 == 1
+        if not blanked and self.decim == 0 and due is not None and not frozen:
+            leak = int(leak_shift)
+            if leak > 0:
+                self.taps = self.taps - self.taps / 2 ** leak
+            self.taps = self.taps + due[0] * np.conj(due[1])
+        if blanked:
+            self.decim = 0
+        else:
+            self.decim = 0 if self.decim >= int(decim_m1) else self.decim + 1
+
+        # Shift the history, which an OFF symbol clears
+        if mode == dfe.OFF:
+            self.history = np.zeros(dfe.DFE_TAPS, complex)
+        else:
+            self.history = np.concatenate([[fed], self.history[:-1]])
+        return z
+
+
 class CarrierStep:
     """Float carrier loops and decisions, one symbol of every polarization per call, as run_carrier."""
 
@@ -407,7 +483,8 @@ class CarrierStep:
         self.order = min(int(sl["order"]), self.spec.max_order)
         self.scale = [float(v) for v in sl["llr_scale"]]
 
-    def step(self, n, y, commit=None):
+    def step(self, n, y, commit=None, section=None):
+        """Symbol n of every polarization; section gives the feedback output z of (pol, r, order)."""
         reload = False
         if commit is not None:
             previous = self.freq_init
@@ -425,6 +502,8 @@ class CarrierStep:
             self.phi[pol] = (self.phi[pol] + self.integ[pol] / 256 + prop) % 2 ** 24
             rotation = np.exp(2j * np.pi * self.phi[pol] / 2 ** 24)
             z[pol] = y[pol] * rotation
+            if section is not None:
+                z[pol] = section(pol, z[pol], self.order)
             d[pol] = decide(z[pol].real, self.order) + 1j * decide(z[pol].imag, self.order)
             e = z[pol] - d[pol]
             self.queue[pol].append((e.real * d[pol].imag - e.imag * d[pol].real) / 64
@@ -433,8 +512,10 @@ class CarrierStep:
         return {"z": z, "d": d, "err": err, "order": self.order, "scale": self.scale[self.order]}
 
 
-def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", holds=(), keep=()):
-    """Float filter, carrier, slicer and tap updates with the slots and delays of chain.closed_loop."""
+def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", holds=(), keep=(), track_from=None):
+    """Float filter, carrier, decision feedback, slicer and tap updates with the slots and delays of
+    chain.closed_loop. track_from is the first symbol with the tracking flag set, as the sequencer
+    sets it in LOCKED, or None for never."""
     spec = get_build(build)
     z = np.atleast_2d(z)
     nsym = len(last) // 2
@@ -462,6 +543,8 @@ def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", ho
     loop = CarrierStep({"carrier": base["carrier"], "slicer": base["slicer"]}, spec.npol, spec)
     sets = dict(cfg_sets[1:])
     fields = chain.engine_cfg(base["adapt"], spec)
+    dfe_fields = chain.dfe_cfg(base.get("dfe"), spec)
+    sections = [FloatSection(pol) for pol in range(spec.npol)]
     y = np.zeros((spec.npol, nsym), complex)
     zs = np.zeros((spec.npol, nsym), complex)
     ds = np.zeros((spec.npol, nsym), complex)
@@ -472,6 +555,8 @@ def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", ho
     for n in range(nsym):
         if n in sets:
             fields = chain.engine_cfg(sets[n]["adapt"], spec)
+            dfe_fields = chain.dfe_cfg(sets[n].get("dfe"), spec)
+        track = track_from is not None and n >= track_from
         if n in writes:
             new_re, new_im = split_complex(writes[n])
             engine.acc = (new_re * 2.0 ** adapt.EXTRA_BITS, new_im * 2.0 ** adapt.EXTRA_BITS)
@@ -488,13 +573,17 @@ def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", ho
         y[:, n] = acc / 2 ** 15
 
         # Carrier, decisions and the error back at the equalizer output
-        step = loop.step(n, y[:, n], sets.get(n) if n in sets else None)
+        def feedback(pol, r, order):
+            return sections[pol].step(r, dfe_fields, order, fields["leak_shift"], fields["decim_m1"], fields["mode"],
+                                      track)
+
+        step = loop.step(n, y[:, n], sets.get(n) if n in sets else None, section=feedback)
         zs[:, n], ds[:, n], orders[n], scales[n] = step["z"], step["d"], step["order"], step["scale"]
 
         # Queue this symbol's error and apply the update due in this slot
-        engine.step(cfg=fields, mode=fields["mode"], track=False, order=step["order"],
+        engine.step(cfg=fields, mode=fields["mode"], track=track, order=step["order"],
                     y=(y[:, n].real, y[:, n].imag), err=(step["err"].real, step["err"].imag),
                     reg=regressor(n - D_ADAPT), restart=n + 1 in restart_set, snap_hold=bool(held[n]))
     final_re, final_im = engine.taps()
     return {"y": y, "z": zs, "d": ds, "order": orders, "scale": scales, "engine": engine, "taps": kept,
-            "final": final_re + 1j * final_im}
+            "final": final_re + 1j * final_im, "dfe_final": np.array([section.taps for section in sections])}
