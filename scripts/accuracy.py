@@ -10,7 +10,7 @@ import numpy as np
 ROOT = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
-from hd_model import chain, channel, floatchain, qam, signal, timing  # noqa: E402
+from hd_model import chain, channel, dfe, floatchain, qam, signal, timing  # noqa: E402
 from hd_model.params import LEVEL_A, get_build  # noqa: E402
 from test_accuracy_top import ACQUIRE_4096, TRACKING_SCHEDULE  # noqa: E402
 from test_top import Build, centre_taps, run_cfg  # noqa: E402
@@ -30,13 +30,19 @@ CASES = [
 ]
 
 
-def stimulus(build, baud, order, esn0, nsym, seed):
-    """Shaped QAM with band-limited noise at Es/N0, the same waveform on every polarization."""
+def stimulus(build, baud, order, esn0, nsym, seed, linewidth=0.0):
+    """Shaped QAM with band-limited noise at Es/N0, the same waveform on every polarization, and Wiener
+    phase noise of the given linewidth in Hz on the carrier."""
     rng = np.random.default_rng(seed)
     count = int(nsym * SAMPLE_RATE / baud)
     _, symbols = signal.random_qam(nsym + 64, order, rng)
     wave = signal.qam_waveform(symbols, baud, count, beta=0.2, pulse="rrc", rms=AMPLITUDE, span=8,
                                delay=0.3, freq=2000.0)
+
+    # Draw the phase walk from its own generator, so the data and noise stay those of the seed
+    if linewidth > 0:
+        walk = np.random.default_rng(seed + 1000).normal(size=count) * channel.phase_noise_sigma(linewidth)
+        wave = wave * np.exp(1j * np.cumsum(walk))
     sigma2 = AMPLITUDE ** 2 * SAMPLE_RATE / baud / 10 ** (esn0 / 10)
     noise = np.sqrt(sigma2 / 2) * (rng.normal(size=count) + 1j * rng.normal(size=count))
     wave = wave + np.convolve(noise, channel.noise_filter(1.5 * baud), mode="same")
@@ -146,7 +152,45 @@ def phase_detector_curve(order, esn0, seed):
 
 LADDER_FRONT = {"dc_shift": 12, "agc_win": 8, "agc_step": 10}
 LADDER_ADAPT = {"mode": 4, "step_dd": (1, 18)}
+LADDER_DFE = {"mode_dd": dfe.HARD, "step_hard": (1, 16)}
 EQ_DD = 4
+
+# Tracking values at 4096-QAM, committed after the acquisition values of the tests
+
+TRACKING_FRONT = {"agc_win": 10, "agc_step": 12, "iq_step": 14, "dc_shift": 15}
+TRACKING_ADAPT = {"mode": EQ_DD, "step_track": (1, 18), "decim_m1": 0}
+TRACKING_DFE = {"mode_track": dfe.HARD, "step_track": (1, 18)}
+TIMING_STEPS = (3000, 6000, 9000)
+TRACK_FROM = 12000
+TRACKING_SYMBOLS = 36000
+LINEWIDTH = 22.0
+
+
+def timing_step(step):
+    """Timing gains narrowed by 2^step from the case gains, ki quartered for every halving of kp."""
+    return {"timing": {"kp": (1, step), "ki": (1, 10 + 2 * step)}}
+
+
+def tracking_changes(parts, extra=()):
+    """(symbol, change) commits of the tracking values named in parts, after the weighted DD detector
+    is turned off at symbol 3,000 as the tests do, with the (symbol, change) pairs of extra on top."""
+    changes = {symbol: dict(change) for symbol, change in TRACKING_SCHEDULE}
+
+    def add(symbol, change):
+        changes[symbol] = chain._merge(changes[symbol], change) if symbol in changes else change
+
+    if "front" in parts:
+        add(TIMING_STEPS[0], {"front": TRACKING_FRONT})
+    if "timing" in parts:
+        for step, symbol in enumerate(TIMING_STEPS, 1):
+            add(symbol, timing_step(step))
+    if "adapt" in parts:
+        add(TRACK_FROM, {"adapt": TRACKING_ADAPT})
+    if "dfe" in parts:
+        add(TRACK_FROM, {"dfe": TRACKING_DFE})
+    for symbol, change in extra:
+        add(symbol, change)
+    return sorted(changes.items())
 
 
 def exact_taps(build):
@@ -206,23 +250,26 @@ def ladder_mer(z, d):
 class Ladder:
     """Floating-point receiver of the 4096-QAM case that takes one impairment at a time."""
 
-    def __init__(self, seed, tracked=False, nsym=12000, order=5, baud=110e6, esn0=42.0):
+    def __init__(self, seed, tracked=False, nsym=12000, order=5, baud=110e6, esn0=42.0, linewidth=0.0):
         self.build = Build("large")
         self.spec = get_build("large")
         self.order = order
         self.baud = baud
+        self.tracked = tracked
         cfg = run_cfg(self.build, baud, order=order)
         if tracked:
             cfg = chain._merge(cfg, ACQUIRE_4096)
+            self.changes = tracking_changes(("front", "timing"))
         else:
             cfg["front"].update(LADDER_FRONT)
+            self.changes = []
 
-        # Committed sets by symbol, the tracking schedule's included
+        # Committed sets by symbol, the tracking values included
         self.sets = [(0, cfg)]
-        for symbol, change in TRACKING_SCHEDULE if tracked else ():
+        for symbol, change in self.changes:
             self.sets.append((symbol, chain._merge(self.sets[-1][1], change)))
         self.cfg = cfg
-        self.re, self.im, self.symbols = stimulus(self.build, baud, order, esn0, nsym, seed)
+        self.re, self.im, self.symbols = stimulus(self.build, baud, order, esn0, nsym, seed, linewidth)
         self.valid = np.ones_like(self.re, bool)
 
     def sample_sets(self, unit, **fields):
@@ -341,15 +388,32 @@ class Ladder:
         loop = self.carrier(self.filter(fronts, start, loop=True, taps=taps, data16=True), quantize=quantize)
         add("Timing loop", loop["z"], loop["d"])
 
-        # Adaptation from the same taps, against the floating-point chain with fixed taps
-        actions = [("commit", symbol, change) for symbol, change in TRACKING_SCHEDULE if len(self.sets) > 1]
-        fixed = floatchain.run(self.re, self.im, self.valid, self.cfg, taps, actions=actions)
-        cfg = chain._merge(self.cfg, {"adapt": LADDER_ADAPT})
-        adaptive = floatchain.run(self.re, self.im, self.valid, cfg, taps, actions=actions)
-        cost = ladder_mer(fixed["z"][0], fixed["d"][0]) - ladder_mer(adaptive["z"][0], adaptive["d"][0])
-        rows.append(("DD-LMS adaptation", rows[-1][1] - cost))
-        report(f"DD-LMS adaptation: {rows[-1][1]:.2f} dB ({cost:+.2f} dB against fixed taps)")
+        # Adaptation and then the section from the same taps, as differences of the whole chain
+        fixed = self.chain(taps)
+        previous = ladder_mer(fixed["z"][0], fixed["d"][0])
+        for label, parts in (("DD-LMS adaptation", ("adapt",)), ("Decision feedback, HARD", ("adapt", "dfe"))):
+            result = self.chain(taps, parts)
+            mer = ladder_mer(result["z"][0], result["d"][0])
+            rows.append((label, rows[-1][1] - (previous - mer)))
+            report(f"{label}: {rows[-1][1]:.2f} dB ({previous - mer:+.2f} dB against the row above)")
+            previous = mer
         return rows, start
+
+    def chain(self, taps, parts=()):
+        """Floating-point chain with the loops of the column, and DD-LMS ('adapt') and the section in HARD
+        mode ('dfe') when parts names them: in tracking from TRACK_FROM with the tracking values, or
+        from the start with LADDER_ADAPT and LADDER_DFE."""
+        if self.tracked:
+            changes = tracking_changes(("front", "timing") + tuple(parts))
+            actions = [("commit", symbol, change) for symbol, change in changes]
+            return floatchain.run(self.re, self.im, self.valid, self.cfg, taps, actions=actions,
+                                  track_from=TRACK_FROM if parts else None)
+        cfg = self.cfg
+        if "adapt" in parts:
+            cfg = chain._merge(cfg, {"adapt": LADDER_ADAPT})
+        if "dfe" in parts:
+            cfg = chain._merge(cfg, {"dfe": LADDER_DFE})
+        return floatchain.run(self.re, self.im, self.valid, cfg, taps)
 
 
 # Timing loop bandwidth
@@ -470,6 +534,12 @@ def main():
                         help="print only the loss budget of the floating-point chain at 4096-QAM and 42 dB")
     parser.add_argument("--bandwidth", action="store_true",
                         help="print only the floating-point MER at 4096-QAM against the timing loop bandwidth")
+    parser.add_argument("--tracking", action="store_true",
+                        help="print only the floating-point MER at 4096-QAM as the tracking values are added")
+    parser.add_argument("--variants", action="store_true",
+                        help="print only the floating-point MER at 4096-QAM with one tracking value changed at a time")
+    parser.add_argument("--order-switch", action="store_true",
+                        help="print only the slicer MSE around the switch from QPSK to 4096-QAM with the section HARD")
     parser.add_argument("--start", type=float, default=None,
                         help="strobe phase of the ideal receiver in symbols, searched for when not given")
     args = parser.parse_args()
@@ -482,12 +552,22 @@ def main():
     if args.bandwidth:
         bandwidth_table(args, args.start)
         return
+    if args.tracking:
+        tracking_table(args)
+        return
+    if args.variants:
+        variants_table(args)
+        return
+    if args.order_switch:
+        switch_table(args)
+        return
     if not args.ladder:
         error_budget(args)
     if not args.case:
         start = loss_budget(args)
         if not args.ladder:
             bandwidth_table(args, start)
+            tracking_table(args)
 
 
 def loss_budget(args):
@@ -495,11 +575,12 @@ def loss_budget(args):
     columns = []
     start = None
     for tracked in (False, True):
-        name = "tracking schedule" if tracked else "case settings"
-        rows, start = Ladder(args.seed, tracked).rows(
+        name = "tracking values" if tracked else "case settings"
+        nsym = TRACKING_SYMBOLS if tracked else 12000
+        rows, start = Ladder(args.seed, tracked, nsym=nsym).rows(
             lambda text: print(f"[accuracy] {name}: {text}", file=sys.stderr, flush=True), start)
         columns.append(rows)
-    print("| Receiver | MER, case settings | Cost | MER, tracking schedule | Cost |")
+    print("| Receiver | MER, case settings | Cost | MER, tracking values | Cost |")
     print("|---|---|---|---|---|")
     for index, label in enumerate(label for label, _ in columns[0]):
         cells = []
@@ -508,6 +589,139 @@ def loss_budget(args):
             cells.append(f"{rows[index][1]:.2f} dB | {previous - rows[index][1]:+.2f} dB")
         print(f"| {label} | {' | '.join(cells)} |", flush=True)
     return start
+
+
+# Tracking values
+
+TRACKING_ROWS = [
+    ("Acquisition values of the tests", (), 0.0),
+    ("AGC, IQ and DC tracking", ("front",), 0.0),
+    ("Timing loop narrowed in three steps", ("front", "timing"), 0.0),
+    ("DD-LMS tracking", ("front", "timing", "adapt"), 0.0),
+    ("Decision feedback, HARD", ("front", "timing", "adapt", "dfe"), 0.0),
+    (f"Wiener phase noise, {LINEWIDTH:g} Hz", ("front", "timing", "adapt", "dfe"), LINEWIDTH),
+]
+
+
+def tracking_mer(seed, parts, linewidth, extra=(), nsym=TRACKING_SYMBOLS):
+    """Floating-point MER of H at 4096-QAM with the tracking values in parts, over the last third of a run
+    of TRACKING_SYMBOLS, or over the second half of a shorter one."""
+    ladder = Ladder(seed, tracked=True, nsym=nsym, linewidth=linewidth)
+    actions = [("commit", symbol, change) for symbol, change in tracking_changes(parts, extra)]
+    track = TRACK_FROM if {"adapt", "dfe"} & set(parts) else None
+    result = floatchain.run(ladder.re, ladder.im, ladder.valid, ladder.cfg, centre_taps(ladder.build),
+                            actions=actions, track_from=track)
+    first = 2 * nsym // 3 if nsym >= TRACKING_SYMBOLS else nsym // 2
+    return mer_db(result["z"][0][first:], result["d"][0][first:])
+
+
+def tracking_table(args):
+    """Print the floating-point MER at 4096-QAM as the tracking values are added one group at a time."""
+    seeds = (args.seed, args.seed + 1)
+    print(f"| Values | {' | '.join(f'MER, seed {seed}' for seed in seeds)} |")
+    print(f"|---|{'---|' * len(seeds)}")
+    for label, parts, linewidth in TRACKING_ROWS:
+        cells = []
+        for seed in seeds:
+            mer = tracking_mer(seed, parts, linewidth)
+            print(f"[accuracy] tracking: {label}, seed {seed}: {mer:.2f} dB", file=sys.stderr, flush=True)
+            cells.append(f"{mer:.2f} dB")
+        print(f"| {label} | {' | '.join(cells)} |", flush=True)
+
+
+# Alternatives to single tracking values, each with every other value kept
+ALL_PARTS = ("front", "timing", "adapt", "dfe")
+TRACKING_VARIANTS = [
+    ("Equalizer tracking step 2^-20", 0.0, [(TRACK_FROM, {"adapt": {"step_track": (1, 20)}})], TRACKING_SYMBOLS),
+    ("Equalizer tracking step 2^-22", 0.0, [(TRACK_FROM, {"adapt": {"step_track": (1, 22)}})], TRACKING_SYMBOLS),
+    ("Section tracking step 2^-16", 0.0, [(TRACK_FROM, {"dfe": {"step_track": (1, 16)}})], TRACKING_SYMBOLS),
+    ("Section tracking step 2^-20", 0.0, [(TRACK_FROM, {"dfe": {"step_track": (1, 20)}})], TRACKING_SYMBOLS),
+    ("Carrier kp 1, ki 13/2048 from symbol 12,000", 0.0,
+     [(TRACK_FROM, {"carrier": {"kp": (1, 0), "ki": (13, 11)}})], TRACKING_SYMBOLS),
+    (f"Carrier kp 1, ki 13/2048 from symbol 12,000, {LINEWIDTH:g} Hz", LINEWIDTH,
+     [(TRACK_FROM, {"carrier": {"kp": (1, 0), "ki": (13, 11)}})], TRACKING_SYMBOLS),
+    (f"Carrier kp 12/4, ki 10/128 from symbol 12,000, {LINEWIDTH:g} Hz", LINEWIDTH,
+     [(TRACK_FROM, {"carrier": {"kp": (12, 2), "ki": (10, 7)}})], TRACKING_SYMBOLS),
+    ("Run of 12,000 symbols, MER over the second half", 0.0, [], 12000),
+]
+
+
+def variants_table(args):
+    """Print the floating-point MER at 4096-QAM with one tracking value changed at a time."""
+    print(f"| Change | MER, seed {args.seed} |")
+    print("|---|---|")
+    for label, linewidth, extra, nsym in TRACKING_VARIANTS:
+        mer = tracking_mer(args.seed, ALL_PARTS, linewidth, extra, nsym)
+        print(f"[accuracy] variant: {label}: {mer:.2f} dB", file=sys.stderr, flush=True)
+        print(f"| {label} | {mer:.2f} dB |", flush=True)
+
+
+# Order switch with the feedback taps in place
+
+SWITCH_SYMBOLS = 24000
+SWITCH_RECEIVER = 8000
+SWITCH_TRANSMITTER = 9000
+SWITCH_ECHO = (5, -14.0, 60.0)
+
+
+def switch_stimulus(seed, baud=110e6, esn0=42.0):
+    """QPSK and then 4096-QAM from SWITCH_TRANSMITTER on, both at unit mean energy, through the echo of
+    SWITCH_ECHO, with band-limited noise at Es/N0 of the direct path."""
+    rng = np.random.default_rng(seed)
+    count = int(SWITCH_SYMBOLS * SAMPLE_RATE / baud)
+    _, low = signal.random_qam(SWITCH_SYMBOLS + 64, 0, rng)
+    _, high = signal.random_qam(SWITCH_SYMBOLS + 64, 5, rng)
+    sent = np.where(np.arange(low.size) < SWITCH_TRANSMITTER, low, high)
+    delay, level, phase = SWITCH_ECHO
+    received = sent.copy()
+    received[delay:] += 10 ** (level / 20) * np.exp(1j * np.radians(phase)) * sent[:-delay]
+    wave = signal.qam_waveform(received, baud, count, beta=0.2, pulse="rrc", rms=AMPLITUDE, span=8, delay=0.3,
+                               freq=2000.0)
+    sigma2 = AMPLITUDE ** 2 * SAMPLE_RATE / baud / 10 ** (esn0 / 10)
+    noise = np.sqrt(sigma2 / 2) * (rng.normal(size=count) + 1j * rng.normal(size=count))
+    wave = wave + np.convolve(noise, channel.noise_filter(1.5 * baud), mode="same")
+    re, im = signal.quantize(wave)
+    return np.stack([re] * 2), np.stack([im] * 2)
+
+
+SWITCH_VARIANTS = ("front end kept", "front end moved", "every tracking value")
+
+
+def switch_blocks(seed, variant, block=1000):
+    """Slicer MSE of H per block from SWITCH_RECEIVER - 2,000 on, for the order switch of the decision-feedback
+    tests in the floating-point chain: the QPSK loops of the tests, DD-LMS with the tracking flag from symbol
+    3,000, the section HARD with the steps of the tests, and the order committed at SWITCH_RECEIVER. The
+    variant keeps the front end, moves it to the tracking values and the order's energy with the order,
+    or also narrows the timing loop in three steps 1,000 symbols apart and takes TRACKING_DFE."""
+    build = Build("large")
+    re, im = switch_stimulus(seed)
+    cfg = run_cfg(build, 110e6, order=0)
+    cfg["adapt"]["mode"] = EQ_DD
+    cfg["dfe"] = dict(dfe.DEFAULT_CFG, mode_dd=dfe.HARD, mode_track=dfe.HARD, step_hard=(1, 13), step_track=(1, 15))
+    change = {"slicer": {"order": 5}}
+    actions = []
+    if variant != SWITCH_VARIANTS[0]:
+        change["front"] = dict(TRACKING_FRONT, agc_target=int(qam.mean_energy(5)))
+    if variant == SWITCH_VARIANTS[2]:
+        change["dfe"] = TRACKING_DFE
+        actions = [("commit", SWITCH_RECEIVER + 1000 * step, timing_step(step)) for step in (1, 2, 3)]
+    result = floatchain.run(re, im, np.ones_like(re, bool), cfg, centre_taps(build),
+                            actions=[("commit", SWITCH_RECEIVER, change)] + actions, track_from=3000)
+    error = np.abs(result["z"][0] - result["d"][0]) ** 2
+    firsts = range(SWITCH_RECEIVER - 2000, error.size - block + 1, block)
+    return [(first, float(np.mean(error[first:first + block]))) for first in firsts]
+
+
+def switch_table(args):
+    """Print the slicer MSE around the order switch to 4096-QAM for every variant."""
+    columns = []
+    for variant in SWITCH_VARIANTS:
+        print(f"[accuracy] order switch: {variant}, seed {args.seed}", file=sys.stderr, flush=True)
+        columns.append(switch_blocks(args.seed, variant))
+    print(f"| First symbol | {' | '.join(f'Slicer MSE, {variant}' for variant in SWITCH_VARIANTS)} |")
+    print(f"|---|{'---|' * len(SWITCH_VARIANTS)}")
+    for rows in zip(*columns):
+        print(f"| {rows[0][0]:,} | {' | '.join(f'{value:,.0f}' for _, value in rows)} |", flush=True)
 
 
 def error_budget(args):
