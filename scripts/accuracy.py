@@ -540,6 +540,8 @@ def main():
                         help="print only the floating-point MER at 4096-QAM with one tracking value changed at a time")
     parser.add_argument("--order-switch", action="store_true",
                         help="print only the slicer MSE around the switch from QPSK to 4096-QAM with the section HARD")
+    parser.add_argument("--bit-true-tracking", action="store_true",
+                        help="print only the bit-true and floating-point MER at 4096-QAM with every tracking value")
     parser.add_argument("--start", type=float, default=None,
                         help="strobe phase of the ideal receiver in symbols, searched for when not given")
     args = parser.parse_args()
@@ -560,6 +562,9 @@ def main():
         return
     if args.order_switch:
         switch_table(args)
+        return
+    if args.bit_true_tracking:
+        tracking_bit_true(args)
         return
     if not args.ladder:
         error_budget(args)
@@ -627,6 +632,34 @@ def tracking_table(args):
             print(f"[accuracy] tracking: {label}, seed {seed}: {mer:.2f} dB", file=sys.stderr, flush=True)
             cells.append(f"{mer:.2f} dB")
         print(f"| {label} | {' | '.join(cells)} |", flush=True)
+
+
+def tracking_bit_true(args):
+    """Print the bit-true and floating-point MER of H at 4096-QAM with every tracking value, over the last third.
+
+    Without the sequencer the bit-true chain has no tracking flag, so both chains run DD-LMS and the
+    section in DD mode from TRACK_FROM with the tracking steps as their DD steps, which is the same
+    arithmetic."""
+    ladder = Ladder(args.seed, tracked=True, nsym=TRACKING_SYMBOLS)
+    dd = {"adapt": {"mode": EQ_DD, "step_dd": TRACKING_ADAPT["step_track"], "decim_m1": TRACKING_ADAPT["decim_m1"]},
+          "dfe": {"mode_dd": dfe.HARD, "step_hard": TRACKING_DFE["step_track"]}}
+    changes = tracking_changes(("front", "timing"), [(TRACK_FROM, dd)])
+    actions = [("commit", symbol, change) for symbol, change in changes]
+    taps = centre_taps(ladder.build)
+    print(f"[accuracy] bit-true chain with the tracking values, seed {args.seed}", file=sys.stderr, flush=True)
+    bit = chain.run(ladder.re, ladder.im, ladder.valid, ladder.cfg, taps, actions=actions)
+    print(f"[accuracy] floating-point chain with the tracking values, seed {args.seed}", file=sys.stderr, flush=True)
+    flt = floatchain.run(ladder.re, ladder.im, ladder.valid, ladder.cfg, taps, actions=actions,
+                         switch_cycle=bit["switch_cycle"])
+    first = 2 * TRACKING_SYMBOLS // 3
+    print("| Polarization | MER bit-true | MER floating point | Difference |")
+    print("|---|---|---|---|")
+    for pol in range(ladder.spec.npol):
+        z = bit["carrier"]["z_re"][pol] + 1j * bit["carrier"]["z_im"][pol]
+        d = bit["carrier"]["d_re"][pol] + 1j * bit["carrier"]["d_im"][pol]
+        mer_bit = mer_db(z[first:], d[first:])
+        mer_float = mer_db(flt["z"][pol][first:], flt["d"][pol][first:])
+        print(f"| {'HV'[pol]} | {mer_bit:.2f} dB | {mer_float:.2f} dB | {mer_bit - mer_float:+.2f} dB |", flush=True)
 
 
 # Alternatives to single tracking values, each with every other value kept

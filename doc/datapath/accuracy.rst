@@ -6,7 +6,9 @@ measured against the slicer decisions over the second half of a run, after the l
 Every figure compares the bit-true chain with the floating-point chain on the same input samples
 and the same symbols, so the difference between the two is the implementation loss of the fixed-point
 arithmetic. The floating-point chain has the same loops, delays and table-free arithmetic as the
-bit-true one, without rounding, saturation or table quantization.
+bit-true one, without rounding, saturation or table quantization. Its decision-feedback section
+follows the modes, steps, delay, leakage and decimation of the bit-true section, but has no
+error-propagation guard, so a symbol scheduled as HARD is always fed back as a decision.
 
 The block has no decimation filter, so its input must be band-limited by the down-converter. The
 test stimulus limits its noise to 1.5 times the symbol rate at every rate. Without that limit the
@@ -111,6 +113,24 @@ The small build at 1024-QAM runs with the 4096-QAM case's front-end settings and
 the mean energy of 1024-QAM (4,149,288). No MER target is set for that order, so the row is given
 for reference.
 
+The RTL of the small build, with the decision-feedback section in place and ``DFE_CTRL`` at its
+reset value (OFF), was run in ``test_accuracy_top.py::test_small_1024_mer`` (1024-QAM, 36 dB Es/N0,
+12,000 symbols, fixed taps). Its 11,994 beats were bit-exact with the model:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure, second half of the run
+     - MER
+   * - Bit-true, against the decisions
+     - 33.38 dB
+   * - Bit-true, against the transmitted symbols
+     - 33.37 dB
+   * - Floating-point chain
+     - 33.39 dB
+   * - Wiener bound of the 32-tap equalizer
+     - 34.87 dB
+
 The fixed-point stages add less than -62 dB of error wherever the loops of the two chains follow
 the same trajectory. At 4096-QAM the two carrier loops drift apart, which the rotator column shows,
 while the MER of the two chains stays within 0.2 dB. In that case the AGC has not finished
@@ -125,7 +145,7 @@ At 42 dB Es/N0 the noise alone limits 4096-QAM to about 42 dB, so the 39 dB targ
 floating-point receiver on the stimulus of the 4096-QAM case and adds one impairment per row,
 keeping those above it. ``make accuracy`` prints it after the error budget, and
 ``scripts/accuracy.py --ladder`` prints it alone. Every MER is taken for polarization H over the
-second half of the 12,000 symbols.
+second half of the run.
 
 The ideal receiver has a fixed front-end gain that puts the filter output on the slicer grid, no
 DC notch and no IQ correction, an open timing loop at the best strobe phase, the matched-filter
@@ -150,19 +170,21 @@ symbol. The rows then add, in order:
    * - Detector rounding
      - DD detector output rounded as in the RTL
    * - DC notch, IQ correction, AGC loop
-     - The front-end loops of the case, one at a time
+     - The front-end loops of the column, one at a time
    * - Timing loop
      - Timing loop closed from the NCO start
    * - DD-LMS adaptation
-     - DD-LMS with ``step_dd`` 2^-18 from the same taps, as the MER difference of the
-       floating-point chain with and without it
+     - DD-LMS from the same taps, as the MER difference of the whole floating-point chain with and
+       without it
+   * - Decision feedback, HARD
+     - The section in HARD mode with DD-LMS from zero taps, as the MER difference of the whole chain
+       with and without it
 
 The first pair of columns uses the settings of the 4096-QAM case of the error budget
-(``agc_target`` 2^22, ``agc_win`` 8, ``agc_step`` 10, ``iq_step`` 10, ``dc_shift`` 12). The
-second pair was measured with the same rows and an earlier tracking schedule: ``agc_target`` at the
-order's energy, ``agc_win`` 6 and ``agc_step`` 6 at the start, ``agc_win`` 8 and ``agc_step`` 9 from
-symbol 1,000, and ``agc_win`` 10, ``agc_step`` 12, ``iq_step`` 14, ``dc_shift`` 15 and
-``dd_weight`` 0 from symbol 3,000. Its DD-LMS row was not measured.
+(``agc_target`` 2^22, ``agc_win`` 8, ``agc_step`` 10, ``iq_step`` 10, ``dc_shift`` 12) on
+12,000 symbols, with DD-LMS at ``step_dd`` 2^-18 and the section at ``DFE_STEP_HARD`` 2^-16 from the
+start. The second pair uses the tracking values of the next section on 36,000 symbols, with DD-LMS
+and the section in tracking from symbol 12,000. Both were measured on the same commit.
 
 .. list-table::
    :header-rows: 1
@@ -170,7 +192,7 @@ symbol 1,000, and ``agc_win`` 10, ``agc_step`` 12, ``iq_step`` 14, ``dc_shift`` 
    * - Receiver
      - MER, case settings
      - Cost
-     - MER, tracking schedule
+     - MER, tracking values
      - Cost
    * - Ideal receiver
      - 40.86 dB
@@ -191,116 +213,299 @@ symbol 1,000, and ``agc_win`` 10, ``agc_step`` 12, ``iq_step`` 14, ``dc_shift`` 
      - 40.84 dB
      - +0.02 dB
      - 40.84 dB
-     - +0.02 dB
+     - +0.01 dB
    * - Carrier loop
-     - 40.76 dB
-     - +0.08 dB
-     - 40.76 dB
-     - +0.08 dB
+     - 40.74 dB
+     - +0.09 dB
+     - 40.75 dB
+     - +0.10 dB
    * - Detector rounding
-     - 40.76 dB
-     - +0.00 dB
-     - 40.76 dB
+     - 40.75 dB
+     - -0.01 dB
+     - 40.74 dB
      - +0.00 dB
    * - DC notch
-     - 40.70 dB
+     - 40.69 dB
      - +0.06 dB
-     - 40.75 dB
-     - +0.01 dB
+     - 40.74 dB
+     - +0.00 dB
    * - IQ correction
-     - 40.03 dB
+     - 40.02 dB
      - +0.67 dB
-     - 38.62 dB
-     - +2.13 dB
+     - 40.72 dB
+     - +0.02 dB
    * - AGC loop
-     - 37.64 dB
-     - +2.39 dB
-     - 39.32 dB
-     - -0.70 dB
+     - 35.69 dB
+     - +4.33 dB
+     - 40.56 dB
+     - +0.16 dB
    * - Timing loop
-     - 36.01 dB
-     - +1.63 dB
-     - 38.32 dB
-     - +1.00 dB
+     - 36.27 dB
+     - -0.58 dB
+     - 40.24 dB
+     - +0.32 dB
    * - DD-LMS adaptation
-     - 34.69 dB
-     - +1.32 dB
-     - not measured
-     - --
+     - 36.88 dB
+     - -0.61 dB
+     - 41.24 dB
+     - -1.00 dB
+   * - Decision feedback, HARD
+     - 36.83 dB
+     - +0.05 dB
+     - 41.26 dB
+     - -0.01 dB
 
 The ideal receiver stays 1.1 dB below the noise limit because of the stimulus and the resampler.
 The transmit pulse is truncated to 8 symbols on either side, which leaves -48.7 dB of intersymbol
 interference after the matched filter, and the cubic Farrow interpolator adds about -52 dB at
 110 Mbaud. The fixed-point arithmetic together costs 0.02 dB, and the carrier loop at the case gains
-costs less than 0.1 dB.
+costs about 0.1 dB.
 
-With the case settings the AGC loop costs most. Its target of 2^22 is 1 % above the mean energy of
-4096-QAM (4,152,330), and at ``agc_step`` 10 it settles too slowly from the input level. In blocks of
-1,000 symbols the gain of the rotator output against the transmitted symbols was 1.013 to 1.025 for
-seed 4, which alone limits the MER to 32 to 38 dB. The outer points are then decided on their
-neighbours and pull the DD detector, whose phase moved by about 20 mrad from block to block. The IQ
-correction at ``iq_step`` 10 costs 0.7 dB and the timing loop 1.6 dB.
+With the case settings the AGC loop costs most, because its target of 2^22 is 1 % above the mean
+energy of 4096-QAM (4,152,330) and at ``agc_step`` 10 it has not settled within the run. The outer
+points are then decided on their neighbours and pull the DD detector, so the rows below the AGC
+follow a different carrier trajectory and their differences are not costs of their own. The
+earlier figures of this column (2.39 dB for the AGC and 1.63 dB for the timing loop) came from an
+older commit. Its carrier-loop row gives 40.75 dB both here and on the commit before the section
+was added to the floating-point chain, so the change is not caused by that section.
 
-With the earlier schedule the three front-end loops together cost 1.4 dB instead of 3.1 dB. In that column the AGC loop wins back 0.7 dB of the 2.1 dB lost in the IQ row,
-so the IQ row also carries a gain error that the fixed gain of the rows above it does not follow.
-This was not examined further. The timing loop, closed from the NCO start, then costs most
-(1.0 dB), and DD-LMS at ``step_dd`` 2^-18 cost 1.3 dB with the case settings.
+With the tracking values every loop costs less than 0.35 dB and the loops together 0.6 dB. DD-LMS
+in tracking then gains 1.0 dB over the matched-filter taps, because it removes part of the
+intersymbol interference of the truncated pulse and the interpolator. The section in HARD mode on
+the flat channel costs nothing within 0.01 dB, inside the 0.1 dB that the specification allows.
+The error budget compares the bit-true chain with this one stage by stage, so quantization of the
+slicer error and of the feedback sum is not a row here.
 
-Tracking schedule
------------------
+Tracking values
+---------------
 
-The DD detector is weighted for pull-in and raw for tracking, and the front-end loops of a dense
-order must be slow and aimed at the energy of the order. The sequencer's tracking schedule is to set
-these values. Until it does, the tests set them in one place (``ACQUIRE_4096`` and
-``TRACKING_SCHEDULE`` of the top-level accuracy tests):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Symbol
-     - Settings
-   * - 0
-     - ``agc_target`` at the mean energy of the order (4,152,330 for 4096-QAM), ``agc_win`` 8,
-       ``agc_step`` 8, ``iq_step`` 13, ``dc_shift`` 15, ``dd_weight`` 1
-   * - 3,000
-     - ``dd_weight`` 0
-
-The timing and carrier gains keep the values of the case, and the front-end settings are not
-changed during the run. A commit of any front-end field in mid-stream is bit-exact between the RTL
-and the model, as ``test_front_top.py`` checks for the DC, IQ and AGC fields, so a schedule can also
-slow the front-end loops after acquisition. The loss budget was measured with an earlier schedule
-that acquired with ``agc_win`` 6 and ``agc_step`` 6 and moved to ``agc_step`` 9 at symbol 1,000 and
-to ``agc_win`` 10, ``agc_step`` 12, ``iq_step`` 14 and ``dc_shift`` 15 at symbol 3,000.
-
-The timing loop should be narrowed after acquisition as well, in steps, as the next section shows.
-
-The top-level test ``test_top.py::test_4096_accuracy`` runs the schedule above on the 4096-QAM case
-(12,000 symbols, fixed matched-filter taps). Its beats are bit-exact with the model (24,026 beats),
-but the target is not met:
+The floating-point chain reaches 41 dB at 4096-QAM and 42 dB Es/N0 on the flat channel with the
+tracking values below. The chain acquires with the values of the tests (``ACQUIRE_4096`` and
+``TRACKING_SCHEDULE`` of the top-level accuracy tests: ``agc_target`` at the order's mean energy,
+``agc_win`` 8, ``agc_step`` 8, ``iq_step`` 13, ``dc_shift`` 15, the case's timing and carrier gains
+and ``dd_weight`` 1 until symbol 3,000). The tracking values are then committed at the symbols
+given. ``scripts/accuracy.py`` holds them (``TRACKING_FRONT``, ``TIMING_STEPS``, ``TRACKING_ADAPT``
+and ``TRACKING_DFE``), and they are proposed as the reset values of the tracking registers.
 
 .. list-table::
    :header-rows: 1
 
-   * - Settings
+   * - Field
+     - Acquisition
+     - Tracking
+     - From symbol
+   * - ``dd_weight``
+     - 1
+     - 0
+     - 3,000
+   * - ``agc_win``, ``agc_step``
+     - 8, 8
+     - 10, 12
+     - 3,000
+   * - ``iq_step``, ``dc_shift``
+     - 13, 15
+     - 14, 15
+     - 3,000
+   * - Timing ``kp``, ``ki``
+     - 1, 2^-10
+     - 1/2 and 2^-12, 1/4 and 2^-14, 1/8 and 2^-16
+     - 3,000, 6,000, 9,000
+   * - Carrier ``kp``, ``ki``
+     - 4/2, 13/512
+     - 4/2, 13/512
+     - --
+   * - Equalizer ``STEP_TRACK``, ``DECIM_M1``
+     - --
+     - 2^-18, 0
+     - 12,000
+   * - ``MODE_TRACK``, ``DFE_STEP_TRACK``
+     - --
+     - HARD, 2^-18
+     - 12,000
+
+The floating-point chain sets the tracking flag from symbol 12,000 with DD-LMS, as the sequencer
+does in LOCKED. The equalizer and section steps are the reset values of ``STEP_TRACK`` and
+``DFE_STEP_TRACK``. ``MODE_TRACK`` resets to OFF, which on the flat channel gives the same MER
+within 0.01 dB as HARD. ``scripts/accuracy.py --tracking`` adds the values one group at a time and gives
+the MER of H over the last 12,000 of 36,000 symbols for seeds 3 and 4 (``make accuracy`` prints the
+same table):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Values
+     - MER, seed 3
+     - MER, seed 4
+   * - Acquisition values of the tests
+     - 37.17 dB
+     - 35.24 dB
+   * - AGC, IQ and DC tracking
+     - 39.34 dB
+     - 38.96 dB
+   * - Timing loop narrowed in three steps
+     - 40.52 dB
+     - 40.04 dB
+   * - DD-LMS tracking
+     - 41.43 dB
+     - 41.11 dB
+   * - Decision feedback, HARD
+     - 41.44 dB
+     - 41.12 dB
+   * - Wiener phase noise, 22 Hz
+     - 40.14 dB
+     - 40.07 dB
+
+The slow AGC gains 2 to 4 dB, the timing loop 1.1 dB and DD-LMS 1.0 dB. The section in HARD mode
+costs nothing on the flat channel.
+
+The bit-true chain meets the same figures. ``scripts/accuracy.py --bit-true-tracking`` runs both
+chains with every tracking value on the same samples. The bit-true chain has no tracking flag
+without the sequencer, so both chains run DD-LMS and the section in DD mode from symbol 12,000 with
+the tracking steps, which is the same arithmetic:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
      - MER bit-true, H and V
      - MER floating point, H and V
-   * - Case settings of the error budget
-     - 33.38 dB, 36.97 dB
-     - 35.40 dB, 34.60 dB
-   * - Schedule above
-     - 37.17 dB, 35.48 dB
-     - 36.56 dB, 36.20 dB
+   * - 3
+     - 41.42 dB, 41.42 dB
+     - 41.44 dB, 41.44 dB
+   * - 4
+     - 41.09 dB, 41.09 dB
+     - 41.12 dB, 41.12 dB
 
-With the stimulus of the loss budget, the floating-point chain reached 38.4 and 38.8 dB (seeds 3
-and 4) with the earlier schedule that slows the AGC in mid-stream, and 36.6 dB for both seeds with
-the fixed front end of the schedule above. A schedule that slows the AGC in mid-stream would
-therefore gain about 2 dB, but none has been run on the RTL yet.
+The stimulus carries the same waveform on H and V, so both polarizations give the same MER.
 
-The same values hold lock through order switches. A host that acquires at QPSK commits the order,
-its lock thresholds, ``agc_target`` at the order's mean energy and ``agc_step`` 12, ``iq_step`` 14
-and ``dc_shift`` 15 at one symbol (see the bring-up section of the host interface). In the tests of
-that procedure the monitor measured 38.3 and 39.4 dB at 4096-QAM and 37.7 and 38.4 dB at 1024-QAM,
-both at 42 dB Es/N0 with the sequencer's DD-LMS tracking.
+``scripts/accuracy.py --variants`` changes one value at a time from the full set, for seed 3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - MER, seed 3
+   * - None (every tracking value)
+     - 41.44 dB
+   * - Equalizer tracking step 2^-20
+     - 41.17 dB
+   * - Equalizer tracking step 2^-22
+     - 40.83 dB
+   * - Section tracking step 2^-16
+     - 41.46 dB
+   * - Section tracking step 2^-20
+     - 41.44 dB
+   * - Carrier ``kp`` 1, ``ki`` 13/2048 from symbol 12,000
+     - 41.51 dB
+   * - The same at 22 Hz linewidth (40.14 dB with the case gains)
+     - 38.01 dB
+   * - Carrier ``kp`` 12/4, ``ki`` 10/128 from symbol 12,000, 22 Hz
+     - 39.04 dB
+   * - Run of 12,000 symbols, MER over the second half
+     - 36.97 dB
+
+Keep the carrier gains of the case in tracking. Narrower gains gain 0.07 dB without phase noise
+but lose 2.1 dB at the linewidth of the test plan, and the wider gains of the carrier unit's
+phase-noise case lose 1.1 dB there. The equalizer step can be halved or quartered at a cost of
+0.3 to 0.6 dB, and the section step does not matter on the flat channel.
+
+Note that the chain needs about 15,000 symbols to settle with these values, because each timing
+step waits 3,000 symbols and DD-LMS starts at symbol 12,000. On a run of 12,000 symbols, as in
+``test_top.py::test_4096_accuracy``, the MER over the second half is 36.97 dB for seed 3, so a test
+of the tracking values must run longer and take its MER after the last step. Steps at 2,000, 4,000
+and 6,000 symbols with DD-LMS from symbol 8,000 were tried in the floating-point chain to fit
+12,000 symbols, and the MER of that window was lower still, so the steps were not moved closer.
+
+Phase noise
+~~~~~~~~~~~
+
+The test plan runs the phase-noise case at a Wiener linewidth of 22 Hz at 110 Mbaud (linewidth
+times the symbol period 2 x 10^-7, per-sample phase steps of ``sqrt(2 pi 22 / 480e6)`` radians, the
+same oscillator on both polarizations). ``scripts/accuracy.py`` draws the phase walk from its own
+generator, so the data and the noise of a seed stay the same. With every tracking value the
+floating-point chain reaches 40.14 dB and 40.07 dB there (seeds 3 and 4), above the 39 dB target.
+
+Order switches
+--------------
+
+A host that acquires at QPSK and switches to a dense order commits the order, its lock thresholds,
+``agc_target`` at the order's mean energy and the front-end tracking values at one symbol (see the
+bring-up section of the host interface). In the tests of that procedure
+(``test_accuracy_top.py``) the monitor measured 38.3 and 39.4 dB at 4096-QAM and 37.7 and 38.4 dB
+at 1024-QAM, both at 42 dB Es/N0 with the sequencer's DD-LMS tracking.
+
+The order-switch cases of ``test_dfe_top.py`` switch from QPSK to 4096-QAM with the section in
+HARD mode behind a -14 dB echo 5 symbols late, and commit only the order and the lock thresholds
+(``ACQ_MSE_LOSS`` 900, which is 0.9 x 2^22 / 4095). The front end keeps the QPSK settings of the
+tests (``agc_target`` 2^22, ``agc_win`` 6, ``agc_step`` 6, ``iq_step`` 10, ``dc_shift`` 10).
+Both polarizations lose lock on the MSE about 7,000 symbols after the switch, in the RTL and the
+bit-true model alike.
+
+``scripts/accuracy.py --order-switch`` runs the same switch in the floating-point chain on its own
+stimulus (QPSK, then 4096-QAM from symbol 9,000, the receiver switched at symbol 8,000, DD-LMS and
+the section in tracking with the steps of the tests). It prints the slicer MSE of H in blocks of
+1,000 symbols, in squared LSBs like ``ACQ_MSE_LOSS``, with the front end kept as the tests keep it,
+moved to ``TRACKING_FRONT`` and the order's energy with the order, and with the timing loop also
+narrowed in three steps and the section at ``TRACKING_DFE``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Front end and loops after the switch
+     - Slicer MSE from symbol 9,000, seed 1
+     - Slicer MSE from symbol 9,000, seed 2
+   * - Kept (as in the tests)
+     - 792 to 1,742, 13 of 14 blocks above 900
+     - 1,020 to 1,375, 14 of 14 blocks above 900
+   * - Moved to the tracking values
+     - 577 to 732
+     - 662 to 982, 2 of 14 blocks above 900
+   * - Every tracking value
+     - 465 to 620
+     - 563 to 1,015, 2 of 14 blocks above 900
+
+On this stimulus, with the front end kept, the MSE is above 900 from the first block after the
+transmitter switch, because the chain with the QPSK front-end loops reaches only 33.8 to 37.2 dB at
+4096-QAM. The threshold itself suits the order, since 900 corresponds to a slicer MER of 36.7 dB
+and a chain at the 39 dB target has an MSE of 527. Behind the -14 dB echo the floating-point chain
+with every tracking value stays at 36.2 to 39.5 dB per block, so its margin to the threshold there
+is small.
+
+The bit-true model was also run again on the input samples that the RTL run of
+``test_order_switch_with_feedback`` recorded, with the same commits, and its slicer error was read
+in blocks (these trial runs are not kept as a target). The receiver switched at count 12,248 and
+the transmitter 1,000 symbols later. On this input the chain starts below the threshold, and the
+MSE then rises in one event:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counts
+     - Slicer MSE, H
+     - Slicer MSE, V
+     - MER against the transmitted symbols, H and V
+   * - 14,000 to 16,250, before the event
+     - 678 to 877
+     - 436 to 640
+     - 36.4 to 36.9 dB, 38.4 to 39.0 dB
+   * - 16,500 to 18,250, after it
+     - 956 to 1,285
+     - 764 to 1,321
+     - 27.5 to 31.1 dB, 33.0 to 33.6 dB
+
+Near count 16,300, about 3,000 symbols after the transmitter
+switch, the slicer error of both polarizations grows within 100 symbols, the largest error of a
+block grows from about 45 LSB to 113 LSB (beyond the outermost level), the spread of the strobe
+period grows from 0.005 to 0.008 samples and the carrier phase of H then walks by about 0.12 rad.
+Decisions fail, so the MER against the transmitted symbols falls by 5 to 9 dB while the slicer MER
+falls by only 1 to 5 dB, and the sequencer drops the lock after three bad windows. The equalizer's
+main taps changed by less than 0.05 % of their energy, and the feedback taps were never in place
+(``|b[5]|`` 0.006 on both polarizations from before the switch), because the linear equalizer took
+the echo in CMA and SAG, where the section is OFF. The trigger of the event was not isolated. The
+front end kept at the QPSK settings (an AGC time constant of 117 symbols and a power window of
+64 samples) is the first suspect, because the floating-point chain holds the MSE below 900 on its own stimulus
+once the front end moves to the tracking values. Even before the event, H had only 0.6 dB of
+margin to the threshold.
 
 Timing loop bandwidth
 ---------------------
