@@ -542,6 +542,8 @@ def main():
                         help="print only the slicer MSE around the switch from QPSK to 4096-QAM with the section HARD")
     parser.add_argument("--bit-true-tracking", action="store_true",
                         help="print only the bit-true and floating-point MER at 4096-QAM with every tracking value")
+    parser.add_argument("--linewidth", type=float, default=0.0,
+                        help="Wiener linewidth in Hz of the --bit-true-tracking stimulus")
     parser.add_argument("--start", type=float, default=None,
                         help="strobe phase of the ideal receiver in symbols, searched for when not given")
     args = parser.parse_args()
@@ -640,13 +642,14 @@ def tracking_bit_true(args):
     Without the sequencer the bit-true chain has no tracking flag, so both chains run DD-LMS and the
     section in DD mode from TRACK_FROM with the tracking steps as their DD steps, which is the same
     arithmetic."""
-    ladder = Ladder(args.seed, tracked=True, nsym=TRACKING_SYMBOLS)
+    ladder = Ladder(args.seed, tracked=True, nsym=TRACKING_SYMBOLS, linewidth=args.linewidth)
     dd = {"adapt": {"mode": EQ_DD, "step_dd": TRACKING_ADAPT["step_track"], "decim_m1": TRACKING_ADAPT["decim_m1"]},
           "dfe": {"mode_dd": dfe.HARD, "step_hard": TRACKING_DFE["step_track"]}}
     changes = tracking_changes(("front", "timing"), [(TRACK_FROM, dd)])
     actions = [("commit", symbol, change) for symbol, change in changes]
     taps = centre_taps(ladder.build)
-    print(f"[accuracy] bit-true chain with the tracking values, seed {args.seed}", file=sys.stderr, flush=True)
+    print(f"[accuracy] bit-true chain with the tracking values, seed {args.seed}, linewidth {args.linewidth:g} Hz",
+          file=sys.stderr, flush=True)
     bit = chain.run(ladder.re, ladder.im, ladder.valid, ladder.cfg, taps, actions=actions)
     print(f"[accuracy] floating-point chain with the tracking values, seed {args.seed}", file=sys.stderr, flush=True)
     flt = floatchain.run(ladder.re, ladder.im, ladder.valid, ladder.cfg, taps, actions=actions,

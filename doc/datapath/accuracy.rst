@@ -90,28 +90,37 @@ away from the true lock. The stimulus is shaped QAM with a roll-off of 0.2, a ca
      - -72.0 dB
      - -70.2 dB
      - -70.1 dB
-     - -35.6 dB
+     - -15.6 dB
      - 0.39 %
-     - 23.4 mrad
+     - 124.6 mrad
      - -0.138 dB
-     - -1.7 mrad
-     - 37.05 dB
-     - 37.16 dB
+     - -11.8 mrad
+     - 32.95 dB
+     - 36.58 dB
    * - 1024-QAM, 110 Mbaud, 36 dB, small build
      - -72.4 dB
      - -69.9 dB
      - -70.0 dB
-     - -63.4 dB
+     - -29.5 dB
      - 0.42 %
-     - 3.1 mrad
+     - 21.2 mrad
      - +0.001 dB
-     - -0.1 mrad
+     - +15.4 mrad
+     - 32.43 dB
      - 33.89 dB
-     - 33.90 dB
 
 The small build at 1024-QAM runs with the 4096-QAM case's front-end settings and ``agc_target`` at
 the mean energy of 1024-QAM (4,149,288). No MER target is set for that order, so the row is given
 for reference.
+
+The 4096-QAM and 1024-QAM rows were measured again on the current commit
+(``scripts/accuracy.py --case QAM``), and the QPSK rows were not. The earlier figures of these
+rows (37.05 and 37.16 dB, and 33.89 and 33.90 dB, with a phase jitter of 23.4 and 3.1 mrad) came
+from an older commit. The commit before the floating-point section was added gives the same
+1024-QAM row as above, so the change is older than the section of the floating-point chain. Its
+cause was not looked into.
+Now the bit-true carrier loop of both cases wanders (124.6 and 21.2 mrad of phase jitter), and the
+bit-true MER falls 3.6 and 1.5 dB below the floating-point chain on this stimulus.
 
 The RTL of the small build, with the decision-feedback section in place and ``DFE_CTRL`` at its
 reset value (OFF), was run in ``test_accuracy_top.py::test_small_1024_mer`` (1024-QAM, 36 dB Es/N0,
@@ -132,10 +141,10 @@ reset value (OFF), was run in ``test_accuracy_top.py::test_small_1024_mer`` (102
      - 34.87 dB
 
 The fixed-point stages add less than -62 dB of error wherever the loops of the two chains follow
-the same trajectory. At 4096-QAM the two carrier loops drift apart, which the rotator column shows,
-while the MER of the two chains stays within 0.2 dB. In that case the AGC has not finished
-acquiring from the input level of 1500 LSB in the second half of the run, and its output is still
-0.14 dB below the target, which alone limits the MER to about 36 dB at 4096-QAM.
+the same trajectory, as the front-end, Farrow and filter columns show. At 4096-QAM the AGC has not
+finished acquiring from the input level of 1500 LSB in the second half of the run, and its output
+is still 0.14 dB below the target, which alone limits the MER to about 36 dB. With the tracking
+values of the next sections, the bit-true chain stays within 0.1 dB of the floating-point chain.
 
 Loss budget
 -----------
@@ -406,8 +415,8 @@ The stimulus carries the same waveform on H and V, so both polarizations give th
 
 Keep the carrier gains of the case in tracking. Narrower gains gain 0.07 dB without phase noise
 but lose 2.1 dB at the linewidth of the test plan, and the wider gains of the carrier unit's
-phase-noise case lose 1.1 dB there. The equalizer step can be halved or quartered at a cost of
-0.3 to 0.6 dB, and the section step does not matter on the flat channel.
+phase-noise case lose 1.1 dB there. Equalizer steps of 2^-20 and 2^-22 cost 0.3 and
+0.6 dB, and the section step does not matter on the flat channel.
 
 Note that the chain needs about 15,000 symbols to settle with these values, because each timing
 step waits 3,000 symbols and DD-LMS starts at symbol 12,000. On a run of 12,000 symbols, as in
@@ -423,7 +432,10 @@ The test plan runs the phase-noise case at a Wiener linewidth of 22 Hz at 110 Mb
 times the symbol period 2 x 10^-7, per-sample phase steps of ``sqrt(2 pi 22 / 480e6)`` radians, the
 same oscillator on both polarizations). ``scripts/accuracy.py`` draws the phase walk from its own
 generator, so the data and the noise of a seed stay the same. With every tracking value the
-floating-point chain reaches 40.14 dB and 40.07 dB there (seeds 3 and 4), above the 39 dB target.
+floating-point chain reaches 40.14 dB and 40.07 dB there (seeds 3 and 4), above the 39 dB target,
+and the bit-true chain 40.12 dB and 39.98 dB (``scripts/accuracy.py --bit-true-tracking --linewidth
+22``). The top-level test ``test_phase_noise_4096`` runs only the acquisition values, which is why
+it stays near 36 dB.
 
 Order switches
 --------------
