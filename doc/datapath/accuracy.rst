@@ -484,40 +484,40 @@ with every tracking value stays at 36.2 to 39.5 dB per block, so its margin to t
 is small.
 
 The bit-true model was also run again on the input samples that the RTL run of
-``test_order_switch_with_feedback`` recorded, with the same commits, and its slicer error was read
-in blocks (these trial runs are not kept as a target). The receiver switched at count 12,248 and
-the transmitter 1,000 symbols later. On this input the chain starts below the threshold, and the
-MSE then rises in one event:
+``test_order_switch_with_feedback`` recorded, with the same commits, and once with the front end
+moved to ``TRACKING_FRONT`` and the order's energy in the commit of the order (these trial runs are
+not kept as a target). The receiver switched at count 12,248. The transmitter switched near count
+16,300, about 4,000 symbols later, because the test waits for the commit before it counts its
+margin, so until then the 4096-QAM slicer decides QPSK points. The table gives the slicer MSE in
+blocks of 1,000 symbols and the MER against the transmitted symbols:
 
 .. list-table::
    :header-rows: 1
 
-   * - Counts
-     - Slicer MSE, H
-     - Slicer MSE, V
+   * - Blocks
+     - Slicer MSE, H and V
      - MER against the transmitted symbols, H and V
-   * - 14,000 to 16,250, before the event
-     - 678 to 877
-     - 436 to 640
-     - 36.4 to 36.9 dB, 38.4 to 39.0 dB
-   * - 16,500 to 18,250, after it
-     - 956 to 1,285
-     - 764 to 1,321
+   * - 12,248 to 16,247, QPSK data
+     - 750 to 818, 492 to 566
+     - --
+   * - 17,248 to 19,247, 4096-QAM data, front end kept
+     - 1,059 to 1,150, 964 to 1,053
      - 27.5 to 31.1 dB, 33.0 to 33.6 dB
+   * - 17,248 to 23,247, 4096-QAM data, front end moved
+     - 738 to 856, 449 to 623
+     - 35.8 to 36.9 dB, 38.0 to 39.3 dB
 
-Near count 16,300, about 3,000 symbols after the transmitter
-switch, the slicer error of both polarizations grows within 100 symbols, the largest error of a
-block grows from about 45 LSB to 113 LSB (beyond the outermost level), the spread of the strobe
-period grows from 0.005 to 0.008 samples and the carrier phase of H then walks by about 0.12 rad.
-Decisions fail, so the MER against the transmitted symbols falls by 5 to 9 dB while the slicer MER
-falls by only 1 to 5 dB, and the sequencer drops the lock after three bad windows. The equalizer's
-main taps changed by less than 0.05 % of their energy, and the feedback taps were never in place
-(``|b[5]|`` 0.006 on both polarizations from before the switch), because the linear equalizer took
-the echo in CMA and SAG, where the section is OFF. The trigger of the event was not isolated. The
-front end kept at the QPSK settings (an AGC time constant of 117 symbols and a power window of
-64 samples) is the first suspect, because the floating-point chain holds the MSE below 900 on its own stimulus
-once the front end moves to the tracking values. Even before the event, H had only 0.6 dB of
-margin to the threshold.
+With the front end kept, the MSE rises above 900 as soon as the transmitter sends 4096-QAM, and
+decisions fail, so the MER against the transmitted symbols is 3 to 9 dB below the slicer MER. The
+sequencer then drops the lock after three bad windows, 3,200 and 4,200 symbols after the
+transmitter switch. The MSE does not grow with time after that step, so the lock is lost because
+the chain with the QPSK front-end loops is not accurate enough at 4096-QAM, and the threshold is
+right for the order. With the front end moved, the bit-true chain on the same input holds the lock
+to the end of the run, with H only 0.2 dB inside the threshold. The equalizer's main taps changed
+by less than 0.05 % of their energy around the switch, and the feedback taps were never in place
+(``|b[5]|`` 0.006 on both polarizations), because the linear equalizer took the echo in CMA and SAG,
+where the section is OFF. These cases therefore do not show an order switch with the feedback taps
+in place.
 
 Timing loop bandwidth
 ---------------------
