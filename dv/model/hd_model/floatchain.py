@@ -396,8 +396,9 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", switch_cycle=None
 class FloatSection:
     """Decision-feedback section of one polarization with real arithmetic, as dfe.Section.
 
-    Taps keep the Q2.15 units of the bit-true section. The error-propagation guard is not modelled,
-    so a scheduled HARD symbol is always HARD.
+    Taps keep the Q2.15 units of the bit-true section. The error-propagation guard, restarts and
+    snapshot holds are not modelled, so a scheduled HARD symbol is always HARD and the taps are
+    never cleared.
     """
 
     def __init__(self, pol=0):
