@@ -275,8 +275,9 @@ energy of 4096-QAM (4,152,330) and at ``agc_step`` 10 it has not settled within 
 points are then decided on their neighbours and pull the DD detector, so the rows below the AGC
 follow a different carrier trajectory and their differences are not costs of their own. The
 earlier figures of this column (2.39 dB for the AGC and 1.63 dB for the timing loop) came from an
-older commit. Its carrier-loop row gives 40.75 dB both here and on the commit before the section
-was added to the floating-point chain, so the change is not caused by that section.
+older commit. The carrier-loop row of this column gives the same MER within 0.01 dB on the commit
+before the section was added to the floating-point chain, so the change is not caused by that
+section.
 
 With the tracking values every loop costs less than 0.35 dB and the loops together 0.6 dB. DD-LMS
 in tracking then gains 1.0 dB over the matched-filter taps, because it removes part of the
