@@ -312,13 +312,15 @@ Scenarios
    * - ``test_acq_misconvergence_then_iid``
      - PN reset randomizer of period 63, 255 or 256 symbols, idle tributaries (Q bits from a
        randomizer of period 15) or missing tributaries (two label bits fixed at 0), then independent
-       data from transmitter symbol 30,000
+       data from transmitter symbol 30,000 (slow). The CI run switches at symbol 15,000 with
+       ``METRIC_WIN`` 9 and every state timer halved
      - No false lock, both polarizations lock within 200,000 symbols after the data turns
        independent, beats bit-exact for the first 12,000 symbols
    * - ``test_acq_cw_tone``
      - Independent data with a CW tone 10 dB above the signal at 0.21 times the symbol rate,
-       whitening for 8,000 symbols, ``ACQ_MSE_LOCK`` 0x28F5C (4 %) and ``ACQ_MSE_LOSS`` 0x33333
-       (5 %), above the MSE that the notch leaves
+       whitening for 8,000 symbols (slow), ``ACQ_MSE_LOCK`` 0x28F5C (4 %) and ``ACQ_MSE_LOSS``
+       0x33333 (5 %), above the MSE that the notch leaves. The CI run whitens for 4,000 symbols with
+       ``METRIC_WIN`` 9 and every other state timer halved as well
      - No false lock at the judge rate of 0.1, both polarizations lock within 200,000 symbols,
        beats bit-exact for the first 12,000 symbols
    * - ``test_acq_both_outputs_on_one_polarization``
@@ -356,7 +358,9 @@ Scenarios
        lock)
    * - ``test_acq_fail_holdoff_and_retry``
      - No signal for 30,000 symbols, then independent data, two restarts allowed, ``ACQ_T_CMA`` and
-       ``ACQ_T_SAG`` 3,000, ``ACQ_T_DD`` 5,000 and hold-off 2,000 symbols
+       ``ACQ_T_SAG`` 3,000, ``ACQ_T_DD`` 5,000 and hold-off 2,000 symbols, lock awaited for 200,000
+       symbols (slow). The CI run sends no signal for 15,000 symbols, sets ``METRIC_WIN`` to 9, halves
+       every state timer, reads the state every 500 symbols and awaits lock for 60,000 symbols
      - ``HOLDOFF`` is reached and left again, ``IRQ_STATUS.ACQ_FAIL`` is set, the final lock is not
        false
 
@@ -376,8 +380,7 @@ Carrier tests
        with the frequency detector (span 8, ring tolerance 128, ``kf`` 1/4, ``kp`` 2, ``ki``
        13/512), then ``kf`` 1/128 for 600 symbols, then DD with the DD detector, each by a commit.
        The pull-in and DD stretches last 8,000 and 3,000 symbols at 110 Mbaud. At 6 Mbaud they last
-       3,000 and 1,500 symbols in CI and 6,000 and 3,000 symbols in the slow case, except for the
-       expected failure at +1 % with independent data, which runs at full length in CI.
+       3,000 and 1,500 symbols in CI and 6,000 and 3,000 symbols in the slow case.
      - ``CAR_FREQ`` within 5 % of the offset at the hand-off, DD MER above 20 dB after it, beats
        bit-exact with the model through both commits
    * - ``test_fd_bit_exact_256qam``

@@ -263,10 +263,21 @@ MISCONVERGENCE = {
 }
 
 
+# Switch to independent data and sequencer settings of the CI runs and of the full runs. The CI runs
+# halve the metric window and every state timer, so each state holds as many windows as in the full run.
+MISCONVERGENCE_RUNS = {
+    "ci": (15000, {"metric_win": 9, "t_settle": 500, "t_cma": 10000, "t_sag": 5000, "t_dd": 5000, "t_holdoff": 500}),
+    "full": (30000, {}),
+}
+
+
+@pytest.mark.parametrize("length", ["ci", pytest.param("full", marks=pytest.mark.slow)])
 @pytest.mark.parametrize("case", list(MISCONVERGENCE))
-def test_acq_misconvergence_then_iid(case):
-    scenario = Scenario(f"acq_{case}", order=1)
-    iid_from = 30000
+def test_acq_misconvergence_then_iid(case, length):
+    """The CI run sends the periodic or thin data for 15,000 symbols instead of 30,000, with the
+    metric window and the state timers halved."""
+    iid_from, timers = MISCONVERGENCE_RUNS[length]
+    scenario = Scenario(f"acq_{case}_{length}", order=1, **timers)
     scenario.sim.plusargs.update(MISCONVERGENCE[case])
     scenario.sim.plusargs["iid_from"] = iid_from
     scenario.start()
@@ -293,8 +304,18 @@ TONE_MSE = {"mse_lock": 0x28F5C, "mse_loss": 0x33333}
 TONE_JUDGE_RATE = 0.1
 
 
-def test_acq_cw_tone():
-    scenario = Scenario("acq_tone", order=1, t_whiten=8000, **TONE_MSE)
+# Whitening length and sequencer settings of the CI run and of the full run of the tone case
+TONE_RUNS = {
+    "ci": {"metric_win": 9, "t_settle": 500, "t_whiten": 4000, "t_cma": 10000, "t_sag": 5000, "t_dd": 5000,
+           "t_holdoff": 500},
+    "full": {"t_whiten": 8000},
+}
+
+
+@pytest.mark.parametrize("length", ["ci", pytest.param("full", marks=pytest.mark.slow)])
+def test_acq_cw_tone(length):
+    """The CI run halves the metric window and every state timer, whitening included."""
+    scenario = Scenario(f"acq_tone_{length}", order=1, **TONE_RUNS[length], **TONE_MSE)
     scenario.sim.plusargs["amplitude"] = 700.0
     scenario.sim.plusargs["tone"] = f"{0.21 * BAUD:.0f}:{channel.tone_amplitude(10.0):.4f}"
     scenario.start()
@@ -455,19 +476,35 @@ def test_acq_deep_fade_loss_and_reacquisition():
     assert all(v["false_windows"] == 0 for v in verdicts)
 
 
-@pytest.mark.xfail(reason="the timing loop locks up at signal onset: after 30,000 symbols of noise the AGC gain is "
-                          "about 23 dB high, the Gardner error drives the loop output above TIM_INC, the NCO increment "
-                          "clamps to 0 and no strobe follows, so the symbol stream stops for good, in the RTL and the "
-                          "model alike. Whether it happens depends on the start alignment by a few cycles, and the "
-                          "case passed before this release")
-def test_acq_fail_holdoff_and_retry():
+# Noise length, status reads, read spacing, lock poll and sequencer settings of the hold-off runs
+FAIL_RUNS = {
+    "ci": (15000, 13000, 500, 60000,
+           {"metric_win": 9, "t_settle": 500, "t_cma": 1500, "t_sag": 1500, "t_dd": 2500, "t_holdoff": 1000}),
+    "full": (30000, 26000, 1000, IID_LOCK_LIMIT, {"t_cma": 3000, "t_sag": 3000, "t_dd": 5000, "t_holdoff": 2000}),
+}
+
+
+# The shorter noise stretch of the CI run does not lead to the lock-up
+TIMING_LOCKUP = pytest.mark.xfail(
+    reason="the timing loop locks up at signal onset: after 30,000 symbols of noise the AGC gain is about 23 dB "
+    "high, the Gardner error drives the loop output above TIM_INC, the NCO increment clamps to 0 and no strobe "
+    "follows, so the symbol stream stops for good, in the RTL and the model alike. Whether it happens depends on "
+    "the start alignment by a few cycles, and the case passed before this release")
+
+
+@pytest.mark.parametrize("length", ["ci", pytest.param("full", marks=[pytest.mark.slow, TIMING_LOCKUP])])
+def test_acq_fail_holdoff_and_retry(length):
+    """The CI run halves the metric window and every state timer, so each state holds as many
+    windows as in the full run, and it sends no signal for 15,000 symbols instead of 30,000 and
+    polls 60,000 symbols for the lock instead of 200,000."""
     # Send no signal at first, so every attempt ends at the restart bound
-    # DD needs a window inside the state and two more to lock, so it gets 5,000 slots
-    scenario = Scenario("acq_fail", order=1, max_restarts=2, t_cma=3000, t_sag=3000, t_dd=5000, t_holdoff=2000)
-    scenario.sim.plusargs.update({"tx_mode_h": 2, "tx_mode_v": 2, "iid_from": 30000})
+    # DD needs a window inside the state and two more to lock, so it gets about five windows
+    noise, reads, every, poll, timers = FAIL_RUNS[length]
+    scenario = Scenario(f"acq_fail_{length}", order=1, max_restarts=2, **timers)
+    scenario.sim.plusargs.update({"tx_mode_h": 2, "tx_mode_v": 2, "iid_from": noise})
     scenario.start()
-    scenario.symbols(26000, every=1000)
-    scenario.wait_lock(IID_LOCK_LIMIT)
+    scenario.symbols(reads, every=every)
+    scenario.wait_lock(poll)
     records = scenario.run()
     top.check_invariants(records)
     states = [text.split(",")[0] for _, text in status_trace(records)]
