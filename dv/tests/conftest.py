@@ -6,6 +6,8 @@ import threading
 import time
 from pathlib import Path
 
+import pytest
+
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 # Files whose cases run longest, started first so that parallel workers finish together
@@ -58,6 +60,16 @@ def pytest_sessionstart(session):
         thread = threading.Thread(target=prebuild_one, args=(name, threads), daemon=True)
         thread.start()
         _prebuild["threads"].append(thread)
+
+
+@pytest.fixture(autouse=True)
+def top_builds_ready(request):
+    # Wait for the up-front builds during setup, so that a case's call time is its own run
+    if request.config.getoption("prebuild") and request.node.path.name.endswith("_top.py"):
+        import test_top
+
+        for name in TOP_BUILDS:
+            test_top.build_top(name)
 
 
 def pytest_collection_modifyitems(config, items):
