@@ -94,9 +94,11 @@ Tests. `make test` runs 571 tests (unit and top level, both builds, random initi
 assertions on): 555 pass and 16 are expected failures, each with its reason in the test and in the
 known issues below. The top-level runs compare every beat bit for bit with the closed-loop model
 (equalizer, carrier, decision-feedback section, slicer, adaptation, sequencer and idle mode stepped
-one symbol at a time). The longest test call took 6.4 minutes
+one symbol at a time). In that run the longest test call took 6.4 minutes
 (`test_acq_fail_holdoff_and_retry`), five more took over five minutes, and the longest setup waited
-6.7 minutes for a testbench build, so `make test` stays above the ten minutes aimed at. H and V carry different data in every top-level test unless the test says
+6.7 minutes for a testbench build, so `make test` stayed above the ten minutes aimed at. The hold-off
+and retry case now runs CI-sized in `make test` and passes there, which leaves 15 expected failures,
+and its full run stays an expected failure under `make test-slow`. H and V carry different data in every top-level test unless the test says
 why they share it.
 
 Coverage (`make coverage`, from the same `make test`): 96.2 % of the RTL's lines (5,484 of 5,700)
@@ -312,7 +314,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Only `hd_out` is laid out (`make pnr`), and before the port delays were referenced to the clock tree | The constraints now count every port delay from the clock at a flop of the unit (`-reference_pin`), because the neighbouring units share the clock tree, which removes the hold buffers that the ideal-clock reference put on every input. A layout of `hd_regs` with them passed clock-tree synthesis and global routing with positive setup slack and no hold violation (WC setup 9.6 ps and hold 50.4 ps, BC 213.1 ps and 31.2 ps, timed on placement-estimated wires, not sign-off figures), and was stopped in the third detailed-routing pass with 1,923 violations left. The detailed router needs over an hour and about 9 GB for a unit of 23,000 cells |
 | No gate-level test of `hd_top` | The netlist of the integrated block (1.73 million cells) has not been simulated, neither for the reset check nor for a top-level test |
 | `.ci/run` not measured as one run on the final commit, nor on two cores | The run on 8 cores stopped in `make coverage` on a stale exclusion, and `make formal` and `make mutants` were run after it by hand. No run pinned to two cores was made, so whether the stages fit in 120 minutes on two cores is not known |
-| `make test` takes 21.7 minutes on 8 cores, above the ten minutes aimed at, and six test calls take over five minutes | The top-level testbench builds are waited for by the first top-level cases, and the acquisition scenarios need their full length to reach the states that they check. The 6 Mbaud pull-in cases run at half length in CI, with their full length under `make test-slow` |
+| `make test` took 21.7 minutes on 8 cores in the last complete run, above the ten minutes aimed at, and a complete run with the CI-sized scenarios has not been measured | Most of a top-level case is the Verilator run of the large testbench, which simulated 1,500 to 2,600 cycles per CPU second with coverage on and a loaded machine. A profile of that run (`perf`) is flat over the design, with the 64 equalizer lanes taking about a third and no testbench callback above 1 %. The bit-true model takes about 19 s for 12,000 symbols with the sequencer, and parsing the records and judging the locks a few seconds. Four of the six calls above five minutes in that run were waits for the top-level builds (`test_scenario_stimulus`, `test_bring_up_from_qpsk[1024qam]`, `test_resets_with_feedback_taps` and `test_front_commit_midstream[dc]` simulate for 5 to 47 CPU seconds), and that wait now falls in the setup of each top-level case. The misconvergence cases, the CW tone case, the hold-off and retry case and the +1 % 6 Mbaud pull-in run CI-sized, with their full length under `make test-slow`. A `make test` started on a machine shared with other runs (load average about 25 on 8 cores) waited 4 and 7 minutes for build slots shared with those runs, built the small testbench in 4.5 minutes and the large one in 14.4 minutes, and was stopped after 57 minutes with 412 results (405 passed, 7 expected failures, none failed), 24 of them top-level cases |
 | Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
 | One mutant waived (M80) | See the mutant results above. It is not proved equivalent |
 | `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
