@@ -1849,6 +1849,26 @@ def test_acq_commit_at_the_current_slot():
         sequencer.commit(0, {"acq": {"seq_en": 0}})
 
 
+def test_judge_alignment_after_order_switch():
+    from hd_model import judge
+    rng = np.random.default_rng(47)
+
+    # QPSK decisions of the first 3,000 symbols, then 6,000 symbols of 4096-QAM
+    sent = {"index": np.arange(9000), "order": np.where(np.arange(9000) < 3000, 0, 5)}
+    sent["i"] = np.where(sent["order"] == 0, rng.integers(0, 2, 9000), rng.integers(0, 64, 9000))
+    sent["q"] = np.where(sent["order"] == 0, rng.integers(0, 2, 9000), rng.integers(0, 64, 9000))
+    count = np.arange(1000, 3000)
+    offset, turns = judge.align(sent, count, sent["i"][count - 700], sent["q"][count - 700], 0)
+    errors = judge.decision_errors(sent, count, sent["i"][count - 700], sent["q"][count - 700], 0, offset, turns)
+    report(f"QPSK before the switch: offset {offset}, turns {turns}, errors {errors.sum()}")
+    assert (offset, turns) == (-700, 0)
+    assert not errors.any()
+
+    # A decision aligned with a symbol of the other order is an error
+    shifted = judge.decision_errors(sent, count, sent["i"][count - 700], sent["q"][count - 700], 0, 2000, turns)
+    assert shifted.all()
+
+
 def test_judge_relock_on_another_quarter_turn():
     from hd_model import judge
     rng = np.random.default_rng(64)

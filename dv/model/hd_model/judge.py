@@ -163,7 +163,9 @@ def align(tx, rx_count, rx_i, rx_q, order):
     known modulo the period, which leaves the comparison unchanged. Returns (offset, turns), where
     the decisions are the transmitted points turned by turns quarter turns.
     """
-    sent = _values(tx["i"], tx["q"], order)
+    # Leave out the symbols sent at another order. Mapped with this order's levels, the points of a
+    # denser order are far larger and can outweigh the true peak of the correlation.
+    sent = np.where(tx["order"] == order, _values(tx["i"], tx["q"], order), 0)
     seen = _values(rx_i, rx_q, order)
     first_tx = int(tx["index"][0])
     span = int(tx["index"][-1]) - first_tx + 1
@@ -181,11 +183,14 @@ def align(tx, rx_count, rx_i, rx_q, order):
 
 
 def decision_errors(tx, rx_count, rx_i, rx_q, order, offset, turns):
-    """Per beat, True where the decision differs from the transmitted symbol after the turn."""
+    """Per beat, True where the decision differs from the transmitted symbol after the turn.
+
+    A symbol sent at another order than the decisions' counts as an error.
+    """
     lookup_i = np.full(int(tx["index"].max()) + 1, -1, np.int64)
     lookup_q = np.full_like(lookup_i, -1)
-    lookup_i[tx["index"]] = tx["i"]
-    lookup_q[tx["index"]] = tx["q"]
+    lookup_i[tx["index"]] = np.where(tx["order"] == order, tx["i"], -1)
+    lookup_q[tx["index"]] = np.where(tx["order"] == order, tx["q"], -1)
     where = np.asarray(rx_count) + offset
     inside = (where >= 0) & (where < lookup_i.size)
     sent_i = np.where(inside, lookup_i[np.clip(where, 0, lookup_i.size - 1)], -1)
