@@ -3,6 +3,7 @@
 module hd_cover_regs
   import hd_pkg::*;
 #(
+    // test_srst_in_commit_flight fails when the flight it measures is longer than this
     parameter int TAG_FLIGHT = 46
 ) (
     input logic    i_clk,

@@ -2,6 +2,7 @@
 
 import copy
 import os
+import re
 import subprocess
 import sys
 import time
@@ -692,6 +693,14 @@ def test_resets_mid_traffic():
     check_invariants(records)
 
 
+def cover_tag_flight():
+    """TAG_FLIGHT of hd_cover_regs, the count of flight cycles that cg_srst_flight bins."""
+    text = (simrun.ROOT / "dv" / "tb" / "hd_cover_regs.sv").read_text()
+    match = re.search(r"parameter\s+int\s+TAG_FLIGHT\s*=\s*(\d+)", text)
+    assert match, "no TAG_FLIGHT parameter in hd_cover_regs.sv"
+    return int(match.group(1))
+
+
 def test_srst_in_commit_flight():
     build = Build("large")
     baud = 110e6
@@ -727,6 +736,12 @@ def test_srst_in_commit_flight():
     flights = [int(text.split()[1]) for _, text in records.event_values("TAG_FLIGHT")]
     print(f"[top]   tag flight {flights} cycles, reset delays 0 to {flight_guess - 1}", flush=True)
     assert flights and flights[0] + 3 <= flight_guess, "the delay sweep does not cover the tag flight"
+
+    # Fail on a flight longer than the cover bins, whose extra cycles would go unbinned unnoticed
+    binned = cover_tag_flight()
+    print(f"[top]   cg_srst_flight bins {binned} cycles", flush=True)
+    assert max(flights) <= binned, (f"tag flight of {max(flights)} cycles exceeds TAG_FLIGHT {binned} of "
+                                    "hd_cover_regs, so cg_srst_flight misses the cycles past it")
     spans = records.segments()[1:]
     assert len(spans) == flight_guess + 1, f"{len(spans)} segments"
     groups = [beat_segments(b)[-len(spans):] for b in records.beats]
