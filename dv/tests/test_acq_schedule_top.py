@@ -10,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import test_top as top  # noqa: E402
 from hd_model import carrier, chain  # noqa: E402
-from test_adapt_top import echo_channel, run_dir  # noqa: E402
+from test_adapt_top import two_ray_channel  # noqa: E402
 from test_carrier_top import CAR_FREQ, signed24, start_pull_in  # noqa: E402
 
 SAMPLE_RATE = 480e6
@@ -43,7 +43,7 @@ def pull_in_run(name, echoes, symbols):
     sim = top.TopRun(name, build, BAUD, order=ORDER, esn0=30.0, cfo=offset * BAUD)
     sim.max_cycles = 40_000_000
     if echoes:
-        echo_channel(sim, run_dir(sim), echoes, BAUD)
+        two_ray_channel(sim, echoes, BAUD)
     cfg, taps = start_pull_in(sim, ORDER, FD_SETTINGS, front=FRONT, step_cma=STEP_CMA)
     sim.wait_symbols(symbols)
     for pol in range(2):
@@ -85,9 +85,9 @@ def test_fd_bit_exact_256qam(echoes):
 
 @pytest.mark.xfail(strict=True, raises=PullInMiss,
                    reason="the ring detector does not pull in 1 % at 256-QAM and 30 dB within 16,000 symbols: the "
-                          "words read at the end were -6,988 and +6,427 (flat) and +56,264 and -71,051 (two-ray) "
-                          "against -167,772, and over the last 2,000 symbols the model's words stayed within "
-                          "-11,995 to +29,529 (flat, H) and -79,811 to -69,475 (two-ray, V)")
+                          "words read at the end were -76,163 and -20,273 (flat) and +9,426 and +36,051 (direct "
+                          "path and echo) against -167,772, and over the last 2,000 symbols the model's words "
+                          "stayed within -80,168 to -49,965 (flat, H) and +7,999 to +36,642 (two-ray, V)")
 @pytest.mark.parametrize("echoes", [[], TWO_RAY], ids=["flat", "two_ray"])
 def test_fd_pull_in_256qam(echoes):
     name = f"fd_256_{'two_ray' if echoes else 'flat'}"

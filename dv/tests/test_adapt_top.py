@@ -56,12 +56,21 @@ def spike_taps(build):
 
 
 def echo_channel(sim, run_dir, echoes, baud):
-    """Load a channel file with echoes given as (delay in symbols, gain in dB, phase in degrees)."""
+    """Load a channel file with echoes given as (delay in symbols, gain in dB, phase in degrees).
+
+    The channel model applies only the paths in its file, so a two-ray channel must list the direct
+    path too (see two_ray_channel).
+    """
     profile = [(delay * SAMPLE_RATE / baud, 10 ** (level / 20) * np.exp(1j * np.radians(phase)))
                for delay, level, phase in echoes]
     path = run_dir / "channel.txt"
     channel.write_channel(path, channel.echo_profile(profile))
     sim.plusargs["channel"] = path
+
+
+def two_ray_channel(sim, echoes, baud):
+    """Load the direct path at 0 dB together with the echoes (delay in symbols, level dB, phase deg)."""
+    echo_channel(sim, run_dir(sim), [(0, 0.0, 0.0)] + list(echoes), baud)
 
 
 def mer_db(z, d):
@@ -211,7 +220,7 @@ def echo_case(name, stages, nsym):
     build = Build("large")
     baud = 110e6
     sim = TopRun(name, build, baud, order=3, esn0=30.0, cfo=0.002 * baud)
-    echo_channel(sim, run_dir(sim), [(3, -6.0, 40.0)], baud)
+    two_ray_channel(sim, [(3, -6.0, 40.0)], baud)
     band_limit(sim)
     cfg = run_cfg(build, baud, order=3, freq_init=FREQ_INIT)
     cfg["adapt"] = adapt_fields(build)
@@ -412,14 +421,16 @@ ECHO_STAGES = [(500, "whiten", (1, 12)), (1500, "cma", (1, 14)), (6000, "cma", (
 
 
 @pytest.mark.slow
-@pytest.mark.xfail(strict=True, reason="the forced schedule leaves DD MER near 24 dB and 40% symbol errors after "
-                   "60,000 symbols, in the floating-point chain as in the bit-true one, so the eye does not open")
+@pytest.mark.xfail(strict=True,
+                   reason="with the direct path and the echo the forced schedule ends at a DD MER of 27.49 and "
+                          "27.33 dB over the last 10,000 of 60,000 symbols, equal to the floating-point chain, with "
+                          "2.09 % and 2.34 % symbol errors against the 1 % the test asks, beats bit-exact")
 def test_echo_256qam_converges():
     build = Build("large")
     baud = 110e6
     nsym = 60000
     sim = TopRun("adapt_echo_256qam", build, baud, order=3, esn0=30.0, cfo=0.002 * baud)
-    echo_channel(sim, run_dir(sim), [(3, -6.0, 40.0)], baud)
+    two_ray_channel(sim, [(3, -6.0, 40.0)], baud)
     band_limit(sim)
     cfg = tracking_cfg(build, baud, 3, freq_init=-33000 & 0xFFFFFF)
     taps = spike_taps(build)
