@@ -14,7 +14,8 @@ import acq_target  # noqa: E402
 import test_acq_top as acq_top  # noqa: E402
 import test_top as top  # noqa: E402
 from hd_model import acq, chain, dfe, judge, mon, registers  # noqa: E402
-from test_adapt_top import echo_channel, mode_schedule, run_dir, schedule_actions, stage  # noqa: E402
+import test_adapt_top as adapt_top  # noqa: E402
+from test_adapt_top import mode_schedule, schedule_actions, stage  # noqa: E402
 from test_mon_top import CTRL_SNAPSHOT, capture_words, read_capture, wait_idle_capture  # noqa: E402
 
 BAUD = 110e6
@@ -32,6 +33,10 @@ ERROR_RATE = {0: 1e-3, 1: 1e-3, 3: 0.02}
 SECTION_GAIN_DB = 6.0
 
 
+class NoLock(AssertionError):
+    """No DD lock was declared within the run, with every beat bit-exact."""
+
+
 def report(text):
     print(f"[dfe] {text}", flush=True)
 
@@ -41,11 +46,7 @@ def echo_gain(level_db, phase_deg):
 
 
 def two_ray_channel(sim, echoes):
-    """Channel of the direct path and the echoes given as (delay in symbols, level dB, phase deg).
-
-    The channel file holds only the paths it is given, so the direct path is added here.
-    """
-    echo_channel(sim, run_dir(sim), [(0, 0.0, 0.0)] + list(echoes), BAUD)
+    adapt_top.two_ray_channel(sim, echoes, BAUD)
 
 
 def echo_taps(build, echoes):
@@ -137,6 +138,13 @@ def check_decisions(records, beats, order, from_count, limit=None):
         rate = decision_error_rate(records, pol, pol_beats, order, from_count)
         report(f"pol {pol}: decision error rate {rate:.5f} from count {from_count}")
         assert rate <= limit, f"pol {pol}: decision error rate {rate:.4f} above {limit}"
+
+
+def later_lock(beats):
+    """Count of the first locked beat of the polarization that locked last."""
+    counts = [acq_top.lock_counts(pol_beats) for pol_beats in beats]
+    assert None not in counts, f"first locked beats {counts}, a polarization never locked"
+    return max(counts)
 
 
 def model_mer(result, first):
@@ -346,7 +354,8 @@ TARGET_STEPS = {"step_cma": (1, 14), "step_sag": (1, 15), "step_dd": (1, 16)}
 ECHO_SYMBOLS = 30_000
 
 
-@pytest.mark.xfail(reason="No lock within 30,000 symbols on the two-ray channel: the sequencer is in CMA after "
+@pytest.mark.xfail(strict=True, raises=NoLock,
+                   reason="No lock within 30,000 symbols on the two-ray channel: the sequencer is in CMA after "
                           "two restarts at the end, the first 12,000 symbols bit-exact with the model")
 def test_echo_8_symbols_256qam_locks():
     build = top.Build("large")
@@ -393,8 +402,9 @@ def test_echo_8_symbols_256qam_locks():
     beats = [[beat for beat in top.beat_segments(b)[-1] if (beat[2] & 0xFFFFFFFF) < 12000] for b in records.beats]
     top.compare(result, beats, "beats with the sequencer and the section", require=6000)
     verdicts = acq_top.judge_locks(records, 3, rate=0.01)
-    assert all(v["locked"] for v in verdicts), "no DD lock declared within the run"
     assert all(v["false_windows"] == 0 for v in verdicts), "lock declared with decision errors above 1 %"
+    if not all(v["locked"] for v in verdicts):
+        raise NoLock(f"DD lock declared on {sum(v['locked'] for v in verdicts)} of 2 polarizations")
 
 
 def target_writes(cfg):
@@ -482,6 +492,10 @@ def switch_order(scenario, order):
     sim.d(top.COMMIT_DONE)
 
 
+class LockLost(AssertionError):
+    """The lock flag dropped around an order switch, with every beat bit-exact."""
+
+
 def check_switch(records, pol, target, old, new):
     """Counts without a gap, the order changing exactly at the target, lock kept from the switch on."""
     beats = top.beat_segments(records.beats[pol])[-1]
@@ -492,50 +506,81 @@ def check_switch(records, pol, target, old, new):
     near = (counts >= target - 2000) & (counts < target + 2000)
     assert np.all(orders[near & (counts < target)] == old), f"pol {pol}: order {new} before count {target}"
     assert np.all(orders[near & (counts >= target)] == new), f"pol {pol}: order {old} from count {target} on"
-    assert np.all(locks[counts >= target - SWITCH_AHEAD]), f"pol {pol}: lock lost around the switch at {target}"
+    dropped = counts[(counts >= target - SWITCH_AHEAD) & (locks == 0)]
+    if dropped.size:
+        raise LockLost(f"pol {pol}: lock lost at count {dropped[0]} around the switch at {target}")
 
 
-@pytest.mark.xfail(reason="Lock is lost at 4096-QAM before the switch back: H at count 19,488 and V at 20,512, "
-                          "7,240 and 8,264 symbols after the switch at 12,248 (ACQ_MSE_LOSS 900), bit-exact with "
-                          "the model over 60,568 beats")
-def test_order_switch_with_feedback():
-    scenario = acq_top.Scenario("dfe_order_switch", order=0, esn0=42.0, **SWITCH_THRESHOLDS[0])
+# Each plan commits its orders in turn, with the symbols to run after the transmitter follows
+SWITCH_PLANS = {"up_and_down": [(5, 5000), (0, 4000)], "round_trip": [(5, 4000), (0, 3000), (5, 3000)]}
+
+
+def order_switch_run(name, plan):
+    """Lock at QPSK with HARD feedback behind a -14 dB echo, then switch to each order of plan in turn.
+
+    The transmitter follows after the receiver on the way up and before it on the way down, so every
+    symbol in between is decided by 4096-QAM, whose points lie within 5 LSB of the QPSK points.
+    """
+    scenario = acq_top.Scenario(name, order=0, esn0=42.0, **SWITCH_THRESHOLDS[0])
     scenario.cfg["dfe"] = dict(dfe.DEFAULT_CFG, mode_dd=HARD, mode_track=HARD, step_hard=(1, 13),
                                step_track=(1, 15))
     two_ray_channel(scenario.sim, [(5, -14.0, 60.0)])
     scenario.start()
     scenario.wait_lock(60000)
 
-    # Up to 4096-QAM, then back to QPSK, the transmitter following the receiver each time
-    switch_order(scenario, 5)
-    scenario.symbols(SWITCH_AHEAD + TX_MARGIN, every=1000)
-    scenario.sim.add("TXORDER", 5)
-    scenario.symbols(5000, every=1000)
-    switch_order(scenario, 0)
-    scenario.symbols(SWITCH_AHEAD - TX_MARGIN, every=1000)
-    scenario.sim.add("TXORDER", 0)
-    scenario.symbols(4000, every=1000)
+    orders = [0] + [order for order, _ in plan]
+    for old, (new, hold) in zip(orders, plan):
+        switch_order(scenario, new)
+        scenario.symbols(SWITCH_AHEAD + TX_MARGIN if new > old else SWITCH_AHEAD - TX_MARGIN, every=1000)
+        scenario.sim.add("TXORDER", new)
+        scenario.symbols(hold, every=1000)
     records = scenario.run()
     top.check_invariants(records)
-    up, down = [int(text.split()[2]) + SWITCH_AHEAD for _, text in records.event_values("WCOUNT")]
-    for pol in range(2):
-        check_switch(records, pol, up, 0, 5)
-        check_switch(records, pol, down, 5, 0)
-
-    # The model takes the commits of the sequencer start and of both switches
+    targets = [int(text.split()[2]) + SWITCH_AHEAD for _, text in records.event_values("WCOUNT")]
     done = records.reads(top.COMMIT_DONE)
-    assert up in done and down in done, f"switches at {up} and {down}, COMMIT_DONE {done}"
+    assert len(targets) == len(plan) and set(targets) <= set(done), f"switches at {targets}, COMMIT_DONE {done}"
+
+    # Compare every beat with the model, which takes the sequencer start and every switch
     switches = [("commit", at, {"slicer": {"order": order}, "acq": dict(SWITCH_THRESHOLDS[order])})
-                for at, order in ((up, 5), (down, 0))]
+                for at, order in zip(targets, orders[1:])]
     cfg = dict(scenario.cfg, acq=dict(scenario.cfg["acq"], seq_en=0))
-    result = top.model_segment(records, records.segments()[-1], cfg, scenario.taps,
-                               actions=scenario.actions(records) + switches)
+    start, end = records.segments()[-1]
+    result = chain.run(records.re[:, start:end], records.im[:, start:end], records.valid[:, start:end].astype(bool),
+                       cfg, scenario.taps, actions=scenario.actions(records) + switches, build="large",
+                       sequencer=True, keep=targets[1:])
     beats = [top.beat_segments(b)[-1] for b in records.beats]
-    top.compare(result, beats, "beats through both switches", require=down)
-    taps = result["adapt"]["dfe_final"]
-    report(f"feedback tap b[5] at the end {np.round(taps[:, 4] / 32768, 3)}")
-    assert np.all(np.abs(taps[:, 4]) > 0.5 * 10 ** (-14 / 20) * 32768), "the feedback taps were not in place"
-    check_decisions(records, beats, 0, down + 500)
+    top.compare(result, beats, f"beats through {len(plan)} switches", require=targets[-1])
+
+    # Judge the QPSK decisions between the lock and the first switch
+    first_lock = later_lock(beats)
+    before = [[beat for beat in pol_beats if (beat[2] & 0xFFFFFFFF) < targets[0]] for pol_beats in beats]
+    check_decisions(records, before, 0, first_lock)
+
+    # Order change at exactly each count, lock held through every switch
+    for pol in range(2):
+        for old, new, target in zip(orders, orders[1:], targets):
+            check_switch(records, pol, target, old, new)
+
+    # Feedback taps in place at every switch after the first and at the end
+    kept = [(f"at the switch at {at}", result["adapt"]["dfe_taps"][at]) for at in targets[1:]]
+    for label, taps in kept + [("at the end", result["adapt"]["dfe_final"])]:
+        report(f"feedback tap b[5] {label} {np.round(taps[:, 4] / 32768, 3)}")
+        assert np.all(np.abs(taps[:, 4]) > 0.5 * 10 ** (-14 / 20) * 32768), f"feedback taps not in place {label}"
+
+    # Decisions of every QPSK stretch after a switch
+    for index, (at, order) in enumerate(zip(targets, orders[1:])):
+        if order == 0:
+            until = targets[index + 1] if index + 1 < len(targets) else 1 << 32
+            stretch = [[beat for beat in pol_beats if (beat[2] & 0xFFFFFFFF) < until] for pol_beats in beats]
+            check_decisions(records, stretch, 0, at + 500)
+
+
+@pytest.mark.xfail(strict=True, raises=LockLost,
+                   reason="Lock is lost at 4096-QAM before the switch back: H at count 19,488 and V at 20,512, "
+                          "7,240 and 8,264 symbols after the switch at 12,248 (ACQ_MSE_LOSS 900), bit-exact with "
+                          "the model over 60,568 beats")
+def test_order_switch_with_feedback():
+    order_switch_run("dfe_order_switch", SWITCH_PLANS["up_and_down"])
 
 
 # Acquisition from the register reset values
@@ -592,21 +637,29 @@ def reset_value_run(name, echoes, nsym):
     beats = [top.beat_segments(b)[-1] for b in records.beats]
     top.compare(result, beats, f"{name} beats from the reset values", require=nsym - 1000)
 
-    # Lock declared, and the LLR signs give the sent symbols from two windows after it
+    # Judge every polarization that locked before asking for both, so a false lock is never hidden
+    # behind the expected miss
     verdicts = acq_top.judge_locks(records, 3, rate=ERROR_RATE[3])
-    assert all(v["locked"] for v in verdicts), "no DD lock declared within the run"
-    first = max(v["first_lock"] for v in verdicts)
-    check_decisions(records, beats, 3, first + 2048)
+    for pol, verdict in enumerate(verdicts):
+        if not verdict["locked"]:
+            continue
+        assert verdict["false_windows"] == 0, f"pol {pol}: lock declared with decision errors above the limit"
+        rate = decision_error_rate(records, pol, beats[pol], 3, verdict["first_lock"] + 2048)
+        report(f"pol {pol}: decision error rate {rate:.5f} from 2,048 symbols after the lock")
+        assert rate <= ERROR_RATE[3], f"pol {pol}: decision error rate {rate:.4f} above {ERROR_RATE[3]}"
+    if not all(v["locked"] for v in verdicts):
+        raise NoLock(f"DD lock declared on {sum(v['locked'] for v in verdicts)} of 2 polarizations")
 
 
-@pytest.mark.xfail(reason=RESET_REASON)
+@pytest.mark.xfail(strict=True, raises=NoLock, reason=RESET_REASON)
 @pytest.mark.parametrize("case", list(RESET_ECHOES))
 def test_reset_values_256qam(case):
     reset_value_run(f"dfe_reset_{case}", RESET_ECHOES[case], RESET_SYMBOLS)
 
 
 @pytest.mark.slow
-@pytest.mark.xfail(reason="The reset values do not acquire at 256-QAM, as in test_reset_values_256qam. The "
+@pytest.mark.xfail(strict=True, raises=NoLock,
+                   reason="The reset values do not acquire at 256-QAM, as in test_reset_values_256qam. The "
                           "60,000-symbol run has not been run")
 @pytest.mark.parametrize("case", list(RESET_ECHOES))
 def test_reset_values_256qam_full(case):
@@ -759,6 +812,11 @@ def guard_held_run(name, nsym, reacquire):
     top.compare(result, beats, "beats through the held trips", require=nsym // 2)
     requests = [np.flatnonzero(result["adapt"]["dfe"]["loss"][pol]) for pol in range(2)]
 
+    # Judge the LLR signs against the sent symbols from the later lock up to the fade
+    first_lock = later_lock(beats)
+    before = [[beat for beat in pol_beats if (beat[2] & 0xFFFFFFFF) < fade_start] for pol_beats in beats]
+    check_decisions(records, before, 1, first_lock)
+
     # Locked before the fade, lock flag dropped in it after a loss request
     drops = []
     for pol in range(2):
@@ -786,57 +844,12 @@ def guard_held_run(name, nsym, reacquire):
 
 # Order switch 4096-QAM to QPSK and back
 
-@pytest.mark.xfail(reason="Lock is lost at 4096-QAM before the switch to QPSK: H at count 19,488 and V at "
+@pytest.mark.xfail(strict=True, raises=LockLost,
+                   reason="Lock is lost at 4096-QAM before the switch to QPSK: H at count 19,488 and V at "
                           "20,512 after the switch at 12,248 (ACQ_MSE_LOSS 900), bit-exact with the model over "
                           "76,598 beats")
 def test_order_switch_4096_qpsk_and_back():
-    scenario = acq_top.Scenario("dfe_order_round_trip", order=0, esn0=42.0, **SWITCH_THRESHOLDS[0])
-    scenario.cfg["dfe"] = dict(dfe.DEFAULT_CFG, mode_dd=HARD, mode_track=HARD, step_hard=(1, 13),
-                               step_track=(1, 15))
-    two_ray_channel(scenario.sim, [(5, -14.0, 60.0)])
-    scenario.start()
-    scenario.wait_lock(60000)
-
-    # Bring the link up at 4096-QAM, then down to QPSK and back, the transmitter following each time
-    switch_order(scenario, 5)
-    scenario.symbols(SWITCH_AHEAD + TX_MARGIN, every=1000)
-    scenario.sim.add("TXORDER", 5)
-    scenario.symbols(4000, every=1000)
-    switch_order(scenario, 0)
-    scenario.symbols(SWITCH_AHEAD - TX_MARGIN, every=1000)
-    scenario.sim.add("TXORDER", 0)
-    scenario.symbols(3000, every=1000)
-    switch_order(scenario, 5)
-    scenario.symbols(SWITCH_AHEAD + TX_MARGIN, every=1000)
-    scenario.sim.add("TXORDER", 5)
-    scenario.symbols(3000, every=1000)
-    records = scenario.run()
-    top.check_invariants(records)
-    up, down, back = [int(text.split()[2]) + SWITCH_AHEAD for _, text in records.event_values("WCOUNT")]
-    for pol in range(2):
-        check_switch(records, pol, down, 5, 0)
-        check_switch(records, pol, back, 0, 5)
-
-    done = records.reads(top.COMMIT_DONE)
-    assert {up, down, back} <= set(done), f"switches at {up}, {down} and {back}, COMMIT_DONE {done}"
-    switches = [("commit", at, {"slicer": {"order": order}, "acq": dict(SWITCH_THRESHOLDS[order])})
-                for at, order in ((up, 5), (down, 0), (back, 5))]
-    cfg = dict(scenario.cfg, acq=dict(scenario.cfg["acq"], seq_en=0))
-    start, end = records.segments()[-1]
-    result = chain.run(records.re[:, start:end], records.im[:, start:end], records.valid[:, start:end].astype(bool),
-                       cfg, scenario.taps, actions=scenario.actions(records) + switches, build="large",
-                       sequencer=True, keep=[down, back])
-    beats = [top.beat_segments(b)[-1] for b in records.beats]
-    top.compare(result, beats, "beats through the three switches", require=back)
-    for label, taps in (("at the switch to QPSK", result["adapt"]["dfe_taps"][down]),
-                        ("at the switch back", result["adapt"]["dfe_taps"][back]),
-                        ("at the end", result["adapt"]["dfe_final"])):
-        report(f"feedback tap b[5] {label} {np.round(taps[:, 4] / 32768, 3)}")
-        assert np.all(np.abs(taps[:, 4]) > 0.5 * 10 ** (-14 / 20) * 32768), f"feedback taps not in place {label}"
-
-    # Decisions of the QPSK stretch
-    qpsk = [[beat for beat in pol_beats if (beat[2] & 0xFFFFFFFF) < back] for pol_beats in beats]
-    check_decisions(records, qpsk, 0, down + 500)
+    order_switch_run("dfe_order_round_trip", SWITCH_PLANS["round_trip"])
 
 
 # Tap snapshot in LOCKED with the section in HARD
@@ -890,3 +903,7 @@ def test_snapshot_in_locked():
     got = capture_words(records, words)
     report(f"snapshot words equal to the model: {int(np.sum(got == want))} of {want.size}")
     assert np.array_equal(got, want)
+
+    # Judge the LLR signs against the sent symbols from the later lock on
+    first_lock = later_lock(beats)
+    check_decisions(records, beats, 1, first_lock)
