@@ -190,6 +190,13 @@ def switch_targets(records):
     return [int(text.split()[2]) + SWITCH_AHEAD for _, text in records.event_values("WCOUNT")]
 
 
+def judge_qpsk(records, from_count, until):
+    """Judge the locked QPSK beats from from_count up to until against the sent symbols."""
+    verdicts = acq_top.judge_locks(records, 0, from_count=from_count, skip=(until, 1 << 32))
+    assert all(v["locked"] and v["windows"] for v in verdicts), "no locked QPSK window to judge"
+    assert all(v["false_windows"] == 0 for v in verdicts), "QPSK lock with decision errors above the judge rate"
+
+
 @pytest.mark.parametrize("order", [4, 5], ids=["1024qam", "4096qam"])
 def test_bring_up_from_qpsk(order):
     scenario = bring_up(f"bring_up_{order}", order)
@@ -199,6 +206,7 @@ def test_bring_up_from_qpsk(order):
     top.check_invariants(records)
     report_mer(records, f"order code {order}")
     target, = switch_targets(records)
+    judge_qpsk(records, 0, target)
     held = [check_switch(records, pol, target, 0, order, target - SWITCH_AHEAD + 1000) for pol in range(2)]
     assert all(held), "lock lost after the switch"
 
@@ -219,6 +227,8 @@ def test_round_trip_4096():
     report_mer(records, "4096-QAM", 0)
     report_mer(records, "back at QPSK")
     up, down = switch_targets(records)
+    judge_qpsk(records, 0, up)
+    judge_qpsk(records, down + 500, 1 << 32)
     held = [check_switch(records, pol, up, 0, 5, up - SWITCH_AHEAD + 1000) for pol in range(2)]
     held += [check_switch(records, pol, down, 5, 0, down - SWITCH_AHEAD) for pol in range(2)]
     assert all(held), "lock lost after a switch"

@@ -167,6 +167,31 @@ def judge_locks(records, order, from_count=0, skip=None, segment=-1, rate=None):
     return verdicts
 
 
+def locked_errors(records, order, segment=-1, shortest=64):
+    """Judged beats and decision errors of the locked beats of each polarization.
+
+    Every stretch of consecutive locked beats is aligned on its own, because idle mode drops the
+    symbols sent while it lasts. A stretch shorter than shortest beats is too short to align and is
+    left out. Use this where the locked stretches are shorter than the windows of judge_locks.
+    """
+    sent = sent_symbols(records)
+    totals = []
+    for pol in range(2):
+        rx = judge.beat_decisions(top.beat_segments(records.beats[pol])[segment])
+        rows = np.flatnonzero(rx["lock"] == 1)
+        judged = errors = 0
+        for stretch in np.split(rows, np.flatnonzero(np.diff(rows) > 1) + 1):
+            if stretch.size < shortest:
+                continue
+            args = (rx["count"][stretch], rx["i"][stretch], rx["q"][stretch], order)
+            offset, turns = judge.align(sent[pol], *args)
+            judged += stretch.size
+            errors += int(judge.decision_errors(sent[pol], *args, offset, turns).sum())
+        report(f"  pol {pol}: {errors} decision errors in {judged} locked beats")
+        totals.append((judged, errors))
+    return totals
+
+
 def model_beats(scenario, records, symbols):
     """Bit-true chain with the sequencer on the recorded input, first symbols only."""
     if "sequencer" not in inspect.signature(chain.run).parameters:
@@ -339,9 +364,18 @@ def carried_share(records, result, pol, first, last):
 
 @pytest.mark.parametrize("source", ["h", "v"])
 def test_acq_both_outputs_on_one_polarization(source):
+    both_outputs_run(f"acq_butterfly_{source}", source, 1)
+
+
+# QPSK has no ring detector, so the determinant detector alone must keep a misconverged eye from locking
+def test_acq_qpsk_both_outputs_on_one_polarization():
+    both_outputs_run("acq_butterfly_qpsk", "h", 0)
+
+
+def both_outputs_run(name, source, order):
     # Rotate the polarizations by 42 degrees and send the other polarization 6 dB weaker, so both
     # receiver ports carry mostly the strong one and CMA from a centre spike pulls both outputs onto it
-    scenario = Scenario(f"acq_butterfly_{source}", order=1)
+    scenario = Scenario(name, order=order)
     weak = "v" if source == "h" else "h"
     scenario.sim.plusargs.update({"xpol_re": f"{np.tan(np.radians(ROTATION_DEG)):.6f}", "xpol_into_h": 1.0,
                                   "xpol_into_v": -1.0, f"tx_gain_{weak}": WEAK_GAIN})
@@ -375,7 +409,7 @@ def test_acq_both_outputs_on_one_polarization(source):
     for pol in range(2):
         shares = carried_share(records, result, pol, end - 3000, end)
         report(f"  output {'hv'[pol]} at the end: H {shares[0]:.2f}, V {shares[1]:.2f}")
-    verdicts = judge_locks(records, 1)
+    verdicts = judge_locks(records, order)
     assert max(int(text.split(", ")[1].split()[0]) for _, text in status_trace(records)) >= 1
     assert all(v["first_lock"] is not None for v in verdicts), "no lock after the restart"
     assert all(v["first_lock"] > first for v in verdicts), "lock declared before the restart"

@@ -10,6 +10,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+import test_acq_top as acq_top  # noqa: E402
 import test_top as top  # noqa: E402
 from hd_model import acq, idle  # noqa: E402
 from test_acq_top import ACQ_CTRL, ACQ_STATUS, CTRL_START, acq_fields, acq_writes  # noqa: E402
@@ -279,6 +280,12 @@ def test_idle_periods_and_resets(baud):
 
     # The sequencer leaves LOCKED at each idle request and confirms lock in DD after the exit
     check_relock(records, span, result, power)
+
+    # Every lock of the stretch gives the sent symbols. The locked stretches between idle periods
+    # are about 300 beats, too short for the judge windows, so they are counted whole.
+    for judged, errors in acq_top.locked_errors(records, 0, segment=-3):
+        assert judged >= 1000, f"only {judged} locked beats to judge"
+        assert errors <= acq_top.JUDGE_RATE[0] * judged, f"{errors} decision errors in {judged} locked beats"
 
     # Software reset: idle mode again right after it, then running
     taps_after = np.round(result["adapt"]["final"])

@@ -235,6 +235,11 @@ def test_idle_stops_every_clock_and_relocks():
     assert states[-2] == acq_top.acq.DD, "the sequencer did not stay in DD after idle mode"
     assert states[-1] == acq_top.acq.LOCKED
 
+    # Both locks, before idle mode and after it, give the sent symbols
+    for judged, errors in acq_top.locked_errors(records, 1):
+        assert judged >= 1000, f"only {judged} locked beats to judge"
+        assert errors <= acq_top.JUDGE_RATE[1] * judged, f"{errors} decision errors in {judged} locked beats"
+
     # Symbols delivered before the idle request are bit-exact
     entry_cycle = records.event_values("MARK idle entry")[0][0]
     entry_count = min(max(user & 0xFFFFFFFF for cycle, _, user in top.beat_segments(beats)[-1] if cycle < entry_cycle)
