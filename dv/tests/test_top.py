@@ -14,7 +14,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import simrun  # noqa: E402
-from hd_model import adapt, chain, channel, floatchain, out  # noqa: E402
+from hd_model import adapt, chain, channel, floatchain, judge, out  # noqa: E402
 
 TB_SOURCES = ["dv/tb/hd_apb_bfm.sv", "dv/tb/hd_tx_bfm.sv", "dv/tb/hd_chan_bfm.sv",
               "dv/tb/hd_axis_sink_bfm.sv", "dv/tb/hd_tb.sv"]
@@ -427,6 +427,20 @@ def check_loss(bit, flt, limit=1.0):
         assert b >= f - limit, f"pol {pol}: bit-true MER {b:.2f} dB, {f - b:.2f} dB below the floating-point chain"
 
 
+def decision_error_rates(records, beats, order, from_count):
+    """Share of the beats from from_count on whose LLR signs give another symbol than the one sent."""
+    rates = []
+    for pol, pol_beats in enumerate(beats):
+        tx = judge.read_tx(records.dir / f"tx_{'hv'[pol]}.txt")
+        kept = [beat for beat in pol_beats if (beat[2] & 0xFFFFFFFF) >= from_count]
+        assert len(kept) >= 500, f"pol {pol}: only {len(kept)} beats to judge"
+        rx = judge.beat_decisions(kept)
+        offset, turns = judge.align(tx, rx["count"], rx["i"], rx["q"], order)
+        rates.append(float(judge.decision_errors(tx, rx["count"], rx["i"], rx["q"], order, offset, turns).mean()))
+    print(f"[top]   decision error rates {rates} from count {from_count}", flush=True)
+    return rates
+
+
 _BUILT = {}
 
 
@@ -507,6 +521,10 @@ def test_qpsk_rates(build_name, baud, ppm):
     assert min(mer) > 12.0, f"MER {mer} too low for QPSK at Es/N0 25 dB"
     check_loss(mer, flt)
 
+    # Judge the decisions of the second half against the sent symbols
+    from test_acq_top import JUDGE_RATE
+    assert max(decision_error_rates(records, beats, 0, nsym // 2)) <= JUDGE_RATE[0]
+
 
 # Every order on a flat channel
 
@@ -541,6 +559,11 @@ def test_every_order(build_name):
                               settle=0.6)
         check_invariants(records)
         check_loss(mer, flt)
+
+        # Judge the decisions of the last 40 % against the sent symbols where the plan gives a rate
+        from test_acq_top import JUDGE_RATE
+        if tx_order in JUDGE_RATE:
+            assert max(decision_error_rates(records, beats, tx_order, 2700)) <= JUDGE_RATE[tx_order]
 
 
 # Accuracy at 4096-QAM on a flat channel
