@@ -420,8 +420,12 @@ ECHO_STAGES = [(500, "whiten", (1, 12)), (1500, "cma", (1, 14)), (6000, "cma", (
                (24000, "sag", (1, 14)), (32000, "dd", (1, 14)), (44000, "dd", (1, 16))]
 
 
+class EyeClosed(AssertionError):
+    """More than 1 % of the decisions differ from the transmitted symbols, with every beat bit-exact."""
+
+
 @pytest.mark.slow
-@pytest.mark.xfail(strict=True,
+@pytest.mark.xfail(strict=True, raises=EyeClosed,
                    reason="with the direct path and the echo the forced schedule ends at a DD MER of 27.49 and "
                           "27.33 dB over the last 10,000 of 60,000 symbols, equal to the floating-point chain, with "
                           "2.09 % and 2.34 % symbol errors against the 1 % the test asks, beats bit-exact")
@@ -444,13 +448,16 @@ def test_echo_256qam_converges():
     result, bit, ref, (start, stop) = steady_state(records, cfg, taps, stages, 10000, "two-ray, 256-QAM")
 
     # The eye is open when fewer than 1% of the decisions differ from the transmitted symbols
+    rates = []
     for pol in range(build.npol):
         rate = symbol_error_rate(records, records.segments()[-1], result["carrier"], pol, 3, start, stop, baud)
+        rates.append(rate)
         print(f"[top]   output {pol}: symbol error rate {rate:.2e}", flush=True)
-        assert rate < 0.01, f"output {pol}: the eye is not open"
     for b, f in zip(bit, ref):
         assert abs(b - f) <= 0.3, "DD MER more than 0.3 dB from the floating-point model"
     check_invariants(records)
+    if max(rates) >= 0.01:
+        raise EyeClosed(f"symbol error rates {rates}, the eye is not open")
 
 
 ACCURACY_STAGES = [(300, "cma", (1, 14)), (5000, "cma", (1, 16)), (12000, "dd", (1, 14)), (24000, "dd", (1, 16)),

@@ -37,6 +37,10 @@ class NoLock(AssertionError):
     """No DD lock was declared within the run, with every beat bit-exact."""
 
 
+class LockLost(AssertionError):
+    """The lock was lost where the test needs it held, with every beat bit-exact."""
+
+
 def report(text):
     print(f"[dfe] {text}", flush=True)
 
@@ -421,7 +425,8 @@ GUARD_SURGE = (26_000, 400, -4.0)
 GUARD_SYMBOLS = 34_000
 
 
-@pytest.mark.xfail(reason="After the 400-symbol surge both guards trip again at every return to ARMED (counts "
+@pytest.mark.xfail(strict=True, raises=LockLost,
+                   reason="After the 400-symbol surge both guards trip again at every return to ARMED (counts "
                           "25,503, 26,567, 27,631 and 28,695), and the sequencer loses lock on MSE at count 28,704, "
                           "3,200 symbols after the surge, bit-exact with the model")
 def test_guard_trip_in_locked():
@@ -440,6 +445,10 @@ def test_guard_trip_in_locked():
     scenario.sim.d(top.DFE_STATUS)
     records = scenario.run()
     top.check_invariants(records)
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    cfg = dict(scenario.cfg, acq=dict(scenario.cfg["acq"], seq_en=0))
+    result = top.model_segment(records, records.segments()[-1], cfg, scenario.taps, actions=scenario.actions(records))
+    top.compare(result, beats, "beats through the guard trip", require=GUARD_SYMBOLS // 2)
 
     trips = [records.reads(top.SAT_COUNT + 4 * index) for index in (42, 43)]
     report(f"guard trips before the surge {[t[0] for t in trips]}, after {[t[-1] for t in trips]}")
@@ -455,16 +464,12 @@ def test_guard_trip_in_locked():
     locked_from = next((k for k, (_, value) in enumerate(trace) if value & 15 == LOCKED), None)
     assert locked_from is not None, "the link did not lock before the surge"
     after = trace[locked_from:]
-    assert all(value & 15 == LOCKED for _, value in after), "the sequencer left LOCKED"
+    left = [cycle for cycle, value in after if value & 15 != LOCKED]
+    if left:
+        raise LockLost(f"the sequencer left LOCKED, read at cycle {left[0]}")
     assert len({value >> 8 & 15 for _, value in after}) == 1, "a restart was counted"
-    beats = [top.beat_segments(b)[-1] for b in records.beats]
     surge_end = acq_top.switch_count(records, BAUD, start + length)
     check_decisions(records, beats, 1, surge_end + 3000)
-
-    result = top.model_segment(records, records.segments()[-1], dict(scenario.cfg, acq=dict(scenario.cfg["acq"],
-                                                                                                seq_en=0)),
-                               scenario.taps, actions=scenario.actions(records))
-    top.compare(result, beats, "beats through the guard trip", require=GUARD_SYMBOLS // 2)
 
 
 # Order switch in tracking with the feedback taps in place
@@ -490,10 +495,6 @@ def switch_order(scenario, order):
     sim.w(top.COMMIT, 3)
     sim.add("POLL", f"{top.COMMIT:03x}", f"{top.PENDING:08x}", "00000000")
     sim.d(top.COMMIT_DONE)
-
-
-class LockLost(AssertionError):
-    """The lock flag dropped around an order switch, with every beat bit-exact."""
 
 
 def check_switch(records, pol, target, old, new):
@@ -686,7 +687,8 @@ def acq_trace(records):
     return [(int(row[0]), int(row[2], 16)) for row in records.apb if int(row[1], 16) == acq_top.ACQ_STATUS]
 
 
-@pytest.mark.xfail(reason="Both guards trip in normal tracking at 256-QAM before the surge (counts 16,415 and "
+@pytest.mark.xfail(strict=True, raises=LockLost,
+                   reason="Both guards trip in normal tracking at 256-QAM before the surge (counts 16,415 and "
                           "18,439 at WIN 10, TRIP 8), trip at the surge (25,583) and again at the return to ARMED "
                           "(27,607), and the link loses lock on MSE at count 27,680, bit-exact with the model over "
                           "66,952 beats")
@@ -754,7 +756,9 @@ def test_guard_trip_256qam_in_locked():
     locked_from = next((k for k, (_, value) in enumerate(trace) if value & 15 == LOCKED), None)
     assert locked_from is not None, "the link did not lock"
     after = trace[locked_from:]
-    assert all(value & 15 == LOCKED for _, value in after), "the sequencer left LOCKED"
+    left = [cycle for cycle, value in after if value & 15 != LOCKED]
+    if left:
+        raise LockLost(f"the sequencer left LOCKED, read at cycle {left[0]}")
     assert len({value >> 8 & 15 for _, value in after}) == 1, "a restart was counted"
     check_decisions(records, beats, 3, surge_end + 3000)
 
