@@ -190,6 +190,20 @@ def switch_targets(records):
     return [int(text.split()[2]) + SWITCH_AHEAD for _, text in records.event_values("WCOUNT")]
 
 
+def compare_switches(scenario, records, orders):
+    """Compare every beat with the model, which takes the sequencer start and each switch at its target."""
+    actions = scenario.actions(records)
+    for target, order in zip(switch_targets(records), orders):
+        front = dict(scenario.cfg["front"], **TRACKING_FRONT)
+        front["agc_target"] = int(qam.mean_energy(order))
+        actions.append(("commit", target, {"front": front, "slicer": {"order": order},
+                                           "acq": dict(ORDER_THRESHOLDS[order])}))
+    cfg = dict(scenario.cfg, acq=dict(scenario.cfg["acq"], seq_en=0))
+    result = top.model_segment(records, records.segments()[-1], cfg, scenario.taps, actions=actions)
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    top.compare(result, beats, "beats through the order switches", require=switch_targets(records)[-1])
+
+
 def judge_qpsk(records, from_count, until):
     """Judge the locked QPSK beats from from_count up to until against the sent symbols."""
     verdicts = acq_top.judge_locks(records, 0, from_count=from_count, skip=(until, 1 << 32))
@@ -206,6 +220,7 @@ def test_bring_up_from_qpsk(order):
     top.check_invariants(records)
     report_mer(records, f"order code {order}")
     target, = switch_targets(records)
+    compare_switches(scenario, records, [order])
     judge_qpsk(records, 0, target)
     held = [check_switch(records, pol, target, 0, order, target - SWITCH_AHEAD + 1000) for pol in range(2)]
     assert all(held), "lock lost after the switch"
@@ -227,6 +242,7 @@ def test_round_trip_4096():
     report_mer(records, "4096-QAM", 0)
     report_mer(records, "back at QPSK")
     up, down = switch_targets(records)
+    compare_switches(scenario, records, [5, 0])
     judge_qpsk(records, 0, up)
     judge_qpsk(records, down + 500, 1 << 32)
     held = [check_switch(records, pol, up, 0, 5, up - SWITCH_AHEAD + 1000) for pol in range(2)]
