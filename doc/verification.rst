@@ -36,7 +36,8 @@ in one place and the testbench stays the same for every test.
      - Sample clock offset by fractional resampling of the transmitter waveform, cross-polar
        coupling, a sample-spaced echo line read from a channel file, carrier offset, Wiener phase
        noise, tones, AWGN at a given Es/N0 (optionally shaped by a noise filter file), and
-       quantization to 14-bit I/Q. A mute switch gives exact zeros.
+       quantization to 14-bit I/Q. A mute switch gives exact zeros. The echo line applies only the
+       paths listed in the channel file, so a two-ray channel lists the direct path with its echo.
    * - ``hd_axis_sink_bfm``
      - One per polarization. TREADY at random with a given probability, random stall bursts and a
        hold-low switch. It records every beat and asserts the AXI4-Stream rules.
@@ -97,7 +98,8 @@ Tests
    * - ``test_qpsk_rates``
      - QPSK at 110, 28 and 6 Mbaud, +200, -200 and +200 ppm, 2 kHz carrier offset, Es/N0 25 dB, flat
        channel, matched-filter taps loaded over APB, timing and carrier loops closed. Beats bit-exact,
-       MER above 12 dB and at most 1 dB below the floating-point chain. The small build runs the
+       MER above 12 dB and at most 1 dB below the floating-point chain, and at most 1 % decision
+       errors against the transmitted symbols over the second half. The small build runs the
        110 Mbaud case.
      - both
      - CI
@@ -105,7 +107,9 @@ Tests
      - Order codes 0 to 5 at 110 Mbaud, Es/N0 40 dB, flat channel, fixed taps, 4,500 symbols. The
        carrier loop is closed by a commit after 1,500 symbols, once the AGC and timing have settled.
        Beats bit-exact, TUSER order is the effective code (code 5 gives 4 in the small build), MER at
-       most 1 dB below the floating-point chain over the last 40 % of the run.
+       most 1 dB below the floating-point chain over the last 40 % of the run. The decisions of the
+       last 40 % are judged against the transmitted symbols at the judge rates of the acquisition
+       scenarios (QPSK to 256-QAM only, because no rate is set for the denser orders).
      - both
      - CI
    * - ``test_backpressure_order_change``
@@ -160,9 +164,12 @@ Tests
      - ``test_bring_up_from_qpsk``: lock at QPSK, then commit 1024-QAM or 4096-QAM with the AGC target
        and tracking values at a count taken from TUSER. ``test_round_trip_4096``: QPSK to 4096-QAM and
        back. Both check that no count is lost or repeated, that the order and the LLR width change at
-       exactly the committed count and that both lock flags stay set. These two do not compare the
-       beats with the model. ``test_phase_noise_4096``: 4096-QAM tracking under Wiener phase noise at
-       22 Hz at 110 Mbaud, beats bit-exact, MER at least 39 dB (expected to fail).
+       exactly the committed count and that both lock flags stay set. They compare every beat with
+       the model, which takes each switch with its front-end values at the committed count, and they
+       judge the QPSK decisions after the lock against the transmitted symbols. The decisions at
+       1024-QAM and 4096-QAM are not judged.
+       ``test_phase_noise_4096``: 4096-QAM tracking under Wiener phase noise at 22 Hz at 110 Mbaud,
+       beats bit-exact, MER at least 39 dB (expected to fail).
      - large
      - CI
    * - ``test_accuracy_top.py::test_small_1024_mer``
@@ -197,7 +204,9 @@ Tests
    * - ``test_pwr.py``
      - Power control alone: idle drain and restart at several strobe gaps, trimming and restore, and
        ``test_idle_top``, ten idle exits at the top level with beats in order and a software reset
-       in idle mode.
+       in idle mode. The locked stretches between idle periods are about 300 beats, shorter than
+       the judge windows, so ``test_idle_top`` judges them whole, at least 1,000 locked beats per
+       polarization.
      - both
      - CI
    * - ``test_pwr_top.py``
@@ -277,7 +286,9 @@ two ways:
 * From the beats. The LLR signs of every beat with the lock flag set give the decisions. They are
   aligned with the transmitted symbols of their own polarization by cross-correlation, which also
   resolves the quarter-turn ambiguity, and compared in windows of 2,048 beats. A window whose
-  decision error rate is above the judge rate counts as a false lock.
+  decision error rate is above the judge rate counts as a false lock. Symbols that the transmitter
+  sent at another order are left out of the alignment and count as errors, so a run with an order
+  switch is judged one order at a time.
 
 The judge rate is 0.01 for QPSK and 16-QAM, 0.1 for 64-QAM and 0.5 for 256-QAM. The higher rates
 leave room for the decision errors of a correct lock at 30 dB Es/N0, where the bit-true chain
@@ -330,6 +341,10 @@ Scenarios
        polarization (normalized correlation above 0.9 in the bit-true chain). Both lock after the
        restart with no false lock, so each output is on its own polarization. Beats bit-exact for
        the whole run
+   * - ``test_acq_qpsk_both_outputs_on_one_polarization``
+     - The H case above at QPSK, where the ring detector is off and only the determinant detector
+       can stop a lock on the misconverged eye
+     - As above, with the QPSK judge rate
    * - ``test_acq_echo_beyond_span``
      - Echo of -6 dB at 40 symbols, beyond the 32-symbol span, two restarts allowed, run for the
        verdict bound plus 4,000 symbols
@@ -432,12 +447,9 @@ written through the tap window reach the model as ``dfe_taps`` actions. Unless t
 otherwise, the runs use 110 Mbaud and the large build.
 
 Where a test judges decisions, it compares the LLR signs with the symbols that the transmitter
-model wrote. The limit is 0.1 % of the symbols at QPSK and 16-QAM and 5 % at 256-QAM. The 256-QAM
+model wrote. The limit is 0.1 % of the symbols at QPSK and 16-QAM and 2 % at 256-QAM. The 256-QAM
 limit lies well above the model's own rate on these channels, which is 0.79 % on H and none on V in
 ``test_fixed_feedback_two_ray[256qam]`` and 1.06 % in ``test_small_build_256qam_two_ray``.
-
-The channel model applies only the paths listed in its file, so every echo is given together with
-the direct path.
 
 .. list-table::
    :header-rows: 1
@@ -477,21 +489,22 @@ the direct path.
      - The same channel under the sequencer, HARD feedback in DD and tracking, snapshot 1,000
        symbols after both lock flags are set
      - Snapshot taken in LOCKED with the section in HARD and its taps adapted away from zero,
-       snapshot words equal the model's, beats bit-exact for the whole run
+       snapshot words equal the model's, beats bit-exact for the whole run, decision error rate
+       within the limit from the later lock on
    * - ``test_reset_values_256qam``
      - 256-QAM at 30 dB, carrier offset +1 % of the symbol rate, an echo 8 symbols late at -1 dB or
        the nonminimum-phase echo 3 symbols late at +1 dB. Only ``ORDER`` and the data of both tap
        stores are written before the start. After ``CTRL.START`` the host only reads. 20,000
        symbols, and 60,000 in ``test_reset_values_256qam_full`` (slow)
-     - Beats bit-exact for the whole run, DD lock declared on both polarizations, decision error rate
-       within the limit from 2,048 symbols after the later lock. Expected to fail while the reset
-       values do not acquire at 256-QAM
+     - Beats bit-exact for the whole run. Every polarization that locks has no false lock window and
+       a decision error rate within the limit from 2,048 symbols after its lock, and then both must
+       have locked. Expected to fail while the reset values do not acquire at 256-QAM
    * - ``test_echo_8_symbols_256qam_locks``
      - The echo 8 symbols late with the settings of the acquisition target and the blind schedule
        of the section (SOFT in CMA, HARD in SAG, DD and tracking, guard at ``WIN`` 10 and ``TRIP``
        8) written before the start, and ``SEQ_EN`` committed after it, 30,000 symbols
-     - The first 12,000 symbols bit-exact, DD lock declared, no locked window above 1 % decision
-       errors. Expected to fail (no lock within the run)
+     - The first 12,000 symbols bit-exact, no locked window above 1 % decision errors, DD lock
+       declared on both polarizations. Expected to fail (no lock within the run)
    * - ``test_guard_trip_in_locked``
      - 16-QAM, echo 3 symbols late at -10 dB, HARD feedback in DD and tracking, guard at ``WIN`` 6,
        ``TRIP`` 4 and ``DWELL`` 1,000, SOFT fallback, a surge of the signal by 4 dB for 400 symbols
@@ -509,20 +522,22 @@ the direct path.
      - 16-QAM, guard at ``LOSS`` 2 and ``DWELL`` 256, ``ACQ_MSE_LOSS`` at its largest value so that
        only the guard can end the lock, a fade of 25 dB for 3,000 symbols in LOCKED. The run ends
        7,000 symbols after the fade, or 41,000 in the slow case
-     - At least two trips per polarization, ``IRQ_STATUS.GUARD`` set, the lock flag dropped inside
-       the fade after a loss request in the model, beats bit-exact. The slow case also needs both
-       locks set again at the end with no false lock
+     - At least two trips per polarization, ``IRQ_STATUS.GUARD`` set, decision error rate within the
+       limit from the later lock to the fade, the lock flag dropped inside the fade after a loss
+       request in the model, beats bit-exact. The slow case also needs both locks set again at the
+       end with no false lock
    * - ``test_order_switch_with_feedback``
      - QPSK at 42 dB, echo 5 symbols late at -14 dB, HARD feedback in DD and tracking. After lock,
        4096-QAM and then QPSK are committed at a count, the transmitter following each time
-     - No symbol lost or repeated, the order changing at exactly each committed count, lock held,
-       ``b[5]`` at least half the echo gain at the end, beats bit-exact. Expected to fail (lock lost
-       at 4096-QAM)
+     - Beats bit-exact, QPSK decisions within the limit from the later lock to the first switch, no
+       symbol lost or repeated, the order changing at exactly each committed count, lock held,
+       ``b[5]`` at least half the echo gain at every later switch and at the end, and the decisions
+       of every QPSK stretch after a switch within the limit. Expected to fail (lock lost at
+       4096-QAM)
    * - ``test_order_switch_4096_qpsk_and_back``
      - The same with a third switch back to 4096-QAM
-     - As above for the switches from 4096-QAM to QPSK and back, ``b[5]`` in place at both switches
-       and at the end, decisions of the QPSK stretch within the limit. Expected to fail (lock lost
-       at 4096-QAM)
+     - As above. Both tests share one run and differ only in the list of switches. Expected to fail
+       (lock lost at 4096-QAM)
 
 Power
 -----
@@ -563,7 +578,9 @@ unless the table says otherwise.
        through it. ``ACQ_STATUS`` LOCKED before idle mode, DD inside it (the step after the
        request leaves LOCKED) and 500 symbols after the exit. The lock flag clear on every beat
        after the exit until at least three metric windows (3,072 symbols) later, then set again.
-       Beats delivered before the idle request bit-exact
+       Beats delivered before the idle request bit-exact. The locked beats of every stretch of at
+       least 64 beats, each aligned on its own, number at least 1,000 per polarization with decision
+       errors below the judge rate
    * - ``test_mon_top.py::test_idle_with_offered_beat``
      - Idle entry with a beat on offer and TREADY high, low and random (design review R4)
      - No beat lost, repeated or changed, no gap flag across idle mode
@@ -918,8 +935,9 @@ The register and gap covergroups were measured apart from the run above, with ``
 on ``test_regs.py`` (both builds) and on ``test_srst_in_commit_flight``,
 ``test_backpressure_order_change``, ``test_resets_mid_traffic`` and ``test_long_stall_reduced``,
 then read with ``scripts/coverage.py``. The tag flight was 38 cycles before the decision-feedback
-section joined the chain and is 46 cycles with it, so ``TAG_FLIGHT`` of ``hd_cover_regs`` must follow
-the flight that ``test_srst_in_commit_flight`` prints. The table gives the runs with the section.
+section joined the chain and is 46 cycles with it. ``test_srst_in_commit_flight`` reads
+``TAG_FLIGHT`` from ``hd_cover_regs`` and fails when the flight it measures is longer, because the
+cycles past the bins would otherwise go uncounted. The table gives the runs with the section.
 ``test_srst_in_commit_flight`` was run again with ``TAG_FLIGHT`` = 46 and hit cycles 2 to 45, and
 ``test_regs.py`` was not run again with that value.
 
