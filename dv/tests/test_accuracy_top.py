@@ -99,9 +99,10 @@ LINEWIDTH = 22.0
 MER_TARGET = 39.0
 
 
-@pytest.mark.xfail(strict=True, reason="beats bit-exact, but the MER is 36.2 and 34.6 dB at 22 Hz, because the same "
+@pytest.mark.xfail(strict=True, raises=top.AccuracyMissed,
+                   reason="beats bit-exact, but the MER is 36.52 and 35.57 dB at 22 Hz, because the same "
                    "chain without phase noise stays below 39 dB at 4096-QAM (test_top.py::test_4096_accuracy, "
-                   "37.2 and 35.5 dB)")
+                   "36.91 and 36.75 dB)")
 def test_phase_noise_4096():
     build = top.Build("large")
     baud = 110e6
@@ -120,7 +121,8 @@ def test_phase_noise_4096():
     beats = [top.beat_segments(b)[-1] for b in records.beats]
     top.compare(result, beats, "phase noise beats", require=nsym // 2)
     mer, _ = top.mer_report(result, f"4096-QAM, {LINEWIDTH:g} Hz linewidth")
-    assert min(mer) >= MER_TARGET, f"MER {mer} below {MER_TARGET} dB at {LINEWIDTH:g} Hz"
+    if min(mer) < MER_TARGET:
+        raise top.AccuracyMissed(f"MER {mer} below {MER_TARGET} dB at {LINEWIDTH:g} Hz")
 
 
 # Order switches in tracking

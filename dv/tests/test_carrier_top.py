@@ -227,8 +227,9 @@ def test_phase_noise_linewidth_in_model():
     assert min(wider) < MER_TARGET
 
 
-@pytest.mark.xfail(strict=True, reason="the chain with matched-filter taps reaches about 34 dB at 42 dB Es/N0 "
-                   "even without phase noise (fixed-tap accuracy, a known issue)")
+@pytest.mark.xfail(strict=True, raises=top.AccuracyMissed,
+                   reason="the chain with matched-filter taps reaches 34.36 and 34.13 dB at 42 dB Es/N0 and "
+                          "22 Hz, and about 34 dB even without phase noise (fixed-tap accuracy, a known issue)")
 def test_phase_noise_top():
     build = top.Build("large")
     baud = 110e6
@@ -247,5 +248,6 @@ def test_phase_noise_top():
     result = top.model_segment(records, span, cfg, taps)
     beats = [top.beat_segments(b)[-1] for b in records.beats]
     top.compare(result, beats, "phase noise beats", require=3000)
-    mer = top.mer_report(result, f"4096-QAM, {LINEWIDTH:g} Hz linewidth")
-    assert min(mer) >= MER_TARGET, f"MER {mer} below {MER_TARGET} dB at {LINEWIDTH:g} Hz"
+    mer, _ = top.mer_report(result, f"4096-QAM, {LINEWIDTH:g} Hz linewidth")
+    if min(mer) < MER_TARGET:
+        raise top.AccuracyMissed(f"MER {mer} below {MER_TARGET} dB at {LINEWIDTH:g} Hz")

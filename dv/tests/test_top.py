@@ -421,6 +421,10 @@ def mer_report(result, label, records=None, span=None, cfg=None, taps=None, acti
     return bit, flt_mer
 
 
+class AccuracyMissed(AssertionError):
+    """The MER missed the accuracy target, with every beat bit-exact."""
+
+
 def check_loss(bit, flt, limit=1.0):
     """Fail on an implementation loss above `limit` dB against the floating-point chain."""
     for pol, (b, f) in enumerate(zip(bit, flt)):
@@ -568,10 +572,11 @@ def test_every_order(build_name):
 
 # Accuracy at 4096-QAM on a flat channel
 
-@pytest.mark.xfail(strict=True, reason="with the AGC target at the order's energy and the DD weight for pull-in only, "
-                   "the beats are bit-exact but the MER is 37.2 and 35.5 dB (floating-point chain 36.6 and 36.2 dB). "
-                   "The front end cannot be slowed down in mid-stream bit-exactly, and the timing loop costs about "
-                   "1 dB (see the accuracy section of the datapath document)")
+@pytest.mark.xfail(strict=True, raises=AccuracyMissed,
+                   reason="with the AGC target at the order's energy and the DD weight for pull-in only, "
+                   "the beats are bit-exact but the MER is 36.91 and 36.75 dB (floating-point chain 36.79 and "
+                   "35.94 dB), below 39 dB. The timing loop costs about 1 dB (see the accuracy section of the "
+                   "datapath document)")
 def test_4096_accuracy():
     from test_accuracy_top import acquire_cfg, start_tracked, tracked_actions
     build = Build("large")
@@ -591,8 +596,8 @@ def test_4096_accuracy():
     compare(result, beats, "4096-QAM beats", require=nsym // 2)
     mer, flt = mer_report(result, "4096-QAM", records, span, cfg, taps, actions=actions)
     check_invariants(records)
-    check_loss(mer, flt, limit=0.3)
-    assert min(mer) >= 39.0, f"MER {mer} below 39 dB at 4096-QAM and Es/N0 42 dB"
+    if min(mer) < 39.0 or any(b < f - 0.3 for b, f in zip(mer, flt)):
+        raise AccuracyMissed(f"MER {mer} at 4096-QAM and Es/N0 42 dB, floating-point chain {flt}")
 
 
 # Backpressure, overflow and an order change at a count taken from TUSER
