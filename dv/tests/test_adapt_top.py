@@ -107,8 +107,9 @@ def transmitted(records, pol):
 
 
 def symbol_error_rate(records, span, loop, pol, order, start, stop, baud, search=80):
-    """Fewest decision errors over symbols start to stop against either transmitter, over the four
-    rotations the blind modes leave and the symbol offsets around the one the reset cycle gives.
+    """Fewest decision errors over symbols start to stop against the output's own transmitter, over
+    the four rotations the blind modes leave and the symbol offsets around the one the reset cycle
+    gives. An output that carries the other polarization therefore shows about every symbol wrong.
 
     The transmitters count symbols from the start of the run, and the equalizer from the software
     reset, so symbol n leaves near transmitted symbol n + cycle of the reset * baud / 480 MHz.
@@ -117,14 +118,13 @@ def symbol_error_rate(records, span, loop, pol, order, start, stop, baud, search
     d = (loop["d_re"][pol, start:stop] + 1j * loop["d_im"][pol, start:stop]) / a
     centre = int(round(records.cycle[span[0]] * baud / SAMPLE_RATE))
     best = 1.0
-    for source in range(records.build.npol):
-        sent = transmitted(records, source)
-        for offset in range(centre - search, centre + search + 1):
-            if start + offset < 0 or stop + offset > sent.size:
-                continue
-            window = sent[start + offset: stop + offset]
-            for turn in (1, 1j, -1, -1j):
-                best = min(best, float(np.mean(d != turn * window)))
+    sent = transmitted(records, pol)
+    for offset in range(centre - search, centre + search + 1):
+        if start + offset < 0 or stop + offset > sent.size:
+            continue
+        window = sent[start + offset: stop + offset]
+        for turn in (1, 1j, -1, -1j):
+            best = min(best, float(np.mean(d != turn * window)))
     return best
 
 
