@@ -99,9 +99,10 @@ LINEWIDTH = 22.0
 MER_TARGET = 39.0
 
 
-@pytest.mark.xfail(strict=True, reason="beats bit-exact, but the MER is 36.2 and 34.6 dB at 22 Hz, because the same "
+@pytest.mark.xfail(strict=True, raises=top.AccuracyMissed,
+                   reason="beats bit-exact, but the MER is 36.52 and 35.57 dB at 22 Hz, because the same "
                    "chain without phase noise stays below 39 dB at 4096-QAM (test_top.py::test_4096_accuracy, "
-                   "37.2 and 35.5 dB)")
+                   "36.91 and 36.75 dB)")
 def test_phase_noise_4096():
     build = top.Build("large")
     baud = 110e6
@@ -120,7 +121,8 @@ def test_phase_noise_4096():
     beats = [top.beat_segments(b)[-1] for b in records.beats]
     top.compare(result, beats, "phase noise beats", require=nsym // 2)
     mer, _ = top.mer_report(result, f"4096-QAM, {LINEWIDTH:g} Hz linewidth")
-    assert min(mer) >= MER_TARGET, f"MER {mer} below {MER_TARGET} dB at {LINEWIDTH:g} Hz"
+    if min(mer) < MER_TARGET:
+        raise top.AccuracyMissed(f"MER {mer} below {MER_TARGET} dB at {LINEWIDTH:g} Hz")
 
 
 # Order switches in tracking
@@ -190,6 +192,27 @@ def switch_targets(records):
     return [int(text.split()[2]) + SWITCH_AHEAD for _, text in records.event_values("WCOUNT")]
 
 
+def compare_switches(scenario, records, orders):
+    """Compare every beat with the model, which takes the sequencer start and each switch at its target."""
+    actions = scenario.actions(records)
+    for target, order in zip(switch_targets(records), orders):
+        front = dict(scenario.cfg["front"], **TRACKING_FRONT)
+        front["agc_target"] = int(qam.mean_energy(order))
+        actions.append(("commit", target, {"front": front, "slicer": {"order": order},
+                                           "acq": dict(ORDER_THRESHOLDS[order])}))
+    cfg = dict(scenario.cfg, acq=dict(scenario.cfg["acq"], seq_en=0))
+    result = top.model_segment(records, records.segments()[-1], cfg, scenario.taps, actions=actions)
+    beats = [top.beat_segments(b)[-1] for b in records.beats]
+    top.compare(result, beats, "beats through the order switches", require=switch_targets(records)[-1])
+
+
+def judge_qpsk(records, from_count, until):
+    """Judge the locked QPSK beats from from_count up to until against the sent symbols."""
+    verdicts = acq_top.judge_locks(records, 0, from_count=from_count, skip=(until, 1 << 32))
+    assert all(v["locked"] and v["windows"] for v in verdicts), "no locked QPSK window to judge"
+    assert all(v["false_windows"] == 0 for v in verdicts), "QPSK lock with decision errors above the judge rate"
+
+
 @pytest.mark.parametrize("order", [4, 5], ids=["1024qam", "4096qam"])
 def test_bring_up_from_qpsk(order):
     scenario = bring_up(f"bring_up_{order}", order)
@@ -199,6 +222,8 @@ def test_bring_up_from_qpsk(order):
     top.check_invariants(records)
     report_mer(records, f"order code {order}")
     target, = switch_targets(records)
+    compare_switches(scenario, records, [order])
+    judge_qpsk(records, 0, target)
     held = [check_switch(records, pol, target, 0, order, target - SWITCH_AHEAD + 1000) for pol in range(2)]
     assert all(held), "lock lost after the switch"
 
@@ -219,6 +244,9 @@ def test_round_trip_4096():
     report_mer(records, "4096-QAM", 0)
     report_mer(records, "back at QPSK")
     up, down = switch_targets(records)
+    compare_switches(scenario, records, [5, 0])
+    judge_qpsk(records, 0, up)
+    judge_qpsk(records, down + 500, 1 << 32)
     held = [check_switch(records, pol, up, 0, 5, up - SWITCH_AHEAD + 1000) for pol in range(2)]
     held += [check_switch(records, pol, down, 5, 0, down - SWITCH_AHEAD) for pol in range(2)]
     assert all(held), "lock lost after a switch"

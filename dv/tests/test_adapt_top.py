@@ -56,12 +56,21 @@ def spike_taps(build):
 
 
 def echo_channel(sim, run_dir, echoes, baud):
-    """Load a channel file with echoes given as (delay in symbols, gain in dB, phase in degrees)."""
+    """Load a channel file with echoes given as (delay in symbols, gain in dB, phase in degrees).
+
+    The channel model applies only the paths in its file, so a two-ray channel must list the direct
+    path too (see two_ray_channel).
+    """
     profile = [(delay * SAMPLE_RATE / baud, 10 ** (level / 20) * np.exp(1j * np.radians(phase)))
                for delay, level, phase in echoes]
     path = run_dir / "channel.txt"
     channel.write_channel(path, channel.echo_profile(profile))
     sim.plusargs["channel"] = path
+
+
+def two_ray_channel(sim, echoes, baud):
+    """Load the direct path at 0 dB together with the echoes (delay in symbols, level dB, phase deg)."""
+    echo_channel(sim, run_dir(sim), [(0, 0.0, 0.0)] + list(echoes), baud)
 
 
 def mer_db(z, d):
@@ -98,8 +107,9 @@ def transmitted(records, pol):
 
 
 def symbol_error_rate(records, span, loop, pol, order, start, stop, baud, search=80):
-    """Fewest decision errors over symbols start to stop against either transmitter, over the four
-    rotations the blind modes leave and the symbol offsets around the one the reset cycle gives.
+    """Fewest decision errors over symbols start to stop against the output's own transmitter, over
+    the four rotations the blind modes leave and the symbol offsets around the one the reset cycle
+    gives. An output that carries the other polarization therefore shows about every symbol wrong.
 
     The transmitters count symbols from the start of the run, and the equalizer from the software
     reset, so symbol n leaves near transmitted symbol n + cycle of the reset * baud / 480 MHz.
@@ -108,14 +118,13 @@ def symbol_error_rate(records, span, loop, pol, order, start, stop, baud, search
     d = (loop["d_re"][pol, start:stop] + 1j * loop["d_im"][pol, start:stop]) / a
     centre = int(round(records.cycle[span[0]] * baud / SAMPLE_RATE))
     best = 1.0
-    for source in range(records.build.npol):
-        sent = transmitted(records, source)
-        for offset in range(centre - search, centre + search + 1):
-            if start + offset < 0 or stop + offset > sent.size:
-                continue
-            window = sent[start + offset: stop + offset]
-            for turn in (1, 1j, -1, -1j):
-                best = min(best, float(np.mean(d != turn * window)))
+    sent = transmitted(records, pol)
+    for offset in range(centre - search, centre + search + 1):
+        if start + offset < 0 or stop + offset > sent.size:
+            continue
+        window = sent[start + offset: stop + offset]
+        for turn in (1, 1j, -1, -1j):
+            best = min(best, float(np.mean(d != turn * window)))
     return best
 
 
@@ -211,7 +220,7 @@ def echo_case(name, stages, nsym):
     build = Build("large")
     baud = 110e6
     sim = TopRun(name, build, baud, order=3, esn0=30.0, cfo=0.002 * baud)
-    echo_channel(sim, run_dir(sim), [(3, -6.0, 40.0)], baud)
+    two_ray_channel(sim, [(3, -6.0, 40.0)], baud)
     band_limit(sim)
     cfg = run_cfg(build, baud, order=3, freq_init=FREQ_INIT)
     cfg["adapt"] = adapt_fields(build)
@@ -411,15 +420,21 @@ ECHO_STAGES = [(500, "whiten", (1, 12)), (1500, "cma", (1, 14)), (6000, "cma", (
                (24000, "sag", (1, 14)), (32000, "dd", (1, 14)), (44000, "dd", (1, 16))]
 
 
+class EyeClosed(AssertionError):
+    """More than 1 % of the decisions differ from the transmitted symbols, with every beat bit-exact."""
+
+
 @pytest.mark.slow
-@pytest.mark.xfail(strict=True, reason="the forced schedule leaves DD MER near 24 dB and 40% symbol errors after "
-                   "60,000 symbols, in the floating-point chain as in the bit-true one, so the eye does not open")
+@pytest.mark.xfail(strict=True, raises=EyeClosed,
+                   reason="with the direct path and the echo the forced schedule ends at a DD MER of 27.49 and "
+                          "27.33 dB over the last 10,000 of 60,000 symbols, equal to the floating-point chain, with "
+                          "2.09 % and 2.34 % symbol errors against the 1 % the test asks, beats bit-exact")
 def test_echo_256qam_converges():
     build = Build("large")
     baud = 110e6
     nsym = 60000
     sim = TopRun("adapt_echo_256qam", build, baud, order=3, esn0=30.0, cfo=0.002 * baud)
-    echo_channel(sim, run_dir(sim), [(3, -6.0, 40.0)], baud)
+    two_ray_channel(sim, [(3, -6.0, 40.0)], baud)
     band_limit(sim)
     cfg = tracking_cfg(build, baud, 3, freq_init=-33000 & 0xFFFFFF)
     taps = spike_taps(build)
@@ -433,13 +448,16 @@ def test_echo_256qam_converges():
     result, bit, ref, (start, stop) = steady_state(records, cfg, taps, stages, 10000, "two-ray, 256-QAM")
 
     # The eye is open when fewer than 1% of the decisions differ from the transmitted symbols
+    rates = []
     for pol in range(build.npol):
         rate = symbol_error_rate(records, records.segments()[-1], result["carrier"], pol, 3, start, stop, baud)
+        rates.append(rate)
         print(f"[top]   output {pol}: symbol error rate {rate:.2e}", flush=True)
-        assert rate < 0.01, f"output {pol}: the eye is not open"
     for b, f in zip(bit, ref):
         assert abs(b - f) <= 0.3, "DD MER more than 0.3 dB from the floating-point model"
     check_invariants(records)
+    if max(rates) >= 0.01:
+        raise EyeClosed(f"symbol error rates {rates}, the eye is not open")
 
 
 ACCURACY_STAGES = [(300, "cma", (1, 14)), (5000, "cma", (1, 16)), (12000, "dd", (1, 14)), (24000, "dd", (1, 16)),
