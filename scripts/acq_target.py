@@ -17,7 +17,8 @@ import numpy as np  # noqa: E402
 from scipy.signal import lfilter  # noqa: E402
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv" / "model"))
-from hd_model import acq, chain, channel, judge, qam, signal, wiener  # noqa: E402
+from hd_model import acq, adapt, chain, channel, front, judge, qam, signal, timing, wiener  # noqa: E402
+from hd_model.params import get_build  # noqa: E402
 from hd_model.params import LEVEL_A  # noqa: E402
 
 SAMPLE_RATE = 480e6
@@ -26,7 +27,8 @@ AMPLITUDE = 1500.0
 SEEDS = 40
 ACQ_LIMIT = 60_000
 IID_LIMIT = 200_000
-MAX_JOBS = 3
+# Peak resident size of one worker, budget and model run together, with margin
+JOB_MEMORY_GB = 1.5
 JUDGE_RATE = {1: 0.01, 3: 0.5}
 
 # Noise band of the stimulus in symbol rates, that of the top-level tests
@@ -50,11 +52,13 @@ TARGET_DFE = {"mode_cma": 1, "mode_sag": 2, "mode_dd": 2, "mode_track": 2, "fall
 # Settings of 256-QAM that differ from the common set. The AGC is faster so that it settles within
 # SETTLE. Steps change once per state, as the RTL sequencer has them. The CMA gears and the carrier
 # schedule exist in the model only, so the target leaves them off. To study them, set gear_en and
-# car_sched to 1, with t_cma at 40,000 and disp_open at 0x8000.
+# car_sched to 1, with t_cma at 40,000 and disp_open at 0x8000. The CMA term from the section output
+# (cma_source) is in the model only too, and the target uses it, because without it CMA and SAG fight
+# the section and DD never converges.
 ORDER_SETTINGS = {
     1: {},
     3: {"front": {"agc_step": 7},
-        "adapt": {"step_cma": (1, 14), "step_sag": (1, 14), "step_dd": (1, 15)},
+        "adapt": {"step_cma": (1, 14), "step_sag": (1, 14), "step_dd": (1, 15), "cma_source": 1},
         "carrier": {"kf": (1, 4)},
         "acq": {"t_settle": 3000, "t_cma": 24000, "t_sag": 18000, "t_dd": 16000, "disp_open": 0x10000,
                 "gear_en": 0, "step_gear": ((1, 14), (1, 15), (1, 16), (1, 17)),
@@ -167,10 +171,22 @@ def handoff_db(order=3):
     return wiener.handoff_mer_db(order, MSE_THRESHOLDS[order][0])
 
 
-def acq_budget(setup, schedule_only=False):
+def default_jobs():
+    """Processes for the target runs: one per core, as many as the available memory holds."""
+    cores = len(os.sched_getaffinity(0))
+    available = JOB_MEMORY_GB
+    with open("/proc/meminfo") as meminfo:
+        for line in meminfo:
+            if line.startswith("MemAvailable:"):
+                available = int(line.split()[1]) / 1048576
+    return max(1, min(cores, int(available // JOB_MEMORY_GB)))
+
+
+def acq_budget(setup, schedule_only=False, bounds_only=False):
     """Wiener bound of the 64-tap butterfly and the float loop's MER after every stage, worst polarization.
 
-    With schedule_only, only the blind schedule runs, from the coarse delay of each polarization.
+    With schedule_only, only the blind schedule runs, from the coarse delay of each polarization. With
+    bounds_only, only the linear and the decision-feedback bound are computed.
     """
     order = 3
     rng = np.random.default_rng(BUDGET_SEED + setup["seed"])
@@ -185,6 +201,8 @@ def acq_budget(setup, schedule_only=False):
         return {"schedule": [min(mers) for _, _, mers, _ in schedule]}
     best = budget.bound()
     joint = budget.dfe_bound()
+    if bounds_only:
+        return {"bound": min(row["mer_db"] for row in best), "dfe": min(row["mer_db"] for row in joint)}
     stages = budget.adapt(list(BUDGET_STAGES))
 
     # Feedback figures at the reference symbol that the float CMA settles on
@@ -271,7 +289,8 @@ def acq_case(case):
     order = 3
     setup = acq_setup(seed, kind)
     start = time.time()
-    budget = None if model_only else acq_budget(setup, schedule_only=budget_only == "schedule")
+    budget = None if model_only else acq_budget(setup, schedule_only=budget_only == "schedule",
+                                                bounds_only=not budget_only)
     if budget_only:
         return {"seed": seed, "kind": kind, "delay": setup["delay"], "level": setup["level"], "phase": setup["phase"],
                 "offset": setup["offset"], "budget": budget, "seconds": time.time() - start}
@@ -298,35 +317,42 @@ def _db(value):
     return f"{'unst':>6}" if value is None else f"{value:6.2f}"
 
 
+def lock_symbol(row):
+    """Symbol at which both polarizations hold lock, or None."""
+    first = row["first"]
+    return None if None in first else max(first)
+
+
 def acq_row(row):
     name = row["seed"] if row["kind"] is None else "nmp"
     budget = row["budget"]
     line = f"{name:>5} {row['delay']:6.2f} {row['level']:6.2f} {row['offset'] * 100:+7.3f}"
     if budget is not None and "bound" not in budget:
         return line + " |" + "".join(f" {value:6.2f}" for value in budget["schedule"])
+    result = (f" {row['first'][0]!s:>7} {row['first'][1]!s:>7} {lock_symbol(row)!s:>7} {row['false']:5d} "
+              f"{row['restarts']:4d} {row['last']:>7} {'lock' if row['locked'] else 'miss':>5}") if "locked" in row else ""
     if budget is None:
-        return (f"{line} {row['first'][0]!s:>7} {row['first'][1]!s:>7} {row['false']:5d} {row['restarts']:4d} "
-                f"{row['last']:>7} {'lock' if row['locked'] else 'miss':>5}")
-    line += (f" {budget['bound']:8.2f} {budget['dfe']:6.2f} {budget['blind']:6.2f} {_db(budget['soft'])}")
+        return line + result
+    line += f" {budget['bound']:8.2f} {budget['dfe']:6.2f}"
     if "locked" not in row:
-        return (line + "".join(f" {value:9.2f}" for value in budget["stages"]) + " |"
+        return (line + f" {budget['blind']:6.2f} {_db(budget['soft'])}"
+                + "".join(f" {value:9.2f}" for value in budget["stages"]) + " |"
                 + "".join(f" {value:6.2f}" for value in budget["schedule"]))
-    return (f"{line} {budget['stages'][-1]:8.2f} {str(row['first'][0]):>7} {str(row['first'][1]):>7} "
-            f"{row['false']:5d} {row['restarts']:4d} {row['last']:>7} {'lock' if row['locked'] else 'miss':>5}")
+    return line + result
 
 
 def acq_header(budget_only, model_only=False):
     line = f"{'seed':>5} {'delay':>6} {'level':>6} {'offset%':>7}"
+    result = f" {'lock H':>7} {'lock V':>7} {'lock':>7} {'false':>5} {'rst':>4} {'state':>7} {'result':>5}"
     if budget_only == "schedule":
         return line + " |" + "".join(f" {name:>6}" for name in schedule_names())
     if model_only:
-        return (f"{line} {'lock H':>7} {'lock V':>7} {'false':>5} {'rst':>4} {'state':>7} {'result':>5}")
-    line += f" {'bound dB':>8} {'DFE':>6} {'blind':>6} {'SOFT':>6}"
+        return line + result
+    line += f" {'bound dB':>8} {'DFE':>6}"
     if budget_only:
-        return (line + "".join(f" {name:>9}" for name in stage_names()) + " |"
+        return (line + f" {'blind':>6} {'SOFT':>6}" + "".join(f" {name:>9}" for name in stage_names()) + " |"
                 + "".join(f" {name:>6}" for name in schedule_names()))
-    return (f"{line} {'float DD':>8} {'lock H':>7} {'lock V':>7} {'false':>5} {'rst':>4} {'state':>7} "
-            f"{'result':>5}")
+    return line + result
 
 
 def bin_of(value, edges):
@@ -350,6 +376,7 @@ def acq_table(rows):
 
 
 def target_acq(seeds, jobs, minutes=None, budget_only=False, model_only=False):
+    began = time.time()
     handoff = handoff_db()
     what = "float budget only" if budget_only else f"DD lock within {ACQ_LIMIT} symbols"
     if budget_only == "schedule":
@@ -361,27 +388,36 @@ def target_acq(seeds, jobs, minutes=None, budget_only=False, model_only=False):
     print_settings(3)
     print(f"[target-acq] hand-off threshold {handoff:.2f} dB, the MER whose slicer MSE meets ACQ_MSE_LOCK "
           f"{MSE_THRESHOLDS[3][0]}", flush=True)
-    print(f"[target-acq] float stages after the bound: " + ", ".join(
-        f"{name} for {count}" for name, (_, _, count) in zip(stage_names(), BUDGET_STAGES)), flush=True)
-    print(f"[target-acq] bound dB: linear butterfly, DFE: with the feedback section fed the transmitted symbols at "
-          f"the best delay, blind: the same at the reference symbol of the float CMA, SOFT: the recursion of that "
-          f"solution (unst where unstable)", flush=True)
-    print(f"[target-acq] blind schedule after the bar, each stage's MER: " + ", ".join(
-        f"{mode} {m}/2^{s} with {fb} feedback {fm}/2^{fs} for {count}"
-        for mode, (m, s), count, fb, (fm, fs) in DFE_SCHEDULE), flush=True)
+    if not model_only and budget_only != "schedule":
+        print(f"[target-acq] bound dB: linear butterfly, DFE: with the feedback section fed the transmitted symbols "
+              f"at the best delay", flush=True)
+    if budget_only is True:
+        print(f"[target-acq] blind: the DFE bound at the reference symbol of the float CMA, SOFT: the recursion of "
+              f"that solution (unst where unstable)", flush=True)
+        print(f"[target-acq] float stages after the bound: " + ", ".join(
+            f"{name} for {count}" for name, (_, _, count) in zip(stage_names(), BUDGET_STAGES)), flush=True)
+    if budget_only:
+        print(f"[target-acq] blind schedule after the bar, each stage's MER: " + ", ".join(
+            f"{mode} {m}/2^{s} with {fb} feedback {fm}/2^{fs} for {count}"
+            for mode, (m, s), count, fb, (fm, fs) in DFE_SCHEDULE), flush=True)
+    else:
+        print(f"[target-acq] lock H and lock V: first locked symbol of each polarization, lock: both locked",
+              flush=True)
     header = acq_header(budget_only, model_only)
     print(header, flush=True)
-    cases = [(seed, None, budget_only, model_only) for seed in seeds] + [(1000, "nonminimum", budget_only, model_only)]
+
+    # Start the nonminimum-phase echo first, because it runs the full length
+    cases = [(1000, "nonminimum", budget_only, model_only)] + [(seed, None, budget_only, model_only) for seed in seeds]
     rows = []
     stop = None if minutes is None else time.time() + 60 * minutes
-    with multiprocessing.Pool(jobs) as pool:
+    with multiprocessing.Pool(jobs, maxtasksperchild=1) as pool:
         for row in pool.imap_unordered(acq_case, cases):
             if stop is not None and time.time() > stop:
                 print(f"[target-acq] stopped after {minutes} minutes, the table holds the seeds finished before",
                       flush=True)
                 break
             rows.append(row)
-            print(f"{acq_row(row)}  ({row['seconds']:.0f} s)", flush=True)
+            print(f"{acq_row(row)}  ({row['seconds']:.0f} s, {len(rows)} of {len(cases)} done)", flush=True)
 
     # Sort and list every seed with its bound
     seeded = sorted((r for r in rows if r["kind"] is None), key=lambda r: r["seed"])
@@ -390,38 +426,60 @@ def target_acq(seeds, jobs, minutes=None, budget_only=False, model_only=False):
     for row in seeded + [r for r in rows if r["kind"] is not None]:
         print(acq_row(row), flush=True)
     if model_only:
-        return judge_acq(rows, seeded, None)
-    if budget_only == "schedule":
+        ok = judge_acq(rows, seeded, None)
+    elif budget_only == "schedule":
         reached = [r["seed"] for r in seeded if r["budget"]["schedule"][-1] >= handoff]
         print(f"[target-acq] {len(reached)} of {len(seeded)} seeds end the float blind schedule at or above "
               f"{handoff:.2f} dB: {reached}", flush=True)
-        return len(seeded) == SEEDS
+        ok = len(seeded) == len(seeds)
+    else:
+        ok = budget_summary(seeded, handoff, budget_only)
+        if not budget_only:
+            ok = judge_acq(rows, seeded, ok, seeds)
+    print(f"[target-acq] run time {(time.time() - began) / 60:.1f} minutes with {jobs} processes", flush=True)
+    return ok
+
+
+def budget_summary(seeded, handoff, budget_only):
+    """Seeds per bound against the hand-off threshold; returns the seeds that the linear bound owes."""
     reachable = [r["seed"] for r in seeded if r["budget"]["bound"] >= handoff]
     below = [(r["seed"], round(r["budget"]["bound"], 1)) for r in seeded if r["budget"]["bound"] < handoff]
     print(f"[target-acq] {len(reachable)} of {len(seeded)} seeds have a bound at or above {handoff:.2f} dB: "
           f"{reachable}", flush=True)
     print(f"[target-acq] seeds below the hand-off threshold (seed, bound dB): {below}", flush=True)
-    for name, key in (("DFE bound", "dfe"), ("blind DFE bound", "blind"), ("SOFT figure", "soft")):
+    figures = (("DFE bound", "dfe"),)
+    if budget_only:
+        figures += (("blind DFE bound", "blind"), ("SOFT figure", "soft"))
+    for name, key in figures:
         above = [r["seed"] for r in seeded if r["budget"][key] is not None and r["budget"][key] >= handoff]
         print(f"[target-acq] {len(above)} of {len(seeded)} seeds have a {name} at or above {handoff:.2f} dB",
               flush=True)
-    reached = [r["seed"] for r in seeded if r["budget"]["schedule"][-1] >= handoff]
-    print(f"[target-acq] {len(reached)} of {len(seeded)} seeds end the float blind schedule at or above "
-          f"{handoff:.2f} dB: {reached}", flush=True)
     if budget_only:
+        reached = [r["seed"] for r in seeded if r["budget"]["schedule"][-1] >= handoff]
+        print(f"[target-acq] {len(reached)} of {len(seeded)} seeds end the float blind schedule at or above "
+              f"{handoff:.2f} dB: {reached}", flush=True)
         return len(seeded) == SEEDS
+    return reachable
 
-    return judge_acq(rows, seeded, reachable)
 
-
-def judge_acq(rows, seeded, reachable):
+def judge_acq(rows, seeded, reachable, seeds=None):
     """Lock count against 38 of 40, and the seeds above the hand-off threshold that missed."""
     acq_table(seeded)
     locked = sum(r["locked"] for r in seeded)
     misses = [r["seed"] for r in seeded if not r["locked"]]
-    nmp = [("lock" if r["locked"] else "miss") for r in rows if r["kind"] is not None]
-    print(f"[target-acq] {locked} of {len(seeded)} seeds locked (target 38 of 40), misses: {misses}, "
-          f"nonminimum-phase echo: {nmp[0] if nmp else 'not run'}", flush=True)
+    nmp = [r for r in rows if r["kind"] is not None]
+    missing = sorted(set(seeds or ()) - {r["seed"] for r in seeded})
+    print(f"[target-acq] {locked} of {len(seeded)} seeds locked (target 38 of 40), nonminimum-phase echo: "
+          f"{('lock at ' + str(lock_symbol(nmp[0])) if nmp[0]['locked'] else 'miss') if nmp else 'not run'}",
+          flush=True)
+    if missing:
+        print(f"[target-acq] seeds not run: {missing}", flush=True)
+    if any("budget" in r and r["budget"] is not None for r in seeded):
+        print(f"[target-acq] misses (seed, linear bound dB, DFE bound dB): "
+              f"{[(r['seed'], round(r['budget']['bound'], 2), round(r['budget']['dfe'], 2)) for r in seeded if not r['locked']]}",
+              flush=True)
+    else:
+        print(f"[target-acq] misses: {misses}", flush=True)
 
     # Fail a run without the budget, because the seeds that the design owes are unknown
     if reachable is None:
@@ -430,7 +488,7 @@ def judge_acq(rows, seeded, reachable):
         return False
     owed = [seed for seed in reachable if seed in misses]
     print(f"[target-acq] seeds above the hand-off threshold that did not lock: {owed}", flush=True)
-    return locked >= 38 and len(seeded) == SEEDS and not owed
+    return locked >= 38 and len(seeded) == SEEDS and not missing and bool(nmp) and not owed
 
 
 def trace_acq(seed, symbols):
@@ -459,6 +517,127 @@ def trace_acq(seed, symbols):
                         f"{'b' if window['bad'][p] else '-'} " for p in range(2))
         print(f"{m:7d} {acq.STATE_NAMES[states[m]]:>7} {window['gear']:4d} {window['E'][0]:6d} {window['E'][1]:6d} {disp[0]:7.0f} "
               f"{disp[1]:7.0f} {window['P'][0]:5d} {flags:>12} {freq[0, m]:8d} {freq[1, m]:8d}", flush=True)
+
+
+# Stage comparison of the float and the bit-true chain
+
+COMPARE_SEEDS = (0, 2)
+COMPARE_VARIANTS = ("float", "float ahead", "bit-true", "bit-true z")
+COMPARE_STAGES = (("CMA", "cma", 24000), ("SAG", "sag", 18000), ("DD", "dd", 16000))
+COMPARE_MARGIN = 200
+
+
+def compare_input(seed):
+    """Budget samples of a seed at zero offset through the bit-true front end and timing loop."""
+    setup = acq_setup(seed)
+    rng = np.random.default_rng(BUDGET_SEED + seed)
+    index = draw_symbols(BUDGET_SYMBOLS, 3, rng)
+    re, im = samples(index, 3, setup["echoes"], 0.0, 30.0, rng)
+    cfg = run_cfg(3)
+    spec = get_build("large")
+    valid = np.ones(re.shape, bool)
+    fronts = [front.run(re[pol], im[pol], valid[pol], [(0, cfg["front"])]) for pol in range(spec.npol)]
+    x_re, x_im = zip(*(timing.align_front(f["y_re"], f["y_im"]) for f in fronts))
+    tim = timing.run(np.array(x_re), np.array(x_im), [(0, cfg["timing"])], spec)
+    count = tim["z_re"].shape[1] // 2 * 2
+    z = tim["z_re"][:, :count] + 1j * tim["z_im"][:, :count]
+    budget = wiener.Budget(z, wiener.symbols_of(index, 3), 3)
+    budget.bound()
+    return setup, tim, budget
+
+
+def forced_run(tim, first, stop, cma_source, modes, taps, feedback):
+    """Bit-true closed loop over symbols first to stop, modes forced by the host, carrier loop open.
+
+    The taps and feedback taps are written COMPARE_MARGIN symbols into the run, where modes (a list
+    of (symbol, mode) counted from that point) begin.
+    """
+    cfg = run_cfg(3)
+    cfg["acq"]["seq_en"] = 0
+    cfg["adapt"].update(mode=adapt.EQ_HOLD, cma_source=cma_source)
+    cfg["carrier"].update(loop_en=0, fd_en=0)
+    commits = {COMPARE_MARGIN + at: {"adapt": {"mode": mode}} for at, mode in modes}
+    sets = chain.committed_sets(cfg, commits)
+    part = slice(2 * first, 2 * stop)
+    _, loop, records = chain.closed_loop(tim["z_re"][:, part], tim["z_im"][:, part], tim["last"][part], sets, commits,
+                                         [], [(COMPARE_MARGIN, taps)], centre_taps(), get_build("large"),
+                                         dfe_writes={COMPARE_MARGIN: feedback})
+    return loop, records
+
+
+def forced_mer(loop, budget, first, stop, delays):
+    """MER per polarization over the 2,048 symbols before stop, best gain and delay against the symbols."""
+    mers = []
+    for pol in range(2):
+        z = (loop["z_re"][pol, stop - 2048:stop] + 1j * loop["z_im"][pol, stop - 2048:stop]) / 2048.0
+        window = range(delays[pol] - 32, delays[pol] + 33)
+        mers.append(wiener._tail_mer(z, budget.s[pol, first:], stop - 2048, window)[0])
+    return mers
+
+
+def compare_case(job):
+    """MER at the end of CMA, SAG and DD of one seed in one chain variant."""
+    seed, variant = job
+    setup, tim, budget = compare_input(seed)
+    delays = [row["centre"] for row in budget.best]
+    if variant.startswith("float"):
+        stages = [(mode, step, count, feedback, feedback_step) for (_, mode, count), (_, step, _, feedback, feedback_step)
+                  in zip(COMPARE_STAGES, DFE_SCHEDULE[::2])]
+        report = budget.adapt(stages, cma_before_section=variant == "float ahead")
+        return {"seed": seed, "variant": variant, "mers": [mers for _, _, mers, _ in report]}
+
+    # Run CMA from a centre spike, with the section SOFT
+    cma_source = int(variant == "bit-true z")
+    skip = budget.skip
+    spike = np.zeros((4, 64), complex)
+    spike[0, 32] = spike[3, 32] = 1 << 15
+    cma_end = skip + COMPARE_STAGES[0][2]
+    first = skip - COMPARE_MARGIN
+    loop, records = forced_run(tim, first, cma_end, cma_source, [(0, adapt.EQ_CMA)], spike,
+                               np.zeros((2, 16), complex))
+    mers = [forced_mer(loop, budget, first, cma_end - first, delays)]
+
+    # Turn the taps onto the transmitted phase, as the float chain does at the end of CMA
+    taps = records["final"].copy()
+    stop = cma_end - first
+    for pol in range(2):
+        z = loop["z_re"][pol, stop - 2048:stop] + 1j * loop["z_im"][pol, stop - 2048:stop]
+        gain = np.vdot(z, budget.s[pol, cma_end - 2048 - delays[pol]:cma_end - delays[pol]])
+        taps[2 * pol:2 * pol + 2] *= gain / abs(gain)
+    taps = np.round(taps.real) + 1j * np.round(taps.imag)
+
+    # Run SAG and DD from there, with the section HARD
+    first = cma_end - COMPARE_MARGIN
+    sag = COMPARE_STAGES[1][2]
+    dd = COMPARE_STAGES[2][2]
+    loop, _ = forced_run(tim, first, cma_end + sag + dd, cma_source, [(0, adapt.EQ_SAG), (sag, adapt.EQ_DD)], taps,
+                         records["dfe_final"])
+    for end in (sag, sag + dd):
+        mers.append(forced_mer(loop, budget, first, COMPARE_MARGIN + end, delays))
+    return {"seed": seed, "variant": variant, "mers": mers}
+
+
+def target_compare(seeds, jobs):
+    """Float and bit-true chains stage by stage on the same half-symbol samples, carrier ideal."""
+    print(f"[compare] seeds {list(seeds)} at zero offset, half-symbol samples of the bit-true front end and timing "
+          f"loop, host-forced CMA with SOFT feedback, SAG and DD with HARD feedback for "
+          f"{', '.join(str(count) for _, _, count in COMPARE_STAGES)} symbols, carrier loop open, {jobs} processes",
+          flush=True)
+    print(f"[compare] float: the float budget, float ahead: the same with the CMA term taken ahead of the section, "
+          f"bit-true: the model as the RTL is, bit-true z: the model with cma_source 1", flush=True)
+    rows = {}
+    cases = [(seed, variant) for seed in seeds for variant in COMPARE_VARIANTS]
+    with multiprocessing.Pool(jobs, maxtasksperchild=1) as pool:
+        for row in pool.imap_unordered(compare_case, cases):
+            rows[(row["seed"], row["variant"])] = row["mers"]
+            print(f"[compare] seed {row['seed']} {row['variant']} done", flush=True)
+    print(f"[compare] MER H/V in dB at the end of each stage", flush=True)
+    print(f"{'seed':>4} {'stage':>5} " + " ".join(f"{name:>13}" for name in COMPARE_VARIANTS), flush=True)
+    for seed in seeds:
+        for stage, (name, _, _) in enumerate(COMPARE_STAGES):
+            cells = [rows[(seed, variant)][stage] for variant in COMPARE_VARIANTS]
+            print(f"{seed:4d} {name:>5} " + " ".join(f"{cell[0]:6.2f}/{cell[1]:6.2f}" for cell in cells), flush=True)
+    return len(rows) == len(cases)
 
 
 # Guard statistic
@@ -623,11 +802,11 @@ def target_robust(seeds, cases, jobs, minutes=None):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("target", choices=["acq", "robust", "guard"])
+    parser.add_argument("target", choices=["acq", "robust", "guard", "compare"])
     parser.add_argument("--seeds", type=int, default=SEEDS, help="number of seeds, 40 for the target")
     parser.add_argument("--first-seed", type=int, default=0)
     parser.add_argument("--cases", nargs="*", default=list(ROBUST_CASES))
-    parser.add_argument("--jobs", type=int, default=MAX_JOBS, help=f"processes, at most {MAX_JOBS}")
+    parser.add_argument("--jobs", type=int, help="processes, by default one per core as the memory allows")
     parser.add_argument("--trace", type=int, help="trace one acquisition seed window by window")
     parser.add_argument("--symbols", type=int, default=ACQ_LIMIT, help="symbols of a trace")
     parser.add_argument("--minutes", type=float, help="stop taking results after this time and tabulate them")
@@ -641,9 +820,11 @@ def main():
         trace_acq(args.trace, args.symbols)
         return
     seeds = list(range(args.first_seed, args.first_seed + args.seeds))
-    jobs = max(1, min(args.jobs, MAX_JOBS))
+    jobs = default_jobs() if args.jobs is None else max(1, args.jobs)
     if args.target == "guard":
         sys.exit(0 if target_guard() else 1)
+    if args.target == "compare":
+        sys.exit(0 if target_compare(seeds if args.seeds != SEEDS else COMPARE_SEEDS, jobs) else 1)
     if args.target == "acq":
         budget = "schedule" if args.schedule else args.budget
         ok = target_acq(seeds, jobs, args.minutes, budget, args.model_only)

@@ -267,6 +267,24 @@ def engine_cfg(fields, build="large"):
     return merged
 
 
+def section_cma_input(y, step, dfe_step):
+    """Equalizer output for the update engine, replaced by the section output z derotated into the
+    equalizer frame for every polarization whose section is not OFF.
+
+    Model only (cfg.adapt.cma_source = 1), not in the RTL or the register map. With the section in the
+    loop, a CMA term of y drives the equalizer to cancel the post-cursor that the section already removes.
+    """
+    y_re, y_im = np.array(y[0], np.int64), np.array(y[1], np.int64)
+    for pol, result in enumerate(dfe_step):
+        if result["mode"] == dfe.OFF:
+            continue
+        c, s = carrier.cos_sin(step["phi"][pol])
+        z_re, z_im = int(step["z_re"][pol]), int(step["z_im"][pol])
+        y_re[pol] = min(max((z_re * c + z_im * s + (1 << 15)) >> 16, -32768), 32767)
+        y_im[pol] = min(max((z_im * c - z_re * s + (1 << 15)) >> 16, -32768), 32767)
+    return y_re, y_im
+
+
 def regressor_pair(streams, n, spec):
     """Regressor of symbol n as (re, im) integer arrays (NPOL, NTAPS), zero before the first symbol."""
     if n < 0:
@@ -421,9 +439,14 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
             mant, shift = ctl.step_cma
             slot_fields = dict(fields, step_cma=(shift, mant))
 
+        # Take the CMA term from the section output where the section runs
+        cma_y = (y_re[:, n], y_im[:, n])
+        if int(fields.get("cma_source", 0)):
+            cma_y = section_cma_input(cma_y, step, dfe_step)
+
         # Queue this symbol's error and apply the update due in this slot
         result = engine.step(cfg=slot_fields, mode=mode, track=track, order=step["order"],
-                             y=(y_re[:, n], y_im[:, n]), err=(trace["err_re"][:, n], trace["err_im"][:, n]),
+                             y=cma_y, err=(trace["err_re"][:, n], trace["err_im"][:, n]),
                              reg=regressor_pair(streams, n - D_ADAPT, spec), restart=restart,
                              restart_center=restart_center, restart_init=restart_init, restart_gain=restart_gain,
                              snap_hold=bool(held[n]))
@@ -435,7 +458,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
 
         # Let the sequencer see this symbol
         if seq is not None:
-            seq.step(n, y_re[:, n] + 1j * y_im[:, n], np.array(step["d_re"]) + 1j * np.array(step["d_im"]),
+            seq.step(n, cma_y[0] + 1j * cma_y[1], np.array(step["d_re"]) + 1j * np.array(step["d_im"]),
                      np.array(step["e_re"]) + 1j * np.array(step["e_im"]), w,
                      idle=idle is not None and bool(idle[n]), guard_loss=[result["loss"] for result in dfe_step])
 

@@ -232,7 +232,7 @@ class Budget:
         return result
 
     def adapt(self, stages, centre=None, gain=1.0, measure=2048, start=None, record=False, bursts=(),
-              delays=None):
+              delays=None, cma_before_section=False):
         """Float CMA and DD stages from a centre spike, with the update delays of the chain.
 
         stages: list of (mode, step, symbols) or (mode, step, symbols, feedback, feedback step), mode
@@ -244,7 +244,8 @@ class Budget:
         first symbol of the stages. It reaches the decisions fed back. Returns the MER over the last `measure` symbols of every stage, as a list of
         (mode, step, mer_db per polarization, reference delay per polarization). delays: the reference delays
         to start the MER search from, by default the coarse delays of the bound. With record, self.trace holds
-        z, the decisions and the feedback mode of every symbol.
+        z, the decisions and the feedback mode of every symbol. cma_before_section: form the CMA term of the
+        equalizer update, and the gate of SAG, from the output ahead of the section, as hd_adapt does.
         """
         npol, ntaps = self.spec.npol, self.ntaps
         centre = ntaps // 2 if centre is None else centre
@@ -310,12 +311,13 @@ class Budget:
                 y_stage[:, k] = y
                 d = decide(y, self.order)
                 cma = y * (np.abs(y) ** 2 - r2)
+                blind = r * (np.abs(r) ** 2 - r2) if cma_before_section else cma
                 if mode == "cma":
-                    error = cma
+                    error = blind
                 elif mode == "sag":
                     dd = y - d
-                    error = (np.where((dd.real < 0) == (cma.real < 0), dd.real, 0)
-                             + 1j * np.where((dd.imag < 0) == (cma.imag < 0), dd.imag, 0))
+                    error = (np.where((dd.real < 0) == (blind.real < 0), dd.real, 0)
+                             + 1j * np.where((dd.imag < 0) == (blind.imag < 0), dd.imag, 0))
                 else:
                     error = y - d
                 pending.append((error, regressor))
