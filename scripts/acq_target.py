@@ -17,7 +17,7 @@ import numpy as np  # noqa: E402
 from scipy.signal import lfilter  # noqa: E402
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv" / "model"))
-from hd_model import acq, adapt, chain, channel, front, judge, qam, signal, timing, wiener  # noqa: E402
+from hd_model import acq, adapt, carrier, chain, channel, front, judge, qam, signal, timing, wiener  # noqa: E402
 from hd_model.params import get_build  # noqa: E402
 from hd_model.params import LEVEL_A  # noqa: E402
 
@@ -640,6 +640,52 @@ def target_compare(seeds, jobs):
     return len(rows) == len(cases)
 
 
+# Statistic of the ring frequency detector at 256-QAM
+
+FD_SYMBOLS = 32_000
+FD_MERS = (99.0, 30.0, 20.0, 16.0)
+FD_WORD = 136_930
+
+
+def fd_pairs(z, order, ring_tol, span):
+    """Pair outputs of the ring frequency detector over a run of symbols, with the model's arithmetic."""
+    age, ref, pairs = carrier.FD_AGE_NONE, None, []
+    for value in z:
+        re, im = int(round(value.real)), int(round(value.imag))
+        hit, gain = carrier.ring_match(re * re + im * im, order, ring_tol)
+        if not hit:
+            age = min(age + 1, carrier.FD_AGE_NONE)
+            continue
+        w = carrier.fourth_power(re, im, gain)
+        if 1 <= age <= span and ref is not None:
+            pairs.append(carrier.pair_term(w[0], w[1], ref[0], ref[1], age)[0])
+        ref, age = w, 1
+    return np.array(pairs, float)
+
+
+def target_fd():
+    """Mean and spread of the detector's pair output at 256-QAM with Gaussian error, with and without offset."""
+    cfg = run_cfg(3)["carrier"]
+    print(f"[fd] 256-QAM, {FD_SYMBOLS} random symbols with Gaussian error per row, ring tolerance "
+          f"{cfg['fd_ring_tol']}, span {cfg['fd_span']}, symbols turned by {FD_WORD} per symbol (0.816 % of the "
+          f"symbol rate) or not turned", flush=True)
+    print(f"[fd] {'MER dB':>6} {'word':>7} {'pairs':>6} {'mean':>8} {'std':>8} {'mean/(std/sqrt(pairs))':>22}", flush=True)
+    rng = np.random.default_rng(FD_WORD)
+    a = LEVEL_A[3]
+    for mer in FD_MERS:
+        for word in (FD_WORD, 0):
+            points = ((2 * rng.integers(0, 16, FD_SYMBOLS) - 15) + 1j * (2 * rng.integers(0, 16, FD_SYMBOLS) - 15)) * a
+            noise = 2048 * 10 ** (-mer / 20) / math.sqrt(2)
+            z = points + noise * (rng.standard_normal(FD_SYMBOLS) + 1j * rng.standard_normal(FD_SYMBOLS))
+            z *= np.exp(2j * np.pi * word / (1 << 24) * np.arange(FD_SYMBOLS))
+            pairs = fd_pairs(z, 3, cfg["fd_ring_tol"], cfg["fd_span"])
+            spread = pairs.std()
+            score = pairs.mean() / spread * math.sqrt(pairs.size) if spread > 0 else 0.0
+            print(f"[fd] {mer:6.0f} {word:7d} {pairs.size:6d} {pairs.mean():8.0f} {spread:8.0f} {score:22.1f}",
+                  flush=True)
+    return True
+
+
 # Guard statistic
 
 GUARD_ECHO = (10.0, -1.0, 0.7)
@@ -802,7 +848,7 @@ def target_robust(seeds, cases, jobs, minutes=None):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("target", choices=["acq", "robust", "guard", "compare"])
+    parser.add_argument("target", choices=["acq", "robust", "guard", "compare", "fd"])
     parser.add_argument("--seeds", type=int, default=SEEDS, help="number of seeds, 40 for the target")
     parser.add_argument("--first-seed", type=int, default=0)
     parser.add_argument("--cases", nargs="*", default=list(ROBUST_CASES))
@@ -823,6 +869,8 @@ def main():
     jobs = default_jobs() if args.jobs is None else max(1, args.jobs)
     if args.target == "guard":
         sys.exit(0 if target_guard() else 1)
+    if args.target == "fd":
+        sys.exit(0 if target_fd() else 1)
     if args.target == "compare":
         sys.exit(0 if target_compare(seeds if args.seeds != SEEDS else COMPARE_SEEDS, jobs) else 1)
     if args.target == "acq":

@@ -415,6 +415,48 @@ def test_chain_section_follows_its_slot_controls():
         assert np.array_equal(d_re, loop["d_re"][pol])
 
 
+
+def test_cma_input_is_the_section_output_turned_back():
+    """With cma_source the engine gets z turned back by the carrier phase, within one LSB of the exact rotation."""
+    rng = np.random.default_rng(97)
+    worst = 0.0
+    for _ in range(400):
+        y = (rng.integers(-20000, 20000, 2), rng.integers(-20000, 20000, 2))
+        step = {"phi": rng.integers(0, 1 << 24, 2).tolist(), "z_re": rng.integers(-20000, 20000, 2).tolist(),
+                "z_im": rng.integers(-20000, 20000, 2).tolist()}
+        modes = rng.integers(0, 3, 2)
+        got_re, got_im = chain.section_cma_input(y, step, [{"mode": int(mode)} for mode in modes])
+        for pol in range(2):
+            if modes[pol] == dfe.OFF:
+                assert got_re[pol] == y[0][pol] and got_im[pol] == y[1][pol]
+                continue
+            angle = 2 * np.pi * (((step["phi"][pol] >> 12) & 0xFFF) + 0.5) / 4096
+            exact = (step["z_re"][pol] + 1j * step["z_im"][pol]) * np.exp(-1j * angle) * 65535 / 65536
+            worst = max(worst, abs(got_re[pol] - exact.real), abs(got_im[pol] - exact.imag))
+    report(f"largest difference from the exact rotation {worst:.3f} LSB")
+    assert worst <= 1.0
+
+
+def test_cma_source_acts_only_where_the_section_runs():
+    """cma_source changes nothing with the section OFF, and changes the CMA updates with the section SOFT."""
+    re, im, valid = chain_input(1200, 98)
+    cfg, taps = chain_cfg()
+    cfg["adapt"].update(mode=EQ_CMA, step_cma=(1, 12))
+    finals = {}
+    for soft in (0, 1):
+        for source in (0, 1):
+            run_cfg = {unit: dict(fields) for unit, fields in cfg.items()}
+            run_cfg["adapt"]["cma_source"] = source
+            run_cfg["dfe"] = {"mode_cma": soft, "step_soft": (1, 13)}
+            result = chain.run(re, im, valid, run_cfg, taps)
+            finals[(soft, source)] = (result["adapt"]["final"], result["tdata"])
+    off_same = np.array_equal(finals[(0, 0)][0], finals[(0, 1)][0]) and finals[(0, 0)][1] == finals[(0, 1)][1]
+    soft_moved = np.abs(finals[(1, 0)][0] - finals[(1, 1)][0]).max()
+    report(f"section OFF: same taps and beats {off_same}; section SOFT: largest tap difference {soft_moved:.0f}")
+    assert off_same
+    assert soft_moved > 0
+
+
 # Sequencer input
 
 def test_sequencer_drops_lock_on_the_guard_request():
