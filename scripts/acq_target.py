@@ -52,19 +52,22 @@ TARGET_DFE = {"mode_cma": 1, "mode_sag": 2, "mode_dd": 2, "mode_track": 2, "fall
 # Settings of 256-QAM that differ from the common set. The AGC is faster so that it settles within
 # SETTLE. Steps change once per state, as the RTL sequencer has them. The CMA gears and the carrier
 # schedule exist in the model only, so the target leaves them off. To study them, set gear_en and
-# car_sched to 1, with t_cma at 40,000 and disp_open at 0x8000. The CMA term from the section output
-# (cma_source) is in the model only too, and the target uses it, because without it CMA and SAG fight
-# the section and DD never converges.
+# car_sched to 1, with t_cma at 40,000 and disp_open at 0x8000.
 ORDER_SETTINGS = {
     1: {},
     3: {"front": {"agc_step": 7},
-        "adapt": {"step_cma": (1, 14), "step_sag": (1, 14), "step_dd": (1, 15), "cma_source": 1},
+        "adapt": {"step_cma": (1, 14), "step_sag": (1, 14), "step_dd": (1, 15)},
         "carrier": {"kf": (1, 4)},
         "acq": {"t_settle": 3000, "t_cma": 24000, "t_sag": 18000, "t_dd": 16000, "disp_open": 0x10000,
                 "gear_en": 0, "step_gear": ((1, 14), (1, 15), (1, 16), (1, 17)),
                 "disp_gear": (0x50000, 0x20000, 0x10000), "car_sched": 0, "kp_track": (4, 2), "ki_track": (13, 11),
                 "kf_low": (1, 8)}},
 }
+
+# Model-only settings of the target runs, kept out of run_cfg because the RTL tests share it. The CMA
+# term is taken from the section output, because from the equalizer output CMA and SAG fight the
+# section and DD never converges.
+MODEL_SETTINGS = {1: {}, 3: {"adapt": {"cma_source": 1}}}
 
 # Float budget of every seed: the input of the Wiener bound and the stages of the float loop, run at
 # zero carrier offset on noise and data of their own
@@ -253,6 +256,9 @@ def print_settings(order):
     for unit in ("front", "adapt", "carrier", "acq", "dfe"):
         fields = ", ".join(f"{name} {value}" for name, value in cfg[unit].items()) or "reset values"
         print(f"[settings] {unit}: {fields}", flush=True)
+    for unit, fields in MODEL_SETTINGS[order].items():
+        print(f"[settings] {unit}, model only: " + ", ".join(f"{name} {value}" for name, value in fields.items()),
+              flush=True)
 
 
 def held_lock(after=0):
@@ -265,6 +271,8 @@ def held_lock(after=0):
 def model_run(re, im, order, until=None, **acq_fields):
     valid = np.ones(re.shape, bool)
     cfg = run_cfg(order)
+    for unit, fields in MODEL_SETTINGS[order].items():
+        cfg[unit].update(fields)
     cfg["acq"].update(acq_fields)
     return chain.run(re, im, valid, cfg, centre_taps(), build="large", sequencer=True, until=until)
 
