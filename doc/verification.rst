@@ -403,8 +403,12 @@ Target runs
 ``make target-acq`` measures the acquisition target: 256-QAM, 110 Mbaud, 30 dB, a carrier offset
 drawn up to 1 % of the symbol rate, and 40 seeds that each draw a two-ray echo 1 to 10 symbols
 late at -6 to -1 dB with a random phase, plus the nonminimum-phase echo 1 dB above the direct path.
-Pass is a DD lock within 60,000 symbols in at least 38 of 40 seeds. It prints a table by echo delay
-and level with the linear MMSE bound of each channel and lists the misses. The run sets
+Pass is a DD lock within 60,000 symbols in at least 38 of 40 seeds. All 41 channels run in one pass,
+spread over parallel processes. For every channel it prints the linear MMSE bound, the bound with
+the decision-feedback section fed the transmitted symbols and the first locked symbol of each
+polarization, and it ends with a table by echo delay and level, the count against 38 of 40, the
+misses with their two bounds and the run time. A run that leaves out a seed or the nonminimum-phase
+echo does not pass. The run sets
 ``ACQ_MSE_LOCK`` to 12,000 and ``ACQ_MSE_LOSS`` to 16,000, below 16,448 (2^22/(M - 1)), because a point
 spread evenly over a grid cell already has an MSE of 1/(M - 1) of the symbol energy (0.39 % at
 256-QAM), so the 1 % reset value would declare lock on any signal. Fixed matched taps settle near

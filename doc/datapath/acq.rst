@@ -596,9 +596,8 @@ than 7 symbols, ends between 13.5 and 24.4 dB, far below its DFE bound, and the 
 echo ends at 9.0 dB. The schedule is therefore 21 seeds short of the target even in the
 floating-point chain.
 
-The bit-true chain does not follow the float budget, for three reasons that the float budget cannot
-show. They were found on seeds 0 and 2 with the schedule above, in single runs of the bit-true model
-with the setting named changed.
+The bit-true chain does not follow the float budget, for the three reasons below. They were found
+on seeds 0 and 2 with the schedule above.
 
 * SAG does not hand off to DD. Rule 8 requires the slicer MSE of every polarization to be at or
   below ``ACQ_MSE_LOSS`` (16,000 at 256-QAM, just below the 16,448 of a random point). Even with the
@@ -607,20 +606,90 @@ with the setting named changed.
   The float SAG ends these seeds at 21.5 and 22.0 dB, and the float DD, entered on time, takes them
   to 26.3 and 26.6 dB. ``ACQ_MSE_LOSS`` cannot be raised, because it also declares the loss of lock,
   so the hand-off needs a threshold of its own in ``hd_acq``.
-* DD does not converge. With ``ACQ_MSE_LOSS`` raised to 24,576 for a trial and the carrier pinned,
-  SAG hands off to DD about 2,000 symbols after it starts, but DD at 2^-15 then stays at an MSE of
-  16,900 to 20,000 for the whole of ``ACQ_T_DD`` on both seeds, with ``KP`` at 4 x 2^-1 or 4 x 2^-3
-  and ``DD_WEIGHT`` on or off. The cause of this difference from the float DD is not found yet.
-* The carrier loop does not acquire. With the offset of the seed (-0.82 % on seed 2, a frequency
-  word of 136,930), the words of H and V stayed between -102,000 and 90,000 without settling, with
-  ``DD_WEIGHT`` on or off and with ``KF`` at 2^-2, 2^-4 or 2^-6. At zero offset with the detector on,
-  they wandered up to 48,000.
+* CMA and SAG work against the section. ``hd_adapt`` forms the CMA term, and the sign that gates
+  SAG, from the equalizer output ``y`` ahead of the section, and the sequencer takes its terms of
+  the equalizer output from ``y`` too, while the float budget forms them from the section output
+  ``z``. A CMA term of ``y`` asks the butterfly to cancel the post-cursor that the section already
+  removes, so CMA ends 3.4 dB lower on seed 0 and SAG nearly 6 dB lower (see `CMA term behind the
+  section`_). This is also why DD did not converge in an earlier trial with ``ACQ_MSE_LOSS`` raised
+  to 24,576. SAG then handed off about 2,000 symbols after it started, from an eye near 16 dB, and
+  DD stayed at an MSE of 16,900 to 20,000, because DD at 256-QAM cannot open an eye that closed.
+* The carrier loop does not acquire, and no schedule of its gains can make it acquire. The ring
+  frequency detector has no usable output at the MER that blind CMA reaches at 256-QAM (see
+  `Frequency detector at 256-QAM`_).
 
-``python3 scripts/acq_target.py acq --model-only --minutes 16`` ran the bit-true model with this
-schedule on seeds 0 to 24 before its time limit, and none of them locked within 60,000 symbols. Each
-was still restarting in CMA or SAG at the end, after one to three restarts. Seeds 25 to 39 and the
-nonminimum-phase echo were not run with this schedule. ``make target-acq`` with the section OFF
-locked 0 of 40 seeds and missed the nonminimum-phase echo.
+CMA term behind the section
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``python3 scripts/acq_target.py compare`` runs the float budget and the bit-true model stage by
+stage on the same half-symbol samples, those of the bit-true front end and timing loop at zero
+offset. The schedule is forced by the host: CMA with SOFT feedback for 24,000 symbols from a centre
+spike, then SAG for 18,000 and DD for 16,000 symbols with HARD feedback, with the steps of the table
+above. The carrier loop is open, and both chains turn the taps onto the transmitted phase at the end
+of CMA. The MER of H and V at the end of each stage, in dB:
+
+==== ===== ============= ============= ============= =============
+Seed Stage Float         Float ahead   Bit-true      Bit-true z
+==== ===== ============= ============= ============= =============
+0    CMA   16.50, 15.77  13.37, 13.34  13.13, 13.08  16.17, 15.43
+0    SAG   22.45, 21.52  16.57, 16.26  16.64, 16.32  21.97, 21.79
+0    DD    26.61, 26.88  16.75, 16.72  16.78, 16.79  26.53, 26.89
+2    CMA   16.05, 15.97  15.18, 15.49  14.98, 15.30  15.84, 15.77
+2    SAG   21.73, 22.25  21.13, 21.37  20.82, 21.83  20.89, 22.44
+2    DD    26.29, 26.65  25.24, 25.48  25.12, 25.70  26.21, 26.62
+==== ===== ============= ============= ============= =============
+
+Float ahead is the float budget with the CMA term taken ahead of the section, as ``hd_adapt`` takes
+it, and it follows the bit-true chain within 0.4 dB at every stage. The widths and roundings of the
+taps, the accumulators, the steps, the DD error and the section, and the update delays, are
+therefore not the cause. Bit-true z is the model with ``cma_source`` set, and it follows the float
+budget within 0.4 dB at the end of DD.
+
+With ``cfg.adapt.cma_source`` = 1, which exists in the bit-true model only, the chain turns ``z``
+back into the equalizer frame with the rotator's phase (rounded and clamped like the derotated
+error) for every polarization whose section is not OFF. The update engine takes that value in place
+of ``y`` for its CMA term, and the sequencer in place of its equalizer output. Symbols with the
+section OFF, and so every WHITEN symbol, still take ``y``, so a run with the section OFF is
+unchanged. ``make target-acq`` sets ``cma_source`` at 256-QAM. The RTL does not have it. It would
+need the carrier unit to derotate ``z`` beside the slicer error, ``hd_adapt_err`` to start its CMA
+term from that value, which arrives with the error 32 cycles after the slot start rather than with
+``y``, and ``hd_acq`` to take the same value for its terms of the equalizer output.
+
+Frequency detector at 256-QAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``python3 scripts/acq_target.py fd`` feeds the model's ring detector (``fd_span`` 8,
+``fd_ring_tol`` 128) with 32,000 random 256-QAM symbols plus Gaussian error, either turned by a
+frequency word of 136,930 per symbol (the 0.82 % of seed 2) or not turned:
+
+========= ====== ================= ================= ==================
+MER       Pairs  Mean, turned      Mean, not turned  Spread of one pair
+========= ====== ================= ================= ==================
+no error  2,134  -11,717           0                 1,632
+30 dB     993    -2,308            -249              24,767
+20 dB     861    -1,369            1,710             26,472
+16 dB     947    -1,161            -980              26,978
+========= ====== ================= ================= ==================
+
+At 30 dB the mean stands 2.9 standard errors from zero after 32,000 symbols, which agrees with the
+capture in 47,000 to 52,000 symbols on ideal equalizer output given in the carrier section. At 20
+and 16 dB the turned and the still symbols cannot be told apart, because the energy of a noisy
+symbol no longer selects the diagonal points. Blind CMA ends seeds 0 and 2 between 13 and 16.5 dB
+(table above), and the float CMA of the budget reaches at most 20.9 dB on any seed, so during CMA the
+detector gives the loop noise and no pull. A schedule of ``KP``, ``KI`` and ``KF`` only scales that
+output. In single runs of the bit-true model on seed 2 (-0.82 %) with ``cma_source`` set, the
+frequency words stayed within 45,000 of zero against the 136,930 needed, or ran away from it, with
+each of these settings:
+
+* the model's CMA gears and carrier schedule (``KF`` 2^-4, then ``KF_LOW`` 2^-8 from the last gear
+  on), with the detector on the rotator output,
+* the same with the detector fed ``z`` in a trial change of the model, with ``KF`` at 2^-4 or 2^-6,
+* the detector off, ``DD_WEIGHT`` set, and ``KI`` at 13 x 2^-7, or at 13 x 2^-5 with ``KP`` at
+  8 x 2^-1 (the words then ran to 330,000),
+* the target's gains with the offset cut to -0.2 %.
+
+The target's offsets therefore need a frequency detector that works at 13 to 17 dB, or a frequency
+estimate made after the eye has opened, before any gain schedule can help.
 
 Verdict bound
 -------------

@@ -131,6 +131,12 @@ is 0, so in stop-and-go a zero CMA component passes a positive or zero DD compon
 committed ``ORDER`` for symbol n. R2 is E|s|^4 / E|s|^2 of the constellation with half level
 spacing ``LEVEL_A``, rounded to the nearest integer, and is ``CMA_R2`` in the package.
 
+Note that y is taken ahead of the decision-feedback section. With the section in SOFT or HARD mode
+behind a strong echo, the CMA term of y asks the butterfly to cancel the post-cursor that the
+section already removes, and CMA and SAG end several dB below the floating-point chain, which forms
+the term from the section output. The bit-true model can take the term from the section output
+instead (``cma_source``, model only), as the acquisition budget of the sequencer section describes.
+
 .. list-table:: R2 per order
    :header-rows: 1
 
