@@ -605,7 +605,14 @@ on seeds 0 and 2 with the schedule above.
   17,500 to 20,000 for the whole of ``ACQ_T_SAG``, so every attempt times out in SAG and restarts.
   The float SAG ends these seeds at 21.5 and 22.0 dB, and the float DD, entered on time, takes them
   to 26.3 and 26.6 dB. ``ACQ_MSE_LOSS`` cannot be raised, because it also declares the loss of lock,
-  so the hand-off needs a threshold of its own in ``hd_acq``.
+  so the hand-off needs a threshold of its own in ``hd_acq``. With ``cma_source`` set (see below) and
+  the carrier pinned, single runs of the bit-true model on seeds 0 and 2 still did not lock. The
+  dispersion of ``z`` opens after 4,000 to 6,000 symbols of CMA, with or without the CMA gears, and
+  SAG then stays at an MSE of 17,300 to 20,000. With ``ACQ_MSE_LOSS`` at 18,000 for a trial, DD
+  followed and stayed at 16,500 to 18,500. Forced by the host after 24,000 symbols of CMA instead,
+  SAG ends seed 0 at 21.3 dB and DD reaches 26.4 and 26.7 dB, with the carrier loop closed from the
+  phase that CMA left (``KP`` 4 x 2^-1, ``KI`` 0). The sequencer therefore needs a longer CMA before
+  SAG as well as a hand-off threshold of its own.
 * CMA and SAG work against the section. ``hd_adapt`` forms the CMA term, and the sign that gates
   SAG, from the equalizer output ``y`` ahead of the section, and the sequencer takes its terms of
   the equalizer output from ``y`` too, while the float budget forms them from the section output
