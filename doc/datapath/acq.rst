@@ -607,8 +607,8 @@ on seeds 0 and 2 with the schedule above.
   to 26.3 and 26.6 dB. ``ACQ_MSE_LOSS`` cannot be raised, because it also declares the loss of lock,
   so the hand-off needs a threshold of its own in ``hd_acq``. With ``cma_source`` set (see below) and
   the carrier pinned, single runs of the bit-true model on seeds 0 and 2 still did not lock. The
-  dispersion of ``z`` opens after 4,000 to 6,000 symbols of CMA, with or without the CMA gears, and
-  SAG then stays at an MSE of 17,300 to 20,000. With ``ACQ_MSE_LOSS`` at 18,000 for a trial, DD
+  dispersion of ``z`` opens after 5,000 to 7,000 symbols of CMA, with or without the CMA gears, and
+  SAG then stays above an MSE of 17,200. With ``ACQ_MSE_LOSS`` at 18,000 for a trial, DD
   followed and stayed at 16,500 to 18,500. Forced by the host after 24,000 symbols of CMA instead,
   SAG ends seed 0 at 21.3 dB and DD reaches 26.4 and 26.7 dB, with the carrier loop closed from the
   phase that CMA left (``KP`` 4 x 2^-1, ``KI`` 0). The sequencer therefore needs a longer CMA before
