@@ -18,8 +18,7 @@ from scipy.signal import lfilter  # noqa: E402
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv" / "model"))
 from hd_model import acq, adapt, carrier, chain, channel, front, judge, qam, signal, timing, wiener  # noqa: E402
-from hd_model.params import get_build  # noqa: E402
-from hd_model.params import LEVEL_A  # noqa: E402
+from hd_model.params import LEVEL_A, get_build  # noqa: E402
 
 SAMPLE_RATE = 480e6
 BAUD = 110e6
@@ -27,7 +26,7 @@ AMPLITUDE = 1500.0
 SEEDS = 40
 ACQ_LIMIT = 60_000
 IID_LIMIT = 200_000
-# Peak resident size of one worker, budget and model run together, with margin
+# Memory allowed per worker. A worker peaked at 0.8 GB in the budget of a seed.
 JOB_MEMORY_GB = 1.5
 JUDGE_RATE = {1: 0.01, 3: 0.5}
 
