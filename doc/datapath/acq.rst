@@ -698,6 +698,11 @@ each of these settings:
 The target's offsets therefore need a frequency detector that works at 13 to 17 dB, or a frequency
 estimate made after the eye has opened, before any gain schedule can help.
 
+``make target-acq`` with this schedule and ``cma_source`` (``python3 scripts/acq_target.py acq
+--jobs 3``) locked none of the 40 seeds within 60,000 symbols and missed the nonminimum-phase echo.
+Every channel ended in CMA or SAG, after one to three restarts on all seeds but 29 and 34, which used
+all eight. ``make target-acq`` with the section OFF locked 0 of 40 seeds in the previous release.
+
 Verdict bound
 -------------
 

@@ -184,7 +184,7 @@ The 40-seed targets ran on the bit-true model:
 
 | Target | Result | Target |
 |---|---|---|
-| `make target-acq`: 256-QAM, 110 Mbaud, 30 dB, offset up to 1 %, two-ray echoes 1 to 10 symbols at -6 to -1 dB and the nonminimum-phase echo | With the section OFF, 0 of 40 seeds lock within 60,000 symbols (missed) and the nonminimum-phase echo does not lock. With the section in the schedule of this release, none of seeds 0 to 24 locks (`scripts/acq_target.py acq --model-only --minutes 16`, stopped before the other seeds) | 38 of 40 |
+| `make target-acq`: 256-QAM, 110 Mbaud, 30 dB, offset up to 1 %, two-ray echoes 1 to 10 symbols at -6 to -1 dB and the nonminimum-phase echo | With the section in the schedule of this release and the model-only `cma_source`, 0 of 40 seeds lock within 60,000 symbols (missed) and the nonminimum-phase echo does not lock (`python3 scripts/acq_target.py acq --jobs 3`, all 41 channels in one run of 59.2 minutes). With the section OFF, 0 of 40 locked in the previous release | 38 of 40 |
 | `make target-robust`, PN periods 63, 255 and 256, 16-QAM | 0 false locks in 40 seeds each, and every seed locks after the data turns independent | at most 1 false lock per case |
 | `make target-robust`, CW tone 10 dB above the data | 36 of 40 seeds judged false at a decision error rate of 1 % (worst 3.8 %), seed 21 without lock (missed) | at most 1 false lock |
 
@@ -200,17 +200,25 @@ other 25 seeds lie below it, down to 13.71 dB (seed 13), and the nonminimum-phas
 bound of 17.25 dB. The DFE bound is above the threshold on all 40 seeds (25.40 to 28.45 dB) and on
 the nonminimum-phase echo (27.53 dB).
 
-`make target-acq` now runs the section SOFT in CMA and HARD from SAG on, with one step per state,
+`make target-acq` runs the section SOFT in CMA and HARD from SAG on, with one step per state,
 because the RTL sequencer has no step gears. The float blind schedule with those settings (`python3
 scripts/acq_target.py acq --schedule`) brings 17 of 40 seeds to the threshold (0, 2, 3, 6, 16, 22,
 24, 25, 26, 29, 30, 32, 33, 35, 36, 38 and 39), against 14 with the earlier float schedule, whose
 step gears the RTL does not have. Seeds 11 and 20 have a linear bound above the threshold and end
-the float schedule at 23.0 and 24.0 dB, and the nonminimum-phase echo ends at 9.0 dB. The bit-true
-model with the same settings locked none of seeds 0 to 24 (`python3 scripts/acq_target.py acq
---model-only --minutes 16`, which stopped before seeds 25 to 39 and the nonminimum-phase echo). The
-three causes found in the bit-true chain are listed in the known issues below. The schedule, the
-variants it was chosen from and those causes are described in the budget section of
-`doc/datapath/acq.rst`.
+the float schedule at 23.0 and 24.0 dB, and the nonminimum-phase echo ends at 9.0 dB.
+
+The bit-true model with the same settings and the model-only `cma_source` locked none of the 40 seeds
+and missed the nonminimum-phase echo (`python3 scripts/acq_target.py acq --jobs 3`, which is `make
+target-acq` with three processes). The run took 59.2 minutes on the 8-core machine shared with other
+jobs at a load of about 20, and each channel took 86 to 395 s, 10,538 s in all. On eight free cores
+that would be about 22 minutes, which was not measured. Every channel ended in CMA or SAG after one to
+three restarts, except seeds 29 and 34, which used all eight. The 15 seeds with a linear bound above
+the hand-off threshold (25.21 to 27.50 dB) are misses that the design owes, and every seed and the
+nonminimum-phase echo has a DFE bound above it (25.40 to 28.45 dB). The causes are listed in the
+known issues below and described in the budget section of `doc/datapath/acq.rst`: the SAG hand-off
+and the early end of CMA in the sequencer, and the carrier loop, whose ring detector has no usable
+output at the MER of blind CMA. The CMA term ahead of the section, which kept the bit-true DD from
+converging, is taken from the section output in the model (`cma_source`) and not yet in the RTL.
 
 The robustness figures in the table are from the previous release, with the section OFF, and were
 made in several runs, each with part of the seeds. With the section in the schedule of this release
