@@ -647,10 +647,10 @@ Seed Stage Float         Float ahead   Bit-true      Bit-true z
 ==== ===== ============= ============= ============= =============
 
 Float ahead is the float budget with the CMA term taken ahead of the section, as ``hd_adapt`` takes
-it, and it follows the bit-true chain within 0.4 dB at every stage. The widths and roundings of the
+it, and it follows the bit-true chain within 0.5 dB at every stage. The widths and roundings of the
 taps, the accumulators, the steps, the DD error and the section, and the update delays, are
 therefore not the cause. Bit-true z is the model with ``cma_source`` set, and it follows the float
-budget within 0.4 dB at the end of DD.
+budget within 0.1 dB at the end of DD.
 
 With ``cfg.adapt.cma_source`` = 1, which exists in the bit-true model only, the chain turns ``z``
 back into the equalizer frame with the rotator's phase (rounded and clamped like the derotated
