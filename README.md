@@ -75,7 +75,7 @@ Longer runs have their own targets:
 | `make gate` | A synthesized netlist started from X in Icarus Verilog, every control output known after reset |
 | `make accuracy` | Error budget of the chain and loss budget at 4096-QAM, one impairment at a time |
 | `make test-accuracy` | 4096-QAM accuracy with DD-LMS from a CMA start, 100,000 symbols |
-| `make target-acq`, `make target-robust` | Acquisition and robustness targets over 40 seeds on the bit-true model, with the Wiener bound of every acquisition seed |
+| `make target-acq`, `make target-robust` | Acquisition and robustness targets over 40 seeds on the bit-true model, with the linear and the decision-feedback bound of every acquisition seed, one process per core as the memory allows (`--jobs` sets the count) |
 | `make power-enable`, `make power-toggle`, `make power-gating` | Power targets from Verilator VCDs |
 
 ## Measured results
@@ -186,7 +186,7 @@ The 40-seed targets ran on the bit-true model:
 
 | Target | Result | Target |
 |---|---|---|
-| `make target-acq`: 256-QAM, 110 Mbaud, 30 dB, offset up to 1 %, two-ray echoes 1 to 10 symbols at -6 to -1 dB and the nonminimum-phase echo | With the section OFF, 0 of 40 seeds lock within 60,000 symbols (missed) and the nonminimum-phase echo does not lock. With the section in the schedule of this release, none of seeds 0 to 24 locks (`scripts/acq_target.py acq --model-only --minutes 16`, stopped before the other seeds) | 38 of 40 |
+| `make target-acq`: 256-QAM, 110 Mbaud, 30 dB, offset up to 1 %, two-ray echoes 1 to 10 symbols at -6 to -1 dB and the nonminimum-phase echo | With the section in the schedule of this release and the model-only `cma_source`, 0 of 40 seeds lock within 60,000 symbols (missed) and the nonminimum-phase echo does not lock (`python3 scripts/acq_target.py acq --jobs 3`, all 41 channels in one run of 59.2 minutes). With the section OFF, 0 of 40 locked in the previous release | 38 of 40 |
 | `make target-robust`, PN periods 63, 255 and 256, 16-QAM | 0 false locks in 40 seeds each, and every seed locks after the data turns independent | at most 1 false lock per case |
 | `make target-robust`, CW tone 10 dB above the data | 36 of 40 seeds judged false at a decision error rate of 1 % (worst 3.8 %), seed 21 without lock (missed) | at most 1 false lock |
 
@@ -202,17 +202,25 @@ other 25 seeds lie below it, down to 13.71 dB (seed 13), and the nonminimum-phas
 bound of 17.25 dB. The DFE bound is above the threshold on all 40 seeds (25.40 to 28.45 dB) and on
 the nonminimum-phase echo (27.53 dB).
 
-`make target-acq` now runs the section SOFT in CMA and HARD from SAG on, with one step per state,
+`make target-acq` runs the section SOFT in CMA and HARD from SAG on, with one step per state,
 because the RTL sequencer has no step gears. The float blind schedule with those settings (`python3
 scripts/acq_target.py acq --schedule`) brings 17 of 40 seeds to the threshold (0, 2, 3, 6, 16, 22,
 24, 25, 26, 29, 30, 32, 33, 35, 36, 38 and 39), against 14 with the earlier float schedule, whose
 step gears the RTL does not have. Seeds 11 and 20 have a linear bound above the threshold and end
-the float schedule at 23.0 and 24.0 dB, and the nonminimum-phase echo ends at 9.0 dB. The bit-true
-model with the same settings locked none of seeds 0 to 24 (`python3 scripts/acq_target.py acq
---model-only --minutes 16`, which stopped before seeds 25 to 39 and the nonminimum-phase echo). The
-three causes found in the bit-true chain are listed in the known issues below. The schedule, the
-variants it was chosen from and those causes are described in the budget section of
-`doc/datapath/acq.rst`.
+the float schedule at 23.0 and 24.0 dB, and the nonminimum-phase echo ends at 9.0 dB.
+
+The bit-true model with the same settings and the model-only `cma_source` locked none of the 40 seeds
+and missed the nonminimum-phase echo (`python3 scripts/acq_target.py acq --jobs 3`, which is `make
+target-acq` with three processes). The run took 59.2 minutes on the 8-core machine shared with other
+jobs at a load of about 20, and each channel took 86 to 395 s, 10,538 s in all. On eight free cores
+that would be about 22 minutes, which was not measured. Every channel ended in CMA or SAG after one to
+three restarts, except seeds 29 and 34, which used all eight. The 15 seeds with a linear bound above
+the hand-off threshold (25.21 to 27.50 dB) are misses that the design owes, and every seed and the
+nonminimum-phase echo has a DFE bound above it (25.40 to 28.45 dB). The causes are listed in the
+known issues below and described in the budget section of `doc/datapath/acq.rst`: the SAG hand-off
+and the early end of CMA in the sequencer, and the carrier loop, whose ring detector has no usable
+output at the MER of blind CMA. The CMA term ahead of the section, which kept the bit-true DD from
+converging, is taken from the section output in the model (`cma_source`) and not yet in the RTL.
 
 The robustness figures in the table are from the previous release, with the section OFF, and were
 made in several runs, each with part of the seeds. With the section in the schedule of this release
@@ -279,9 +287,10 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Item | Reason |
 |---|---|
 | Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40), with the section OFF and with the section in the schedule of this release | Fifteen seeds have a linear bound above the 24.54 dB hand-off threshold and all 40 a DFE bound above it. With the one-step schedule the float chain brings 17 seeds to the threshold, and every echo of -2.5 dB or stronger or later than 7 symbols stays below it, as does the nonminimum-phase echo. The bit-true chain locks none, for the three reasons below |
-| SAG never hands off to DD at 256-QAM | Rule 8 of the sequencer compares the slicer MSE with `ACQ_MSE_LOSS` (16,000), and SAG stays at 17,500 to 20,000 even with the carrier pinned, so every attempt times out in SAG. `ACQ_MSE_LOSS` also declares the loss of lock and cannot be raised, so `hd_acq` needs a hand-off threshold of its own |
-| Bit-true DD at 256-QAM stays at an MSE of 16,900 to 20,000 | Found with the hand-off threshold raised to 24,576 for a trial and the carrier pinned, on seeds 0 and 2. The float DD on the same seeds reaches 26.3 and 26.6 dB. The cause is not found |
-| The carrier loop does not acquire at 256-QAM behind the target's echoes | On seed 2 (-0.82 %) the frequency words stayed between -102,000 and 90,000 against the 136,930 needed, with `DD_WEIGHT` on or off and `KF` at 2^-2, 2^-4 or 2^-6, and at zero offset they wandered up to 48,000 |
+| SAG never hands off to DD at 256-QAM | Rule 8 of the sequencer compares the slicer MSE with `ACQ_MSE_LOSS` (16,000), and SAG stays at 17,500 to 20,000 even with the carrier pinned, so every attempt times out in SAG. `ACQ_MSE_LOSS` also declares the loss of lock and cannot be raised, so `hd_acq` needs a hand-off threshold of its own. With `cma_source` set, the dispersion of z opens after 5,000 to 7,000 symbols of CMA and SAG then stays above 17,200 on seeds 0 and 2 (single runs with the carrier pinned), while SAG forced after 24,000 symbols of CMA ends seed 0 at 21.3 dB and DD then reaches 26.4 dB, so the sequencer also needs a longer CMA before SAG |
+| The RTL forms the equalizer's CMA term, the gate of SAG and the sequencer's terms of the equalizer output ahead of the decision-feedback section | With the section in the loop, CMA and SAG then drive the butterfly to cancel the post-cursor that the section removes. On seed 0, with the schedule forced by the host and the carrier loop open, the bit-true chain ends CMA, SAG and DD at 13.1, 16.6 and 16.8 dB against 16.5, 22.5 and 26.6 dB in the float budget, and the float budget with the term moved ahead of the section gives 13.4, 16.6 and 16.8 dB (`python3 scripts/acq_target.py compare`). This is why DD stayed at an MSE of 16,900 to 20,000 in the earlier trial. The model's `cma_source` (model only, set by `make target-acq`) takes the term from the section output turned back into the equalizer frame and reaches 26.5 dB. The RTL change spans `hd_carrier` (derotate z), `hd_adapt_err` (start the CMA term from it, 32 cycles after the slot start) and `hd_acq` (its terms of the equalizer output), and is not made |
+| The carrier loop does not acquire at 256-QAM behind the target's echoes, and no schedule of its gains was found that does | The ring frequency detector has no usable output below about 30 dB MER at 256-QAM. On random symbols its mean pair output at a 0.82 % offset is -2,308 against a spread of 24,767 per pair at 30 dB and cannot be told from zero offset at 20 and 16 dB (`python3 scripts/acq_target.py fd`), while blind CMA ends seeds 0 and 2 at 13 to 16.5 dB. With `cma_source` set, single runs of seed 2 (-0.82 %) with the model's gears and carrier schedule, the detector fed z, `KF` 2^-4 and 2^-6, the detector off with `DD_WEIGHT` and larger `KI`, and the offset cut to -0.2 % did not settle near the 136,930 needed. The detector has to change before a gain schedule can help |
+| `make target-acq` was not timed on free cores | The run of this branch took 59.2 minutes on three processes with the machine at a load of about 20. Its channels took 10,538 s in all, which suggests about 22 minutes on eight free cores. The count of processes follows the cores and the available memory (1.5 GB each, against a measured peak of 0.8 GB) |
 | The CMA gears and the carrier schedule (pull-in and tracking gains, `kf` lowered before the hand-off, `DD_WEIGHT` on until lock) exist in the model only | The RTL sequencer does not run a loop schedule yet, so the host sets the gains, and `CAR_CTRL.DD_WEIGHT` is switched by the host |
 | Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency word after 12,000 symbols is -6,988 and +6,427 on the flat channel and +56,264 and -71,051 on the two-ray channel, against -167,772 for the 1 % offset, in the RTL and the model alike. The RTL and the model agree on every beat of these runs (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The earlier disagreement came from the test, which did not write the CMA step to the block |
 | `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` (expected failure, different data on H and V) | The frequency word read at the hand-off was 1.117 of the offset on H against the 5 % the test asks, before the section was merged. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. `[minus1pct-110M]`, an expected failure before, passes with the section in place (words 165,152 and 162,236 against 167,772, DD MER 22.8/22.2 dB). Shortened to 3,000 pull-in symbols, `[plus1pct-6M]` reads words within 5 % but a DD MER of 10.5 dB on H, so the 5 % rule alone does not show a good hand-off. That CI run (`test_fd_pull_in_cma_then_dd_6m[plus1pct-6M]`) is an expected failure with this reason, and the full-length case runs under `make test-slow` (`test_fd_pull_in_cma_then_dd_6m_full[plus1pct-6M]`) |
