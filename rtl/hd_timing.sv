@@ -46,6 +46,7 @@ module hd_timing
   logic wrap_r;
   logic signed [U_W-1:0] loop_u;
   logic signed [INC_DIFF_W-1:0] inc_diff;
+  logic [PHASE_W-1:0] inc_min;
   logic [PHASE_W:0] acc_sum;
 
   // Fractional interval
@@ -99,14 +100,17 @@ module hd_timing
   end
 
   // Total increment
+  // The lower bound is half the programmed increment rather than 0, because an increment of 0 stops
+  // the strobes and with them every later loop update, so an overdriven loop would never recover.
   assign inc_diff = $signed(INC_DIFF_W'({1'b0, i_cfg.inc})) - INC_DIFF_W'(loop_u);
+  assign inc_min  = {1'b0, i_cfg.inc[PHASE_W-1:1]};
 
   always_ff @(posedge clk_unit) begin
     if (!i_rst_n) begin
       inc_r     <= '0;
       inc_sat_r <= 1'b0;
-    end else if (inc_diff < 0) begin
-      inc_r     <= '0;
+    end else if (inc_diff < $signed(INC_DIFF_W'(inc_min))) begin
+      inc_r     <= inc_min;
       inc_sat_r <= 1'b1;
     end else if (inc_diff > $signed(INC_DIFF_W'({1'b0, INC_MAX}))) begin
       inc_r     <= INC_MAX;

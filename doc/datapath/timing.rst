@@ -113,12 +113,23 @@ loop output ``u`` of the previous sample:
 
 .. code-block:: text
 
-   I(n) = clamp(inc(n-1) - u(n-1), 0, 2^31)
+   I(n) = clamp(inc(n-1) - u(n-1), floor(inc(n-1) / 2), 2^31)
 
 ``u`` is the loop output defined under `Loop filter`_, zero after reset. When
 either bound of the clamp is applied, ``o_sat_nco`` is asserted in sample ``n``
 (only for ``n >= 32``). The upper bound keeps two output samples at least two
-input samples apart.
+input samples apart. The lower bound is never above the upper one.
+
+The lower bound keeps the strobes coming at half the programmed rate or more.
+The loop is updated only on strobes, so an increment of 0 would stop the loop
+for good. This can happen at signal onset after a long stretch of noise, when
+the AGC gain is far too high and the detector drives both loop terms to their
+limits, so that ``u`` exceeds ``inc``. With the bound in place the detector
+keeps running and ``u`` returns as soon as the error does. The bound does not
+act in lock, because the integrator holds at most ``2^23`` of the increment
+and the bound is ``inc / 2`` away from the nominal increment, which is far
+beyond any sample clock offset. It only clips transients of the proportional
+path, and every clipped sample is counted by ``o_sat_nco``.
 
 Fractional interval
 -------------------

@@ -364,6 +364,36 @@ def test_loop_saturation(binaries, build):
 
 
 
+def test_overdriven_onset(binaries):
+    log("overdriven onset: loop output above TIM_INC, increment held at its lower bound, relock")
+    # Clip the first 3,000 samples hard, as a front end with its gain far too high would
+    count, overdriven = 60000, 3000
+    x = qpsk(count, 28e6, 200, 51)
+    x[..., :overdriven] = qpsk(count, 28e6, 200, 51, amp=100000)[..., :overdriven]
+    cfg = {"inc": increment(28e6), "loop_en": 1, "freeze": 0, "kp": (1, 3), "ki": (1, 12)}
+
+    # Check in the model that u passes inc, where a lower bound of 0 would stop the NCO for good
+    cycles = count + DRAIN_CYCLES
+    pad = np.zeros((2, 2, MODEL_MARGIN + DRAIN_CYCLES), np.int64)
+    model = timing.run(np.concatenate([x, pad], axis=2)[:, 0], np.concatenate([x, pad], axis=2)[:, 1], cfg)
+    above = np.nonzero(model["u"][:cycles] > cfg["inc"])[0]
+    log(f"  model: u above inc in {above.size} cycles, first in cycle {above[0] if above.size else None}")
+    assert above.size > 0, "stimulus does not drive u above inc"
+    floor = cfg["inc"] >> 1
+    held = np.nonzero(model["inc_total"][:cycles] == floor)[0]
+    assert np.isin(above + 1, held).all(), "increment not held at inc / 2 while u is above inc"
+
+    rtl = simulate(binaries, "overdriven_onset", x, cfg)
+    check_protocol(rtl)
+    longest = int(np.diff(rtl["strobes"][:, 0]).max())
+    bound = -(-2**32 // floor) + 1
+    log(f"  longest strobe gap {longest} samples, bound {bound}")
+    assert longest <= bound, "strobes stopped while the loop was overdriven"
+    assert rtl["sat_nco"] >= above.size, "o_sat_nco count below the cycles at the lower bound"
+    compare(rtl, reference(x, cfg, rtl["cycles"]))
+    check_lock(rtl, 28e6, 200, cfg)
+
+
 def ramps(segments):
     """The same piecewise ramp on every lane, each segment given as (start, slope, samples)."""
     lane = np.concatenate([start + slope * np.arange(count) for start, slope, count in segments])

@@ -145,7 +145,8 @@ def run_timing(x, cfg, build="large", start=0.0):
 
         if n < timing.NCO_START:
             continue
-        increment = min(max(schedule.at(n - 1)["inc"] - u_hist[n - 1], 0.0), 2.0 ** 31)
+        programmed = schedule.at(n - 1)["inc"]
+        increment = min(max(programmed - u_hist[n - 1], float(programmed // 2)), 2.0 ** 31)
         total = phase + increment
         phase = total % 2 ** 32
         if total < 2 ** 32:

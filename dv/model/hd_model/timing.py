@@ -159,13 +159,23 @@ def run(x_re, x_im, cfg, build="large"):
             integ_next = u_next = 0
         integ, loop_u = integ_next, u_next
 
+        # Step the narrowing on the on-time strobes of a tracking stretch
+        if not tracking:
+            narrow = narrow_count = 0
+        elif n in on_time_cycles and narrow < current["narrow_steps"]:
+            if narrow_count + 1 >= current["narrow_period"]:
+                narrow, narrow_count = narrow + 1, 0
+            else:
+                narrow_count += 1
+        on_time_cycles.discard(n)
+
         if n < NCO_START:
             increment = 0
             continue
 
         # Register the increment from the previous sample
         raw = inc_history[n - 1] - (u_out[n - 1])
-        increment = min(max(raw, 0), 1 << 31)
+        increment = min(max(raw, inc_history[n - 1] >> 1), 1 << 31)
         sat_nco[n] = increment != raw
         inc_total[n] = increment
 
