@@ -634,7 +634,8 @@ named differently.
 ``cfg`` part   Registers                                   Members named differently
 =============  ==========================================  ===========================================
 ``front``      FRONT_CTRL, AGC_TARGET, IQ_GAIN_OVR,        ``agc_target`` (TARGET), ``iq_gain_ovr``
-               IQ_PHASE_OVR                                (GAIN), ``iq_phase_ovr`` (PHASE)
+               IQ_PHASE_OVR, AGC_TRACK                     (GAIN), ``iq_phase_ovr`` (PHASE),
+                                                           ``agc_step_track`` (STEP of AGC_TRACK)
 ``timing``     TIM_CTRL, TIM_INC                           ``kp``, ``ki`` (KP_*, KI_*)
 ``adapt``      EQ_CTRL, EQ_FREEZE, STEP_WHITEN, STEP_CMA,  ``step_whiten`` to ``step_track`` (MANT and
                STEP_SAG, STEP_DD, STEP_TRACK               SHIFT of the step registers)
@@ -686,6 +687,7 @@ Offset  Register            Access  Update     Reset       Content
 0x058   IQ_GAIN[p]          RO      --         --          IQ gain estimate
 0x060   IQ_PHASE[p]         RO      --         --          IQ phase estimate
 0x068   AGC_POWER[p]        RO      --         --          Power at the AGC output
+0x06C   AGC_TRACK           RW      shadowed   0x0000000C  AGC step while tracking
 0x080   TIM_CTRL            RW      shadowed   0x0A102101  Timing loop control and gains
 0x084   TIM_INC             RW      shadowed   0x75555555  Nominal NCO increment
 0x088   TIM_INTEG           RO      --         --          Timing loop integrator
@@ -996,6 +998,19 @@ Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
 25:0   POWER       RO      --          Mean power at the AGC output of polarization
                                        ``p``, on the scale of ``AGC_TARGET``
+=====  ==========  ======  ==========  ================================================
+
+AGC_TRACK (0x06C)
+~~~~~~~~~~~~~~~~~
+
+The front end uses this step in place of ``FRONT_CTRL.AGC_STEP`` while the sequencer is in
+LOCKED, and returns to ``AGC_STEP`` when it leaves LOCKED.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    STEP        RW      12          AGC loop step while tracking, same scale as
+                                       ``FRONT_CTRL.AGC_STEP``
 =====  ==========  ======  ==========  ================================================
 
 TIM_CTRL (0x080)

@@ -8,6 +8,7 @@ module hd_front
     input  logic                  i_test_en,
     input  logic                  i_en,
     input  cfg_front_t            i_cfg,
+    input  logic                  i_track,
     input  logic                  i_valid,
     input  logic       [IN_W-1:0] i_re,
     input  logic       [IN_W-1:0] i_im,
@@ -94,10 +95,17 @@ module hd_front
 
   // Register the configuration, because the loops below cannot absorb an input delay
   cfg_front_t cfg_r;
+  logic track_r;
 
   always_ff @(posedge clk_unit) begin
-    cfg_r <= i_cfg;
+    cfg_r   <= i_cfg;
+    track_r <= i_track;
   end
+
+  // Use the tracking AGC step while the sequencer tracks
+  logic [3:0] agc_step;
+
+  assign agc_step = track_r ? cfg_r.agc_step_track : cfg_r.agc_step;
 
   // Track pipeline fill and gaps
 
@@ -557,7 +565,7 @@ module hd_front
     agc_scaled  = (SCALED_W'(diff_r) <<< ERR_FRAC) >>> octave_r;
     sat_err_nxt = agc_scaled < ERR_MIN;
     agc_err     = sat_err_nxt ? ERR_W'(ERR_MIN) : ERR_W'(agc_scaled);
-    agc_err_nxt = (LG_W + 3)'(agc_err) <<< (4'd15 - cfg_r.agc_step);
+    agc_err_nxt = (LG_W + 3)'(agc_err) <<< (4'd15 - agc_step);
   end
 
   always_ff @(posedge clk_unit) begin
@@ -648,10 +656,10 @@ module hd_front
   // Hold every register while the enable is low
   // verilog_format: off
   let unit_state = {
-      cfg_r, fill_r, gap_r, x_re_r, x_im_r, xs_re_r, xs_im_r, dc_re_r, dc_im_r, x2_re_r, x2_im_r,
-      dcr_re_r, dcr_im_r, d_re_r, d_im_r, sat_dc_r, coef_g_r, coef_p_r, prod_g, prod_p, d4_re_r,
-      d4_im_r, d5_re_r, d5_im_r, d6_re_r, d6_im_r, corr_r, u_re_r, u_im_r, sat_uq_r, sq_re, sq_im,
-      prod_cross, err_g_r, err_p_r, acc_g_r, acc_p_r, sat_acc_r, mant_r, shift_r, shift8_r,
+      cfg_r, track_r, fill_r, gap_r, x_re_r, x_im_r, xs_re_r, xs_im_r, dc_re_r, dc_im_r, x2_re_r,
+      x2_im_r, dcr_re_r, dcr_im_r, d_re_r, d_im_r, sat_dc_r, coef_g_r, coef_p_r, prod_g, prod_p,
+      d4_re_r, d4_im_r, d5_re_r, d5_im_r, d6_re_r, d6_im_r, corr_r, u_re_r, u_im_r, sat_uq_r, sq_re,
+      sq_im, prod_cross, err_g_r, err_p_r, acc_g_r, acc_p_r, sat_acc_r, mant_r, shift_r, shift8_r,
       shift9_r, agc_re, agc_im, half_re_r, half_im_r, y_re_r, y_im_r, sat_y_r, pwr_re, pwr_im,
       pwr_r, pacc_r, pmean_r, sat_pwr_r, diff_r, octave_r, agc_err_r, sat_err_r, lg_r, sat_lg_r,
       sat_dc_pipe_r, sat_uq_pipe_r

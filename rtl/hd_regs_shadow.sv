@@ -55,7 +55,8 @@ module hd_regs_shadow
   localparam int SH_TRIM_THRESH = 41;
   localparam int SH_RELEASE_MSE = 42;
   localparam int SH_PROBE_INTERVAL = 43;
-  localparam int NSHADOW = 44;
+  localparam int SH_AGC_TRACK = 44;
+  localparam int NSHADOW = 45;
   localparam int SH_INDEX_W = $clog2(NSHADOW);
 
   // Field positions
@@ -138,6 +139,7 @@ module hd_regs_shadow
     c.front.agc_win = 4'd6;
     c.front.agc_step = 4'd10;
     c.front.agc_target = 26'h040_0000;
+    c.front.agc_step_track = 4'd12;
 
     c.timing.inc = 32'h7555_5555;
     c.timing.loop_en = 1'b1;
@@ -330,6 +332,7 @@ module hd_regs_shadow
       SH_TRIM_THRESH: w[23:0] = c.pwr.trim_thresh;
       SH_RELEASE_MSE: w[23:0] = c.pwr.release_mse;
       SH_PROBE_INTERVAL: w[23:0] = c.pwr.probe_interval;
+      SH_AGC_TRACK: w[3:0] = c.front.agc_step_track;
       default: w = '0;
     endcase
     return w;
@@ -461,6 +464,7 @@ module hd_regs_shadow
       SH_TRIM_THRESH: c.pwr.trim_thresh = w[23:0];
       SH_RELEASE_MSE: c.pwr.release_mse = w[23:0];
       SH_PROBE_INTERVAL: c.pwr.probe_interval = w[23:0];
+      SH_AGC_TRACK: c.front.agc_step_track = w[3:0];
       default: c = c_in;
     endcase
     return c;
@@ -520,6 +524,7 @@ module hd_regs_shadow
       REG_TRIM_THRESH: index = SH_INDEX_W'(SH_TRIM_THRESH);
       REG_RELEASE_MSE: index = SH_INDEX_W'(SH_RELEASE_MSE);
       REG_PROBE_INTERVAL: index = SH_INDEX_W'(SH_PROBE_INTERVAL);
+      REG_AGC_TRACK: index = SH_INDEX_W'(SH_AGC_TRACK);
       default: o_hit = 1'b0;
     endcase
   end

@@ -273,6 +273,7 @@ module hd_top
         .i_test_en (i_test_en),
         .i_en      (en_front),
         .i_cfg     (cfg.front),
+        .i_track   (acq_track),
         .i_valid   (i_s_axis_tvalid[p]),
         .i_re      (i_s_axis_tdata[p][IN_W-1:0]),
         .i_im      (i_s_axis_tdata[p][16+IN_W-1:16]),

@@ -35,6 +35,7 @@
 #define HD_REG_IQ_GAIN                        0x058u
 #define HD_REG_IQ_PHASE                       0x060u
 #define HD_REG_AGC_POWER                      0x068u
+#define HD_REG_AGC_TRACK                      0x06Cu
 #define HD_REG_TIM_CTRL                       0x080u
 #define HD_REG_TIM_INC                        0x084u
 #define HD_REG_TIM_INTEG                      0x088u
@@ -249,6 +250,11 @@
 #define HD_IQ_PHASE_PHASE_MASK                0x0000FFFFu
 #define HD_AGC_POWER_POWER_LSB                0u
 #define HD_AGC_POWER_POWER_MASK               0x03FFFFFFu
+
+/* AGC_TRACK */
+#define HD_AGC_TRACK_STEP_LSB                 0u
+#define HD_AGC_TRACK_STEP_MASK                0x0000000Fu
+#define HD_AGC_TRACK_RESET                    0x0000000Cu
 
 /* TIM_CTRL, TIM_INC, TIM_INTEG */
 #define HD_TIM_CTRL_LOOP_EN_LSB               0u

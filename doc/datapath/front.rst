@@ -34,6 +34,10 @@ Ports
    * - ``i_re``, ``i_im``
      - 14
      - Input I and Q, two's complement.
+   * - ``i_track``
+     - 1
+     - Tracking flag of the sequencer (``o_track`` of ``hd_acq``), high in LOCKED. It selects the
+       tracking AGC step.
    * - ``o_valid``
      - 1
      - Low during reset and the pipeline fill, then high in every cycle with ``i_en`` high.
@@ -103,6 +107,9 @@ The front end registers the committed configuration ``cfg.front`` once before us
      - 26
      - Target mean power of the output, ``|y|^2`` in output LSB squared (2^22 gives an RMS of
        2048 LSB for the complex sample).
+   * - ``agc_step_track``
+     - 4
+     - AGC loop step used in place of ``agc_step`` while ``i_track`` is high.
 
 A change of the configuration takes effect in mid-stream without a pause, and the estimators keep
 their state across it. Each step reads the registered copy at its own pipeline position, so a new
@@ -143,11 +150,15 @@ rules of the host interface give. The set is then used from the sample given bel
      - ``agc_target``
      - *c* - 15
    * - AGC step ``err << (15 - k)``
-     - ``agc_step``
+     - ``agc_step``, ``agc_step_track``
      - *c* - 16
    * - Log gain update
      - ``agc_en``, ``agc_freeze``
      - *c* - 17
+
+``i_track`` is registered together with the configuration. A change of ``i_track`` presented in
+cycle *c* - 1 therefore acts like a change of ``agc_step`` presented then, and reaches the AGC step
+from sample *c* - 16.
 
 Note that the DC update of sample *c* combines the old ``dc_shift`` in its input term with the new
 one in its decay term, and that the power mean update of sample *c* - 13 does the same with
@@ -322,7 +333,7 @@ its mean, and a piecewise-linear log2 has a kink at every power of two, so with 
 Gain update
 ~~~~~~~~~~~
 
-With ``k = agc_step``::
+With ``k = agc_step``, or ``k = agc_step_track`` while the registered ``i_track`` is high::
 
    lg[0]    = 0
    lg[n+1]  = clamp(lg[n] + (err[n] << (15 - k)), -4 * 2^31, 8 * 2^31 - 1)
@@ -343,6 +354,10 @@ Both the DC loop and the AGC also respond to the signal itself. The DC loop remo
 low-frequency content of the data, and the AGC follows the power of the last few symbols. Each adds
 an error of roughly ``(480 MHz / symbol rate) * 2^-(time constant bits + 1)`` of the signal power, so
 you should scale ``dc_shift`` and ``agc_step`` with the number of samples per symbol.
+
+Once the sequencer tracks, the signal power no longer changes quickly, and a slower AGC adds less
+of this error. You should set ``agc_step_track`` (register ``AGC_TRACK``) a few steps above
+``agc_step``. The reset value of 12 is two steps above the reset ``agc_step`` of 10.
 
 The gain noise of the AGC depends on its step, not on its window, as long as the window is shorter
 than the loop time constant. At 110 Mbaud with 4096-QAM the output gain wanders by about 0.5 %

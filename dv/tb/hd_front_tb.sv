@@ -14,6 +14,7 @@ module hd_front_tb;
   cfg_front_t cfg;
   logic in_en;
   logic in_valid;
+  logic track;
   logic [IN_W-1:0] in_re;
   logic [IN_W-1:0] in_im;
   logic out_valid;
@@ -35,6 +36,8 @@ module hd_front_tb;
   int max_cycles;
   int with_en;
   int reset_en;
+  int track_on;
+  int track_off;
   int change_fd;
   longint change[];
   bit change_pending;
@@ -47,6 +50,7 @@ module hd_front_tb;
       .i_test_en (1'b0),
       .i_en      (in_en),
       .i_cfg     (cfg),
+      .i_track   (track),
       .i_valid   (in_valid),
       .i_re      (in_re),
       .i_im      (in_im),
@@ -77,6 +81,7 @@ module hd_front_tb;
     cfg.agc_win = 4'(arg_int("agc_win", 4));
     cfg.agc_step = 4'(arg_int("agc_step", 8));
     cfg.agc_target = 26'(arg_int("agc_target", 1 << 22));
+    cfg.agc_step_track = 4'(arg_int("agc_step_track", 12));
     $display(
         "[tb] cfg dc_en=%0d dc_shift=%0d iq_en=%0d iq_ovr=%0d iq_step=%0d agc_en=%0d win=%0d step=%0d",
         cfg.dc_en, cfg.dc_shift, cfg.iq_en, cfg.iq_ovr, cfg.iq_step, cfg.agc_en, cfg.agc_win,
@@ -169,6 +174,8 @@ module hd_front_tb;
     reset_len  = arg_int("reset_len", 8);
     with_en    = arg_int("with_en", 0);
     reset_en   = arg_int("reset_en", 1);
+    track_on   = arg_int("track_on", -1);
+    track_off  = arg_int("track_off", -1);
     max_cycles = arg_int("max_cycles", total + reset_len + 200);
     load_cfg();
     stim_fd   = open_arg("hd_front_tb", "stim", "r");
@@ -184,6 +191,7 @@ module hd_front_tb;
     in_valid = 1'b0;
     in_re = '0;
     in_im = '0;
+    track = 1'b0;
 
     // Hold reset
     repeat (RESET_CYCLES) @(negedge clk);
@@ -197,6 +205,7 @@ module hd_front_tb;
       end
       if (cycle == reset_at + reset_len) rst_n <= 1'b1;
       apply_changes();
+      track <= track_on >= 0 && cycle >= track_on && !(track_off >= 0 && cycle >= track_off);
       if (reset_at >= 0 && cycle >= reset_at && cycle < reset_at + reset_len) begin
         drive_gap();
       end else begin

@@ -330,6 +330,34 @@ def test_agc_steps(binary):
     compare_with_model("agc_steps", dump, valid, re, im, cfg)
 
 
+def test_agc_tracking_step(binary):
+    """The AGC takes AGC_TRACK's step while i_track is high and its own step again after it falls."""
+    rng = np.random.default_rng(17)
+    seg = 8000
+    levels = [600.0, 2400.0, 600.0, 2400.0]
+    sig = np.concatenate([qam16(rng, seg, lvl) for lvl in levels])
+    re, im = impair(sig)
+    valid = np.ones(len(re), np.int64)
+    track_on, track_off = 12000, 20000
+    cfg = dict(DEFAULT_CFG, agc_step_track=10)
+    extra = [f"+track_on={track_on}", f"+track_off={track_off}"]
+    dump = simulate(binary, "agc_tracking_step", valid, re, im, cfg, extra=extra)
+    check_valid_timing(dump, len(re))
+    out = outputs(dump)
+
+    # Compare the gain moves in the first 1,000 samples after a level step, with and without tracking
+    gain = out["agc_gain"].astype(float)
+    moves = [abs(gain[start + 1000] - gain[start]) for start in (seg, 2 * seg, 3 * seg)]
+    print(f"[front] agc_tracking_step: gain moves {moves[0]:.0f} before, {moves[1]:.0f} while and "
+          f"{moves[2]:.0f} after tracking", flush=True)
+    assert moves[1] < moves[0] / 16 and moves[1] < moves[2] / 16, "tracking step not slower by 2^6"
+
+    # The registered copy of i_track selects the step one cycle after it is presented
+    front = load_model()
+    schedule = front.tracked(cfg, [(track_on + 1, True), (track_off + 1, False)])
+    compare_with_model("agc_tracking_step", dump, valid, re, im, schedule)
+
+
 def test_agc_power_unbiased(binary):
     """A noise-like input whose detector output spreads widely still settles at the target power."""
     rng = np.random.default_rng(19)

@@ -15,6 +15,7 @@ from .params import D_ADAPT, TAP_FRAC, get_build, path_output, path_source
 
 MAX_PASSES = 16
 FRONT_REGISTER = 1
+TRACK_DELAY = 4
 
 
 def default_cfg():
@@ -116,6 +117,55 @@ def tap_schedule(initial, cfg_sets, restarts, tap_writes, nsym, build="large"):
     return segments, events
 
 
+def track_cycles(track, slot_start):
+    """(cycle, high) edges of the sequencer's tracking flag from its value per slot.
+
+    The sequencer steps in the last cycle of a slot, so the flag of slot n holds from four cycles after
+    the start of slot n - 1.
+    """
+    track = np.asarray(track, bool)
+    changes = np.nonzero(track[1:] != track[:-1])[0] + 1
+    return [(int(slot_start[n - 1]) + TRACK_DELAY, bool(track[n])) for n in changes]
+
+
+def seen_limit(n, slot_start):
+    """Last cycle in which an edge of the tracking flag is known after slot n."""
+    return int(slot_start[n - 1]) + TRACK_DELAY
+
+
+def sample_units(re, im, valid, cfg_sets, spec, power, track_edges):
+    """Front end and timing unit until the commit cycles settle, with the tracking edges given in cycles.
+
+    Returns (fronts, timing result, slot starts, commit switch cycles).
+    """
+    base = cfg_sets[0][1]
+
+    def sample(cycle):
+        return cycle if power is None else power.sample_at(cycle)
+
+    front_track = [(sample(cycle) + FRONT_REGISTER, high) for cycle, high in track_edges]
+    switch = {}
+    for _ in range(MAX_PASSES):
+        front_cfg = [(0, base["front"])]
+        timing_cfg = [(0, base["timing"])]
+        for symbol, full in cfg_sets[1:]:
+            if symbol in switch:
+                at = sample(switch[symbol])
+                front_cfg.append((at + FRONT_REGISTER, full["front"]))
+                timing_cfg.append((at, full["timing"]))
+        fronts = [front.run(re[pol], im[pol], valid[pol], front_cfg, track=front_track) for pol in range(spec.npol)]
+        x_re, x_im = zip(*(timing.align_front(f["y_re"], f["y_im"]) for f in fronts))
+        tim = timing.run(np.array(x_re), np.array(x_im), timing_cfg, spec)
+        if power is not None:
+            tim = power.admit(tim)
+        slot_start = tim["strobe_cycle"][1::2] + feq.SLOT_DELAY
+        new_switch = {s: int(slot_start[s]) + 1 for s, _ in cfg_sets[1:] if s < slot_start.size}
+        if new_switch == switch:
+            return fronts, tim, slot_start, switch
+        switch = new_switch
+    raise RuntimeError("commit cycles did not settle")
+
+
 def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(), keep=(), sequencer=False,
         power=None, until=None):
     """Whole chain, input samples to output beats per polarization.
@@ -136,7 +186,8 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     With an adaptation mode other than hold in any committed set the taps adapt in closed loop
     (cfg.adapt steps as (mant, shift), like every other step in the chain).
     sequencer: drive the closed loop from acq.Sequencer (cfg['acq'] holds cfg_acq_t), with the TUSER
-    lock bit from the sequencer instead of `lock`.
+    lock bit from the sequencer instead of `lock`. The front end then takes the sequencer's tracking
+    flag, so the chain runs again until the cycles of its edges settle.
     power: idle.Power of the stretch for a run with idle mode. The front end and timing unit then
     run on the samples taken, their strobes are given in cycles and the pairs of a closed source
     are dropped before the symbol count.
@@ -157,37 +208,36 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     cfg_sets = committed_sets(cfg, commits)
     base = cfg_sets[0][1]
 
-    # Run the sample-rate units until the commit cycles settle
-    switch = {}
+    # Run the sample-rate units and the closed loop until the tracking edges settle
+    track_edges = []
     for _ in range(MAX_PASSES):
-        front_cfg = [(0, base["front"])]
-        timing_cfg = [(0, base["timing"])]
-        for symbol, full in cfg_sets[1:]:
-            if symbol in switch:
-                at = switch[symbol] if power is None else power.sample_at(switch[symbol])
-                front_cfg.append((at + FRONT_REGISTER, full["front"]))
-                timing_cfg.append((at, full["timing"]))
-        fronts = [front.run(re[pol], im[pol], valid[pol], front_cfg) for pol in range(spec.npol)]
-        x_re, x_im = zip(*(timing.align_front(f["y_re"], f["y_im"]) for f in fronts))
-        tim = timing.run(np.array(x_re), np.array(x_im), timing_cfg, spec)
-        if power is not None:
-            tim = power.admit(tim)
-        slot_start = tim["strobe_cycle"][1::2] + feq.SLOT_DELAY
-        new_switch = {s: int(slot_start[s]) + 1 for s, _ in cfg_sets[1:] if s < slot_start.size}
-        if new_switch == switch:
+        fronts, tim, slot_start, switch = sample_units(re, im, valid, cfg_sets, spec, power, track_edges)
+        nsym = slot_start.size
+        engine = None
+        if not (sequencer or adaptive(cfg_sets)):
             break
-        switch = new_switch
-    else:
-        raise RuntimeError("commit cycles did not settle")
 
-    nsym = slot_start.size
-    engine = None
-    if sequencer or adaptive(cfg_sets):
+        # Stop a pass early once the sequencer leaves the tracking edges it was run with
+        def stop(n, records, assumed=tuple(track_edges)):
+            seen = track_cycles(records["track"][: n + 1], slot_start)
+            if seen != [edge for edge in assumed if edge[0] <= seen_limit(n, slot_start)]:
+                return True
+            return until is not None and until(n, records)
+
         # Close the adaptation and carrier loops symbol by symbol
         filtered, loop, engine = closed_loop(tim["z_re"], tim["z_im"], tim["last"], cfg_sets, commits, restarts,
                                              tap_writes, taps, spec, holds, keep, sequencer,
                                              idle=None if power is None else power.step_idle(slot_start),
-                                             until=until, dfe_writes=dfe_tap_writes(actions))
+                                             until=stop if sequencer else until,
+                                             dfe_writes=dfe_tap_writes(actions))
+        seen = track_cycles(engine["track"], slot_start) if sequencer else []
+        if seen == track_edges:
+            break
+        track_edges = seen
+    else:
+        raise RuntimeError("tracking edges did not settle")
+
+    if engine is not None:
         nsym = filtered["count"].size
         filtered["slot_start"] = slot_start
         events = engine["restarts"]
@@ -296,7 +346,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     per-slot results of the engine: 'updated' (nsym,), 'sat_tap' (nsym, NPATH), 'sat_err'
     (NPOL, nsym), 'taps' {slot: complex taps}, 'final' (complex taps after the last slot),
     'restarts' (list of (first symbol, mode, sat)) and 'engine'; with the sequencer also 'locks'
-    (NPOL, nsym), 'states' (nsym,) and 'seq'. The section's results are under 'dfe': arrays
+    (NPOL, nsym), 'states' and 'track' (nsym,) and 'seq'. The section's results are under 'dfe': arrays
     (NPOL, nsym) with the names of dfe.run_section except the taps, under 'dfe_taps' the taps
     B_m {slot: complex (NPOL, DFE_TAPS)} used for the symbols of the kept slots, and under
     'dfe_final' the taps after the last symbol. until ends the run early, as in run().
@@ -341,7 +391,8 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     y_sat = np.zeros((spec.npol, nsym), bool)
     records = {"updated": np.zeros(nsym, bool), "sat_tap": np.zeros((nsym, spec.npath), bool),
                "sat_err": np.zeros((spec.npol, nsym), bool), "taps": {}, "restarts": [],
-               "locks": np.zeros((spec.npol, nsym), np.int64), "states": np.zeros(nsym, np.int64)}
+               "locks": np.zeros((spec.npol, nsym), np.int64), "states": np.zeros(nsym, np.int64),
+               "track": np.zeros(nsym, bool)}
     sets = dict(cfg_sets[1:])
     fields = engine_cfg(base["adapt"], spec)
     dfe_fields = dfe_cfg(base.get("dfe"), spec)
@@ -358,6 +409,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
             ctl = seq.controls(n)
             records["locks"][:, n] = ctl.lock[: spec.npol]
             records["states"][n] = ctl.state
+            records["track"][n] = ctl.track
             mode, track, fd_mode, restart = ctl.eq_mode, ctl.track, ctl.fd_mode, ctl.restart
             restart_center, restart_init, carrier_restart = ctl.restart_center, ctl.restart_init, ctl.restart
             restart_gain = ctl.restart_gain
@@ -449,7 +501,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         trace[name] = trace[name][:, :nsym]
     orders, scales = orders[:nsym], scales[:nsym]
     y_re, y_im, y_sat = y_re[:, :nsym], y_im[:, :nsym], y_sat[:, :nsym]
-    for name in ("updated", "sat_tap", "states"):
+    for name in ("updated", "sat_tap", "states", "track"):
         records[name] = records[name][:nsym]
     for name in ("sat_err", "locks"):
         records[name] = records[name][:, :nsym]

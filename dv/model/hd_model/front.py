@@ -24,7 +24,7 @@ READ_AGC_UPDATE = 18
 DEFAULT_CFG = {
     "dc_en": 0, "dc_shift": 0, "iq_en": 0, "iq_ovr": 0, "iq_step": 0,
     "iq_gain_ovr": 0, "iq_phase_ovr": 0, "agc_en": 0, "agc_freeze": 0,
-    "agc_win": 0, "agc_step": 0, "agc_target": 1 << 22,
+    "agc_win": 0, "agc_step": 0, "agc_target": 1 << 22, "agc_step_track": 12,
 }
 
 S16_MIN, S16_MAX = -32768, 32767
@@ -74,13 +74,35 @@ def _fields(cfg):
     return merged
 
 
-def run(re, im, valid, cfg):
+def tracked(cfg, track):
+    """Schedule of cfg with the tracking AGC step in place of agc_step while the registered i_track is high.
+
+    track: list of (first_cycle, high) of the registered copy of i_track, low before the first.
+    """
+    schedule = Schedule(cfg)
+    edges = sorted((int(cycle), bool(high)) for cycle, high in track)
+    starts = sorted(set(schedule.starts) | {cycle for cycle, _ in edges})
+    merged = []
+    for start in starts:
+        fields = _fields(schedule.at(start))
+        high = False
+        for cycle, value in edges:
+            if cycle <= start:
+                high = value
+        if high:
+            fields = dict(fields, agc_step=fields["agc_step_track"])
+        merged.append((start, fields))
+    return merged
+
+
+def run(re, im, valid, cfg, track=()):
     """Front end of one polarization, indexed by input sample (cycle after reset).
 
     re, im: 14-bit input integers per sample; valid: TVALID per sample (low gives a zero sample).
     cfg: dict of cfg_front_t fields, or a list of (first_cycle, dict) for a changing configuration,
     where first_cycle is the first cycle in which the unit's registered copy holds the set (one
     cycle after it is presented at i_cfg). Each step reads the copy at its own pipeline position.
+    track: (first_cycle, high) pairs of the registered tracking flag, which selects agc_step_track.
     Returns a dict of per-sample arrays, index n = sample n, which leaves the unit in cycle n + 11:
     'y_re', 'y_im' (16-bit output), 'sat_dc', 'sat_iq', 'sat_agc', 'in_gap' (flags),
     'iq_gain', 'iq_phase', 'agc_gain', 'power' (status outputs in that cycle),
@@ -90,7 +112,7 @@ def run(re, im, valid, cfg):
     im = as_int(im)
     valid = np.asarray(valid, bool)
     count = re.size
-    schedule = Schedule(cfg)
+    schedule = Schedule(tracked(cfg, track) if track else cfg)
 
     out = {name: np.zeros(count, np.int64) for name in (
         "y_re", "y_im", "d_re", "d_im", "u_re", "u_im", "iq_gain", "iq_phase", "agc_gain", "power")}
