@@ -636,7 +636,9 @@ named differently.
 ``front``      FRONT_CTRL, AGC_TARGET, IQ_GAIN_OVR,        ``agc_target`` (TARGET), ``iq_gain_ovr``
                IQ_PHASE_OVR, AGC_TRACK                     (GAIN), ``iq_phase_ovr`` (PHASE),
                                                            ``agc_step_track`` (STEP of AGC_TRACK)
-``timing``     TIM_CTRL, TIM_INC                           ``kp``, ``ki`` (KP_*, KI_*)
+``timing``     TIM_CTRL, TIM_INC, TIM_NARROW_STEPS,        ``kp``, ``ki`` (KP_*, KI_*),
+               TIM_NARROW_PERIOD                           ``narrow_steps`` (STEPS),
+                                                           ``narrow_period`` (PERIOD)
 ``adapt``      EQ_CTRL, EQ_FREEZE, STEP_WHITEN, STEP_CMA,  ``step_whiten`` to ``step_track`` (MANT and
                STEP_SAG, STEP_DD, STEP_TRACK               SHIFT of the step registers)
 ``carrier``    CAR_CTRL, CAR_GAIN, CAR_FD, CAR_FREQ_INIT   ``kp``, ``ki``, ``kf``, ``freq_init`` (FREQ)
@@ -691,6 +693,8 @@ Offset  Register            Access  Update     Reset       Content
 0x080   TIM_CTRL            RW      shadowed   0x0A102101  Timing loop control and gains
 0x084   TIM_INC             RW      shadowed   0x75555555  Nominal NCO increment
 0x088   TIM_INTEG           RO      --         --          Timing loop integrator
+0x08C   TIM_NARROW_STEPS    RW      shadowed   0x00000003  Timing loop narrowing steps
+0x090   TIM_NARROW_PERIOD   RW      shadowed   0x00000BB8  Symbols between narrowing steps
 0x100   EQ_CTRL             RW      shadowed   0x00002000  Equalizer mode and restart settings
 0x104   EQ_FREEZE           RW      shadowed   0x00000000  Per-path freeze
 0x108   STEP_WHITEN         RW      shadowed   0x000000C1  Whitening step
@@ -1045,6 +1049,28 @@ TIM_INTEG (0x088)
 Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
 31:0   INTEG       RO      --          Timing loop integrator
+=====  ==========  ======  ==========  ================================================
+
+TIM_NARROW_STEPS (0x08C)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+While the sequencer is in LOCKED, the timing loop halves ``kp`` and quarters ``ki`` once every
+``TIM_NARROW_PERIOD`` symbols, until it has done so ``STEPS`` times. When the sequencer leaves
+LOCKED, the loop returns to the gains of ``TIM_CTRL`` at once. 0 turns the narrowing off.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    STEPS       RW      3           Number of narrowing steps
+=====  ==========  ======  ==========  ================================================
+
+TIM_NARROW_PERIOD (0x090)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+15:0   PERIOD      RW      3000        Symbols between narrowing steps, 0 acts as 1
 =====  ==========  ======  ==========  ================================================
 
 EQ_CTRL (0x100)

@@ -498,6 +498,8 @@ package hd_pkg;
     logic freeze;
     step_t kp;
     step_t ki;
+    logic [3:0] narrow_steps;
+    logic [15:0] narrow_period;
   } cfg_timing_t;
 
   typedef struct packed {
@@ -692,6 +694,8 @@ package hd_pkg;
   localparam logic [11:0] REG_TIM_CTRL = 12'h080;
   localparam logic [11:0] REG_TIM_INC = 12'h084;
   localparam logic [11:0] REG_TIM_INTEG = 12'h088;
+  localparam logic [11:0] REG_TIM_NARROW_STEPS = 12'h08C;
+  localparam logic [11:0] REG_TIM_NARROW_PERIOD = 12'h090;
 
   localparam logic [11:0] REG_EQ_CTRL = 12'h100;
   localparam logic [11:0] REG_EQ_FREEZE = 12'h104;

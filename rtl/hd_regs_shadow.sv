@@ -56,7 +56,9 @@ module hd_regs_shadow
   localparam int SH_RELEASE_MSE = 42;
   localparam int SH_PROBE_INTERVAL = 43;
   localparam int SH_AGC_TRACK = 44;
-  localparam int NSHADOW = 45;
+  localparam int SH_TIM_NARROW_STEPS = 45;
+  localparam int SH_TIM_NARROW_PERIOD = 46;
+  localparam int NSHADOW = 47;
   localparam int SH_INDEX_W = $clog2(NSHADOW);
 
   // Field positions
@@ -145,6 +147,8 @@ module hd_regs_shadow
     c.timing.loop_en = 1'b1;
     c.timing.kp = make_step(1, 2);
     c.timing.ki = make_step(1, 10);
+    c.timing.narrow_steps = 4'd3;
+    c.timing.narrow_period = 16'd3000;
 
     c.adapt.mode = EQ_HOLD;
     c.adapt.center = TAP_IDX_W'(NTAPS / 2);
@@ -333,6 +337,8 @@ module hd_regs_shadow
       SH_RELEASE_MSE: w[23:0] = c.pwr.release_mse;
       SH_PROBE_INTERVAL: w[23:0] = c.pwr.probe_interval;
       SH_AGC_TRACK: w[3:0] = c.front.agc_step_track;
+      SH_TIM_NARROW_STEPS: w[3:0] = c.timing.narrow_steps;
+      SH_TIM_NARROW_PERIOD: w[15:0] = c.timing.narrow_period;
       default: w = '0;
     endcase
     return w;
@@ -465,6 +471,8 @@ module hd_regs_shadow
       SH_RELEASE_MSE: c.pwr.release_mse = w[23:0];
       SH_PROBE_INTERVAL: c.pwr.probe_interval = w[23:0];
       SH_AGC_TRACK: c.front.agc_step_track = w[3:0];
+      SH_TIM_NARROW_STEPS: c.timing.narrow_steps = w[3:0];
+      SH_TIM_NARROW_PERIOD: c.timing.narrow_period = w[15:0];
       default: c = c_in;
     endcase
     return c;
@@ -525,6 +533,8 @@ module hd_regs_shadow
       REG_RELEASE_MSE: index = SH_INDEX_W'(SH_RELEASE_MSE);
       REG_PROBE_INTERVAL: index = SH_INDEX_W'(SH_PROBE_INTERVAL);
       REG_AGC_TRACK: index = SH_INDEX_W'(SH_AGC_TRACK);
+      REG_TIM_NARROW_STEPS: index = SH_INDEX_W'(SH_TIM_NARROW_STEPS);
+      REG_TIM_NARROW_PERIOD: index = SH_INDEX_W'(SH_TIM_NARROW_PERIOD);
       default: o_hit = 1'b0;
     endcase
   end

@@ -8,6 +8,7 @@ module hd_timing
     input  logic                   i_test_en,
     input  logic                   i_en,
     input  cfg_timing_t            i_cfg,
+    input  logic                   i_track,
     input  logic                   i_valid,
     input  cplx_t       [NPOL-1:0] i_data,
     output logic                   o_strobe,
@@ -292,6 +293,41 @@ module hd_timing
   assign o_strobe = stage_vld_r[STAGES] & i_en;
   assign o_last   = stage_vld_r[STAGES] & last_r;
 
+  // Narrow the loop in steps while the sequencer tracks
+  logic [3:0] narrow_r;
+  logic [15:0] narrow_count_r;
+  logic [3:0] narrow_step;
+  logic [5:0] kp_shift_sum;
+  logic [6:0] ki_shift_sum;
+  step_t kp_eff;
+  step_t ki_eff;
+
+  always_ff @(posedge clk_unit) begin
+    if (!i_rst_n || !i_track) begin
+      narrow_r       <= '0;
+      narrow_count_r <= '0;
+    end else if (o_strobe && o_last && narrow_r < i_cfg.narrow_steps) begin
+      if (narrow_count_r + 1'b1 >= i_cfg.narrow_period) begin
+        narrow_r       <= narrow_r + 1'b1;
+        narrow_count_r <= '0;
+      end else begin
+        narrow_count_r <= narrow_count_r + 1'b1;
+      end
+    end
+  end
+
+  // Halve kp and quarter ki per step, which keeps the damping
+  assign narrow_step  = (narrow_r < i_cfg.narrow_steps) ? narrow_r : i_cfg.narrow_steps;
+  assign kp_shift_sum = 6'(i_cfg.kp.shift) + 6'(narrow_step);
+  assign ki_shift_sum = 7'(i_cfg.ki.shift) + 7'({narrow_step, 1'b0});
+
+  always_comb begin
+    kp_eff       = i_cfg.kp;
+    ki_eff       = i_cfg.ki;
+    kp_eff.shift = (kp_shift_sum > 6'd31) ? 5'd31 : kp_shift_sum[4:0];
+    ki_eff.shift = (ki_shift_sum > 7'd31) ? 5'd31 : ki_shift_sum[4:0];
+  end
+
   // Detector and loop filter
   hd_timing_loop #(
       .U_W(U_W)
@@ -300,8 +336,8 @@ module hd_timing
       .i_rst_n   (i_rst_n),
       .i_loop_en (i_cfg.loop_en),
       .i_freeze  (i_cfg.freeze),
-      .i_kp      (i_cfg.kp),
-      .i_ki      (i_cfg.ki),
+      .i_kp      (kp_eff),
+      .i_ki      (ki_eff),
       .i_strobe  (o_strobe),
       .i_last    (o_last),
       .i_data    (o_data),
@@ -357,7 +393,8 @@ module hd_timing
   // verilog_format: off
   let unit_state = {
       start_cnt_r, acc_r, inc_r, inc_sat_r, wrap_r, recip, mu_pp_vld_r, mu_prod_vld_r, mu_vld_r,
-      mu_r, stage_vld_r, half_r, last_r, delay_first, delay_last, loop_u, o_integ, o_data
+      mu_r, stage_vld_r, half_r, last_r, delay_first, delay_last, loop_u, o_integ, o_data,
+      narrow_r, narrow_count_r
   };
   // verilog_format: on
 
@@ -369,7 +406,7 @@ module hd_timing
   assert property (@(posedge i_clk)
       !i_rst_n |=> (start_cnt_r == '0) && (acc_r == '0) && (inc_r == '0) && !wrap_r &&
                    (stage_vld_r == '0) && !mu_vld_r && !half_r && (loop_u == '0) &&
-                   (o_integ == '0))
+                   (o_integ == '0) && (narrow_r == '0) && (narrow_count_r == '0))
   else $error("hd_timing: reset did not reach the unit");
 `endif
 

@@ -297,6 +297,7 @@ module hd_top
       .i_test_en   (i_test_en),
       .i_en        (en_timing),
       .i_cfg       (cfg.timing),
+      .i_track     (acq_track),
       .i_valid     (front_valid[0]),
       .i_data      (front_data),
       .o_strobe    (hs_strobe),

@@ -39,6 +39,8 @@
 #define HD_REG_TIM_CTRL                       0x080u
 #define HD_REG_TIM_INC                        0x084u
 #define HD_REG_TIM_INTEG                      0x088u
+#define HD_REG_TIM_NARROW_STEPS               0x08Cu
+#define HD_REG_TIM_NARROW_PERIOD              0x090u
 #define HD_REG_EQ_CTRL                        0x100u
 #define HD_REG_EQ_FREEZE                      0x104u
 #define HD_REG_STEP_WHITEN                    0x108u
@@ -275,6 +277,14 @@
 #define HD_TIM_INC_RESET                      0x75555555u
 #define HD_TIM_INTEG_INTEG_LSB                0u
 #define HD_TIM_INTEG_INTEG_MASK               0xFFFFFFFFu
+
+/* TIM_NARROW_STEPS, TIM_NARROW_PERIOD */
+#define HD_TIM_NARROW_STEPS_STEPS_LSB         0u
+#define HD_TIM_NARROW_STEPS_STEPS_MASK        0x0000000Fu
+#define HD_TIM_NARROW_STEPS_RESET             0x00000003u
+#define HD_TIM_NARROW_PERIOD_PERIOD_LSB       0u
+#define HD_TIM_NARROW_PERIOD_PERIOD_MASK      0x0000FFFFu
+#define HD_TIM_NARROW_PERIOD_RESET            0x00000BB8u
 
 /* EQ_CTRL, EQ_FREEZE and the step registers */
 #define HD_EQ_CTRL_MODE_LSB                   0u

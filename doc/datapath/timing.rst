@@ -35,6 +35,10 @@ Interface
    * - ``i_data[p]``
      - 2 x 16
      - Input sample of polarization ``p``, real and imaginary part.
+   * - ``i_track``
+     - 1
+     - Tracking flag of the sequencer (``o_track`` of ``hd_acq``), high in LOCKED. It narrows
+       the loop (see `Narrowing`_).
    * - ``o_strobe``
      - 1
      - Asserted for one cycle with every half-symbol output sample.
@@ -75,7 +79,12 @@ Configuration
    * - ``freeze``
      - 1 holds the integrator. The proportional path stays active.
    * - ``kp``, ``ki``
-     - Proportional and integral gain, ``mant * 2^-shift`` (``step_t``).
+     - Proportional and integral gain, ``mant * 2^-shift`` (``step_t``), used for
+       acquisition.
+   * - ``narrow_steps``
+     - Number of narrowing steps while tracking, 0 to 15. 0 keeps ``kp`` and ``ki``.
+   * - ``narrow_period``
+     - Symbols (on-time strobes) between narrowing steps, 0 acts as 1.
 
 The unit reads the committed configuration directly, so a commit takes effect in
 the sample after it is applied. The reciprocal of ``inc`` follows a change 23
@@ -311,6 +320,36 @@ in a single step keeps the frequency error that the integrator of the wide loop 
 removes that error only at the rate of its own ``ki``. After the last step the loop needs about
 ``4 / (zeta * omega_n)`` symbols to settle. The accuracy section gives the measured jitter.
 
+Narrowing
+~~~~~~~~~
+
+While ``i_track`` is high, the unit narrows the loop in the way described above. Two registers
+count the steps taken ``k`` and the on-time strobes ``q`` since the last step. In every cycle ``m``:
+
+.. code-block:: text
+
+   k(m+1), q(m+1) = 0, 0                      i_track(m) = 0
+   k(m+1), q(m+1) = k(m) + 1, 0               on-time strobe in m, k(m) < narrow_steps,
+                                              q(m) + 1 >= narrow_period
+   k(m+1), q(m+1) = k(m), q(m) + 1            on-time strobe in m, k(m) < narrow_steps,
+                                              q(m) + 1 < narrow_period
+   k(m+1), q(m+1) = k(m), q(m)                otherwise
+
+The loop reads, in cycle ``c + 5`` of the update, the gains
+
+.. code-block:: text
+
+   j  = min(k, narrow_steps)
+   kp = (kp_m, min(kp_s + j, 31))
+   ki = (ki_m, min(ki_s + 2 * j, 31))
+
+so each step halves ``kp`` and quarters ``ki`` and keeps the damping. When ``i_track`` falls, the
+next update takes the acquisition gains again, and the integrator keeps its value, so the loop
+keeps the frequency it tracked. Both counters are zero after reset.
+
+The reset values (3 steps, 3,000 symbols apart) are those of the narrowing measured in the accuracy
+section. They reach an eighth of the acquisition bandwidth 9,000 symbols after lock.
+
 Fixed delays
 ------------
 
@@ -353,6 +392,8 @@ Reset state
    * - Accumulator ``a``, increment ``I``
      - 0
    * - ``u``, ``integ``
+     - 0
+   * - Narrowing step ``k`` and strobe count ``q``
      - 0
    * - Pair phase
      - next strobe is mid-symbol (``o_last = 0``)

@@ -13,6 +13,7 @@ module hd_timing_tb;
   logic rst_n = 1'b0;
   logic en = 1'b1;
   logic valid = 1'b0;
+  logic track = 1'b0;
   cfg_timing_t cfg;
   cfg_timing_t cfg_next;
   cfg_timing_t cfg_last;
@@ -35,6 +36,8 @@ module hd_timing_tb;
   int reset_len;
   int valid_at;
   int with_en;
+  int track_on;
+  int track_off;
   int strobes;
   int sat_nco_count;
   int sat_loop_count;
@@ -48,6 +51,7 @@ module hd_timing_tb;
       .i_test_en   (1'b0),
       .i_en        (en),
       .i_cfg       (cfg),
+      .i_track     (track),
       .i_valid     (valid),
       .i_data      (data_in),
       .o_strobe    (strobe),
@@ -69,6 +73,8 @@ module hd_timing_tb;
     if ($value$plusargs({"kp_shift", suffix, "=%d"}, value)) fields.kp.shift = 5'(value);
     if ($value$plusargs({"ki_mant", suffix, "=%d"}, value)) fields.ki.mant = 4'(value);
     if ($value$plusargs({"ki_shift", suffix, "=%d"}, value)) fields.ki.shift = 5'(value);
+    if ($value$plusargs({"narrow_steps", suffix, "=%d"}, value)) fields.narrow_steps = 4'(value);
+    if ($value$plusargs({"narrow_period", suffix, "=%d"}, value)) fields.narrow_period = 16'(value);
   endtask
 
   // Read the configuration, an optional change and an optional reset
@@ -86,6 +92,10 @@ module hd_timing_tb;
     reset_len  = 8;
     valid_at   = 0;
     with_en    = 0;
+    track_on   = -1;
+    track_off  = -1;
+    void'($value$plusargs("track_on=%d", track_on));
+    void'($value$plusargs("track_off=%d", track_off));
     void'($value$plusargs("valid_at=%d", valid_at));
     void'($value$plusargs("with_en=%d", with_en));
     max_cycles = 2_000_000;
@@ -176,6 +186,7 @@ module hd_timing_tb;
       if (cycle == reset_at) rst_n = 1'b0;
       if (cycle == reset_at + reset_len) rst_n = 1'b1;
       valid = (cycle >= valid_at);
+      track = track_on >= 0 && cycle >= track_on && !(track_off >= 0 && cycle >= track_off);
       next_sample(ok);
       if (!ok) drain++;
 

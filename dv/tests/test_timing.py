@@ -132,12 +132,12 @@ def simulate(binaries, name, x, cfg, build="large", extra=(), enable=None):
             "sat_nco": counts[2], "sat_loop": counts[3], "sat_loop_cycles": np.array(sat_loop_cycles, np.int64)}
 
 
-def reference(x, cfg, cycles, build="large"):
+def reference(x, cfg, cycles, build="large", track=()):
     """Model output over the same cycles, in the testbench dump layout."""
     npol = 2 if build == "large" else 1
     pad = np.zeros((2, 2, cycles - x.shape[2] + MODEL_MARGIN), np.int64)
     full = np.concatenate([x, pad], axis=2)
-    model = timing.run(full[:npol, 0], full[:npol, 1], cfg, build=build)
+    model = timing.run(full[:npol, 0], full[:npol, 1], cfg, build=build, track=track)
     keep = model["strobe_cycle"] < cycles
     count = int(keep.sum())
     rows = np.zeros((count, 8), np.int64)
@@ -391,6 +391,49 @@ def test_overdriven_onset(binaries):
     assert longest <= bound, "strobes stopped while the loop was overdriven"
     assert rtl["sat_nco"] >= above.size, "o_sat_nco count below the cycles at the lower bound"
     compare(rtl, reference(x, cfg, rtl["cycles"]))
+    check_lock(rtl, 28e6, 200, cfg)
+
+
+def narrowing_shifts(on_time, track_on, track_off, ki_shift, steps, period):
+    """ki shift read at strobe + 5 for every on-time strobe, from the narrowing rule alone."""
+    shifts = []
+    for cycle in on_time:
+        read = cycle + 5
+        if not track_on <= read - 1 < track_off:
+            shifts.append(ki_shift)
+            continue
+        counted = np.count_nonzero((on_time >= track_on) & (on_time <= read - 1))
+        shifts.append(min(ki_shift + 2 * min(counted // period, steps), 31))
+    return np.array(shifts)
+
+
+def test_narrowing(binaries):
+    log("narrowing in steps while tracking, and back to the acquisition gains when tracking ends")
+    count, track_on, track_off = 60000, 12000, 45000
+    steps, period = 3, 400
+    x = qpsk(count, 28e6, 200, 52)
+    cfg = {"inc": increment(28e6), "loop_en": 1, "freeze": 0, "kp": (1, 3), "ki": (3, 12)}
+    extra = [f"+narrow_steps={steps}", f"+narrow_period={period}", f"+track_on={track_on}",
+             f"+track_off={track_off}"]
+    rtl = simulate(binaries, "narrowing", x, cfg, extra=extra)
+    check_protocol(rtl)
+    narrow_cfg = dict(cfg, narrow_steps=steps, narrow_period=period)
+    compare(rtl, reference(x, narrow_cfg, rtl["cycles"], track=[(track_on, True), (track_off, False)]))
+
+    # Check every integrator step against the detector output and the shift the rule gives
+    rows = rtl["strobes"]
+    error, at = gardner(rows, 2)
+    shifts = narrowing_shifts(rows[1::2, 0], track_on, track_off, cfg["ki"][1], steps, period)[1:len(at) + 1]
+    integ = rtl["integ"]
+    written = at + 8
+    inside = written < rtl["cycles"]
+    steps_seen = integ[written[inside]] - integ[written[inside] - 1]
+    expected = (cfg["ki"][0] * error[inside].astype(np.int64) * 256) >> shifts[inside]
+    bad = np.nonzero(steps_seen != expected)[0]
+    assert bad.size == 0, f"integrator step {bad[0]} is {steps_seen[bad[0]]}, rule gives {expected[bad[0]]}"
+    used = sorted(set(shifts.tolist()))
+    log(f"  {inside.sum()} integrator steps follow the rule, ki shifts used {used}")
+    assert used == [12, 14, 16, 18], "stimulus does not reach every narrowing step"
     check_lock(rtl, 28e6, 200, cfg)
 
 

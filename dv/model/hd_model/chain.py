@@ -144,6 +144,7 @@ def sample_units(re, im, valid, cfg_sets, spec, power, track_edges):
         return cycle if power is None else power.sample_at(cycle)
 
     front_track = [(sample(cycle) + FRONT_REGISTER, high) for cycle, high in track_edges]
+    timing_track = [(sample(cycle), high) for cycle, high in track_edges]
     switch = {}
     for _ in range(MAX_PASSES):
         front_cfg = [(0, base["front"])]
@@ -155,7 +156,7 @@ def sample_units(re, im, valid, cfg_sets, spec, power, track_edges):
                 timing_cfg.append((at, full["timing"]))
         fronts = [front.run(re[pol], im[pol], valid[pol], front_cfg, track=front_track) for pol in range(spec.npol)]
         x_re, x_im = zip(*(timing.align_front(f["y_re"], f["y_im"]) for f in fronts))
-        tim = timing.run(np.array(x_re), np.array(x_im), timing_cfg, spec)
+        tim = timing.run(np.array(x_re), np.array(x_im), timing_cfg, spec, track=timing_track)
         if power is not None:
             tim = power.admit(tim)
         slot_start = tim["strobe_cycle"][1::2] + feq.SLOT_DELAY
@@ -186,8 +187,8 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     With an adaptation mode other than hold in any committed set the taps adapt in closed loop
     (cfg.adapt steps as (mant, shift), like every other step in the chain).
     sequencer: drive the closed loop from acq.Sequencer (cfg['acq'] holds cfg_acq_t), with the TUSER
-    lock bit from the sequencer instead of `lock`. The front end then takes the sequencer's tracking
-    flag, so the chain runs again until the cycles of its edges settle.
+    lock bit from the sequencer instead of `lock`. The front end and the timing unit then take the
+    sequencer's tracking flag, so the chain runs again until the cycles of its edges settle.
     power: idle.Power of the stretch for a run with idle mode. The front end and timing unit then
     run on the samples taken, their strobes are given in cycles and the pairs of a closed source
     are dropped before the symbol count.

@@ -17,7 +17,8 @@ U_WRITE = 8
 RECIP_DELAY = 23
 FRONT_TO_TIMING = 11
 
-DEFAULT_CFG = {"inc": 1 << 30, "loop_en": 0, "freeze": 0, "kp": (0, 0), "ki": (0, 0)}
+DEFAULT_CFG = {"inc": 1 << 30, "loop_en": 0, "freeze": 0, "kp": (0, 0), "ki": (0, 0), "narrow_steps": 3,
+               "narrow_period": 3000}
 
 S32_MIN, S32_MAX = -(1 << 31), (1 << 31) - 1
 
@@ -37,6 +38,13 @@ def _fields(cfg):
     merged["ki"] = step_value(merged["ki"])
     merged["inc"] = int(merged["inc"]) & 0xFFFFFFFF
     return merged
+
+
+def narrowed(fields, step):
+    """kp and ki of narrowing step `step`: kp halved and ki quartered per step, shifts held at 31."""
+    step = min(step, int(fields["narrow_steps"]))
+    (kp_mant, kp_shift), (ki_mant, ki_shift) = fields["kp"], fields["ki"]
+    return (kp_mant, min(kp_shift + step, 31)), (ki_mant, min(ki_shift + 2 * step, 31))
 
 
 def reciprocal(inc):
@@ -76,12 +84,13 @@ def align_front(front_re, front_im):
     return np.concatenate([pad, front_re]), np.concatenate([pad, front_im])
 
 
-def run(x_re, x_im, cfg, build="large"):
+def run(x_re, x_im, cfg, build="large", track=()):
     """Timing recovery over both polarizations, indexed by timing input sample (cycle after reset).
 
     x_re, x_im: arrays (NPOL, nsamples) of the 16-bit samples presented in each cycle.
     cfg: dict of cfg_timing_t fields (kp and ki as (mant, shift), a dict or a packed step_t),
     or a list of (first_sample, dict).
+    track: (first_cycle, high) pairs of i_track, low before the first.
     Returns a dict:
       'strobe_cycle', 'last', 'wrap_sample', 'mu' (per strobe),
       'z_re', 'z_im', 'sat_farrow' (arrays (NPOL, nstrobes)),
@@ -95,6 +104,11 @@ def run(x_re, x_im, cfg, build="large"):
     npol, count = x_re.shape
     ted_pols = 1 if build == "small" or (not isinstance(build, str) and build.small) else npol
     changes = [(start, _fields(value)) for start, value in Schedule(cfg).changes()]
+    track_edges = sorted((int(cycle), bool(high)) for cycle, high in track)
+    tracking = False
+    next_edge = 0
+    narrow = narrow_count = 0
+    on_time_cycles = set()
     rows_re = [list(map(int, row)) for row in x_re]
     rows_im = [list(map(int, row)) for row in x_im]
 
@@ -127,6 +141,9 @@ def run(x_re, x_im, cfg, build="large"):
             current = changes[next_change][1]
             next_change += 1
         inc_history[n] = current["inc"]
+        while next_edge < len(track_edges) and track_edges[next_edge][0] <= n:
+            tracking = track_edges[next_edge][1]
+            next_edge += 1
 
         # Run the sequential divider: a division starts when idle and ends 23 samples later
         if recip_divisor is not None and n == recip_start + RECIP_DELAY:
@@ -143,7 +160,8 @@ def run(x_re, x_im, cfg, build="large"):
         integ_next, u_next = integ, loop_u
         for kind, update in events.pop(n, []):
             if kind == "gains":
-                update["kp"], update["ki"], update["freeze"] = current["kp"], current["ki"], current["freeze"]
+                update["kp"], update["ki"] = narrowed(current, narrow)
+                update["freeze"] = current["freeze"]
             elif kind == "integ":
                 update["loop_en"] = bool(current["loop_en"])
                 if current["loop_en"] and not update["freeze"]:
@@ -201,6 +219,8 @@ def run(x_re, x_im, cfg, build="large"):
             sat.append(flag_re or flag_im)
         cycle = n + STROBE_DELAY
         strobes.append((cycle, last_next, n, mu, z_re, z_im, sat))
+        if last_next:
+            on_time_cycles.add(cycle)
 
         # Run the Gardner detector on the on-time sample
         if last_next:
