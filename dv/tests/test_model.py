@@ -859,8 +859,9 @@ def test_register_reset_fields():
     cfg = registers.reset_cfg()
     assert cfg["front"] == {"dc_en": 1, "dc_shift": 12, "iq_en": 1, "iq_ovr": 0, "iq_step": 10, "agc_en": 1,
                             "agc_freeze": 0, "agc_win": 6, "agc_step": 10, "agc_target": 0x400000,
-                            "iq_gain_ovr": 0, "iq_phase_ovr": 0}
-    assert cfg["timing"] == {"loop_en": 1, "freeze": 0, "kp": (1, 2), "ki": (1, 10), "inc": 0x75555555}
+                            "iq_gain_ovr": 0, "iq_phase_ovr": 0, "agc_step_track": 12}
+    assert cfg["timing"] == {"loop_en": 1, "freeze": 0, "kp": (1, 2), "ki": (1, 10), "inc": 0x75555555,
+                             "narrow_steps": 3, "narrow_period": 3000}
     assert cfg["adapt"]["center"] == 32 and cfg["adapt"]["init_mode"] == 0
     assert [cfg["adapt"][f"step_{n}"][1] for n in ("whiten", "cma", "sag", "dd", "track")] == [12, 14, 14, 16, 18]
     assert cfg["carrier"]["kp"] == (1, 0) and cfg["carrier"]["ki"] == (1, 7) and cfg["carrier"]["loop_en"] == 1
