@@ -460,6 +460,41 @@ def bandwidth_table(args, start=None):
               f"{row['once'][0]:.2f} dB |", flush=True)
 
 
+# Tracking loops of the block
+
+TRACK_SYMBOLS = 24000
+TRACK_FROM = 3000
+TRACK_VARIANTS = [
+    ("Tracking flag low", None, {}),
+    ("Tracking flag high, reset values", TRACK_FROM, {}),
+    ("Tracking AGC step only", TRACK_FROM, {"timing": {"narrow_steps": 0}}),
+    ("Timing narrowing only", TRACK_FROM, {"front": {"agc_step_track": ACQUIRE_4096["front"]["agc_step"]}}),
+]
+
+
+def tracking_table(args):
+    """Print the bit-true MER of the 4096-QAM case with the tracking flag raised after acquisition, as the
+    sequencer raises it in LOCKED, with the reset values of AGC_TRACK and the narrowing registers."""
+    build = Build("large")
+    baud = 110e6
+    cfg = chain._merge(run_cfg(build, baud, order=5), ACQUIRE_4096)
+    taps = centre_taps(build)
+    re, im, _ = stimulus(build, baud, 5, 42.0, TRACK_SYMBOLS, args.seed)
+    valid = np.ones_like(re, bool)
+    actions = [("commit", symbol, change) for symbol, change in TRACKING_SCHEDULE]
+    print("| Run | MER bit-true H | MER bit-true V |")
+    print("|---|---|---|")
+    for label, first, change in TRACK_VARIANTS:
+        print(f"[accuracy] tracking loops: {label}", file=sys.stderr, flush=True)
+        track = [] if first is None else [(int(first * SAMPLE_RATE / baud), True)]
+        bit = chain.run(re, im, valid, chain._merge(cfg, change), taps, actions=actions, track=track)
+        z = bit["carrier"]["z_re"] + 1j * bit["carrier"]["z_im"]
+        d = bit["carrier"]["d_re"] + 1j * bit["carrier"]["d_im"]
+        half = z.shape[1] // 2
+        mer = [mer_db(z[pol, half:], d[pol, half:]) for pol in range(build.npol)]
+        print(f"| {label} | {mer[0]:.2f} dB | {mer[1]:.2f} dB |", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=3)
@@ -470,6 +505,8 @@ def main():
                         help="print only the loss budget of the floating-point chain at 4096-QAM and 42 dB")
     parser.add_argument("--bandwidth", action="store_true",
                         help="print only the floating-point MER at 4096-QAM against the timing loop bandwidth")
+    parser.add_argument("--tracking", action="store_true",
+                        help="print only the bit-true MER at 4096-QAM with the tracking AGC step and timing narrowing")
     parser.add_argument("--start", type=float, default=None,
                         help="strobe phase of the ideal receiver in symbols, searched for when not given")
     args = parser.parse_args()
@@ -481,6 +518,9 @@ def main():
         return
     if args.bandwidth:
         bandwidth_table(args, args.start)
+        return
+    if args.tracking:
+        tracking_table(args)
         return
     if not args.ladder:
         error_budget(args)

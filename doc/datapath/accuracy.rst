@@ -296,11 +296,46 @@ and 4) with the earlier schedule that slows the AGC in mid-stream, and 36.6 dB f
 the fixed front end of the schedule above. A schedule that slows the AGC in mid-stream would
 therefore gain about 2 dB, but none has been run on the RTL yet.
 
+The block now applies both changes by itself while the sequencer is in LOCKED. The front end takes
+the AGC step of ``AGC_TRACK`` (reset 12), and the timing loop is narrowed in ``TIM_NARROW_STEPS``
+steps (reset 3) of ``TIM_NARROW_PERIOD`` symbols (reset 3,000), as the front end and timing
+sections describe. ``scripts/accuracy.py --tracking`` runs the bit-true chain on the 4096-QAM case
+with the schedule above for 24,000 symbols and raises the tracking flag at symbol 3,000, as a lock
+would, with every other register at its reset value. The MER is taken over the second half, and both
+polarizations carry the same waveform:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - MER, seed 3
+     - MER, seed 4
+   * - Tracking flag low
+     - 36.06 dB
+     - 35.58 dB
+   * - Tracking flag high
+     - 40.12 dB
+     - 39.64 dB
+   * - Tracking AGC step only (no narrowing)
+     - 39.05 dB
+     - 38.73 dB
+   * - Narrowing only (AGC step 8 kept)
+     - 36.89 dB
+     - 35.59 dB
+
+The slower AGC gives most of the gain, and the narrowing adds about 1 dB once the AGC is slow. The
+sequencer does not yet lock at 4096-QAM, so in the block these values reach 4096-QAM only after a
+bring-up at a lower order. ``test_top.py::test_4096_accuracy`` runs with the sequencer off and does
+not use them.
+
 The same values hold lock through order switches. A host that acquires at QPSK commits the order,
 its lock thresholds, ``agc_target`` at the order's mean energy and ``agc_step`` 12, ``iq_step`` 14
 and ``dc_shift`` 15 at one symbol (see the bring-up section of the host interface). In the tests of
-that procedure the monitor measured 38.3 and 39.4 dB at 4096-QAM and 37.7 and 38.4 dB at 1024-QAM,
-both at 42 dB Es/N0 with the sequencer's DD-LMS tracking.
+that procedure the monitor measured 38.3 and 39.8 dB at 4096-QAM (38.3 and 39.6 dB in the round
+trip) and 38.2 and 39.7 dB at 1024-QAM, both at 42 dB Es/N0 with the sequencer's DD-LMS tracking and
+the timing loop narrowed in LOCKED. Before the narrowing the same tests gave 38.3 and 39.4 dB at
+4096-QAM and 37.7 and 38.4 dB at 1024-QAM. The host commits ``agc_step`` 12 in this procedure, the
+same step as the reset value of ``AGC_TRACK``, so only the narrowing is new in these runs.
 
 Timing loop bandwidth
 ---------------------

@@ -168,7 +168,7 @@ def sample_units(re, im, valid, cfg_sets, spec, power, track_edges):
 
 
 def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(), keep=(), sequencer=False,
-        power=None, until=None):
+        power=None, until=None, track=()):
     """Whole chain, input samples to output beats per polarization.
 
     re, im, valid: arrays (NPOL, nsamples) of the input samples in every cycle after the datapath
@@ -189,6 +189,7 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     sequencer: drive the closed loop from acq.Sequencer (cfg['acq'] holds cfg_acq_t), with the TUSER
     lock bit from the sequencer instead of `lock`. The front end and the timing unit then take the
     sequencer's tracking flag, so the chain runs again until the cycles of its edges settle.
+    track: (cycle, high) edges of the tracking flag for a run without the sequencer, low before the first.
     power: idle.Power of the stretch for a run with idle mode. The front end and timing unit then
     run on the samples taken, their strobes are given in cycles and the pairs of a closed source
     are dropped before the symbol count.
@@ -210,7 +211,7 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     base = cfg_sets[0][1]
 
     # Run the sample-rate units and the closed loop until the tracking edges settle
-    track_edges = []
+    track_edges = [] if sequencer else sorted((int(cycle), bool(high)) for cycle, high in track)
     for _ in range(MAX_PASSES):
         fronts, tim, slot_start, switch = sample_units(re, im, valid, cfg_sets, spec, power, track_edges)
         nsym = slot_start.size
@@ -231,7 +232,7 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
                                              idle=None if power is None else power.step_idle(slot_start),
                                              until=stop if sequencer else until,
                                              dfe_writes=dfe_tap_writes(actions))
-        seen = track_cycles(engine["track"], slot_start) if sequencer else []
+        seen = track_cycles(engine["track"], slot_start) if sequencer else track_edges
         if seen == track_edges:
             break
         track_edges = seen
