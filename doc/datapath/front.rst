@@ -156,9 +156,8 @@ rules of the host interface give. The set is then used from the sample given bel
      - ``agc_en``, ``agc_freeze``
      - *c* - 17
 
-``i_track`` is registered together with the configuration. A change of ``i_track`` presented in
-cycle *c* - 1 therefore acts like a change of ``agc_step`` presented then, and reaches the AGC step
-from sample *c* - 16.
+``i_track`` is registered together with the configuration, so a change of ``i_track`` first seen in
+cycle *c* acts like a new ``agc_step`` in that cycle and reaches the AGC step from sample *c* - 16.
 
 Note that the DC update of sample *c* combines the old ``dc_shift`` in its input term with the new
 one in its decay term, and that the power mean update of sample *c* - 13 does the same with

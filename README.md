@@ -23,8 +23,8 @@ SystemVerilog for the ASAP7 flow.
 | Area | What is built |
 |---|---|
 | Input | Two AXI4-Stream inputs, 14-bit I and Q, one sample per clock |
-| Front end | DC removal and AGC with time constants up to 2^21 and 2^18 samples, blind IQ gain and phase correction with override, AGC to an RMS of 2,048 LSB |
-| Timing | 32-bit NCO, cubic Farrow interpolator per polarization, Gardner detector over both polarizations, PI loop, sequential reciprocal, 12 to 220 Msps half-symbol output |
+| Front end | DC removal and AGC with time constants up to 2^21 and 2^18 samples, blind IQ gain and phase correction with override, AGC to an RMS of 2,048 LSB, a slower AGC step of its own while the sequencer tracks |
+| Timing | 32-bit NCO with its increment held between half the programmed value and 2^31, cubic Farrow interpolator per polarization, Gardner detector over both polarizations, PI loop narrowed in programmed steps while the sequencer tracks, sequential reciprocal, 12 to 220 Msps half-symbol output |
 | Equalizer | 2x2 butterfly, 64 taps per path (18-bit Q2.15), 64 complex MAC lanes folded four to one, exact sum with one final rounding |
 | Adaptation | Whitening with the even-distance rule, CMA 2-2, stop-and-go DD and DD-LMS, step as shift and 4-bit mantissa per mode and for tracking, leakage, tap saturation with counted events, decimation 1 to 64, per-path freeze, one complex update multiplier per bank lane folded four to one |
 | Taps | Host access through an indirect window, restart initialization with the reflection of the kept row and automatic row choice from the bank energies of both outputs, bank energies walked one bank per slot by one squarer |
@@ -148,7 +148,12 @@ loops and the weighted DD detector for pull-in only, and reaches 37.17/35.48 dB 
 point 36.56/36.20 dB), short of 39 dB. `test_accuracy_top.py` brings the link up at QPSK and switches
 to 1024-QAM and to 4096-QAM at a count taken from TUSER, and from 4096-QAM back to QPSK, with no
 symbol lost or repeated, the order and LLR width changing at exactly the committed count and lock
-held. The monitor then reads 38.3/39.4 dB at 4096-QAM and 37.7/38.4 dB at 1024-QAM, both at 42 dB.
+held. The monitor then reads 38.3/39.8 dB at 4096-QAM and 38.2/39.7 dB at 1024-QAM, both at 42 dB, with
+the timing loop narrowed in LOCKED (38.3/39.4 dB and 37.7/38.4 dB before the narrowing).
+`scripts/accuracy.py --tracking` runs the bit-true chain on the 4096-QAM case with the tracking flag
+raised at symbol 3,000, as a lock would, and the reset values of the tracking AGC step and the
+narrowing. It reaches 40.12 dB (seed 3) and 39.64 dB (seed 4) against 36.06 and 35.58 dB with the
+flag low.
 
 The top-level tests check the same bound on their own runs: `test_qpsk_rates` and
 `test_every_order` fail when the bit-true MER is more than 1 dB below the floating-point chain on
@@ -285,7 +290,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` (expected failure, different data on H and V) | The frequency word read at the hand-off was 1.117 of the offset on H against the 5 % the test asks, before the section was merged. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. `[minus1pct-110M]`, an expected failure before, passes with the section in place (words 165,152 and 162,236 against 167,772, DD MER 22.8/22.2 dB). Shortened to 3,000 pull-in symbols, `[plus1pct-6M]` reads words within 5 % but a DD MER of 10.5 dB on H, so the 5 % rule alone does not show a good hand-off, and the case keeps its full length in CI |
 | Tone case of `make target-robust` with the section on: seed 0 does not lock within 200,000 symbols | Found in a run stopped after 8 minutes that reached only this seed of the case. The cause has not been looked into, and the other 39 seeds were not run with the section on |
 | Tone case of `make target-robust` judged false in 36 of 40 seeds | The sequencer restarts with a centre gain of 2 or 3 measured in the first whitening, and the link then locks. The notch leaves an MSE of 2.3 to 2.9 % and decision error rates of 1.4 to 3.8 %, so the 1 % judge cannot tell this noisy correct lock from a misconverged one. The top-level tone test judges at 0.1 and passes |
-| 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` (37.17/35.48 dB, and 0.72 dB below the floating-point chain on V against the 0.3 dB target), `test_accuracy_top.py::test_phase_noise_4096` (36.16/34.60 dB at the test plan's 22 Hz), `test_carrier_top.py::test_phase_noise_top` (fixed taps, about 34 dB without phase noise) and `make test-accuracy` are expected failures | The loss budget puts the largest costs in the AGC (2.39 dB) and the timing loop (1.63 dB). A slower tracking AGC gained about 2 dB in the floating-point chain. A commit of every front-end field in mid-stream is bit-exact between the RTL and the model (`test_front_top.py`), but the tests do not use a slower tracking AGC yet. A timing loop narrowed in one step loses MER because the wide loop's integrator error is kept by the narrow loop's small `ki`; narrowed in steps (`scripts/accuracy.py --bandwidth`) the floating-point MER rises to 40.49 dB at an eighth of the bandwidth, and the tests do not narrow it yet |
+| 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` (37.17/35.48 dB, and 0.72 dB below the floating-point chain on V against the 0.3 dB target), `test_accuracy_top.py::test_phase_noise_4096` (36.16/34.60 dB at the test plan's 22 Hz), `test_carrier_top.py::test_phase_noise_top` (fixed taps, about 34 dB without phase noise) and `make test-accuracy` are expected failures | The loss budget puts the largest costs in the AGC (2.39 dB) and the timing loop (1.63 dB). While the sequencer is in LOCKED the block now takes the AGC step of `AGC_TRACK` and narrows the timing loop in three steps of 3,000 symbols, which brings the bit-true chain to 40.12/39.64 dB in `scripts/accuracy.py --tracking`. The sequencer does not lock at 4096-QAM, so these values act at 4096-QAM only after a bring-up at a lower order, and `test_4096_accuracy` runs with the sequencer off and does not use them. A run on this branch gave 36.91/36.75 dB bit-exact (floating point 36.79/35.94 dB), with no tracking edge and no sample at the new lower bound of the NCO increment in the model of the run |
 | Order switch at 4096-QAM under the sequencer (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900. The host bring-up of `test_accuracy_top.py` (acquire at QPSK, then commit the order with the AGC target and the tracking values) switches both ways and holds lock |
 | `ACQ_MSE_LOCK` and `ACQ_MSE_LOSS` are absolute values, not scaled by the committed order | They must stay below 2^22/(M - 1) for the order in use, as the interface document states, so an order switch must commit them too |
 | Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD does not open the eye within 60,000 symbols (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | DD MER 24.3 dB with 30 % symbol errors, the same in the floating-point chain. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
@@ -293,6 +298,11 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise |
 | Power toggle target missed on the two-ray channel (`make power-toggle`, 65.1 % against 35 %) | Each trimming pass raises the MSE above `RELEASE_MSE`, so every bank is restored one window later. Trimming with hysteresis and an energy budget per pass was built and kept out of this release, because it left the rain-fade MER 1.5 dB below its value before the fade (the test allows 1 dB) and trimmed no bank on the two-ray channel (80.5 %) |
 | Trimming is not in the model | `test_pwr_top.py::test_rain_fade_restores_cross_banks` compares beats with the model only up to the first trim |
+| The chain model runs the closed loop again for every edge of the sequencer's tracking flag | The front end and the timing unit take the flag, so `chain.run` with the sequencer reruns the sample-rate units and the closed loop until the cycles of the edges settle. A pass stops within 1,024 symbols of a new edge, so a run with one lock costs about one extra pass up to the lock, and a run that locks and loses lock several times costs more |
+| Top-level runs that are compared bit for bit through a long stretch of narrowing are few | `test_acq_iid_lock` compares 12,000 symbols and locks at 8,224, so it covers the first narrowing step only. `test_acq_fail_holdoff_and_retry` ends about 15 symbols after its lock. The unit test `test_timing.py::test_narrowing` checks every step and the return to the acquisition gains. The other tests that run the sequencer into LOCKED were not run on this change |
+| Mutant M13 (`hd_front`, AGC step shift) has a new line text and was not proved equivalent again | The AGC step is now taken from `agc_step`, which picks `agc_step_track` while tracking. The row still names the structural proof of `scripts/mutants.py equiv`, which was not run. The line numbers of the other rows of `hd_front`, `hd_timing` and `hd_regs_shadow` were moved with the edits |
+| `hd_front` and `hd_timing` were not synthesized again | The lower bound of the NCO increment adds a 35-bit compare beside the existing upper one, and the narrowing adds two small shift adders in front of the gain registers. Their slack at 480 MHz is not measured |
+| The floating-point chain and the error budget of `make accuracy` have no tracking flag | `floatchain.run` models neither the tracking AGC step nor the narrowing, and `make accuracy` gave the same rows before and after this change |
 | The reset values do not acquire: `DFE_CTRL` resets to 0 (every state OFF) and `ACQ_CTRL.SEQ_EN` to 0 (`test_dfe_top.py::test_reset_values_256qam[echo_8]` and `[nonminimum_phase]`, expected failures) | The architecture asks that the reset values acquire the target's channels with no host write. No schedule that does has been found, so the reset values stay as they were |
 | `test_dfe_top.py::test_echo_8_symbols_256qam_locks` (expected failure) | With the target's settings written by the host, no lock within 30,000 symbols on a -1 dB echo 8 symbols late: the sequencer is in CMA after two restarts |
 | The guard trips in normal HARD tracking and after a short surge (`test_dfe_top.py::test_guard_trip_in_locked` and `test_guard_trip_256qam_in_locked`, expected failures) | After a 400-symbol surge of +4 dB at 16-QAM the guard trips again at every return to ARMED and lock is lost on the MSE. At 256-QAM it trips in normal tracking even at `WIN` 10 and `TRIP` 8, as the guard study of the decision-feedback page predicts, because the clamp count does not separate error propagation from normal operation. Reacquisition after a held guard took 29,747 symbols and three restarts, against 9,248 for the first lock |
