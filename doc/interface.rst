@@ -689,7 +689,7 @@ Offset  Register            Access  Update     Reset       Content
 0x058   IQ_GAIN[p]          RO      --         --          IQ gain estimate
 0x060   IQ_PHASE[p]         RO      --         --          IQ phase estimate
 0x068   AGC_POWER[p]        RO      --         --          Power at the AGC output
-0x06C   AGC_TRACK           RW      shadowed   0x0000000C  AGC step while tracking
+0x070   AGC_TRACK           RW      shadowed   0x0000000C  AGC step while tracking
 0x080   TIM_CTRL            RW      shadowed   0x0A102101  Timing loop control and gains
 0x084   TIM_INC             RW      shadowed   0x75555555  Nominal NCO increment
 0x088   TIM_INTEG           RO      --         --          Timing loop integrator
@@ -1004,7 +1004,7 @@ Bits   Field       Access  Reset       Description
                                        ``p``, on the scale of ``AGC_TARGET``
 =====  ==========  ======  ==========  ================================================
 
-AGC_TRACK (0x06C)
+AGC_TRACK (0x070)
 ~~~~~~~~~~~~~~~~~
 
 The front end uses this step in place of ``FRONT_CTRL.AGC_STEP`` while the sequencer is in

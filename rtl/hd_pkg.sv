@@ -689,7 +689,7 @@ package hd_pkg;
   localparam logic [11:0] REG_IQ_GAIN = 12'h058;
   localparam logic [11:0] REG_IQ_PHASE = 12'h060;
   localparam logic [11:0] REG_AGC_POWER = 12'h068;
-  localparam logic [11:0] REG_AGC_TRACK = 12'h06C;
+  localparam logic [11:0] REG_AGC_TRACK = 12'h070;
 
   localparam logic [11:0] REG_TIM_CTRL = 12'h080;
   localparam logic [11:0] REG_TIM_INC = 12'h084;

@@ -35,7 +35,7 @@
 #define HD_REG_IQ_GAIN                        0x058u
 #define HD_REG_IQ_PHASE                       0x060u
 #define HD_REG_AGC_POWER                      0x068u
-#define HD_REG_AGC_TRACK                      0x06Cu
+#define HD_REG_AGC_TRACK                      0x070u
 #define HD_REG_TIM_CTRL                       0x080u
 #define HD_REG_TIM_INC                        0x084u
 #define HD_REG_TIM_INTEG                      0x088u
