@@ -44,7 +44,7 @@ Port                    Direction Width        Description
 ``i_dfe_count``         in        32           Count of that symbol
 ``i_guard_loss``        in        NPOL         Loss of lock pulse of each guard
 ``o_eq_mode``           out       eq_mode_e    Update mode of the slot (``eq_mode``)
-``o_track``             out       1            Tracking step sizes (``acq_track``)
+``o_track``             out       1            Tracking step sizes, AGC step and timing narrowing (``acq_track``)
 ``o_fd_mode``           out       1            1 selects the ring frequency detector (``car_fd_mode``)
 ``o_restart``           out       1            Restart pulse in the slot-start cycle (``acq_restart``)
 ``o_restart_center``    out       TAP_IDX_W    Centre tap of that restart
