@@ -634,8 +634,11 @@ named differently.
 ``cfg`` part   Registers                                   Members named differently
 =============  ==========================================  ===========================================
 ``front``      FRONT_CTRL, AGC_TARGET, IQ_GAIN_OVR,        ``agc_target`` (TARGET), ``iq_gain_ovr``
-               IQ_PHASE_OVR                                (GAIN), ``iq_phase_ovr`` (PHASE)
-``timing``     TIM_CTRL, TIM_INC                           ``kp``, ``ki`` (KP_*, KI_*)
+               IQ_PHASE_OVR, AGC_TRACK                     (GAIN), ``iq_phase_ovr`` (PHASE),
+                                                           ``agc_step_track`` (STEP of AGC_TRACK)
+``timing``     TIM_CTRL, TIM_INC, TIM_NARROW_STEPS,        ``kp``, ``ki`` (KP_*, KI_*),
+               TIM_NARROW_PERIOD                           ``narrow_steps`` (STEPS),
+                                                           ``narrow_period`` (PERIOD)
 ``adapt``      EQ_CTRL, EQ_FREEZE, STEP_WHITEN, STEP_CMA,  ``step_whiten`` to ``step_track`` (MANT and
                STEP_SAG, STEP_DD, STEP_TRACK               SHIFT of the step registers)
 ``carrier``    CAR_CTRL, CAR_GAIN, CAR_FD, CAR_FREQ_INIT   ``kp``, ``ki``, ``kf``, ``freq_init`` (FREQ)
@@ -686,9 +689,12 @@ Offset  Register            Access  Update     Reset       Content
 0x058   IQ_GAIN[p]          RO      --         --          IQ gain estimate
 0x060   IQ_PHASE[p]         RO      --         --          IQ phase estimate
 0x068   AGC_POWER[p]        RO      --         --          Power at the AGC output
+0x070   AGC_TRACK           RW      shadowed   0x0000000C  AGC step while tracking
 0x080   TIM_CTRL            RW      shadowed   0x0A102101  Timing loop control and gains
 0x084   TIM_INC             RW      shadowed   0x75555555  Nominal NCO increment
 0x088   TIM_INTEG           RO      --         --          Timing loop integrator
+0x08C   TIM_NARROW_STEPS    RW      shadowed   0x00000003  Timing loop narrowing steps
+0x090   TIM_NARROW_PERIOD   RW      shadowed   0x00000BB8  Symbols between narrowing steps
 0x100   EQ_CTRL             RW      shadowed   0x00002000  Equalizer mode and restart settings
 0x104   EQ_FREEZE           RW      shadowed   0x00000000  Per-path freeze
 0x108   STEP_WHITEN         RW      shadowed   0x000000C1  Whitening step
@@ -998,6 +1004,19 @@ Bits   Field       Access  Reset       Description
                                        ``p``, on the scale of ``AGC_TARGET``
 =====  ==========  ======  ==========  ================================================
 
+AGC_TRACK (0x070)
+~~~~~~~~~~~~~~~~~
+
+The front end uses this step in place of ``FRONT_CTRL.AGC_STEP`` while the sequencer is in
+LOCKED, and returns to ``AGC_STEP`` when it leaves LOCKED.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    STEP        RW      12          AGC loop step while tracking, same scale as
+                                       ``FRONT_CTRL.AGC_STEP``
+=====  ==========  ======  ==========  ================================================
+
 TIM_CTRL (0x080)
 ~~~~~~~~~~~~~~~~
 
@@ -1030,6 +1049,28 @@ TIM_INTEG (0x088)
 Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
 31:0   INTEG       RO      --          Timing loop integrator
+=====  ==========  ======  ==========  ================================================
+
+TIM_NARROW_STEPS (0x08C)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+While the sequencer is in LOCKED, the timing loop halves ``kp`` and quarters ``ki`` once every
+``TIM_NARROW_PERIOD`` symbols, until it has done so ``STEPS`` times. When the sequencer leaves
+LOCKED, the loop returns to the gains of ``TIM_CTRL`` at once. 0 turns the narrowing off.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    STEPS       RW      3           Number of narrowing steps
+=====  ==========  ======  ==========  ================================================
+
+TIM_NARROW_PERIOD (0x090)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+15:0   PERIOD      RW      3000        Symbols between narrowing steps, 0 acts as 1
 =====  ==========  ======  ==========  ================================================
 
 EQ_CTRL (0x100)

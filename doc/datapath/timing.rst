@@ -35,6 +35,10 @@ Interface
    * - ``i_data[p]``
      - 2 x 16
      - Input sample of polarization ``p``, real and imaginary part.
+   * - ``i_track``
+     - 1
+     - Tracking flag of the sequencer (``o_track`` of ``hd_acq``), high in LOCKED. It narrows
+       the loop (see `Narrowing`_).
    * - ``o_strobe``
      - 1
      - Asserted for one cycle with every half-symbol output sample.
@@ -75,7 +79,12 @@ Configuration
    * - ``freeze``
      - 1 holds the integrator. The proportional path stays active.
    * - ``kp``, ``ki``
-     - Proportional and integral gain, ``mant * 2^-shift`` (``step_t``).
+     - Proportional and integral gain, ``mant * 2^-shift`` (``step_t``), used for
+       acquisition.
+   * - ``narrow_steps``
+     - Number of narrowing steps while tracking, 0 to 15. 0 keeps ``kp`` and ``ki``.
+   * - ``narrow_period``
+     - Symbols (on-time strobes) between narrowing steps, 0 acts as 1.
 
 The unit reads the committed configuration directly, so a commit takes effect in
 the sample after it is applied. The reciprocal of ``inc`` follows a change 23
@@ -113,12 +122,23 @@ loop output ``u`` of the previous sample:
 
 .. code-block:: text
 
-   I(n) = clamp(inc(n-1) - u(n-1), 0, 2^31)
+   I(n) = clamp(inc(n-1) - u(n-1), floor(inc(n-1) / 2), 2^31)
 
 ``u`` is the loop output defined under `Loop filter`_, zero after reset. When
 either bound of the clamp is applied, ``o_sat_nco`` is asserted in sample ``n``
 (only for ``n >= 32``). The upper bound keeps two output samples at least two
-input samples apart.
+input samples apart. The lower bound is never above the upper one.
+
+The lower bound keeps the strobes coming at half the programmed rate or more.
+The loop is updated only on strobes, so an increment of 0 would stop the loop
+for good. This can happen at signal onset after a long stretch of noise, when
+the AGC gain is far too high and the detector drives both loop terms to their
+limits, so that ``u`` exceeds ``inc``. With the bound in place the detector
+keeps running and ``u`` returns as soon as the error does. The bound does not
+act in lock, because the integrator holds at most ``2^23`` of the increment
+and the bound is ``inc / 2`` away from the nominal increment, which is far
+beyond any sample clock offset. It only clips transients of the proportional
+path, and every clipped sample is counted by ``o_sat_nco``.
 
 Fractional interval
 -------------------
@@ -300,6 +320,36 @@ in a single step keeps the frequency error that the integrator of the wide loop 
 removes that error only at the rate of its own ``ki``. After the last step the loop needs about
 ``4 / (zeta * omega_n)`` symbols to settle. The accuracy section gives the measured jitter.
 
+Narrowing
+~~~~~~~~~
+
+While ``i_track`` is high, the unit narrows the loop in the way described above. Two registers
+count the steps taken ``k`` and the on-time strobes ``q`` since the last step. In every cycle ``m``:
+
+.. code-block:: text
+
+   k(m+1), q(m+1) = 0, 0                      i_track(m) = 0
+   k(m+1), q(m+1) = k(m) + 1, 0               on-time strobe in m, k(m) < narrow_steps,
+                                              q(m) + 1 >= narrow_period
+   k(m+1), q(m+1) = k(m), q(m) + 1            on-time strobe in m, k(m) < narrow_steps,
+                                              q(m) + 1 < narrow_period
+   k(m+1), q(m+1) = k(m), q(m)                otherwise
+
+The loop reads, in cycle ``c + 5`` of the update, the gains
+
+.. code-block:: text
+
+   j  = min(k, narrow_steps)
+   kp = (kp_m, min(kp_s + j, 31))
+   ki = (ki_m, min(ki_s + 2 * j, 31))
+
+so each step halves ``kp`` and quarters ``ki`` and keeps the damping. When ``i_track`` falls, the
+next update takes the acquisition gains again, and the integrator keeps its value, so the loop
+keeps the frequency it tracked. Both counters are zero after reset.
+
+The reset values (3 steps, 3,000 symbols apart) are those of the narrowing measured in the accuracy
+section. They reach an eighth of the acquisition bandwidth 9,000 symbols after lock.
+
 Fixed delays
 ------------
 
@@ -342,6 +392,8 @@ Reset state
    * - Accumulator ``a``, increment ``I``
      - 0
    * - ``u``, ``integ``
+     - 0
+   * - Narrowing step ``k`` and strobe count ``q``
      - 0
    * - Pair phase
      - next strobe is mid-symbol (``o_last = 0``)

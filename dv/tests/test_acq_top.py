@@ -518,15 +518,7 @@ FAIL_RUNS = {
 }
 
 
-# The shorter noise stretch of the CI run does not lead to the lock-up
-TIMING_LOCKUP = pytest.mark.xfail(
-    reason="the timing loop locks up at signal onset: after 30,000 symbols of noise the AGC gain is about 23 dB "
-    "high, the Gardner error drives the loop output above TIM_INC, the NCO increment clamps to 0 and no strobe "
-    "follows, so the symbol stream stops for good, in the RTL and the model alike. Whether it happens depends on "
-    "the start alignment by a few cycles, and the case passed before this release")
-
-
-@pytest.mark.parametrize("length", ["ci", pytest.param("full", marks=[pytest.mark.slow, TIMING_LOCKUP])])
+@pytest.mark.parametrize("length", ["ci", pytest.param("full", marks=pytest.mark.slow)])
 def test_acq_fail_holdoff_and_retry(length):
     """The CI run halves the metric window and every state timer, so each state holds as many
     windows as in the full run, and it sends no signal for 15,000 symbols instead of 30,000 and

@@ -10,9 +10,12 @@ LAYOUT = {
     0x044: ("front", [("agc_target", 0, 26)]),
     0x048: ("front", [("iq_gain_ovr", 0, 16)]),
     0x04C: ("front", [("iq_phase_ovr", 0, 16)]),
+    0x070: ("front", [("agc_step_track", 0, 4)]),
     0x080: ("timing", [("loop_en", 0, 1), ("freeze", 1, 1), ("kp.mant", 8, 4), ("kp.shift", 12, 5),
                        ("ki.mant", 20, 4), ("ki.shift", 24, 5)]),
     0x084: ("timing", [("inc", 0, 32)]),
+    0x08C: ("timing", [("narrow_steps", 0, 4)]),
+    0x090: ("timing", [("narrow_period", 0, 16)]),
     0x100: ("adapt", [("mode", 0, 3), ("init_mode", 4, 2), ("center", 8, 6), ("decim_m1", 16, 6),
                       ("leak_shift", 24, 4)]),
     0x104: ("adapt", [("freeze", 0, 4)]),
@@ -39,7 +42,7 @@ RESET = {
     0x114: 0x00000101, 0x118: 0x00000121, 0x180: 0x00000001, 0x184: 0x00710001, 0x188: 0x00A10840,
     0x18C: 0, 0x1C0: 0, 0x1C4: 0x1000, 0x1C8: 0x1000, 0x1CC: 0x1000, 0x1D0: 0x1000, 0x1D4: 0x1000,
     0x1D8: 0x1000, 0x340: 0, 0x344: 0x000000E1, 0x348: 0x00000101, 0x34C: 0x00000121, 0x350: 0x00100080,
-    0x354: 0x00001000,
+    0x354: 0x00001000, 0x070: 12, 0x08C: 3, 0x090: 3000,
 }
 SMALL_RESET = {0x100: 0x00001000}
 
