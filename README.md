@@ -254,10 +254,30 @@ of lock. `test_idle_top.py` runs eight idle periods at 110 and 28 Mbaud with eve
 bit-exact with the model, every unit enable checked against the idle state table in every cycle, and
 a hard and a software reset in idle mode.
 
-Synthesis on ASAP7 at the slow corner and 2,083 ps (`make synth`). The integrated large build
-without the decision-feedback section (`make synth UNIT=hd_top`, not repeated in this release) was
-1,730,440 cells, 109,444 flops, 754 clock gates and eight RAM macros, 245,221 square micrometres,
-before placement, and its worst data path had -1,373 ps of slack (see known issues).
+Synthesis on ASAP7 at the slow corner and 2,083 ps (`make synth`). The integrated large build with
+the decision-feedback section (`make synth UNIT=hd_top`, 2 h 4 min and 7.2 GB on a shared machine)
+is 1,816,158 cells, 95,050 flops, 770 clock gates and eight RAM macros, 249,692 square micrometres,
+before placement. Every register-to-register path meets 480 MHz, with a worst slack of +125.4 ps
+(a software reset into the sequencer's averages). The paths from the APB inputs into the tap
+registers of the 64 update lanes fail, with -180.9 ps of slack and -232,684 ps in total, because the
+tap write enable is decoded from `i_pstrb` in the access's setup phase and drives every lane through
+one unbuffered net before placement (see known issues). The cells per unit in that run:
+
+| Unit | Cells |
+|---|---|
+| hd_adapt | 719,465 |
+| hd_feq | 454,377 |
+| hd_dfe | 219,986 |
+| hd_acq | 100,254 |
+| hd_carrier | 89,812 |
+| hd_timing | 62,303 |
+| hd_front (both) | 50,062 |
+| hd_mon | 43,561 |
+| hd_slicer | 41,303 |
+| hd_regs | 25,601 |
+| hd_pwr | 5,452 |
+| hd_out (both) | 3,994 and 8 RAM macros |
+
 `doc/synthesis.rst` gives the cells of every unit. The units synthesized alone (`hd_feq` and
 `hd_dfe` in this release, the others earlier):
 
@@ -277,11 +297,16 @@ before placement, and its worst data path had -1,373 ps of slack (see known issu
 | hd_adapt_energy | 12,868 | 621 |
 | hd_out | 1,996 and 3 RAM macros | 342 |
 
-Layout (`make pnr UNIT=hd_out`): `hd_out` is routed with every net wired and no router DRC
-violation, 4,510 cells including hold buffers, with setup slack of 28.3 ps at WC and 240.0 ps at BC
-and hold slack of 76.9 ps at WC and 21.9 ps at BC. That run used the earlier constraints, which
-counted the port delays from the ideal clock, and it has not been repeated with the port delays
-referenced to the clock tree. No other unit has been laid out to the end (see known issues).
+Layout (`make pnr UNIT=...`) with the port delays referenced to the clock tree, every net routed and
+no router DRC violation:
+
+| Unit | Cells after layout | WC setup / hold (ps) | BC setup / hold (ps) |
+|---|---|---|---|
+| hd_out | 2,558 and 3 RAM macros | 324.2 / 16.4 | 373.6 / 19.2 |
+| hd_pwr | 6,809 | 275.1 / 50.7 | 774.1 / 36.5 |
+
+Each took about 45 minutes on a shared machine. The die of `hd_pwr` is set by its 1,828 pins. No
+other unit has been laid out to the end (see known issues).
 
 Gate level (`make gate`): the synthesized netlists of `hd_out`, `hd_regs`, `hd_pwr` and `hd_mon`
 and the routed netlist of `hd_out` leave reset from X with every control output known. The first
@@ -327,10 +352,10 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | `make mutants` run alone does not check that each row's test passes without the mutant | In `.ci/run` the mutant stage runs only after `make test` passed |
 | The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24 |
 | The idle drain of `hd_pwr` was not rechecked for the section's 8 extra cycles | `test_idle_top.py` passes with every beat bit-exact, but the margin of the drain count was not measured |
-| The integrated block is not shown to meet 480 MHz (`make synth UNIT=hd_top` gave -1,373 ps on data paths before placement, before the section was added) | The tap window index and path that drove the 9,216-bit tap read multiplexer of `hd_adapt` straight from APB are now registered in `hd_regs_tap`, and a host tap read takes several cycles with its ready, as the interface document states. The integrated top with the section was not synthesized again in this release, so its slack and the other failing paths are not known |
-| Area | The integrated block was 1.73 million cells before the section, of which `hd_adapt` had 701,547 (64 update lanes of 8,893 cells). `hd_feq` fell from 611,615 to 446,556 cells with carry-save products, and `hd_dfe` adds 220,307. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not there yet |
-| Only `hd_out` is laid out (`make pnr`), and before the port delays were referenced to the clock tree | The constraints now count every port delay from the clock at a flop of the unit (`-reference_pin`), because the neighbouring units share the clock tree, which removes the hold buffers that the ideal-clock reference put on every input. A layout of `hd_regs` with them passed clock-tree synthesis and global routing with positive setup slack and no hold violation (WC setup 9.6 ps and hold 50.4 ps, BC 213.1 ps and 31.2 ps, timed on placement-estimated wires, not sign-off figures), and was stopped in the third detailed-routing pass with 1,923 violations left. The detailed router needs over an hour and about 9 GB for a unit of 23,000 cells |
-| No gate-level test of `hd_top` | The netlist of the integrated block (1.73 million cells) has not been simulated, neither for the reset check nor for a top-level test |
+| The APB path into the equalizer's tap registers fails 480 MHz in the integrated block (`make synth UNIT=hd_top`, -180.9 ps, -232,684 ps in total, before placement) | `hd_regs_tap` decodes the tap write enable from `i_pstrb` and the offset in the setup phase of the access, so that the address can move on in the access phase, and that enable reaches the tap flops of all 64 lanes through one net, which the synthesis does not buffer. The 833 ps input delay of the APB ports leaves 1.25 ns for it. Registering the write enable, index and data in `hd_regs_tap` and issuing the write one cycle later removes the path. It was not made in this release, because the tap read after a write and the auto-increment depend on that cycle. Every register-to-register path meets 480 MHz (+125.4 ps) |
+| Area | The integrated block is 1.82 million cells with the section (`make synth UNIT=hd_top`), of which `hd_adapt` has 719,465 (64 update lanes), `hd_feq` 454,377 and `hd_dfe` 219,986. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not shown in the RTL yet |
+| Only `hd_out` and `hd_pwr` are laid out (`make pnr`) | A layout of `hd_regs` (23,000 cells) stopped earlier in the third detailed-routing pass with 1,923 violations left, on about 9 GB and over an hour. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
+| No gate-level test of `hd_top` | The netlist of the integrated block (1.82 million cells) has not been simulated, neither for the reset check nor for a top-level test |
 | `.ci/run` not measured as one run on the final commit, nor on two cores | The run on 8 cores stopped in `make coverage` on a stale exclusion, and `make formal` and `make mutants` were run after it by hand. No run pinned to two cores was made, so whether the stages fit in 120 minutes on two cores is not known |
 | `make test` took 21.7 minutes on 8 cores in the last complete run, above the ten minutes aimed at, and a complete run with the CI-sized scenarios has not been measured | Most of a top-level case is the Verilator run of the large testbench, which simulated 1,500 to 2,600 cycles per CPU second with coverage on and a loaded machine. A profile of that run (`perf`) is flat over the design, with the 64 equalizer lanes taking about a third and no testbench callback above 1 %. The bit-true model takes about 19 s for 12,000 symbols with the sequencer, and parsing the records and judging the locks a few seconds. Four of the six calls above five minutes in that run were waits for the top-level builds (`test_scenario_stimulus`, `test_bring_up_from_qpsk[1024qam]`, `test_resets_with_feedback_taps` and `test_front_commit_midstream[dc]` simulate for 5 to 47 CPU seconds), and that wait now falls in the setup of each top-level case. The misconvergence cases, the CW tone case, the hold-off and retry case and the +1 % 6 Mbaud pull-in run CI-sized, with their full length under `make test-slow`. A `make test` started on a machine shared with other runs (load average about 25 on 8 cores) waited 4 and 7 minutes for build slots shared with those runs, built the small testbench in 4.5 minutes and the large one in 14.4 minutes, and was stopped after 57 minutes with 412 results (405 passed, 7 expected failures, none failed), 24 of them top-level cases |
 | Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
