@@ -731,6 +731,7 @@ Offset  Register            Access  Update     Reset       Content
 0x240   ACQ_STATUS          RO      --         --          Acquisition state
 0x244   ACQ_MSE[p]          RO      --         --          Acquisition MSE
 0x24C   ACQ_DISP[p]         RO      --         --          Acquisition dispersion
+0x258   ACQ_MSE_DD          RW      shadowed   0x000147AE  Hand-off threshold from SAG to DD
 0x280   MON_CTRL            RW      shadowed   0x0000000A  Monitor control
 0x284   MER[p]              RO      --         --          MER
 0x28C   MER_ERR[p]          RO      --         --          MER error power
@@ -1295,6 +1296,14 @@ Bits   Field       Access  Reset       Description
                                        of polarization ``p``, in the units of
                                        ``ACQ_DISP_OPEN``
 =====  ==========  ======  ==========  ================================================
+
+ACQ_MSE_DD (0x258)
+~~~~~~~~~~~~~~~~~~
+
+The register holds one 24-bit unsigned field ``VALUE`` in bits 23:0, in the units of
+``ACQ_MSE_LOCK``. SAG hands off to DD at a window where the MSE of no polarization is above it.
+Because it only gates the hand-off, you can set it above ``ACQ_MSE_LOSS`` and above the MSE of a
+random signal, which SAG needs at 256-QAM and above.
 
 MON_CTRL (0x280)
 ~~~~~~~~~~~~~~~~

@@ -168,6 +168,7 @@ module hd_acq
   symcnt_t mse_count;
   logic [NPOL-1:0] mse_good;
   logic [NPOL-1:0] mse_bad;
+  logic [NPOL-1:0] mse_high;
   logic [NPOL-1:0] mse_sat;
 
   hd_acq_mse u_mse (
@@ -184,6 +185,7 @@ module hd_acq
       .o_mse    (o_mse),
       .o_good   (mse_good),
       .o_bad    (mse_bad),
+      .o_high   (mse_high),
       .o_sat    (mse_sat)
   );
 
@@ -280,6 +282,7 @@ module hd_acq
   logic mse_have_r;
   logic [NPOL-1:0] good_win_r;
   logic [NPOL-1:0] bad_win_r;
+  logic [NPOL-1:0] high_win_r;
   symcnt_t det_count_r;
   logic det_have_r;
   logic singular_r;
@@ -297,6 +300,7 @@ module hd_acq
       mse_have_r  <= 1'b0;
       good_win_r  <= '0;
       bad_win_r   <= '0;
+      high_win_r  <= '0;
       det_count_r <= '0;
       det_have_r  <= 1'b0;
       singular_r  <= 1'b0;
@@ -315,6 +319,7 @@ module hd_acq
         mse_have_r  <= 1'b1;
         good_win_r  <= mse_good;
         bad_win_r   <= mse_bad;
+        high_win_r  <= mse_high;
       end
       if (det_valid) begin
         det_count_r <= det_count;
@@ -363,6 +368,7 @@ module hd_acq
       .i_gain          (gain_r),
       .i_good          (good_win_r),
       .i_bad           (bad_win_r),
+      .i_high          (high_win_r),
       .i_loss          (loss_r),
       .i_singular      (singular_r),
       .i_llr_valid     (i_llr_valid),
@@ -399,7 +405,7 @@ module hd_acq
   a_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_en |=> $stable({eq_count_r, eq_k_r, eq_have_r, open_r, ring_r, line_r, gain_r, mse_count_r, mse_have_r,
-                         good_win_r, bad_win_r, loss_hist_r, loss_valid_r, loss_wr_idx_r, loss_r, det_count_r, det_have_r, singular_r, due_r, window_len_r}))
+                         good_win_r, bad_win_r, high_win_r, loss_hist_r, loss_valid_r, loss_wr_idx_r, loss_r, det_count_r, det_have_r, singular_r, due_r, window_len_r}))
   else $error("hd_acq: window state changed with the unit enable low");
 
   a_step_needs_enable :

@@ -16,6 +16,7 @@ module hd_acq_mse
     output logic     [NPOL-1:0][ACQ_METRIC_W-1:0] o_mse,
     output logic     [NPOL-1:0]                   o_good,
     output logic     [NPOL-1:0]                   o_bad,
+    output logic     [NPOL-1:0]                   o_high,
     output logic     [NPOL-1:0]                   o_sat
 );
 
@@ -34,6 +35,7 @@ module hd_acq_mse
   logic [3:0] k_act_r;
   logic [23:0] lock_act_r;
   logic [23:0] loss_act_r;
+  logic [23:0] dd_act_r;
   logic [WIN_W-1:0] win_mask;
 
   assign load_cfg = i_valid & i_meta.tag;
@@ -55,6 +57,7 @@ module hd_acq_mse
       k_act_r    <= k_sel;
       lock_act_r <= i_cfg.mse_lock;
       loss_act_r <= i_cfg.mse_loss;
+      dd_act_r   <= i_cfg.mse_dd;
     end
   end
 
@@ -147,6 +150,7 @@ module hd_acq_mse
       o_mse   <= '0;
       o_good  <= '0;
       o_bad   <= '0;
+      o_high  <= '0;
       o_count <= '0;
       o_sat   <= '0;
     end else begin
@@ -157,6 +161,7 @@ module hd_acq_mse
           o_mse[p]  <= mean[p];
           o_good[p] <= mean[p] < lock_act_r;
           o_bad[p]  <= mean[p] > loss_act_r;
+          o_high[p] <= mean[p] > dd_act_r;
         end
         o_count <= count_r[4];
       end
@@ -172,7 +177,7 @@ module hd_acq_mse
 
   a_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_en |=> $stable({k_act_r, lock_act_r, loss_act_r, sum_r, o_mse, o_good, o_bad, o_count}))
+      !i_en |=> $stable({k_act_r, lock_act_r, loss_act_r, dd_act_r, sum_r, o_mse, o_good, o_bad, o_high, o_count}))
   else $error("hd_acq_mse: state changed with the unit enable low");
 `endif
 

@@ -22,6 +22,7 @@ module hd_acq_seq
     input  acq_gain_t  [       NPOL-1:0] i_gain,
     input  logic       [       NPOL-1:0] i_good,
     input  logic       [       NPOL-1:0] i_bad,
+    input  logic       [       NPOL-1:0] i_high,
     input  logic       [       NPOL-1:0] i_loss,
     input  logic                         i_singular,
     input  logic                         i_llr_valid,
@@ -84,7 +85,6 @@ module hd_acq_seq
   logic [NPOL-1:0][ACQ_COUNT_W-1:0] good_count;
   logic [NPOL-1:0][ACQ_COUNT_W-1:0] bad_count;
   logic all_good;
-  logic any_bad;
   logic detect_move;
   logic detect_butterfly;
 
@@ -113,12 +113,10 @@ module hd_acq_seq
   // Count the windows with this one
   always_comb begin
     all_good = 1'b1;
-    any_bad  = 1'b0;
     for (int p = 0; p < NPOL; p++) begin
       good_count[p] = i_good[p] ? ((good_r[p] == COUNT_MAX) ? COUNT_MAX : good_r[p] + 1'b1) : '0;
       bad_count[p] = i_bad[p] ? ((bad_r[p] == COUNT_MAX) ? COUNT_MAX : bad_r[p] + 1'b1) : '0;
       all_good = all_good & (good_count[p] >= lock_windows);
-      any_bad = any_bad | i_bad[p];
     end
   end
 
@@ -183,7 +181,7 @@ module hd_acq_seq
           end else if (window && state_r == ACQ_CMA && &i_open) begin
             state_nxt = ACQ_SAG;
             enter     = 1'b1;
-          end else if (window && state_r == ACQ_SAG && !any_bad) begin
+          end else if (window && state_r == ACQ_SAG && !(|i_high)) begin
             state_nxt = ACQ_DD;
             enter     = 1'b1;
           end else if (window && state_r == ACQ_DD && all_good) begin

@@ -546,6 +546,7 @@ package hd_pkg;
     logic [23:0] t_holdoff;
     logic [23:0] mse_lock;
     logic [23:0] mse_loss;
+    logic [23:0] mse_dd;
     logic [23:0] disp_open;
     logic [15:0] kurt_frac;
     logic [15:0] line_frac;
@@ -731,6 +732,7 @@ package hd_pkg;
   localparam logic [11:0] REG_ACQ_STATUS = 12'h240;
   localparam logic [11:0] REG_ACQ_MSE = 12'h244;
   localparam logic [11:0] REG_ACQ_DISP = 12'h24C;
+  localparam logic [11:0] REG_ACQ_MSE_DD = 12'h258;
 
   localparam logic [11:0] REG_MON_CTRL = 12'h280;
   localparam logic [11:0] REG_MER = 12'h284;

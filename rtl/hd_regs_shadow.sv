@@ -55,7 +55,8 @@ module hd_regs_shadow
   localparam int SH_TRIM_THRESH = 41;
   localparam int SH_RELEASE_MSE = 42;
   localparam int SH_PROBE_INTERVAL = 43;
-  localparam int NSHADOW = 44;
+  localparam int SH_ACQ_MSE_DD = 44;
+  localparam int NSHADOW = 45;
   localparam int SH_INDEX_W = $clog2(NSHADOW);
 
   // Field positions
@@ -179,6 +180,7 @@ module hd_regs_shadow
     c.acq.t_holdoff = 24'd1024;
     c.acq.mse_lock = 24'd41943;
     c.acq.mse_loss = 24'd83886;
+    c.acq.mse_dd = 24'd83886;
     c.acq.disp_open = 24'h10_0000;
     c.acq.kurt_frac = 16'h4000;
     c.acq.line_frac = 16'h2000;
@@ -303,6 +305,7 @@ module hd_regs_shadow
       SH_ACQ_T_HOLDOFF: w[23:0] = c.acq.t_holdoff;
       SH_ACQ_MSE_LOCK: w[23:0] = c.acq.mse_lock;
       SH_ACQ_MSE_LOSS: w[23:0] = c.acq.mse_loss;
+      SH_ACQ_MSE_DD: w[23:0] = c.acq.mse_dd;
       SH_ACQ_DISP_OPEN: w[23:0] = c.acq.disp_open;
       SH_ACQ_KURT_FRAC: w[15:0] = c.acq.kurt_frac;
       SH_ACQ_LINE_FRAC: w[15:0] = c.acq.line_frac;
@@ -434,6 +437,7 @@ module hd_regs_shadow
       SH_ACQ_T_HOLDOFF: c.acq.t_holdoff = w[23:0];
       SH_ACQ_MSE_LOCK: c.acq.mse_lock = w[23:0];
       SH_ACQ_MSE_LOSS: c.acq.mse_loss = w[23:0];
+      SH_ACQ_MSE_DD: c.acq.mse_dd = w[23:0];
       SH_ACQ_DISP_OPEN: c.acq.disp_open = w[23:0];
       SH_ACQ_KURT_FRAC: c.acq.kurt_frac = w[15:0];
       SH_ACQ_LINE_FRAC: c.acq.line_frac = w[15:0];
@@ -509,6 +513,7 @@ module hd_regs_shadow
       REG_ACQ_T_HOLDOFF: index = SH_INDEX_W'(SH_ACQ_T_HOLDOFF);
       REG_ACQ_MSE_LOCK: index = SH_INDEX_W'(SH_ACQ_MSE_LOCK);
       REG_ACQ_MSE_LOSS: index = SH_INDEX_W'(SH_ACQ_MSE_LOSS);
+      REG_ACQ_MSE_DD: index = SH_INDEX_W'(SH_ACQ_MSE_DD);
       REG_ACQ_DISP_OPEN: index = SH_INDEX_W'(SH_ACQ_DISP_OPEN);
       REG_ACQ_KURT_FRAC: index = SH_INDEX_W'(SH_ACQ_KURT_FRAC);
       REG_ACQ_LINE_FRAC: index = SH_INDEX_W'(SH_ACQ_LINE_FRAC);

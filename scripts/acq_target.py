@@ -35,8 +35,9 @@ NOISE_BAND = 1.5
 # A run ends once both lock flags have held for this many symbols
 HELD_LOCK = 8192
 
-# Lock and loss thresholds below the MSE of a random point on the grid, 1/(M - 1) of 2^22
-MSE_THRESHOLDS = {1: (0xA3D7, 0x147AE), 3: (12000, 16000)}
+# Lock and loss thresholds below the MSE of a random point on the grid, 1/(M - 1) of 2^22, and the
+# hand-off threshold of SAG above it at 256-QAM, where SAG leaves an MSE of 17,500 to 20,000
+MSE_THRESHOLDS = {1: (0xA3D7, 0x147AE, 0x147AE), 3: (12000, 16000, 24576)}
 
 # Sequencer settings of the target runs
 TARGET_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 10, "lock_windows": 3,
@@ -93,7 +94,8 @@ def run_cfg(order):
         "carrier": {"loop_en": 1, "freeze": 0, "kp": (4, 1), "ki": (13, 9), "freq_init": 0, "fd_en": 1,
                     "fd_span": 8, "fd_ring_tol": 128, "kf": (1, 2)},
         "slicer": {"order": order, "llr_scale": [4096] * 6},
-        "acq": dict(TARGET_ACQ, mse_lock=MSE_THRESHOLDS[order][0], mse_loss=MSE_THRESHOLDS[order][1]),
+        "acq": dict(TARGET_ACQ, mse_lock=MSE_THRESHOLDS[order][0], mse_loss=MSE_THRESHOLDS[order][1],
+                    mse_dd=MSE_THRESHOLDS[order][2]),
         "dfe": dict(TARGET_DFE),
     }
     for unit, fields in ORDER_SETTINGS[order].items():
@@ -547,7 +549,8 @@ def target_guard():
 # that and the 6.7 % of a random signal.
 ROBUST_CASES = {"pn63": {"period": 63}, "pn255": {"period": 255}, "pn256": {"period": 256},
                 "tone": {"tone_db": 10.0, "amplitude": 700.0,
-                         "acq": {"t_whiten": 8000, "mse_lock": 0x28F5C, "mse_loss": 0x33333}}}
+                         "acq": {"t_whiten": 8000, "mse_lock": 0x28F5C, "mse_loss": 0x33333,
+                                                                  "mse_dd": 0x33333}}}
 PERIODIC_SYMBOLS = 30_000
 FIRST_STRETCH = 40_000
 

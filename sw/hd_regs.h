@@ -75,6 +75,7 @@
 #define HD_REG_ACQ_STATUS                     0x240u
 #define HD_REG_ACQ_MSE                        0x244u
 #define HD_REG_ACQ_DISP                       0x24Cu
+#define HD_REG_ACQ_MSE_DD                     0x258u
 #define HD_REG_MON_CTRL                       0x280u
 #define HD_REG_MER                            0x284u
 #define HD_REG_MER_ERR                        0x28Cu
@@ -398,6 +399,7 @@
 #define HD_ACQ_T_HOLDOFF_RESET                0x00000400u
 #define HD_ACQ_MSE_LOCK_RESET                 0x0000A3D7u
 #define HD_ACQ_MSE_LOSS_RESET                 0x000147AEu
+#define HD_ACQ_MSE_DD_RESET                   0x000147AEu
 #define HD_ACQ_DISP_OPEN_RESET                0x00100000u
 #define HD_ACQ_KURT_FRAC_RESET                0x00004000u
 #define HD_ACQ_LINE_FRAC_RESET                0x00002000u

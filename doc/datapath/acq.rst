@@ -161,7 +161,7 @@ Term of the slicer error
 
 For each polarization, with ``e = (er, ei)`` the slicer error of symbol
 ``m``: ``x_mse = min(er^2 + ei^2, 2^24 - 1)``. The MSE is in squared LSBs of
-the 16-bit symbol scale, the units of ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS``.
+the 16-bit symbol scale, the units of ``ACQ_MSE_LOCK``, ``ACQ_MSE_LOSS`` and ``ACQ_MSE_DD``.
 The default ``ACQ_MSE_LOCK`` of 41,943 is 1 % of the mean symbol energy.
 
 Note that an error spread evenly over a decision cell already has an MSE of
@@ -192,6 +192,8 @@ Result            Rule                                                          
 ================= ================================================================ ==========================
 good              ``E < ACQ_MSE_LOCK``                                              MSE below lock threshold
 bad               ``E > ACQ_MSE_LOSS``                                              MSE above loss threshold
+high              ``E > ACQ_MSE_DD``                                                MSE above hand-off
+                                                                                    threshold
 open              ``D * 2^16 < h * P``, ``h = (ACQ_DISP_OPEN * P) >> 16``           eye open, normalized
                                                                                     dispersion below
                                                                                     ``ACQ_DISP_OPEN / 2^24``
@@ -280,7 +282,7 @@ The step of ``n`` applies the first rule that matches:
 6. CMA, SAG or DD, evaluating a window where the ring or line detector of
    any polarization fires: moving restart.
 7. CMA evaluating a window where every polarization is open: go to SAG.
-8. SAG evaluating a window where no polarization is bad: go to DD.
+8. SAG evaluating a window where no polarization is high: go to DD.
 9. DD evaluating a window where every polarization's ``G``, counted with
    this window, reaches ``LOCK_WINDOWS``: go to LOCKED with every lock flag
    set.
@@ -600,13 +602,13 @@ The bit-true chain does not follow the float budget, for three reasons that the 
 show. They were found on seeds 0 and 2 with the schedule above, in single runs of the bit-true model
 with the setting named changed.
 
-* SAG does not hand off to DD. Rule 8 requires the slicer MSE of every polarization to be at or
-  below ``ACQ_MSE_LOSS`` (16,000 at 256-QAM, just below the 16,448 of a random point). Even with the
-  carrier pinned (zero offset, detector off, ``KI`` = 0), SAG at 2^-14 or 2^-15 stays at an MSE of
-  17,500 to 20,000 for the whole of ``ACQ_T_SAG``, so every attempt times out in SAG and restarts.
-  The float SAG ends these seeds at 21.5 and 22.0 dB, and the float DD, entered on time, takes them
-  to 26.3 and 26.6 dB. ``ACQ_MSE_LOSS`` cannot be raised, because it also declares the loss of lock,
-  so the hand-off needs a threshold of its own in ``hd_acq``.
+* SAG did not hand off to DD while rule 8 compared the slicer MSE with ``ACQ_MSE_LOSS`` (16,000 at
+  256-QAM, just below the 16,448 of a random point). Even with the carrier pinned (zero offset,
+  detector off, ``KI`` = 0), SAG at 2^-14 or 2^-15 stays at an MSE of 17,500 to 20,000 for the whole
+  of ``ACQ_T_SAG``, so every attempt timed out in SAG and restarted. The float SAG ends these seeds
+  at 21.5 and 22.0 dB, and the float DD, entered on time, takes them to 26.3 and 26.6 dB. Rule 8 now
+  compares with ``ACQ_MSE_DD``, which ``make target-acq`` sets to 24,576 at 256-QAM, and these
+  runs were not repeated with it.
 * DD does not converge. With ``ACQ_MSE_LOSS`` raised to 24,576 for a trial and the carrier pinned,
   SAG hands off to DD about 2,000 symbols after it starts, but DD at 2^-15 then stays at an MSE of
   16,900 to 20,000 for the whole of ``ACQ_T_DD`` on both seeds, with ``KP`` at 4 x 2^-1 or 4 x 2^-3

@@ -8,7 +8,7 @@ module hd_acq_tb;
   localparam int RESET_CYCLES = 4;
   localparam int FIRST_SLOT = 8;
   localparam int DRAIN_CYCLES = 200;
-  localparam int NCFG = 31;
+  localparam int NCFG = 32;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -152,6 +152,7 @@ module hd_acq_tb;
     value.adapt.init_mode = init_mode_e'(fields[28]);
     value.carrier.fd_en = fields[29][0];
     value.slicer.order = order_t'(fields[30]);
+    value.acq.mse_dd = 24'(fields[31]);
     return value;
   endfunction
 

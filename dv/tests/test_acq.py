@@ -42,7 +42,7 @@ def fast_cfg(build, **acq_fields):
     spec = get_build(build)
     fields = {"seq_en": 1, "auto_retry": 1, "max_restarts": 3, "metric_win": 5, "lock_windows": 2,
               "loss_windows": 2, "t_settle": 10, "t_whiten": 20, "t_cma": 300, "t_sag": 300, "t_dd": 300,
-              "t_holdoff": 60, "mse_lock": 41943, "mse_loss": 83886, "disp_open": 0x100000,
+              "t_holdoff": 60, "mse_lock": 41943, "mse_loss": 83886, "mse_dd": 83886, "disp_open": 0x100000,
               "kurt_frac": 0x4000, "line_frac": 0x6000, "det_frac": 0x8000,
               "center_list": list(acq.DEFAULT_CENTERS[spec.name])}
     fields.update(acq_fields)
@@ -51,11 +51,11 @@ def fast_cfg(build, **acq_fields):
 
 
 def cfg_fields(cfg):
-    """The 31 numbers of the testbench for one committed set."""
-    a = cfg["acq"]
+    """The numbers of the testbench for one committed set."""
+    a = dict(acq.DEFAULT_ACQ, **cfg["acq"])
     return ([int(a[name]) for name in ACQ_FIELDS] + [int(c) for c in a["center_list"]]
             + [int(cfg["adapt"]["mode"]), int(cfg["adapt"]["center"]), int(cfg["adapt"]["init_mode"]),
-               int(cfg["carrier"]["fd_en"]), int(cfg["slicer"]["order"])])
+               int(cfg["carrier"]["fd_en"]), int(cfg["slicer"]["order"]), int(a["mse_dd"])])
 
 
 def merge(base, update):

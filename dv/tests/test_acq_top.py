@@ -21,7 +21,7 @@ BAUD = 110e6
 ACQ_CTRL = 0x200
 ACQ_LIMITS = {"t_settle": 0x204, "t_whiten": 0x208, "t_cma": 0x20C, "t_sag": 0x210, "t_dd": 0x214,
               "t_holdoff": 0x218, "mse_lock": 0x21C, "mse_loss": 0x220, "disp_open": 0x224, "kurt_frac": 0x228,
-              "line_frac": 0x22C, "det_frac": 0x230}
+              "line_frac": 0x22C, "det_frac": 0x230, "mse_dd": 0x258}
 ACQ_CENTER0, ACQ_CENTER1, ACQ_STATUS = 0x234, 0x238, 0x240
 EQ_CTRL = 0x100
 CTRL_START = 1
@@ -289,7 +289,7 @@ def test_acq_misconvergence_then_iid(case):
 # MSE thresholds and judge rate of the tone case. The notch that removes the tone also removes part of
 # the signal spectrum, which leaves an MSE of 2.3 to 2.9 % and up to 1.3 % decision errors on a correct
 # lock, so both thresholds sit above 3 % and a misconverged lock still stays far above the rate.
-TONE_MSE = {"mse_lock": 0x28F5C, "mse_loss": 0x33333}
+TONE_MSE = {"mse_lock": 0x28F5C, "mse_loss": 0x33333, "mse_dd": 0x33333}
 TONE_JUDGE_RATE = 0.1
 
 
@@ -484,7 +484,7 @@ def test_acq_fail_holdoff_and_retry():
 # Order, Es/N0 and MSE thresholds of the lock before the switch. The thresholds stay below
 # 2^22 / (M - 1) of the order. 64-QAM runs the same switch at an order that locks today.
 SWITCH_FROM = {
-    "4096qam": (5, 42.0, {"mse_lock": 600, "mse_loss": 900}),
+    "4096qam": (5, 42.0, {"mse_lock": 600, "mse_loss": 900, "mse_dd": 900}),
     "64qam": (2, 33.0, {}),
 }
 

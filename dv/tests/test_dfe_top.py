@@ -725,7 +725,7 @@ def test_guard_held_loses_lock_and_reacquires():
 
 def guard_held_run(name, nsym, reacquire):
     # Loss on MSE is set out of reach, so only the guard can end the lock
-    scenario = acq_top.Scenario(name, order=1, esn0=30.0, mse_loss=0xFFFFFF)
+    scenario = acq_top.Scenario(name, order=1, esn0=30.0, mse_loss=0xFFFFFF, mse_dd=0xFFFFFF)
     scenario.cfg["dfe"] = dict(dfe.DEFAULT_CFG, **GUARD_HELD_DFE)
     two_ray_channel(scenario.sim, [(3, -10.0, 20.0)])
     start, length, depth = GUARD_HELD_FADE

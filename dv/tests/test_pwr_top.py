@@ -71,7 +71,7 @@ def signed16(value):
 # Design review R2: rain fade after the cross banks are trimmed
 
 def test_rain_fade_restores_cross_banks():
-    scenario = power_scenario("pwr_rain", order=1, esn0=30.0, mse_loss=0x28F5C)
+    scenario = power_scenario("pwr_rain", order=1, esn0=30.0, mse_loss=0x28F5C, mse_dd=0x28F5C)
     build = scenario.build
     sim = scenario.sim
     sim.plusargs.update({"xpol_re": XPOL_CLEAR,

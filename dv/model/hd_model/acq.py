@@ -35,7 +35,7 @@ STATE_LIMIT = {SETTLE: "t_settle", WHITEN: "t_whiten", CMA: "t_cma", SAG: "t_sag
 DEFAULT_ACQ = {
     "seq_en": 0, "auto_retry": 1, "max_restarts": 8, "metric_win": 10, "lock_windows": 3, "loss_windows": 3,
     "t_settle": 0x1000, "t_whiten": 0x4000, "t_cma": 0x10000, "t_sag": 0x10000, "t_dd": 0x8000,
-    "t_holdoff": 0x400, "mse_lock": 0xA3D7, "mse_loss": 0x147AE, "disp_open": 0x100000, "kurt_frac": 0x4000,
+    "t_holdoff": 0x400, "mse_lock": 0xA3D7, "mse_loss": 0x147AE, "mse_dd": 0x147AE, "disp_open": 0x100000, "kurt_frac": 0x4000,
     "line_frac": 0x2000, "det_frac": 0x8000,
     "gear_en": 0, "step_gear": ((1, 14), (1, 15), (1, 16), (1, 17)), "disp_gear": (0x40000, 0x20000, 0x10000),
     "car_sched": 0, "kp_track": (4, 2), "ki_track": (13, 11), "kf_low": (1, 8),
@@ -312,7 +312,7 @@ class Sequencer:
     def _compare(self, m, k, order, acq):
         table = TERM_TABLE[order]
         result = {"m": m, "k": k, "W": 1 << k, "singular": False, "gear": self.gear}
-        for name in ("P", "K", "D", "E", "Cr", "Ci", "good", "bad", "open", "ring", "line", "calm"):
+        for name in ("P", "K", "D", "E", "Cr", "Ci", "good", "bad", "high", "open", "ring", "line", "calm"):
             result[name] = []
         tk = (int(acq["kurt_frac"]) * table["X"]) >> 16
         for pol in range(self.spec.npol):
@@ -325,6 +325,7 @@ class Sequencer:
             lp = (int(acq["line_frac"]) * p) >> 16
             result["good"].append(values["E"] < int(acq["mse_lock"]))
             result["bad"].append(values["E"] > int(acq["mse_loss"]))
+            result["high"].append(values["E"] > int(acq["mse_dd"]))
             result["open"].append(values["D"] * (1 << 16) < h * p)
             gear_level = list(acq["disp_gear"])[min(self.gear, GEARS - 2)]
             result["calm"].append(values["D"] * (1 << 16) < ((int(gear_level) * p) >> 16) * p)
@@ -427,7 +428,7 @@ class Sequencer:
         elif state == CMA and result is not None and all(result["open"]) and (
                 not acq["gear_en"] or self.gear == GEARS - 1):
             target = SAG
-        elif state == SAG and result is not None and not any(result["bad"]):
+        elif state == SAG and result is not None and not any(result["high"]):
             target = DD
         elif state == DD and result is not None and all(
                 min(g + 1, COUNT_MAX) >= lock_windows and ok for g, ok in zip(self.good, result["good"])):
