@@ -274,8 +274,7 @@ You bring a link up at 1024-QAM or 4096-QAM by acquiring at QPSK and then switch
 symbol count that you choose:
 
 1. Acquire with ``ORDER`` at QPSK while the far end sends QPSK, and wait for both lock flags.
-2. Read the count of a recent beat from TUSER. Write ``ORDER``, the lock thresholds of the new order
-   (``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS``), ``AGC_TARGET`` at the mean energy of the new order
+2. Read the count of a recent beat from TUSER. Write ``ORDER``, ``AGC_TARGET`` at the mean energy of the new order
    (4,152,330 for 4096-QAM and 4,149,288 for 1024-QAM), slow front-end loops in ``FRONT_CTRL``
    (``AGC_STEP`` 12, ``IQ_STEP`` 14, ``DC_SHIFT`` 15) and ``COMMIT_COUNT``, the count read plus a
    margin that covers the latency of your software. Then commit with ``AT`` = 1.
@@ -721,7 +720,7 @@ Offset  Register            Access  Update     Reset       Content
 0x214   ACQ_T_DD            RW      shadowed   0x00008000  Decision-directed time
 0x218   ACQ_T_HOLDOFF       RW      shadowed   0x00000400  Holdoff time
 0x21C   ACQ_MSE_LOCK        RW      shadowed   0x0000A3D7  Lock threshold
-0x220   ACQ_MSE_LOSS        RW      shadowed   0x000147AE  Loss threshold
+0x220   ACQ_MSE_LOSS        RW      shadowed   0x0000F5C3  Loss threshold
 0x224   ACQ_DISP_OPEN       RW      shadowed   0x00100000  Eye opening threshold
 0x228   ACQ_KURT_FRAC       RW      shadowed   0x00004000  Kurtosis fraction
 0x22C   ACQ_LINE_FRAC       RW      shadowed   0x00002000  Line fraction
@@ -1228,9 +1227,11 @@ ACQ_T_SETTLE to ACQ_DISP_OPEN (0x204 to 0x224)
 Each of the nine registers ``ACQ_T_SETTLE``, ``ACQ_T_WHITEN``, ``ACQ_T_CMA``, ``ACQ_T_SAG``,
 ``ACQ_T_DD``, ``ACQ_T_HOLDOFF``, ``ACQ_MSE_LOCK``, ``ACQ_MSE_LOSS`` and ``ACQ_DISP_OPEN`` holds one
 24-bit unsigned field ``VALUE`` in bits 23:0. Times are state limits in symbol slots, and a limit of 0
-acts as 1. ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS`` are in squared LSBs of the 16-bit symbol scale, whose
-mean symbol energy is 2^22. Both must stay below 2^22 / (M - 1) for an order of M points, because a
-random signal reaches that MSE (the reset values suit QPSK and 16-QAM). ``ACQ_DISP_OPEN`` is the normalized ring dispersion below which the eye
+acts as 1. ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS`` are slicer MSE thresholds, in squared LSBs of the
+16-bit symbol scale (mean symbol energy 2^22) at QPSK to 64-QAM. The sequencer scales them to the
+committed order with the table of the sequencer specification, so they follow the squared decision
+distance from 64-QAM up and an order commit needs no new thresholds. The reset values stay below
+the MSE of a random signal, 2^22 / (M - 1), at every order. ``ACQ_DISP_OPEN`` is the normalized ring dispersion below which the eye
 counts as open, with 1.0 = 2^24. The reset values are in the register map.
 
 ACQ_KURT_FRAC, ACQ_LINE_FRAC, ACQ_DET_FRAC (0x228 to 0x230)
@@ -1282,8 +1283,8 @@ ACQ_MSE (0x244 + 4p)
 Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
 23:0   MSE         RO      --          Mean squared error of the last completed metric
-                                       window of polarization ``p``, in the units of
-                                       ``ACQ_MSE_LOCK``
+                                       window of polarization ``p``, in squared LSBs
+                                       of the 16-bit symbol scale
 =====  ==========  ======  ==========  ================================================
 
 ACQ_DISP (0x24C + 4p)
@@ -1301,7 +1302,7 @@ ACQ_MSE_DD (0x258)
 ~~~~~~~~~~~~~~~~~~
 
 The register holds one 24-bit unsigned field ``VALUE`` in bits 23:0, in the units of
-``ACQ_MSE_LOCK``. SAG hands off to DD at a window where the MSE of no polarization is above it.
+``ACQ_MSE_LOCK`` and scaled to the order in the same way. SAG hands off to DD at a window where the MSE of no polarization is above it.
 Because it only gates the hand-off, you can set it above ``ACQ_MSE_LOSS`` and above the MSE of a
 random signal, which SAG needs at 256-QAM and above.
 

@@ -342,7 +342,8 @@ Scenarios
        false lock outside the stretch from 200 symbols before the fade to 200 symbols after the
        declared loss
    * - ``test_acq_order_switch_in_tracking``
-     - Lock at 4096-QAM and 42 dB with ``ACQ_MSE_LOCK`` 600 and ``ACQ_MSE_LOSS`` 900, then an order
+     - Lock at 4096-QAM and 42 dB with lock and loss thresholds of 600 and 900 (``ACQ_MSE_LOCK``
+       39,401 and ``ACQ_MSE_LOSS`` 59,101), then an order
        change to QPSK committed at the count of the last beat plus 3,000, with the transmitter
        switched about 1,000 symbols earlier. The same from 64-QAM at 33 dB with the reset thresholds
      - The first QPSK beat has exactly the target count, the lock flag stays set from 1,000 symbols
@@ -405,9 +406,10 @@ drawn up to 1 % of the symbol rate, and 40 seeds that each draw a two-ray echo 1
 late at -6 to -1 dB with a random phase, plus the nonminimum-phase echo 1 dB above the direct path.
 Pass is a DD lock within 60,000 symbols in at least 38 of 40 seeds. It prints a table by echo delay
 and level with the linear MMSE bound of each channel and lists the misses. The run sets
-``ACQ_MSE_LOCK`` to 12,000 and ``ACQ_MSE_LOSS`` to 16,000, below 16,448 (2^22/(M - 1)), because a point
-spread evenly over a grid cell already has an MSE of 1/(M - 1) of the symbol energy (0.39 % at
-256-QAM), so the 1 % reset value would declare lock on any signal. Fixed matched taps settle near
+the lock and loss thresholds to 12,000 and 16,000 at 256-QAM (``ACQ_MSE_LOCK`` 48,615 and
+``ACQ_MSE_LOSS`` 64,819), below 16,448 (2^22/(M - 1)), because a point spread evenly over a grid cell
+already has an MSE of 1/(M - 1) of the symbol energy (0.39 % at 256-QAM). The hand-off threshold is
+24,576 (``ACQ_MSE_DD`` 99,562), above the MSE that SAG leaves at 256-QAM. Fixed matched taps settle near
 7,200 on a clean channel at 30 dB, so a lower threshold could never be met.
 
 ``make target-robust`` runs 40 seeds for each misconvergence case at 16-QAM, 110 Mbaud and 30 dB on
@@ -501,7 +503,7 @@ the direct path.
        surge, beats bit-exact. Expected to fail (lock lost after the surge)
    * - ``test_guard_trip_256qam_in_locked``
      - The same at 33 dB with the guard at ``WIN`` 10 and ``TRIP`` 8, the order switched to 256-QAM
-       after lock (``ACQ_MSE_LOCK`` 12,000, ``ACQ_MSE_LOSS`` 16,000) and the surge well after the
+       after lock (lock and loss thresholds 12,000 and 16,000 at 256-QAM) and the surge well after the
        switch
      - As above at 256-QAM, the order changing at exactly the committed count. Expected to fail
        (trips in normal tracking, lock lost after the surge)

@@ -177,6 +177,7 @@ module hd_acq
       .i_test_en(i_test_en),
       .i_en     (i_en),
       .i_cfg    (i_cfg.acq),
+      .i_order  (i_cfg.slicer.order),
       .i_valid  (i_dec_valid),
       .i_err    (i_dec_err),
       .i_meta   (i_dec_meta),

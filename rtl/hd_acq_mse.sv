@@ -8,6 +8,7 @@ module hd_acq_mse
     input  logic                                  i_test_en,
     input  logic                                  i_en,
     input  cfg_acq_t                              i_cfg,
+    input  order_t                                i_order,
     input  logic                                  i_valid,
     input  cplx_t    [NPOL-1:0]                   i_err,
     input  meta_t                                 i_meta,
@@ -24,6 +25,9 @@ module hd_acq_mse
   localparam int SQ_W = 2 * SMP_W;
   localparam int WIN_W = 15;
   localparam logic [ACQ_METRIC_W-1:0] METRIC_MAX = '1;
+  localparam int VALUE_W = 24;
+  localparam int THR_W = VALUE_W + ACQ_MSE_SCALE_W - 16;
+  localparam int PROD_W = VALUE_W + ACQ_MSE_SCALE_W + 2;
 
   logic clk_mse;
   logic [4:1] vld_r;
@@ -36,6 +40,7 @@ module hd_acq_mse
   logic [23:0] lock_act_r;
   logic [23:0] loss_act_r;
   logic [23:0] dd_act_r;
+  order_t order_act_r;
   logic [WIN_W-1:0] win_mask;
 
   assign load_cfg = i_valid & i_meta.tag;
@@ -58,8 +63,38 @@ module hd_acq_mse
       lock_act_r <= i_cfg.mse_lock;
       loss_act_r <= i_cfg.mse_loss;
       dd_act_r   <= i_cfg.mse_dd;
+      order_act_r <= (i_order > order_t'(MAX_ORDER_CODE)) ? order_t'(MAX_ORDER_CODE) : i_order;
     end
   end
+
+  // Scale the thresholds to the order
+  // The products settle two cycles after the tagged symbol, and the first comparison that needs them
+  // is made four cycles after it.
+  logic [ACQ_MSE_SCALE_W:0] scale;
+  logic signed [2:0][PROD_W-1:0] thr_prod;
+  logic [2:0][VALUE_W-1:0] thr_value;
+  logic [THR_W-1:0] lock_thr;
+  logic [THR_W-1:0] loss_thr;
+  logic [THR_W-1:0] dd_thr;
+
+  assign scale = (ACQ_MSE_SCALE_W + 1)'(ACQ_MSE_SCALE[order_act_r]);
+  assign thr_value = {dd_act_r, loss_act_r, lock_act_r};
+
+  for (genvar t = 0; t < 3; t++) begin : g_scale
+    hd_acq_mul #(
+        .A_W(VALUE_W + 1),
+        .B_W(ACQ_MSE_SCALE_W + 1)
+    ) u_mul (
+        .i_clk(clk_mse),
+        .i_a  ({1'b0, thr_value[t]}),
+        .i_b  (scale),
+        .o_p  (thr_prod[t])
+    );
+  end
+
+  assign lock_thr = thr_prod[0][16+:THR_W];
+  assign loss_thr = thr_prod[1][16+:THR_W];
+  assign dd_thr   = thr_prod[2][16+:THR_W];
 
   // Carry the stage valids and side information
   logic [4:1][3:0] k_r;
@@ -159,9 +194,9 @@ module hd_acq_mse
       if (vld_r[4] && end_r[4]) begin
         for (int p = 0; p < NPOL; p++) begin
           o_mse[p]  <= mean[p];
-          o_good[p] <= mean[p] < lock_act_r;
-          o_bad[p]  <= mean[p] > loss_act_r;
-          o_high[p] <= mean[p] > dd_act_r;
+          o_good[p] <= THR_W'(mean[p]) < lock_thr;
+          o_bad[p]  <= THR_W'(mean[p]) > loss_thr;
+          o_high[p] <= THR_W'(mean[p]) > dd_thr;
         end
         o_count <= count_r[4];
       end

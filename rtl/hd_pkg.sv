@@ -475,6 +475,10 @@ package hd_pkg;
   localparam int ACQ_RING_J[6] = '{0, 2, 12, 56, 240, 992};
   localparam int ACQ_KURT_X[6] = '{0, 20972, 24966, 25906, 26138, 26195};
 
+  // MSE threshold scale per order in units of 2^-16, the squared level spacing relative to 64-QAM
+  localparam int ACQ_MSE_SCALE_W = 17;
+  localparam int ACQ_MSE_SCALE[6] = '{65536, 65536, 65536, 16177, 3993, 998};
+
   // Committed configuration, one sub-structure per unit
   typedef struct packed {
     logic dc_en;

@@ -179,7 +179,7 @@ module hd_regs_shadow
     c.acq.t_dd = 24'd32768;
     c.acq.t_holdoff = 24'd1024;
     c.acq.mse_lock = 24'd41943;
-    c.acq.mse_loss = 24'd83886;
+    c.acq.mse_loss = 24'd62915;
     c.acq.mse_dd = 24'd83886;
     c.acq.disp_open = 24'h10_0000;
     c.acq.kurt_frac = 16'h4000;

@@ -35,8 +35,8 @@ NOISE_BAND = 1.5
 # A run ends once both lock flags have held for this many symbols
 HELD_LOCK = 8192
 
-# Lock and loss thresholds below the MSE of a random point on the grid, 1/(M - 1) of 2^22, and the
-# hand-off threshold of SAG above it at 256-QAM, where SAG leaves an MSE of 17,500 to 20,000
+# Lock and loss MSE below that of a random point on the grid, 1/(M - 1) of 2^22, and the hand-off MSE
+# of SAG above it at 256-QAM, where SAG leaves an MSE of 17,500 to 20,000
 MSE_THRESHOLDS = {1: (0xA3D7, 0x147AE, 0x147AE), 3: (12000, 16000, 24576)}
 
 # Sequencer settings of the target runs
@@ -94,8 +94,8 @@ def run_cfg(order):
         "carrier": {"loop_en": 1, "freeze": 0, "kp": (4, 1), "ki": (13, 9), "freq_init": 0, "fd_en": 1,
                     "fd_span": 8, "fd_ring_tol": 128, "kf": (1, 2)},
         "slicer": {"order": order, "llr_scale": [4096] * 6},
-        "acq": dict(TARGET_ACQ, mse_lock=MSE_THRESHOLDS[order][0], mse_loss=MSE_THRESHOLDS[order][1],
-                    mse_dd=MSE_THRESHOLDS[order][2]),
+        "acq": dict(TARGET_ACQ, **{name: acq.mse_register(mse, order) for name, mse in
+                                   zip(("mse_lock", "mse_loss", "mse_dd"), MSE_THRESHOLDS[order])}),
         "dfe": dict(TARGET_DFE),
     }
     for unit, fields in ORDER_SETTINGS[order].items():

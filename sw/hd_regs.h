@@ -398,7 +398,7 @@
 #define HD_ACQ_T_DD_RESET                     0x00008000u
 #define HD_ACQ_T_HOLDOFF_RESET                0x00000400u
 #define HD_ACQ_MSE_LOCK_RESET                 0x0000A3D7u
-#define HD_ACQ_MSE_LOSS_RESET                 0x000147AEu
+#define HD_ACQ_MSE_LOSS_RESET                 0x0000F5C3u
 #define HD_ACQ_MSE_DD_RESET                   0x000147AEu
 #define HD_ACQ_DISP_OPEN_RESET                0x00100000u
 #define HD_ACQ_KURT_FRAC_RESET                0x00004000u

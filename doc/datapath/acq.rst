@@ -161,14 +161,40 @@ Term of the slicer error
 
 For each polarization, with ``e = (er, ei)`` the slicer error of symbol
 ``m``: ``x_mse = min(er^2 + ei^2, 2^24 - 1)``. The MSE is in squared LSBs of
-the 16-bit symbol scale, the units of ``ACQ_MSE_LOCK``, ``ACQ_MSE_LOSS`` and ``ACQ_MSE_DD``.
-The default ``ACQ_MSE_LOCK`` of 41,943 is 1 % of the mean symbol energy.
+the 16-bit symbol scale.
+
+The three MSE thresholds are scaled to the order of the stream, so one
+register value serves every order and an order commit needs no threshold
+write. With ``S`` the scale of the order from the table below, a register
+value ``V`` stands for the MSE ``(V * S) >> 16``:
+
+``Lk = (ACQ_MSE_LOCK * S) >> 16``, ``Ls = (ACQ_MSE_LOSS * S) >> 16`` and
+``Ld = (ACQ_MSE_DD * S) >> 16``.
+
+From 64-QAM up, ``S`` follows the squared level spacing ``a0^2`` relative to
+64-QAM, ``round(2^16 * a0^2 / 316^2)``. QPSK and 16-QAM keep the scale of
+64-QAM, because their decision cells are so wide that a threshold scaled
+with them would pass a misconverged eye (a QPSK lock threshold at the
+fraction of the cell that suits 4096-QAM lies near 20 % of the mean symbol
+energy). A register value is therefore an MSE in squared LSBs at QPSK to
+64-QAM.
+
+================ ========= =====================================================
+Order            ``S``     Reset thresholds ``Lk``, ``Ls``, ``Ld``
+================ ========= =====================================================
+QPSK to 64-QAM   65,536    41,943, 62,915, 83,886
+256-QAM          16,177    10,353, 15,530, 20,706
+1024-QAM         3,993     2,555, 3,833, 5,111
+4096-QAM         998       638, 958, 1,277
+================ ========= =====================================================
 
 Note that an error spread evenly over a decision cell already has an MSE of
-``2^22 / (M - 1)`` for an order of ``M`` points (16,448 at 256-QAM and 1,024
-at 4096-QAM), so a random signal passes any higher lock threshold. You must
-keep ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS`` below that value for the order in
-use. The reset values suit QPSK and 16-QAM.
+``2^22 / (M - 1)`` for an order of ``M`` points (66,576 at 64-QAM, 16,448 at
+256-QAM and 1,024 at 4096-QAM), so a random signal passes any higher lock or
+loss threshold. The reset values of ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS``
+stay below it at every order. ``ACQ_MSE_DD`` only gates the hand-off from SAG
+and lies above it from 64-QAM up, because SAG at 256-QAM leaves an MSE
+above that of a random point.
 
 Window values
 ~~~~~~~~~~~~~
@@ -190,9 +216,9 @@ committed for symbol ``m + 1``. Products are exact.
 ================= ================================================================ ==========================
 Result            Rule                                                             Meaning
 ================= ================================================================ ==========================
-good              ``E < ACQ_MSE_LOCK``                                              MSE below lock threshold
-bad               ``E > ACQ_MSE_LOSS``                                              MSE above loss threshold
-high              ``E > ACQ_MSE_DD``                                                MSE above hand-off
+good              ``E < Lk``                                                        MSE below lock threshold
+bad               ``E > Ls``                                                        MSE above loss threshold
+high              ``E > Ld``                                                        MSE above hand-off
                                                                                     threshold
 open              ``D * 2^16 < h * P``, ``h = (ACQ_DISP_OPEN * P) >> 16``           eye open, normalized
                                                                                     dispersion below
@@ -484,11 +510,11 @@ The noise is limited to 1.5 times the symbol rate by the filter of the
 top-level testbench, so Es/N0 is 30 dB in the band that the down-converter
 passes, as the specification assumes.
 
-DD can only declare lock when the slicer MSE stays below ``ACQ_MSE_LOCK``
+DD can only declare lock when the slicer MSE stays below ``Lk``
 for ``LOCK_WINDOWS`` windows. The hand-off threshold is the MER whose
-slicer MSE equals ``ACQ_MSE_LOCK`` for Gaussian error, with the decision
-errors folded back into the cells. For 256-QAM and ``ACQ_MSE_LOCK`` =
-12,000 it is 24.54 dB, so a channel whose bound lies below it cannot lock
+slicer MSE equals ``Lk`` for Gaussian error, with the decision
+errors folded back into the cells. For 256-QAM and ``Lk`` =
+12,000 (``ACQ_MSE_LOCK`` = 48,615) it is 24.54 dB, so a channel whose bound lies below it cannot lock
 at that threshold whatever the loops do. A channel above it can lock only
 if CMA and SAG bring the eye close enough to the bound for DD to finish.
 
@@ -607,8 +633,8 @@ with the setting named changed.
   detector off, ``KI`` = 0), SAG at 2^-14 or 2^-15 stays at an MSE of 17,500 to 20,000 for the whole
   of ``ACQ_T_SAG``, so every attempt timed out in SAG and restarted. The float SAG ends these seeds
   at 21.5 and 22.0 dB, and the float DD, entered on time, takes them to 26.3 and 26.6 dB. Rule 8 now
-  compares with ``ACQ_MSE_DD``, which ``make target-acq`` sets to 24,576 at 256-QAM, and these
-  runs were not repeated with it.
+  compares with ``Ld``, which ``make target-acq`` sets to 24,576 at 256-QAM, and these runs were
+  not repeated with it.
 * DD does not converge. With ``ACQ_MSE_LOSS`` raised to 24,576 for a trial and the carrier pinned,
   SAG hands off to DD about 2,000 symbols after it starts, but DD at 2^-15 then stays at an MSE of
   16,900 to 20,000 for the whole of ``ACQ_T_DD`` on both seeds, with ``KP`` at 4 x 2^-1 or 4 x 2^-3

@@ -30,11 +30,11 @@ TRACKING_SCHEDULE = [
 TRACKING_FRONT = {"agc_step": 12, "iq_step": 14, "dc_shift": 15}
 
 # Thresholds of the lock at the order the host switches to: the reset values for QPSK, and 0.6 and 0.9
-# times 2^22 / (M - 1) for the dense orders
+# times 2^22 / (M - 1) for the dense orders, as register values of that order
 ORDER_THRESHOLDS = {
     0: {"mse_lock": acq.DEFAULT_ACQ["mse_lock"], "mse_loss": acq.DEFAULT_ACQ["mse_loss"]},
-    4: {"mse_lock": 2400, "mse_loss": 3600},
-    5: {"mse_lock": 600, "mse_loss": 900},
+    4: {"mse_lock": acq.mse_register(2400, 4), "mse_loss": acq.mse_register(3600, 4)},
+    5: {"mse_lock": acq.mse_register(600, 5), "mse_loss": acq.mse_register(900, 5)},
 }
 MSE_LOCK, MSE_LOSS = 0x21C, 0x220
 MER = 0x284

@@ -1,5 +1,6 @@
 """Acquisition sequencer unit test against the bit-true model"""
 
+import re
 import sys
 from pathlib import Path
 
@@ -467,6 +468,43 @@ def test_sag_and_dd_timeouts(stage, tmp_path):
     assert ("DD" in seen) == (stage == "DD")
 
 
+def test_threshold_scale_matches_package():
+    """The per-order scale of the MSE thresholds in hd_pkg is the model's."""
+    text = (simrun.ROOT / "rtl" / "hd_pkg.sv").read_text()
+    match = re.search(r"ACQ_MSE_SCALE\[6\] = '\{([^}]*)\}", text)
+    assert match, "ACQ_MSE_SCALE not found in hd_pkg.sv"
+    package = tuple(int(v) for v in match.group(1).split(","))
+    report(f"[acq] MSE scale per order {package}")
+    assert package == acq.MSE_SCALE
+
+
+@pytest.mark.parametrize("switch", [False, True])
+def test_thresholds_follow_order(switch, tmp_path):
+    """Reset thresholds at 4096-QAM: a slicer MSE near 450 locks and one near 1,250 loses the lock,
+    unless QPSK is committed before the rise, where the same MSE is far below the thresholds."""
+    rng = np.random.default_rng(23)
+    count = 4000
+    rise = 2400
+    y = np.array([qam(rng, 5, count, noise=2) for _ in range(2)])
+    e = np.array([np.concatenate([error(rng, rise, 15), error(rng, count - rise, 25)]) for _ in range(2)])
+    cfg = fast_cfg("large")
+    for name in ("mse_lock", "mse_loss", "mse_dd"):
+        cfg["acq"][name] = acq.DEFAULT_ACQ[name]
+    cfg["slicer"]["order"] = 5
+    case = Case("large", cfg, y, e)
+    if switch:
+        case.commit(rise - 200, {"slicer": {"order": 0}})
+    want, _ = check(case, f"order_thresholds_{int(switch)}", tmp_path)
+    states = want["state"]
+    report(f"[acq] states {states_seen(want)}")
+    assert any(state == acq.LOCKED for state in states[:rise]), "no lock below the 4096-QAM lock threshold"
+    assert all(state == acq.LOCKED for state in states[rise - 100:rise]), "lock not held before the rise"
+    if switch:
+        assert all(state == acq.LOCKED for state in states[rise:]), "lock lost at QPSK"
+    else:
+        assert any(state != acq.LOCKED for state in states[rise:]), "lock kept above the 4096-QAM loss threshold"
+
+
 def test_sequencer_off_and_host_actions(tmp_path):
     """SEQ_EN = 0 passes the host mode, detector and restarts through; run, idle and commits act at steps."""
     rng = np.random.default_rng(19)
@@ -625,8 +663,8 @@ def test_cma_gears_hold_on_closed_eye():
 
 def test_carrier_schedule():
     rng = np.random.default_rng(13)
-    cfg = schedule_cfg(car_sched=1, kp_track=(4, 2), ki_track=(13, 11), kf_low=(1, 8), mse_lock=8000,
-                       mse_loss=12000)
+    cfg = schedule_cfg(car_sched=1, kp_track=(4, 2), ki_track=(13, 11), kf_low=(1, 8),
+                       mse_lock=acq.mse_register(8000, 3), mse_loss=acq.mse_register(12000, 3))
     y = np.array([points(3, 4000, rng, noise=60.0) for _ in range(2)])
     slots = run_schedule(cfg, y)
     car = cfg["carrier"]

@@ -484,7 +484,8 @@ def test_acq_fail_holdoff_and_retry():
 # Order, Es/N0 and MSE thresholds of the lock before the switch. The thresholds stay below
 # 2^22 / (M - 1) of the order. 64-QAM runs the same switch at an order that locks today.
 SWITCH_FROM = {
-    "4096qam": (5, 42.0, {"mse_lock": 600, "mse_loss": 900, "mse_dd": 900}),
+    "4096qam": (5, 42.0, {name: acq.mse_register(mse, 5) for name, mse in
+                          (("mse_lock", 600), ("mse_loss", 900), ("mse_dd", 900))}),
     "64qam": (2, 33.0, {}),
 }
 

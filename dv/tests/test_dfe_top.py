@@ -460,8 +460,10 @@ def test_guard_trip_in_locked():
 # Order switch in tracking with the feedback taps in place
 
 # Lock thresholds per order, 0.6 and 0.9 times 2^22 / (M - 1) at 4096-QAM
-SWITCH_THRESHOLDS = {0: {"mse_lock": 0xA3D7, "mse_loss": 0x147AE}, 5: {"mse_lock": 600, "mse_loss": 900}}
-SWITCH_THRESHOLDS[3] = dict(zip(("mse_lock", "mse_loss"), acq_target.MSE_THRESHOLDS[3]))
+SWITCH_THRESHOLDS = {0: {"mse_lock": 0xA3D7, "mse_loss": 0x147AE},
+                     5: {"mse_lock": acq.mse_register(600, 5), "mse_loss": acq.mse_register(900, 5)}}
+SWITCH_THRESHOLDS[3] = {name: acq.mse_register(mse, 3) for name, mse in
+                        zip(("mse_lock", "mse_loss"), acq_target.MSE_THRESHOLDS[3])}
 SWITCH_AHEAD = 3000
 TX_MARGIN = 1000
 

@@ -35,7 +35,7 @@ STATE_LIMIT = {SETTLE: "t_settle", WHITEN: "t_whiten", CMA: "t_cma", SAG: "t_sag
 DEFAULT_ACQ = {
     "seq_en": 0, "auto_retry": 1, "max_restarts": 8, "metric_win": 10, "lock_windows": 3, "loss_windows": 3,
     "t_settle": 0x1000, "t_whiten": 0x4000, "t_cma": 0x10000, "t_sag": 0x10000, "t_dd": 0x8000,
-    "t_holdoff": 0x400, "mse_lock": 0xA3D7, "mse_loss": 0x147AE, "mse_dd": 0x147AE, "disp_open": 0x100000, "kurt_frac": 0x4000,
+    "t_holdoff": 0x400, "mse_lock": 0xA3D7, "mse_loss": 0xF5C3, "mse_dd": 0x147AE, "disp_open": 0x100000, "kurt_frac": 0x4000,
     "line_frac": 0x2000, "det_frac": 0x8000,
     "gear_en": 0, "step_gear": ((1, 14), (1, 15), (1, 16), (1, 17)), "disp_gear": (0x40000, 0x20000, 0x10000),
     "car_sched": 0, "kp_track": (4, 2), "ki_track": (13, 11), "kf_low": (1, 8),
@@ -65,6 +65,28 @@ def _ring_table(order):
 
 
 TERM_TABLE = tuple(_ring_table(order) for order in range(6))
+
+
+def _mse_scale(order):
+    # Follow the squared level spacing from 64-QAM up and hold the 64-QAM value below
+    a = LEVEL_A[order]
+    reference = LEVEL_A[2] ** 2
+    if order < 2:
+        return 1 << 16
+    return (2 * (1 << 16) * a * a + reference) // (2 * reference)
+
+
+MSE_SCALE = tuple(_mse_scale(order) for order in range(6))
+
+
+def mse_threshold(value, order):
+    """Slicer MSE that a threshold register value stands for at an order."""
+    return (int(value) * MSE_SCALE[order]) >> 16
+
+
+def mse_register(mse, order):
+    """Smallest register value whose threshold at an order reaches the slicer MSE."""
+    return -(-int(mse) * (1 << 16) // MSE_SCALE[order])
 
 
 @dataclass(frozen=True)
@@ -323,9 +345,9 @@ class Sequencer:
             h = (int(acq["disp_open"]) * p) >> 16
             g = (((1 << 16) + tk) * p) >> 16
             lp = (int(acq["line_frac"]) * p) >> 16
-            result["good"].append(values["E"] < int(acq["mse_lock"]))
-            result["bad"].append(values["E"] > int(acq["mse_loss"]))
-            result["high"].append(values["E"] > int(acq["mse_dd"]))
+            result["good"].append(values["E"] < mse_threshold(acq["mse_lock"], order))
+            result["bad"].append(values["E"] > mse_threshold(acq["mse_loss"], order))
+            result["high"].append(values["E"] > mse_threshold(acq["mse_dd"], order))
             result["open"].append(values["D"] * (1 << 16) < h * p)
             gear_level = list(acq["disp_gear"])[min(self.gear, GEARS - 2)]
             result["calm"].append(values["D"] * (1 << 16) < ((int(gear_level) * p) >> 16) * p)

@@ -192,7 +192,7 @@ The 40-seed targets ran on the bit-true model:
 bound of the 64-tap T/2 butterfly at the best delay, the same with the decision-feedback section fed
 the transmitted symbols (DFE bound), and the MER of a floating-point blind schedule on an ideal
 carrier. DD can declare lock only above the hand-off threshold of 24.54 dB (the MER whose slicer MSE
-equals `ACQ_MSE_LOCK` = 12,000 at 256-QAM). The run of `make target-acq` with the section OFF
+equals the lock threshold of 12,000 at 256-QAM). The run of `make target-acq` with the section OFF
 (the settings before this release) locked 0 of 40 seeds and missed the nonminimum-phase echo. Its
 budget gives 15 seeds (2, 3, 6, 11, 20, 22, 24, 25, 26, 29, 30, 32, 35, 36 and 38) a linear bound
 above the threshold, from 25.21 to 27.50 dB, and each of them is a miss that the design owes. The
@@ -277,7 +277,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Item | Reason |
 |---|---|
 | Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40), with the section OFF and with the section in the schedule of this release | Fifteen seeds have a linear bound above the 24.54 dB hand-off threshold and all 40 a DFE bound above it. With the one-step schedule the float chain brings 17 seeds to the threshold, and every echo of -2.5 dB or stronger or later than 7 symbols stays below it, as does the nonminimum-phase echo. The bit-true chain locks none, for the three reasons below |
-| SAG never hands off to DD at 256-QAM | Rule 8 of the sequencer compares the slicer MSE with `ACQ_MSE_LOSS` (16,000), and SAG stays at 17,500 to 20,000 even with the carrier pinned, so every attempt times out in SAG. `ACQ_MSE_LOSS` also declares the loss of lock and cannot be raised, so `hd_acq` needs a hand-off threshold of its own |
+| The hand-off threshold `ACQ_MSE_DD` is not yet shown to bring 256-QAM to DD in the bit-true chain | SAG stays at an MSE of 17,500 to 20,000 even with the carrier pinned, above the loss threshold of 16,000. Rule 8 now compares with `ACQ_MSE_DD` (reset 20,706 at 256-QAM, 24,576 in `make target-acq`), and `make target-acq` was not run again with it |
 | Bit-true DD at 256-QAM stays at an MSE of 16,900 to 20,000 | Found with the hand-off threshold raised to 24,576 for a trial and the carrier pinned, on seeds 0 and 2. The float DD on the same seeds reaches 26.3 and 26.6 dB. The cause is not found |
 | The carrier loop does not acquire at 256-QAM behind the target's echoes | On seed 2 (-0.82 %) the frequency words stayed between -102,000 and 90,000 against the 136,930 needed, with `DD_WEIGHT` on or off and `KF` at 2^-2, 2^-4 or 2^-6, and at zero offset they wandered up to 48,000 |
 | The CMA gears and the carrier schedule (pull-in and tracking gains, `kf` lowered before the hand-off, `DD_WEIGHT` on until lock) exist in the model only | The RTL sequencer does not run a loop schedule yet, so the host sets the gains, and `CAR_CTRL.DD_WEIGHT` is switched by the host |
@@ -287,7 +287,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Tone case of `make target-robust` judged false in 36 of 40 seeds | The sequencer restarts with a centre gain of 2 or 3 measured in the first whitening, and the link then locks. The notch leaves an MSE of 2.3 to 2.9 % and decision error rates of 1.4 to 3.8 %, so the 1 % judge cannot tell this noisy correct lock from a misconverged one. The top-level tone test judges at 0.1 and passes |
 | 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` (37.17/35.48 dB, and 0.72 dB below the floating-point chain on V against the 0.3 dB target), `test_accuracy_top.py::test_phase_noise_4096` (36.16/34.60 dB at the test plan's 22 Hz), `test_carrier_top.py::test_phase_noise_top` (fixed taps, about 34 dB without phase noise) and `make test-accuracy` are expected failures | The loss budget puts the largest costs in the AGC (2.39 dB) and the timing loop (1.63 dB). A slower tracking AGC gained about 2 dB in the floating-point chain. A commit of every front-end field in mid-stream is bit-exact between the RTL and the model (`test_front_top.py`), but the tests do not use a slower tracking AGC yet. A timing loop narrowed in one step loses MER because the wide loop's integrator error is kept by the narrow loop's small `ki`; narrowed in steps (`scripts/accuracy.py --bandwidth`) the floating-point MER rises to 40.49 dB at an eighth of the bandwidth, and the tests do not narrow it yet |
 | Order switch at 4096-QAM under the sequencer (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900. The host bring-up of `test_accuracy_top.py` (acquire at QPSK, then commit the order with the AGC target and the tracking values) switches both ways and holds lock |
-| `ACQ_MSE_LOCK` and `ACQ_MSE_LOSS` are absolute values, not scaled by the committed order | They must stay below 2^22/(M - 1) for the order in use, as the interface document states, so an order switch must commit them too |
+| Lock of 1024- and 4096-QAM with the scaled reset thresholds is shown only in the unit test of `hd_acq` | `test_acq.py::test_thresholds_follow_order` checks the scaled thresholds bit-exact on synthetic errors. The top-level order switch tests still write their earlier thresholds, converted to the new register values, and were not run with the reset values |
 | Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD does not open the eye within 60,000 symbols (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | DD MER 24.3 dB with 30 % symbol errors, the same in the floating-point chain. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
 | `test_adapt_top.py::test_small_cma_then_dd` expected failure | After CMA and DD at 1024-QAM and 35 dB the MER against the transmitted symbols is 24.1 dB, 6.6 dB below the 30.7 dB Wiener bound of the run, and the floating-point chain reaches 24.3 dB. Most decisions are wrong at that MER, so DD does not improve on CMA. The MER against the decisions reads 29.8 dB, because the slicer hides the errors that cross a decision boundary |
 | Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise |
