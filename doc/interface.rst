@@ -637,11 +637,16 @@ named differently.
 ``timing``     TIM_CTRL, TIM_INC                           ``kp``, ``ki`` (KP_*, KI_*)
 ``adapt``      EQ_CTRL, EQ_FREEZE, STEP_WHITEN, STEP_CMA,  ``step_whiten`` to ``step_track`` (MANT and
                STEP_SAG, STEP_DD, STEP_TRACK               SHIFT of the step registers)
-``carrier``    CAR_CTRL, CAR_GAIN, CAR_FD, CAR_FREQ_INIT   ``kp``, ``ki``, ``kf``, ``freq_init`` (FREQ)
+``carrier``    CAR_CTRL, CAR_GAIN, CAR_FD, CAR_FREQ_INIT,  ``kp``, ``ki``, ``kf``, ``freq_init`` (FREQ),
+               CAR_TRACK, CAR_KF_LOW                       ``kp_track``, ``ki_track`` (KP_*, KI_* of
+                                                           CAR_TRACK), ``kf_low`` (KF_* of CAR_KF_LOW)
 ``slicer``     ORDER, LLR_SCALE[0] to LLR_SCALE[5]         ``llr_scale[k]`` (SCALE of LLR_SCALE[k])
-``acq``        ACQ_CTRL, ACQ_T_SETTLE to ACQ_DET_FRAC,     ``t_settle`` to ``det_frac`` (VALUE of the
-               ACQ_CENTER0, ACQ_CENTER1                    register of that name), ``center_list[k]``
-                                                           (entry ``k``)
+``acq``        ACQ_CTRL, ACQ_T_SETTLE to ACQ_DET_FRAC,     ``t_settle`` to ``det_frac`` and ``mse_dd``
+               ACQ_CENTER0, ACQ_CENTER1, ACQ_MSE_DD,       (VALUE of the register of that name),
+               ACQ_SCHED, ACQ_STEP_GEAR0, ACQ_STEP_GEAR1,  ``center_list[k]`` (entry ``k``),
+               ACQ_DISP_GEAR0 to ACQ_DISP_GEAR2            ``step_gear[g]`` (MANT and SHIFT of gear
+                                                           ``g``), ``disp_gear[g]`` (VALUE of
+                                                           ACQ_DISP_GEARg)
 ``mon``        MON_CTRL                                    None
 ``pwr``        PWR_CTRL, TRIM_THRESH, RELEASE_MSE,         ``trim_thresh``, ``release_mse``,
                PROBE_INTERVAL                              ``probe_interval`` (VALUE)
@@ -705,6 +710,8 @@ Offset  Register            Access  Update     Reset       Content
 0x18C   CAR_FREQ_INIT       RW      shadowed   0x00000000  Initial carrier frequency
 0x190   CAR_FREQ[p]         RO      --         --          Carrier frequency
 0x198   CAR_PHASE[p]        RO      --         --          Carrier phase
+0x1A0   CAR_TRACK           RW      shadowed   0x00BD0024  Carrier tracking gains
+0x1A4   CAR_KF_LOW          RW      shadowed   0x00000081  Frequency gain before the hand-off
 0x1C0   ORDER               RW      shadowed   0x00000000  Constellation order code
 0x1C4   LLR_SCALE[0]        RW      shadowed   0x00001000  LLR scale, QPSK
 0x1C8   LLR_SCALE[1]        RW      shadowed   0x00001000  LLR scale, 16-QAM
@@ -731,6 +738,12 @@ Offset  Register            Access  Update     Reset       Content
 0x244   ACQ_MSE[p]          RO      --         --          Acquisition MSE
 0x24C   ACQ_DISP[p]         RO      --         --          Acquisition dispersion
 0x258   ACQ_MSE_DD          RW      shadowed   0x000147AE  Hand-off threshold from SAG to DD
+0x25C   ACQ_SCHED           RW      shadowed   0x00000000  Loop schedule enables
+0x260   ACQ_STEP_GEAR0      RW      shadowed   0x00F100E1  CMA steps of gears 0 and 1
+0x264   ACQ_STEP_GEAR1      RW      shadowed   0x01110101  CMA steps of gears 2 and 3
+0x268   ACQ_DISP_GEAR0      RW      shadowed   0x00040000  Dispersion to leave gear 0
+0x26C   ACQ_DISP_GEAR1      RW      shadowed   0x00020000  Dispersion to leave gear 1
+0x270   ACQ_DISP_GEAR2      RW      shadowed   0x00010000  Dispersion to leave gear 2
 0x280   MON_CTRL            RW      shadowed   0x0000000A  Monitor control
 0x284   MER[p]              RO      --         --          MER
 0x28C   MER_ERR[p]          RO      --         --          MER error power
@@ -1184,6 +1197,32 @@ Bits   Field       Access  Reset       Description
 15:0   PHASE       RO      --          Carrier phase of polarization ``p``
 =====  ==========  ======  ==========  ================================================
 
+CAR_TRACK (0x1A0)
+~~~~~~~~~~~~~~~~~
+
+The loop gains in LOCKED when ``ACQ_SCHED.CAR_SCHED`` is set, in the layout of ``CAR_GAIN``.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    KP_MANT     RW      4           Proportional gain mantissa
+8:4    KP_SHIFT    RW      2           Proportional gain shift
+19:16  KI_MANT     RW      13          Integral gain mantissa
+24:20  KI_SHIFT    RW      11          Integral gain shift
+=====  ==========  ======  ==========  ================================================
+
+CAR_KF_LOW (0x1A4)
+~~~~~~~~~~~~~~~~~~
+
+The frequency gain from the last CMA gear on when ``ACQ_SCHED.CAR_SCHED`` is set.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    KF_MANT     RW      1           Frequency gain mantissa
+8:4    KF_SHIFT    RW      8           Frequency gain shift
+=====  ==========  ======  ==========  ================================================
+
 ORDER (0x1C0)
 ~~~~~~~~~~~~~
 
@@ -1305,6 +1344,43 @@ The register holds one 24-bit unsigned field ``VALUE`` in bits 23:0, in the unit
 ``ACQ_MSE_LOCK`` and scaled to the order in the same way. SAG hands off to DD at a window where the MSE of no polarization is above it.
 Because it only gates the hand-off, you can set it above ``ACQ_MSE_LOSS`` and above the MSE of a
 random signal, which SAG needs at 256-QAM and above.
+
+ACQ_SCHED (0x25C)
+~~~~~~~~~~~~~~~~~
+
+The sequencer runs the loop schedule of the acquisition specification with these bits set. With
+``SEQ_EN`` = 0 both are ignored and the committed steps and gains apply.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+0      GEAR_EN     RW      0           Step CMA through the gears of ``ACQ_STEP_GEAR0``
+                                       and ``ACQ_STEP_GEAR1`` in place of ``STEP_CMA``
+1      CAR_SCHED   RW      0           Choose the carrier gains and ``DD_WEIGHT`` by
+                                       state in place of the committed ones
+=====  ==========  ======  ==========  ================================================
+
+ACQ_STEP_GEAR0 (0x260) and ACQ_STEP_GEAR1 (0x264)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two registers hold the CMA steps of gears 0 and 1 (``ACQ_STEP_GEAR0``) and of gears 2 and 3
+(``ACQ_STEP_GEAR1``), each as a mantissa and a shift like ``STEP_CMA``. The reset steps are 2^-14,
+2^-15, 2^-16 and 2^-17.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    MANT0       RW      --          Mantissa of gear 0 (or 2)
+8:4    SHIFT0      RW      --          Shift of gear 0 (or 2)
+19:16  MANT1       RW      --          Mantissa of gear 1 (or 3)
+24:20  SHIFT1      RW      --          Shift of gear 1 (or 3)
+=====  ==========  ======  ==========  ================================================
+
+ACQ_DISP_GEAR0 to ACQ_DISP_GEAR2 (0x268 to 0x270)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each holds one 24-bit unsigned field ``VALUE`` in bits 23:0, the normalized ring dispersion below
+which CMA leaves gear ``g`` for gear ``g + 1``, in the units of ``ACQ_DISP_OPEN``.
 
 MON_CTRL (0x280)
 ~~~~~~~~~~~~~~~~

@@ -17,6 +17,8 @@ module hd_acq_bound_wrap
     input logic [NPOL-1:0] any_open,
     input logic [NPOL-1:0] any_ring,
     input logic [NPOL-1:0] any_line,
+    input logic [ACQ_GEARS-2:0][NPOL-1:0] any_calm,
+    input logic any_gear_en,
     input acq_gain_t [NPOL-1:0] any_gain,
     input logic [NPOL-1:0] any_good,
     input logic [NPOL-1:0] any_bad,
@@ -60,6 +62,7 @@ module hd_acq_bound_wrap
   logic [1:0] lock_windows_r;
   logic [1:0] loss_windows_r;
   logic [5:0][TIMER_W-1:0] limit_r;
+  logic gear_en_r;
   logic cfg_load;
   cfg_t cfg;
 
@@ -73,6 +76,7 @@ module hd_acq_bound_wrap
       lock_windows_r <= any_lock_windows;
       loss_windows_r <= any_loss_windows;
       limit_r        <= any_limit;
+      gear_en_r      <= any_gear_en;
     end
   end
 
@@ -89,6 +93,7 @@ module hd_acq_bound_wrap
     cfg.acq.t_sag        = 24'(limit_r[3]);
     cfg.acq.t_dd         = 24'(limit_r[4]);
     cfg.acq.t_holdoff    = 24'(limit_r[5]);
+    cfg.acq.gear_en      = gear_en_r;
   end
 
   logic step;
@@ -102,6 +107,8 @@ module hd_acq_bound_wrap
   eq_mode_e eq_mode;
   logic track;
   logic fd_mode;
+  step_t step_cma;
+  car_set_e car_set;
   logic restart;
   logic [TAP_IDX_W-1:0] restart_center;
   init_mode_e restart_init;
@@ -129,6 +136,7 @@ module hd_acq_bound_wrap
       .i_open          (any_open),
       .i_ring          (any_ring),
       .i_line          (any_line),
+      .i_calm          (any_calm),
       .i_gain          (any_gain),
       .i_good          (any_good),
       .i_bad           (any_bad),
@@ -140,6 +148,8 @@ module hd_acq_bound_wrap
       .o_eq_mode       (eq_mode),
       .o_track         (track),
       .o_fd_mode       (fd_mode),
+      .o_step_cma      (step_cma),
+      .o_car_set       (car_set),
       .o_restart       (restart),
       .o_restart_center(restart_center),
       .o_restart_init  (restart_init),

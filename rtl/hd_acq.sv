@@ -32,6 +32,8 @@ module hd_acq
     output eq_mode_e                                       o_eq_mode,
     output logic                                           o_track,
     output logic                                           o_fd_mode,
+    output step_t                                          o_step_cma,
+    output car_set_e                                       o_car_set,
     output logic                                           o_restart,
     output logic       [  TAP_IDX_W-1:0]                   o_restart_center,
     output init_mode_e                                     o_restart_init,
@@ -91,6 +93,7 @@ module hd_acq
   logic [23:0] avg_disp_open;
   logic [15:0] avg_kurt_frac;
   logic [15:0] avg_line_frac;
+  logic [ACQ_GEARS-2:0][23:0] avg_disp_gear;
   logic [NPOL-1:0][ACQ_TERM_W-1:0] avg_pow;
   logic [NPOL-1:0][ACQ_METRIC_W-1:0] avg_kurt;
   logic [NPOL-1:0][ACQ_METRIC_W-1:0] avg_disp;
@@ -119,6 +122,7 @@ module hd_acq
       .o_disp_open(avg_disp_open),
       .o_kurt_frac(avg_kurt_frac),
       .o_line_frac(avg_line_frac),
+      .o_disp_gear(avg_disp_gear),
       .o_pow      (avg_pow),
       .o_kurt     (avg_kurt),
       .o_disp     (avg_disp),
@@ -135,6 +139,7 @@ module hd_acq
   logic [NPOL-1:0] cmp_open;
   logic [NPOL-1:0] cmp_ring;
   logic [NPOL-1:0] cmp_line;
+  logic [ACQ_GEARS-2:0][NPOL-1:0] cmp_calm;
   acq_gain_t [NPOL-1:0] cmp_gain;
 
   hd_acq_cmp u_cmp (
@@ -149,6 +154,7 @@ module hd_acq
       .i_disp_open(avg_disp_open),
       .i_kurt_frac(avg_kurt_frac),
       .i_line_frac(avg_line_frac),
+      .i_disp_gear(avg_disp_gear),
       .i_pow      (avg_pow),
       .i_kurt     (avg_kurt),
       .i_disp     (avg_disp),
@@ -160,6 +166,7 @@ module hd_acq
       .o_open     (cmp_open),
       .o_ring     (cmp_ring),
       .o_line     (cmp_line),
+      .o_calm     (cmp_calm),
       .o_gain     (cmp_gain)
   );
 
@@ -278,6 +285,7 @@ module hd_acq
   logic [NPOL-1:0] open_r;
   logic [NPOL-1:0] ring_r;
   logic [NPOL-1:0] line_r;
+  logic [ACQ_GEARS-2:0][NPOL-1:0] calm_r;
   acq_gain_t [NPOL-1:0] gain_r;
   symcnt_t mse_count_r;
   logic mse_have_r;
@@ -296,6 +304,7 @@ module hd_acq
       open_r      <= '0;
       ring_r      <= '0;
       line_r      <= '0;
+      calm_r      <= '0;
       gain_r      <= {NPOL{ACQ_GAIN_ONE}};
       mse_count_r <= '0;
       mse_have_r  <= 1'b0;
@@ -313,6 +322,7 @@ module hd_acq
         open_r     <= cmp_open;
         ring_r     <= cmp_ring;
         line_r     <= cmp_line;
+        calm_r     <= cmp_calm;
         gain_r     <= cmp_gain;
       end
       if (mse_valid) begin
@@ -366,6 +376,7 @@ module hd_acq
       .i_open          (open_r),
       .i_ring          (ring_r),
       .i_line          (line_r),
+      .i_calm          (calm_r),
       .i_gain          (gain_r),
       .i_good          (good_win_r),
       .i_bad           (bad_win_r),
@@ -377,6 +388,8 @@ module hd_acq
       .o_eq_mode       (o_eq_mode),
       .o_track         (o_track),
       .o_fd_mode       (o_fd_mode),
+      .o_step_cma      (o_step_cma),
+      .o_car_set       (o_car_set),
       .o_restart       (o_restart),
       .o_restart_center(o_restart_center),
       .o_restart_init  (o_restart_init),
@@ -405,7 +418,7 @@ module hd_acq
 
   a_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_en |=> $stable({eq_count_r, eq_k_r, eq_have_r, open_r, ring_r, line_r, gain_r, mse_count_r, mse_have_r,
+      !i_en |=> $stable({eq_count_r, eq_k_r, eq_have_r, open_r, ring_r, line_r, calm_r, gain_r, mse_count_r, mse_have_r,
                          good_win_r, bad_win_r, high_win_r, loss_hist_r, loss_valid_r, loss_wr_idx_r, loss_r, det_count_r, det_have_r, singular_r, due_r, window_len_r}))
   else $error("hd_acq: window state changed with the unit enable low");
 

@@ -24,6 +24,7 @@ module hd_acq_avg
     output logic        [              23:0]                   o_disp_open,
     output logic        [              15:0]                   o_kurt_frac,
     output logic        [              15:0]                   o_line_frac,
+    output logic        [     ACQ_GEARS-2:0][            23:0] o_disp_gear,
     output logic        [          NPOL-1:0][  ACQ_TERM_W-1:0] o_pow,
     output logic        [          NPOL-1:0][ACQ_METRIC_W-1:0] o_kurt,
     output logic        [          NPOL-1:0][ACQ_METRIC_W-1:0] o_disp,
@@ -53,6 +54,7 @@ module hd_acq_avg
   logic [23:0] disp_open_act_r;
   logic [15:0] kurt_frac_act_r;
   logic [15:0] line_frac_act_r;
+  logic [ACQ_GEARS-2:0][23:0] disp_gear_act_r;
 
   logic leak_vld_r;
   logic upd_vld_r;
@@ -77,6 +79,7 @@ module hd_acq_avg
       disp_open_act_r <= i_cfg.disp_open;
       kurt_frac_act_r <= i_cfg.kurt_frac;
       line_frac_act_r <= i_cfg.line_frac;
+      disp_gear_act_r <= i_cfg.disp_gear;
     end
   end
 
@@ -194,6 +197,7 @@ module hd_acq_avg
   assign o_disp_open = disp_open_act_r;
   assign o_kurt_frac = kurt_frac_act_r;
   assign o_line_frac = line_frac_act_r;
+  assign o_disp_gear = disp_gear_act_r;
 
 `ifndef SYNTHESIS
   // Assertions
@@ -206,7 +210,7 @@ module hd_acq_avg
 
   a_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_en |=> $stable({k_act_r, disp_open_act_r, kurt_frac_act_r, line_frac_act_r, sum_r, o_pow, o_kurt,
+      !i_en |=> $stable({k_act_r, disp_open_act_r, kurt_frac_act_r, line_frac_act_r, disp_gear_act_r, sum_r, o_pow, o_kurt,
                          o_disp, o_cr, o_ci, o_count, o_k, o_order}))
   else $error("hd_acq_avg: state changed with the unit enable low");
 `endif

@@ -14,6 +14,7 @@ module hd_acq_cmp
     input  logic        [    23:0]                   i_disp_open,
     input  logic        [    15:0]                   i_kurt_frac,
     input  logic        [    15:0]                   i_line_frac,
+    input  logic        [ACQ_GEARS-2:0][23:0]        i_disp_gear,
     input  logic        [NPOL-1:0][  ACQ_TERM_W-1:0] i_pow,
     input  logic        [NPOL-1:0][ACQ_METRIC_W-1:0] i_kurt,
     input  logic        [NPOL-1:0][ACQ_METRIC_W-1:0] i_disp,
@@ -25,13 +26,14 @@ module hd_acq_cmp
     output logic        [NPOL-1:0]                   o_open,
     output logic        [NPOL-1:0]                   o_ring,
     output logic        [NPOL-1:0]                   o_line,
+    output logic        [ACQ_GEARS-2:0][NPOL-1:0]    o_calm,
     output acq_gain_t   [NPOL-1:0]                   o_gain
 );
 
   localparam int A_W = 25;
   localparam int B_W = 18;
   localparam int P_W = A_W + B_W;
-  localparam int NOP = 17;
+  localparam int NOP = 29;
   localparam int OP_W = 5;
   localparam int LAST_OP = NOP - 1;
 
@@ -53,8 +55,25 @@ module hd_acq_cmp
     OP_HP1 = 5'd13,
     OP_LL1 = 5'd14,
     OP_GP0 = 5'd15,
-    OP_GP1 = 5'd16
+    OP_GP1 = 5'd16,
+    OP_HG00 = 5'd17,
+    OP_HG01 = 5'd18,
+    OP_HG10 = 5'd19,
+    OP_HG11 = 5'd20,
+    OP_HG20 = 5'd21,
+    OP_HG21 = 5'd22,
+    OP_CP00 = 5'd23,
+    OP_CP01 = 5'd24,
+    OP_CP10 = 5'd25,
+    OP_CP11 = 5'd26,
+    OP_CP20 = 5'd27,
+    OP_CP21 = 5'd28
   } op_e;
+
+  // Gear and polarization of the gear level operations, which run in that order
+  function automatic logic [2:0] gear_slot(input logic [OP_W-1:0] op);
+    return (op >= OP_W'(OP_CP00)) ? 3'(op - OP_W'(OP_CP00)) : 3'(op - OP_W'(OP_HG00));
+  endfunction
 
   logic clk_cmp;
   logic run_r;
@@ -82,6 +101,7 @@ module hd_acq_cmp
   logic [23:0] disp_open_r;
   logic [15:0] kurt_frac_r;
   logic [15:0] line_frac_r;
+  logic [ACQ_GEARS-2:0][23:0] disp_gear_r;
   order_t order_r;
 
   always_ff @(posedge clk_cmp) begin
@@ -101,6 +121,7 @@ module hd_acq_cmp
       disp_open_r <= i_disp_open;
       kurt_frac_r <= i_kurt_frac;
       line_frac_r <= i_line_frac;
+      disp_gear_r <= i_disp_gear;
       order_r     <= i_order;
     end
   end
@@ -134,6 +155,13 @@ module hd_acq_cmp
   logic [1:0][33:0] ll_r;
   logic [1:0][32:0] cr_sq_r;
   logic [1:0][32:0] ci_sq_r;
+  logic [ACQ_GEARS-2:0][1:0][23:0] hg_r;
+  logic [ACQ_GEARS-2:0][1:0][39:0] cp_r;
+  logic [2:0] slot;
+  logic [2:0] slot_done;
+
+  assign slot = gear_slot(op_r);
+  assign slot_done = gear_slot(pipe_op_r[2]);
 
   // Select the operands of the current operation
   logic signed [A_W-1:0] mul_a;
@@ -179,6 +207,14 @@ module hd_acq_cmp
         mul_a = A_W'(g_r[op_r==OP_GP1]);
         mul_b = B_W'(pow_r[op_r==OP_GP1]);
       end
+      OP_HG00, OP_HG01, OP_HG10, OP_HG11, OP_HG20, OP_HG21: begin
+        mul_a = A_W'(disp_gear_r[slot[2:1]]);
+        mul_b = B_W'(pow_r[slot[0]]);
+      end
+      OP_CP00, OP_CP01, OP_CP10, OP_CP11, OP_CP20, OP_CP21: begin
+        mul_a = A_W'(hg_r[slot[2:1]][slot[0]]);
+        mul_b = B_W'(pow_r[slot[0]]);
+      end
       default: begin
         mul_a = '0;
         mul_b = '0;
@@ -223,6 +259,10 @@ module hd_acq_cmp
         OP_LL1:  ll_r[1] <= product_u[33:0];
         OP_GP0:  gp_r[0] <= product_u[33:0];
         OP_GP1:  gp_r[1] <= product_u[33:0];
+        OP_HG00, OP_HG01, OP_HG10, OP_HG11, OP_HG20, OP_HG21:
+        hg_r[slot_done[2:1]][slot_done[0]] <= product_u[39:16];
+        OP_CP00, OP_CP01, OP_CP10, OP_CP11, OP_CP20, OP_CP21:
+        cp_r[slot_done[2:1]][slot_done[0]] <= product_u[39:0];
         default: ;
       endcase
     end
@@ -247,7 +287,7 @@ module hd_acq_cmp
   symcnt_t count_r;
   logic [3:0] k_r;
 
-  assign flag_due = pipe_vld_r[2] && pipe_op_r[2] == OP_GP1;
+  assign flag_due = pipe_vld_r[2] && pipe_op_r[2] == OP_CP21;
 
   always_ff @(posedge clk_cmp) begin
     if (i_start) begin
@@ -262,6 +302,7 @@ module hd_acq_cmp
       o_open  <= '0;
       o_ring  <= '0;
       o_line  <= '0;
+      o_calm  <= '0;
       o_gain  <= {NPOL{ACQ_GAIN_ONE}};
       o_count <= '0;
       o_k     <= '0;
@@ -273,6 +314,9 @@ module hd_acq_cmp
           o_ring[p] <= (tk_r != '0) && (34'({kurt_r[p], 8'b0}) < gp_r[p]);
           o_line[p] <= (line_frac_r != '0) && (34'(cr_sq_r[p]) + 34'(ci_sq_r[p]) > ll_r[p]);
           o_gain[p] <= gain_of(pow_r[p]);
+          for (int g = 0; g < ACQ_GEARS - 1; g++) begin
+            o_calm[g][p] <= {disp_r[p], 16'b0} < cp_r[g][p];
+          end
         end
         o_count <= count_r;
         o_k     <= k_r;

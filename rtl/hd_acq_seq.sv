@@ -19,6 +19,7 @@ module hd_acq_seq
     input  logic       [       NPOL-1:0] i_open,
     input  logic       [       NPOL-1:0] i_ring,
     input  logic       [       NPOL-1:0] i_line,
+    input  logic       [ACQ_GEARS-2:0][NPOL-1:0] i_calm,
     input  acq_gain_t  [       NPOL-1:0] i_gain,
     input  logic       [       NPOL-1:0] i_good,
     input  logic       [       NPOL-1:0] i_bad,
@@ -30,6 +31,8 @@ module hd_acq_seq
     output eq_mode_e                     o_eq_mode,
     output logic                         o_track,
     output logic                         o_fd_mode,
+    output step_t                        o_step_cma,
+    output car_set_e                     o_car_set,
     output logic                         o_restart,
     output logic       [  TAP_IDX_W-1:0] o_restart_center,
     output init_mode_e                   o_restart_init,
@@ -45,6 +48,7 @@ module hd_acq_seq
   localparam int WIDE_W = 32;
   localparam logic [TIMER_W-1:0] TIMER_MAX = '1;
   localparam logic [ACQ_COUNT_W-1:0] COUNT_MAX = '1;
+  localparam logic [ACQ_GEAR_W-1:0] GEAR_LAST = ACQ_GEAR_W'(ACQ_GEARS - 1);
 
   // Hold the sequencer state
   acq_state_e state_r;
@@ -75,6 +79,8 @@ module hd_acq_seq
   logic fail_pend_r;
   logic fail_nxt;
   logic idle_seen_r;
+  logic [ACQ_GEAR_W-1:0] gear_r;
+  logic [ACQ_GEAR_W-1:0] gear_nxt;
 
   logic idle_at_i_step;
   logic window;
@@ -87,6 +93,8 @@ module hd_acq_seq
   logic all_good;
   logic detect_move;
   logic detect_butterfly;
+  logic gear_done;
+  logic calm;
 
   assign idle_at_i_step = idle_seen_r | i_idle;
   assign window = i_due && WIDE_W'(timer_r) >= i_window_len;
@@ -94,6 +102,8 @@ module hd_acq_seq
   assign loss_windows = (i_cfg.acq.loss_windows == '0) ? ACQ_COUNT_W'(1) : i_cfg.acq.loss_windows;
   assign detect_butterfly = window && i_singular;
   assign detect_move = window && (|i_ring || |i_line);
+  assign gear_done = !i_cfg.acq.gear_en || gear_r == GEAR_LAST;
+  assign calm = &i_calm[(gear_r == GEAR_LAST) ? ACQ_GEAR_W'(ACQ_GEARS - 2) : gear_r];
 
   // Pick the limit of the current state
   always_comb begin
@@ -178,7 +188,7 @@ module hd_acq_seq
           end else if (detect_move) begin
             counted = 1'b1;
             move    = 1'b1;
-          end else if (window && state_r == ACQ_CMA && &i_open) begin
+          end else if (window && state_r == ACQ_CMA && &i_open && gear_done) begin
             state_nxt = ACQ_SAG;
             enter     = 1'b1;
           end else if (window && state_r == ACQ_SAG && !(|i_high)) begin
@@ -269,6 +279,14 @@ module hd_acq_seq
       end
     end
 
+    // Move to the next CMA gear in a window step that stays in CMA
+    gear_nxt = gear_r;
+    if (state_nxt != ACQ_CMA || restart_nxt) begin
+      gear_nxt = '0;
+    end else if (state_r == ACQ_CMA && window && !gear_done && calm) begin
+      gear_nxt = gear_r + 1'b1;
+    end
+
     // Measure the centre gain in the first whitening of the attempt
     if (state_r == ACQ_WHITEN && restarts_r == '0 && window) begin
       gain_nxt = i_gain;
@@ -295,6 +313,7 @@ module hd_acq_seq
       init_r         <= INIT_CENTER;
       gain_r         <= {NPOL{ACQ_GAIN_ONE}};
       restart_gain_r <= {NPOL{ACQ_GAIN_ONE}};
+      gear_r         <= '0;
     end else if (i_step) begin
       state_r        <= state_nxt;
       timer_r        <= timer_nxt;
@@ -308,6 +327,7 @@ module hd_acq_seq
       init_r         <= init_nxt;
       gain_r         <= gain_nxt;
       restart_gain_r <= restart_gain_nxt;
+      gear_r         <= gear_nxt;
     end
   end
 
@@ -366,6 +386,24 @@ module hd_acq_seq
     end
   end
 
+  // Pick the CMA step of the gear and the carrier gain set of the state
+  always_comb begin
+    o_step_cma = i_cfg.adapt.step_cma;
+    o_car_set  = CAR_SET_HOST;
+    if (seq_on_r && i_cfg.acq.gear_en) begin
+      o_step_cma = i_cfg.acq.step_gear[gear_r];
+    end
+    if (seq_on_r && i_cfg.acq.car_sched) begin
+      if (state_r == ACQ_LOCKED) begin
+        o_car_set = CAR_SET_TRACK;
+      end else if (state_r inside {ACQ_SAG, ACQ_DD} || (state_r == ACQ_CMA && gear_r == GEAR_LAST)) begin
+        o_car_set = CAR_SET_LOW;
+      end else begin
+        o_car_set = CAR_SET_PULL;
+      end
+    end
+  end
+
   assign o_track = seq_on_r && state_r == ACQ_LOCKED;
   assign o_restart = i_host_restart | (restart_pend_r & i_slot_start);
   assign o_restart_center = (i_host_restart || host_slot_r) ? i_cfg.adapt.center : center_r;
@@ -401,6 +439,9 @@ module hd_acq_seq
 
   a_fail_at_slot_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fail |-> i_slot_start);
+
+  a_gear_only_cma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gear_r != '0 |-> state_r == ACQ_CMA);
 
   a_lock_only_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|lock_r) |-> state_r == ACQ_LOCKED);
@@ -456,7 +497,7 @@ module hd_acq_seq
   a_state_between_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_step |=> $stable({state_r, timer_r, restarts_r, list_r, good_r, bad_r, lock_r, seq_on_r, center_r,
-                           init_r, gain_r, restart_gain_r, hist_r, latest_r}))
+                           init_r, gain_r, restart_gain_r, gear_r, hist_r, latest_r}))
   else $error("hd_acq_seq: state changed between steps");
 `endif
 

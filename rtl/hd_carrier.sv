@@ -12,6 +12,7 @@ module hd_carrier
     input  logic                          i_slot_start,
     input  symcnt_t                       i_slot_count,
     input  logic                          i_fd_mode,
+    input  car_set_e                      i_car_set,
     input  logic                          i_restart,
     input  logic                          i_valid,
     input  cplx_t        [NPOL-1:0]       i_y,
@@ -60,6 +61,9 @@ module hd_carrier
   logic [7:0] fd_span_r;
   logic [7:0] fd_ring_tol_r;
   logic dd_weight_r;
+  step_t kp_track_r;
+  step_t ki_track_r;
+  step_t kf_low_r;
   order_t order_r;
   logic signed [23:0] freq_init_r;
   logic loop_on_sel;
@@ -69,6 +73,9 @@ module hd_carrier
   logic [7:0] fd_span_sel;
   logic [7:0] fd_ring_tol_sel;
   logic dd_weight_sel;
+  step_t kp_track_sel;
+  step_t ki_track_sel;
+  step_t kf_low_sel;
   order_t order_sel;
   logic clk_cfg;
   logic unused_inputs;
@@ -87,6 +94,9 @@ module hd_carrier
   assign fd_span_sel = load_cfg ? i_cfg.fd_span : fd_span_r;
   assign fd_ring_tol_sel = load_cfg ? i_cfg.fd_ring_tol : fd_ring_tol_r;
   assign dd_weight_sel = load_cfg ? i_cfg.dd_weight : dd_weight_r;
+  assign kp_track_sel = load_cfg ? i_cfg.kp_track : kp_track_r;
+  assign ki_track_sel = load_cfg ? i_cfg.ki_track : ki_track_r;
+  assign kf_low_sel = load_cfg ? i_cfg.kf_low : kf_low_r;
   assign order_sel = load_cfg ? i_order : order_r;
 
   hd_clock_gate u_gate_cfg (
@@ -106,6 +116,9 @@ module hd_carrier
       fd_span_r <= i_cfg.fd_span;
       fd_ring_tol_r <= i_cfg.fd_ring_tol;
       dd_weight_r <= i_cfg.dd_weight;
+      kp_track_r <= i_cfg.kp_track;
+      ki_track_r <= i_cfg.ki_track;
+      kf_low_r <= i_cfg.kf_low;
       order_r <= i_order;
       freq_init_r <= i_cfg.freq_init;
     end
@@ -117,15 +130,18 @@ module hd_carrier
   logic [SLOT_PTR_W-1:0] mode_ptr_r;
   logic [SLOT_DEPTH-1:0] mode_slot_r;
   logic [SLOT_DEPTH-1:0] restart_slot_r;
+  car_set_e set_slot_r[SLOT_DEPTH];
   logic [SLOT_PTR_W-1:0] slot_ptr;
   logic [SLOT_PTR_W-1:0] symbol_ptr;
   logic mode_0;
   logic restart_0;
+  car_set_e set_0;
 
   assign slot_ptr   = i_slot_count[SLOT_PTR_W-1:0];
   assign symbol_ptr = i_meta.count[SLOT_PTR_W-1:0];
   assign mode_0     = mode_slot_r[symbol_ptr];
   assign restart_0  = restart_slot_r[symbol_ptr];
+  assign set_0      = set_slot_r[symbol_ptr];
 
   hd_clock_gate u_gate_slot (
       .i_clk    (i_clk),
@@ -153,6 +169,40 @@ module hd_carrier
     end
   end
 
+  // Sample the gain set of the slot with its mode
+  always_ff @(posedge clk_slot) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < SLOT_DEPTH; s++) begin
+        set_slot_r[s] <= CAR_SET_HOST;
+      end
+    end else if (mode_due_r) begin
+      set_slot_r[mode_ptr_r] <= i_car_set;
+    end
+  end
+
+  // Take the gains of the symbol's set
+  step_t kp_eff;
+  step_t ki_eff;
+  step_t kf_eff;
+  logic dd_weight_eff;
+
+  always_comb begin
+    kp_eff = kp_sel;
+    ki_eff = ki_sel;
+    kf_eff = kf_sel;
+    dd_weight_eff = dd_weight_sel;
+    if (set_0 != CAR_SET_HOST) begin
+      dd_weight_eff = set_0 != CAR_SET_TRACK;
+    end
+    if (set_0 == CAR_SET_LOW || set_0 == CAR_SET_TRACK) begin
+      kf_eff = kf_low_sel;
+    end
+    if (set_0 == CAR_SET_TRACK) begin
+      kp_eff = kp_track_sel;
+      ki_eff = ki_track_sel;
+    end
+  end
+
   // Order and weight choice of each symbol, held by count until its decision returns
   logic clk_order;
   order_t dd_order_r[SLOT_DEPTH];
@@ -174,7 +224,7 @@ module hd_carrier
 
   always_ff @(posedge clk_order) begin
     dd_order_r[symbol_ptr] <= order_eff;
-    dd_weight_slot_r[symbol_ptr] <= dd_weight_sel;
+    dd_weight_slot_r[symbol_ptr] <= dd_weight_eff;
   end
 
   // Drop the entries of symbols before a restart
@@ -540,9 +590,9 @@ module hd_carrier
         .i_restart_base    (restart_r[2]),
         .i_restart_phase   (restart_r[4]),
         .i_loop_on         (loop_on_sel),
-        .i_kp              (kp_sel),
-        .i_ki              (ki_sel),
-        .i_kf              (kf_sel),
+        .i_kp              (kp_eff),
+        .i_ki              (ki_eff),
+        .i_kf              (kf_eff),
         .i_freq_init       (freq_init_r),
         .i_freq_reset      (i_cfg.freq_init),
         .i_fd_order        (fd_cfg_ring.order),

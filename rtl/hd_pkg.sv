@@ -464,6 +464,17 @@ package hd_pkg;
   localparam int ACQ_COUNT_W = 4;
   localparam int ACQ_LIST_W = 3;
 
+  // CMA step gears and the carrier gain set chosen per slot
+  localparam int ACQ_GEARS = 4;
+  localparam int ACQ_GEAR_W = 2;
+
+  typedef enum logic [1:0] {
+    CAR_SET_HOST  = 2'd0,
+    CAR_SET_PULL  = 2'd1,
+    CAR_SET_LOW   = 2'd2,
+    CAR_SET_TRACK = 2'd3
+  } car_set_e;
+
   // Centre tap value of a sequencer restart, in units of 1.0
   typedef logic [1:0] acq_gain_t;
   localparam acq_gain_t ACQ_GAIN_ONE = 2'd1;
@@ -528,6 +539,9 @@ package hd_pkg;
     logic [7:0] fd_ring_tol;
     logic signed [23:0] freq_init;
     logic dd_weight;
+    step_t kp_track;
+    step_t ki_track;
+    step_t kf_low;
   } cfg_carrier_t;
 
   typedef struct packed {
@@ -556,6 +570,10 @@ package hd_pkg;
     logic [15:0] line_frac;
     logic [15:0] det_frac;
     logic [7:0][TAP_IDX_W-1:0] center_list;
+    logic gear_en;
+    logic car_sched;
+    step_t [ACQ_GEARS-1:0] step_gear;
+    logic [ACQ_GEARS-2:0][23:0] disp_gear;
   } cfg_acq_t;
 
   typedef struct packed {
@@ -714,6 +732,8 @@ package hd_pkg;
   localparam logic [11:0] REG_CAR_FREQ_INIT = 12'h18C;
   localparam logic [11:0] REG_CAR_FREQ = 12'h190;
   localparam logic [11:0] REG_CAR_PHASE = 12'h198;
+  localparam logic [11:0] REG_CAR_TRACK = 12'h1A0;
+  localparam logic [11:0] REG_CAR_KF_LOW = 12'h1A4;
 
   localparam logic [11:0] REG_ORDER = 12'h1C0;
   localparam logic [11:0] REG_LLR_SCALE = 12'h1C4;
@@ -737,6 +757,12 @@ package hd_pkg;
   localparam logic [11:0] REG_ACQ_MSE = 12'h244;
   localparam logic [11:0] REG_ACQ_DISP = 12'h24C;
   localparam logic [11:0] REG_ACQ_MSE_DD = 12'h258;
+  localparam logic [11:0] REG_ACQ_SCHED = 12'h25C;
+  localparam logic [11:0] REG_ACQ_STEP_GEAR0 = 12'h260;
+  localparam logic [11:0] REG_ACQ_STEP_GEAR1 = 12'h264;
+  localparam logic [11:0] REG_ACQ_DISP_GEAR0 = 12'h268;
+  localparam logic [11:0] REG_ACQ_DISP_GEAR1 = 12'h26C;
+  localparam logic [11:0] REG_ACQ_DISP_GEAR2 = 12'h270;
 
   localparam logic [11:0] REG_MON_CTRL = 12'h280;
   localparam logic [11:0] REG_MER = 12'h284;

@@ -56,7 +56,12 @@ module hd_regs_shadow
   localparam int SH_RELEASE_MSE = 42;
   localparam int SH_PROBE_INTERVAL = 43;
   localparam int SH_ACQ_MSE_DD = 44;
-  localparam int NSHADOW = 45;
+  localparam int SH_ACQ_SCHED = 45;
+  localparam int SH_ACQ_STEP_GEAR = 46;
+  localparam int SH_ACQ_DISP_GEAR = 48;
+  localparam int SH_CAR_TRACK = 51;
+  localparam int SH_CAR_KF_LOW = 52;
+  localparam int NSHADOW = 53;
   localparam int SH_INDEX_W = $clog2(NSHADOW);
 
   // Field positions
@@ -106,6 +111,17 @@ module hd_regs_shadow
   localparam int ACQ_CTRL_LOCK_WINDOWS_LSB = 12;
   localparam int ACQ_CTRL_LOSS_WINDOWS_LSB = 16;
   localparam int ACQ_CENTER_ENTRY_STRIDE = 8;
+  localparam int ACQ_SCHED_GEAR_EN_LSB = 0;
+  localparam int ACQ_SCHED_CAR_SCHED_LSB = 1;
+  localparam int ACQ_STEP_GEAR_MANT0_LSB = 0;
+  localparam int ACQ_STEP_GEAR_SHIFT0_LSB = 4;
+  localparam int ACQ_STEP_GEAR_STRIDE = 16;
+  localparam int CAR_TRACK_KP_MANT_LSB = 0;
+  localparam int CAR_TRACK_KP_SHIFT_LSB = 4;
+  localparam int CAR_TRACK_KI_MANT_LSB = 16;
+  localparam int CAR_TRACK_KI_SHIFT_LSB = 20;
+  localparam int CAR_KF_LOW_KF_MANT_LSB = 0;
+  localparam int CAR_KF_LOW_KF_SHIFT_LSB = 4;
 
   localparam int MON_CTRL_MER_WIN_LSB = 0;
   localparam int MON_CTRL_CAP_POL_LSB = 4;
@@ -160,6 +176,9 @@ module hd_regs_shadow
     c.carrier.kf = make_step(1, 10);
     c.carrier.fd_span = 8'd64;
     c.carrier.fd_ring_tol = 8'd8;
+    c.carrier.kp_track = make_step(4, 2);
+    c.carrier.ki_track = make_step(13, 11);
+    c.carrier.kf_low = make_step(1, 8);
 
     // Put a symbol on its level at an LLR of 6 to 8
     c.slicer.order = ORDER_QPSK;
@@ -181,6 +200,12 @@ module hd_regs_shadow
     c.acq.mse_lock = 24'd41943;
     c.acq.mse_loss = 24'd62915;
     c.acq.mse_dd = 24'd83886;
+    for (int g = 0; g < ACQ_GEARS; g++) begin
+      c.acq.step_gear[g] = make_step(1, 5'(14 + g));
+    end
+    c.acq.disp_gear[0] = 24'h04_0000;
+    c.acq.disp_gear[1] = 24'h02_0000;
+    c.acq.disp_gear[2] = 24'h01_0000;
     c.acq.disp_open = 24'h10_0000;
     c.acq.kurt_frac = 16'h4000;
     c.acq.line_frac = 16'h2000;
@@ -306,6 +331,30 @@ module hd_regs_shadow
       SH_ACQ_MSE_LOCK: w[23:0] = c.acq.mse_lock;
       SH_ACQ_MSE_LOSS: w[23:0] = c.acq.mse_loss;
       SH_ACQ_MSE_DD: w[23:0] = c.acq.mse_dd;
+      SH_ACQ_SCHED: begin
+        w[ACQ_SCHED_GEAR_EN_LSB]   = c.acq.gear_en;
+        w[ACQ_SCHED_CAR_SCHED_LSB] = c.acq.car_sched;
+      end
+      SH_ACQ_STEP_GEAR, SH_ACQ_STEP_GEAR + 1: begin
+        for (int k = 0; k < 2; k++) begin
+          w[k*ACQ_STEP_GEAR_STRIDE+ACQ_STEP_GEAR_MANT0_LSB+:STEP_MANT_W] =
+              c.acq.step_gear[2*(int'(index)-SH_ACQ_STEP_GEAR)+k].mant;
+          w[k*ACQ_STEP_GEAR_STRIDE+ACQ_STEP_GEAR_SHIFT0_LSB+:STEP_SHIFT_W] =
+              c.acq.step_gear[2*(int'(index)-SH_ACQ_STEP_GEAR)+k].shift;
+        end
+      end
+      SH_ACQ_DISP_GEAR, SH_ACQ_DISP_GEAR + 1, SH_ACQ_DISP_GEAR + 2:
+      w[23:0] = c.acq.disp_gear[int'(index)-SH_ACQ_DISP_GEAR];
+      SH_CAR_TRACK: begin
+        w[CAR_TRACK_KP_MANT_LSB+:STEP_MANT_W]   = c.carrier.kp_track.mant;
+        w[CAR_TRACK_KP_SHIFT_LSB+:STEP_SHIFT_W] = c.carrier.kp_track.shift;
+        w[CAR_TRACK_KI_MANT_LSB+:STEP_MANT_W]   = c.carrier.ki_track.mant;
+        w[CAR_TRACK_KI_SHIFT_LSB+:STEP_SHIFT_W] = c.carrier.ki_track.shift;
+      end
+      SH_CAR_KF_LOW: begin
+        w[CAR_KF_LOW_KF_MANT_LSB+:STEP_MANT_W]   = c.carrier.kf_low.mant;
+        w[CAR_KF_LOW_KF_SHIFT_LSB+:STEP_SHIFT_W] = c.carrier.kf_low.shift;
+      end
       SH_ACQ_DISP_OPEN: w[23:0] = c.acq.disp_open;
       SH_ACQ_KURT_FRAC: w[15:0] = c.acq.kurt_frac;
       SH_ACQ_LINE_FRAC: w[15:0] = c.acq.line_frac;
@@ -438,6 +487,30 @@ module hd_regs_shadow
       SH_ACQ_MSE_LOCK: c.acq.mse_lock = w[23:0];
       SH_ACQ_MSE_LOSS: c.acq.mse_loss = w[23:0];
       SH_ACQ_MSE_DD: c.acq.mse_dd = w[23:0];
+      SH_ACQ_SCHED: begin
+        c.acq.gear_en   = w[ACQ_SCHED_GEAR_EN_LSB];
+        c.acq.car_sched = w[ACQ_SCHED_CAR_SCHED_LSB];
+      end
+      SH_ACQ_STEP_GEAR, SH_ACQ_STEP_GEAR + 1: begin
+        for (int k = 0; k < 2; k++) begin
+          c.acq.step_gear[2*(int'(index)-SH_ACQ_STEP_GEAR)+k].mant =
+              w[k*ACQ_STEP_GEAR_STRIDE+ACQ_STEP_GEAR_MANT0_LSB+:STEP_MANT_W];
+          c.acq.step_gear[2*(int'(index)-SH_ACQ_STEP_GEAR)+k].shift =
+              w[k*ACQ_STEP_GEAR_STRIDE+ACQ_STEP_GEAR_SHIFT0_LSB+:STEP_SHIFT_W];
+        end
+      end
+      SH_ACQ_DISP_GEAR, SH_ACQ_DISP_GEAR + 1, SH_ACQ_DISP_GEAR + 2:
+      c.acq.disp_gear[int'(index)-SH_ACQ_DISP_GEAR] = w[23:0];
+      SH_CAR_TRACK: begin
+        c.carrier.kp_track.mant  = w[CAR_TRACK_KP_MANT_LSB+:STEP_MANT_W];
+        c.carrier.kp_track.shift = w[CAR_TRACK_KP_SHIFT_LSB+:STEP_SHIFT_W];
+        c.carrier.ki_track.mant  = w[CAR_TRACK_KI_MANT_LSB+:STEP_MANT_W];
+        c.carrier.ki_track.shift = w[CAR_TRACK_KI_SHIFT_LSB+:STEP_SHIFT_W];
+      end
+      SH_CAR_KF_LOW: begin
+        c.carrier.kf_low.mant  = w[CAR_KF_LOW_KF_MANT_LSB+:STEP_MANT_W];
+        c.carrier.kf_low.shift = w[CAR_KF_LOW_KF_SHIFT_LSB+:STEP_SHIFT_W];
+      end
       SH_ACQ_DISP_OPEN: c.acq.disp_open = w[23:0];
       SH_ACQ_KURT_FRAC: c.acq.kurt_frac = w[15:0];
       SH_ACQ_LINE_FRAC: c.acq.line_frac = w[15:0];
@@ -514,6 +587,14 @@ module hd_regs_shadow
       REG_ACQ_MSE_LOCK: index = SH_INDEX_W'(SH_ACQ_MSE_LOCK);
       REG_ACQ_MSE_LOSS: index = SH_INDEX_W'(SH_ACQ_MSE_LOSS);
       REG_ACQ_MSE_DD: index = SH_INDEX_W'(SH_ACQ_MSE_DD);
+      REG_ACQ_SCHED: index = SH_INDEX_W'(SH_ACQ_SCHED);
+      REG_ACQ_STEP_GEAR0: index = SH_INDEX_W'(SH_ACQ_STEP_GEAR);
+      REG_ACQ_STEP_GEAR1: index = SH_INDEX_W'(SH_ACQ_STEP_GEAR + 1);
+      REG_ACQ_DISP_GEAR0: index = SH_INDEX_W'(SH_ACQ_DISP_GEAR);
+      REG_ACQ_DISP_GEAR1: index = SH_INDEX_W'(SH_ACQ_DISP_GEAR + 1);
+      REG_ACQ_DISP_GEAR2: index = SH_INDEX_W'(SH_ACQ_DISP_GEAR + 2);
+      REG_CAR_TRACK: index = SH_INDEX_W'(SH_CAR_TRACK);
+      REG_CAR_KF_LOW: index = SH_INDEX_W'(SH_CAR_KF_LOW);
       REG_ACQ_DISP_OPEN: index = SH_INDEX_W'(SH_ACQ_DISP_OPEN);
       REG_ACQ_KURT_FRAC: index = SH_INDEX_W'(SH_ACQ_KURT_FRAC);
       REG_ACQ_LINE_FRAC: index = SH_INDEX_W'(SH_ACQ_LINE_FRAC);

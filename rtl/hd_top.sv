@@ -139,6 +139,9 @@ module hd_top
   logic [NPOL-1:0] sat_car_err;
   logic [NPOL-1:0] sat_car_fd;
   logic car_fd_mode;
+  car_set_e car_set;
+  step_t acq_step_cma;
+  cfg_adapt_t adapt_cfg;
 
   // Decision feedback
   logic dfe_valid;
@@ -331,6 +334,12 @@ module hd_top
   );
 
 
+  // Take the CMA step of the sequencer's gear
+  always_comb begin
+    adapt_cfg = cfg.adapt;
+    adapt_cfg.step_cma = acq_step_cma;
+  end
+
   // Tap store and adaptation
   hd_adapt u_adapt (
       .i_clk           (i_clk),
@@ -338,7 +347,7 @@ module hd_top
       .i_test_en       (i_test_en),
       .i_en            (en_adapt),
       .i_bank_en       (bank_en),
-      .i_cfg           (cfg.adapt),
+      .i_cfg           (adapt_cfg),
       .i_order         (cfg.slicer.order),
       .i_mode          (eq_mode),
       .i_track         (acq_track),
@@ -385,6 +394,7 @@ module hd_top
       .i_slot_start(slot_start),
       .i_slot_count(slot_count),
       .i_fd_mode   (car_fd_mode),
+      .i_car_set   (car_set),
       .i_restart   (acq_restart),
       .i_valid     (eq_valid),
       .i_y         (eq_y),
@@ -497,6 +507,8 @@ module hd_top
       .o_eq_mode       (eq_mode),
       .o_track         (acq_track),
       .o_fd_mode       (car_fd_mode),
+      .o_step_cma      (acq_step_cma),
+      .o_car_set       (car_set),
       .o_restart       (acq_restart),
       .o_restart_center(acq_restart_center),
       .o_restart_init  (acq_restart_init),

@@ -49,18 +49,17 @@ TARGET_DFE = {"mode_cma": 1, "mode_sag": 2, "mode_dd": 2, "mode_track": 2, "fall
               "step_hard": (1, 14)}
 
 # Settings of 256-QAM that differ from the common set. The AGC is faster so that it settles within
-# SETTLE. Steps change once per state, as the RTL sequencer has them. The CMA gears and the carrier
-# schedule exist in the model only, so the target leaves them off. To study them, set gear_en and
-# car_sched to 1, with t_cma at 40,000 and disp_open at 0x8000.
+# SETTLE. Steps change once per state. The CMA gears and the carrier schedule are left off, because
+# no run of the target has used them yet. To study them, set gear_en and car_sched to 1, with t_cma
+# at 40,000 and disp_open at 0x8000.
 ORDER_SETTINGS = {
     1: {},
     3: {"front": {"agc_step": 7},
         "adapt": {"step_cma": (1, 14), "step_sag": (1, 14), "step_dd": (1, 15)},
-        "carrier": {"kf": (1, 4)},
+        "carrier": {"kf": (1, 4), "kp_track": (4, 2), "ki_track": (13, 11), "kf_low": (1, 8)},
         "acq": {"t_settle": 3000, "t_cma": 24000, "t_sag": 18000, "t_dd": 16000, "disp_open": 0x10000,
                 "gear_en": 0, "step_gear": ((1, 14), (1, 15), (1, 16), (1, 17)),
-                "disp_gear": (0x50000, 0x20000, 0x10000), "car_sched": 0, "kp_track": (4, 2), "ki_track": (13, 11),
-                "kf_low": (1, 8)}},
+                "disp_gear": (0x50000, 0x20000, 0x10000), "car_sched": 0}},
 }
 
 # Float budget of every seed: the input of the Wiener bound and the stages of the float loop, run at

@@ -46,6 +46,8 @@ Port                    Direction Width        Description
 ``o_eq_mode``           out       eq_mode_e    Update mode of the slot (``eq_mode``)
 ``o_track``             out       1            Tracking step sizes (``acq_track``)
 ``o_fd_mode``           out       1            1 selects the ring frequency detector (``car_fd_mode``)
+``o_step_cma``          out       step_t       CMA step of the slot
+``o_car_set``           out       car_set_e    Carrier gain set of the slot
 ``o_restart``           out       1            Restart pulse in the slot-start cycle (``acq_restart``)
 ``o_restart_center``    out       TAP_IDX_W    Centre tap of that restart
 ``o_restart_init``      out       init_mode_e  Initialization mode of that restart
@@ -395,12 +397,7 @@ signal) for the link to lock in that case. Use ``ACQ_MSE_LOCK`` = 0x28F5C
 CMA gears
 ~~~~~~~~~
 
-The gears and the carrier schedule below exist in the bit-true model only, where ``make target-acq``
-uses them. The RTL sequencer does not have them yet, and ``GEAR_EN``, ``ACQ_STEP_GEAR``,
-``ACQ_DISP_GEAR``, ``CAR_SCHED``, ``KF_LOW``, ``KP_TRACK`` and ``KI_TRACK`` are not in the register
-map.
-
-With ``GEAR_EN`` set, the sequencer chooses the CMA step itself in four
+With ``ACQ_SCHED.GEAR_EN`` set, the sequencer chooses the CMA step itself in four
 gears, from a large step that opens the eye quickly to a small one whose
 excess error is low. Gear 0 is taken at every entry to CMA and at every
 restart. A step in CMA that evaluates a window, applies none of the rules
@@ -408,12 +405,16 @@ that leave CMA or restart, and finds the dispersion of every polarization below 
 current gear moves to the next gear. Gear 3 is the last. The rule is the
 ``open`` comparison with the gear's level in place of ``ACQ_DISP_OPEN``:
 
-``D * 2^16 < ((ACQ_DISP_GEAR[g] * P) >> 16) * P``
+``D * 2^16 < ((ACQ_DISP_GEARg * P) >> 16) * P``
 
-with ``g`` the gear at the window's last symbol (gear 2 is used for gear 3).
-In gear ``g`` the step of every CMA update is ``ACQ_STEP_GEAR[g]`` in place
-of ``EQ_STEP_CMA``. The gears leave the state timer alone, so the verdict
-bound below is unchanged. Without ``GEAR_EN`` the step is ``EQ_STEP_CMA``.
+with ``g`` the gear of the step that evaluates the window (gear 2 is used
+for gear 3). The comparison is made for the three levels at every window,
+so the window need not lie in one gear. In gear ``g`` the step of every CMA
+update is the step of gear ``g`` in ``ACQ_STEP_GEAR0`` and
+``ACQ_STEP_GEAR1`` in place of ``STEP_CMA``, and ``o_step_cma`` carries it.
+The gears leave the state timer alone, so the verdict bound below is
+unchanged. Without ``GEAR_EN``, and with the sequencer off, ``o_step_cma``
+is the committed ``STEP_CMA``, so a host-forced CMA runs at that step.
 
 For Gaussian error at 256-QAM the dispersion is about 217,000 at an MER of
 10 dB, 90,000 at 12 dB, 62,000 at 14 dB and 35,000 at 16 dB, in the units of
@@ -425,26 +426,30 @@ to SAG before it has run at least one window in gear 3.
 Carrier schedule
 ~~~~~~~~~~~~~~~~
 
-With ``CAR_SCHED`` set, the sequencer also chooses the carrier loop's gains
-and detector weight for every slot, in place of the committed ``CAR_KP``,
-``CAR_KI``, ``CAR_FD.KF`` and ``CAR_CTRL.DD_WEIGHT``:
+With ``ACQ_SCHED.CAR_SCHED`` set, the sequencer also chooses the carrier
+loop's gains and detector weight for every slot, in place of the committed
+``CAR_GAIN``, ``CAR_FD.KF`` and ``CAR_CTRL.DD_WEIGHT``. It sends the set
+of the slot on ``o_car_set``, and the carrier unit takes the gains of that
+set from its own committed copy of the registers for the slot's symbol:
 
-=============================== ============== ============== ============== ==============
-State                           kp             ki             kf             DD_WEIGHT
-=============================== ============== ============== ============== ==============
-CMA in gears 0 to 2, and the    ``CAR_KP``     ``CAR_KI``     ``CAR_FD.KF``  1
+=============================== ========== ============== ============== ============== ==========
+State                           Set        kp             ki             kf             DD_WEIGHT
+=============================== ========== ============== ============== ============== ==========
+CMA in gears 0 to 2, and the    PULL (1)   ``CAR_GAIN``   ``CAR_GAIN``   ``CAR_FD``     1
 states before CMA
-CMA in gear 3, SAG and DD       ``CAR_KP``     ``CAR_KI``     ``KF_LOW``     1
-LOCKED                          ``KP_TRACK``   ``KI_TRACK``   ``KF_LOW``     0
-=============================== ============== ============== ============== ==============
+CMA in gear 3, SAG and DD       LOW (2)    ``CAR_GAIN``   ``CAR_GAIN``   ``CAR_KF_LOW`` 1
+LOCKED                          TRACK (3)  ``CAR_TRACK``  ``CAR_TRACK``  ``CAR_KF_LOW`` 0
+=============================== ========== ============== ============== ============== ==========
 
 The frequency gain is lowered in the last CMA gear because the pair
 difference of the ring detector must be averaged down for at least 400
 symbols before the DD detector takes over, and gear 3 lasts at least one
 window. The weighted DD detector pulls in from beyond the raw detector's
 false lock, and the raw detector tracks with less self-noise once the eye
-is open. With ``CAR_SCHED`` clear, or with the sequencer off, the committed
-values apply.
+is open. With ``CAR_SCHED`` clear, or with the sequencer off, the set is
+HOST (0) and the committed values apply. The unit samples the set of each slot with its
+detector mode and looks it up by the count of the arriving symbol, so the gains of a symbol are
+those of its own slot.
 
 Lock and loss
 ~~~~~~~~~~~~~

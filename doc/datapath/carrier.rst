@@ -35,6 +35,7 @@ Port               Dir    Meaning
 ``i_slot_start``   in     phase 0 of the equalizer slot of symbol ``i_slot_count``
 ``i_slot_count``   in     count of the symbol in the current slot
 ``i_fd_mode``      in     detector of the slot's symbol, 1 for FD and 0 for DD
+``i_car_set``      in     gain set of the slot's symbol from the sequencer (``car_set_e``)
 ``i_restart``      in     loop restart, a pulse with ``i_slot_start``
 ``o_freq[p]``      out    loop integrator, frequency word (24-bit signed)
 ``o_phase[p]``     out    NCO phase, top 16 bits

@@ -8,7 +8,7 @@ module hd_acq_tb;
   localparam int RESET_CYCLES = 4;
   localparam int FIRST_SLOT = 8;
   localparam int DRAIN_CYCLES = 200;
-  localparam int NCFG = 32;
+  localparam int NCFG = 47;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -33,6 +33,8 @@ module hd_acq_tb;
   eq_mode_e eq_mode;
   logic track;
   logic fd_mode;
+  step_t step_cma;
+  car_set_e car_set;
   logic restart;
   logic [TAP_IDX_W-1:0] restart_center;
   init_mode_e restart_init;
@@ -77,6 +79,8 @@ module hd_acq_tb;
       .o_eq_mode       (eq_mode),
       .o_track         (track),
       .o_fd_mode       (fd_mode),
+      .o_step_cma      (step_cma),
+      .o_car_set       (car_set),
       .o_restart       (restart),
       .o_restart_center(restart_center),
       .o_restart_init  (restart_init),
@@ -153,6 +157,17 @@ module hd_acq_tb;
     value.carrier.fd_en = fields[29][0];
     value.slicer.order = order_t'(fields[30]);
     value.acq.mse_dd = 24'(fields[31]);
+    value.acq.gear_en = fields[32][0];
+    value.acq.car_sched = fields[33][0];
+    for (int g = 0; g < ACQ_GEARS; g++) begin
+      value.acq.step_gear[g].mant = 4'(fields[34+2*g]);
+      value.acq.step_gear[g].shift = 5'(fields[35+2*g]);
+    end
+    for (int g = 0; g < ACQ_GEARS - 1; g++) begin
+      value.acq.disp_gear[g] = 24'(fields[42+g]);
+    end
+    value.adapt.step_cma.mant = 4'(fields[45]);
+    value.adapt.step_cma.shift = 5'(fields[46]);
     return value;
   endfunction
 
@@ -318,7 +333,7 @@ module hd_acq_tb;
       for (int p = 0; p < NPOL; p++) begin
         $fwrite(dump_fd, " %0d", restart_gain[p]);
       end
-      $fwrite(dump_fd, "\n");
+      $fwrite(dump_fd, " %0d %0d %0d\n", step_cma.mant, step_cma.shift, int'(car_set));
     end
     if (rst_n && !slot_start && (restart || fail)) begin
       $fatal(1, "hd_acq_tb: restart or failure outside a slot start");

@@ -82,6 +82,7 @@ module hd_carrier_tb;
       .i_slot_start(slot_start),
       .i_slot_count(slot_count),
       .i_fd_mode   (fd_mode),
+      .i_car_set   (CAR_SET_HOST),
       .i_restart   (restart),
       .i_valid     (in_valid),
       .i_y         (in_y),

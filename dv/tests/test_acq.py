@@ -23,6 +23,7 @@ LLR_LATENCY = 35
 ENERGY = 1 << 22
 EQ_DD = 4
 INIT_CENTER, INIT_AUTO = 0, 3
+STEP_CMA = (1, 14)
 
 ACQ_FIELDS = ("seq_en", "auto_retry", "max_restarts", "metric_win", "lock_windows", "loss_windows",
               "t_settle", "t_whiten", "t_cma", "t_sag", "t_dd", "t_holdoff", "mse_lock", "mse_loss",
@@ -56,7 +57,10 @@ def cfg_fields(cfg):
     a = dict(acq.DEFAULT_ACQ, **cfg["acq"])
     return ([int(a[name]) for name in ACQ_FIELDS] + [int(c) for c in a["center_list"]]
             + [int(cfg["adapt"]["mode"]), int(cfg["adapt"]["center"]), int(cfg["adapt"]["init_mode"]),
-               int(cfg["carrier"]["fd_en"]), int(cfg["slicer"]["order"]), int(a["mse_dd"])])
+               int(cfg["carrier"]["fd_en"]), int(cfg["slicer"]["order"]), int(a["mse_dd"]),
+               int(a["gear_en"]), int(a["car_sched"])]
+            + [int(part) for step in a["step_gear"] for part in step] + [int(v) for v in a["disp_gear"]]
+            + list(cfg["adapt"].get("step_cma", STEP_CMA)))
 
 
 def merge(base, update):
@@ -166,6 +170,16 @@ class Case:
             lines.append(" ".join(str(v) for v in fields))
         Path(path).write_text("\n".join(lines) + "\n")
 
+    def committed_steps(self):
+        """Committed CMA step of every slot, which the sequencer passes on without gears."""
+        steps = []
+        active = self.cfg
+        for n in range(self.nsym):
+            if n in self.commits:
+                active = merge(active, self.commits[n])
+            steps.append(tuple(active["adapt"].get("step_cma", STEP_CMA)))
+        return steps
+
     def model(self):
         actions = [("commit", n, update) for n, update in self.commits.items()]
         actions += [("restart", n) for n in sorted(self.restarts)]
@@ -202,6 +216,7 @@ def simulate(case, name, tmp_path, seed=1):
 def check(case, name, tmp_path, seed=1):
     """Compare every slot, every stream lock flag and every window with the model."""
     want = case.model()
+    want_step = case.committed_steps()
     slots, stream, windows, sats = simulate(case, name, tmp_path, seed)
     npol = case.spec.npol
     assert len(slots) == case.nsym, f"{len(slots)} slots recorded for {case.nsym} symbols"
@@ -210,13 +225,16 @@ def check(case, name, tmp_path, seed=1):
         eq_mode, fd, track, restart, center, init, fail, state, restarts = slots[n][:9]
         lock = slots[n][9:9 + npol]
         gain = slots[n][9 + npol:9 + 2 * npol]
+        step_cma = tuple(slots[n][9 + 2 * npol:11 + 2 * npol])
+        car_set = slots[n][11 + 2 * npol]
         expected = {"eq_mode": int(want["eq_mode"][n]), "fd_mode": int(want["fd_mode"][n]),
                     "track": int(want["track"][n]), "restart": int(want["restart"][n]),
                     "acq_fail": int(want["acq_fail"][n]), "state": int(want["state"][n]),
                     "restarts": int(want["restarts"][n]),
-                    "lock": [int(v) for v in want["lock"][n][:npol]]}
+                    "lock": [int(v) for v in want["lock"][n][:npol]],
+                    "step_cma": tuple(want["step_cma"][n] or want_step[n]), "car_set": int(want["car_set"][n])}
         seen = {"eq_mode": eq_mode, "fd_mode": fd, "track": track, "restart": restart, "acq_fail": fail,
-                "state": state, "restarts": restarts, "lock": lock}
+                "state": state, "restarts": restarts, "lock": lock, "step_cma": step_cma, "car_set": car_set}
         if restart:
             expected["center"] = int(want["restart_center"][n])
             expected["init"] = int(want["restart_init"][n])
@@ -663,8 +681,8 @@ def test_cma_gears_hold_on_closed_eye():
 
 def test_carrier_schedule():
     rng = np.random.default_rng(13)
-    cfg = schedule_cfg(car_sched=1, kp_track=(4, 2), ki_track=(13, 11), kf_low=(1, 8),
-                       mse_lock=acq.mse_register(8000, 3), mse_loss=acq.mse_register(12000, 3))
+    cfg = schedule_cfg(car_sched=1, mse_lock=acq.mse_register(8000, 3), mse_loss=acq.mse_register(12000, 3))
+    cfg["carrier"].update({"kp_track": (4, 2), "ki_track": (13, 11), "kf_low": (1, 8)})
     y = np.array([points(3, 4000, rng, noise=60.0) for _ in range(2)])
     slots = run_schedule(cfg, y)
     car = cfg["carrier"]
@@ -678,3 +696,34 @@ def test_carrier_schedule():
             expected = {"kp": car["kp"], "ki": car["ki"], "kf": car["kf"], "dd_weight": 1}
         assert gains == expected, f"carrier gains {gains} in {acq.STATE_NAMES[slot.state]}"
     assert any(slot.state == acq.LOCKED for slot in slots), "clean points did not lock"
+
+
+def slicer_error(y, order):
+    a = LEVEL_A[order]
+    levels = 2 << order
+
+    def decide(v):
+        index = np.clip(np.floor((v + levels * a) / (2 * a)), 0, levels - 1)
+        return (2 * index - levels + 1) * a
+
+    return y - (decide(y.real) + 1j * decide(y.imag))
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_schedule_bit_exact(build, tmp_path):
+    """CMA gears and carrier gain sets of every slot from the block equal the model's, through lock."""
+    rng = np.random.default_rng(14)
+    spec = get_build(build)
+    cfg = fast_cfg(build, gear_en=1, car_sched=1, t_cma=2000, disp_open=0x8000,
+                   mse_lock=acq.mse_register(8000, 3), mse_loss=acq.mse_register(12000, 3))
+    cfg["slicer"]["order"] = 3
+    cfg["adapt"]["step_cma"] = (3, 13)
+    y = np.array([points(3, 4000, rng, noise=60.0) for _ in range(spec.npol)])
+    case = Case(build, cfg, y, slicer_error(y, 3))
+    case.commit(3600, {"acq": {"car_sched": 0}})
+    want, _ = check(case, f"schedule_{build}", tmp_path)
+    gears = sorted({int(gear) for gear, state in zip(want["gear"], want["state"]) if state == acq.CMA})
+    sets = sorted({int(value) for value in want["car_set"]})
+    report(f"[acq] gears in CMA {gears}, carrier sets {sets}, states {states_seen(want)}")
+    assert gears == list(range(acq.GEARS)), "gears not all taken"
+    assert sets == [acq.CAR_SET_HOST, acq.CAR_SET_PULL, acq.CAR_SET_LOW, acq.CAR_SET_TRACK]

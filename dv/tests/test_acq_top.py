@@ -23,6 +23,7 @@ ACQ_LIMITS = {"t_settle": 0x204, "t_whiten": 0x208, "t_cma": 0x20C, "t_sag": 0x2
               "t_holdoff": 0x218, "mse_lock": 0x21C, "mse_loss": 0x220, "disp_open": 0x224, "kurt_frac": 0x228,
               "line_frac": 0x22C, "det_frac": 0x230, "mse_dd": 0x258}
 ACQ_CENTER0, ACQ_CENTER1, ACQ_STATUS = 0x234, 0x238, 0x240
+ACQ_SCHED, ACQ_STEP_GEAR, ACQ_DISP_GEAR = 0x25C, 0x260, 0x268
 EQ_CTRL = 0x100
 CTRL_START = 1
 STATUS_LOCK = 0x300
@@ -58,6 +59,10 @@ def acq_writes(fields):
     centers = fields["center_list"]
     writes.append((ACQ_CENTER0, sum(centers[k] << (8 * k) for k in range(4))))
     writes.append((ACQ_CENTER1, sum(centers[4 + k] << (8 * k) for k in range(4))))
+    writes.append((ACQ_SCHED, fields["gear_en"] | fields["car_sched"] << 1))
+    steps = [mant | shift << 4 for mant, shift in fields["step_gear"]]
+    writes += [(ACQ_STEP_GEAR + 4 * k, steps[2 * k] | steps[2 * k + 1] << 16) for k in range(2)]
+    writes += [(ACQ_DISP_GEAR + 4 * g, level) for g, level in enumerate(fields["disp_gear"])]
     return writes
 
 

@@ -21,6 +21,7 @@ SHARED_PREFIX = {
     ("IRQ_STATUS", "IRQ_ENABLE"): "IRQ",
     ("STEP_WHITEN", "STEP_CMA", "STEP_SAG", "STEP_DD", "STEP_TRACK"): "STEP",
     ("ACQ_CENTER0", "ACQ_CENTER1"): "ACQ_CENTER",
+    ("ACQ_STEP_GEAR0", "ACQ_STEP_GEAR1"): "ACQ_STEP_GEAR",
 }
 
 # Registers whose reset value differs between the builds

@@ -30,6 +30,7 @@ IRQ_STATUS = 0x024
 FRONT_CTRL, AGC_TARGET, TIM_CTRL, TIM_INC = 0x040, 0x044, 0x080, 0x084
 EQ_CTRL, EQ_FREEZE, TAP_ADDR, TAP_DATA_I, TAP_DATA_Q = 0x100, 0x104, 0x120, 0x124, 0x128
 CAR_CTRL, CAR_GAIN, CAR_FREQ_INIT, ORDER, LLR_SCALE = 0x180, 0x184, 0x18C, 0x1C0, 0x1C4
+CAR_TRACK, CAR_KF_LOW = 0x1A0, 0x1A4
 DFE_CTRL, DFE_STEP_SOFT, DFE_STEP_HARD, DFE_STEP_TRACK = 0x340, 0x344, 0x348, 0x34C
 DFE_GUARD, DFE_DWELL, DFE_STATUS = 0x350, 0x354, 0x358
 SAT_COUNT = 0x400
@@ -111,6 +112,9 @@ def register_writes(cfg):
         (ORDER, slicer["order"]),
     ]
     writes += [(LLR_SCALE + 4 * k, value) for k, value in enumerate(slicer["llr_scale"])]
+    if "kp_track" in carrier:
+        writes.append((CAR_TRACK, step_word(carrier["kp_track"]) | step_word(carrier["ki_track"]) << 16))
+        writes.append((CAR_KF_LOW, step_word(carrier["kf_low"])))
     if "dfe" in cfg:
         writes += dfe_register_writes(cfg["dfe"])
     return writes

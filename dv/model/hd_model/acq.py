@@ -38,8 +38,11 @@ DEFAULT_ACQ = {
     "t_holdoff": 0x400, "mse_lock": 0xA3D7, "mse_loss": 0xF5C3, "mse_dd": 0x147AE, "disp_open": 0x100000, "kurt_frac": 0x4000,
     "line_frac": 0x2000, "det_frac": 0x8000,
     "gear_en": 0, "step_gear": ((1, 14), (1, 15), (1, 16), (1, 17)), "disp_gear": (0x40000, 0x20000, 0x10000),
-    "car_sched": 0, "kp_track": (4, 2), "ki_track": (13, 11), "kf_low": (1, 8),
+    "car_sched": 0,
 }
+# Tracking set and lowered frequency gain of the carrier schedule, committed with the carrier
+CARRIER_SETS = {"kp_track": (4, 2), "ki_track": (13, 11), "kf_low": (1, 8)}
+CAR_SET_HOST, CAR_SET_PULL, CAR_SET_LOW, CAR_SET_TRACK = range(4)
 GEARS = 4
 DEFAULT_CENTERS = {"large": (32, 28, 36, 24, 40, 20, 44, 16), "small": (16, 14, 18, 12, 20, 10, 22, 8)}
 
@@ -109,6 +112,7 @@ class Controls:
     gear: int = 0
     step_cma: tuple = None
     carrier: dict = None
+    car_set: int = CAR_SET_HOST
 
 
 CONTROL_FIELDS = tuple(Controls.__dataclass_fields__)
@@ -333,9 +337,10 @@ class Sequencer:
 
     def _compare(self, m, k, order, acq):
         table = TERM_TABLE[order]
-        result = {"m": m, "k": k, "W": 1 << k, "singular": False, "gear": self.gear}
-        for name in ("P", "K", "D", "E", "Cr", "Ci", "good", "bad", "high", "open", "ring", "line", "calm"):
+        result = {"m": m, "k": k, "W": 1 << k, "singular": False}
+        for name in ("P", "K", "D", "E", "Cr", "Ci", "good", "bad", "high", "open", "ring", "line"):
             result[name] = []
+        result["calm"] = [[] for _ in range(GEARS - 1)]
         tk = (int(acq["kurt_frac"]) * table["X"]) >> 16
         for pol in range(self.spec.npol):
             values = {name: self.sums[pol][name] >> k for name in ("P", "K", "D", "E", "Cr", "Ci")}
@@ -349,8 +354,8 @@ class Sequencer:
             result["bad"].append(values["E"] > mse_threshold(acq["mse_loss"], order))
             result["high"].append(values["E"] > mse_threshold(acq["mse_dd"], order))
             result["open"].append(values["D"] * (1 << 16) < h * p)
-            gear_level = list(acq["disp_gear"])[min(self.gear, GEARS - 2)]
-            result["calm"].append(values["D"] * (1 << 16) < ((int(gear_level) * p) >> 16) * p)
+            for gear, level in enumerate(list(acq["disp_gear"])[: GEARS - 1]):
+                result["calm"][gear].append(values["D"] * (1 << 16) < ((int(level) * p) >> 16) * p)
             result["ring"].append(tk > 0 and values["K"] * (1 << 8) < g * p)
             result["line"].append(int(acq["line_frac"]) > 0 and values["Cr"] ** 2 + values["Ci"] ** 2 > lp * lp)
         self.windows.append(result)
@@ -484,7 +489,7 @@ class Sequencer:
 
         # Move to the next CMA gear in a step that keeps the state
         if state == CMA and target == CMA and restart is None and not fail and result is not None \
-                and acq["gear_en"] and self.gear < GEARS - 1 and all(result["calm"]):
+                and acq["gear_en"] and self.gear < GEARS - 1 and all(result["calm"][self.gear]):
             self.gear += 1
 
         # Count good windows in a DD step that keeps the state
@@ -531,14 +536,17 @@ class Sequencer:
             step_cma = tuple(int(part) for part in list(acq["step_gear"])[self.gear])
 
         # Pull-in gains and the weighted detector until lock, tracking gains and the raw detector after
+        car_set = CAR_SET_HOST
         if not self.pass_through and acq["car_sched"]:
+            car = dict(CARRIER_SETS, **cfg["carrier"])
             locked = self.state == LOCKED
             late = self.state in (SAG, DD, LOCKED) or (self.state == CMA and self.gear == GEARS - 1)
-            gains = {"kp": acq["kp_track"] if locked else cfg["carrier"].get("kp", (0, 0)),
-                     "ki": acq["ki_track"] if locked else cfg["carrier"].get("ki", (0, 0)),
-                     "kf": acq["kf_low"] if late else cfg["carrier"].get("kf", (0, 0)),
+            car_set = CAR_SET_TRACK if locked else CAR_SET_LOW if late else CAR_SET_PULL
+            gains = {"kp": car["kp_track"] if locked else car.get("kp", (0, 0)),
+                     "ki": car["ki_track"] if locked else car.get("ki", (0, 0)),
+                     "kf": car["kf_low"] if late else car.get("kf", (0, 0)),
                      "dd_weight": 0 if locked else 1}
-        return Controls(gear=self.gear, step_cma=step_cma, carrier=gains,
+        return Controls(gear=self.gear, step_cma=step_cma, carrier=gains, car_set=car_set,
                         eq_mode=eq_mode, track=track, fd_mode=fd_mode, restart=pulse, restart_center=center,
                         restart_init=init, restart_gain=tuple(gain) + one, lock=tuple(self.lock) + pad, state=self.state, restarts=self.restarts,
                         mse=tuple(self.mse) + zero, disp=tuple(self.disp) + zero, mse_valid=mse_valid,
@@ -584,6 +592,13 @@ def run(y, d, e, taps, cfg, actions=None, build="large", run=None, idle=None, gu
             segment += 1
         entries.append(sequencer.step(n, y[:, n], d[:, n], e[:, n], segments[segment][1], run=run[n],
                                       idle=idle[n], guard_loss=guard_loss[:, n]))
-    out = {name: np.array([getattr(entry, name) for entry in entries]) for name in CONTROL_FIELDS}
+    out = {name: np.array([getattr(entry, name) for entry in entries]) for name in CONTROL_FIELDS
+           if name not in ("step_cma", "carrier")}
+
+    # Keep the optional step and gains as objects, None where the committed values apply
+    for name in ("step_cma", "carrier"):
+        out[name] = np.empty(len(entries), object)
+        for index, entry in enumerate(entries):
+            out[name][index] = getattr(entry, name)
     out["windows"] = sequencer.windows
     return out

@@ -31,7 +31,7 @@ SystemVerilog for the ASAP7 flow.
 | Carrier | Rotator after the equalizer, ring-based frequency detector, decision-directed PLL with a loop delay of 8 symbols counted to the feedback section's output and a detector weighted by the decision level for pull-in at 256-QAM and above, hand-off between the two, 4,096-step sine table |
 | Decision feedback | 16 symbol-spaced complex feedback taps per output polarization between the rotator and the slicer, modes OFF, SOFT (clipped output fed back, CMA update) and HARD (decisions fed back, DD-LMS update) chosen per sequencer state, the one-symbol loop closed in the four-cycle slot, step as shift and mantissa per mode, leakage, saturation counts, decimation, freeze, and an error-propagation guard with fallback, dwell and loss of lock |
 | Slicer | Gray-mapped square QAM from 4 to 4,096 points, exact max-log LLRs by index arithmetic on six time-shared lanes, 6-bit LLRs with sign equal to the decision |
-| Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list with a centre gain measured in the first whitening, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
+| Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list with a centre gain measured in the first whitening, lock, loss and hand-off thresholds scaled to the committed order, CMA step gears and pull-in, pre-hand-off and tracking carrier gain sets chosen per state, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
 | Monitor | MER per polarization in 1/256 dB, 4,096-symbol constellation capture at four points, coherent tap snapshot of the equalizer and feedback taps that holds updates for 72 slots (12 in the small build) |
 | Power | Unit and bank clock enables, idle mode that drains the pipelines and then stops every datapath clock including the front end and timing unit, gates that open during reset, trimming of outer banks with restore on MSE, restart and probe |
 | Output | 2,048-symbol elastic buffer per polarization, prefetch FIFO, one beat per clock, full 32-bit symbol count, order, lock and gap flags in TUSER |
@@ -280,7 +280,8 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | The hand-off threshold `ACQ_MSE_DD` is not yet shown to bring 256-QAM to DD in the bit-true chain | SAG stays at an MSE of 17,500 to 20,000 even with the carrier pinned, above the loss threshold of 16,000. Rule 8 now compares with `ACQ_MSE_DD` (reset 20,706 at 256-QAM, 24,576 in `make target-acq`), and `make target-acq` was not run again with it |
 | Bit-true DD at 256-QAM stays at an MSE of 16,900 to 20,000 | Found with the hand-off threshold raised to 24,576 for a trial and the carrier pinned, on seeds 0 and 2. The float DD on the same seeds reaches 26.3 and 26.6 dB. The cause is not found |
 | The carrier loop does not acquire at 256-QAM behind the target's echoes | On seed 2 (-0.82 %) the frequency words stayed between -102,000 and 90,000 against the 136,930 needed, with `DD_WEIGHT` on or off and `KF` at 2^-2, 2^-4 or 2^-6, and at zero offset they wandered up to 48,000 |
-| The CMA gears and the carrier schedule (pull-in and tracking gains, `kf` lowered before the hand-off, `DD_WEIGHT` on until lock) exist in the model only | The RTL sequencer does not run a loop schedule yet, so the host sets the gains, and `CAR_CTRL.DD_WEIGHT` is switched by the host |
+| The loop schedule of the sequencer (`ACQ_SCHED.GEAR_EN` and `CAR_SCHED`) is off at reset and is checked only in the unit test of `hd_acq` | `test_acq.py::test_schedule_bit_exact` compares the gear step and gain set of every slot with the model. No top-level test runs the schedule through `hd_adapt` and `hd_carrier`, and no schedule values have been found that acquire the target's channels, so the reset values keep the earlier behaviour |
+| The carrier unit looks up the gain set of a symbol by its count in the cycle that the loop multiplies the gains | The lookup adds an 8-to-1 select and a 2-to-1 select in front of the gain multipliers of `hd_carrier_loop`. `hd_carrier` was not synthesized again, so whether the path meets 480 MHz is not known |
 | Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency word after 12,000 symbols is -6,988 and +6,427 on the flat channel and +56,264 and -71,051 on the two-ray channel, against -167,772 for the 1 % offset, in the RTL and the model alike. The RTL and the model agree on every beat of these runs (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The earlier disagreement came from the test, which did not write the CMA step to the block |
 | `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` (expected failure, different data on H and V) | The frequency word read at the hand-off was 1.117 of the offset on H against the 5 % the test asks, before the section was merged. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. `[minus1pct-110M]`, an expected failure before, passes with the section in place (words 165,152 and 162,236 against 167,772, DD MER 22.8/22.2 dB). Shortened to 3,000 pull-in symbols, `[plus1pct-6M]` reads words within 5 % but a DD MER of 10.5 dB on H, so the 5 % rule alone does not show a good hand-off, and the case keeps its full length in CI |
 | Tone case of `make target-robust` with the section on: seed 0 does not lock within 200,000 symbols | Found in a run stopped after 8 minutes that reached only this seed of the case. The cause has not been looked into, and the other 39 seeds were not run with the section on |
