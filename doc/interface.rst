@@ -375,7 +375,8 @@ of a direct path is never trimmed. A trimmed bank has zero taps, is not updated 
 ``RELEASE_MSE``, at every restart, when the block leaves tracking, and every ``PROBE_INTERVAL``
 symbols while any bank is trimmed. After a restore trimming waits ``PWR_CTRL.RETRIM_WINDOWS``
 metric windows before it is evaluated again. ``RELEASE_MSE`` should be set below
-``ACQ_MSE_LOSS`` so that a restore comes before loss of lock. Trimming decisions are made once every
+the loss threshold that ``ACQ_MSE_LOSS`` gives at the committed order, so that a restore comes before
+loss of lock. Unlike that threshold, ``RELEASE_MSE`` is not scaled to the order. Trimming decisions are made once every
 64 symbols, and the rules are in the power section of the datapath description.
 
 Interrupts

@@ -262,6 +262,26 @@ Whitening is skipped (``ACQ_T_WHITEN`` = 1) except in the tone case, because on 
 narrowband interferer the half-symbol-spaced prediction lowers the output power and brings the
 butterfly close to singular before CMA starts.
 
+The unit test of the sequencer (``dv/tests/test_acq.py``) drives ``hd_acq`` with recorded symbol
+streams and compares the outputs of every slot with the model, including the CMA step and the
+carrier gain set. These cases cover the loop schedule and the scaled thresholds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Stimulus and check
+   * - ``test_schedule_bit_exact``
+     - 256-QAM points at an MSE near 3,600 with ``GEAR_EN`` and ``CAR_SCHED`` set, both builds. Every
+       gear is taken in CMA, the sets PULL, LOW and TRACK all occur, and HOST follows a commit of
+       ``CAR_SCHED`` = 0 in LOCKED
+   * - ``test_thresholds_follow_order``
+     - 4096-QAM with the reset thresholds. An MSE near 450 locks and one near 1,250 ends the lock,
+       and with QPSK committed before the rise the lock is kept
+   * - ``test_threshold_scale_matches_package``
+     - The per-order scale ``ACQ_MSE_SCALE`` of ``hd_pkg`` equals the model's
+
 Misconverged lock
 ~~~~~~~~~~~~~~~~~
 

@@ -418,8 +418,10 @@ module hd_acq
 
   a_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_en |=> $stable({eq_count_r, eq_k_r, eq_have_r, open_r, ring_r, line_r, calm_r, gain_r, mse_count_r, mse_have_r,
-                         good_win_r, bad_win_r, high_win_r, loss_hist_r, loss_valid_r, loss_wr_idx_r, loss_r, det_count_r, det_have_r, singular_r, due_r, window_len_r}))
+      !i_en |=> $stable({eq_count_r, eq_k_r, eq_have_r, open_r, ring_r, line_r, calm_r, gain_r,
+                         mse_count_r, mse_have_r, good_win_r, bad_win_r, high_win_r, loss_hist_r,
+                         loss_valid_r, loss_wr_idx_r, loss_r, det_count_r, det_have_r, singular_r,
+                         due_r, window_len_r}))
   else $error("hd_acq: window state changed with the unit enable low");
 
   a_step_needs_enable :

@@ -210,8 +210,8 @@ module hd_acq_avg
 
   a_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_en |=> $stable({k_act_r, disp_open_act_r, kurt_frac_act_r, line_frac_act_r, disp_gear_act_r, sum_r, o_pow, o_kurt,
-                         o_disp, o_cr, o_ci, o_count, o_k, o_order}))
+      !i_en |=> $stable({k_act_r, disp_open_act_r, kurt_frac_act_r, line_frac_act_r, disp_gear_act_r,
+                         sum_r, o_pow, o_kurt, o_disp, o_cr, o_ci, o_count, o_k, o_order}))
   else $error("hd_acq_avg: state changed with the unit enable low");
 `endif
 

@@ -68,8 +68,8 @@ module hd_acq_mse
   end
 
   // Scale the thresholds to the order
-  // The products settle two cycles after the tagged symbol, and the first comparison that needs them
-  // is made four cycles after it.
+  // The products settle two cycles after the tagged symbol, and the first comparison that needs
+  // them is made four cycles after it.
   logic [ACQ_MSE_SCALE_W:0] scale;
   logic signed [2:0][PROD_W-1:0] thr_prod;
   logic [2:0][VALUE_W-1:0] thr_value;
@@ -212,7 +212,8 @@ module hd_acq_mse
 
   a_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_en |=> $stable({k_act_r, lock_act_r, loss_act_r, dd_act_r, sum_r, o_mse, o_good, o_bad, o_high, o_count}))
+      !i_en |=> $stable({k_act_r, lock_act_r, loss_act_r, dd_act_r, order_act_r, sum_r, o_mse, o_good,
+                         o_bad, o_high, o_count}))
   else $error("hd_acq_mse: state changed with the unit enable low");
 `endif
 

@@ -396,7 +396,8 @@ module hd_acq_seq
     if (seq_on_r && i_cfg.acq.car_sched) begin
       if (state_r == ACQ_LOCKED) begin
         o_car_set = CAR_SET_TRACK;
-      end else if (state_r inside {ACQ_SAG, ACQ_DD} || (state_r == ACQ_CMA && gear_r == GEAR_LAST)) begin
+      end else if (state_r inside {ACQ_SAG, ACQ_DD}
+          || (state_r == ACQ_CMA && gear_r == GEAR_LAST)) begin
         o_car_set = CAR_SET_LOW;
       end else begin
         o_car_set = CAR_SET_PULL;

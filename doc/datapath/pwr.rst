@@ -210,7 +210,9 @@ Besides rule 1 above, a restore happens at the end of phase 3 of:
 
 A restore returns the cross-polar canceller when a rain fade lowers the
 cross-polar discrimination, because the MSE rises above ``RELEASE_MSE`` (set
-below ``ACQ_MSE_LOSS``) before loss of lock is declared.
+below the loss threshold of the order) before loss of lock is declared.
+``RELEASE_MSE`` is not scaled to the order like the sequencer thresholds, so
+an order commit must carry a new value.
 
 The hard and software resets clear ``o_trim``, the window flag, the probe
 counter and the retrim counter, and load the reference bank from

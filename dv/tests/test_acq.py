@@ -727,3 +727,5 @@ def test_schedule_bit_exact(build, tmp_path):
     report(f"[acq] gears in CMA {gears}, carrier sets {sets}, states {states_seen(want)}")
     assert gears == list(range(acq.GEARS)), "gears not all taken"
     assert sets == [acq.CAR_SET_HOST, acq.CAR_SET_PULL, acq.CAR_SET_LOW, acq.CAR_SET_TRACK]
+    assert want["state"][3600] == acq.LOCKED, "not locked when the schedule is turned off"
+    assert all(value == acq.CAR_SET_HOST for value in want["car_set"][3600:]), "set kept after CAR_SCHED = 0"

@@ -337,7 +337,7 @@ class Sequencer:
 
     def _compare(self, m, k, order, acq):
         table = TERM_TABLE[order]
-        result = {"m": m, "k": k, "W": 1 << k, "singular": False}
+        result = {"m": m, "k": k, "W": 1 << k, "singular": False, "gear": self.gear}
         for name in ("P", "K", "D", "E", "Cr", "Ci", "good", "bad", "high", "open", "ring", "line"):
             result[name] = []
         result["calm"] = [[] for _ in range(GEARS - 1)]
