@@ -307,7 +307,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | `make synth UNIT=hd_dfe` figures predate the last two changes of the section | The leak shift fix of `hd_dfe_store` and the CMA multiply of `hd_dfe_err` were not synthesized again |
 | `TAG_FLIGHT` in `dv/tb/hd_cover_regs.sv` is a fixed number (46) | If the flight of a commit tag grows again, the cycles past it go unbinned without a failure. It must follow the flight that `test_srst_in_commit_flight` prints |
 | `make mutants` run alone does not check that each row's test passes without the mutant | In `.ci/run` the mutant stage runs only after `make test` passed |
-| The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24 |
+| The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24. With the CMA gears in the sequencer it passed in 447 s (`python3 formal/run.py hd_acq_bound --jobs 2`, its cover task beside it, load 22 to 25) |
 | The idle drain of `hd_pwr` was not rechecked for the section's 8 extra cycles | `test_idle_top.py` passes with every beat bit-exact, but the margin of the drain count was not measured |
 | The integrated block is not shown to meet 480 MHz (`make synth UNIT=hd_top` gave -1,373 ps on data paths before placement, before the section was added) | The tap window index and path that drove the 9,216-bit tap read multiplexer of `hd_adapt` straight from APB are now registered in `hd_regs_tap`, and a host tap read takes several cycles with its ready, as the interface document states. The integrated top with the section was not synthesized again in this release, so its slack and the other failing paths are not known |
 | Area | The integrated block was 1.73 million cells before the section, of which `hd_adapt` had 701,547 (64 update lanes of 8,893 cells). `hd_feq` fell from 611,615 to 446,556 cells with carry-save products, and `hd_dfe` adds 220,307. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not there yet |
