@@ -460,11 +460,6 @@ def test_acq_deep_fade_loss_and_reacquisition():
     assert all(v["false_windows"] == 0 for v in verdicts)
 
 
-@pytest.mark.xfail(reason="the timing loop locks up at signal onset: after 30,000 symbols of noise the AGC gain is "
-                          "about 23 dB high, the Gardner error drives the loop output above TIM_INC, the NCO increment "
-                          "clamps to 0 and no strobe follows, so the symbol stream stops for good, in the RTL and the "
-                          "model alike. Whether it happens depends on the start alignment by a few cycles, and the "
-                          "case passed before this release")
 def test_acq_fail_holdoff_and_retry():
     # Send no signal at first, so every attempt ends at the restart bound
     # DD needs a window inside the state and two more to lock, so it gets 5,000 slots

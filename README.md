@@ -295,7 +295,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise |
 | Power toggle target missed on the two-ray channel (`make power-toggle`, 65.1 % against 35 %) | Each trimming pass raises the MSE above `RELEASE_MSE`, so every bank is restored one window later. Trimming with hysteresis and an energy budget per pass was built and kept out of this release, because it left the rain-fade MER 1.5 dB below its value before the fade (the test allows 1 dB) and trimmed no bank on the two-ray channel (80.5 %) |
 | Trimming is not in the model | `test_pwr_top.py::test_rain_fade_restores_cross_banks` compares beats with the model only up to the first trim |
-| The timing loop can lock up at signal onset (`test_acq_top.py::test_acq_fail_holdoff_and_retry`, expected failure, passed before this release) | After 30,000 symbols of noise alone the AGC gain sits about 23 dB above its value with signal. When the data starts, the Gardner error drives both loop terms to their limit, the loop output exceeds `TIM_INC`, and the NCO increment `clamp(inc - u, 0, 2^31)` becomes 0. With no NCO wrap there is no strobe, so the detector never runs again and the symbol stream stops until a datapath reset or `loop_en` = 0, which the sequencer never issues. The RTL and the model agree beat for beat, so the fault is in the timing loop's specification. Whether it happens depends on the alignment of the datapath start by a few cycles: the model's front end and timing loop stuck at 2 of 8 start offsets on this input. That the longer commit flight of this release moved the case into one of them is likely but was not confirmed on the earlier commit. A lower bound on the increment or a clamp of the loop output below `inc` would remove the lock-up, and neither is made yet |
+| The timing loop can lock up at signal onset (`test_acq_top.py::test_acq_fail_holdoff_and_retry` passes again and is no longer an expected failure, most likely because the scenarios now write seven more sequencer registers before the start, which was not confirmed. The fault is avoided on this input and not removed) | After 30,000 symbols of noise alone the AGC gain sits about 23 dB above its value with signal. When the data starts, the Gardner error drives both loop terms to their limit, the loop output exceeds `TIM_INC`, and the NCO increment `clamp(inc - u, 0, 2^31)` becomes 0. With no NCO wrap there is no strobe, so the detector never runs again and the symbol stream stops until a datapath reset or `loop_en` = 0, which the sequencer never issues. The RTL and the model agree beat for beat, so the fault is in the timing loop's specification. Whether it happens depends on the alignment of the datapath start by a few cycles: the model's front end and timing loop stuck at 2 of 8 start offsets on this input. That the longer commit flight of this release moved the case into one of them is likely but was not confirmed on the earlier commit. A lower bound on the increment or a clamp of the loop output below `inc` would remove the lock-up, and neither is made yet |
 | The reset values do not acquire: `DFE_CTRL` resets to 0 (every state OFF) and `ACQ_CTRL.SEQ_EN` to 0 (`test_dfe_top.py::test_reset_values_256qam[echo_8]` and `[nonminimum_phase]`, expected failures) | The architecture asks that the reset values acquire the target's channels with no host write. No schedule that does has been found, so the reset values stay as they were |
 | `test_dfe_top.py::test_echo_8_symbols_256qam_locks` (expected failure) | With the target's settings written by the host, no lock within 30,000 symbols on a -1 dB echo 8 symbols late: the sequencer is in CMA after two restarts |
 | The guard trips in normal HARD tracking and after a short surge (`test_dfe_top.py::test_guard_trip_in_locked` and `test_guard_trip_256qam_in_locked`, expected failures) | After a 400-symbol surge of +4 dB at 16-QAM the guard trips again at every return to ARMED and lock is lost on the MSE. At 256-QAM it trips in normal tracking even at `WIN` 10 and `TRIP` 8, as the guard study of the decision-feedback page predicts, because the clamp count does not separate error propagation from normal operation. Reacquisition after a held guard took 29,747 symbols and three restarts, against 9,248 for the first lock |
