@@ -271,6 +271,26 @@ Whitening is skipped (``ACQ_T_WHITEN`` = 1) except in the tone case, because on 
 narrowband interferer the half-symbol-spaced prediction lowers the output power and brings the
 butterfly close to singular before CMA starts.
 
+The unit test of the sequencer (``dv/tests/test_acq.py``) drives ``hd_acq`` with recorded symbol
+streams and compares the outputs of every slot with the model, including the CMA step and the
+carrier gain set. These cases cover the loop schedule and the scaled thresholds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Stimulus and check
+   * - ``test_schedule_bit_exact``
+     - 256-QAM points at an MSE near 3,600 with ``GEAR_EN`` and ``CAR_SCHED`` set, both builds. Every
+       gear is taken in CMA, the sets PULL, LOW and TRACK all occur, and HOST follows a commit of
+       ``CAR_SCHED`` = 0 in LOCKED
+   * - ``test_thresholds_follow_order``
+     - 4096-QAM with the reset thresholds. An MSE near 450 locks and one near 1,250 ends the lock,
+       and with QPSK committed before the rise the lock is kept
+   * - ``test_threshold_scale_matches_package``
+     - The per-order scale ``ACQ_MSE_SCALE`` of ``hd_pkg`` equals the model's
+
 Misconverged lock
 ~~~~~~~~~~~~~~~~~
 
@@ -359,7 +379,8 @@ Scenarios
        false lock outside the stretch from 200 symbols before the fade to 200 symbols after the
        declared loss
    * - ``test_acq_order_switch_in_tracking``
-     - Lock at 4096-QAM and 42 dB with ``ACQ_MSE_LOCK`` 600 and ``ACQ_MSE_LOSS`` 900, then an order
+     - Lock at 4096-QAM and 42 dB with lock and loss thresholds of 600 and 900 (``ACQ_MSE_LOCK``
+       39,401 and ``ACQ_MSE_LOSS`` 59,101), then an order
        change to QPSK committed at the count of the last beat plus 3,000, with the transmitter
        switched about 1,000 symbols earlier. The same from 64-QAM at 33 dB with the reset thresholds
      - The first QPSK beat has exactly the target count, the lock flag stays set from 1,000 symbols
@@ -426,10 +447,10 @@ spread over parallel processes. For every channel it prints the linear MMSE boun
 the decision-feedback section fed the transmitted symbols and the first locked symbol of each
 polarization, and it ends with a table by echo delay and level, the count against 38 of 40, the
 misses with their two bounds and the run time. A run that leaves out a seed or the nonminimum-phase
-echo does not pass. The run sets
-``ACQ_MSE_LOCK`` to 12,000 and ``ACQ_MSE_LOSS`` to 16,000, below 16,448 (2^22/(M - 1)), because a point
-spread evenly over a grid cell already has an MSE of 1/(M - 1) of the symbol energy (0.39 % at
-256-QAM), so the 1 % reset value would declare lock on any signal. Fixed matched taps settle near
+echo does not pass. The run sets the lock and loss thresholds to 12,000 and 16,000 at 256-QAM (``ACQ_MSE_LOCK`` 48,615 and
+``ACQ_MSE_LOSS`` 64,819), below 16,448 (2^22/(M - 1)), because a point spread evenly over a grid cell
+already has an MSE of 1/(M - 1) of the symbol energy (0.39 % at 256-QAM). The hand-off threshold is
+24,576 (``ACQ_MSE_DD`` 99,562), above the MSE that SAG leaves at 256-QAM. Fixed matched taps settle near
 7,200 on a clean channel at 30 dB, so a lower threshold could never be met.
 
 ``make target-robust`` runs 40 seeds for each misconvergence case at 16-QAM, 110 Mbaud and 30 dB on
@@ -521,7 +542,7 @@ limit lies well above the model's own rate on these channels, which is 0.79 % on
        surge, beats bit-exact. Expected to fail (lock lost after the surge)
    * - ``test_guard_trip_256qam_in_locked``
      - The same at 33 dB with the guard at ``WIN`` 10 and ``TRIP`` 8, the order switched to 256-QAM
-       after lock (``ACQ_MSE_LOCK`` 12,000, ``ACQ_MSE_LOSS`` 16,000) and the surge well after the
+       after lock (lock and loss thresholds 12,000 and 16,000 at 256-QAM) and the surge well after the
        switch
      - As above at 256-QAM, the order changing at exactly the committed count. Expected to fail
        (trips in normal tracking, lock lost after the surge)

@@ -36,8 +36,9 @@ NOISE_BAND = 1.5
 # A run ends once both lock flags have held for this many symbols
 HELD_LOCK = 8192
 
-# Lock and loss thresholds below the MSE of a random point on the grid, 1/(M - 1) of 2^22
-MSE_THRESHOLDS = {1: (0xA3D7, 0x147AE), 3: (12000, 16000)}
+# Lock and loss MSE below that of a random point on the grid, 1/(M - 1) of 2^22, and the hand-off MSE
+# of SAG above it at 256-QAM, where SAG leaves an MSE of 17,500 to 20,000
+MSE_THRESHOLDS = {1: (0xA3D7, 0x147AE, 0x147AE), 3: (12000, 16000, 24576)}
 
 # Sequencer settings of the target runs
 TARGET_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 10, "lock_windows": 3,
@@ -49,18 +50,17 @@ TARGET_DFE = {"mode_cma": 1, "mode_sag": 2, "mode_dd": 2, "mode_track": 2, "fall
               "step_hard": (1, 14)}
 
 # Settings of 256-QAM that differ from the common set. The AGC is faster so that it settles within
-# SETTLE. Steps change once per state, as the RTL sequencer has them. The CMA gears and the carrier
-# schedule exist in the model only, so the target leaves them off. To study them, set gear_en and
-# car_sched to 1, with t_cma at 40,000 and disp_open at 0x8000.
+# SETTLE. Steps change once per state. The CMA gears and the carrier schedule are left off, because
+# no run of the target has used them yet. To study them, set gear_en and car_sched to 1, with t_cma
+# at 40,000 and disp_open at 0x8000.
 ORDER_SETTINGS = {
     1: {},
     3: {"front": {"agc_step": 7},
         "adapt": {"step_cma": (1, 14), "step_sag": (1, 14), "step_dd": (1, 15)},
-        "carrier": {"kf": (1, 4)},
+        "carrier": {"kf": (1, 4), "kp_track": (4, 2), "ki_track": (13, 11), "kf_low": (1, 8)},
         "acq": {"t_settle": 3000, "t_cma": 24000, "t_sag": 18000, "t_dd": 16000, "disp_open": 0x10000,
                 "gear_en": 0, "step_gear": ((1, 14), (1, 15), (1, 16), (1, 17)),
-                "disp_gear": (0x50000, 0x20000, 0x10000), "car_sched": 0, "kp_track": (4, 2), "ki_track": (13, 11),
-                "kf_low": (1, 8)}},
+                "disp_gear": (0x50000, 0x20000, 0x10000), "car_sched": 0}},
 }
 
 # Model-only settings of the target runs, kept out of run_cfg because the RTL tests share it. The CMA
@@ -99,7 +99,8 @@ def run_cfg(order):
         "carrier": {"loop_en": 1, "freeze": 0, "kp": (4, 1), "ki": (13, 9), "freq_init": 0, "fd_en": 1,
                     "fd_span": 8, "fd_ring_tol": 128, "kf": (1, 2)},
         "slicer": {"order": order, "llr_scale": [4096] * 6},
-        "acq": dict(TARGET_ACQ, mse_lock=MSE_THRESHOLDS[order][0], mse_loss=MSE_THRESHOLDS[order][1]),
+        "acq": dict(TARGET_ACQ, **{name: acq.mse_register(mse, order) for name, mse in
+                                   zip(("mse_lock", "mse_loss", "mse_dd"), MSE_THRESHOLDS[order])}),
         "dfe": dict(TARGET_DFE),
     }
     for unit, fields in ORDER_SETTINGS[order].items():
@@ -779,7 +780,8 @@ def target_guard():
 # that and the 6.7 % of a random signal.
 ROBUST_CASES = {"pn63": {"period": 63}, "pn255": {"period": 255}, "pn256": {"period": 256},
                 "tone": {"tone_db": 10.0, "amplitude": 700.0,
-                         "acq": {"t_whiten": 8000, "mse_lock": 0x28F5C, "mse_loss": 0x33333}}}
+                         "acq": {"t_whiten": 8000, "mse_lock": 0x28F5C, "mse_loss": 0x33333,
+                                                                  "mse_dd": 0x33333}}}
 PERIODIC_SYMBOLS = 30_000
 FIRST_STRETCH = 40_000
 

@@ -46,6 +46,8 @@ Port                    Direction Width        Description
 ``o_eq_mode``           out       eq_mode_e    Update mode of the slot (``eq_mode``)
 ``o_track``             out       1            Tracking step sizes, AGC step and timing narrowing (``acq_track``)
 ``o_fd_mode``           out       1            1 selects the ring frequency detector (``car_fd_mode``)
+``o_step_cma``          out       step_t       CMA step of the slot
+``o_car_set``           out       car_set_e    Carrier gain set of the slot
 ``o_restart``           out       1            Restart pulse in the slot-start cycle (``acq_restart``)
 ``o_restart_center``    out       TAP_IDX_W    Centre tap of that restart
 ``o_restart_init``      out       init_mode_e  Initialization mode of that restart
@@ -161,14 +163,40 @@ Term of the slicer error
 
 For each polarization, with ``e = (er, ei)`` the slicer error of symbol
 ``m``: ``x_mse = min(er^2 + ei^2, 2^24 - 1)``. The MSE is in squared LSBs of
-the 16-bit symbol scale, the units of ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS``.
-The default ``ACQ_MSE_LOCK`` of 41,943 is 1 % of the mean symbol energy.
+the 16-bit symbol scale.
+
+The three MSE thresholds are scaled to the order of the stream, so one
+register value serves every order and an order commit needs no threshold
+write. With ``S`` the scale of the order from the table below, a register
+value ``V`` stands for the MSE ``(V * S) >> 16``:
+
+``Lk = (ACQ_MSE_LOCK * S) >> 16``, ``Ls = (ACQ_MSE_LOSS * S) >> 16`` and
+``Ld = (ACQ_MSE_DD * S) >> 16``.
+
+From 64-QAM up, ``S`` follows the squared level spacing ``a0^2`` relative to
+64-QAM, ``round(2^16 * a0^2 / 316^2)``. QPSK and 16-QAM keep the scale of
+64-QAM, because their decision cells are so wide that a threshold scaled
+with them would pass a misconverged eye (a QPSK lock threshold at the
+fraction of the cell that suits 4096-QAM lies near 20 % of the mean symbol
+energy). A register value is therefore an MSE in squared LSBs at QPSK to
+64-QAM.
+
+================ ========= =====================================================
+Order            ``S``     Reset thresholds ``Lk``, ``Ls``, ``Ld``
+================ ========= =====================================================
+QPSK to 64-QAM   65,536    41,943, 62,915, 83,886
+256-QAM          16,177    10,353, 15,530, 20,706
+1024-QAM         3,993     2,555, 3,833, 5,111
+4096-QAM         998       638, 958, 1,277
+================ ========= =====================================================
 
 Note that an error spread evenly over a decision cell already has an MSE of
-``2^22 / (M - 1)`` for an order of ``M`` points (16,448 at 256-QAM and 1,024
-at 4096-QAM), so a random signal passes any higher lock threshold. You must
-keep ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS`` below that value for the order in
-use. The reset values suit QPSK and 16-QAM.
+``2^22 / (M - 1)`` for an order of ``M`` points (66,576 at 64-QAM, 16,448 at
+256-QAM and 1,024 at 4096-QAM), so a random signal passes any higher lock or
+loss threshold. The reset values of ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS``
+stay below it at every order. ``ACQ_MSE_DD`` only gates the hand-off from SAG
+and lies above it from 64-QAM up, because SAG at 256-QAM leaves an MSE
+above that of a random point.
 
 Window values
 ~~~~~~~~~~~~~
@@ -190,8 +218,10 @@ committed for symbol ``m + 1``. Products are exact.
 ================= ================================================================ ==========================
 Result            Rule                                                             Meaning
 ================= ================================================================ ==========================
-good              ``E < ACQ_MSE_LOCK``                                              MSE below lock threshold
-bad               ``E > ACQ_MSE_LOSS``                                              MSE above loss threshold
+good              ``E < Lk``                                                        MSE below lock threshold
+bad               ``E > Ls``                                                        MSE above loss threshold
+high              ``E > Ld``                                                        MSE above hand-off
+                                                                                    threshold
 open              ``D * 2^16 < h * P``, ``h = (ACQ_DISP_OPEN * P) >> 16``           eye open, normalized
                                                                                     dispersion below
                                                                                     ``ACQ_DISP_OPEN / 2^24``
@@ -280,7 +310,7 @@ The step of ``n`` applies the first rule that matches:
 6. CMA, SAG or DD, evaluating a window where the ring or line detector of
    any polarization fires: moving restart.
 7. CMA evaluating a window where every polarization is open: go to SAG.
-8. SAG evaluating a window where no polarization is bad: go to DD.
+8. SAG evaluating a window where no polarization is high: go to DD.
 9. DD evaluating a window where every polarization's ``G``, counted with
    this window, reaches ``LOCK_WINDOWS``: go to LOCKED with every lock flag
    set.
@@ -367,12 +397,7 @@ signal) for the link to lock in that case. Use ``ACQ_MSE_LOCK`` = 0x28F5C
 CMA gears
 ~~~~~~~~~
 
-The gears and the carrier schedule below exist in the bit-true model only, where ``make target-acq``
-uses them. The RTL sequencer does not have them yet, and ``GEAR_EN``, ``ACQ_STEP_GEAR``,
-``ACQ_DISP_GEAR``, ``CAR_SCHED``, ``KF_LOW``, ``KP_TRACK`` and ``KI_TRACK`` are not in the register
-map.
-
-With ``GEAR_EN`` set, the sequencer chooses the CMA step itself in four
+With ``ACQ_SCHED.GEAR_EN`` set, the sequencer chooses the CMA step itself in four
 gears, from a large step that opens the eye quickly to a small one whose
 excess error is low. Gear 0 is taken at every entry to CMA and at every
 restart. A step in CMA that evaluates a window, applies none of the rules
@@ -380,12 +405,16 @@ that leave CMA or restart, and finds the dispersion of every polarization below 
 current gear moves to the next gear. Gear 3 is the last. The rule is the
 ``open`` comparison with the gear's level in place of ``ACQ_DISP_OPEN``:
 
-``D * 2^16 < ((ACQ_DISP_GEAR[g] * P) >> 16) * P``
+``D * 2^16 < ((ACQ_DISP_GEARg * P) >> 16) * P``
 
-with ``g`` the gear at the window's last symbol (gear 2 is used for gear 3).
-In gear ``g`` the step of every CMA update is ``ACQ_STEP_GEAR[g]`` in place
-of ``EQ_STEP_CMA``. The gears leave the state timer alone, so the verdict
-bound below is unchanged. Without ``GEAR_EN`` the step is ``EQ_STEP_CMA``.
+with ``g`` the gear of the step that evaluates the window (gear 2 is used
+for gear 3). The comparison is made for the three levels at every window,
+so the window need not lie in one gear. In gear ``g`` the step of every CMA
+update is the step of gear ``g`` in ``ACQ_STEP_GEAR0`` and
+``ACQ_STEP_GEAR1`` in place of ``STEP_CMA``, and ``o_step_cma`` carries it.
+The gears leave the state timer alone, so the verdict bound below is
+unchanged. Without ``GEAR_EN``, and with the sequencer off, ``o_step_cma``
+is the committed ``STEP_CMA``, so a host-forced CMA runs at that step.
 
 For Gaussian error at 256-QAM the dispersion is about 217,000 at an MER of
 10 dB, 90,000 at 12 dB, 62,000 at 14 dB and 35,000 at 16 dB, in the units of
@@ -397,26 +426,30 @@ to SAG before it has run at least one window in gear 3.
 Carrier schedule
 ~~~~~~~~~~~~~~~~
 
-With ``CAR_SCHED`` set, the sequencer also chooses the carrier loop's gains
-and detector weight for every slot, in place of the committed ``CAR_KP``,
-``CAR_KI``, ``CAR_FD.KF`` and ``CAR_CTRL.DD_WEIGHT``:
+With ``ACQ_SCHED.CAR_SCHED`` set, the sequencer also chooses the carrier
+loop's gains and detector weight for every slot, in place of the committed
+``CAR_GAIN``, ``CAR_FD.KF`` and ``CAR_CTRL.DD_WEIGHT``. It sends the set
+of the slot on ``o_car_set``, and the carrier unit takes the gains of that
+set from its own committed copy of the registers for the slot's symbol:
 
-=============================== ============== ============== ============== ==============
-State                           kp             ki             kf             DD_WEIGHT
-=============================== ============== ============== ============== ==============
-CMA in gears 0 to 2, and the    ``CAR_KP``     ``CAR_KI``     ``CAR_FD.KF``  1
+=============================== ========== ============== ============== ============== ==========
+State                           Set        kp             ki             kf             DD_WEIGHT
+=============================== ========== ============== ============== ============== ==========
+CMA in gears 0 to 2, and the    PULL (1)   ``CAR_GAIN``   ``CAR_GAIN``   ``CAR_FD``     1
 states before CMA
-CMA in gear 3, SAG and DD       ``CAR_KP``     ``CAR_KI``     ``KF_LOW``     1
-LOCKED                          ``KP_TRACK``   ``KI_TRACK``   ``KF_LOW``     0
-=============================== ============== ============== ============== ==============
+CMA in gear 3, SAG and DD       LOW (2)    ``CAR_GAIN``   ``CAR_GAIN``   ``CAR_KF_LOW`` 1
+LOCKED                          TRACK (3)  ``CAR_TRACK``  ``CAR_TRACK``  ``CAR_KF_LOW`` 0
+=============================== ========== ============== ============== ============== ==========
 
 The frequency gain is lowered in the last CMA gear because the pair
 difference of the ring detector must be averaged down for at least 400
 symbols before the DD detector takes over, and gear 3 lasts at least one
 window. The weighted DD detector pulls in from beyond the raw detector's
 false lock, and the raw detector tracks with less self-noise once the eye
-is open. With ``CAR_SCHED`` clear, or with the sequencer off, the committed
-values apply.
+is open. With ``CAR_SCHED`` clear, or with the sequencer off, the set is
+HOST (0) and the committed values apply. The unit samples the set of each slot with its
+detector mode and looks it up by the count of the arriving symbol, so the gains of a symbol are
+those of its own slot.
 
 Lock and loss
 ~~~~~~~~~~~~~
@@ -482,11 +515,11 @@ The noise is limited to 1.5 times the symbol rate by the filter of the
 top-level testbench, so Es/N0 is 30 dB in the band that the down-converter
 passes, as the specification assumes.
 
-DD can only declare lock when the slicer MSE stays below ``ACQ_MSE_LOCK``
+DD can only declare lock when the slicer MSE stays below ``Lk``
 for ``LOCK_WINDOWS`` windows. The hand-off threshold is the MER whose
-slicer MSE equals ``ACQ_MSE_LOCK`` for Gaussian error, with the decision
-errors folded back into the cells. For 256-QAM and ``ACQ_MSE_LOCK`` =
-12,000 it is 24.54 dB, so a channel whose bound lies below it cannot lock
+slicer MSE equals ``Lk`` for Gaussian error, with the decision
+errors folded back into the cells. For 256-QAM and ``Lk`` =
+12,000 (``ACQ_MSE_LOCK`` = 48,615) it is 24.54 dB, so a channel whose bound lies below it cannot lock
 at that threshold whatever the loops do. A channel above it can lock only
 if CMA and SAG bring the eye close enough to the bound for DD to finish.
 
@@ -599,13 +632,14 @@ floating-point chain.
 The bit-true chain does not follow the float budget, for the three reasons below. They were found
 on seeds 0 and 2 with the schedule above.
 
-* SAG does not hand off to DD. Rule 8 requires the slicer MSE of every polarization to be at or
-  below ``ACQ_MSE_LOSS`` (16,000 at 256-QAM, just below the 16,448 of a random point). Even with the
+* SAG did not hand off to DD while rule 8 required the slicer MSE of every polarization to be at
+  or below ``ACQ_MSE_LOSS`` (16,000 at 256-QAM, just below the 16,448 of a random point). Even with the
   carrier pinned (zero offset, detector off, ``KI`` = 0), SAG at 2^-14 or 2^-15 stays at an MSE of
   17,500 to 20,000 for the whole of ``ACQ_T_SAG``, so every attempt times out in SAG and restarts.
   The float SAG ends these seeds at 21.5 and 22.0 dB, and the float DD, entered on time, takes them
   to 26.3 and 26.6 dB. ``ACQ_MSE_LOSS`` cannot be raised, because it also declares the loss of lock,
-  so the hand-off needs a threshold of its own in ``hd_acq``. With ``cma_source`` set (see below) and
+  so the hand-off now has a threshold of its own, ``ACQ_MSE_DD``, set to 24,576 at 256-QAM by
+  ``make target-acq``. With ``cma_source`` set (see below) and
   the carrier pinned, single runs of the bit-true model on seeds 0 and 2 still did not lock. The
   dispersion of ``z`` opens after 5,000 to 7,000 symbols of CMA, with or without the CMA gears, and
   SAG then stays above an MSE of 17,200. With ``ACQ_MSE_LOSS`` at 18,000 for a trial, DD

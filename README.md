@@ -31,7 +31,7 @@ SystemVerilog for the ASAP7 flow.
 | Carrier | Rotator after the equalizer, ring-based frequency detector, decision-directed PLL with a loop delay of 8 symbols counted to the feedback section's output and a detector weighted by the decision level for pull-in at 256-QAM and above, hand-off between the two, 4,096-step sine table |
 | Decision feedback | 16 symbol-spaced complex feedback taps per output polarization between the rotator and the slicer, modes OFF, SOFT (clipped output fed back, CMA update) and HARD (decisions fed back, DD-LMS update) chosen per sequencer state, the one-symbol loop closed in the four-cycle slot, step as shift and mantissa per mode, leakage, saturation counts, decimation, freeze, and an error-propagation guard with fallback, dwell and loss of lock |
 | Slicer | Gray-mapped square QAM from 4 to 4,096 points, exact max-log LLRs by index arithmetic on six time-shared lanes, 6-bit LLRs with sign equal to the decision |
-| Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list with a centre gain measured in the first whitening, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
+| Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list with a centre gain measured in the first whitening, lock, loss and hand-off thresholds scaled to the committed order, CMA step gears and pull-in, pre-hand-off and tracking carrier gain sets chosen per state, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
 | Monitor | MER per polarization in 1/256 dB, 4,096-symbol constellation capture at four points, coherent tap snapshot of the equalizer and feedback taps that holds updates for 72 slots (12 in the small build) |
 | Power | Unit and bank clock enables, idle mode that drains the pipelines and then stops every datapath clock including the front end and timing unit, gates that open during reset, trimming of outer banks with restore on MSE, restart and probe |
 | Output | 2,048-symbol elastic buffer per polarization, prefetch FIFO, one beat per clock, full 32-bit symbol count, order, lock and gap flags in TUSER |
@@ -199,7 +199,7 @@ The 40-seed targets ran on the bit-true model:
 bound of the 64-tap T/2 butterfly at the best delay, the same with the decision-feedback section fed
 the transmitted symbols (DFE bound), and the MER of a floating-point blind schedule on an ideal
 carrier. DD can declare lock only above the hand-off threshold of 24.54 dB (the MER whose slicer MSE
-equals `ACQ_MSE_LOCK` = 12,000 at 256-QAM). The run of `make target-acq` with the section OFF
+equals the lock threshold of 12,000 at 256-QAM). The run of `make target-acq` with the section OFF
 (the settings before this release) locked 0 of 40 seeds and missed the nonminimum-phase echo. Its
 budget gives 15 seeds (2, 3, 6, 11, 20, 22, 24, 25, 26, 29, 30, 32, 35, 36 and 38) a linear bound
 above the threshold, from 25.21 to 27.50 dB, and each of them is a miss that the design owes. The
@@ -317,18 +317,20 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Item | Reason |
 |---|---|
 | Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40), with the section OFF and with the section in the schedule of this release | Fifteen seeds have a linear bound above the 24.54 dB hand-off threshold and all 40 a DFE bound above it. With the one-step schedule the float chain brings 17 seeds to the threshold, and every echo of -2.5 dB or stronger or later than 7 symbols stays below it, as does the nonminimum-phase echo. The bit-true chain locks none, for the three reasons below |
-| SAG never hands off to DD at 256-QAM | Rule 8 of the sequencer compares the slicer MSE with `ACQ_MSE_LOSS` (16,000), and SAG stays at 17,500 to 20,000 even with the carrier pinned, so every attempt times out in SAG. `ACQ_MSE_LOSS` also declares the loss of lock and cannot be raised, so `hd_acq` needs a hand-off threshold of its own. With `cma_source` set, the dispersion of z opens after 5,000 to 7,000 symbols of CMA and SAG then stays above 17,200 on seeds 0 and 2 (single runs with the carrier pinned), while SAG forced after 24,000 symbols of CMA ends seed 0 at 21.3 dB and DD then reaches 26.4 dB, so the sequencer also needs a longer CMA before SAG |
+| The hand-off threshold `ACQ_MSE_DD` is not yet shown to bring 256-QAM to DD in the bit-true chain | SAG stays at an MSE of 17,500 to 20,000 even with the carrier pinned, above the loss threshold of 16,000. Rule 8 now compares with `ACQ_MSE_DD` (reset 20,706 at 256-QAM, 24,576 in `make target-acq`), and the run of `make target-acq` of this release with it locked no seed (see the results above). With the CMA term formed from the section output in the model, the dispersion of z opens after 5,000 to 7,000 symbols of CMA and SAG then stays above an MSE of 17,200, so the sequencer also needs a longer CMA before SAG |
 | The RTL forms the equalizer's CMA term, the gate of SAG and the sequencer's terms of the equalizer output ahead of the decision-feedback section | With the section in the loop, CMA and SAG then drive the butterfly to cancel the post-cursor that the section removes. On seed 0, with the schedule forced by the host and the carrier loop open, the bit-true chain ends CMA, SAG and DD at 13.1, 16.6 and 16.8 dB against 16.5, 22.5 and 26.6 dB in the float budget, and the float budget with the term moved ahead of the section gives 13.4, 16.6 and 16.8 dB (`python3 scripts/acq_target.py compare`). This is why DD stayed at an MSE of 16,900 to 20,000 in the earlier trial. The model's `cma_source` (model only, set by `make target-acq`) takes the term from the section output turned back into the equalizer frame and reaches 26.5 dB. The RTL change spans `hd_carrier` (derotate z), `hd_adapt_err` (start the CMA term from it, 32 cycles after the slot start) and `hd_acq` (its terms of the equalizer output), and is not made |
 | The carrier loop does not acquire at 256-QAM behind the target's echoes, and no schedule of its gains was found that does | The ring frequency detector has no usable output below about 30 dB MER at 256-QAM. On random symbols its mean pair output at a 0.82 % offset is -2,308 against a spread of 24,767 per pair at 30 dB and cannot be told from zero offset at 20 and 16 dB (`python3 scripts/acq_target.py fd`), while blind CMA ends seeds 0 and 2 at 13 to 16.5 dB. With `cma_source` set, single runs of seed 2 (-0.82 %) with the model's gears and carrier schedule, the detector fed z, `KF` 2^-4 and 2^-6, the detector off with `DD_WEIGHT` and larger `KI`, and the offset cut to -0.2 % did not settle near the 136,930 needed. The detector has to change before a gain schedule can help |
 | `make target-acq` was not timed on free cores | The run of this branch took 59.2 minutes on three processes with the machine at a load of about 20. Its channels took 10,538 s in all, which suggests about 22 minutes on eight free cores. The count of processes follows the cores and the available memory (1.5 GB each, against a measured peak of 0.8 GB) |
-| The CMA gears and the carrier schedule (pull-in and tracking gains, `kf` lowered before the hand-off, `DD_WEIGHT` on until lock) exist in the model only | The RTL sequencer does not run a loop schedule yet, so the host sets the gains, and `CAR_CTRL.DD_WEIGHT` is switched by the host |
+| The loop schedule of the sequencer (`ACQ_SCHED.GEAR_EN` and `CAR_SCHED`) is off at reset and is checked only in the unit test of `hd_acq` | `test_acq.py::test_schedule_bit_exact` compares the gear step and gain set of every slot with the model. No top-level test runs the schedule through `hd_adapt` and `hd_carrier`, and no schedule values have been found that acquire the target's channels, so the reset values keep the earlier behaviour |
+| `RELEASE_MSE` of the trimming is an absolute MSE while the sequencer thresholds are scaled to the order | Its reset value of 32,768 lies above the reset loss threshold from 256-QAM up (15,530 at 256-QAM, 958 at 4096-QAM), so there a restore of trimmed banks cannot come before the loss of lock unless the host commits a lower value with the order |
+| The carrier unit looks up the gain set of a symbol by its count in the cycle that the loop multiplies the gains | The lookup adds an 8-to-1 select and a 2-to-1 select in front of the gain multipliers of `hd_carrier_loop`. `hd_carrier` was not synthesized again, so whether the path meets 480 MHz is not known |
 | Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency word after 12,000 symbols is -6,988 and +6,427 on the flat channel and +56,264 and -71,051 on the two-ray channel, against -167,772 for the 1 % offset, in the RTL and the model alike. The RTL and the model agree on every beat of these runs (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The earlier disagreement came from the test, which did not write the CMA step to the block |
 | `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` (expected failure, different data on H and V) | The frequency word read at the hand-off was 1.117 of the offset on H against the 5 % the test asks, before the section was merged. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. `[minus1pct-110M]`, an expected failure before, passes with the section in place (words 165,152 and 162,236 against 167,772, DD MER 22.8/22.2 dB). Shortened to 3,000 pull-in symbols, `[plus1pct-6M]` reads words within 5 % but a DD MER of 10.5 dB on H, so the 5 % rule alone does not show a good hand-off. That CI run (`test_fd_pull_in_cma_then_dd_6m[plus1pct-6M]`) is an expected failure with this reason, and the full-length case runs under `make test-slow` (`test_fd_pull_in_cma_then_dd_6m_full[plus1pct-6M]`) |
 | Tone case of `make target-robust` with the section on: seed 0 does not lock within 200,000 symbols | Found in a run stopped after 8 minutes that reached only this seed of the case. The cause has not been looked into, and the other 39 seeds were not run with the section on |
 | Tone case of `make target-robust` judged false in 36 of 40 seeds | The sequencer restarts with a centre gain of 2 or 3 measured in the first whitening, and the link then locks. The notch leaves an MSE of 2.3 to 2.9 % and decision error rates of 1.4 to 3.8 %, so the 1 % judge cannot tell this noisy correct lock from a misconverged one. The top-level tone test judges at 0.1 and passes |
 | 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` (37.17/35.48 dB, and 0.72 dB below the floating-point chain on V against the 0.3 dB target), `test_accuracy_top.py::test_phase_noise_4096` (36.16/34.60 dB at the test plan's 22 Hz), `test_carrier_top.py::test_phase_noise_top` (fixed taps, about 34 dB without phase noise) and `make test-accuracy` are expected failures | The loss budget puts the largest costs in the AGC (2.39 dB) and the timing loop (1.63 dB). While the sequencer is in LOCKED the block now takes the AGC step of `AGC_TRACK` and narrows the timing loop in three steps of 3,000 symbols, which brings the bit-true chain to 40.12/39.64 dB in `scripts/accuracy.py --tracking`. The sequencer does not lock at 4096-QAM, so these values act at 4096-QAM only after a bring-up at a lower order, and `test_4096_accuracy` runs with the sequencer off and does not use them. A run on this branch gave 36.91/36.75 dB bit-exact (floating point 36.79/35.94 dB), with no tracking edge and no sample at the new lower bound of the NCO increment in the model of the run |
 | Order switch at 4096-QAM under the sequencer (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900. The host bring-up of `test_accuracy_top.py` (acquire at QPSK, then commit the order with the AGC target and the tracking values) switches both ways and holds lock |
-| `ACQ_MSE_LOCK` and `ACQ_MSE_LOSS` are absolute values, not scaled by the committed order | They must stay below 2^22/(M - 1) for the order in use, as the interface document states, so an order switch must commit them too |
+| Lock of 1024- and 4096-QAM with the scaled reset thresholds is shown only in the unit test of `hd_acq` | `test_acq.py::test_thresholds_follow_order` checks the scaled thresholds bit-exact on synthetic errors. The top-level order switch tests still write their earlier thresholds, converted to the new register values, and were not run with the reset values |
 | Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD does not open the eye within 60,000 symbols (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | DD MER 24.3 dB with 30 % symbol errors, the same in the floating-point chain. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
 | `test_adapt_top.py::test_small_cma_then_dd` expected failure | After CMA and DD at 1024-QAM and 35 dB the MER against the transmitted symbols is 24.1 dB, 6.6 dB below the 30.7 dB Wiener bound of the run, and the floating-point chain reaches 24.3 dB. Most decisions are wrong at that MER, so DD does not improve on CMA. The MER against the decisions reads 29.8 dB, because the slicer hides the errors that cross a decision boundary |
 | Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise |
@@ -350,7 +352,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | `make synth UNIT=hd_dfe` figures predate the last two changes of the section | The leak shift fix of `hd_dfe_store` and the CMA multiply of `hd_dfe_err` were not synthesized again |
 | `TAG_FLIGHT` in `dv/tb/hd_cover_regs.sv` is a fixed number (46) | If the flight of a commit tag grows again, the cycles past it go unbinned without a failure. It must follow the flight that `test_srst_in_commit_flight` prints |
 | `make mutants` run alone does not check that each row's test passes without the mutant | In `.ci/run` the mutant stage runs only after `make test` passed |
-| The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24 |
+| The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24. With the CMA gears in the sequencer it passed in 447 s (`python3 formal/run.py hd_acq_bound --jobs 2`, its cover task beside it, load 22 to 25) |
 | The idle drain of `hd_pwr` was not rechecked for the section's 8 extra cycles | `test_idle_top.py` passes with every beat bit-exact, but the margin of the drain count was not measured |
 | The APB path into the equalizer's tap registers fails 480 MHz in the integrated block (`make synth UNIT=hd_top`, -180.9 ps, -232,684 ps in total, before placement) | `hd_regs_tap` decodes the tap write enable from `i_pstrb` and the offset in the setup phase of the access, so that the address can move on in the access phase, and that enable reaches the tap flops of all 64 lanes through one net, which the synthesis does not buffer. The 833 ps input delay of the APB ports leaves 1.25 ns for it. Registering the write enable, index and data in `hd_regs_tap` and issuing the write one cycle later removes the path. It was not made in this release, because the tap read after a write and the auto-increment depend on that cycle. Every register-to-register path meets 480 MHz (+125.4 ps) |
 | Area | The integrated block is 1.82 million cells with the section (`make synth UNIT=hd_top`), of which `hd_adapt` has 719,465 (64 update lanes), `hd_feq` 454,377 and `hd_dfe` 219,986. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not shown in the RTL yet |
