@@ -140,6 +140,10 @@ wherever the loops of the two chains follow the same trajectory:
 | 1024-QAM, 110 Mbaud, Es/N0 36 dB, small build | 33.89 dB | 33.90 dB |
 | 4096-QAM, 110 Mbaud, Es/N0 42 dB, fixed taps (target 39 dB) | 37.05 dB | 37.16 dB |
 
+The two dense rows are from an earlier release. Run again in this release (`python3
+scripts/accuracy.py --case QAM`), the 4096-QAM row gives 32.95 dB bit-true against 36.58 dB floating
+point and the small build's 1024-QAM row 32.43 dB against 33.89 dB (see known issues).
+
 The loss budget of `make accuracy` adds one impairment at a time to an ideal floating-point receiver
 at 4096-QAM and 42 dB, which reaches 40.86 dB on the test stimulus. All fixed-point stages together
 cost 0.02 dB, the carrier loop 0.08 dB, the DC notch 0.06 dB, the IQ correction 0.67 dB, the AGC
@@ -324,14 +328,14 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | The loop schedule of the sequencer (`ACQ_SCHED.GEAR_EN` and `CAR_SCHED`) is off at reset and is checked only in the unit test of `hd_acq` | `test_acq.py::test_schedule_bit_exact` compares the gear step and gain set of every slot with the model. No top-level test runs the schedule through `hd_adapt` and `hd_carrier`, and no schedule values have been found that acquire the target's channels, so the reset values keep the earlier behaviour |
 | `RELEASE_MSE` of the trimming is an absolute MSE while the sequencer thresholds are scaled to the order | Its reset value of 32,768 lies above the reset loss threshold from 256-QAM up (15,530 at 256-QAM, 958 at 4096-QAM), so there a restore of trimmed banks cannot come before the loss of lock unless the host commits a lower value with the order |
 | The carrier unit looks up the gain set of a symbol by its count in the cycle that the loop multiplies the gains | The lookup adds an 8-to-1 select and a 2-to-1 select in front of the gain multipliers of `hd_carrier_loop`. `hd_carrier` was not synthesized again, so whether the path meets 480 MHz is not known |
-| Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency word after 12,000 symbols is -6,988 and +6,427 on the flat channel and +56,264 and -71,051 on the two-ray channel, against -167,772 for the 1 % offset, in the RTL and the model alike. The RTL and the model agree on every beat of these runs (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The earlier disagreement came from the test, which did not write the CMA step to the block |
+| Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency words after 12,000 symbols are -76,163 and -20,273 on the flat channel and +9,426 and +36,051 on the two-ray channel (direct path and echo), against -167,772 for the 1 % offset, in the RTL and the model alike (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The ring detector has no usable output at the MER that CMA reaches at 256-QAM (see the carrier row above) |
 | `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` (expected failure, different data on H and V) | The frequency word read at the hand-off was 1.117 of the offset on H against the 5 % the test asks, before the section was merged. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. `[minus1pct-110M]`, an expected failure before, passes with the section in place (words 165,152 and 162,236 against 167,772, DD MER 22.8/22.2 dB). Shortened to 3,000 pull-in symbols, `[plus1pct-6M]` reads words within 5 % but a DD MER of 10.5 dB on H, so the 5 % rule alone does not show a good hand-off. That CI run (`test_fd_pull_in_cma_then_dd_6m[plus1pct-6M]`) is an expected failure with this reason, and the full-length case runs under `make test-slow` (`test_fd_pull_in_cma_then_dd_6m_full[plus1pct-6M]`) |
 | Tone case of `make target-robust` with the section on: seed 0 does not lock within 200,000 symbols | Found in a run stopped after 8 minutes that reached only this seed of the case. The cause has not been looked into, and the other 39 seeds were not run with the section on |
 | Tone case of `make target-robust` judged false in 36 of 40 seeds | The sequencer restarts with a centre gain of 2 or 3 measured in the first whitening, and the link then locks. The notch leaves an MSE of 2.3 to 2.9 % and decision error rates of 1.4 to 3.8 %, so the 1 % judge cannot tell this noisy correct lock from a misconverged one. The top-level tone test judges at 0.1 and passes |
 | 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` (37.17/35.48 dB, and 0.72 dB below the floating-point chain on V against the 0.3 dB target), `test_accuracy_top.py::test_phase_noise_4096` (36.16/34.60 dB at the test plan's 22 Hz), `test_carrier_top.py::test_phase_noise_top` (fixed taps, about 34 dB without phase noise) and `make test-accuracy` are expected failures | The loss budget puts the largest costs in the AGC (2.39 dB) and the timing loop (1.63 dB). While the sequencer is in LOCKED the block now takes the AGC step of `AGC_TRACK` and narrows the timing loop in three steps of 3,000 symbols, which brings the bit-true chain to 40.12/39.64 dB in `scripts/accuracy.py --tracking`. The sequencer does not lock at 4096-QAM, so these values act at 4096-QAM only after a bring-up at a lower order, and `test_4096_accuracy` runs with the sequencer off and does not use them. A run on this branch gave 36.91/36.75 dB bit-exact (floating point 36.79/35.94 dB), with no tracking edge and no sample at the new lower bound of the NCO increment in the model of the run |
 | Order switch at 4096-QAM under the sequencer (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900. The host bring-up of `test_accuracy_top.py` (acquire at QPSK, then commit the order with the AGC target and the tracking values) switches both ways and holds lock |
 | Lock of 1024- and 4096-QAM with the scaled reset thresholds is shown only in the unit test of `hd_acq` | `test_acq.py::test_thresholds_follow_order` checks the scaled thresholds bit-exact on synthetic errors. The top-level order switch tests still write their earlier thresholds, converted to the new register values, and were not run with the reset values |
-| Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD does not open the eye within 60,000 symbols (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | DD MER 24.3 dB with 30 % symbol errors, the same in the floating-point chain. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
+| Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD misses the symbol error limit (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | With the direct path and the echo, DD reaches 27.49/27.33 dB, equal to the floating-point chain, with 2.09 %/2.34 % symbol errors against the 1 % the test asks, and 120,034 beats bit-exact. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
 | `test_adapt_top.py::test_small_cma_then_dd` expected failure | After CMA and DD at 1024-QAM and 35 dB the MER against the transmitted symbols is 24.1 dB, 6.6 dB below the 30.7 dB Wiener bound of the run, and the floating-point chain reaches 24.3 dB. Most decisions are wrong at that MER, so DD does not improve on CMA. The MER against the decisions reads 29.8 dB, because the slicer hides the errors that cross a decision boundary |
 | Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise |
 | Power toggle target missed on the two-ray channel (`make power-toggle`, 65.1 % against 35 %) | Each trimming pass raises the MSE above `RELEASE_MSE`, so every bank is restored one window later. Trimming with hysteresis and an energy budget per pass was built and kept out of this release, because it left the rain-fade MER 1.5 dB below its value before the fade (the test allows 1 dB) and trimmed no bank on the two-ray channel (80.5 %) |
@@ -346,11 +350,11 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | The guard trips in normal HARD tracking and after a short surge (`test_dfe_top.py::test_guard_trip_in_locked` and `test_guard_trip_256qam_in_locked`, expected failures) | After a 400-symbol surge of +4 dB at 16-QAM the guard trips again at every return to ARMED and lock is lost on the MSE. At 256-QAM it trips in normal tracking even at `WIN` 10 and `TRIP` 8, as the guard study of the decision-feedback page predicts, because the clamp count does not separate error propagation from normal operation. Reacquisition after a held guard took 29,747 symbols and three restarts, against 9,248 for the first lock |
 | Lock lost at 4096-QAM with HARD feedback (`test_dfe_top.py::test_order_switch_with_feedback` and `test_order_switch_4096_qpsk_and_back`, expected failures) | Both polarizations lose lock on `ACQ_MSE_LOSS` (900) about 7,000 symbols after the switch to 4096-QAM with a -14 dB echo at 42 dB, before the switch back, in the RTL and the model alike. The order switch with feedback taps in place is therefore not shown at 4096-QAM |
 | The nonminimum-phase hand-over of design review D1 is not built | The float chain has not shown a schedule that passes with it. The nonminimum-phase echo ends the float blind schedule at 9.0 dB |
-| Several two-ray cases ran on one delayed ray | The channel file applies only the paths it is given, and `test_adapt_top.py` (`test_mode_sequence_bit_exact`, `test_echo_256qam_converges`) and `test_acq_schedule_top.py` (`[two_ray]` cases) pass only the echo. Their figures in this README describe a single delayed ray. The decision-feedback tests pass the direct path too |
+| The acquisition judge leaves short locks and dense orders unjudged | `judge_locks` skips locked stretches and window tails under 512 beats, so a short false lock is not judged in the acquisition tests. 256-QAM is judged at a decision error rate of 0.5, and 1024- and 4096-QAM have no rate, so the accuracy MERs of those orders are measured against the decisions only. `test_qpsk_rates` asserts `len(groups) >= 1`, which cannot fail, and `test_small_1024_mer` prints its MER against the transmitted symbols and the Wiener bound without asserting them |
 | The raw DD detector false-locks more often at 4096-QAM with the loop delay of 8 symbols | In the carrier unit's phase-noise case the model gives 40.3/25.1, 40.4/33.9 and 32.5/37.1 dB on three seeds without `DD_WEIGHT`. The case now runs with `DD_WEIGHT` set (40.10/40.05 dB in the RTL) |
 | The CMA error multiply of `hd_dfe_err` takes the whole sample and splits it inside the function | Passing the 8-bit halves as arguments gave a sign-extended low half in the small-build simulation (Verilator 5.052). Other places that pass a slice into a function and zero-extend it there have not been searched |
 | `make synth UNIT=hd_dfe` figures predate the last two changes of the section | The leak shift fix of `hd_dfe_store` and the CMA multiply of `hd_dfe_err` were not synthesized again |
-| `TAG_FLIGHT` in `dv/tb/hd_cover_regs.sv` is a fixed number (46) | If the flight of a commit tag grows again, the cycles past it go unbinned without a failure. It must follow the flight that `test_srst_in_commit_flight` prints |
+| `TAG_FLIGHT` in `dv/tb/hd_cover_regs.sv` is set by hand (46) | `test_srst_in_commit_flight` now reads it and fails when the measured flight of a commit tag is longer, so bins cannot go missing silently, but the number must be raised by hand when the flight grows |
 | `make mutants` run alone does not check that each row's test passes without the mutant | In `.ci/run` the mutant stage runs only after `make test` passed |
 | The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24. With the CMA gears in the sequencer it passed in 447 s (`python3 formal/run.py hd_acq_bound --jobs 2`, its cover task beside it, load 22 to 25) |
 | The idle drain of `hd_pwr` was not rechecked for the section's 8 extra cycles | `test_idle_top.py` passes with every beat bit-exact, but the margin of the drain count was not measured |
@@ -364,3 +368,5 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | One mutant waived (M80) | See the mutant results above. It is not proved equivalent |
 | `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
 | The row choice of `INIT_AUTO` weighs the bank energies of both outputs | It assumes that each input port carries more of its own polarization. In a model study near a 45 degree rotation one seed of the H case kept V at its second restart and ended unseparated, a seed that the earlier rule handled |
+| The error budget of `make accuracy` reads lower at the dense orders than in the earlier release | `python3 scripts/accuracy.py --case QAM` gives 32.95 dB bit-true against 36.58 dB floating point at 4096-QAM (phase jitter 124.6 mrad) and 32.43 dB against 33.89 dB for the small build's 1024-QAM row. The commit before this release's changes gives the same 1024-QAM row. The cause was not looked into. The raw DD detector's false lock with the loop delay of 8 symbols is a likely one, not confirmed |
+| Serial bank energies and trimming with hysteresis were built and kept out of this release | The rule (trim after a hold count below `TRIM_THRESH`, regrow above a higher energy, restore all on an MSE rise over the MSE at the first trim) was bit-exact with a new model of trimming, and the energy unit fell to 7,355 cells (`make synth UNIT=hd_adapt_energy`, +839 ps). It left `test_pwr_top.py::test_rain_fade_restores_cross_banks` 1.49 dB below the MER before the fade on V (the test allows 1 dB), and `scripts/power.py toggle` gave 45.1 % flat and 48.2 % two-ray against 35 %. The units that do not depend on the trimmed banks make about 30 % of the CMA toggles on their own, so trimming alone cannot meet the target |
