@@ -156,10 +156,15 @@ to 1024-QAM and to 4096-QAM at a count taken from TUSER, and from 4096-QAM back 
 symbol lost or repeated, the order and LLR width changing at exactly the committed count and lock
 held. The monitor then reads 38.3/39.8 dB at 4096-QAM and 38.2/39.7 dB at 1024-QAM, both at 42 dB, with
 the timing loop narrowed in LOCKED (38.3/39.4 dB and 37.7/38.4 dB before the narrowing).
-`scripts/accuracy.py --tracking` runs the bit-true chain on the 4096-QAM case with the tracking flag
+`scripts/accuracy.py --flag` runs the bit-true chain on the 4096-QAM case with the tracking flag
 raised at symbol 3,000, as a lock would, and the reset values of the tracking AGC step and the
 narrowing. It reaches 40.12 dB (seed 3) and 39.64 dB (seed 4) against 36.06 and 35.58 dB with the
-flag low.
+flag low. With the other tracking values found in the floating-point chain as well (AGC window 10,
+IQ step 14, DC shift 15, DD-LMS tracking at 2^-18 and the section in HARD, `scripts/accuracy.py
+--tracking` and `--bit-true-tracking`), the floating-point chain reaches 41.44/41.12 dB on seeds 3
+and 4 and the bit-true chain 41.42/41.09 dB, and 40.12/39.98 dB bit-true at the test plan's 22 Hz
+linewidth. The section in HARD changes the MER by 0.01 dB on the flat channel, inside the 0.1 dB
+allowed. These further values are not reset values of the block yet.
 
 The top-level tests check the same bound on their own runs: `test_qpsk_rates` and
 `test_every_order` fail when the bit-true MER is more than 1 dB below the floating-point chain on
@@ -332,7 +337,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` (expected failure, different data on H and V) | The frequency word read at the hand-off was 1.117 of the offset on H against the 5 % the test asks, before the section was merged. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. `[minus1pct-110M]`, an expected failure before, passes with the section in place (words 165,152 and 162,236 against 167,772, DD MER 22.8/22.2 dB). Shortened to 3,000 pull-in symbols, `[plus1pct-6M]` reads words within 5 % but a DD MER of 10.5 dB on H, so the 5 % rule alone does not show a good hand-off. That CI run (`test_fd_pull_in_cma_then_dd_6m[plus1pct-6M]`) is an expected failure with this reason, and the full-length case runs under `make test-slow` (`test_fd_pull_in_cma_then_dd_6m_full[plus1pct-6M]`) |
 | Tone case of `make target-robust` with the section on: seed 0 does not lock within 200,000 symbols | Found in a run stopped after 8 minutes that reached only this seed of the case. The cause has not been looked into, and the other 39 seeds were not run with the section on |
 | Tone case of `make target-robust` judged false in 36 of 40 seeds | The sequencer restarts with a centre gain of 2 or 3 measured in the first whitening, and the link then locks. The notch leaves an MSE of 2.3 to 2.9 % and decision error rates of 1.4 to 3.8 %, so the 1 % judge cannot tell this noisy correct lock from a misconverged one. The top-level tone test judges at 0.1 and passes |
-| 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` (37.17/35.48 dB, and 0.72 dB below the floating-point chain on V against the 0.3 dB target), `test_accuracy_top.py::test_phase_noise_4096` (36.16/34.60 dB at the test plan's 22 Hz), `test_carrier_top.py::test_phase_noise_top` (fixed taps, about 34 dB without phase noise) and `make test-accuracy` are expected failures | The loss budget puts the largest costs in the AGC (2.39 dB) and the timing loop (1.63 dB). While the sequencer is in LOCKED the block now takes the AGC step of `AGC_TRACK` and narrows the timing loop in three steps of 3,000 symbols, which brings the bit-true chain to 40.12/39.64 dB in `scripts/accuracy.py --tracking`. The sequencer does not lock at 4096-QAM, so these values act at 4096-QAM only after a bring-up at a lower order, and `test_4096_accuracy` runs with the sequencer off and does not use them. A run on this branch gave 36.91/36.75 dB bit-exact (floating point 36.79/35.94 dB), with no tracking edge and no sample at the new lower bound of the NCO increment in the model of the run |
+| 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met in the RTL: `test_top.py::test_4096_accuracy` (36.91/36.75 dB bit-exact, floating point 36.79/35.94 dB), `test_accuracy_top.py::test_phase_noise_4096` (36.52/35.57 dB at the test plan's 22 Hz), `test_carrier_top.py::test_phase_noise_top` (fixed taps, 34.36/34.13 dB) and `make test-accuracy` are expected failures | The best RTL figure at 4096-QAM is 38.3/39.8 dB, from the bring-up at QPSK with the tracking AGC step and the timing loop narrowed in LOCKED (`test_accuracy_top.py::test_bring_up_from_qpsk[4096qam]`). `test_4096_accuracy` and the phase-noise cases run with the sequencer off, so neither the narrowing nor the tracking AGC step acts in them, and the sequencer does not lock blindly at 4096-QAM. The bit-true model reaches 41.42/41.09 dB with every tracking value of the accuracy page and 40.12/39.98 dB at 22 Hz. Those values are not all reset values, and the float budget shows that such a test must run about 15,000 symbols before it measures |
 | Order switch at 4096-QAM under the sequencer (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900. The host bring-up of `test_accuracy_top.py` (acquire at QPSK, then commit the order with the AGC target and the tracking values) switches both ways and holds lock |
 | Lock of 1024- and 4096-QAM with the scaled reset thresholds is shown only in the unit test of `hd_acq` | `test_acq.py::test_thresholds_follow_order` checks the scaled thresholds bit-exact on synthetic errors. The top-level order switch tests still write their earlier thresholds, converted to the new register values, and were not run with the reset values |
 | Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD misses the symbol error limit (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | With the direct path and the echo, DD reaches 27.49/27.33 dB, equal to the floating-point chain, with 2.09 %/2.34 % symbol errors against the 1 % the test asks, and 120,034 beats bit-exact. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
@@ -348,7 +353,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | The reset values do not acquire: `DFE_CTRL` resets to 0 (every state OFF) and `ACQ_CTRL.SEQ_EN` to 0 (`test_dfe_top.py::test_reset_values_256qam[echo_8]` and `[nonminimum_phase]`, expected failures) | The architecture asks that the reset values acquire the target's channels with no host write. No schedule that does has been found, so the reset values stay as they were |
 | `test_dfe_top.py::test_echo_8_symbols_256qam_locks` (expected failure) | With the target's settings written by the host, no lock within 30,000 symbols on a -1 dB echo 8 symbols late: the sequencer is in CMA after two restarts |
 | The guard trips in normal HARD tracking and after a short surge (`test_dfe_top.py::test_guard_trip_in_locked` and `test_guard_trip_256qam_in_locked`, expected failures) | After a 400-symbol surge of +4 dB at 16-QAM the guard trips again at every return to ARMED and lock is lost on the MSE. At 256-QAM it trips in normal tracking even at `WIN` 10 and `TRIP` 8, as the guard study of the decision-feedback page predicts, because the clamp count does not separate error propagation from normal operation. Reacquisition after a held guard took 29,747 symbols and three restarts, against 9,248 for the first lock |
-| Lock lost at 4096-QAM with HARD feedback (`test_dfe_top.py::test_order_switch_with_feedback` and `test_order_switch_4096_qpsk_and_back`, expected failures) | Both polarizations lose lock on `ACQ_MSE_LOSS` (900) about 7,000 symbols after the switch to 4096-QAM with a -14 dB echo at 42 dB, before the switch back, in the RTL and the model alike. The order switch with feedback taps in place is therefore not shown at 4096-QAM |
+| Lock lost at 4096-QAM with HARD feedback (`test_dfe_top.py::test_order_switch_with_feedback` and `test_order_switch_4096_qpsk_and_back`, expected failures) | Both polarizations lose lock on the MSE 3,200 and 4,200 symbols after the transmitter switches to 4096-QAM behind a -14 dB echo at 42 dB, in the RTL and the model alike. The tests commit only the order and the thresholds and keep the QPSK front-end loop settings, with which the chain reaches only 27.5 to 33.6 dB at 4096-QAM. The bit-true model run on the recorded input samples with the front-end tracking values committed with the order holds lock to the end, with H 0.2 dB inside the threshold. The feedback taps were never in place in these runs (`|b[5]|` 0.006), because the linear equalizer takes the echo while the section is OFF, so an order switch with the feedback taps in place is not shown |
 | The nonminimum-phase hand-over of design review D1 is not built | The float chain has not shown a schedule that passes with it. The nonminimum-phase echo ends the float blind schedule at 9.0 dB |
 | The acquisition judge leaves short locks and dense orders unjudged | `judge_locks` skips locked stretches and window tails under 512 beats, so a short false lock is not judged in the acquisition tests. 256-QAM is judged at a decision error rate of 0.5, and 1024- and 4096-QAM have no rate, so the accuracy MERs of those orders are measured against the decisions only. `test_qpsk_rates` asserts `len(groups) >= 1`, which cannot fail, and `test_small_1024_mer` prints its MER against the transmitted symbols and the Wiener bound without asserting them |
 | The raw DD detector false-locks more often at 4096-QAM with the loop delay of 8 symbols | In the carrier unit's phase-noise case the model gives 40.3/25.1, 40.4/33.9 and 32.5/37.1 dB on three seeds without `DD_WEIGHT`. The case now runs with `DD_WEIGHT` set (40.10/40.05 dB in the RTL) |
