@@ -200,7 +200,7 @@ The 40-seed targets ran on the bit-true model:
 
 | Target | Result | Target |
 |---|---|---|
-| `make target-acq`: 256-QAM, 110 Mbaud, 30 dB, offset up to 1 %, two-ray echoes 1 to 10 symbols at -6 to -1 dB and the nonminimum-phase echo | With the section in the schedule of this release and the model-only `cma_source`, 0 of 40 seeds lock within 60,000 symbols (missed) and the nonminimum-phase echo does not lock (`python3 scripts/acq_target.py acq --jobs 3`, all 41 channels in one run of 59.2 minutes). With the section OFF, 0 of 40 locked in the previous release | 38 of 40 |
+| `make target-acq`: 256-QAM, 110 Mbaud, 30 dB, offset up to 1 %, two-ray echoes 1 to 10 symbols at -6 to -1 dB and the nonminimum-phase echo | 0 of 40 seeds lock within 60,000 symbols (missed) and the nonminimum-phase echo does not lock, with the section in the schedule of this release, the hand-off threshold `ACQ_MSE_DD` at 24,576 and the model-only `cma_source` (`python3 scripts/acq_target.py acq --jobs 3`, all 41 channels in one run of 17.5 minutes). 28 seeds end their last attempt in DD, 3 in SAG and 9 in CMA, and the nonminimum-phase echo in CMA. Without `ACQ_MSE_DD` every seed ended in CMA or SAG (59.2 minutes at a machine load of about 20), and with the section OFF 0 of 40 locked in the previous release | 38 of 40 |
 | `make target-robust`, PN periods 63, 255 and 256, 16-QAM | 0 false locks in 40 seeds each, and every seed locks after the data turns independent | at most 1 false lock per case |
 | `make target-robust`, CW tone 10 dB above the data | 36 of 40 seeds judged false at a decision error rate of 1 % (worst 3.8 %), seed 21 without lock (missed) | at most 1 false lock |
 
@@ -223,18 +223,19 @@ scripts/acq_target.py acq --schedule`) brings 17 of 40 seeds to the threshold (0
 step gears the RTL does not have. Seeds 11 and 20 have a linear bound above the threshold and end
 the float schedule at 23.0 and 24.0 dB, and the nonminimum-phase echo ends at 9.0 dB.
 
-The bit-true model with the same settings and the model-only `cma_source` locked none of the 40 seeds
-and missed the nonminimum-phase echo (`python3 scripts/acq_target.py acq --jobs 3`, which is `make
-target-acq` with three processes). The run took 59.2 minutes on the 8-core machine shared with other
-jobs at a load of about 20, and each channel took 86 to 395 s, 10,538 s in all. On eight free cores
-that would be about 22 minutes, which was not measured. Every channel ended in CMA or SAG after one to
-three restarts, except seeds 29 and 34, which used all eight. The 15 seeds with a linear bound above
-the hand-off threshold (25.21 to 27.50 dB) are misses that the design owes, and every seed and the
-nonminimum-phase echo has a DFE bound above it (25.40 to 28.45 dB). The causes are listed in the
-known issues below and described in the budget section of `doc/datapath/acq.rst`: the SAG hand-off
-and the early end of CMA in the sequencer, and the carrier loop, whose ring detector has no usable
-output at the MER of blind CMA. The CMA term ahead of the section, which kept the bit-true DD from
-converging, is taken from the section output in the model (`cma_source`) and not yet in the RTL.
+The bit-true model with the same settings, the model-only `cma_source` and the hand-off threshold
+`ACQ_MSE_DD` at 24,576 locked none of the 40 seeds and missed the nonminimum-phase echo (`python3
+scripts/acq_target.py acq --jobs 3`, which is `make target-acq` with three processes, 17.5 minutes on
+the shared 8-core machine). SAG now hands off, and 28 seeds end their last attempt in DD without
+lock, 3 in SAG and 9 in CMA. An earlier run of this release without `ACQ_MSE_DD` (59.2 minutes at a
+load of about 20) ended every channel in CMA or SAG. The 15 seeds with a linear bound above the
+hand-off threshold (2, 3, 6, 11, 20, 22, 24, 25, 26, 29, 30, 32, 35, 36 and 38, 25.21 to 27.50 dB)
+are misses that the design owes, and every seed and the nonminimum-phase echo has a DFE bound above
+it (25.40 to 28.45 dB). The causes are listed in the known issues below and described in the budget
+section of `doc/datapath/acq.rst`: the early end of CMA, and the carrier loop, whose ring detector
+has no usable output at the MER of blind CMA. The CMA term ahead of the section, which kept the
+bit-true DD from converging, is taken from the section output in the model (`cma_source`) and not
+yet in the RTL.
 
 The robustness figures in the table are from the previous release, with the section OFF, and were
 made in several runs, each with part of the seeds. With the section in the schedule of this release
@@ -325,7 +326,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 
 | Item | Reason |
 |---|---|
-| Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40), with the section OFF and with the section in the schedule of this release | Fifteen seeds have a linear bound above the 24.54 dB hand-off threshold and all 40 a DFE bound above it. With the one-step schedule the float chain brings 17 seeds to the threshold, and every echo of -2.5 dB or stronger or later than 7 symbols stays below it, as does the nonminimum-phase echo. The bit-true chain locks none, for the three reasons below |
+| Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40), with the section OFF and with the section in the schedule of this release | Fifteen seeds have a linear bound above the 24.54 dB hand-off threshold and all 40 a DFE bound above it. With the one-step schedule the float chain brings 17 seeds to the threshold, and every echo of -2.5 dB or stronger or later than 7 symbols stays below it, as does the nonminimum-phase echo. The bit-true chain locks none, with 28 seeds ending in DD, for the reasons below |
 | The hand-off threshold `ACQ_MSE_DD` is not yet shown to bring 256-QAM to DD in the bit-true chain | SAG stays at an MSE of 17,500 to 20,000 even with the carrier pinned, above the loss threshold of 16,000. Rule 8 now compares with `ACQ_MSE_DD` (reset 20,706 at 256-QAM, 24,576 in `make target-acq`), and the run of `make target-acq` of this release with it locked no seed (see the results above). With the CMA term formed from the section output in the model, the dispersion of z opens after 5,000 to 7,000 symbols of CMA and SAG then stays above an MSE of 17,200, so the sequencer also needs a longer CMA before SAG |
 | The RTL forms the equalizer's CMA term, the gate of SAG and the sequencer's terms of the equalizer output ahead of the decision-feedback section | With the section in the loop, CMA and SAG then drive the butterfly to cancel the post-cursor that the section removes. On seed 0, with the schedule forced by the host and the carrier loop open, the bit-true chain ends CMA, SAG and DD at 13.1, 16.6 and 16.8 dB against 16.5, 22.5 and 26.6 dB in the float budget, and the float budget with the term moved ahead of the section gives 13.4, 16.6 and 16.8 dB (`python3 scripts/acq_target.py compare`). This is why DD stayed at an MSE of 16,900 to 20,000 in the earlier trial. The model's `cma_source` (model only, set by `make target-acq`) takes the term from the section output turned back into the equalizer frame and reaches 26.5 dB. The RTL change spans `hd_carrier` (derotate z), `hd_adapt_err` (start the CMA term from it, 32 cycles after the slot start) and `hd_acq` (its terms of the equalizer output), and is not made |
 | The carrier loop does not acquire at 256-QAM behind the target's echoes, and no schedule of its gains was found that does | The ring frequency detector has no usable output below about 30 dB MER at 256-QAM. On random symbols its mean pair output at a 0.82 % offset is -2,308 against a spread of 24,767 per pair at 30 dB and cannot be told from zero offset at 20 and 16 dB (`python3 scripts/acq_target.py fd`), while blind CMA ends seeds 0 and 2 at 13 to 16.5 dB. With `cma_source` set, single runs of seed 2 (-0.82 %) with the model's gears and carrier schedule, the detector fed z, `KF` 2^-4 and 2^-6, the detector off with `DD_WEIGHT` and larger `KI`, and the offset cut to -0.2 % did not settle near the 136,930 needed. The detector has to change before a gain schedule can help |
