@@ -105,6 +105,10 @@ def register_writes(cfg):
         (TIM_CTRL, timing["loop_en"] | timing["freeze"] << 1 | timing["kp"][0] << 8 | timing["kp"][1] << 12
          | timing["ki"][0] << 20 | timing["ki"][1] << 24),
         (TIM_INC, timing["inc"]),
+        # Tracking AGC step and timing narrowing, only where a test sets them
+        *([(0x070, front["agc_step_track"])] if "agc_step_track" in front else []),
+        *([(0x08C, timing["narrow_steps"])] if "narrow_steps" in timing else []),
+        *([(0x090, timing["narrow_period"])] if "narrow_period" in timing else []),
         (EQ_CTRL, eq["init_mode"] << 4 | eq["center"] << 8),
         (CAR_CTRL, carrier["loop_en"] | carrier["freeze"] << 1),
         (CAR_GAIN, carrier["kp"][0] | carrier["kp"][1] << 4 | carrier["ki"][0] << 16 | carrier["ki"][1] << 20),
