@@ -250,47 +250,50 @@ combinational loop. The clock gates are the only latch-based cells.
 Whole block
 -----------
 
-``make synth UNIT=hd_top`` was run on the integrated large build of this release, with the serial
-bank energy unit and before the last test-only changes. It took 114 minutes with a peak of 6.7 GB
-for Yosys. The figures are before placement, so no net is buffered for its fanout.
+``make synth UNIT=hd_top`` was run on the integrated large build with the decision-feedback section.
+It took 124 minutes with a peak of 7.2 GB, on a machine shared with other jobs. The figures are before
+placement, so no net is buffered for its fanout.
 
 =================================  ==========================================================
 Item                               Result
 =================================  ==========================================================
-Cells                              1,730,440
-Flops                              109,444
-Clock gates                        754
+Cells                              1,816,158
+Flops                              95,050
+Clock gates                        770
 RAM macros                         8 (``fakeram7_2048x39``)
-Area                               245,221 square micrometres, of which 39,892 sequential
-Worst setup slack, data paths      -1,373 ps, total negative slack -20,242,684 ps
-Worst setup slack, all paths       -1,769 ps, from ``i_rst_n`` into ``hd_acq_avg``
+Area                               249,692 square micrometres, of which 34,646 sequential
+Worst setup slack, data paths      -180.9 ps, total negative slack -232,684 ps
+Worst setup slack, all paths       -659.1 ps, from ``i_rst_n`` into ``hd_acq_avg``
+Worst register-to-register slack   +125.4 ps
 =================================  ==========================================================
 
 The cells by unit, in the same run:
 
-=====================  ==========  ==============
-Unit                   Cells       Area (um2)
-=====================  ==========  ==============
-``hd_adapt``           701,547     85,601
-``hd_feq``             611,615     79,989
-``hd_acq``             99,355      12,370
-``hd_carrier``         89,487      11,338
-``hd_timing``          62,445      8,225
-``hd_slicer``          42,753      5,687
-``hd_mon``             40,736      11,079
-``hd_front`` (each)    25,250      3,202
-``hd_regs``            22,891      2,976
-``hd_pwr``             5,371       634
-``hd_out`` (each)      1,869       10,457
-=====================  ==========  ==============
+=====================  ==========
+Unit                   Cells
+=====================  ==========
+``hd_adapt``           719,465
+``hd_feq``             454,377
+``hd_dfe``             219,986
+``hd_acq``             100,254
+``hd_carrier``         89,812
+``hd_timing``          62,303
+``hd_front`` (both)    50,062
+``hd_mon``             43,561
+``hd_slicer``          41,303
+``hd_regs``            25,601
+``hd_pwr``             5,452
+``hd_out`` (both)      3,994
+=====================  ==========
 
-The worst data paths start at the APB inputs (833 ps of input delay) and run through the address
-decode of ``hd_regs`` into the tap read multiplexer of ``hd_adapt``, which selects one of 9,216 tap
-bits. One decode gate drives 236 fF there and takes 1,549 ps, because nothing is buffered before
-placement. The path is real in the RTL as well: the tap window index leaves ``hd_regs`` without a
-register, so the fix is to register it before the multiplexer. The reset paths are reported apart
-because the reset input is not buffered before placement. The integrated block therefore does not
-meet 480 MHz yet, and the failing paths are listed among the known issues.
+Every register-to-register path meets 480 MHz. The failing data paths start at the APB inputs
+(833 ps of input delay) and run through the tap write enable of ``hd_regs_tap``, which is decoded
+from ``i_pstrb`` and the offset in the setup phase of the access, into the tap registers of all 64
+update lanes. One decode gate drives 134 fF there and takes 866 ps, because nothing is buffered
+before placement. The path is real in the RTL as well, and the fix is to register the write enable,
+index and data and issue the write one cycle later. The tap read path that failed in the run before
+the section is registered now and no longer appears. The reset paths are reported apart because the
+reset input is not buffered before placement.
 
 Layout
 ------

@@ -83,33 +83,29 @@ Longer runs have their own targets:
 Every figure below names the target or test that measured it.
 
 CI. `.ci/run` was run on a clean clone of the release candidate with an empty HOME on the 8-core,
-24 GB machine of this release. It passed lint, `make test` (21 minutes 39 seconds, with one other
-top-level simulation on the machine for part of the time) and elab, and stopped in `make coverage`
-on an exclusion whose line the runs now reach. The exclusion was removed, `make coverage` then passed
-on the same data, and `make formal` and `make mutants` were run in the same clone, side by side, with
-the times given below. Lint, test, elab and coverage took 28.5 minutes together. A run pinned to two
-cores was not made in this release (see known issues).
+24 GB machine of this release, with a layout of one unit running beside it for the first 35 minutes.
+Lint, `make test` (30 minutes 12 seconds), elab, `make coverage`, `make formal` (3.7 minutes) and
+`make mutants` passed, MUTANT_FIGURES. A run pinned to two cores was not made (see known issues).
 
-Tests. `make test` runs 571 tests (unit and top level, both builds, random initial state,
-assertions on): 555 pass and 16 are expected failures, each with its reason in the test and in the
+Tests. `make test` runs 586 tests (unit and top level, both builds, random initial state,
+assertions on): 571 pass and 15 are expected failures, each with its reason in the test and in the
 known issues below. The top-level runs compare every beat bit for bit with the closed-loop model
 (equalizer, carrier, decision-feedback section, slicer, adaptation, sequencer and idle mode stepped
-one symbol at a time). In that run the longest test call took 6.4 minutes
-(`test_acq_fail_holdoff_and_retry`), five more took over five minutes, and the longest setup waited
-6.7 minutes for a testbench build, so `make test` stayed above the ten minutes aimed at. The hold-off
-and retry case now runs CI-sized in `make test`, and its full run under `make test-slow` passes again
-since the lower bound of the NCO increment removed the timing loop's lock-up at signal onset. H and V carry different data in every top-level test unless the test says
-why they share it.
+one symbol at a time), and judge the decisions against the transmitted symbols after lock. The
+acquisition scenarios run CI-sized in `make test` (half the metric window and state timers, shorter
+stretches before the data turns independent, the same checks) with their full length under `make
+test-slow`. Simulation is 95 % of a top-level case (a third of it in the 64 update lanes), and the
+large testbench takes about 13 minutes to build, so `make test` stays well above the ten minutes aimed
+at. The full-length hold-off and retry case passed on the timing loop change alone and was not run
+again after the merge with the sequencer's. H and V carry different data in every top-level test
+unless the test says why they share it.
 
-Coverage (`make coverage`, from the same `make test`): 96.2 % of the RTL's lines (5,484 of 5,700)
-and 96.2 % of its branches (5,987 of 6,224) over both builds, `hd_dfe` included. Three lines are
-excluded with their reasons. Every one of the 81 cover bins of the test plan is reached, and none is
-excluded.
+Coverage (`make coverage`, from the same `make test`): 96.0 % of the RTL's lines (5,626 of 5,858)
+and 96.1 % of its branches (6,153 of 6,405) over both builds. Three lines are excluded with their
+reasons. Every one of the 81 cover bins of the test plan is reached, and none is excluded.
 
-Formal (`make formal`, in the same clone): twelve SymbiYosys tasks pass, in 6.1 minutes on 8 cores
-with the mutant stage running beside them, the sequencer bound taking 364 s. One task
-(`hd_adapt_err_mut`) first reported an error because the mutant stage ran the same proof in the same
-build folder at the same time, and it passed when run again alone. The tasks prove, in every
+Formal (`make formal`, in the same clone): twelve SymbiYosys tasks pass, in 3.7 minutes on 8 cores,
+the sequencer bound taking 224 s. The tasks prove, in every
 reachable state, that the sequencer reaches a verdict within its bound at 4-bit timers and every
 restart limit (`hd_acq_bound.sby`), that the elastic buffer keeps order, drops only when full, flags
 every gap and makes progress at buffer depths of 4, 8 and 16 (`hd_out_order.sby`, k-induction on
@@ -325,9 +321,12 @@ no router DRC violation:
 |---|---|---|---|
 | hd_out | 2,558 and 3 RAM macros | 324.2 / 16.4 | 373.6 / 19.2 |
 | hd_pwr | 6,809 | 275.1 / 50.7 | 774.1 / 36.5 |
+| hd_regs | 28,118 | -6.8 / 57.4 (missed, -103.7 ps in total) | 224.6 / 35.4 |
 
-Each took about 45 minutes on a shared machine. The die of `hd_pwr` is set by its 1,828 pins. No
-other unit has been laid out to the end (see known issues).
+`hd_out` and `hd_pwr` took about 45 minutes each and `hd_regs` 86 minutes and 12.9 GB, on a shared
+machine. The die of `hd_pwr` is set by its 1,828 pins. The failing paths of `hd_regs` run from the
+APB address (`i_paddr`, 833 ps of input delay) into the clear of the saturation counters in
+`hd_regs_sat`. No other unit has been laid out to the end (see known issues).
 
 Gate level (`make gate`): the synthesized netlists of `hd_out`, `hd_regs`, `hd_pwr` and `hd_mon`
 and the routed netlist of `hd_out` leave reset from X with every control output known. The first
@@ -377,10 +376,10 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | The idle drain of `hd_pwr` was not rechecked for the section's 8 extra cycles | `test_idle_top.py` passes with every beat bit-exact, but the margin of the drain count was not measured |
 | The APB path into the equalizer's tap registers fails 480 MHz in the integrated block (`make synth UNIT=hd_top`, -180.9 ps, -232,684 ps in total, before placement) | `hd_regs_tap` decodes the tap write enable from `i_pstrb` and the offset in the setup phase of the access, so that the address can move on in the access phase, and that enable reaches the tap flops of all 64 lanes through one net, which the synthesis does not buffer. The 833 ps input delay of the APB ports leaves 1.25 ns for it. Registering the write enable, index and data in `hd_regs_tap` and issuing the write one cycle later removes the path. It was not made in this release, because the tap read after a write and the auto-increment depend on that cycle. Every register-to-register path meets 480 MHz (+125.4 ps) |
 | Area | The integrated block is 1.82 million cells with the section (`make synth UNIT=hd_top`), of which `hd_adapt` has 719,465 (64 update lanes), `hd_feq` 454,377 and `hd_dfe` 219,986. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not shown in the RTL yet |
-| Only `hd_out` and `hd_pwr` are laid out (`make pnr`) | A layout of `hd_regs` (23,000 cells) stopped earlier in the third detailed-routing pass with 1,923 violations left, on about 9 GB and over an hour. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
+| Only `hd_out` and `hd_pwr` pass layout (`make pnr`), and `hd_regs` misses setup at WC by 6.8 ps | `hd_regs` routes with no DRC and meets hold at both corners, but paths from `i_paddr` through the address decode into the clear of the saturation counters miss setup at WC (-103.7 ps in total). The clear must be decoded from a registered address. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
 | No gate-level test of `hd_top` | The netlist of the integrated block (1.82 million cells) has not been simulated, neither for the reset check nor for a top-level test |
-| `.ci/run` not measured as one run on the final commit, nor on two cores | The run on 8 cores stopped in `make coverage` on a stale exclusion, and `make formal` and `make mutants` were run after it by hand. No run pinned to two cores was made, so whether the stages fit in 120 minutes on two cores is not known |
-| `make test` took 21.7 minutes on 8 cores in the last complete run, above the ten minutes aimed at, and a complete run with the CI-sized scenarios has not been measured | Most of a top-level case is the Verilator run of the large testbench, which simulated 1,500 to 2,600 cycles per CPU second with coverage on and a loaded machine. A profile of that run (`perf`) is flat over the design, with the 64 equalizer lanes taking about a third and no testbench callback above 1 %. The bit-true model takes about 19 s for 12,000 symbols with the sequencer, and parsing the records and judging the locks a few seconds. Four of the six calls above five minutes in that run were waits for the top-level builds (`test_scenario_stimulus`, `test_bring_up_from_qpsk[1024qam]`, `test_resets_with_feedback_taps` and `test_front_commit_midstream[dc]` simulate for 5 to 47 CPU seconds), and that wait now falls in the setup of each top-level case. The misconvergence cases, the CW tone case, the hold-off and retry case and the +1 % 6 Mbaud pull-in run CI-sized, with their full length under `make test-slow`. A `make test` started on a machine shared with other runs (load average about 25 on 8 cores) waited 4 and 7 minutes for build slots shared with those runs, built the small testbench in 4.5 minutes and the large one in 14.4 minutes, and was stopped after 57 minutes with 412 results (405 passed, 7 expected failures, none failed), 24 of them top-level cases |
+| `.ci/run` not measured on two cores | The clean-clone run on 8 cores passed as one run (see CI above). No run pinned to two cores was made, so whether the stages fit in 120 minutes on two cores is not known. At 30 minutes of `make test` on 8 cores the test stage alone would take about two hours on two |
+| `make test` takes 30.2 minutes on 8 cores (with a layout beside it), against the ten minutes aimed at | Most of a top-level case is the Verilator run of the large testbench, which simulated 1,500 to 2,600 cycles per CPU second on a loaded machine, 95 % of it in the design and a third in the 64 update lanes. The large testbench takes about 13 minutes to build. The CI-sized scenarios shortened the acquisition cases, and the tests added in this release (judging against the transmitted symbols, the QPSK misconverged eye, the direct path in the two-ray cases) lengthened others. A compiler cache for the testbench builds cut a unit mutant's build from 45 s to 8 s and gave nothing on a top-level mutant, because Verilator renumbers its temporaries across the model, and it was kept out |
 | Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
 | One mutant waived (M80) | See the mutant results above. It is not proved equivalent |
 | `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
