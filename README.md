@@ -85,7 +85,8 @@ Every figure below names the target or test that measured it.
 CI. `.ci/run` was run on a clean clone of the release candidate with an empty HOME on the 8-core,
 24 GB machine of this release, with a layout of one unit running beside it for the first 35 minutes.
 Lint, `make test` (30 minutes 12 seconds), elab, `make coverage`, `make formal` (3.7 minutes) and
-`make mutants` passed, MUTANT_FIGURES. A run pinned to two cores was not made (see known issues).
+`make mutants` passed, in 60.8 minutes in all. A run pinned to two cores was not made (see known
+issues).
 
 Tests. `make test` runs 586 tests (unit and top level, both builds, random initial state,
 assertions on): 571 pass and 15 are expected failures, each with its reason in the test and in the
@@ -114,14 +115,12 @@ queue invariants), that every saturating counter equals a full-width count that 
 (`hd_carrier_rot_mut.sby`, `hd_adapt_err_mut.sby`).
 
 Mutants (`make mutants`, in the same clone): the 75 rows of `dv/mutants.tsv` are deliberate test bugs,
-each applied to a copy of the repository and run against the test it names. The stage took 25.3
-minutes on 8 cores, four at a time, with `make formal` beside it: 67 mutants were killed by their
-row's test, six were proved equivalent (M03, M13, M30 and M87 by a structural Yosys proof or eqy,
-M39 and M42 in SymbiYosys) and M80 is waived with its reason in the table (a valid flag set during
-reset that reaches only an accumulation which the next slot replaces, reasoned and not proved). The
-proof of M31 collided with the same task of `make formal` and failed to run, and it proved equivalent
-when run again alone, so M31 has a proof and no kill test. The four rows of `hd_dfe` (M85 to M88) are
-killed by cases of `test_dfe.py` or, for M87, proved equivalent.
+each applied to a copy of the repository and run against the test it names. The stage took 24.4
+minutes on 8 cores, four at a time: 67 mutants were killed by their row's test, seven were proved
+equivalent (M03, M13, M30, M31 and M87 by a structural Yosys proof or eqy, M39 and M42 in
+SymbiYosys) and M80 is waived with its reason in the table (a valid flag set during reset that
+reaches only an accumulation which the next slot replaces, reasoned and not proved). The four rows of
+`hd_dfe` (M85 to M88) are killed by cases of `test_dfe.py` or, for M87, proved equivalent.
 
 Accuracy (`make accuracy`, the error budget in the accuracy section of `doc/datapath.rst`). The
 fixed-point stages add less than -62 dB of error against the floating-point chain on the same samples
@@ -358,7 +357,6 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Trimming is not in the model | `test_pwr_top.py::test_rain_fade_restores_cross_banks` compares beats with the model only up to the first trim |
 | The chain model runs the closed loop again for every edge of the sequencer's tracking flag | The front end and the timing unit take the flag, so `chain.run` with the sequencer reruns the sample-rate units and the closed loop until the cycles of the edges settle. A pass stops within 1,024 symbols of a new edge, so a run with one lock costs about one extra pass up to the lock, and a run that locks and loses lock several times costs more |
 | Top-level runs that are compared bit for bit through a long stretch of narrowing are few | `test_acq_iid_lock` compares 12,000 symbols and locks at 8,224, so it covers the first narrowing step only. `test_acq_fail_holdoff_and_retry` ends about 15 symbols after its lock. `test_pwr_top.py::test_idle_stops_every_clock_and_relocks` compares 9,214 symbols per polarization through a lock, an idle period that leaves LOCKED and a new lock at 13,344, so it covers both edges of the flag with idle mode. The unit test `test_timing.py::test_narrowing` checks every step and the return to the acquisition gains. The other tests that run the sequencer into LOCKED (`test_acq_top.py`, `test_carrier_top.py`, `test_dfe_top.py`, `test_idle_top.py` and others) were not run on this change |
-| Mutant M13 (`hd_front`, AGC step shift) has a new line text and was not proved equivalent again | The AGC step is now taken from `agc_step`, which picks `agc_step_track` while tracking. The row still names the structural proof of `scripts/mutants.py equiv`, which was not run. The line numbers of the other rows of `hd_front`, `hd_timing` and `hd_regs_shadow` were moved with the edits |
 | `hd_front` and `hd_timing` were not synthesized again | The lower bound of the NCO increment adds a 35-bit compare beside the existing upper one, and the narrowing adds two small shift adders in front of the gain registers. Their slack at 480 MHz is not measured |
 | The floating-point chain and the error budget of `make accuracy` have no tracking flag | `floatchain.run` models neither the tracking AGC step nor the narrowing, and `make accuracy` gave the same rows before and after this change |
 | The reset values do not acquire: `DFE_CTRL` resets to 0 (every state OFF) and `ACQ_CTRL.SEQ_EN` to 0 (`test_dfe_top.py::test_reset_values_256qam[echo_8]` and `[nonminimum_phase]`, expected failures) | The architecture asks that the reset values acquire the target's channels with no host write. No schedule that does has been found, so the reset values stay as they were |
