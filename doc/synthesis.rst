@@ -250,7 +250,8 @@ combinational loop. The clock gates are the only latch-based cells.
 Whole block
 -----------
 
-``make synth UNIT=hd_top`` was run on the integrated large build with the decision-feedback section.
+``make synth UNIT=hd_top`` was run on the integrated large build with the decision-feedback section,
+before the latest changes to the timing loop, the front end, the sequencer and the carrier gain sets.
 It took 124 minutes with a peak of 7.2 GB, on a machine shared with other jobs. The figures are before
 placement, so no net is buffered for its fanout.
 

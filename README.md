@@ -271,8 +271,9 @@ bit-exact with the model, every unit enable checked against the idle state table
 a hard and a software reset in idle mode.
 
 Synthesis on ASAP7 at the slow corner and 2,083 ps (`make synth`). The integrated large build with
-the decision-feedback section (`make synth UNIT=hd_top`, 2 h 4 min and 7.2 GB on a shared machine)
-is 1,816,158 cells, 95,050 flops, 770 clock gates and eight RAM macros, 249,692 square micrometres,
+the decision-feedback section (`make synth UNIT=hd_top`, 2 h 4 min and 7.2 GB on a shared machine,
+run on the sources before this release's changes to the timing loop, the front end, the sequencer and
+the carrier gain sets) is 1,816,158 cells, 95,050 flops, 770 clock gates and eight RAM macros, 249,692 square micrometres,
 before placement. Every register-to-register path meets 480 MHz, with a worst slack of +125.4 ps
 (a software reset into the sequencer's averages). The paths from the APB inputs into the tap
 registers of the 64 update lanes fail, with -180.9 ps of slack and -232,684 ps in total, because the
