@@ -466,7 +466,7 @@ package hd_pkg;
 
   // CMA step gears and the carrier gain set chosen per slot
   localparam int ACQ_GEARS = 4;
-  localparam int ACQ_GEAR_W = 2;
+  localparam int ACQ_GEAR_W = $clog2(ACQ_GEARS);
 
   typedef enum logic [1:0] {
     CAR_SET_HOST  = 2'd0,
