@@ -141,10 +141,28 @@ module hd_regs
   // Steer the shared counter multiplexer with the top address bits only, which arrive early
   assign sat_read  = i_psel & (~i_penable | ~ready_r) & (offset[APB_ADDR_W-1-:2] == 2'b01);
 
+  // Register the clear decode in the setup phase and clear in the access phase. A counter
+  // write always completes in the cycle after its setup phase, so the clear and an event of the
+  // access phase still meet as before, while the APB address reaches only a few flops.
+  logic sat_clear_r;
+  logic [SAT_INDEX_W-1:0] sat_clear_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sat_clear_r <= 1'b0;
+      sat_clear_index_r <= '0;
+    end else begin
+      sat_clear_r <= decide & i_pwrite & sat_hit & (i_pstrb != '0);
+      if (decide) begin
+        sat_clear_index_r <= sat_index;
+      end
+    end
+  end
+
   always_comb begin
     sat_clear = '0;
-    if (write && sat_hit && (i_pstrb != '0)) begin
-      sat_clear[sat_index] = 1'b1;
+    if (sat_clear_r && !error_r) begin
+      sat_clear[sat_clear_index_r] = 1'b1;
     end
   end
 
@@ -419,6 +437,10 @@ module hd_regs
   a_apb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     setup_prev_r |-> (i_psel && i_penable && i_paddr == paddr_prev_r && i_pwrite == pwrite_prev_r));
+
+  a_sat_clear_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sat_clear_r |-> access && i_pwrite && sat_hit && sat_index == sat_clear_index_r);
 
   a_cap_rd_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

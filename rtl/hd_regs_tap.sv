@@ -92,7 +92,8 @@ module hd_regs_tap
   logic [31:0] addr_written;
   logic [TAP_IDX_W-1:0] index_step;
   logic [TAP_PATH_W-1:0] path_step;
-  logic we_r;
+  logic tap_we_r;
+  logic dfe_tap_we_r;
   logic move_r;
   logic [TAP_IDX_W-1:0] index_move_r;
   logic [TAP_PATH_W-1:0] path_move_r;
@@ -100,13 +101,14 @@ module hd_regs_tap
   logic write_hit;
   logic auto_move_r;
 
-  // Issue the tap write in the setup phase, so the address can move on in the access phase
-  // and the next tap read already sees the new tap
+  // Decide the tap write in the setup phase and issue it from flops in the access phase. The
+  // address flops move only at the end of the access phase, so they still hold the written tap
+  // then, and a tap read in the next setup phase sees the new value.
   assign write_im = (stage_im_r & ~i_wmask[TAP_W-1:0]) | wbits[TAP_W-1:0];
   assign write_hit = i_decide & i_pwrite & (i_offset == REG_TAP_DATA_Q) & ~refused & (i_pstrb != '0);
-  assign o_tap_we = write_hit & ~feedback;
-  assign o_dfe_tap_we = write_hit & feedback;
-  assign o_tap_wdata = '{re: stage_re_r, im: write_im};
+  assign o_tap_we = tap_we_r;
+  assign o_dfe_tap_we = dfe_tap_we_r;
+  assign o_tap_wdata = '{re: stage_re_r, im: stage_im_r};
 
   // Prepare the next tap address in the setup phase. The APB signals are stable into the access
   // phase, which then only selects it, so the path into the address flops stays short.
@@ -172,7 +174,8 @@ module hd_regs_tap
       auto_r <= 1'b0;
       stage_re_r <= '0;
       stage_im_r <= '0;
-      we_r <= 1'b0;
+      tap_we_r <= 1'b0;
+      dfe_tap_we_r <= 1'b0;
       hold_im_r <= '0;
       wait_r <= 1'b0;
     end else begin
@@ -184,10 +187,10 @@ module hd_regs_tap
         stage_re_r <= (stage_re_r & ~i_wmask[TAP_W-1:0]) | wbits[TAP_W-1:0];
       end
 
-      // Stage the written imaginary part in the access phase, where the APB data are still
-      // stable, so that no flop enable hangs on the combinational o_tap_we port
-      we_r <= o_tap_we;
-      if (we_r) begin
+      // Stage the imaginary part together with the write enable
+      tap_we_r <= write_hit & ~feedback;
+      dfe_tap_we_r <= write_hit & feedback;
+      if (write_hit) begin
         stage_im_r <= write_im;
       end
 
@@ -207,13 +210,20 @@ module hd_regs_tap
   assign o_wait = wait_r;
 
 `ifndef SYNTHESIS
+  // Write permission in the setup phase
+  logic allowed_r;
+  logic dfe_allowed_r;
+
+  always_ff @(posedge i_clk) begin
+    allowed_r <= !i_running || i_freeze[o_tap_path[PATH_IDX_W-1:0]];
+    dfe_allowed_r <= !i_running || i_dfe_freeze[o_tap_path[0]];
+  end
+
   a_tap_write_allowed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tap_we |-> (!i_running || i_freeze[o_tap_path[PATH_IDX_W-1:0]]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap_we |-> allowed_r);
 
   a_dfe_tap_write_allowed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dfe_tap_we |-> (!i_running || i_dfe_freeze[o_tap_path[0]]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dfe_tap_we |-> dfe_allowed_r);
 
   a_tap_path_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap_path == kept_path(o_tap_path));
@@ -229,11 +239,14 @@ module hd_regs_tap
   a_tap_wait_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r |-> !i_fetch && !o_tap_we);
 
-  a_tap_write_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap_we |-> i_decide && i_pwrite);
+  a_tap_write_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_tap_we || o_dfe_tap_we) |-> i_access && i_pwrite && !i_error_r
+                                   && i_offset == REG_TAP_DATA_Q);
 
-  a_tap_stage_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) we_r |-> i_access && i_pwrite);
+  a_tap_write_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_tap_we || o_dfe_tap_we) |-> $stable(o_tap_idx) && $stable(o_tap_path));
 
   a_tap_move_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

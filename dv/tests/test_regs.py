@@ -920,6 +920,33 @@ def case_taps(s):
     s.r(TAP_ADDR, (1 << 16) | 3)
     s.lines.append(f"TAPCHECK 0 3 {expect[(0, 3)][0]:x} {expect[(0, 3)][1]:x}")
 
+    # A read right after a write returns the written tap, and with auto increment the next tap
+    s.mark("tap read after write")
+    s.w(TAP_ADDR, (last_path << 8) | 9)
+    s.w(TAP_DATA_I, 0x3C3C3)
+    s.w(TAP_DATA_Q, 0x0F0F0)
+    s.r(TAP_DATA_I, sext18(0x3C3C3))
+    s.r(TAP_DATA_Q, sext18(0x0F0F0))
+    s.r(TAP_ADDR, (last_path << 8) | 9)
+    s.w(TAP_ADDR, (1 << 16) | (last_path << 8) | 9)
+    s.w(TAP_DATA_I, 0x2468A)
+    s.w(TAP_DATA_Q, 0x13579)
+    s.r(TAP_ADDR, (1 << 16) | (last_path << 8) | 10)
+    s.r(TAP_DATA_I, sext18(expect[(last_path, 10)][0]))
+    s.r(TAP_DATA_Q, sext18(expect[(last_path, 10)][1]))
+    s.w(TAP_DATA_I, 0x00777)
+    s.w(TAP_DATA_Q, 0x3FF00)
+    s.w(TAP_ADDR, (1 << 16) | (last_path << 8) | 9)
+    s.r(TAP_DATA_I, sext18(0x2468A))
+    s.r(TAP_DATA_Q, sext18(0x13579))
+    s.r(TAP_DATA_I, sext18(expect[(last_path, 10)][0]))
+    s.r(TAP_DATA_Q, sext18(expect[(last_path, 10)][1]))
+    s.r(TAP_DATA_I, sext18(0x00777))
+    s.r(TAP_DATA_Q, sext18(0x3FF00))
+    s.r(TAP_ADDR, (1 << 16) | (last_path << 8) | 12)
+    s.lines.append(f"TAPCHECK {last_path:x} 9 2468a 13579")
+    s.lines.append(f"TAPCHECK {last_path:x} b 777 3ff00")
+
     # Refused writes while running and not frozen
     s.mark("refused tap write")
     s.w(TAP_ADDR, 7)
@@ -1077,6 +1104,14 @@ def case_dfe(s):
     s.r(TAP_DATA_I, 0x2345)
     s.r(TAP_DATA_Q, 0x5432)
     expect[(last, 9)] = (0x2345, 0x5432)
+
+    # A read right after a feedback tap write returns the written tap
+    s.w(TAP_DATA_I, 0x0C0DE)
+    s.w(TAP_DATA_Q, 0x2BEEF)
+    s.r(TAP_DATA_I, sext18(0x0C0DE))
+    s.r(TAP_DATA_Q, sext18(0x2BEEF))
+    s.lines.append(f"TAPCHECK {last:x} 9 c0de 2beef")
+    expect[(last, 9)] = (0x0C0DE, 0x2BEEF)
 
     s.mark("feedback tap writes follow the section's freeze")
     s.w(TAP_ADDR, 4 << 8 | 2)
