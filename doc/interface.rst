@@ -100,8 +100,7 @@ are accepted.
   shows the value that the register held in the setup phase. A read never changes a register, with
   the exceptions of ``TAP_DATA_I`` and ``TAP_DATA_Q`` described under `Tap access`_.
 * A write takes effect at the end of the access phase, so the new value is visible to a read whose
-  setup phase is in the next cycle. The tap write started by ``TAP_DATA_Q`` is the exception and is
-  issued in the setup phase.
+  setup phase is in the next cycle. This includes the tap write started by ``TAP_DATA_Q``.
 * PSTRB enables the write of each byte. Bytes whose strobe is low keep their value. Action bits and
   W1C bits act only when their byte is strobed. A write with every strobe low changes nothing.
 * PPROT is accepted and ignored. Every access is allowed.
@@ -237,9 +236,9 @@ the end of the access phase, and the tap store registers the addressed tap one c
 ``TAP_DATA_I`` read therefore has exactly one wait state. PREADY is low in the first cycle of the
 access phase, while the tap store registers the tap at the address of the setup phase, and rises in
 the next cycle with the real part in PRDATA and the imaginary part stored. A ``TAP_DATA_Q`` read and
-every tap write answer without wait states. The tap write is issued in the setup phase of the
-``TAP_DATA_Q`` write, so a read of the same tap that follows immediately returns the written
-value.
+every tap write answer without wait states. The tap write is decided in the setup phase of the
+``TAP_DATA_Q`` write and reaches the tap at the end of its access phase, together with the address
+update, so a read of the same tap that follows immediately returns the written value.
 
 Acquisition
 -----------
@@ -613,12 +612,12 @@ Signal               Direction  Behaviour
 ``i_dfe_tap_rdata``             previous cycle (registered in the tap store and in the section). A
                                 ``TAP_DATA_I`` read takes the one of the addressed path in its first
                                 access cycle, with PREADY low.
-``o_tap_we``,        out        Combinational. One-cycle write pulse in the setup phase of an accepted
+``o_tap_we``,        out        Registered. One-cycle write pulse in the access phase of an accepted
 ``o_dfe_tap_we``,               ``TAP_DATA_Q`` write with at least one strobe set, on ``o_tap_we`` for an
 ``o_tap_wdata``                 equalizer path and on ``o_dfe_tap_we`` for a feedback path. ``re`` is
                                 the staged real part, ``im`` the written imaginary part merged by
                                 strobes into the staged one. ``o_tap_path`` and ``o_tap_idx`` give the
-                                addressed tap.
+                                addressed tap, which is the address of the setup phase.
 ``o_cap_rd``,        out        Registered. One-cycle read request of capture word ``o_cap_addr`` in the
 ``o_cap_addr``                  first access cycle of a ``CAP_DATA_LO`` read.
 ``i_cap_rdata``,     in         The requested word, with a one-cycle ``i_cap_rvalid`` pulse 1 to 4

@@ -58,9 +58,9 @@ picks the same flop. The written SDC of each layout step names it.
 
 The I/O budget assumes that ports are registered on both sides. A path that runs combinationally
 from an input port to an output port therefore gets only 417 ps in a unit run. In the block such a
-path ends in a register of the neighbouring unit and has most of the cycle. ``hd_regs`` has several
-ports of this kind (``o_restart``, ``o_capture``, ``o_snapshot``, ``o_tap_we``, ``o_tap_idx``,
-``o_tap_path``).
+path ends in a register of the neighbouring unit and has most of the cycle. ``hd_regs`` has three
+ports of this kind (``o_restart``, ``o_capture``, ``o_snapshot``). The tap write ports
+(``o_tap_we``, ``o_dfe_tap_we``, ``o_tap_wdata``) and the tap address are driven from flops.
 
 Results
 -------
@@ -80,12 +80,12 @@ depth of the worst path is counted in cells, buffers included.
      - Slack (ps)
      - Worst path
    * - ``hd_regs``
-     - 23,367
-     - 2,984
-     - 3,167
-     - 124
-     - ``i_paddr`` to ``o_tap_we`` through the address decode of ``TAP_DATA_Q`` and the refusal
-       check, 8 cells
+     - 27,847
+     - 3,636
+     - 3,942
+     - 111
+     - ``i_psel`` through the shared counter read multiplexer of ``hd_regs_sat`` and the read
+       data multiplexer into ``o_prdata``, 29 cells
    * - ``hd_front``
      - 25,210
      - 3,183
@@ -223,12 +223,24 @@ The ``hd_pwr`` and ``hd_mon`` rows were measured with ``make synth`` on the RTL 
 where ``hd_regs`` gave 22,967 cells with 124 ps of slack and ``hd_out``, with its output word
 cleared in reset, 1,996 cells with 342 ps.
 
-The ``hd_regs`` row was measured with ``make synth UNIT=hd_regs``. Before the commit arm was
-registered, the same target gave 19,377 cells, 2,864 flops, an area of 2,565 and a slack of -63 ps,
-on the path from ``i_slot_count`` to ``o_commit_arm`` through the distance to ``COMMIT_COUNT``
-(11 cells). ``o_commit_arm`` is now a flop whose worst input path has 669 ps of slack, and the
-worst paths left are the port-to-port outputs listed under Constraints. The next worst path, with
-146 ps, runs from ``i_psel`` through the shared counter multiplexer into ``o_prdata`` (26 cells).
+The ``hd_regs`` row was measured with ``make synth UNIT=hd_regs`` after the tap write and the
+counter clear were registered. The tap write enable, the staged imaginary part and the feedback
+write enable are flops of ``hd_regs_tap`` now, and the clear of the saturation counters is decoded
+into a flop and a registered counter index in the setup phase. The same target on the sources just
+before that change gave 27,676 cells, 3,618 um2, 3,934 flops and 134.0 ps, also on the counter read
+path. There the worst path into a counter ran from ``i_paddr[4]`` into the low bits with 739.4 ps
+before placement, and the tap write left the unit port to port from ``i_paddr[4]`` to ``o_tap_we``
+with 145.3 ps. With the change, no path runs from ``i_paddr`` into a counter, the worst path from
+any input into the low bits of a counter has 983.4 ps, and ``o_tap_we`` leaves a flop with 1,151.8 ps.
+These path figures were reported with ``report_checks`` on the netlists of the two runs. The
+23 ps between the two counter read paths lie inside ``hd_regs_sat``, whose RTL did not change, and
+come from a different mapping of its read multiplexer. A run with the counter index loaded only in
+the setup phase, which adds six flop enables to the setup decode, gave 27,589 cells and 94.8 ps on
+the same path.
+
+Before the commit arm was registered, ``make synth UNIT=hd_regs`` gave 19,377 cells, 2,864 flops,
+an area of 2,565 and a slack of -63 ps, on the path from ``i_slot_count`` to ``o_commit_arm``
+through the distance to ``COMMIT_COUNT`` (11 cells). ``o_commit_arm`` is now a flop.
 
 The unit gained 21 registers and six saturation counters in the same change. With a 32-bit
 incrementer in every counter it came to 24,406 cells and 3,085 flops. Sharing one incrementer among
@@ -291,9 +303,11 @@ Every register-to-register path meets 480 MHz. The failing data paths start at t
 (833 ps of input delay) and run through the tap write enable of ``hd_regs_tap``, which is decoded
 from ``i_pstrb`` and the offset in the setup phase of the access, into the tap registers of all 64
 update lanes. One decode gate drives 134 fF there and takes 866 ps, because nothing is buffered
-before placement. The path is real in the RTL as well, and the fix is to register the write enable,
-index and data and issue the write one cycle later. The tap read path that failed in the run before
-the section is registered now and no longer appears. The reset paths are reported apart because the
+before placement. The path was real in the RTL as well. The write enable and the written data are
+now registered in ``hd_regs_tap`` and the write is issued in the access phase, so the net to the
+lanes starts at a flop, and the tap address flops already hold the written tap in that cycle. The
+integrated synthesis has not been run again on that change. The tap read path that failed in the
+run before the section is registered now and no longer appears. The reset paths are reported apart because the
 reset input is not buffered before placement.
 
 Layout
@@ -381,8 +395,10 @@ delays counted from the ideal edge and has not been run again with the reference
 at either corner and one resized cell, and left the global routing step with 6.8 ps of setup slack
 and no hold violation after repair (``5_1_grt.log``). The detailed router, on four threads of a
 loaded machine, needed 33 minutes and 9.0 GB for its first pass, which ended with 9,764 violations
-to be cleared by the following passes. The run had not finished when this page was written, so
-``hd_regs`` has no sign-off figures yet.
+to be cleared by the following passes. The finished run missed setup at WC by 6.8 ps (-103.7 ps in
+total) on paths from ``i_paddr`` through the address decode into the clear of the saturation
+counters. The clear is now decoded from a registered address, and ``hd_regs`` has not been laid out
+again since.
 
 Units above 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -153,9 +153,7 @@ module hd_regs
       sat_clear_index_r <= '0;
     end else begin
       sat_clear_r <= decide & i_pwrite & sat_hit & (i_pstrb != '0);
-      if (decide) begin
-        sat_clear_index_r <= sat_index;
-      end
+      sat_clear_index_r <= sat_index;
     end
   end
 

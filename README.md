@@ -278,7 +278,9 @@ before placement. Every register-to-register path meets 480 MHz, with a worst sl
 (a software reset into the sequencer's averages). The paths from the APB inputs into the tap
 registers of the 64 update lanes fail, with -180.9 ps of slack and -232,684 ps in total, because the
 tap write enable is decoded from `i_pstrb` in the access's setup phase and drives every lane through
-one unbuffered net before placement (see known issues). The cells per unit in that run:
+one unbuffered net before placement. The write is now issued from flops in the access phase, and the
+integrated synthesis has not been run again on that change (see known issues). The cells per unit in
+that run:
 
 | Unit | Cells |
 |---|---|
@@ -295,12 +297,12 @@ one unbuffered net before placement (see known issues). The cells per unit in th
 | hd_pwr | 5,452 |
 | hd_out (both) | 3,994 and 8 RAM macros |
 
-`doc/synthesis.rst` gives the cells of every unit. The units synthesized alone (`hd_feq` and
-`hd_dfe` in this release, the others earlier):
+`doc/synthesis.rst` gives the cells of every unit. The units synthesized alone (`hd_regs`, `hd_feq`
+and `hd_dfe` in this release, the others earlier):
 
 | Unit | Cells | Worst setup slack (ps) |
 |---|---|---|
-| hd_regs | 22,967 | 124 |
+| hd_regs | 27,847 | 111.2 (the counter read path, 134.0 on the sources before the tap write and the counter clear were registered) |
 | hd_front | 25,210 | 884 (before the DC and AGC widening) |
 | hd_timing | 62,545 | 70 |
 | hd_carrier | 81,059 | 21 |
@@ -326,7 +328,9 @@ no router DRC violation:
 `hd_out` and `hd_pwr` took about 45 minutes each and `hd_regs` 86 minutes and 12.9 GB, on a shared
 machine. The die of `hd_pwr` is set by its 1,828 pins. The failing paths of `hd_regs` run from the
 APB address (`i_paddr`, 833 ps of input delay) into the clear of the saturation counters in
-`hd_regs_sat`. No other unit has been laid out to the end (see known issues).
+`hd_regs_sat`. The clear is now decoded from a registered address, and `make synth UNIT=hd_regs`
+finds no path from `i_paddr` into a counter, but the layout has not been run again. No other unit
+has been laid out to the end (see known issues).
 
 Gate level (`make gate`): the synthesized netlists of `hd_out`, `hd_regs`, `hd_pwr` and `hd_mon`
 and the routed netlist of `hd_out` leave reset from X with every control output known. The first
@@ -373,9 +377,9 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | `make mutants` run alone does not check that each row's test passes without the mutant | In `.ci/run` the mutant stage runs only after `make test` passed |
 | The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24. With the CMA gears in the sequencer it passed in 447 s (`python3 formal/run.py hd_acq_bound --jobs 2`, its cover task beside it, load 22 to 25) |
 | The idle drain of `hd_pwr` was not rechecked for the section's 8 extra cycles | `test_idle_top.py` passes with every beat bit-exact, but the margin of the drain count was not measured |
-| The APB path into the equalizer's tap registers fails 480 MHz in the integrated block (`make synth UNIT=hd_top`, -180.9 ps, -232,684 ps in total, before placement) | `hd_regs_tap` decodes the tap write enable from `i_pstrb` and the offset in the setup phase of the access, so that the address can move on in the access phase, and that enable reaches the tap flops of all 64 lanes through one net, which the synthesis does not buffer. The 833 ps input delay of the APB ports leaves 1.25 ns for it. Registering the write enable, index and data in `hd_regs_tap` and issuing the write one cycle later removes the path. It was not made in this release, because the tap read after a write and the auto-increment depend on that cycle. Every register-to-register path meets 480 MHz (+125.4 ps) |
+| The fix of the APB path into the equalizer's tap registers is not confirmed in the integrated block | `make synth UNIT=hd_top` gave -180.9 ps (-232,684 ps in total, before placement) on the sources before the fix, where the tap write enable was decoded from `i_pstrb` in the setup phase and reached the tap flops of all 64 lanes through one unbuffered net. `hd_regs_tap` now registers the write enable and the staged data and issues the write in the access phase. The address flops move only at the end of the access phase, so they hold the written tap in that cycle and need no copy. The tap read after a write and the auto-increment are unchanged and no wait state was added (`test_regs.py::test_regs`). The integrated synthesis has not been run on the change, so the slack of those paths is not measured |
 | Area | The integrated block is 1.82 million cells with the section (`make synth UNIT=hd_top`), of which `hd_adapt` has 719,465 (64 update lanes), `hd_feq` 454,377 and `hd_dfe` 219,986. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not shown in the RTL yet |
-| Only `hd_out` and `hd_pwr` pass layout (`make pnr`), and `hd_regs` misses setup at WC by 6.8 ps | `hd_regs` routes with no DRC and meets hold at both corners, but paths from `i_paddr` through the address decode into the clear of the saturation counters miss setup at WC (-103.7 ps in total). The clear must be decoded from a registered address. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
+| Only `hd_out` and `hd_pwr` pass layout (`make pnr`), and `hd_regs` missed setup at WC by 6.8 ps before its counter clear was registered | `hd_regs` routed with no DRC and met hold at both corners, but paths from `i_paddr` through the address decode into the clear of the saturation counters missed setup at WC (-103.7 ps in total). The clear is now decoded in the setup phase into a flop and a registered counter index and applied in the access phase, so a clear and an event in one cycle still read 1 (`test_regs.py::test_regs`, `formal/hd_regs_sat.sby`). `make pnr UNIT=hd_regs` has not been run on the change. Before placement the worst path is now the counter read from `i_psel` into `o_prdata` (+111.2 ps, `make synth UNIT=hd_regs`), which the layout has to hold. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
 | No gate-level test of `hd_top` | The netlist of the integrated block (1.82 million cells) has not been simulated, neither for the reset check nor for a top-level test |
 | `.ci/run` not measured on two cores | The clean-clone run on 8 cores passed as one run (see CI above). No run pinned to two cores was made, so whether the stages fit in 120 minutes on two cores is not known. At 30 minutes of `make test` on 8 cores the test stage alone would take about two hours on two |
 | `make test` takes 30.2 minutes on 8 cores (with a layout beside it), against the ten minutes aimed at | Most of a top-level case is the Verilator run of the large testbench, which simulated 1,500 to 2,600 cycles per CPU second on a loaded machine, 95 % of it in the design and a third in the 64 update lanes. The large testbench takes about 13 minutes to build. The CI-sized scenarios shortened the acquisition cases, and the tests added in this release (judging against the transmitted symbols, the QPSK misconverged eye, the direct path in the two-ray cases) lengthened others. A compiler cache for the testbench builds cut a unit mutant's build from 45 s to 8 s and gave nothing on a top-level mutant, because Verilator renumbers its temporaries across the model, and it was kept out |
