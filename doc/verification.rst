@@ -220,8 +220,8 @@ Tests
        against a simultaneous event, long counter runs, commit at the next symbol, at a count, late,
        across the count wrap, refused while pending, shadow writes around the commit slot, software
        reset before and after the tag, ``RESTART`` and its ``ACTION_COUNT``, software reset length and
-       restart, tap window with auto increment and refused writes, PREADY and the first access after
-       a hard reset.
+       restart, tap window with auto increment and refused writes, a tap read right after a tap
+       write with and without auto increment, PREADY and the first access after a hard reset.
      - both
      - CI
    * - ``test_counter_saturation``
