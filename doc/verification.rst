@@ -99,8 +99,9 @@ Tests
      - QPSK at 110, 28 and 6 Mbaud, +200, -200 and +200 ppm, 2 kHz carrier offset, Es/N0 25 dB, flat
        channel, matched-filter taps loaded over APB, timing and carrier loops closed. Beats bit-exact,
        MER above 12 dB and at most 1 dB below the floating-point chain, and at most 1 % decision
-       errors against the transmitted symbols over the second half. The small build runs the
-       110 Mbaud case.
+       errors against the transmitted symbols over the second half. Every output delivers one
+       unbroken run of counts after the reset, with no gap flag. The small build runs the 110 Mbaud
+       case.
      - both
      - CI
    * - ``test_every_order``
@@ -108,8 +109,7 @@ Tests
        carrier loop is closed by a commit after 1,500 symbols, once the AGC and timing have settled.
        Beats bit-exact, TUSER order is the effective code (code 5 gives 4 in the small build), MER at
        most 1 dB below the floating-point chain over the last 40 % of the run. The decisions of the
-       last 40 % are judged against the transmitted symbols at the judge rates of the acquisition
-       scenarios (QPSK to 256-QAM only, because no rate is set for the denser orders).
+       last 40 % are judged against the transmitted symbols at the judge rate of each order.
      - both
      - CI
    * - ``test_backpressure_order_change``
@@ -167,7 +167,8 @@ Tests
        exactly the committed count and that both lock flags stay set. They compare every beat with
        the model, which takes each switch with its front-end values at the committed count, and they
        judge the QPSK decisions after the lock against the transmitted symbols. The decisions at
-       1024-QAM and 4096-QAM are not judged.
+       1024-QAM and 4096-QAM are judged at the rate of their order from 2,000 symbols after the
+       transmitter switch until it switches back.
        ``test_phase_noise_4096``: 4096-QAM tracking under Wiener phase noise at 22 Hz at 110 Mbaud,
        beats bit-exact, MER at least 39 dB (expected to fail).
      - large
@@ -175,9 +176,9 @@ Tests
    * - ``test_accuracy_top.py::test_small_1024_mer``
      - 1024-QAM at 110 Mbaud, Es/N0 36 dB, 2 kHz carrier offset, flat channel, matched-filter taps,
        the AGC target at the order's mean energy and slow DC and AGC loops, 12,000 symbols. Beats
-       bit-exact, MER over the second half within 0.3 dB of the floating-point chain. The test also
-       prints the MER against the transmitted symbols and the Wiener bound of the 32-tap equalizer on
-       the run, with the carrier offset taken off its input.
+       bit-exact, MER over the second half within 0.3 dB of the floating-point chain, and the MER
+       against the transmitted symbols at most 1 dB below the Wiener bound of the 32-tap equalizer on
+       the run, with the carrier offset taken off its input. Expected to fail, see its reason.
      - small
      - CI
    * - ``test_adapt_top.py``
@@ -305,15 +306,22 @@ two ways:
   symbol error rate of the order, with the interference taken as Gaussian, equals the judge rate.
 * From the beats. The LLR signs of every beat with the lock flag set give the decisions. They are
   aligned with the transmitted symbols of their own polarization by cross-correlation, which also
-  resolves the quarter-turn ambiguity, and compared in windows of 2,048 beats. A window whose
-  decision error rate is above the judge rate counts as a false lock. Symbols that the transmitter
-  sent at another order are left out of the alignment and count as errors, so a run with an order
-  switch is judged one order at a time.
+  resolves the quarter-turn ambiguity, and compared in windows of 2,048 beats. The last window of a
+  stretch ends with the stretch, so its tail is judged too. A window whose decision error rate is
+  above the judge rate counts as a false lock. A stretch shorter than a window is aligned together
+  with the beats before it, up to 256 beats in all, and judged whole. It counts as false when its
+  errors exceed both the judge rate and the count that a correct lock, erring at a third of the judge
+  rate, exceeds with a probability of 10^-4. At a judge rate of 0.01, a stretch of 64 beats may hold
+  3 errors. Symbols that the transmitter sent at another order are left out of the alignment and
+  count as errors, so a run with an order switch is judged one order at a time.
 
 The judge rate is 0.01 for QPSK and 16-QAM, 0.1 for 64-QAM and 0.5 for 256-QAM. The higher rates
 leave room for the decision errors of a correct lock at 30 dB Es/N0, where the bit-true chain
 reaches an MSE of about 0.5 % of the symbol energy (23 dB), which gives 256-QAM a symbol error rate
-near 0.25. A misconverged equalizer stays above 0.8. The tone case uses 0.1 at 16-QAM, because the
+near 0.25. A misconverged equalizer stays above 0.8. The dense orders are judged at 40 and 42 dB
+Es/N0, 1024-QAM at 0.07 and 4096-QAM at 0.5. These rates are 2.5 to 3 times the symbol error rate of
+Gaussian noise at the lowest MER that a correct run of the bit-true model reaches in the tests
+(33.4 dB at 1024-QAM and 35.5 dB at 4096-QAM). The tone case uses 0.1 at 16-QAM, because the
 notch that removes the tone also removes part of the signal spectrum and leaves an MSE of 2.3 to 2.9 %
 of the symbol energy (acquisition sequencer, section Centre gain), which gives a correct lock up to
 about 1.3 % decision errors.

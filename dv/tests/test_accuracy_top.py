@@ -213,6 +213,24 @@ def judge_qpsk(records, from_count, until):
     assert all(v["false_windows"] == 0 for v in verdicts), "QPSK lock with decision errors above the judge rate"
 
 
+def tx_switches(records, order):
+    """Beat counts near which the transmitter turns to order, polarization H."""
+    sent = acq_top.sent_symbols(records)[0]
+    index = sent["index"][1:][(sent["order"][1:] == order) & (sent["order"][:-1] != order)]
+    return [acq_top.switch_count(records, acq_top.BAUD, int(value)) for value in index]
+
+
+def judge_dense(records, order, from_count, until):
+    """Judge the locked beats of a dense order from from_count up to until against the sent symbols."""
+    verdicts = acq_top.judge_locks(records, order, from_count=from_count, skip=(until, 1 << 32))
+    assert all(v["locked"] and v["windows"] for v in verdicts), f"no locked window of order {order} to judge"
+    assert all(v["false_windows"] == 0 for v in verdicts), f"order {order} decision errors above the judge rate"
+
+
+# Symbols after the transmitter switch before the dense decisions are judged, for the AGC to settle
+DENSE_SETTLE = 2000
+
+
 @pytest.mark.parametrize("order", [4, 5], ids=["1024qam", "4096qam"])
 def test_bring_up_from_qpsk(order):
     scenario = bring_up(f"bring_up_{order}", order)
@@ -224,6 +242,7 @@ def test_bring_up_from_qpsk(order):
     target, = switch_targets(records)
     compare_switches(scenario, records, [order])
     judge_qpsk(records, 0, target)
+    judge_dense(records, order, tx_switches(records, order)[0] + DENSE_SETTLE, 1 << 32)
     held = [check_switch(records, pol, target, 0, order, target - SWITCH_AHEAD + 1000) for pol in range(2)]
     assert all(held), "lock lost after the switch"
 
@@ -247,6 +266,7 @@ def test_round_trip_4096():
     compare_switches(scenario, records, [5, 0])
     judge_qpsk(records, 0, up)
     judge_qpsk(records, down + 500, 1 << 32)
+    judge_dense(records, 5, tx_switches(records, 5)[0] + DENSE_SETTLE, tx_switches(records, 0)[0] - 200)
     held = [check_switch(records, pol, up, 0, 5, up - SWITCH_AHEAD + 1000) for pol in range(2)]
     held += [check_switch(records, pol, down, 5, 0, down - SWITCH_AHEAD) for pol in range(2)]
     assert all(held), "lock lost after a switch"
@@ -258,6 +278,9 @@ def test_round_trip_4096():
 SMALL_1024_FRONT = {"dc_shift": 12, "agc_win": 8, "agc_step": 10, "agc_target": int(qam.mean_energy(4))}
 
 
+@pytest.mark.xfail(strict=True, raises=adapt_top.BoundMissed,
+                   reason="beats bit-exact, but the MER against the transmitted symbols is 33.37 dB, 1.5 dB below "
+                   "the 34.87 dB Wiener bound of the 32-tap equalizer on the run, with the fixed matched taps")
 def test_small_1024_mer():
     build = top.Build("small")
     baud = 110e6
@@ -287,3 +310,6 @@ def test_small_1024_mer():
     report(f"small build, 1024-QAM: MER {mer[0]:.2f} dB against the decisions, {sent:.2f} dB against the "
            f"transmitted symbols, floating-point chain {flt[0]:.2f} dB, Wiener bound {bound['mer_db']:.2f} dB")
     assert abs(mer[0] - flt[0]) <= 0.3, "bit-true MER more than 0.3 dB from the floating-point chain"
+    if sent < bound["mer_db"] - 1.0:
+        raise adapt_top.BoundMissed(f"MER {sent:.2f} dB against the transmitted symbols, more than 1 dB below "
+                                    f"the Wiener bound of {bound['mer_db']:.2f} dB")

@@ -1888,6 +1888,31 @@ def test_judge_relock_on_another_quarter_turn():
     assert verdict["windows"] == 9 and verdict["false_windows"] == 0
 
 
+def test_judge_short_stretches_and_tails():
+    from hd_model import judge
+    rng = np.random.default_rng(65)
+    sent = {"index": np.arange(12000), "order": np.full(12000, 1), "i": rng.integers(0, 4, 12000),
+            "q": rng.integers(0, 4, 12000)}
+    count = np.arange(10000)
+    index_i, index_q = sent["i"][count + 500].copy(), sent["q"][count + 500].copy()
+
+    # Lock on a misconverged eye for 40 beats, then correctly for 100 beats, then in a long stretch
+    # whose tail of 300 beats is noise
+    index_i[1000:1040] = rng.integers(0, 4, 40)
+    index_q[1000:1040] = rng.integers(0, 4, 40)
+    index_i[9700:] = rng.integers(0, 4, 300)
+    lock = (((count >= 1000) & (count < 1040)) | ((count >= 3000) & (count < 3100)) | (count >= 5000))
+    labels = [list(qam.indices_to_bits(i, q, 1)) for i, q in zip(index_i, index_q)]
+    tdata = out.pack_tdata([[-5 if bit else 5 for bit in row] for row in labels])
+    beats = list(zip(count, tdata, out.pack_tuser(count, 1, lock.astype(np.int64), 0)))
+    verdict = judge.lock_verdict(sent, beats, window=1000)
+    report(f"short stretches and a noisy tail: {verdict}")
+    assert verdict["windows"] == 2 + 5 and verdict["false_windows"] == 2
+
+    # A few errors in a short correct stretch stay within the count limit
+    assert judge.count_limit(100, 0.01, 1000) >= 3 and judge.count_limit(1000, 0.01, 1000) == 10
+
+
 def test_chain_stops_early_on_request():
     re, im, valid = clean_input(1, 3200, 0.625, 87)
     cfg = base_cfg(1)

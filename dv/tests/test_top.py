@@ -524,12 +524,19 @@ def test_qpsk_rates(build_name, baud, ppm):
     spans = records.segments()
     print(f"[top]   segments {spans}", flush=True)
     result = model_segment(records, spans[-1], cfg, taps)
-    groups = beat_segments(records.beats[0])
     beats = [beat_segments(b)[-1] for b in records.beats]
     compare(result, beats, "QPSK beats", require=nsym // 2)
     mer, flt = mer_report(result, "QPSK", records, spans[-1], cfg, taps)
     check_invariants(records)
-    assert len(groups) >= 1
+
+    # Check that every output delivers one unbroken run of counts after the reset
+    for pol, pol_beats in enumerate(beats):
+        counts = np.array([user & 0xFFFFFFFF for _, _, user in pol_beats])
+        gaps = sum(user >> 36 & 1 for _, _, user in pol_beats)
+        print(f"[top]   pol {pol}: counts {counts[0]} to {counts[-1]} in {counts.size} beats, {gaps} gap flags",
+              flush=True)
+        assert counts.size >= nsym // 2, f"pol {pol}: only {counts.size} beats after the reset"
+        assert np.all(np.diff(counts) == 1) and gaps == 0, f"pol {pol}: counts skip or repeat after the reset"
     assert min(mer) > 12.0, f"MER {mer} too low for QPSK at Es/N0 25 dB"
     check_loss(mer, flt)
 

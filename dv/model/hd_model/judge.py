@@ -10,6 +10,12 @@ from .params import get_build
 DEFAULT_RATE = 1e-2
 PHASE_STEPS = 32
 
+# Short locked stretches: the beats aligned at least, the share of the judge rate taken as the rate of a
+# correct lock, and the chance that a correct lock exceeds the count limit of a short stretch
+ALIGN_BEATS = 256
+CORRECT_SHARE = 1.0 / 3.0
+FALSE_ALARM = 1e-4
+
 
 def _q_inverse(p):
     """Inverse of the Gaussian tail function by bisection."""
@@ -199,11 +205,32 @@ def decision_errors(tx, rx_count, rx_i, rx_q, order, offset, turns):
     return (turned_i != sent_i) | (turned_q != sent_q)
 
 
+def count_limit(beats, rate, window):
+    """Most decision errors allowed in a chunk of beats judged at rate.
+
+    A full window is held to the rate. A shorter chunk may also reach the error count that a correct
+    lock, erring at CORRECT_SHARE times the rate, exceeds only with the chance FALSE_ALARM.
+    """
+    if beats >= window:
+        return rate * beats
+    correct = rate * CORRECT_SHARE
+    errors = 0
+    below = (1.0 - correct) ** beats
+    total = below
+    while 1.0 - total > FALSE_ALARM and errors < beats:
+        below *= (beats - errors) / (errors + 1) * correct / (1.0 - correct)
+        errors += 1
+        total += below
+    return max(rate * beats, errors)
+
+
 def lock_verdict(tx, beats, window=2048, rate=DEFAULT_RATE):
     """Judge every stretch of beats with the lock flag set.
 
     The decisions of each window of locked beats are compared with the transmitted symbols,
-    after the offset and quarter turn found over their own stretch of consecutive locked beats. Returns a dict with
+    after the offset and quarter turn found over their own stretch of consecutive locked beats. A stretch is
+    judged in full windows, the last one ending with the stretch, and a stretch shorter than a window is
+    judged whole against count_limit. Returns a dict with
     'locked' (any lock), 'first_lock' (count of the first locked beat or None), 'false_windows'
     (windows above rate), 'windows', 'worst_rate', 'offset' and 'turns'.
     """
@@ -220,18 +247,24 @@ def lock_verdict(tx, beats, window=2048, rate=DEFAULT_RATE):
     # Resolve the phase ambiguity once per locked stretch, because a new lock may take another quarter turn
     breaks = np.flatnonzero(np.diff(rows) > 1) + 1
     for stretch in np.split(rows, breaks):
-        offset, turns = align(tx, rx["count"][stretch], rx["i"][stretch], rx["q"][stretch], order)
+        # Align a short stretch with the beats before it, because a few beats can match the sent
+        # symbols by chance at a wrong offset
+        span = np.arange(max(0, min(stretch[0], stretch[-1] + 1 - ALIGN_BEATS)), stretch[-1] + 1)
+        offset, turns = align(tx, rx["count"][span], rx["i"][span], rx["q"][span], order)
         errors = decision_errors(tx, rx["count"][stretch], rx["i"][stretch], rx["q"][stretch], order, offset,
                                  turns)
         if result["offset"] is None:
             result["offset"], result["turns"] = offset, turns
-        for start in range(0, stretch.size, window):
+
+        # Judge full windows, then the tail within the last window of the stretch
+        starts = list(range(0, stretch.size - window + 1, window))
+        if stretch.size % window:
+            starts.append(max(stretch.size - window, 0))
+        for start in starts:
             chunk = errors[start:start + window]
-            if chunk.size < window // 4:
-                break
             share = float(chunk.mean())
             result["windows"] += 1
             result["worst_rate"] = max(result["worst_rate"], share)
-            if share > rate:
+            if chunk.sum() > count_limit(chunk.size, rate, window):
                 result["false_windows"] += 1
     return result
