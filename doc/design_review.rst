@@ -28,7 +28,10 @@ severity, the change it led to and the test or run that covers it. A case withou
        the 40 seeds and the nonminimum-phase echo have a linear bound below the 24.54 dB that DD
        needs at 256-QAM, and every seed has a decision-feedback bound above it. The bit-true model
        locks none of the seeds that were run, with or without the section, so the target is missed
-       (see the acquisition budget).
+       (see the acquisition budget). At the top level, ``test_dfe_top.py::test_reset_values_256qam[echo_8]``
+       runs a -1 dB echo 8 symbols late from the register reset values with no host write after the
+       start, and ``test_echo_8_symbols_256qam_locks`` runs it with the target's settings written by
+       the host. Both are expected failures.
    * - R2
      - high
      - Locked at 4096-QAM with the cross-path banks trimmed, a rain fade lowers the cross-polar
@@ -118,7 +121,8 @@ severity, the change it led to and the test or run that covers it. A case withou
        in idle mode or between two slots at a low symbol rate.
      - Every clock-gate enable is forced on while the unit's reset is asserted, and the software
        reset is held for eight cycles.
-     - ``test_top.py::test_srst_between_slots_6mbaud`` and ``test_resets_mid_traffic``.
+     - ``test_top.py::test_srst_between_slots_6mbaud`` and ``test_resets_mid_traffic``, and
+       ``test_dfe_top.py::test_resets_with_feedback_taps`` with random feedback taps.
    * - S3
      - medium
      - Whitening over half-symbol-spaced taps predicts the reference sample from its neighbours and
@@ -187,7 +191,8 @@ severity, the change it led to and the test or run that covers it. A case withou
      - ``make synth UNIT=hd_dfe``: 220,307 cells and +110.8 ps of slack at 480 MHz on the slow
        corner. ``test_dfe_top.py::test_order_switch_4096_qpsk_and_back`` and
        ``test_order_switch_with_feedback`` are expected failures, because lock is lost at
-       4096-QAM with HARD feedback before the switch back.
+       4096-QAM with HARD feedback before the switch back. The feedback taps were not in place in
+       these runs, so a switch with the taps in place is not shown.
    * - D5
      - medium
      - The snapshot held updates for 64 slots, too few for 256 feed-forward and 32 feedback taps, so
