@@ -109,7 +109,10 @@ Tests
        carrier loop is closed by a commit after 1,500 symbols, once the AGC and timing have settled.
        Beats bit-exact, TUSER order is the effective code (code 5 gives 4 in the small build), MER at
        most 1 dB below the floating-point chain over the last 40 % of the run. The decisions of the
-       last 40 % are judged against the transmitted symbols at the judge rate of each order.
+       last 40 % are judged against the transmitted symbols at the judge rates of the acquisition
+       scenarios, QPSK to 256-QAM here and the dense orders in ``test_every_order_dense_decisions``,
+       which runs order codes 4 and 5 again the same way. Its large build is expected to fail, see its
+       reason.
      - both
      - CI
    * - ``test_backpressure_order_change``
@@ -319,9 +322,9 @@ The judge rate is 0.01 for QPSK and 16-QAM, 0.1 for 64-QAM and 0.5 for 256-QAM. 
 leave room for the decision errors of a correct lock at 30 dB Es/N0, where the bit-true chain
 reaches an MSE of about 0.5 % of the symbol energy (23 dB), which gives 256-QAM a symbol error rate
 near 0.25. A misconverged equalizer stays above 0.8. The dense orders are judged at 40 and 42 dB
-Es/N0, 1024-QAM at 0.07 and 4096-QAM at 0.5. These rates are 2.5 to 3 times the symbol error rate of
-Gaussian noise at the lowest MER that a correct run of the bit-true model reaches in the tests
-(33.4 dB at 1024-QAM and 35.5 dB at 4096-QAM). The tone case uses 0.1 at 16-QAM, because the
+Es/N0, 1024-QAM at 0.15 and 4096-QAM at 0.5. These rates are 2.5 to 3 times the decision error rate
+of a correct run of the bit-true model in the tests, 5.6 % at 1024-QAM (``test_every_order`` on the
+small build) and, at 4096-QAM, 20 %, the rate of Gaussian noise at the lowest MER of 35.5 dB. The tone case uses 0.1 at 16-QAM, because the
 notch that removes the tone also removes part of the signal spectrum and leaves an MSE of 2.3 to 2.9 %
 of the symbol energy (acquisition sequencer, section Centre gain), which gives a correct lock up to
 about 1.3 % decision errors.

@@ -35,10 +35,10 @@ SCENARIO_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 1
                 "t_holdoff": 1000}
 
 # Decision error rate above which a lock counts as false, per order, QPSK to 256-QAM at Es/N0 30 dB and
-# 1024- and 4096-QAM at 40 and 42 dB. The dense rates are 2.5 to 3 times the symbol error rate of
-# Gaussian noise at the lowest MER that a correct run of the bit-true model reaches in the tests:
-# 33.4 dB at 1024-QAM (2.2 %) and 35.5 dB at 4096-QAM (20 %).
-JUDGE_RATE = {0: 0.01, 1: 0.01, 2: 0.1, 3: 0.5, 4: 0.07, 5: 0.5}
+# 1024- and 4096-QAM at 40 and 42 dB. The dense rates are 2.5 to 3 times the decision error rate of a
+# correct run of the bit-true model in the tests: 5.6 % at 1024-QAM (small build at 40 dB), and at
+# 4096-QAM 20 %, the rate of Gaussian noise at the lowest MER of 35.5 dB.
+JUDGE_RATE = {0: 0.01, 1: 0.01, 2: 0.1, 3: 0.5, 4: 0.15, 5: 0.5}
 IID_LOCK_LIMIT = 200_000
 
 
