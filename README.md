@@ -170,7 +170,7 @@ The 4096-QAM figures at 42 dB Es/N0 against the 39 dB target, MER of H/V:
 | `pytest dv/tests/test_accuracy_top.py::test_phase_noise_4096` (RTL, 22 Hz) | 36.52/35.57 dB (missed, expected failure) | 39 dB |
 | `python3 scripts/accuracy.py --bit-true-tracking` (bit-true model, every tracking value) | 41.42 dB (seed 3), 41.09 dB (seed 4) | 39 dB |
 | `python3 scripts/accuracy.py --bit-true-tracking --linewidth 22` | 40.12 dB (seed 3), 39.98 dB (seed 4) | 39 dB |
-| `pytest dv/tests/test_accuracy_top.py::test_small_1024_mer` (small build, 1024-QAM, 36 dB, section OFF) | 33.38 dB against decisions, 33.37 dB against the transmitted symbols, floating point 33.39 dB, Wiener bound 34.87 dB | within 0.3 dB of floating point |
+| `pytest dv/tests/test_accuracy_top.py::test_small_1024_mer` (small build, 1024-QAM, 36 dB, section OFF) | 33.38 dB against decisions, 33.37 dB against the transmitted symbols, floating point 33.39 dB, Wiener bound 34.87 dB (1.5 dB below the bound, missed, expected failure) | within 0.3 dB of floating point, at most 1 dB below the Wiener bound |
 
 The top-level tests check the same bound on their own runs: `test_qpsk_rates` and
 `test_every_order` fail when the bit-true MER is more than 1 dB below the floating-point chain on
@@ -182,7 +182,9 @@ offset, 12,000 symbols of the testbench's own stimulus). With every beat bit-exa
 second half is 33.40 dB against the decisions and 33.39 dB against the transmitted symbols, and the
 floating-point chain reaches 33.34 dB on the same samples, which meets the 0.3 dB target. The Wiener
 bound of the 32-tap T/2 equalizer on that run is 35.17 dB. These figures were measured on the RTL
-before the decision-feedback section was merged (see known issues).
+before the decision-feedback section was merged. With the section in place the case gives the
+figures of the table above, and it is an expected failure, because the test plan allows the MER
+against the transmitted symbols at most 1 dB below the Wiener bound (see known issues).
 
 Acquisition and robustness (`test_acq_top.py`, `test_carrier_top.py`, bit-exact with the model):
 the sequencer locks on independent 16-QAM data at 110 Mbaud and at an exactly integer resampling ratio
@@ -365,7 +367,9 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | The guard trips in normal HARD tracking and after a short surge (`test_dfe_top.py::test_guard_trip_in_locked` and `test_guard_trip_256qam_in_locked`, expected failures) | After a 400-symbol surge of +4 dB at 16-QAM the guard trips again at every return to ARMED and lock is lost on the MSE. At 256-QAM it trips in normal tracking even at `WIN` 10 and `TRIP` 8, as the guard study of the decision-feedback page predicts, because the clamp count does not separate error propagation from normal operation. Reacquisition after a held guard took 29,747 symbols and three restarts, against 9,248 for the first lock |
 | Lock lost at 4096-QAM with HARD feedback (`test_dfe_top.py::test_order_switch_with_feedback` and `test_order_switch_4096_qpsk_and_back`, expected failures) | Both polarizations lose lock on the MSE 3,200 and 4,200 symbols after the transmitter switches to 4096-QAM behind a -14 dB echo at 42 dB, in the RTL and the model alike. The tests commit only the order and the thresholds and keep the QPSK front-end loop settings, with which the chain reaches only 27.5 to 33.6 dB at 4096-QAM. The bit-true model run on the recorded input samples with the front-end tracking values committed with the order holds lock to the end, with H 0.2 dB inside the threshold. The feedback taps were never in place in these runs (`|b[5]|` 0.006), because the linear equalizer takes the echo while the section is OFF, so an order switch with the feedback taps in place is not shown |
 | The nonminimum-phase hand-over of design review D1 is not built | The float chain has not shown a schedule that passes with it. The nonminimum-phase echo ends the float blind schedule at 9.0 dB |
-| The acquisition judge leaves short locks and dense orders unjudged | `judge_locks` skips locked stretches and window tails under 512 beats, so a short false lock is not judged in the acquisition tests. 256-QAM is judged at a decision error rate of 0.5, and 1024- and 4096-QAM have no rate, so the accuracy MERs of those orders are measured against the decisions only. `test_qpsk_rates` asserts `len(groups) >= 1`, which cannot fail, and `test_small_1024_mer` prints its MER against the transmitted symbols and the Wiener bound without asserting them |
+| Dense orders decided wrong at 40 dB with fixed taps (`test_top.py::test_every_order_dense_decisions[large]`, expected failure) | Against the transmitted symbols, 3.7 % and 54 % of the 1024-QAM decisions are wrong on H and V (MER against the decisions 33.46 and 29.64 dB) and 45 % and 82 % of the 4096-QAM decisions (35.70 and 34.79 dB). Every beat is bit-exact, and the floating-point chain gives the same MERs, so the cause is in the algorithm and not in the RTL. It was not looked into. The MER against the decisions does not show it, because the slicer hides the errors that cross a decision boundary. `test_every_order` judges QPSK to 256-QAM only, and the small build passes at 1024-QAM (5.6 %) |
+| `test_accuracy_top.py::test_small_1024_mer` (expected failure) | With every beat bit-exact, the MER against the transmitted symbols is 33.37 dB, 1.5 dB below the 34.87 dB Wiener bound of the 32-tap equalizer on the run, and the test plan allows 1 dB. The case runs with fixed matched taps rather than the Wiener taps, which is a likely part of the gap, not measured |
+| The judge rates of the dense orders rest on few runs | The rate of 0.15 at 1024-QAM is about three times the 5.6 % of the small build's run in `test_every_order_dense_decisions`. The rate of 0.5 at 4096-QAM is 2.5 times the 20 % of Gaussian noise at 35.5 dB, the lowest bit-true MER of a 4096-QAM test (`test_4096_accuracy`), and the highest rate measured in a passing run is 8.1 % (`test_bring_up_from_qpsk[4096qam]`, H). 256-QAM stays at 0.5. A locked stretch shorter than 256 beats is aligned together with the beats before it, locked or not, so a short correct lock right after a misconverged stretch can be judged false |
 | The raw DD detector false-locks more often at 4096-QAM with the loop delay of 8 symbols | In the carrier unit's phase-noise case the model gives 40.3/25.1, 40.4/33.9 and 32.5/37.1 dB on three seeds without `DD_WEIGHT`. The case now runs with `DD_WEIGHT` set (40.10/40.05 dB in the RTL) |
 | The CMA error multiply of `hd_dfe_err` takes the whole sample and splits it inside the function | Passing the 8-bit halves as arguments gave a sign-extended low half in the small-build simulation (Verilator 5.052). Other places that pass a slice into a function and zero-extend it there have not been searched |
 | `make synth UNIT=hd_dfe` figures predate the last two changes of the section | The leak shift fix of `hd_dfe_store` and the CMA multiply of `hd_dfe_err` were not synthesized again |
