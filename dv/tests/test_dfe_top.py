@@ -662,8 +662,9 @@ def test_reset_values_256qam(case):
 
 @pytest.mark.slow
 @pytest.mark.xfail(strict=True, raises=NoLock,
-                   reason="The reset values do not acquire at 256-QAM, as in test_reset_values_256qam. The "
-                          "60,000-symbol run has not been run")
+                   reason="The reset values do not acquire at 256-QAM, as in test_reset_values_256qam. ACQ_STATUS "
+                          "reads IDLE with no lock at every read of the 60,000 symbols, and the 120,004 beats are "
+                          "bit-exact with the model")
 @pytest.mark.parametrize("case", list(RESET_ECHOES))
 def test_reset_values_256qam_full(case):
     reset_value_run(f"dfe_reset_{case}_full", RESET_ECHOES[case], RESET_SYMBOLS_SLOW)
