@@ -16,7 +16,7 @@ MUTANT_JOBS ?= $(shell n=$$(( $(MEMORY_GB) / 5 )); [ $$n -lt 1 ] && n=1; [ $$n -
 TOP := hd_top
 
 .PHONY: all check lint lint-verilator lint-slang test test-slow coverage elab mutants formal synth pnr gate accuracy \
-	test-accuracy clean target-acq \
+	test-accuracy clean target-acq gate-top \
 	target-robust power-enable power-toggle power-gating
 
 all: check
@@ -42,14 +42,14 @@ lint-slang:
 # are built on every core while the first unit cases run.
 test:
 	rm -rf $(BUILD_DIR)/coverage
-	HD_COVERAGE=1 $(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m "not slow" --durations=30 --prebuild dv/tests
+	HD_COVERAGE=1 $(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m "not slow and not gate" --durations=30 --prebuild dv/tests
 
 # Line, branch and cover point coverage of the last make test
 coverage:
 	$(PYTHON) scripts/coverage.py --data $(BUILD_DIR)/coverage --exclusions dv/coverage_exclusions.tsv
 
 test-slow:
-	$(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m slow --durations=20 --prebuild dv/tests
+	$(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m "slow and not gate" --durations=20 --prebuild dv/tests
 
 test-accuracy:
 	$(PYTHON) -m pytest -v -s -m slow dv/tests/test_adapt_top.py -k accuracy
@@ -98,10 +98,17 @@ endif
 
 # Gate-level reset check of a synthesized netlist, from make synth unless GATE_NETLIST is given
 GATE_UNIT := $(or $(UNIT),$(TOP))
-GATE_NETLIST ?= $(BUILD_DIR)/syn/$(GATE_UNIT)_HD_LARGE/results/asap7/$(GATE_UNIT)_HD_LARGE/base/1_2_yosys.v
+BUILD_DEFINE ?= HD_LARGE
+GATE_NETLIST ?= $(BUILD_DIR)/syn/$(GATE_UNIT)_$(BUILD_DEFINE)/results/asap7/$(GATE_UNIT)_$(BUILD_DEFINE)/base/1_2_yosys.v
 gate:
 	$(PYTHON) dv/gate/gate_reset.py --top $(GATE_UNIT) --netlist $(GATE_NETLIST) \
-	  --work $(BUILD_DIR)/gate/$(GATE_UNIT)
+	  --work $(BUILD_DIR)/gate/$(GATE_UNIT)_$(BUILD_DEFINE)
+
+# Top-level QPSK case on the netlist of the small build, beside its RTL twin
+GATE_TOP_NETLIST := $(if $(filter command line environment,$(origin GATE_NETLIST)),$(GATE_NETLIST),\
+  $(BUILD_DIR)/syn/$(TOP)_HD_SMALL/results/asap7/$(TOP)_HD_SMALL/base/1_2_yosys.v)
+gate-top:
+	$(PYTHON) -m pytest -v -s -m gate --gate-netlist $(GATE_TOP_NETLIST) dv/tests/test_gate_top.py
 
 accuracy:
 	$(PYTHON) scripts/accuracy.py

@@ -34,6 +34,18 @@ def fail(message):
     sys.exit(1)
 
 
+def cell_models():
+    """ASAP7 RVT cell models of the flow, with the empty physical cells last."""
+    flow_home = os.environ.get("FLOW_HOME")
+    if not flow_home:
+        fail("FLOW_HOME is not set")
+    cells = Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
+    models = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
+    if len(models) < 2 or not all(model.is_file() for model in models):
+        fail(f"no ASAP7 cell models in {cells}")
+    return models
+
+
 def read_ports(netlist, top):
     ports = []
     inside = False
@@ -98,13 +110,7 @@ def main():
     parser.add_argument("--work", type=Path, required=True)
     args = parser.parse_args()
 
-    flow_home = os.environ.get("FLOW_HOME")
-    if not flow_home:
-        fail("FLOW_HOME is not set")
-    cells = Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
-    models = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
-    if len(models) < 2 or not all(model.is_file() for model in models):
-        fail(f"no ASAP7 cell models in {cells}")
+    models = cell_models()
     if not args.netlist.is_file():
         fail(f"netlist {args.netlist} is missing")
 

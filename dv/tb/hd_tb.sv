@@ -137,10 +137,41 @@ module hd_tb;
     if (event_fd != 0) $fwrite(event_fd, "%0d %s\n", cycle, text);
   endfunction
 
+  // Datapath reset rebuilt from the host bus
+  logic [3:0] srst_left = '0;
+  logic dp_rst_n_bus;
+  logic dp_rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n) srst_left <= '0;
+    else if (psel && penable && pready && pwrite && !pslverr && paddr[APB_ADDR_W-1:2] == REG_CTRL[APB_ADDR_W-1:2]
+             && pstrb[CTRL_SRST/8] && pwdata[CTRL_SRST])
+      srst_left <= 4'd8;
+    else if (srst_left != 0) srst_left <= srst_left - 1'b1;
+  end
+
+  assign dp_rst_n_bus = rst_n && srst_left == 0;
+
+  // The netlist has no internal nets to probe, so the gate build takes the rebuilt reset. The
+  // RTL build checks the rebuild against the register block on request.
+`ifdef HD_GATE
+  assign dp_rst_n = dp_rst_n_bus;
+`else
+  assign dp_rst_n = u_top.dp_rst_n;
+  bit check_dp_rebuild = 1'b0;
+
+  initial check_dp_rebuild = $test$plusargs("check_dp_rebuild");
+
+  always @(negedge clk) begin
+    if (check_dp_rebuild && dp_rst_n_bus !== u_top.dp_rst_n)
+      fail($sformatf("rebuilt datapath reset %b, register block %b", dp_rst_n_bus, u_top.dp_rst_n));
+  end
+`endif
+
   // Record every input sample with the reset state it met
   always @(posedge clk) begin
     if (input_fd != 0 && run) begin
-      $fwrite(input_fd, "%0d %0d %0d", cycle, rst_n, u_top.dp_rst_n);
+      $fwrite(input_fd, "%0d %0d %0d", cycle, rst_n, dp_rst_n);
       for (int p = 0; p < NPOL; p++) $fwrite(input_fd, " %0d %h", s_tvalid[p], s_tdata[p]);
       $fwrite(input_fd, "\n");
     end
@@ -156,6 +187,7 @@ module hd_tb;
     if ($test$plusargs("dump_stages")) stage_fd = $fopen({dir, "/stages.txt"}, "w");
   end
 
+`ifndef HD_GATE
   always @(posedge clk) begin
     if (stage_fd != 0 && u_top.dp_rst_n) begin
       if (u_top.hs_strobe)
@@ -167,6 +199,7 @@ module hd_tb;
       if (u_top.front_valid[0]) $fwrite(stage_fd, "%0d FR %h\n", cycle, u_top.front_data);
     end
   end
+`endif
 
   // Output invariants, per polarization
   longint drops[NPOL];
@@ -292,11 +325,11 @@ module hd_tb;
   task automatic wait_datapath_release();
     int waited;
     waited = 0;
-    while (u_top.dp_rst_n !== 1'b0 && waited < 16) begin
+    while (dp_rst_n !== 1'b0 && waited < 16) begin
       @(posedge clk);
       waited++;
     end
-    while (u_top.dp_rst_n !== 1'b1) @(posedge clk);
+    while (dp_rst_n !== 1'b1) @(posedge clk);
     log_event("DP_RELEASE");
   endtask
 
@@ -314,6 +347,21 @@ module hd_tb;
     while (!(have_last[0] && (seen_count - count) < 32'h8000_0000)) @(posedge clk);
   endtask
 
+`ifdef HD_GATE
+  // Slot and tag steps watch internal nets, which the netlist does not keep
+  task automatic wait_slot(input logic [31:0] count);
+    fail($sformatf("SLOT %0d needs the RTL", count));
+  endtask
+
+  task automatic wait_tag();
+    fail("TAG needs the RTL");
+  endtask
+
+  task automatic measure_tag(output int flight);
+    fail("FLIGHT needs the RTL");
+    flight = 0;
+  endtask
+`else
   // Wait for the slot start of a given count
   task automatic wait_slot(input logic [31:0] count);
     do @(posedge clk); while (!(u_top.slot_start && u_top.slot_count == count));
@@ -335,6 +383,7 @@ module hd_tb;
     log_event($sformatf("TAG_FLIGHT %0d", flight));
     $display("TB: commit tag flight %0d cycles", flight);
   endtask
+`endif
 
   // Script interpreter
   task automatic run_script(input string name);
@@ -465,17 +514,22 @@ module hd_tb;
     power_dir = ".";
     void'($value$plusargs("outdir=%s", power_dir));
     if ($test$plusargs("power_record")) begin
+`ifdef HD_GATE
+      $fatal(1, "the power record needs the RTL");
+`endif
       power_fd = $fopen({power_dir, "/power.txt"}, "w");
       if (power_fd == 0) $fatal(1, "cannot open the power record in %s", power_dir);
     end
   end
 
+`ifndef HD_GATE
   always @(posedge clk) begin
     if (power_fd != 0 && run)
       $fwrite(power_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, u_top.idle,
               u_top.src_open, u_top.en_front, u_top.en_timing, u_top.en_feq, u_top.en_adapt,
               u_top.en_carrier, u_top.en_slicer, u_top.en_acq, u_top.en_mon, u_top.en_out);
   end
+`endif
 
   final if (power_fd != 0) $fclose(power_fd);
 

@@ -23,10 +23,12 @@ _prebuild = {"threads": [], "failed": []}
 def pytest_addoption(parser):
     parser.addoption("--prebuild", action="store_true",
                      help="build the top-level testbenches on every core while the first cases run")
+    parser.addoption("--gate-netlist", help="synthesized netlist of hd_top (small build) for the gate tests")
 
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "slow: long run, left out of CI with -m 'not slow'")
+    config.addinivalue_line("markers", "gate: netlist run under make gate-top, left out of make test")
 
     # Let the up-front builds of the main process go first, because every top-level case waits for them
     if config.getoption("prebuild") and hasattr(config, "workerinput"):

@@ -255,8 +255,11 @@ class TopRun:
         channel.write_noise_filter(path, channel.noise_filter(1.5 * self.baud))
         self.plusargs["noise_filter"] = path
 
+    def testbench(self):
+        return build_top(self.build.name)
+
     def run(self):
-        binary = build_top(self.build.name)
+        binary = self.testbench()
         run_dir = simrun.BUILD / f"{self.folder}_{self.build.name}" / self.name
         run_dir.mkdir(parents=True, exist_ok=True)
         self.band_limit_noise(run_dir)
@@ -512,9 +515,15 @@ QPSK_CASES = [("large", 110e6, 200.0), ("large", 28e6, -200.0), ("large", 6e6, 2
 
 @pytest.mark.parametrize("build_name,baud,ppm", QPSK_CASES, ids=["110M", "28M", "6M", "small_110M"])
 def test_qpsk_rates(build_name, baud, ppm):
+    run_qpsk(build_name, baud, ppm)
+
+
+def run_qpsk(build_name, baud, ppm, run_class=TopRun, name=None, flags=()):
+    """QPSK with fixed centre taps, every beat against the model; returns the beats compared."""
     build = Build(build_name)
     nsym = 3000 if baud > 10e6 else 1500
-    sim = TopRun(f"qpsk_{int(baud / 1e6)}M", build, baud, ppm=ppm, order=0, esn0=25.0, cfo=2000.0)
+    sim = run_class(name or f"qpsk_{int(baud / 1e6)}M", build, baud, ppm=ppm, order=0, esn0=25.0, cfo=2000.0)
+    sim.flags += list(flags)
     cfg = run_cfg(build, baud, order=0)
     taps = centre_taps(build)
     sim.preamble(cfg, taps)
@@ -526,7 +535,7 @@ def test_qpsk_rates(build_name, baud, ppm):
     result = model_segment(records, spans[-1], cfg, taps)
     groups = beat_segments(records.beats[0])
     beats = [beat_segments(b)[-1] for b in records.beats]
-    compare(result, beats, "QPSK beats", require=nsym // 2)
+    compared = compare(result, beats, "QPSK beats", require=nsym // 2)
     mer, flt = mer_report(result, "QPSK", records, spans[-1], cfg, taps)
     check_invariants(records)
     assert len(groups) >= 1
@@ -536,6 +545,7 @@ def test_qpsk_rates(build_name, baud, ppm):
     # Judge the decisions of the second half against the sent symbols
     from test_acq_top import JUDGE_RATE
     assert max(decision_error_rates(records, beats, 0, nsym // 2)) <= JUDGE_RATE[0]
+    return compared
 
 
 # Every order on a flat channel
