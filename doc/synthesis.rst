@@ -8,7 +8,8 @@ standard cells. The two wrappers are replaced by their cell versions in ``syn/``
 ``fakeram7_2048x39`` macros above its size threshold. OpenSTA then times the synthesized netlist,
 and the layout flow takes the same netlist through placement, clock tree and routing. One
 configuration (``syn/config.mk``) and one set of constraints (``syn/constraints.sdc``) serve every
-unit. Every figure in this section is from the large build (``HD_LARGE``).
+unit. Every figure in this section is from the large build (``HD_LARGE``) unless it names the
+small build.
 
 Running a unit
 --------------
@@ -413,32 +414,64 @@ Gate-level check
 the flow and a behavioural model of the RAM macro (``dv/gate/fakeram7_2048x39.v``). Every
 register starts at X. The testbench holds ``i_rst_n`` low for 16 cycles with every other input
 low, releases it and idles for 64 cycles, and checks at every step that each control output is
-known. The control outputs of each top module are listed in ``dv/gate/gate_reset.py``. The target
-takes the netlist of ``hd_top`` from ``make synth`` by default. ``UNIT`` selects another module and
-``GATE_NETLIST`` another netlist file:
+known. The control outputs of each top module are listed in ``dv/gate/gate_reset.py``. For
+``hd_top`` they are ``o_m_axis_tvalid``, ``o_m_axis_tuser``, ``o_pready``, ``o_pslverr`` and
+``o_irq``, which are every output of the block except the data words ``o_m_axis_tdata`` and
+``o_prdata``. The target takes the netlist of ``hd_top`` from ``make synth`` by default.
+``GATE_UNIT`` (or ``UNIT``) selects another module, ``BUILD_DEFINE`` the build whose netlist is
+taken, and ``GATE_NETLIST`` another netlist file:
 
 .. code-block:: sh
 
    make synth UNIT=hd_regs
    make gate UNIT=hd_regs
+   make gate GATE_UNIT=hd_top BUILD_DEFINE=HD_SMALL
 
 Each netlist was written by ``make synth UNIT=<module>`` from the RTL of this release, and the cell
 count is that of the same run.
 
-=============  =========  ============================================================
-Module         Cells      Result
-=============  =========  ============================================================
-``hd_out``     1,996      Pass. The first netlist left ``o_tuser`` unknown after reset,
-                          because the output word loads X from the RAM macros while the
-                          clock gate runs in reset. The word is now cleared in reset.
-``hd_regs``    22,967     Pass
-``hd_pwr``     5,445      Pass
-``hd_mon``     41,010     Pass
-=============  =========  ============================================================
+=========================  =========  ============================================================
+Module                     Cells      Result
+=========================  =========  ============================================================
+``hd_out``                 1,996      Pass. The first netlist left ``o_tuser`` unknown after reset,
+                                      because the output word loads X from the RAM macros while the
+                                      clock gate runs in reset. The word is now cleared in reset.
+``hd_regs``                22,967     Pass
+``hd_pwr``                 5,445      Pass
+``hd_mon``                 41,010     Pass
+``hd_top``, small build    512,958    Pass, in 1 minute 45 seconds with a peak of 5.2 GB
+=========================  =========  ============================================================
 
 The routed netlist of ``hd_out`` (``6_final.v`` of ``make pnr``, with its hold buffers) passes as
-well. The netlist of ``hd_top`` (see Whole block) has not been simulated, and no netlist has yet
-run a top-level test against the model.
+well. The netlist of the small build of ``hd_top`` was written by ``make synth UNIT=hd_top
+BUILD_DEFINE=HD_SMALL``, whose Yosys step took 21.6 minutes. It contains 512,958 cells, of which
+38,789 are flops, 319 clock gates and 5 RAM macros. The netlist of the large build (1.82 million
+cells) has not been simulated.
+
+Top-level test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-top`` runs the small build's QPSK case of ``test_qpsk_rates`` (110 Mbaud, 200 ppm,
+2 kHz carrier offset, Es/N0 25 dB, fixed centre taps, 3,000 symbols) with ``hd_tb`` around the
+netlist of ``hd_top`` in Verilator, and compares every output beat with the model as the RTL test
+does. It takes the netlist of ``make synth UNIT=hd_top BUILD_DEFINE=HD_SMALL`` unless
+``GATE_NETLIST`` names another, and it fails on a netlist whose ports are not those of the small
+build. The verification plan lists what the gate build of the testbench leaves out.
+
+The combinational cells are the RVT models of the flow. The flop and the clock gate
+(``DFFHQx4_ASAP7_75t_R`` and ``ICGx1_ASAP7_75t_R``, the only sequential cells in the netlists of
+this release) come from ``dv/gate/asap7_seq_cells.v``. Verilator reads the UDP tables of the PDK's
+sequential models and turns each one into processes triggered by every input of every instance. On
+``hd_slicer`` of the same netlist (32,871 cells) that gave 52 MB of C++ against 27 MB with the two
+plain models, so a build of the whole netlist with the PDK's sequential models was not pursued.
+
+The Verilator build of the netlist has not completed. With the plain sequential models Verilator
+spent more than 20 minutes at 4.8 GB without writing any C++, with almost every profiler sample in
+one loop that walks a linked list, and the run was stopped. An earlier run with the PDK's sequential
+models was in the same loop when it was stopped after 13 minutes. The slicer alone goes through Verilator in 85 seconds. Which step of
+Verilator holds the loop, and whether an option avoids it, was not found. The gate-level top-level
+test therefore has no result yet. The RTL run of the same case passes with 2,994 beats equal to the
+model and the rebuilt datapath reset equal to the register block's in every cycle.
 
 What is not covered
 -------------------
@@ -448,7 +481,9 @@ Only the units in the layout table have been placed, routed and timed for setup 
 corners. The following was not run:
 
 * The layout of ``hd_regs``, ``hd_pwr`` and ``hd_front``, and of every unit above 40,000 cells.
-* The small build (``HD_SMALL``).
+* Synthesis of the small build (``HD_SMALL``), except the netlist of ``hd_top`` that the gate-level
+  check takes, whose timing is not reported here.
 * ``hd_adapt`` on its own in synthesis. Its figures come from the run of ``hd_top`` only.
-* The gate-level reset check and a top-level test on the netlist of ``hd_top``.
+* The gate-level reset check on the netlist of the large build of ``hd_top``, and a completed
+  top-level test on any netlist of ``hd_top``.
 * KLayout DRC and LVS of the final layouts. The router's own DRC is the only layout check.

@@ -232,6 +232,16 @@ Tests
 CI runs ``make test``, which leaves out the tests marked slow, and ``make test-slow`` runs them. You
 can run one file with ``pytest -s dv/tests/test_top.py`` to see the progress of every run.
 
+The tests marked gate (``dv/tests/test_gate_top.py``) run outside both targets, under ``make
+gate-top``, because they need a synthesized netlist. They run the small build's QPSK case of
+``test_qpsk_rates`` on the netlist of ``hd_top`` with the same script and the same checks, and once
+more on the RTL. The netlist keeps no internal nets for the testbench to read, so the gate build of
+``hd_tb`` (``HD_GATE``) rebuilds the datapath reset from the host bus as the register map defines
+it. It drops the stage record, the script steps that watch internal nets (``SLOT``, ``TAG``,
+``FLIGHT``, ``TAGSRST``, ``SLOTSRST``), which fail there, and the power record. The RTL run checks
+the rebuilt reset against ``o_dp_rst_n`` of the register block in every cycle
+(``+check_dp_rebuild``). The synthesis page gives the netlist, the cell models and the results.
+
 Acquisition
 -----------
 

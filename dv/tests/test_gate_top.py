@@ -17,6 +17,7 @@ pytestmark = pytest.mark.gate
 GATE_TB_SOURCES = ["dv/tb/hd_apb_bfm.sv", "dv/tb/hd_tx_bfm.sv", "dv/tb/hd_chan_bfm.sv",
                    "dv/tb/hd_axis_sink_bfm.sv", "dv/tb/hd_tb.sv"]
 RAM_MODEL = "dv/gate/fakeram7_2048x39.v"
+SEQ_CELLS = "dv/gate/asap7_seq_cells.v"
 
 # Port widths of hd_top in the small build, one polarization
 SMALL_PORTS = {"i_s_axis_tvalid": 1, "i_s_axis_tdata": 32, "o_m_axis_tvalid": 1, "i_m_axis_tready": 1,
@@ -52,15 +53,20 @@ def cell_count(netlist):
 def build_gate(netlist):
     """Verilator build of hd_tb around the netlist, the ASAP7 cell models and the RAM model."""
     defines, sources = simrun.file_list("small")
-    models = [str(path) for path in gate_reset.cell_models()]
+
+    # Take the combinational cells from the PDK and the sequential ones from dv/gate. A netlist
+    # with another sequential cell than those fails the build on the missing module.
+    models = [str(path) for path in gate_reset.cell_models() if "_SEQ_" not in path.name]
 
     # Put the cell models after the testbench, because their timescale would carry over into it
-    files = ["rtl/hd_pkg.sv"] + GATE_TB_SOURCES + [RAM_MODEL] + models + [str(netlist)]
+    files = ["rtl/hd_pkg.sv"] + GATE_TB_SOURCES + [RAM_MODEL, SEQ_CELLS] + models + [str(netlist)]
     assert "rtl/hd_pkg.sv" in sources
     print(f"[gate] building hd_tb on {netlist.name} ({cell_count(netlist)} cells and macros)", flush=True)
     started = time.monotonic()
+
+    # Compile the netlist's code at -O1, which takes two thirds of the time of -O2 on it
     binary = simrun.build("tb_gate_small", "hd_tb", files, defines + ["HD_GATE"],
-                          extra_args=["--timescale", "1ps/1ps", "-Wno-SPECIFYIGN"])
+                          extra_args=["--timescale", "1ps/1ps", "-Wno-SPECIFYIGN", "-MAKEFLAGS", "OPT_FAST=-O1"])
     print(f"[gate] testbench ready after {time.monotonic() - started:.0f} s", flush=True)
     return binary
 

@@ -73,6 +73,7 @@ Longer runs have their own targets:
 | `make synth UNIT=<module>` | OpenROAD flow synthesis and static timing on ASAP7 at the slow corner |
 | `make pnr UNIT=<module>`, `make pnr` | Layout of one unit, or of the units in `PNR_UNITS`, with setup and hold at both corners |
 | `make gate` | A synthesized netlist started from X in Icarus Verilog, every control output known after reset |
+| `make gate-top` | The small build's QPSK case with fixed taps on the netlist of `hd_top` in Verilator, every beat against the model, beside the same case on the RTL |
 | `make accuracy` | Error budget of the chain and loss budget at 4096-QAM, one impairment at a time |
 | `make test-accuracy` | 4096-QAM accuracy with DD-LMS from a CMA start, 100,000 symbols |
 | `make target-acq`, `make target-robust` | Acquisition and robustness targets over 40 seeds on the bit-true model, with the linear and the decision-feedback bound of every acquisition seed, one process per core as the memory allows (`--jobs` sets the count) |
@@ -330,7 +331,12 @@ APB address (`i_paddr`, 833 ps of input delay) into the clear of the saturation 
 
 Gate level (`make gate`): the synthesized netlists of `hd_out`, `hd_regs`, `hd_pwr` and `hd_mon`
 and the routed netlist of `hd_out` leave reset from X with every control output known. The first
-`hd_out` netlist did not, and the output word is now cleared in reset.
+`hd_out` netlist did not, and the output word is now cleared in reset. The netlist of the small
+build of `hd_top` (`make synth UNIT=hd_top BUILD_DEFINE=HD_SMALL`, 512,958 cells, 38,789 flops, 319
+clock gates and 5 RAM macros) passes the same check (`make gate GATE_UNIT=hd_top
+BUILD_DEFINE=HD_SMALL`, 1 minute 45 seconds, peak 5.2 GB). `make gate-top` has no result yet,
+because the Verilator build of that netlist did not complete (see known issues). Its RTL run passes
+with 2,994 beats equal to the model.
 
 ## Known issues
 
@@ -376,7 +382,10 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | The APB path into the equalizer's tap registers fails 480 MHz in the integrated block (`make synth UNIT=hd_top`, -180.9 ps, -232,684 ps in total, before placement) | `hd_regs_tap` decodes the tap write enable from `i_pstrb` and the offset in the setup phase of the access, so that the address can move on in the access phase, and that enable reaches the tap flops of all 64 lanes through one net, which the synthesis does not buffer. The 833 ps input delay of the APB ports leaves 1.25 ns for it. Registering the write enable, index and data in `hd_regs_tap` and issuing the write one cycle later removes the path. It was not made in this release, because the tap read after a write and the auto-increment depend on that cycle. Every register-to-register path meets 480 MHz (+125.4 ps) |
 | Area | The integrated block is 1.82 million cells with the section (`make synth UNIT=hd_top`), of which `hd_adapt` has 719,465 (64 update lanes), `hd_feq` 454,377 and `hd_dfe` 219,986. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not shown in the RTL yet |
 | Only `hd_out` and `hd_pwr` pass layout (`make pnr`), and `hd_regs` misses setup at WC by 6.8 ps | `hd_regs` routes with no DRC and meets hold at both corners, but paths from `i_paddr` through the address decode into the clear of the saturation counters miss setup at WC (-103.7 ps in total). The clear must be decoded from a registered address. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
-| No gate-level test of `hd_top` | The netlist of the integrated block (1.82 million cells) has not been simulated, neither for the reset check nor for a top-level test |
+| No gate-level top-level test of `hd_top` (`make gate-top`) | The Verilator build of the small build's netlist (512,958 cells) did not complete. Verilator spent more than 20 minutes at 4.8 GB in one loop that walks a linked list without writing any C++, with the sequential cells of `dv/gate/asap7_seq_cells.v` and with the PDK's own, and both runs were stopped. The slicer's part of the netlist goes through Verilator in 85 seconds. Which step holds the loop was not found |
+| The netlist of the large build of `hd_top` (1.82 million cells) has not been simulated | Neither the reset check nor a top-level test was run on it. The reset check passes on the small build's netlist |
+| The gate build of `hd_tb` leaves out every probe of internal nets | The stage record, the script steps `SLOT`, `TAG`, `FLIGHT`, `TAGSRST` and `SLOTSRST` (which fail in that build) and the power record are not available, and the assertions inside the RTL, the cover points of `hd_cover*.sv` and the power wrapper `hd_power_tb` do not run on a netlist. The datapath reset is rebuilt from the host bus, and only the RTL run checks the rebuild against the register block |
+| The flop and the clock gate of the gate-level test are plain models (`dv/gate/asap7_seq_cells.v`) | Verilator turns the UDP tables of the PDK's sequential models into processes triggered by every input of every instance, which doubled the C++ of the slicer's part of the netlist (52 MB against 27 MB). The reset check in Icarus keeps the PDK's models |
 | `.ci/run` not measured on two cores | The clean-clone run on 8 cores passed as one run (see CI above). No run pinned to two cores was made, so whether the stages fit in 120 minutes on two cores is not known. At 30 minutes of `make test` on 8 cores the test stage alone would take about two hours on two |
 | `make test` takes 30.2 minutes on 8 cores (with a layout beside it), against the ten minutes aimed at | Most of a top-level case is the Verilator run of the large testbench, which simulated 1,500 to 2,600 cycles per CPU second on a loaded machine, 95 % of it in the design and a third in the 64 update lanes. The large testbench takes about 13 minutes to build. The CI-sized scenarios shortened the acquisition cases, and the tests added in this release (judging against the transmitted symbols, the QPSK misconverged eye, the direct path in the two-ray cases) lengthened others. A compiler cache for the testbench builds cut a unit mutant's build from 45 s to 8 s and gave nothing on a top-level mutant, because Verilator renumbers its temporaries across the model, and it was kept out |
 | Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
