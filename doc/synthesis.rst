@@ -465,13 +465,26 @@ sequential models and turns each one into processes triggered by every input of 
 ``hd_slicer`` of the same netlist (32,871 cells) that gave 52 MB of C++ against 27 MB with the two
 plain models, so a build of the whole netlist with the PDK's sequential models was not pursued.
 
-The Verilator build of the netlist has not completed. With the plain sequential models Verilator
-spent more than 20 minutes at 4.8 GB without writing any C++, with almost every profiler sample in
-one loop that walks a linked list, and the run was stopped. An earlier run with the PDK's sequential
-models was in the same loop when it was stopped after 13 minutes. The slicer alone goes through Verilator in 85 seconds. Which step of
-Verilator holds the loop, and whether an option avoids it, was not found. The gate-level top-level
-test therefore has no result yet. The RTL run of the same case passes with 2,994 beats equal to the
-model and the rebuilt datapath reset equal to the register block's in every cycle.
+The Verilator build of the netlist has not completed. With the plain sequential models Verilator ran
+for 15 minutes at 4.8 GB without writing any C++ and was stopped. Profiler samples taken after 10
+and 14 minutes were almost all in one loop that walks a linked list. An earlier run with the PDK's
+sequential models was in the same loop 12 minutes in and was stopped after 13 minutes. Verilator
+alone (``--cc --timing``, no C++ compile) was then run on single units of the same netlist with the
+plain models:
+
+==================  ========  =========  ==================  ======
+Unit                Cells     Total      Module inlining     C++
+==================  ========  =========  ==================  ======
+``hd_slicer``       32,871    85 s       6.8 s               27 MB
+``hd_dfe``          112,327   241 s      75.8 s              91 MB
+==================  ========  =========  ==================  ======
+
+The inlining step grows about with the square of the cell count between the two units, and the C++
+grows with the cell count. Whether the build of the whole netlist completes, and in what time, is
+not known. Turning inlining off (``-fno-inline``) doubled the C++ of ``hd_slicer`` (54 MB) and was
+not tried on the whole netlist. The gate-level top-level test therefore has no result yet. The RTL
+run of the same case passes with 2,994 beats equal to the model and the rebuilt datapath reset equal
+to the register block's in every cycle.
 
 What is not covered
 -------------------

@@ -382,7 +382,7 @@ with 2,994 beats equal to the model.
 | The APB path into the equalizer's tap registers fails 480 MHz in the integrated block (`make synth UNIT=hd_top`, -180.9 ps, -232,684 ps in total, before placement) | `hd_regs_tap` decodes the tap write enable from `i_pstrb` and the offset in the setup phase of the access, so that the address can move on in the access phase, and that enable reaches the tap flops of all 64 lanes through one net, which the synthesis does not buffer. The 833 ps input delay of the APB ports leaves 1.25 ns for it. Registering the write enable, index and data in `hd_regs_tap` and issuing the write one cycle later removes the path. It was not made in this release, because the tap read after a write and the auto-increment depend on that cycle. Every register-to-register path meets 480 MHz (+125.4 ps) |
 | Area | The integrated block is 1.82 million cells with the section (`make synth UNIT=hd_top`), of which `hd_adapt` has 719,465 (64 update lanes), `hd_feq` 454,377 and `hd_dfe` 219,986. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not shown in the RTL yet |
 | Only `hd_out` and `hd_pwr` pass layout (`make pnr`), and `hd_regs` misses setup at WC by 6.8 ps | `hd_regs` routes with no DRC and meets hold at both corners, but paths from `i_paddr` through the address decode into the clear of the saturation counters miss setup at WC (-103.7 ps in total). The clear must be decoded from a registered address. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
-| No gate-level top-level test of `hd_top` (`make gate-top`) | The Verilator build of the small build's netlist (512,958 cells) did not complete. Verilator spent more than 20 minutes at 4.8 GB in one loop that walks a linked list without writing any C++, with the sequential cells of `dv/gate/asap7_seq_cells.v` and with the PDK's own, and both runs were stopped. The slicer's part of the netlist goes through Verilator in 85 seconds. Which step holds the loop was not found |
+| No gate-level top-level test of `hd_top` (`make gate-top`) | The Verilator build of the small build's netlist (512,958 cells) did not complete. Verilator ran for 15 minutes at 4.8 GB without writing any C++, with the sequential cells of `dv/gate/asap7_seq_cells.v`, and profiler samples after 10 and 14 minutes were almost all in one loop that walks a linked list. An earlier run with the PDK's own sequential cells was in the same loop after 13 minutes. Both runs were stopped. On single units Verilator's module inlining grows about with the square of the cell count (6.8 s on `hd_slicer`, 32,871 cells, and 75.8 s on `hd_dfe`, 112,327 cells), and whether the whole netlist builds, and in what time, is not known |
 | The netlist of the large build of `hd_top` (1.82 million cells) has not been simulated | Neither the reset check nor a top-level test was run on it. The reset check passes on the small build's netlist |
 | The gate build of `hd_tb` leaves out every probe of internal nets | The stage record, the script steps `SLOT`, `TAG`, `FLIGHT`, `TAGSRST` and `SLOTSRST` (which fail in that build) and the power record are not available, and the assertions inside the RTL, the cover points of `hd_cover*.sv` and the power wrapper `hd_power_tb` do not run on a netlist. The datapath reset is rebuilt from the host bus, and only the RTL run checks the rebuild against the register block |
 | The flop and the clock gate of the gate-level test are plain models (`dv/gate/asap7_seq_cells.v`) | Verilator turns the UDP tables of the PDK's sequential models into processes triggered by every input of every instance, which doubled the C++ of the slicer's part of the netlist (52 MB against 27 MB). The reset check in Icarus keeps the PDK's models |
