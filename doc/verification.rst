@@ -240,7 +240,9 @@ more on the RTL. The netlist keeps no internal nets for the testbench to read, s
 it. It drops the stage record, the script steps that watch internal nets (``SLOT``, ``TAG``,
 ``FLIGHT``, ``TAGSRST``, ``SLOTSRST``), which fail there, and the power record. The RTL run checks
 the rebuilt reset against ``o_dp_rst_n`` of the register block in every cycle
-(``+check_dp_rebuild``). The synthesis page gives the netlist, the cell models and the results.
+(``+check_dp_rebuild``). A rebuild that ends one cycle early, applied to a copy of the testbench,
+fails that run at the software reset. The synthesis page gives the netlist, the cell models and the
+results.
 
 Acquisition
 -----------
