@@ -73,6 +73,7 @@ Longer runs have their own targets:
 | `make synth UNIT=<module>` | OpenROAD flow synthesis and static timing on ASAP7 at the slow corner |
 | `make pnr UNIT=<module>`, `make pnr` | Layout of one unit, or of the units in `PNR_UNITS`, with setup and hold at both corners |
 | `make gate` | A synthesized netlist started from X in Icarus Verilog, every control output known after reset |
+| `make gate-top` | The small build's QPSK case with fixed taps on the netlist of `hd_top` in Verilator, every beat against the model, beside the same case on the RTL |
 | `make accuracy` | Error budget of the chain and loss budget at 4096-QAM, one impairment at a time |
 | `make test-accuracy` | 4096-QAM accuracy with DD-LMS from a CMA start, 100,000 symbols |
 | `make target-acq`, `make target-robust` | Acquisition and robustness targets over 40 seeds on the bit-true model, with the linear and the decision-feedback bound of every acquisition seed, one process per core as the memory allows (`--jobs` sets the count) |
@@ -336,7 +337,12 @@ has been laid out to the end (see known issues).
 
 Gate level (`make gate`): the synthesized netlists of `hd_out`, `hd_regs`, `hd_pwr` and `hd_mon`
 and the routed netlist of `hd_out` leave reset from X with every control output known. The first
-`hd_out` netlist did not, and the output word is now cleared in reset.
+`hd_out` netlist did not, and the output word is now cleared in reset. The netlist of the small
+build of `hd_top` (`make synth UNIT=hd_top BUILD_DEFINE=HD_SMALL`, 512,958 cells, 38,789 flops, 319
+clock gates and 5 RAM macros) passes the same check (`make gate GATE_UNIT=hd_top
+BUILD_DEFINE=HD_SMALL`, 1 minute 45 seconds, peak 5.2 GB). `make gate-top` has no result yet,
+because the Verilator build of that netlist did not complete (see known issues). Its RTL run passes
+with 2,994 beats equal to the model.
 
 ## Known issues
 
@@ -384,7 +390,10 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | The fix of the APB path into the equalizer's tap registers is not confirmed in the integrated block | `make synth UNIT=hd_top` gave -180.9 ps (-232,684 ps in total, before placement) on the sources before the fix, where the tap write enable was decoded from `i_pstrb` in the setup phase and reached the tap flops of all 64 lanes through one unbuffered net. `hd_regs_tap` now registers the write enable and the staged data and issues the write in the access phase. The address flops move only at the end of the access phase, so they hold the written tap in that cycle and need no copy. The tap read after a write and the auto-increment are unchanged and no wait state was added (`test_regs.py::test_regs`). The integrated synthesis has not been run on the change, so the slack of those paths is not measured |
 | Area | The integrated block is 1.82 million cells with the section (`make synth UNIT=hd_top`), of which `hd_adapt` has 719,465 (64 update lanes), `hd_feq` 454,377 and `hd_dfe` 219,986. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not shown in the RTL yet |
 | Only `hd_out` and `hd_pwr` pass layout (`make pnr`), and `hd_regs` missed setup at WC by 6.8 ps before its counter clear was registered | `hd_regs` routed with no DRC and met hold at both corners, but paths from `i_paddr` through the address decode into the clear of the saturation counters missed setup at WC (-103.7 ps in total). The clear is now decoded in the setup phase into a flop and a registered counter index and applied in the access phase, so a clear and an event in one cycle still read 1 (`test_regs.py::test_regs`, `formal/hd_regs_sat.sby`). `make pnr UNIT=hd_regs` has not been run on the change. Before placement the worst path is now the counter read from `i_psel` into `o_prdata` (+111.2 ps, `make synth UNIT=hd_regs`), which the layout has to hold. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
-| No gate-level test of `hd_top` | The netlist of the integrated block (1.82 million cells) has not been simulated, neither for the reset check nor for a top-level test |
+| No gate-level top-level test of `hd_top` (`make gate-top`) | The Verilator build of the small build's netlist (512,958 cells) did not complete. Verilator ran for 15 minutes at 4.8 GB without writing any C++, with the sequential cells of `dv/gate/asap7_seq_cells.v`, and profiler samples after 10 and 14 minutes were almost all in one loop that walks a linked list. An earlier run with the PDK's own sequential cells was in the same loop after 13 minutes. Both runs were stopped. On single units Verilator's module inlining grows about with the square of the cell count (6.8 s on `hd_slicer`, 32,871 cells, and 75.8 s on `hd_dfe`, 112,327 cells), and whether the whole netlist builds, and in what time, is not known |
+| The netlist of the large build of `hd_top` (1.82 million cells) has not been simulated | Neither the reset check nor a top-level test was run on it. The reset check passes on the small build's netlist |
+| The gate build of `hd_tb` leaves out every probe of internal nets | The stage record, the script steps `SLOT`, `TAG`, `FLIGHT`, `TAGSRST` and `SLOTSRST` (which fail in that build) and the power record are not available, and the assertions inside the RTL, the cover points of `hd_cover*.sv` and the power wrapper `hd_power_tb` do not run on a netlist. The datapath reset is rebuilt from the host bus, and only the RTL run checks the rebuild against the register block |
+| The flop and the clock gate of the gate-level test are plain models (`dv/gate/asap7_seq_cells.v`) | Verilator turns the UDP tables of the PDK's sequential models into processes triggered by every input of every instance, which doubled the C++ of the slicer's part of the netlist (52 MB against 27 MB). The reset check in Icarus keeps the PDK's models |
 | `.ci/run` not measured on two cores | The clean-clone run on 8 cores passed as one run (see CI above). No run pinned to two cores was made, so whether the stages fit in 120 minutes on two cores is not known. At 30 minutes of `make test` on 8 cores the test stage alone would take about two hours on two |
 | `make test` takes 30.2 minutes on 8 cores (with a layout beside it), against the ten minutes aimed at | Most of a top-level case is the Verilator run of the large testbench, which simulated 1,500 to 2,600 cycles per CPU second on a loaded machine, 95 % of it in the design and a third in the 64 update lanes. The large testbench takes about 13 minutes to build. The CI-sized scenarios shortened the acquisition cases, and the tests added in this release (judging against the transmitted symbols, the QPSK misconverged eye, the direct path in the two-ray cases) lengthened others. A compiler cache for the testbench builds cut a unit mutant's build from 45 s to 8 s and gave nothing on a top-level mutant, because Verilator renumbers its temporaries across the model, and it was kept out |
 | Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
