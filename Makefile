@@ -41,7 +41,7 @@ lint-slang:
 # Every run of the suite also writes its coverage data for make coverage. The top-level testbenches
 # are built on every core while the first unit cases run.
 test:
-	rm -rf $(BUILD_DIR)/coverage
+	rm -rf $(BUILD_DIR)/coverage $(BUILD_DIR)/cpu
 	HD_COVERAGE=1 $(PYTHON) -m pytest -v -n $(JOBS) --dist worksteal -m "not slow" --durations=30 --prebuild dv/tests
 
 # Line, branch and cover point coverage of the last make test

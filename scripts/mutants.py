@@ -191,8 +191,11 @@ def run_one(row, timeout, build_jobs):
     indent = original[:len(original) - len(original.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", "-m", "not slow",
-           row["test"]]
+    # Run a case named with its parameters whatever its mark, because some rows name large unit cases
+    # that make test leaves to make test-slow. Any other row runs its CI cases only.
+    cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", row["test"]]
+    if "[" not in row["test"]:
+        cmd[-1:-1] = ["-m", "not slow"]
     started = time.monotonic()
     try:
         result = subprocess.run(cmd, cwd=dest, capture_output=True, text=True, timeout=timeout,

@@ -1,6 +1,7 @@
 """Shared pytest settings"""
 
 import os
+import resource
 import sys
 import threading
 import time
@@ -53,13 +54,43 @@ def pytest_sessionstart(session):
 
     # Build every top-level testbench at once in the main process. Each build takes an equal share
     # of the cores, and a test worker that needs one waits on its build lock and then finds it done.
+    # The large build gets two threads at least, because every large top-level case waits for it and
+    # its two compilers fit in one build slot.
     cores = len(os.sched_getaffinity(0))
-    threads = max(1, cores // len(TOP_BUILDS))
-    print(f"\n[prebuild] top-level testbenches {', '.join(TOP_BUILDS)}, {threads} threads each", flush=True)
     for name in TOP_BUILDS:
+        threads = max(2 if name == "large" else 1, cores // len(TOP_BUILDS))
+        print(f"\n[prebuild] {name} top-level testbench, {threads} threads", flush=True)
         thread = threading.Thread(target=prebuild_one, args=(name, threads), daemon=True)
         thread.start()
         _prebuild["threads"].append(thread)
+
+
+def cpu_seconds():
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return own.ru_utime + own.ru_stime + children.ru_utime + children.ru_stime
+
+
+def record_cpu(item, phase):
+    # Log the CPU time of every setup and call, builds and simulations included, to build/cpu. A worker
+    # runs one case at a time, so the difference of its own and its children's times is that case's.
+    started = time.monotonic()
+    cpu = cpu_seconds()
+    yield
+    folder = Path(__file__).resolve().parents[2] / "build" / "cpu"
+    folder.mkdir(parents=True, exist_ok=True)
+    with open(folder / f"{os.getpid()}.tsv", "a") as log:
+        log.write(f"{item.nodeid}\t{phase}\t{time.monotonic() - started:.1f}\t{cpu_seconds() - cpu:.1f}\n")
+
+
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_setup(item):
+    yield from record_cpu(item, "setup")
+
+
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_call(item):
+    yield from record_cpu(item, "call")
 
 
 @pytest.fixture(autouse=True)

@@ -56,7 +56,7 @@ def make_sim(name):
     return Build(name), binary
 
 
-@pytest.fixture(scope="module", params=["large", "small"])
+@pytest.fixture(scope="module", params=[pytest.param("large", marks=pytest.mark.slow), "small"])
 def sim(request):
     return make_sim(request.param)
 
@@ -294,6 +294,7 @@ def test_small_modes_act_as_center(small_sim):
         assert np.array_equal(after["re"], want) and not after["im"].any()
 
 
+@pytest.mark.slow
 def test_reflect_spike(large_sim):
     sim = large_sim
     build, _ = sim
@@ -317,6 +318,7 @@ def test_reflect_spike(large_sim):
     assert list(seen_sat) == [False, False, True, False]
 
 
+@pytest.mark.slow
 def test_auto_converged_on_v(large_sim):
     sim = large_sim
     build, _ = sim
@@ -336,6 +338,7 @@ def test_auto_converged_on_v(large_sim):
     assert not after["re"][HV].any() and not after["im"][HV].any()
 
 
+@pytest.mark.slow
 def test_auto_equal_energy_keeps_h(large_sim):
     sim = large_sim
     build, _ = sim
@@ -353,6 +356,7 @@ def test_auto_equal_energy_keeps_h(large_sim):
     assert after["re"][VV, 4] == 0
 
 
+@pytest.mark.slow
 def test_auto_restart_under_other_mode(large_sim):
     """A restart that asks for INIT_AUTO finds a current comparison whatever mode is committed."""
     sim = large_sim
@@ -416,6 +420,7 @@ def test_energy_walk(sim):
     assert samples[counts[-1]][0, nbank - 1] == (4 * (TAP_MIN ** 2 + TAP_MAX ** 2)) >> 14, "rewritten bank not measured"
 
 
+@pytest.mark.slow
 def test_auto_uses_the_last_full_pass(large_sim):
     """INIT_AUTO decides from the pass that ended before the restart, not from the taps of its slot."""
     sim = large_sim

@@ -43,7 +43,7 @@ class Build:
         self.line = self.ntaps + 2 * D_ADAPT
 
 
-@pytest.fixture(scope="module", params=["large", "small"])
+@pytest.fixture(scope="module", params=[pytest.param("large", marks=pytest.mark.slow), "small"])
 def sim(request):
     name = request.param
     print(f"\n[feq] building the {name} testbench", flush=True)

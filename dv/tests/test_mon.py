@@ -230,7 +230,7 @@ def check_capture(recs, stim, mon):
           f"match", flush=True)
 
 
-@pytest.mark.parametrize("build_name", ["large", "small"])
+@pytest.mark.parametrize("build_name", [pytest.param("large", marks=pytest.mark.slow), "small"])
 @pytest.mark.parametrize("rate", ["fast", "slow"])
 def test_monitor(build_name, rate, tmp_path):
     from hd_model import mon  # noqa: PLC0415
