@@ -88,10 +88,13 @@ def test_fd_bit_exact_256qam(echoes):
                           "words read at the end were -76,163 and -20,273 (flat) and +9,426 and +36,051 (direct "
                           "path and echo) against -167,772, and over the last 2,000 symbols the model's words "
                           "stayed within -80,168 to -49,965 (flat, H) and +7,999 to +36,642 (two-ray, V)")
+@pytest.mark.parametrize("symbols", [PULL_SYMBOLS // 2, pytest.param(PULL_SYMBOLS, marks=pytest.mark.slow)],
+                         ids=["ci", "full"])
 @pytest.mark.parametrize("echoes", [[], TWO_RAY], ids=["flat", "two_ray"])
-def test_fd_pull_in_256qam(echoes):
-    name = f"fd_256_{'two_ray' if echoes else 'flat'}"
-    records, result, target = pull_in_run(name, echoes, PULL_SYMBOLS)
+def test_fd_pull_in_256qam(echoes, symbols):
+    """The CI run pulls in for 8,000 symbols instead of 16,000."""
+    name = f"fd_256_{'two_ray' if echoes else 'flat'}_{symbols}"
+    records, result, target = pull_in_run(name, echoes, symbols)
 
     # Check the frequency word of the last 2,000 symbols against the offset
     freqs = [signed24(value) for value in records.reads(CAR_FREQ)[:1] + records.reads(CAR_FREQ + 4)[:1]]

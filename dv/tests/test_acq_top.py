@@ -269,17 +269,28 @@ def test_scenario_stimulus():
 
 # Acquisition on independent data
 
+# Run length, compared length and sequencer settings of the CI and the full runs of independent data
+IID_RUNS = {
+    "ci": (8000, 6000, {"metric_win": 9, "t_settle": 500, "t_cma": 10000, "t_sag": 5000, "t_dd": 5000,
+                        "t_holdoff": 500}),
+    "full": (16000, 12000, {}),
+}
+
+
+@pytest.mark.parametrize("length", ["ci", pytest.param("full", marks=pytest.mark.slow)])
 @pytest.mark.parametrize("baud", [BAUD, 60e6], ids=["110M", "60M_integer_ratio"])
-def test_acq_iid_lock(baud):
-    scenario = Scenario(f"acq_iid_{int(baud / 1e6)}M", order=1, baud=baud)
+def test_acq_iid_lock(baud, length):
+    """The CI run halves the metric window, every state timer and the run."""
+    symbols, exact, timers = IID_RUNS[length]
+    scenario = Scenario(f"acq_iid_{int(baud / 1e6)}M_{length}", order=1, baud=baud, **timers)
     scenario.start()
-    scenario.symbols(16000)
+    scenario.symbols(symbols)
     records = scenario.run()
     top.check_invariants(records)
     verdicts = judge_locks(records, 1)
-    assert all(v["first_lock"] is not None and v["first_lock"] < 16000 for v in verdicts)
+    assert all(v["first_lock"] is not None and v["first_lock"] < symbols for v in verdicts)
     assert all(v["false_windows"] == 0 for v in verdicts)
-    check_exact(scenario, records, 12000)
+    check_exact(scenario, records, exact)
 
 
 # Misconvergence cases: periodic or thin data until it turns independent
@@ -558,19 +569,24 @@ SWITCH_FROM = {
 }
 
 
-@pytest.mark.parametrize("case", [
-    pytest.param("4096qam", marks=pytest.mark.xfail(
-        strict=True, reason="no lock at 4096-QAM: the ring dispersion counts the eye as open in the first "
-        "CMA window, SAG leaves the MSE at 2,000 to 3,000 (MER 31 to 33 dB) and times out before it "
-        "falls below ACQ_MSE_LOSS, and the carrier false lock near 37 mrad caps the MER at 36.2 dB, "
-        "above the 600 of ACQ_MSE_LOCK")),
-    "64qam",
+NO_LOCK_4096 = pytest.mark.xfail(
+    strict=True, reason="no lock at 4096-QAM: the ring dispersion counts the eye as open in the first "
+    "CMA window, SAG leaves the MSE at 2,000 to 3,000 (MER 31 to 33 dB) and times out before it "
+    "falls below ACQ_MSE_LOSS, and the carrier false lock near 37 mrad caps the MER at 36.2 dB, "
+    "above the 600 of ACQ_MSE_LOCK")
+
+
+# The CI run of the expected failure polls 30,000 symbols for the lock instead of 60,000
+@pytest.mark.parametrize("case,poll", [
+    pytest.param("4096qam", 30000, marks=NO_LOCK_4096, id="4096qam-ci"),
+    pytest.param("4096qam", 60000, marks=[NO_LOCK_4096, pytest.mark.slow], id="4096qam"),
+    pytest.param("64qam", 60000, id="64qam"),
 ])
-def test_acq_order_switch_in_tracking(case):
+def test_acq_order_switch_in_tracking(case, poll):
     order, esn0, thresholds = SWITCH_FROM[case]
     scenario = Scenario(f"acq_order_switch_{case}", order=order, esn0=esn0, **thresholds)
     scenario.start()
-    scenario.wait_lock(60000)
+    scenario.wait_lock(poll)
 
     # Commit QPSK at the count of the last beat plus 3,000
     scenario.sim.w(top.ORDER, 0)

@@ -355,20 +355,22 @@ TARGET_DFE = {"mode_cma": SOFT, "mode_sag": HARD, "mode_dd": HARD, "mode_track":
               "step_soft": (1, 13), "step_hard": (1, 14), "step_track": (1, 16), "guard_en": 1, "guard_win": 10,
               "guard_trip": 8, "guard_loss": 0, "guard_dwell": 4096}
 TARGET_STEPS = {"step_cma": (1, 14), "step_sag": (1, 15), "step_dd": (1, 16)}
-ECHO_SYMBOLS = 30_000
+ECHO_SYMBOLS = {"ci": 15_000, "full": 30_000}
 
 
 @pytest.mark.xfail(strict=True, raises=NoLock,
                    reason="No lock within 30,000 symbols on the two-ray channel: the sequencer is in CMA after "
                           "two restarts at the end, the first 12,000 symbols bit-exact with the model")
-def test_echo_8_symbols_256qam_locks():
+@pytest.mark.parametrize("length", ["ci", pytest.param("full", marks=pytest.mark.slow)])
+def test_echo_8_symbols_256qam_locks(length):
+    """The CI run waits 15,000 symbols for the lock instead of 30,000."""
     build = top.Build("large")
     echoes = [(8, -1.0, 30.0)]
     cfg = acq_target.run_cfg(3)
     cfg["adapt"].update(TARGET_STEPS)
     cfg["dfe"] = dict(dfe.DEFAULT_CFG, **TARGET_DFE)
     fields = acq_top.acq_fields(**cfg["acq"])
-    sim = top.TopRun("dfe_echo_8", build, BAUD, order=3, esn0=30.0, seed=3)
+    sim = top.TopRun(f"dfe_echo_8_{length}", build, BAUD, order=3, esn0=30.0, seed=3)
     sim.max_cycles = 60_000_000
     two_ray_channel(sim, echoes)
     taps = acq_target.centre_taps()
@@ -387,7 +389,7 @@ def test_echo_8_symbols_256qam_locks():
     sim.w(top.CTRL, acq_top.CTRL_START)
     sim.w(acq_top.ACQ_CTRL, acq_top.acq_writes(fields)[0][1])
     sim.commit_wait()
-    for _ in range(ECHO_SYMBOLS // 4000 + 1):
+    for _ in range(ECHO_SYMBOLS[length] // 4000 + 1):
         sim.wait_symbols(4000)
         sim.d(acq_top.ACQ_STATUS)
     sim.finish()
