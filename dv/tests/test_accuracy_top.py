@@ -213,10 +213,16 @@ def judge_qpsk(records, from_count, until):
     assert all(v["false_windows"] == 0 for v in verdicts), "QPSK lock with decision errors above the judge rate"
 
 
+# Symbols run at the dense order after the transmitter switches, in the CI and the full runs
+HOLD_SYMBOLS = {"ci": 4000, "full": 8000}
+
+
+@pytest.mark.parametrize("length", ["ci", pytest.param("full", marks=pytest.mark.slow)])
 @pytest.mark.parametrize("order", [4, 5], ids=["1024qam", "4096qam"])
-def test_bring_up_from_qpsk(order):
-    scenario = bring_up(f"bring_up_{order}", order)
-    scenario.symbols(8000, every=1000)
+def test_bring_up_from_qpsk(order, length):
+    """The CI run holds the dense order for 4,000 symbols instead of 8,000."""
+    scenario = bring_up(f"bring_up_{order}_{length}", order)
+    scenario.symbols(HOLD_SYMBOLS[length], every=1000)
     read_mer(scenario)
     records = scenario.run()
     top.check_invariants(records)
@@ -228,16 +234,18 @@ def test_bring_up_from_qpsk(order):
     assert all(held), "lock lost after the switch"
 
 
-def test_round_trip_4096():
-    scenario = bring_up("round_trip_4096", 5)
-    scenario.symbols(6000, every=1000)
+@pytest.mark.parametrize("length", ["ci", pytest.param("full", marks=pytest.mark.slow)])
+def test_round_trip_4096(length):
+    """The CI run holds each order for 3,000 symbols instead of 6,000."""
+    scenario = bring_up(f"round_trip_4096_{length}", 5)
+    scenario.symbols(HOLD_SYMBOLS[length] * 3 // 4, every=1000)
     read_mer(scenario)
 
     # Switch the transmitter to QPSK first, which the 4096-QAM slicer still decides right
     switch_order(scenario, 0)
     scenario.symbols(SWITCH_AHEAD - TX_MARGIN, every=1000)
     scenario.sim.add("TXORDER", 0)
-    scenario.symbols(6000, every=1000)
+    scenario.symbols(HOLD_SYMBOLS[length] * 3 // 4, every=1000)
     read_mer(scenario)
     records = scenario.run()
     top.check_invariants(records)

@@ -69,7 +69,7 @@ Longer runs have their own targets:
 
 | Target | What it does |
 |---|---|
-| `make test-slow` | The tests marked slow (long stalls, counter saturation, full-length scenarios, long adaptation runs) |
+| `make test-slow` | The tests marked slow (long stalls, counter saturation, full-length scenarios, long adaptation runs, the large-build unit cases of the equalizer, adaptation and monitor) |
 | `make synth UNIT=<module>` | OpenROAD flow synthesis and static timing on ASAP7 at the slow corner |
 | `make pnr UNIT=<module>`, `make pnr` | Layout of one unit, or of the units in `PNR_UNITS`, with setup and hold at both corners |
 | `make gate` | A synthesized netlist started from X in Icarus Verilog, every control output known after reset |
@@ -92,10 +92,27 @@ Tests. `make test` runs 586 tests (unit and top level, both builds, random initi
 assertions on): 571 pass and 15 are expected failures, each with its reason in the test and in the
 known issues below. The top-level runs compare every beat bit for bit with the closed-loop model
 (equalizer, carrier, decision-feedback section, slicer, adaptation, sequencer and idle mode stepped
-one symbol at a time), and judge the decisions against the transmitted symbols after lock. The
-acquisition scenarios run CI-sized in `make test` (half the metric window and state timers, shorter
-stretches before the data turns independent, the same checks) with their full length under `make
-test-slow`. Simulation is 95 % of a top-level case (a third of it in the 64 update lanes), and the
+one symbol at a time), and judge the decisions against the transmitted symbols after lock.
+
+The longest cases run CI-sized in `make test`, with the same checks and thresholds, and at full
+length under `make test-slow`:
+
+| Case | CI run | Full run |
+|---|---|---|
+| Acquisition scenarios of `test_acq_top.py` | Half the metric window and state timers, shorter stretches before the data turns independent | Reset timers |
+| `test_acq_iid_lock` | Half the metric window and state timers, lock before 8,000 symbols, 6,000 compared | Lock before 16,000, 12,000 compared |
+| `test_bring_up_from_qpsk` | 4,000 symbols at the dense order | 8,000 |
+| `test_round_trip_4096` | 3,000 symbols at each order | 6,000 |
+| `test_echo_8_symbols_256qam_locks` (expected failure) | Lock awaited for 15,000 symbols | 30,000 |
+| `test_fd_pull_in_256qam` (expected failures) | 8,000 pull-in symbols | 16,000 |
+| `test_acq_order_switch_in_tracking[4096qam]` (expected failure) | Lock polled for 30,000 symbols | 60,000 |
+
+The expected failures keep their strict marks in the CI run. The large-build variants of the unit
+tests of `hd_adapt`, `hd_feq` and `hd_mon` (`test_adapt.py`, `test_feq.py` and `test_mon.py`) run
+under `make test-slow` only, together with the five `test_adapt.py` cases that exist in the large
+build alone (reflection of a spike and the automatic row choice), because the large top-level tests
+run the same arrays and these two unit testbenches are the largest unit builds. The mutant rows that
+name one of these cases still run it (see `make mutants`). Simulation is 95 % of a top-level case (a third of it in the 64 update lanes), and the
 large testbench takes about 13 minutes to build, so `make test` stays well above the ten minutes aimed
 at. The full-length hold-off and retry case passed on the timing loop change alone and was not run
 again after the merge with the sequencer's. H and V carry different data in every top-level test
@@ -344,12 +361,12 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | The loop schedule of the sequencer (`ACQ_SCHED.GEAR_EN` and `CAR_SCHED`) is off at reset and is checked only in the unit test of `hd_acq` | `test_acq.py::test_schedule_bit_exact` compares the gear step and gain set of every slot with the model. No top-level test runs the schedule through `hd_adapt` and `hd_carrier`, and no schedule values have been found that acquire the target's channels, so the reset values keep the earlier behaviour |
 | `RELEASE_MSE` of the trimming is an absolute MSE while the sequencer thresholds are scaled to the order | Its reset value of 32,768 lies above the reset loss threshold from 256-QAM up (15,530 at 256-QAM, 958 at 4096-QAM), so there a restore of trimmed banks cannot come before the loss of lock unless the host commits a lower value with the order |
 | The carrier unit looks up the gain set of a symbol by its count in the cycle that the loop multiplies the gains | The lookup adds an 8-to-1 select and a 2-to-1 select in front of the gain multipliers of `hd_carrier_loop`. `hd_carrier` was not synthesized again, so whether the path meets 480 MHz is not known |
-| Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency words after 12,000 symbols are -76,163 and -20,273 on the flat channel and +9,426 and +36,051 on the two-ray channel (direct path and echo), against -167,772 for the 1 % offset, in the RTL and the model alike (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The ring detector has no usable output at the MER that CMA reaches at 256-QAM (see the carrier row above) |
+| Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat-full]` and `[two_ray-full]`, and their CI runs `[flat-ci]` and `[two_ray-ci]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency words after 12,000 symbols are -76,163 and -20,273 on the flat channel and +9,426 and +36,051 on the two-ray channel (direct path and echo), against -167,772 for the 1 % offset, in the RTL and the model alike (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The ring detector has no usable output at the MER that CMA reaches at 256-QAM (see the carrier row above) |
 | `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` (expected failure, different data on H and V) | The frequency word read at the hand-off was 1.117 of the offset on H against the 5 % the test asks, before the section was merged. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. `[minus1pct-110M]`, an expected failure before, passes with the section in place (words 165,152 and 162,236 against 167,772, DD MER 22.8/22.2 dB). Shortened to 3,000 pull-in symbols, `[plus1pct-6M]` reads words within 5 % but a DD MER of 10.5 dB on H, so the 5 % rule alone does not show a good hand-off. That CI run (`test_fd_pull_in_cma_then_dd_6m[plus1pct-6M]`) is an expected failure with this reason, and the full-length case runs under `make test-slow` (`test_fd_pull_in_cma_then_dd_6m_full[plus1pct-6M]`) |
 | Tone case of `make target-robust` with the section on: seed 0 does not lock within 200,000 symbols | Found in a run stopped after 8 minutes that reached only this seed of the case. The cause has not been looked into, and the other 39 seeds were not run with the section on |
 | Tone case of `make target-robust` judged false in 36 of 40 seeds | The sequencer restarts with a centre gain of 2 or 3 measured in the first whitening, and the link then locks. The notch leaves an MSE of 2.3 to 2.9 % and decision error rates of 1.4 to 3.8 %, so the 1 % judge cannot tell this noisy correct lock from a misconverged one. The top-level tone test judges at 0.1 and passes |
 | 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met in the RTL: `test_top.py::test_4096_accuracy` (36.91/36.75 dB bit-exact, floating point 36.79/35.94 dB), `test_accuracy_top.py::test_phase_noise_4096` (36.52/35.57 dB at the test plan's 22 Hz), `test_carrier_top.py::test_phase_noise_top` (fixed taps, 34.36/34.13 dB) and `make test-accuracy` are expected failures | The best RTL figure at 4096-QAM is 38.3/39.8 dB, from the bring-up at QPSK with the tracking AGC step and the timing loop narrowed in LOCKED (`test_accuracy_top.py::test_bring_up_from_qpsk[4096qam]`). `test_4096_accuracy` and the phase-noise cases run with the sequencer off, so neither the narrowing nor the tracking AGC step acts in them, and the sequencer does not lock blindly at 4096-QAM. The bit-true model reaches 41.42/41.09 dB with every tracking value of the accuracy page and 40.12/39.98 dB at 22 Hz. Those values are not all reset values, and the float budget shows that such a test must run about 15,000 symbols before it measures |
-| Order switch at 4096-QAM under the sequencer (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900. The host bring-up of `test_accuracy_top.py` (acquire at QPSK, then commit the order with the AGC target and the tracking values) switches both ways and holds lock |
+| Order switch at 4096-QAM under the sequencer (`test_acq_order_switch_in_tracking[4096qam]` and its CI run `[4096qam-ci]`, expected failures) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900. The host bring-up of `test_accuracy_top.py` (acquire at QPSK, then commit the order with the AGC target and the tracking values) switches both ways and holds lock |
 | Lock of 1024- and 4096-QAM with the scaled reset thresholds is shown only in the unit test of `hd_acq` | `test_acq.py::test_thresholds_follow_order` checks the scaled thresholds bit-exact on synthetic errors. The top-level order switch tests still write their earlier thresholds, converted to the new register values, and were not run with the reset values |
 | Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD misses the symbol error limit (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | With the direct path and the echo, DD reaches 27.49/27.33 dB, equal to the floating-point chain, with 2.09 %/2.34 % symbol errors against the 1 % the test asks, and 120,034 beats bit-exact. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
 | `test_adapt_top.py::test_small_cma_then_dd` expected failure | After CMA and DD at 1024-QAM and 35 dB the MER against the transmitted symbols is 24.1 dB, 6.6 dB below the 30.7 dB Wiener bound of the run, and the floating-point chain reaches 24.3 dB. Most decisions are wrong at that MER, so DD does not improve on CMA. The MER against the decisions reads 29.8 dB, because the slicer hides the errors that cross a decision boundary |
@@ -361,7 +378,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | `hd_front` and `hd_timing` were not synthesized again | The lower bound of the NCO increment adds a 35-bit compare beside the existing upper one, and the narrowing adds two small shift adders in front of the gain registers. Their slack at 480 MHz is not measured |
 | The floating-point chain and the error budget of `make accuracy` have no tracking flag | `floatchain.run` models neither the tracking AGC step nor the narrowing, and `make accuracy` gave the same rows before and after this change |
 | The reset values do not acquire: `DFE_CTRL` resets to 0 (every state OFF) and `ACQ_CTRL.SEQ_EN` to 0 (`test_dfe_top.py::test_reset_values_256qam[echo_8]` and `[nonminimum_phase]`, expected failures) | The architecture asks that the reset values acquire the target's channels with no host write. No schedule that does has been found, so the reset values stay as they were |
-| `test_dfe_top.py::test_echo_8_symbols_256qam_locks` (expected failure) | With the target's settings written by the host, no lock within 30,000 symbols on a -1 dB echo 8 symbols late: the sequencer is in CMA after two restarts |
+| `test_dfe_top.py::test_echo_8_symbols_256qam_locks[full]` and its CI run `[ci]` (expected failures) | With the target's settings written by the host, no lock within 30,000 symbols on a -1 dB echo 8 symbols late: the sequencer is in CMA after two restarts |
 | The guard trips in normal HARD tracking and after a short surge (`test_dfe_top.py::test_guard_trip_in_locked` and `test_guard_trip_256qam_in_locked`, expected failures) | After a 400-symbol surge of +4 dB at 16-QAM the guard trips again at every return to ARMED and lock is lost on the MSE. At 256-QAM it trips in normal tracking even at `WIN` 10 and `TRIP` 8, as the guard study of the decision-feedback page predicts, because the clamp count does not separate error propagation from normal operation. Reacquisition after a held guard took 29,747 symbols and three restarts, against 9,248 for the first lock |
 | Lock lost at 4096-QAM with HARD feedback (`test_dfe_top.py::test_order_switch_with_feedback` and `test_order_switch_4096_qpsk_and_back`, expected failures) | Both polarizations lose lock on the MSE 3,200 and 4,200 symbols after the transmitter switches to 4096-QAM behind a -14 dB echo at 42 dB, in the RTL and the model alike. The tests commit only the order and the thresholds and keep the QPSK front-end loop settings, with which the chain reaches only 27.5 to 33.6 dB at 4096-QAM. The bit-true model run on the recorded input samples with the front-end tracking values committed with the order holds lock to the end, with H 0.2 dB inside the threshold. The feedback taps were never in place in these runs (`|b[5]|` 0.006), because the linear equalizer takes the echo while the section is OFF, so an order switch with the feedback taps in place is not shown |
 | The nonminimum-phase hand-over of design review D1 is not built | The float chain has not shown a schedule that passes with it. The nonminimum-phase echo ends the float blind schedule at 9.0 dB |
