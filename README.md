@@ -111,15 +111,20 @@ The expected failures keep their strict marks in the CI run. The large-build var
 tests of `hd_adapt`, `hd_feq` and `hd_mon` (`test_adapt.py`, `test_feq.py` and `test_mon.py`) run
 under `make test-slow` only, together with the five `test_adapt.py` cases that exist in the large
 build alone (reflection of a spike and the automatic row choice), because the large top-level tests
-run the same arrays and these two unit testbenches are the largest unit builds. The mutant rows that
-name one of these cases still run it (see `make mutants`). Simulation is 95 % of a top-level case (a third of it in the 64 update lanes), and the
+run the same arrays and these two unit testbenches are the largest unit builds (8.5 CPU-minutes to
+build with coverage). Their runs reach no RTL line or branch that the rest of `make test` misses: with
+them added, `make coverage` lists the same uncovered points and counts 33 more branch points, which
+only the large unit builds instrument and which they all hit. The mutant rows that name one of these
+cases still run it (see `make mutants`). Simulation is 95 % of a top-level case (a third of it in the 64 update lanes), and the
 large testbench takes about 13 minutes to build, so `make test` stays well above the ten minutes aimed
 at. The full-length hold-off and retry case passed on the timing loop change alone and was not run
 again after the merge with the sequencer's. H and V carry different data in every top-level test
 unless the test says why they share it.
 
 Coverage (`make coverage`, from the same `make test`): 96.0 % of the RTL's lines (5,626 of 5,858)
-and 96.1 % of its branches (6,153 of 6,405) over both builds. Three lines are excluded with their
+and 96.1 % of its branches (6,153 of 6,405) over both builds. With the large unit variants moved to
+`make test-slow`, `make test` gives 96.0 % of the lines (5,626 of 5,858) and 96.0 % of the branches
+(6,120 of 6,372). Three lines are excluded with their
 reasons. Every one of the 81 cover bins of the test plan is reached, and none is excluded.
 
 Formal (`make formal`, in the same clone): twelve SymbiYosys tasks pass, in 3.7 minutes on 8 cores,
@@ -395,7 +400,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Only `hd_out` and `hd_pwr` pass layout (`make pnr`), and `hd_regs` misses setup at WC by 6.8 ps | `hd_regs` routes with no DRC and meets hold at both corners, but paths from `i_paddr` through the address decode into the clear of the saturation counters miss setup at WC (-103.7 ps in total). The clear must be decoded from a registered address. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
 | No gate-level test of `hd_top` | The netlist of the integrated block (1.82 million cells) has not been simulated, neither for the reset check nor for a top-level test |
 | `.ci/run` not measured on two cores | The clean-clone run on 8 cores passed as one run (see CI above). No run pinned to two cores was made, so whether the stages fit in 120 minutes on two cores is not known. At 30 minutes of `make test` on 8 cores the test stage alone would take about two hours on two |
-| `make test` takes 30.2 minutes on 8 cores (with a layout beside it), against the ten minutes aimed at | Most of a top-level case is the Verilator run of the large testbench, which simulated 1,500 to 2,600 cycles per CPU second on a loaded machine, 95 % of it in the design and a third in the 64 update lanes. The large testbench takes about 13 minutes to build. The CI-sized scenarios shortened the acquisition cases, and the tests added in this release (judging against the transmitted symbols, the QPSK misconverged eye, the direct path in the two-ray cases) lengthened others. A compiler cache for the testbench builds cut a unit mutant's build from 45 s to 8 s and gave nothing on a top-level mutant, because Verilator renumbers its temporaries across the model, and it was kept out |
+| `make test` was not measured on a machine of its own in this release | On this branch `make test` with four workers and one build slot (`JOBS=4`, `HD_BUILD_SLOTS=1`, the large top-level testbench already built) took 55.6 minutes on the shared 8-core machine at a load of 15 to 18, with 519 passed and 15 expected failures. It used 73.2 CPU-minutes (`/usr/bin/time -v make test`), and the large top-level testbench with coverage takes another 9.3 CPU-minutes to build (6.0 minutes on 4 threads), so a clean run needs about 83 CPU-minutes, or about 42 minutes on two busy cores. The top-level cases take most of it (`test_acq_top.py` 17.0, `test_dfe_top.py` 11.2 and `test_carrier_top.py` 10.1 CPU-minutes). Each case's setup and call time in CPU seconds is written to `build/cpu` during the run. The longest single case is `test_idle_periods_and_resets[28M]` (218 CPU-seconds), which has no CI size yet, and neither have the guard-trip and order-switch expected failures of `test_dfe_top.py` (95 to 111 CPU-seconds each) |
 | Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
 | One mutant waived (M80) | See the mutant results above. It is not proved equivalent |
 | `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
