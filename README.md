@@ -142,7 +142,13 @@ minutes on 8 cores, four at a time: 67 mutants were killed by their row's test, 
 equivalent (M03, M13, M30, M31 and M87 by a structural Yosys proof or eqy, M39 and M42 in
 SymbiYosys) and M80 is waived with its reason in the table (a valid flag set during reset that
 reaches only an accumulation which the next slot replaces, reasoned and not proved). The four rows of
-`hd_dfe` (M85 to M88) are killed by cases of `test_dfe.py` or, for M87, proved equivalent.
+`hd_dfe` (M85 to M88) are killed by cases of `test_dfe.py` or, for M87, proved equivalent. Eleven rows
+that named a large-build unit case (M01, M02, M04, M34, M35, M67, M72, M73, M77, M81 and M83) now name
+its small-build twin. Each was applied to a copy and killed by the new case (`python3
+scripts/mutants.py run --table dv/mutants.tsv <id> --test <case>`), which took 19 to 60 CPU-seconds per
+mutant against 208 for M01 on its large case. M43 survives the small case and keeps its large one.
+The stage was not run again after this change, and M66 and M79 still build the large top-level
+testbench.
 
 Accuracy (`make accuracy`, the error budget in the accuracy section of `doc/datapath.rst`). The
 fixed-point stages add less than -62 dB of error against the floating-point chain on the same samples
