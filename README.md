@@ -69,7 +69,7 @@ Longer runs have their own targets:
 
 | Target | What it does |
 |---|---|
-| `make test-slow` | The tests marked slow (long stalls, counter saturation, full-length scenarios, long adaptation runs) |
+| `make test-slow` | The tests marked slow (long stalls, counter saturation, full-length scenarios, long adaptation runs, the large-build unit cases of the equalizer, adaptation and monitor) |
 | `make synth UNIT=<module>` | OpenROAD flow synthesis and static timing on ASAP7 at the slow corner |
 | `make pnr UNIT=<module>`, `make pnr` | Layout of one unit, or of the units in `PNR_UNITS`, with setup and hold at both corners |
 | `make gate` | A synthesized netlist started from X in Icarus Verilog, every control output known after reset |
@@ -93,17 +93,39 @@ Tests. `make test` runs 586 tests (unit and top level, both builds, random initi
 assertions on): 571 pass and 15 are expected failures, each with its reason in the test and in the
 known issues below. The top-level runs compare every beat bit for bit with the closed-loop model
 (equalizer, carrier, decision-feedback section, slicer, adaptation, sequencer and idle mode stepped
-one symbol at a time), and judge the decisions against the transmitted symbols after lock. The
-acquisition scenarios run CI-sized in `make test` (half the metric window and state timers, shorter
-stretches before the data turns independent, the same checks) with their full length under `make
-test-slow`. Simulation is 95 % of a top-level case (a third of it in the 64 update lanes), and the
+one symbol at a time), and judge the decisions against the transmitted symbols after lock.
+
+The longest cases run CI-sized in `make test`, with the same checks and thresholds, and at full
+length under `make test-slow`:
+
+| Case | CI run | Full run |
+|---|---|---|
+| Acquisition scenarios of `test_acq_top.py` | Half the metric window and state timers, shorter stretches before the data turns independent | Reset timers |
+| `test_acq_iid_lock` | Half the metric window and state timers, lock before 8,000 symbols, 6,000 compared | Lock before 16,000, 12,000 compared |
+| `test_bring_up_from_qpsk` | 4,000 symbols at the dense order | 8,000 |
+| `test_round_trip_4096` | 3,000 symbols at each order | 6,000 |
+| `test_echo_8_symbols_256qam_locks` (expected failure) | Lock awaited for 15,000 symbols | 30,000 |
+| `test_fd_pull_in_256qam` (expected failures) | 8,000 pull-in symbols | 16,000 |
+| `test_acq_order_switch_in_tracking[4096qam]` (expected failure) | Lock polled for 30,000 symbols | 60,000 |
+
+The expected failures keep their strict marks in the CI run. The large-build variants of the unit
+tests of `hd_adapt`, `hd_feq` and `hd_mon` (`test_adapt.py`, `test_feq.py` and `test_mon.py`) run
+under `make test-slow` only, together with the five `test_adapt.py` cases that exist in the large
+build alone (reflection of a spike and the automatic row choice), because the large top-level tests
+run the same arrays and these two unit testbenches are the largest unit builds (8.5 CPU-minutes to
+build with coverage). Their runs reach no RTL line or branch that the rest of `make test` misses: with
+them added, `make coverage` lists the same uncovered points and counts 33 more branch points, which
+only the large unit builds instrument and which they all hit. The mutant rows that name one of these
+cases still run it (see `make mutants`). Simulation is 95 % of a top-level case (a third of it in the 64 update lanes), and the
 large testbench takes about 13 minutes to build, so `make test` stays well above the ten minutes aimed
 at. The full-length hold-off and retry case passed on the timing loop change alone and was not run
 again after the merge with the sequencer's. H and V carry different data in every top-level test
 unless the test says why they share it.
 
 Coverage (`make coverage`, from the same `make test`): 96.0 % of the RTL's lines (5,626 of 5,858)
-and 96.1 % of its branches (6,153 of 6,405) over both builds. Three lines are excluded with their
+and 96.1 % of its branches (6,153 of 6,405) over both builds. With the large unit variants moved to
+`make test-slow`, `make test` gives 96.0 % of the lines (5,626 of 5,858) and 96.0 % of the branches
+(6,120 of 6,372). Three lines are excluded with their
 reasons. Every one of the 81 cover bins of the test plan is reached, and none is excluded.
 
 Formal (`make formal`, in the same clone): twelve SymbiYosys tasks pass, in 3.7 minutes on 8 cores,
@@ -121,7 +143,13 @@ minutes on 8 cores, four at a time: 67 mutants were killed by their row's test, 
 equivalent (M03, M13, M30, M31 and M87 by a structural Yosys proof or eqy, M39 and M42 in
 SymbiYosys) and M80 is waived with its reason in the table (a valid flag set during reset that
 reaches only an accumulation which the next slot replaces, reasoned and not proved). The four rows of
-`hd_dfe` (M85 to M88) are killed by cases of `test_dfe.py` or, for M87, proved equivalent.
+`hd_dfe` (M85 to M88) are killed by cases of `test_dfe.py` or, for M87, proved equivalent. Eleven rows
+that named a large-build unit case (M01, M02, M04, M34, M35, M67, M72, M73, M77, M81 and M83) now name
+its small-build twin. Each was applied to a copy and killed by the new case (`python3
+scripts/mutants.py run --table dv/mutants.tsv <id> --test <case>`), which took 19 to 60 CPU-seconds per
+mutant against 208 for M01 on its large case. M43 survives the small case and keeps its large one.
+The stage was not run again after this change, and M66 and M79 still build the large top-level
+testbench.
 
 Accuracy (`make accuracy`, the error budget in the accuracy section of `doc/datapath.rst`). The
 fixed-point stages add less than -62 dB of error against the floating-point chain on the same samples
@@ -356,12 +384,12 @@ with 2,994 beats equal to the model.
 | The loop schedule of the sequencer (`ACQ_SCHED.GEAR_EN` and `CAR_SCHED`) is off at reset and is checked only in the unit test of `hd_acq` | `test_acq.py::test_schedule_bit_exact` compares the gear step and gain set of every slot with the model. No top-level test runs the schedule through `hd_adapt` and `hd_carrier`, and no schedule values have been found that acquire the target's channels, so the reset values keep the earlier behaviour |
 | `RELEASE_MSE` of the trimming is an absolute MSE while the sequencer thresholds are scaled to the order | Its reset value of 32,768 lies above the reset loss threshold from 256-QAM up (15,530 at 256-QAM, 958 at 4096-QAM), so there a restore of trimmed banks cannot come before the loss of lock unless the host commits a lower value with the order |
 | The carrier unit looks up the gain set of a symbol by its count in the cycle that the loop multiplies the gains | The lookup adds an 8-to-1 select and a 2-to-1 select in front of the gain multipliers of `hd_carrier_loop`. `hd_carrier` was not synthesized again, so whether the path meets 480 MHz is not known |
-| Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency words after 12,000 symbols are -76,163 and -20,273 on the flat channel and +9,426 and +36,051 on the two-ray channel (direct path and echo), against -167,772 for the 1 % offset, in the RTL and the model alike (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The ring detector has no usable output at the MER that CMA reaches at 256-QAM (see the carrier row above) |
+| Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat-full]` and `[two_ray-full]`, and their CI runs `[flat-ci]` and `[two_ray-ci]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency words after 12,000 symbols are -76,163 and -20,273 on the flat channel and +9,426 and +36,051 on the two-ray channel (direct path and echo), against -167,772 for the 1 % offset, in the RTL and the model alike (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The ring detector has no usable output at the MER that CMA reaches at 256-QAM (see the carrier row above) |
 | `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` (expected failure, different data on H and V) | The frequency word read at the hand-off was 1.117 of the offset on H against the 5 % the test asks, before the section was merged. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. `[minus1pct-110M]`, an expected failure before, passes with the section in place (words 165,152 and 162,236 against 167,772, DD MER 22.8/22.2 dB). Shortened to 3,000 pull-in symbols, `[plus1pct-6M]` reads words within 5 % but a DD MER of 10.5 dB on H, so the 5 % rule alone does not show a good hand-off. That CI run (`test_fd_pull_in_cma_then_dd_6m[plus1pct-6M]`) is an expected failure with this reason, and the full-length case runs under `make test-slow` (`test_fd_pull_in_cma_then_dd_6m_full[plus1pct-6M]`) |
 | Tone case of `make target-robust` with the section on: seed 0 does not lock within 200,000 symbols | Found in a run stopped after 8 minutes that reached only this seed of the case. The cause has not been looked into, and the other 39 seeds were not run with the section on |
 | Tone case of `make target-robust` judged false in 36 of 40 seeds | The sequencer restarts with a centre gain of 2 or 3 measured in the first whitening, and the link then locks. The notch leaves an MSE of 2.3 to 2.9 % and decision error rates of 1.4 to 3.8 %, so the 1 % judge cannot tell this noisy correct lock from a misconverged one. The top-level tone test judges at 0.1 and passes |
 | 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met in the RTL: `test_top.py::test_4096_accuracy` (36.91/36.75 dB bit-exact, floating point 36.79/35.94 dB), `test_accuracy_top.py::test_phase_noise_4096` (36.52/35.57 dB at the test plan's 22 Hz), `test_carrier_top.py::test_phase_noise_top` (fixed taps, 34.36/34.13 dB) and `make test-accuracy` are expected failures | The best RTL figure at 4096-QAM is 38.3/39.8 dB, from the bring-up at QPSK with the tracking AGC step and the timing loop narrowed in LOCKED (`test_accuracy_top.py::test_bring_up_from_qpsk[4096qam]`). `test_4096_accuracy` and the phase-noise cases run with the sequencer off, so neither the narrowing nor the tracking AGC step acts in them, and the sequencer does not lock blindly at 4096-QAM. The bit-true model reaches 41.42/41.09 dB with every tracking value of the accuracy page and 40.12/39.98 dB at 22 Hz. Those values are not all reset values, and the float budget shows that such a test must run about 15,000 symbols before it measures |
-| Order switch at 4096-QAM under the sequencer (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900. The host bring-up of `test_accuracy_top.py` (acquire at QPSK, then commit the order with the AGC target and the tracking values) switches both ways and holds lock |
+| Order switch at 4096-QAM under the sequencer (`test_acq_order_switch_in_tracking[4096qam]` and its CI run `[4096qam-ci]`, expected failures) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900. The host bring-up of `test_accuracy_top.py` (acquire at QPSK, then commit the order with the AGC target and the tracking values) switches both ways and holds lock |
 | Lock of 1024- and 4096-QAM with the scaled reset thresholds is shown only in the unit test of `hd_acq` | `test_acq.py::test_thresholds_follow_order` checks the scaled thresholds bit-exact on synthetic errors. The top-level order switch tests still write their earlier thresholds, converted to the new register values, and were not run with the reset values |
 | Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD misses the symbol error limit (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | With the direct path and the echo, DD reaches 27.49/27.33 dB, equal to the floating-point chain, with 2.09 %/2.34 % symbol errors against the 1 % the test asks, and 120,034 beats bit-exact. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
 | `test_adapt_top.py::test_small_cma_then_dd` expected failure | After CMA and DD at 1024-QAM and 35 dB the MER against the transmitted symbols is 24.1 dB, 6.6 dB below the 30.7 dB Wiener bound of the run, and the floating-point chain reaches 24.3 dB. Most decisions are wrong at that MER, so DD does not improve on CMA. The MER against the decisions reads 29.8 dB, because the slicer hides the errors that cross a decision boundary |
@@ -373,7 +401,7 @@ with 2,994 beats equal to the model.
 | `hd_front` and `hd_timing` were not synthesized again | The lower bound of the NCO increment adds a 35-bit compare beside the existing upper one, and the narrowing adds two small shift adders in front of the gain registers. Their slack at 480 MHz is not measured |
 | The floating-point chain and the error budget of `make accuracy` have no tracking flag | `floatchain.run` models neither the tracking AGC step nor the narrowing, and `make accuracy` gave the same rows before and after this change |
 | The reset values do not acquire: `DFE_CTRL` resets to 0 (every state OFF) and `ACQ_CTRL.SEQ_EN` to 0 (`test_dfe_top.py::test_reset_values_256qam[echo_8]` and `[nonminimum_phase]`, expected failures) | The architecture asks that the reset values acquire the target's channels with no host write. No schedule that does has been found, so the reset values stay as they were |
-| `test_dfe_top.py::test_echo_8_symbols_256qam_locks` (expected failure) | With the target's settings written by the host, no lock within 30,000 symbols on a -1 dB echo 8 symbols late: the sequencer is in CMA after two restarts |
+| `test_dfe_top.py::test_echo_8_symbols_256qam_locks[full]` and its CI run `[ci]` (expected failures) | With the target's settings written by the host, no lock within 30,000 symbols on a -1 dB echo 8 symbols late: the sequencer is in CMA after two restarts |
 | The guard trips in normal HARD tracking and after a short surge (`test_dfe_top.py::test_guard_trip_in_locked` and `test_guard_trip_256qam_in_locked`, expected failures) | After a 400-symbol surge of +4 dB at 16-QAM the guard trips again at every return to ARMED and lock is lost on the MSE. At 256-QAM it trips in normal tracking even at `WIN` 10 and `TRIP` 8, as the guard study of the decision-feedback page predicts, because the clamp count does not separate error propagation from normal operation. Reacquisition after a held guard took 29,747 symbols and three restarts, against 9,248 for the first lock |
 | Lock lost at 4096-QAM with HARD feedback (`test_dfe_top.py::test_order_switch_with_feedback` and `test_order_switch_4096_qpsk_and_back`, expected failures) | Both polarizations lose lock on the MSE 3,200 and 4,200 symbols after the transmitter switches to 4096-QAM behind a -14 dB echo at 42 dB, in the RTL and the model alike. The tests commit only the order and the thresholds and keep the QPSK front-end loop settings, with which the chain reaches only 27.5 to 33.6 dB at 4096-QAM. The bit-true model run on the recorded input samples with the front-end tracking values committed with the order holds lock to the end, with H 0.2 dB inside the threshold. The feedback taps were never in place in these runs (`|b[5]|` 0.006), because the linear equalizer takes the echo while the section is OFF, so an order switch with the feedback taps in place is not shown |
 | The nonminimum-phase hand-over of design review D1 is not built | The float chain has not shown a schedule that passes with it. The nonminimum-phase echo ends the float blind schedule at 9.0 dB |
@@ -395,7 +423,7 @@ with 2,994 beats equal to the model.
 | The gate build of `hd_tb` leaves out every probe of internal nets | The stage record, the script steps `SLOT`, `TAG`, `FLIGHT`, `TAGSRST` and `SLOTSRST` (which fail in that build) and the power record are not available, and the assertions inside the RTL, the cover points of `hd_cover*.sv` and the power wrapper `hd_power_tb` do not run on a netlist. The datapath reset is rebuilt from the host bus, and only the RTL run checks the rebuild against the register block |
 | The flop and the clock gate of the gate-level test are plain models (`dv/gate/asap7_seq_cells.v`) | Verilator turns the UDP tables of the PDK's sequential models into processes triggered by every input of every instance, which doubled the C++ of the slicer's part of the netlist (52 MB against 27 MB). The reset check in Icarus keeps the PDK's models |
 | `.ci/run` not measured on two cores | The clean-clone run on 8 cores passed as one run (see CI above). No run pinned to two cores was made, so whether the stages fit in 120 minutes on two cores is not known. At 30 minutes of `make test` on 8 cores the test stage alone would take about two hours on two |
-| `make test` takes 30.2 minutes on 8 cores (with a layout beside it), against the ten minutes aimed at | Most of a top-level case is the Verilator run of the large testbench, which simulated 1,500 to 2,600 cycles per CPU second on a loaded machine, 95 % of it in the design and a third in the 64 update lanes. The large testbench takes about 13 minutes to build. The CI-sized scenarios shortened the acquisition cases, and the tests added in this release (judging against the transmitted symbols, the QPSK misconverged eye, the direct path in the two-ray cases) lengthened others. A compiler cache for the testbench builds cut a unit mutant's build from 45 s to 8 s and gave nothing on a top-level mutant, because Verilator renumbers its temporaries across the model, and it was kept out |
+| `make test` was not measured on a machine of its own in this release | On this branch `make test` with four workers and one build slot (`JOBS=4`, `HD_BUILD_SLOTS=1`, the large top-level testbench already built) took 55.6 minutes on the shared 8-core machine at a load of 15 to 18, with 519 passed and 15 expected failures. It used 73.2 CPU-minutes (`/usr/bin/time -v make test`), and the large top-level testbench with coverage takes another 9.3 CPU-minutes to build (6.0 minutes on 4 threads), so a clean run needs about 83 CPU-minutes, or about 42 minutes on two busy cores. The top-level cases take most of it (`test_acq_top.py` 17.0, `test_dfe_top.py` 11.2 and `test_carrier_top.py` 10.1 CPU-minutes). Each case's setup and call time in CPU seconds is written to `build/cpu` during the run. The longest single case is `test_idle_periods_and_resets[28M]` (218 CPU-seconds), which has no CI size yet, and neither have the guard-trip and order-switch expected failures of `test_dfe_top.py` (95 to 111 CPU-seconds each) |
 | Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
 | One mutant waived (M80) | See the mutant results above. It is not proved equivalent |
 | `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
