@@ -261,19 +261,22 @@ def print_settings(order):
               flush=True)
 
 
-def held_lock(after=0):
-    """Stop rule of a run: both flags set over the last HELD_LOCK symbols, all of them after `after`."""
+def held_lock(after=0, length=HELD_LOCK):
+    """Stop rule of a run: both flags set over the last `length` symbols, all of them after `after`."""
     def until(n, records):
-        return n + 1 - HELD_LOCK >= after and bool(records["locks"][:, n + 1 - HELD_LOCK:n + 1].all())
+        return n + 1 - length >= after and bool(records["locks"][:, n + 1 - length:n + 1].all())
     return until
 
 
-def model_run(re, im, order, until=None, **acq_fields):
+def model_run(re, im, order, until=None, changes=None, **acq_fields):
+    """Bit-true chain with the sequencer; changes, {unit: fields}, go over the settings of the run."""
     valid = np.ones(re.shape, bool)
     cfg = run_cfg(order)
     for unit, fields in MODEL_SETTINGS[order].items():
         cfg[unit].update(fields)
     cfg["acq"].update(acq_fields)
+    for unit, fields in (changes or {}).items():
+        cfg[unit].update(fields)
     return chain.run(re, im, valid, cfg, centre_taps(), build="large", sequencer=True, until=until)
 
 
@@ -527,6 +530,135 @@ def trace_acq(seed, symbols):
               f"{disp[1]:7.0f} {window['P'][0]:5d} {flags:>12} {freq[0, m]:8d} {freq[1, m]:8d}", flush=True)
 
 
+# Schedule study at 256-QAM
+
+# Eight seeds spread over the echo delays and levels, and the nonminimum-phase echo under its own number
+STUDY_SEEDS = (0, 2, 8, 11, 13, 20, 25, 33)
+STUDY_NMP = 1000
+STUDY_HELD = 2048
+
+# Schedules of the study, as changes to the settings of make target-acq
+STUDY_SCHEDULES = {
+    "target": {},
+    "probe": {"acq": {"disp_open": 1, "t_cma": 40000}},
+    "open32k": {"acq": {"disp_open": 0x8000}},
+    "open32k-dd17": {"acq": {"disp_open": 0x8000, "mse_dd": acq.mse_register(17700, 3)}},
+    "gears-dd17": {"acq": {"disp_open": 0x8000, "mse_dd": acq.mse_register(17700, 3), "gear_en": 1,
+                           "step_gear": ((1, 14), (1, 14), (1, 15), (1, 16)),
+                           "disp_gear": (0x8000, 0x8000, 0x8000)}},
+}
+
+# CMA gears with a longer last gear, faster SAG and DD steps, and a longer SAG so that a slow SAG hands off
+# instead of restarting
+_GEARS = STUDY_SCHEDULES["gears-dd17"]["acq"]
+STUDY_SCHEDULES.update({
+    "gears-sag30": {"acq": dict(_GEARS, t_sag=30000)},
+    "gears-fast": {"acq": dict(_GEARS, t_sag=30000), "adapt": {"step_sag": (1, 13), "step_dd": (1, 14)}},
+    "gears-dd20": {"acq": dict(_GEARS, t_sag=30000, mse_dd=acq.mse_register(20000, 3))},
+    "gears-long": {"acq": dict(_GEARS, t_sag=30000, step_gear=((1, 14), (1, 15), (1, 16), (1, 17)),
+                               disp_gear=(0x8000, 0x6000, 0x5000), disp_open=0x5000)},
+})
+
+# Longer DD as well, with the steps of gears-fast or larger ones, since a restart after 40,000 symbols
+# cannot lock within the target's 60,000 anyway
+STUDY_SCHEDULES.update({
+    "fast-long": {"acq": dict(_GEARS, t_sag=30000, t_dd=30000), "adapt": {"step_sag": (1, 13), "step_dd": (1, 14)}},
+    "faster-long": {"acq": dict(_GEARS, t_sag=30000, t_dd=30000), "adapt": {"step_sag": (1, 13), "step_dd": (1, 13)},
+                    "dfe": {"step_hard": (1, 13)}},
+    "fast-long-dd20": {"acq": dict(_GEARS, t_sag=30000, t_dd=30000, mse_dd=acq.mse_register(20000, 3)),
+                       "adapt": {"step_sag": (1, 13), "step_dd": (1, 14)}},
+})
+
+# The same with the carrier schedule, which weights the DD detector by the decision level until lock
+for _name in ("target", "open32k", "open32k-dd17", "gears-dd17"):
+    STUDY_SCHEDULES[_name + "-weight"] = {unit: dict(fields) for unit, fields in STUDY_SCHEDULES[_name].items()}
+    STUDY_SCHEDULES[_name + "-weight"].setdefault("acq", {})["car_sched"] = 1
+
+
+def ideal_carrier(setup):
+    """Carrier pinned to the offset of a seed: integrator at the true word, no detector pull, no integral path."""
+    return {"fd_en": 0, "ki": (0, 9), "freq_init": int(round(-setup["offset"] * (1 << 24)))}
+
+
+def study_changes(name, setup, ideal):
+    changes = {unit: dict(fields) for unit, fields in STUDY_SCHEDULES[name].items()}
+    if ideal:
+        changes.setdefault("carrier", {}).update(ideal_carrier(setup))
+    return changes
+
+
+def state_path(states):
+    """First symbol and name of every state the run passed through, in order."""
+    edges = [0] + [int(e) for e in np.flatnonzero(np.diff(states)) + 1]
+    return [(edge, acq.STATE_NAMES[int(states[edge])]) for edge in edges]
+
+
+def study_case(job):
+    seed, name, ideal = job
+    order = 3
+    setup = acq_setup(seed, "nonminimum" if seed == STUDY_NMP else None)
+    start = time.time()
+    re, im = samples(setup["index"], order, setup["echoes"], setup["offset"] * BAUD, 30.0, setup["rng"])
+    result = model_run(re, im, order, until=held_lock(length=STUDY_HELD),
+                       changes=study_changes(name, setup, ideal))
+    first, false_windows = judge_model(result, setup["index"], order, JUDGE_RATE[order])
+    states = result["adapt"]["states"]
+    windows = []
+    for window in result["adapt"]["seq"].windows:
+        m = window["m"]
+        if m >= states.size:
+            break
+        disp = [window["D"][p] * (1 << 32) / max(window["P"][p], 1) ** 2 for p in range(2)]
+        windows.append((m, acq.STATE_NAMES[int(states[m])], int(window["gear"]), [int(e) for e in window["E"][:2]],
+                        disp, [int(f) for f in result["carrier"]["freq"][:2, m]]))
+    return {"seed": seed, "kind": setup["kind"], "delay": setup["delay"], "level": setup["level"],
+            "offset": setup["offset"], "first": first, "false": false_windows,
+            "locked": all(f is not None and f < ACQ_LIMIT for f in first) and false_windows == 0,
+            "restarts": int(result["adapt"]["seq"].restarts), "path": state_path(states),
+            "word": int(round(-setup["offset"] * (1 << 24))),
+            "windows": windows, "name": name, "seconds": time.time() - start}
+
+
+def study_line(row):
+    path = ", ".join(f"{state} {edge}" for edge, state in row["path"][1:])
+    lock = lock_symbol(row)
+    return (f"[study] {row['name']} seed {row['seed']} (echo {row['delay']:.2f} symbols at {row['level']:.2f} dB, "
+            f"offset {row['offset'] * 100:+.3f} %): {'lock at ' + str(lock) if row['locked'] else 'miss'}, "
+            f"first lock H/V {row['first'][0]}/{row['first'][1]}, false windows {row['false']}, "
+            f"{row['restarts']} restarts, {row['seconds']:.0f} s; path {path}")
+
+
+def target_study(names, seeds, jobs, ideal, windows=False):
+    """Bit-true chain with the sequencer for every schedule and seed, lock count per schedule."""
+    began = time.time()
+    print(f"[study] 256-QAM, 110 Mbaud, 30 dB, schedules {names}, seeds {list(seeds)}, "
+          f"{'carrier pinned to the true offset' if ideal else 'carrier loop as set'}, DD lock within {ACQ_LIMIT} "
+          f"symbols, {jobs} processes", flush=True)
+    print_settings(3)
+    for name in names:
+        print(f"[study] schedule {name}: {STUDY_SCHEDULES[name] or 'the settings above'}", flush=True)
+    cases = [(seed, name, ideal) for name in names for seed in seeds]
+    rows = []
+    with multiprocessing.Pool(jobs, maxtasksperchild=1) as pool:
+        for row in pool.imap_unordered(study_case, cases):
+            rows.append(row)
+            print(study_line(row) + f" ({len(rows)} of {len(cases)} done)", flush=True)
+            if windows:
+                print(f"[study]   seed {row['seed']}: window end, state, gear, MSE H V, dispersion H V, frequency "
+                      f"word H V against {row['word']}", flush=True)
+                for m, state, gear, mse, disp, freq in row["windows"]:
+                    print(f"[study]   {row['seed']:4d} {m:6d} {state:>7} gear {gear} MSE {mse[0]:6d} {mse[1]:6d} "
+                          f"disp {disp[0]:8.0f} {disp[1]:8.0f} freq {freq[0]:8d} {freq[1]:8d}", flush=True)
+
+    # Lock count and lock symbols per schedule
+    for name in names:
+        inside = sorted((r for r in rows if r["name"] == name), key=lambda r: r["seed"])
+        locks = [(r["seed"], lock_symbol(r)) for r in inside if r["locked"]]
+        print(f"[study] {name}: {len(locks)} of {len(inside)} locked, (seed, lock symbol) {locks}", flush=True)
+    print(f"[study] run time {(time.time() - began) / 60:.1f} minutes", flush=True)
+    return len(rows) == len(cases)
+
+
 # Stage comparison of the float and the bit-true chain
 
 COMPARE_SEEDS = (0, 2)
@@ -694,6 +826,145 @@ def target_fd():
     return True
 
 
+# Frequency detectors on the float CMA output
+
+FD4_SEEDS = (0, 2, 8, 11, 13, 20, 25, 33)
+# CMA of the blind schedule with SOFT feedback, longer than its state so the estimators see 24,000
+# settled symbols
+FD4_CMA = ("cma", (1, 14), 36000, "soft", (1, 13))
+FD4_SETTLED = 12000
+FD4_OFFSET = 0.01
+FD4_WINDOWS = (256, 1024, 4096, 8192)
+# Loop gains of the closed frequency loop, as time constants in symbols
+FD4_TAUS = (500, 1000, 2000, 4000)
+FD4_LAGS = (1, 8)
+# A hand-off counts as pulled in within 5 % of the offset, the rule of the carrier unit's pull-in tests
+FD4_TOLERANCE = 0.05
+
+
+def float_cma_output(seed):
+    """Float CMA output of a seed at zero offset, the MER at its end and that of the settled stretch."""
+    setup = acq_setup(seed)
+    rng = np.random.default_rng(BUDGET_SEED + seed)
+    index = draw_symbols(BUDGET_SYMBOLS, 3, rng)
+    re, im = samples(index, 3, setup["echoes"], 0.0, 30.0, rng)
+    budget = wiener.Budget(wiener.equalizer_input(re, im, run_cfg(3)), wiener.symbols_of(index, 3), 3)
+    x = budget.x[budget.skip:]
+    delays = [wiener.coarse_delay(x[:, pol * budget.ntaps:(pol + 1) * budget.ntaps], budget.s[pol, budget.skip:],
+                                  budget.ntaps) for pol in range(budget.spec.npol)]
+    report = budget.adapt([FD4_CMA], record=True, delays=delays)
+    return setup, budget.trace["z"], report[-1][2]
+
+
+def fourth_power_estimate(u, normalize=False, lag=1):
+    """Angle of the mean of u[n]^4 conj(u[n-lag]^4), divided by 4 lag, in cycles per symbol."""
+    v = u ** 4
+    if normalize:
+        v = v / np.maximum(np.abs(v), 1e-12)
+    return np.angle(np.sum(v[lag:] * np.conj(v[:-lag]))) / (4 * lag) / (2 * np.pi)
+
+
+def periodogram_estimate(u):
+    """Peak of the spectrum of u^4, four times padded and interpolated, divided by 4, in cycles per symbol."""
+    size = 4 * u.size
+    spectrum = np.abs(np.fft.fft(u ** 4, size)) ** 2
+    peak = int(np.argmax(spectrum))
+    left, centre, right = spectrum[peak - 1], spectrum[peak], spectrum[(peak + 1) % size]
+    shift = 0.5 * (left - right) / (left - 2 * centre + right) if left - 2 * centre + right != 0 else 0.0
+    cycles = (peak + shift) / size
+    return (cycles - round(cycles)) / 4
+
+
+def ring_estimate(u, gain):
+    """Mean pair output of the model's ring detector over u, divided by its noiseless mean at the offset."""
+    pairs = fd_pairs(u * 2048, 3, run_cfg(3)["carrier"]["fd_ring_tol"], run_cfg(3)["carrier"]["fd_span"])
+    return pairs.mean() / gain if pairs.size else 0.0
+
+
+def fourth_power_loop(u, tau, constant, lag=1):
+    """First-order frequency loop on u driven by Im(v[n] conj(v[n-lag])), v the fourth power of the derotated
+    symbol, with the gain set for a time constant of tau symbols. Returns the estimate after every symbol."""
+    kf = 1.0 / (8 * np.pi * lag * tau * constant)
+    phase, freq = 0.0, 0.0
+    history = np.zeros(lag, complex)
+    track = np.zeros(u.size)
+    for n, value in enumerate(u):
+        v = (value * np.exp(-2j * np.pi * phase)) ** 4
+        freq += kf * (v * np.conj(history[n % lag])).imag
+        history[n % lag] = v
+        phase += freq
+        track[n] = freq
+    return track
+
+
+def target_fd4(seeds, jobs):
+    """Ring detector and fourth-power delay-and-multiply estimator on the float CMA output of the seeds."""
+    print(f"[fd4] 256-QAM, 30 dB, seeds {list(seeds)}, float CMA {FD4_CMA[1][0]}/2^{FD4_CMA[1][1]} with SOFT feedback "
+          f"for {FD4_CMA[2]} symbols at zero offset, turned by {FD4_OFFSET * 100:g} % of the symbol rate after "
+          f"the equalizer; estimators on the symbols after {FD4_SETTLED}, both polarizations, {jobs} processes",
+          flush=True)
+    outputs = {}
+    with multiprocessing.Pool(jobs) as pool:
+        for setup, z, mers in pool.imap_unordered(float_cma_output, seeds):
+            outputs[setup["seed"]] = (z, mers)
+            print(f"[fd4] seed {setup['seed']}: CMA output {mers[0]:.2f}/{mers[1]:.2f} dB MER at its end", flush=True)
+
+    # Noiseless gains of the two detectors at the offset
+    rng = np.random.default_rng(FD_WORD)
+    a = LEVEL_A[3] / 2048.0
+    clean = ((2 * rng.integers(0, 16, 40000) - 15) + 1j * (2 * rng.integers(0, 16, 40000) - 15)) * a
+    turn = np.exp(2j * np.pi * FD4_OFFSET * np.arange(clean.size))
+    ring_gain = fd_pairs(clean * turn * 2048, 3, run_cfg(3)["carrier"]["fd_ring_tol"],
+                         run_cfg(3)["carrier"]["fd_span"]).mean()
+    constant = abs(np.mean(clean ** 4)) ** 2
+    print(f"[fd4] noiseless ring pair mean at the offset {ring_gain:.0f}, |E s^4|^2 {constant:.4f}", flush=True)
+
+    # Bias and spread per window length, as a fraction of the offset
+    print(f"[fd4] estimate per window as a fraction of the offset (1.0 is exact), mean and spread over windows, "
+          f"and the spread in frequency words (2^24 per cycle)", flush=True)
+    print(f"[fd4] {'window':>6} {'count':>5} {'offset %':>8} {'detector':>16} {'mean':>7} {'spread':>7} "
+          f"{'spread words':>12}", flush=True)
+    for window in FD4_WINDOWS:
+        for offset in (FD4_OFFSET, 0.0):
+            values = {"ring": [], "fourth lag 1": [], "unit fourth": [], "fourth lag 8": [], "periodogram": []}
+            for seed in seeds:
+                z, _ = outputs[seed]
+                for pol in range(z.shape[0]):
+                    u = z[pol, FD4_SETTLED:] * np.exp(2j * np.pi * offset * np.arange(z.shape[1] - FD4_SETTLED))
+                    for first in range(0, u.size - window + 1, window):
+                        part = u[first:first + window]
+                        values["ring"].append(ring_estimate(part, ring_gain) * FD4_OFFSET)
+                        values["fourth lag 1"].append(fourth_power_estimate(part))
+                        values["unit fourth"].append(fourth_power_estimate(part, normalize=True))
+                        values["fourth lag 8"].append(fourth_power_estimate(part, lag=8))
+                        values["periodogram"].append(periodogram_estimate(part))
+            for name, found in values.items():
+                found = np.array(found) / FD4_OFFSET
+                print(f"[fd4] {window:6d} {found.size:5d} {offset * 100:8.2f} {name:>16} {found.mean():7.3f} "
+                      f"{found.std():7.3f} {found.std() * FD4_OFFSET * (1 << 24):12.0f}", flush=True)
+
+    # Pull-in of a closed frequency loop from zero, on the whole CMA output
+    print(f"[fd4] closed fourth-power frequency loop from zero at the start of CMA, {FD4_OFFSET * 100:g} % offset: "
+          f"symbol after which the estimate stays within {FD4_TOLERANCE * 100:g} % of the offset, and its spread "
+          f"over the last 8,192 symbols in words", flush=True)
+    for lag, tau in [(lag, tau) for lag in FD4_LAGS for tau in FD4_TAUS]:
+        times, spreads = [], []
+        for seed in seeds:
+            z, _ = outputs[seed]
+            for pol in range(z.shape[0]):
+                u = z[pol] * np.exp(2j * np.pi * FD4_OFFSET * np.arange(z.shape[1]))
+                track = fourth_power_loop(u, tau, constant, lag)
+                outside = np.flatnonzero(np.abs(track - FD4_OFFSET) > FD4_TOLERANCE * FD4_OFFSET)
+                times.append(None if outside.size and outside[-1] == track.size - 1 else
+                             (int(outside[-1]) + 1 if outside.size else 0))
+                spreads.append(np.std(track[-8192:]) * (1 << 24))
+        settled = [t for t in times if t is not None]
+        print(f"[fd4] lag {lag}, tau {tau:5d}: pulled in {len(settled)} of {len(times)}, symbols {times}, worst "
+              f"{max(settled) if settled else None}, spread {min(spreads):.0f} to {max(spreads):.0f} words",
+              flush=True)
+    return True
+
+
 # Guard statistic
 
 GUARD_ECHO = (10.0, -1.0, 0.7)
@@ -857,7 +1128,7 @@ def target_robust(seeds, cases, jobs, minutes=None):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("target", choices=["acq", "robust", "guard", "compare", "fd"])
+    parser.add_argument("target", choices=["acq", "robust", "guard", "compare", "fd", "fd4", "study"])
     parser.add_argument("--seeds", type=int, default=SEEDS, help="number of seeds, 40 for the target")
     parser.add_argument("--first-seed", type=int, default=0)
     parser.add_argument("--cases", nargs="*", default=list(ROBUST_CASES))
@@ -870,6 +1141,12 @@ def main():
                         help="run only the float blind schedule of the acquisition seeds, without the bounds")
     parser.add_argument("--model-only", action="store_true",
                         help="run the acquisition seeds on the bit-true model without the float budget (never passes)")
+    parser.add_argument("--schedule-name", nargs="*", default=["target"], choices=list(STUDY_SCHEDULES),
+                        help="schedules of the study")
+    parser.add_argument("--seed-list", type=int, nargs="*", help="seeds of the study, 1000 for the nonminimum-phase "
+                        "echo")
+    parser.add_argument("--ideal-carrier", action="store_true", help="pin the carrier to the true offset in the study")
+    parser.add_argument("--windows", action="store_true", help="print the window metrics of every study run")
     args = parser.parse_args()
     if args.trace is not None:
         trace_acq(args.trace, args.symbols)
@@ -878,6 +1155,11 @@ def main():
     jobs = default_jobs() if args.jobs is None else max(1, args.jobs)
     if args.target == "guard":
         sys.exit(0 if target_guard() else 1)
+    if args.target == "study":
+        chosen = STUDY_SEEDS if args.seed_list is None else args.seed_list
+        sys.exit(0 if target_study(args.schedule_name, chosen, jobs, args.ideal_carrier, args.windows) else 1)
+    if args.target == "fd4":
+        sys.exit(0 if target_fd4(FD4_SEEDS if args.seed_list is None else args.seed_list, jobs) else 1)
     if args.target == "fd":
         sys.exit(0 if target_fd() else 1)
     if args.target == "compare":
