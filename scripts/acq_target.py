@@ -570,7 +570,7 @@ STUDY_SCHEDULES.update({
 })
 
 # The same with the carrier schedule, which weights the DD detector by the decision level until lock
-for _name in ("target", "open32k", "open32k-dd17", "gears-dd17"):
+for _name in ("target", "open32k", "open32k-dd17", "gears-dd17", "fast-long"):
     STUDY_SCHEDULES[_name + "-weight"] = {unit: dict(fields) for unit, fields in STUDY_SCHEDULES[_name].items()}
     STUDY_SCHEDULES[_name + "-weight"].setdefault("acq", {})["car_sched"] = 1
 
@@ -580,10 +580,17 @@ def ideal_carrier(setup):
     return {"fd_en": 0, "ki": (0, 9), "freq_init": int(round(-setup["offset"] * (1 << 24)))}
 
 
-def study_changes(name, setup, ideal):
+def coarse_carrier(setup, error):
+    """Carrier loop started from the true word off by the fraction error, as after a coarse estimate, detector off."""
+    return {"fd_en": 0, "freq_init": int(round(-setup["offset"] * (1 << 24) * (1 + error)))}
+
+
+def study_changes(name, setup, ideal, coarse=None):
     changes = {unit: dict(fields) for unit, fields in STUDY_SCHEDULES[name].items()}
     if ideal:
         changes.setdefault("carrier", {}).update(ideal_carrier(setup))
+    elif coarse is not None:
+        changes.setdefault("carrier", {}).update(coarse_carrier(setup, coarse))
     return changes
 
 
@@ -594,13 +601,13 @@ def state_path(states):
 
 
 def study_case(job):
-    seed, name, ideal = job
+    seed, name, ideal, coarse = job
     order = 3
     setup = acq_setup(seed, "nonminimum" if seed == STUDY_NMP else None)
     start = time.time()
     re, im = samples(setup["index"], order, setup["echoes"], setup["offset"] * BAUD, 30.0, setup["rng"])
     result = model_run(re, im, order, until=held_lock(length=STUDY_HELD),
-                       changes=study_changes(name, setup, ideal))
+                       changes=study_changes(name, setup, ideal, coarse))
     first, false_windows = judge_model(result, setup["index"], order, JUDGE_RATE[order])
     states = result["adapt"]["states"]
     windows = []
@@ -628,16 +635,20 @@ def study_line(row):
             f"{row['restarts']} restarts, {row['seconds']:.0f} s; path {path}")
 
 
-def target_study(names, seeds, jobs, ideal, windows=False):
+def target_study(names, seeds, jobs, ideal, windows=False, coarse=None):
     """Bit-true chain with the sequencer for every schedule and seed, lock count per schedule."""
     began = time.time()
-    print(f"[study] 256-QAM, 110 Mbaud, 30 dB, schedules {names}, seeds {list(seeds)}, "
-          f"{'carrier pinned to the true offset' if ideal else 'carrier loop as set'}, DD lock within {ACQ_LIMIT} "
-          f"symbols, {jobs} processes", flush=True)
+    carrier_text = "carrier loop as set"
+    if ideal:
+        carrier_text = "carrier pinned to the true offset"
+    elif coarse is not None:
+        carrier_text = f"carrier loop started at the true word times {1 + coarse:g}, frequency detector off"
+    print(f"[study] 256-QAM, 110 Mbaud, 30 dB, schedules {names}, seeds {list(seeds)}, {carrier_text}, DD lock within "
+          f"{ACQ_LIMIT} symbols, {jobs} processes", flush=True)
     print_settings(3)
     for name in names:
         print(f"[study] schedule {name}: {STUDY_SCHEDULES[name] or 'the settings above'}", flush=True)
-    cases = [(seed, name, ideal) for name in names for seed in seeds]
+    cases = [(seed, name, ideal, coarse) for name in names for seed in seeds]
     rows = []
     with multiprocessing.Pool(jobs, maxtasksperchild=1) as pool:
         for row in pool.imap_unordered(study_case, cases):
@@ -838,8 +849,8 @@ FD4_WINDOWS = (256, 1024, 4096, 8192)
 # Loop gains of the closed frequency loop, as time constants in symbols
 FD4_TAUS = (500, 1000, 2000, 4000)
 FD4_LAGS = (1, 8)
-# A hand-off counts as pulled in within 5 % of the offset, the rule of the carrier unit's pull-in tests
-FD4_TOLERANCE = 0.05
+# Capture band of the closed loop around the offset
+FD4_CAPTURE = 0.1
 
 
 def float_cma_output(seed):
@@ -945,23 +956,23 @@ def target_fd4(seeds, jobs):
 
     # Pull-in of a closed frequency loop from zero, on the whole CMA output
     print(f"[fd4] closed fourth-power frequency loop from zero at the start of CMA, {FD4_OFFSET * 100:g} % offset: "
-          f"symbol after which the estimate stays within {FD4_TOLERANCE * 100:g} % of the offset, and its spread "
-          f"over the last 8,192 symbols in words", flush=True)
+          f"first symbol within {FD4_CAPTURE * 100:g} % of the offset, and the mean and spread of the estimate over "
+          f"the last 8,192 symbols as a fraction of the offset", flush=True)
     for lag, tau in [(lag, tau) for lag in FD4_LAGS for tau in FD4_TAUS]:
-        times, spreads = [], []
+        times, means, spreads = [], [], []
         for seed in seeds:
             z, _ = outputs[seed]
             for pol in range(z.shape[0]):
                 u = z[pol] * np.exp(2j * np.pi * FD4_OFFSET * np.arange(z.shape[1]))
-                track = fourth_power_loop(u, tau, constant, lag)
-                outside = np.flatnonzero(np.abs(track - FD4_OFFSET) > FD4_TOLERANCE * FD4_OFFSET)
-                times.append(None if outside.size and outside[-1] == track.size - 1 else
-                             (int(outside[-1]) + 1 if outside.size else 0))
-                spreads.append(np.std(track[-8192:]) * (1 << 24))
-        settled = [t for t in times if t is not None]
-        print(f"[fd4] lag {lag}, tau {tau:5d}: pulled in {len(settled)} of {len(times)}, symbols {times}, worst "
-              f"{max(settled) if settled else None}, spread {min(spreads):.0f} to {max(spreads):.0f} words",
-              flush=True)
+                track = fourth_power_loop(u, tau, constant, lag) / FD4_OFFSET
+                inside = np.flatnonzero(np.abs(track - 1) <= FD4_CAPTURE)
+                times.append(int(inside[0]) if inside.size else None)
+                means.append(track[-8192:].mean())
+                spreads.append(track[-8192:].std())
+        reached = [t for t in times if t is not None]
+        print(f"[fd4] lag {lag}, tau {tau:5d}: {len(reached)} of {len(times)} reached, median "
+              f"{int(np.median(reached)) if reached else None}, worst {max(reached) if reached else None}; end mean "
+              f"{min(means):.3f} to {max(means):.3f}, spread {min(spreads):.3f} to {max(spreads):.3f}", flush=True)
     return True
 
 
@@ -1146,6 +1157,8 @@ def main():
     parser.add_argument("--seed-list", type=int, nargs="*", help="seeds of the study, 1000 for the nonminimum-phase "
                         "echo")
     parser.add_argument("--ideal-carrier", action="store_true", help="pin the carrier to the true offset in the study")
+    parser.add_argument("--coarse-carrier", type=float, help="start the carrier loop of the study at the true word "
+                        "off by this fraction, with the frequency detector off")
     parser.add_argument("--windows", action="store_true", help="print the window metrics of every study run")
     args = parser.parse_args()
     if args.trace is not None:
@@ -1157,7 +1170,8 @@ def main():
         sys.exit(0 if target_guard() else 1)
     if args.target == "study":
         chosen = STUDY_SEEDS if args.seed_list is None else args.seed_list
-        sys.exit(0 if target_study(args.schedule_name, chosen, jobs, args.ideal_carrier, args.windows) else 1)
+        sys.exit(0 if target_study(args.schedule_name, chosen, jobs, args.ideal_carrier, args.windows,
+                                   args.coarse_carrier) else 1)
     if args.target == "fd4":
         sys.exit(0 if target_fd4(FD4_SEEDS if args.seed_list is None else args.seed_list, jobs) else 1)
     if args.target == "fd":
