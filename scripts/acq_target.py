@@ -569,6 +569,9 @@ STUDY_SCHEDULES.update({
                        "adapt": {"step_sag": (1, 13), "step_dd": (1, 14)}},
 })
 
+# The best schedule with the integral path of the carrier loop off, for starts from a coarse frequency
+STUDY_SCHEDULES["fast-long-ki0"] = dict(STUDY_SCHEDULES["fast-long"], carrier={"ki": (0, 9)})
+
 # The same with the carrier schedule, which weights the DD detector by the decision level until lock
 for _name in ("target", "open32k", "open32k-dd17", "gears-dd17", "fast-long"):
     STUDY_SCHEDULES[_name + "-weight"] = {unit: dict(fields) for unit, fields in STUDY_SCHEDULES[_name].items()}
