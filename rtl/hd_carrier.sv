@@ -14,12 +14,16 @@ module hd_carrier
     input  logic                          i_fd_mode,
     input  car_set_e                      i_car_set,
     input  logic                          i_restart,
+    input  logic                          i_cma_y,
     input  logic                          i_valid,
     input  cplx_t        [NPOL-1:0]       i_y,
     input  meta_t                         i_meta,
     output logic                          o_valid,
     output cplx_t        [NPOL-1:0]       o_z,
     output meta_t                         o_meta,
+    input  logic                          i_dfe_valid,
+    input  logic         [NPOL-1:0]       i_dfe_on,
+    input  meta_t                         i_dfe_meta,
     input  logic                          i_dec_valid,
     input  cplx_t        [NPOL-1:0]       i_dec,
     input  cplx_t        [NPOL-1:0]       i_dec_err,
@@ -27,6 +31,7 @@ module hd_carrier
     output logic                          o_err_valid,
     output cplx_t        [NPOL-1:0]       o_err,
     output meta_t                         o_err_meta,
+    output cplx_t        [NPOL-1:0]       o_src,
     output logic         [     1:0][23:0] o_freq,
     output logic         [     1:0][15:0] o_phase,
     output logic         [NPOL-1:0]       o_sat_rot,
@@ -77,11 +82,14 @@ module hd_carrier
   step_t ki_track_sel;
   step_t kf_low_sel;
   order_t order_sel;
+  logic cma_y_r;
+  logic cma_y_sel;
   logic clk_cfg;
   logic unused_inputs;
 
   // The detector choice comes from i_fd_mode, which carries fd_en when the sequencer is off
-  assign unused_inputs = ^{i_cfg.fd_en, i_slot_count[CNT_W-1:8]};
+  assign unused_inputs = ^{i_cfg.fd_en, i_slot_count[CNT_W-1:8], i_dfe_meta.tag,
+                           i_dfe_meta.count[CNT_W-1:SLOT_PTR_W]};
 
   assign load_cfg = i_valid & i_meta.tag;
 
@@ -98,6 +106,7 @@ module hd_carrier
   assign ki_track_sel = load_cfg ? i_cfg.ki_track : ki_track_r;
   assign kf_low_sel = load_cfg ? i_cfg.kf_low : kf_low_r;
   assign order_sel = load_cfg ? i_order : order_r;
+  assign cma_y_sel = load_cfg ? i_cma_y : cma_y_r;
 
   hd_clock_gate u_gate_cfg (
       .i_clk    (i_clk),
@@ -120,6 +129,7 @@ module hd_carrier
       ki_track_r <= i_cfg.ki_track;
       kf_low_r <= i_cfg.kf_low;
       order_r <= i_order;
+      cma_y_r <= i_cma_y;
       freq_init_r <= i_cfg.freq_init;
     end
   end
@@ -225,6 +235,41 @@ module hd_carrier
   always_ff @(posedge clk_order) begin
     dd_order_r[symbol_ptr] <= order_eff;
     dd_weight_slot_r[symbol_ptr] <= dd_weight_eff;
+  end
+
+  // Equalizer output, source choice and section activity of each symbol, held by count until its error
+  logic clk_active;
+  cplx_t [NPOL-1:0] src_y_r[SLOT_DEPTH];
+  logic [SLOT_DEPTH-1:0] src_keep_r;
+  logic [NPOL-1:0] src_on_r[SLOT_DEPTH];
+  logic [SLOT_PTR_W-1:0] src_ptr;
+  cplx_t [NPOL-1:0] z_back;
+
+  always_ff @(posedge clk_order) begin
+    src_y_r[symbol_ptr] <= i_y;
+    src_keep_r[symbol_ptr] <= cma_y_sel;
+  end
+
+  hd_clock_gate u_gate_active (
+      .i_clk    (i_clk),
+      .i_en     (i_en & i_dfe_valid),
+      .i_test_en(i_test_en),
+      .o_clk    (clk_active)
+  );
+
+  always_ff @(posedge clk_active) begin
+    src_on_r[i_dfe_meta.count[SLOT_PTR_W-1:0]] <= i_dfe_on;
+  end
+
+  // Take z turned back where the section ran, unless the host keeps y
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      if (!src_keep_r[src_ptr] && src_on_r[src_ptr][p]) begin
+        o_src[p] = z_back[p];
+      end else begin
+        o_src[p] = src_y_r[src_ptr][p];
+      end
+    end
   end
 
   // Drop the entries of symbols before a restart
@@ -610,6 +655,7 @@ module hd_carrier
         .o_sat_rot         (sat_rot[p]),
         .o_sat_loop        (sat_loop[p]),
         .o_err             (o_err[p]),
+        .o_z_back          (z_back[p]),
         .o_sat_err         (sat_err[p]),
         .o_sat_fd          (sat_fd[p]),
         .o_freq            (freq[p]),
@@ -630,6 +676,7 @@ module hd_carrier
   assign o_meta = meta_t'(rot_meta_all[ROT_STAGES]);
   assign o_err_valid = err_valid_r[ERR_STAGE];
   assign o_err_meta = meta_t'(err_meta_all[ERR_STAGE]);
+  assign src_ptr = o_err_meta.count[SLOT_PTR_W-1:0];
   assign o_sat_rot = sat_rot & {NPOL{pipe_valid_r[ROT_STAGES]}};
   assign o_sat_loop = sat_loop & {NPOL{pipe_valid_r[LOOP_STAGE]}};
   assign o_sat_err = sat_err & {NPOL{err_valid_r[ERR_STAGE]}};
@@ -695,6 +742,23 @@ module hd_carrier
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dec_valid |-> order_count_r[i_dec_meta.count[SLOT_PTR_W-1:0]] == i_dec_meta.count[7:0])
   else $error("hd_carrier: order of symbol %0d not held for its decision", i_dec_meta.count);
+
+  // The error takes the equalizer output and section activity of its own symbol
+  logic [7:0] src_count_r[SLOT_DEPTH];
+  logic [7:0] on_count_r[SLOT_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      src_count_r[symbol_ptr] <= i_meta.count[7:0];
+    end
+    if (i_dfe_valid) begin
+      on_count_r[i_dfe_meta.count[SLOT_PTR_W-1:0]] <= i_dfe_meta.count[7:0];
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_err_valid |-> src_count_r[src_ptr] == o_err_meta.count[7:0] && on_count_r[src_ptr] == o_err_meta.count[7:0])
+  else $error("hd_carrier: source of symbol %0d not held for its error", o_err_meta.count);
 
   // The loop delay stays within eight symbols, and a push precedes the pop of its entry
   assert property (@(posedge i_clk) D_CAR <= 8 && PIPE_STAGES < D_CAR * SLOT_CYCLES)

@@ -62,6 +62,7 @@ module hd_carrier_loop
     output logic                                o_sat_rot,
     output logic                                o_sat_loop,
     output cplx_t                               o_err,
+    output cplx_t                               o_z_back,
     output logic                                o_sat_err,
     output logic                                o_sat_fd,
     output logic        [                 23:0] o_freq,
@@ -336,10 +337,25 @@ module hd_carrier_loop
       .o_pd               (pd_hold)
   );
 
-  // The rotator takes the energy clock, and the error path has no stage 2 register
+  // Section output turned back by the phase of its symbol
+  hd_carrier_derot u_derot (
+      .i_rst_n      (i_rst_n),
+      .i_clk_take   (i_clk_dec[1]),
+      .i_clk_first  (i_clk_dec[2]),
+      .i_clk_second (i_clk_dec[3]),
+      .i_clk_sum    (i_clk_dec[4]),
+      .i_dec        (i_dec),
+      .i_dec_err    (i_dec_err),
+      .i_trig_direct(store_direct_r[store_rd_r]),
+      .i_trig_mirror(store_mirror_r[store_rd_r]),
+      .i_swap       (store_swap_r[store_rd_r]),
+      .o_y          (o_z_back)
+  );
+
+  // The rotator takes the energy clock
   logic unused_clocks;
 
-  assign unused_clocks = ^{i_clk_dec[2], i_clk_rot[8], i_clk_rot[4:2]};
+  assign unused_clocks = ^{i_clk_rot[8], i_clk_rot[4:2]};
 
   assign o_sat_loop = sat_loop_r3;
   assign o_freq = integ_r[INTEG_W-1:FRAC_W];

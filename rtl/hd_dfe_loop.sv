@@ -17,6 +17,7 @@ module hd_dfe_loop
     input  logic                       i_fallback,
     output cplx_t                      o_z,
     output logic                       o_sat,
+    output logic                       o_on,
     output dfe_mode_e                  o_mode,
     output logic                       o_start,
     output logic      [ DFE_LEN_W-1:0] o_start_len,
@@ -192,6 +193,7 @@ module hd_dfe_loop
   cplx_t z_sum;
   cplx_t z_r;
   logic sat_r;
+  logic on_r;
   logic clk_z;
 
   function automatic smp_t subtract(input smp_t r, input logic signed [DFE_SUM_W-1:0] sum,
@@ -236,10 +238,12 @@ module hd_dfe_loop
   end
 
   always_ff @(posedge clk_z) begin
-    z_r <= (mode_r.mode == DFE_OFF) ? i_r : z_sum;
+    z_r  <= (mode_r.mode == DFE_OFF) ? i_r : z_sum;
+    on_r <= mode_r.mode != DFE_OFF;
   end
 
   assign o_z   = z_r;
+  assign o_on  = on_r;
   assign o_sat = sat_r;
 
   // Decide: offset and reciprocal in HARD mode, clamp and round in SOFT mode

@@ -37,6 +37,7 @@ rtl/hd_carrier_mul.sv
 rtl/hd_carrier_fd.sv
 rtl/hd_carrier_rot.sv
 rtl/hd_carrier_err.sv
+rtl/hd_carrier_derot.sv
 rtl/hd_carrier_loop.sv
 rtl/hd_carrier.sv
 rtl/hd_dfe_guard.sv

@@ -132,6 +132,7 @@ module hd_top
   logic err_valid;
   cplx_t [NPOL-1:0] err;
   meta_t err_meta;
+  cplx_t [NPOL-1:0] cma_src;
   logic [1:0][23:0] car_freq;
   logic [1:0][15:0] car_phase;
   logic [NPOL-1:0] sat_rot;
@@ -147,6 +148,7 @@ module hd_top
   logic dfe_valid;
   cplx_t [NPOL-1:0] dfe_z;
   meta_t dfe_meta;
+  logic [NPOL-1:0] dfe_on;
   ctap_t [NPOL-1:0][DFE_TAPS-1:0] dfe_taps;
   dfe_mode_e [NPOL-1:0] dfe_mode;
   logic [NPOL-1:0] dfe_fallback;
@@ -398,12 +400,16 @@ module hd_top
       .i_fd_mode   (car_fd_mode),
       .i_car_set   (car_set),
       .i_restart   (acq_restart),
+      .i_cma_y     (1'b0),
       .i_valid     (eq_valid),
       .i_y         (eq_y),
       .i_meta      (eq_meta),
       .o_valid     (rot_valid),
       .o_z         (rot_z),
       .o_meta      (rot_meta),
+      .i_dfe_valid (dfe_valid),
+      .i_dfe_on    (dfe_on),
+      .i_dfe_meta  (dfe_meta),
       .i_dec_valid (dec_valid),
       .i_dec       (dec),
       .i_dec_err   (dec_err),
@@ -411,6 +417,7 @@ module hd_top
       .o_err_valid (err_valid),
       .o_err       (err),
       .o_err_meta  (err_meta),
+      .o_src       (cma_src),
       .o_freq      (car_freq),
       .o_phase     (car_phase),
       .o_sat_rot   (sat_rot),
@@ -443,6 +450,7 @@ module hd_top
       .o_valid     (dfe_valid),
       .o_z         (dfe_z),
       .o_meta      (dfe_meta),
+      .o_on        (dfe_on),
       .i_tap_we    (dfe_tap_we),
       .i_tap_pol   (tap_path[0]),
       .i_tap_idx   (tap_idx[DFE_IDX_W-1:0]),

@@ -37,6 +37,10 @@ module hd_carrier_tb;
   logic [NPOL-1:0] sat_loop;
   logic [NPOL-1:0] sat_err;
   logic [NPOL-1:0] sat_fd;
+  logic cma_y;
+  int cma_y_arg;
+  logic [NPOL-1:0] dfe_on;
+  cplx_t [NPOL-1:0] src;
 
   logic dec_valid;
   cplx_t [NPOL-1:0] dec;
@@ -84,12 +88,16 @@ module hd_carrier_tb;
       .i_fd_mode   (fd_mode),
       .i_car_set   (CAR_SET_HOST),
       .i_restart   (restart),
+      .i_cma_y     (cma_y),
       .i_valid     (in_valid),
       .i_y         (in_y),
       .i_meta      (in_meta),
       .o_valid     (rot_valid),
       .o_z         (rot_z),
       .o_meta      (rot_meta),
+      .i_dfe_valid (rot_valid),
+      .i_dfe_on    (dfe_on),
+      .i_dfe_meta  (rot_meta),
       .i_dec_valid (dec_valid),
       .i_dec       (dec),
       .i_dec_err   (car_dec_err),
@@ -97,6 +105,7 @@ module hd_carrier_tb;
       .o_err_valid (err_valid),
       .o_err       (err),
       .o_err_meta  (err_meta),
+      .o_src       (src),
       .o_freq      (freq),
       .o_phase     (phase),
       .o_sat_rot   (sat_rot),
@@ -125,6 +134,13 @@ module hd_carrier_tb;
       .o_sat      (sat_llr),
       .o_sat_err  (sat_dec_err)
   );
+
+  // Mark the section of a polarization as running by a pattern of the symbol count
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      dfe_on[p] = rot_meta.count[p] ^ rot_meta.count[2];
+    end
+  end
 
   // Take the carrier error from the slicer or from the injection file
   always_comb begin
@@ -257,6 +273,7 @@ module hd_carrier_tb;
         for (int p = 0; p < NPOL; p++) begin
           $fdisplay(dump_fd, "E %0d %0d %0d %0d %0d", err_meta.count, p, int'(err[p].re),
                     int'(err[p].im), sat_err[p]);
+          $fdisplay(dump_fd, "S %0d %0d %0d %0d", err_meta.count, p, int'(src[p].re), int'(src[p].im));
         end
         num_err++;
       end
@@ -344,6 +361,8 @@ module hd_carrier_tb;
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "hd_carrier_tb: +stim missing");
     if (!$value$plusargs("dump=%s", dump_path)) $fatal(1, "hd_carrier_tb: +dump missing");
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 1000000;
+    if (!$value$plusargs("cma_y=%d", cma_y_arg)) cma_y_arg = 0;
+    cma_y = cma_y_arg != 0;
     inject_on = 1'b0;
     inject_count = 0;
     if ($value$plusargs("inject=%s", inject_path)) begin

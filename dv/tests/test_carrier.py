@@ -14,11 +14,13 @@ import simrun  # noqa: E402
 sys.path.insert(0, str(simrun.ROOT / "dv" / "model"))
 
 from hd_model import carrier as carrier_model  # noqa: E402
+from hd_model import chain  # noqa: E402
+from hd_model import dfe as dfe_model  # noqa: E402
 from hd_model import qam  # noqa: E402
 from hd_model.params import D_CAR, LEVEL_A, NLLR, get_build  # noqa: E402
 
 SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_clock_gate.sv", "rtl/hd_pipe.sv", "rtl/hd_sincos_rom.sv", "rtl/hd_carrier_mul.sv",
-           "rtl/hd_carrier_fd.sv", "rtl/hd_carrier_rot.sv", "rtl/hd_carrier_err.sv",
+           "rtl/hd_carrier_fd.sv", "rtl/hd_carrier_rot.sv", "rtl/hd_carrier_err.sv", "rtl/hd_carrier_derot.sv",
            "rtl/hd_carrier_loop.sv", "rtl/hd_carrier.sv", "rtl/hd_slicer_mul.sv",
            "rtl/hd_slicer_axis.sv", "rtl/hd_slicer_llr.sv", "rtl/hd_slicer.sv", "dv/tb/hd_carrier_tb.sv"]
 PHASE_TURN = 1 << 24
@@ -89,7 +91,7 @@ def make_records(y_re, y_im, reset_cfg, commits, rng, fd_mode=None, restarts=())
 # ---------------------------------------------------------------------------
 # Simulation
 
-def simulate(build, case, records, inject=None):
+def simulate(build, case, records, inject=None, extra=()):
     name = f"carrier2_{build}"
     defines, _ = simrun.file_list(build)
     binary = simrun.build(name, "hd_carrier_tb", SOURCES, defines=defines)
@@ -100,6 +102,7 @@ def simulate(build, case, records, inject=None):
     stim.write_text("\n".join(" ".join(str(x) for x in rec) for rec in records) + "\n")
     max_cycles = 100 + sum(rec[0] + 1 for rec in records) * 2
     plusargs = [f"+stim={stim}", f"+dump={dump}", f"+max_cycles={max_cycles}"]
+    plusargs += list(extra)
     if inject is not None:
         errors = out_dir / f"{case}.inject"
         errors.write_text("\n".join(" ".join(str(int(x)) for x in row.ravel()) for row in inject) + "\n")
@@ -110,7 +113,7 @@ def simulate(build, case, records, inject=None):
     count = len(records) - 1
     seen = {key: np.zeros((npol, count), np.int64)
             for key in ("z_re", "z_im", "sat_rot", "err_re", "err_im", "sat_err", "freq", "phase",
-                        "sat_loop", "sat_llr")}
+                        "sat_loop", "sat_llr", "src_re", "src_im")}
     for key in ("u", "f", "sat_fd"):
         seen[key] = np.zeros((npol, count), np.int64)
     seen["llr"] = np.zeros((npol, count, NLLR), np.int64)
@@ -126,6 +129,8 @@ def simulate(build, case, records, inject=None):
             seen["z_re"][p, n], seen["z_im"][p, n], seen["sat_rot"][p, n] = map(int, f[3:6])
         elif f[0] == "E":
             seen["err_re"][p, n], seen["err_im"][p, n], seen["sat_err"][p, n] = map(int, f[3:6])
+        elif f[0] == "S":
+            seen["src_re"][p, n], seen["src_im"][p, n] = map(int, f[3:5])
         elif f[0] == "F":
             if p >= npol:
                 unused_state.append((int(f[3]), int(f[4])))
@@ -248,6 +253,58 @@ def test_carrier_phase_step():
         settled = np.sum(((decided[0] != sent[0]) | (decided[1] != sent[1]))[step_at + 300:])
         report(f"[carrier] phase step pol {p}: {wrong} symbol errors in total, {settled} after settling")
         assert settled == 0
+    assert failures == 0
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("cma_y", [0, 1])
+def test_carrier_cma_source(build, cma_y):
+    """The source of the CMA term is z turned back by its own phase where the section runs, else y.
+
+    The testbench has no section, so z is the rotator output, and it marks each polarization as
+    running by a pattern of the symbol count. The phase turns through every quadrant, and a burst
+    of full-scale inputs clamps the turned-back value.
+    """
+    npol = get_build(build).npol
+    rng = np.random.default_rng(31 + cma_y)
+    count, order = 1200, 3
+    tx = np.stack([symbols(order, count, rng) for _ in range(npol)])
+    y_re, y_im = np.zeros((npol, count), np.int64), np.zeros((npol, count), np.int64)
+    for p in range(npol):
+        y_re[p], y_im[p] = impair(tx[p], 0.3 + 0.7 * p, 30.0, rng)
+    burst = slice(600, 640)
+    y_re[:, burst] = rng.choice([-32768, 32767], size=(npol, 40))
+    y_im[:, burst] = rng.choice([-32768, 32767], size=(npol, 40))
+    open_loop = dict(TRACK, loop_en=0, freq_init=40000)
+    reset_cfg = {"carrier": open_loop, "slicer": {"order": order, "llr_scale": SCALES}}
+    records = make_records(y_re, y_im, reset_cfg, {}, rng)
+    seen = simulate(build, f"cma_source_{cma_y}", records, extra=[f"+cma_y={cma_y}"])
+    want = expected(build, records, reset_cfg, {})
+    failures = compare(f"cma source {cma_y}", seen, want, records)
+
+    # Reference: the chain model's source of the engine and the sequencer
+    src_re, src_im = np.zeros((npol, count), np.int64), np.zeros((npol, count), np.int64)
+    running = 0
+    for n in range(count):
+        y = (y_re[:, n], y_im[:, n])
+        modes = [{"mode": dfe_model.SOFT if ((n >> p) ^ (n >> 2)) & 1 else dfe_model.OFF} for p in range(npol)]
+        if not cma_y:
+            running += sum(mode["mode"] != dfe_model.OFF for mode in modes)
+            step = {name: want[name][:, n] for name in ("phi", "z_re", "z_im")}
+            y = chain.section_cma_input(y, step, modes)
+        src_re[:, n], src_im[:, n] = y
+    clamped = int(np.count_nonzero((np.abs(src_re) == 32767) | (src_re == -32768)))
+    report(f"[carrier] {build} cma_y {cma_y}: {running} turned-back values, {clamped} at full scale")
+    for key, expect in (("src_re", src_re), ("src_im", src_im)):
+        bad = np.argwhere(seen[key] != expect)
+        if bad.size:
+            failures += 1
+            idx = tuple(bad[0])
+            report(f"[carrier] {build} cma_y {cma_y}: {key} differs in {len(bad)} places, first at {idx}: "
+                   f"expected {expect[idx]}, seen {seen[key][idx]}")
+        else:
+            report(f"[carrier] {build} cma_y {cma_y}: {key} bit-exact over {count} symbols")
+    assert cma_y or running >= npol * count // 4
     assert failures == 0
 
 
