@@ -611,6 +611,19 @@ module hd_adapt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_en && phase1 && update_r && update_seen && decim_same && i_cfg.decim_m1 == decim_seen
       |-> slots_since % (int'(decim_seen) + 1) == 0);
+
+  // The source of a symbol reaches the engine before phase 1 of a later slot replaces its controls
+  logic [ADAPT_SYM_DEPTH-1:0][7:0] ctrl_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en && phase1) begin
+      ctrl_count_r[i_slot_count[ADAPT_SYM_IDX_W-1:0]] <= i_slot_count[7:0];
+    end
+  end
+
+  a_source_in_its_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && i_y_valid |-> ctrl_count_r[i_y_meta.count[ADAPT_SYM_IDX_W-1:0]] == i_y_meta.count[7:0]);
 `endif
 
 endmodule

@@ -345,6 +345,8 @@ module hd_top
   end
 
   // Tap store and adaptation
+  // The engine and the sequencer take the source of the CMA term from the carrier unit, in the cycle
+  // of the derotated error of the same symbol
   hd_adapt u_adapt (
       .i_clk           (i_clk),
       .i_rst_n         (dp_rst_n),
@@ -362,9 +364,9 @@ module hd_top
       .i_slot_phase    (slot_phase),
       .i_slot_count    (slot_count),
       .i_reg_x         (reg_x),
-      .i_y_valid       (eq_valid),
-      .i_y             (eq_y),
-      .i_y_meta        (eq_meta),
+      .i_y_valid       (err_valid),
+      .i_y             (cma_src),
+      .i_y_meta        (err_meta),
       .i_err_valid     (err_valid),
       .i_err           (err),
       .i_err_meta      (err_meta),
