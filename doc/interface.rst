@@ -1100,6 +1100,11 @@ Bits   Field       Access  Reset       Description
 13:8   CENTER      RW      32          Center tap of a restart (16 in the small build)
 21:16  DECIM_M1    RW      0           Update decimation minus one
 27:24  LEAK_SHIFT  RW      0           Tap leakage shift
+28     CMA_Y       RW      0           1 takes the CMA term, the SAG gate and the
+                                       sequencer terms from the equalizer output for
+                                       every symbol, 0 from the section output turned
+                                       back by the carrier phase wherever the
+                                       decision-feedback section runs
 =====  ==========  ======  ==========  ================================================
 
 EQ_FREEZE (0x104)

@@ -129,7 +129,7 @@ module hd_adapt
 
   // Trimming comes from i_trim with slot timing, mode, centre and initialization from their own ports
   logic unused_inputs;
-  assign unused_inputs = ^{i_bank_en, i_cfg.mode, i_cfg.center, i_cfg.init_mode,
+  assign unused_inputs = ^{i_bank_en, i_cfg.mode, i_cfg.center, i_cfg.init_mode, i_cfg.cma_y,
                            read_count[CNT_W-1:ADAPT_TAG_W],
                            i_y_meta.tag,
                            i_y_meta.count[CNT_W-1:ADAPT_TAG_W], i_err_meta.tag,

@@ -529,6 +529,7 @@ package hd_pkg;
     step_t step_sag;
     step_t step_dd;
     step_t step_track;
+    logic cma_y;
   } cfg_adapt_t;
 
   typedef struct packed {

@@ -90,6 +90,7 @@ module hd_regs_shadow
   localparam int EQ_CTRL_CENTER_LSB = 8;
   localparam int EQ_CTRL_DECIM_M1_LSB = 16;
   localparam int EQ_CTRL_LEAK_SHIFT_LSB = 24;
+  localparam int EQ_CTRL_CMA_Y_LSB = 28;
 
   localparam int STEP_MANT_LSB = 0;
   localparam int STEP_SHIFT_LSB = 4;
@@ -272,6 +273,7 @@ module hd_regs_shadow
         w[EQ_CTRL_CENTER_LSB+:TAP_IDX_W] = c.adapt.center;
         w[EQ_CTRL_DECIM_M1_LSB+:6] = c.adapt.decim_m1;
         w[EQ_CTRL_LEAK_SHIFT_LSB+:4] = c.adapt.leak_shift;
+        w[EQ_CTRL_CMA_Y_LSB] = c.adapt.cma_y;
       end
       SH_EQ_FREEZE: w[3:0] = c.adapt.freeze;
       SH_STEP_WHITEN: begin
@@ -431,6 +433,7 @@ module hd_regs_shadow
         c.adapt.center = w[EQ_CTRL_CENTER_LSB+:TAP_IDX_W];
         c.adapt.decim_m1 = w[EQ_CTRL_DECIM_M1_LSB+:6];
         c.adapt.leak_shift = w[EQ_CTRL_LEAK_SHIFT_LSB+:4];
+        c.adapt.cma_y = w[EQ_CTRL_CMA_Y_LSB];
       end
       SH_EQ_FREEZE: c.adapt.freeze = w[3:0] & 4'((1 << NPATH) - 1);
       SH_STEP_WHITEN: begin

@@ -402,7 +402,7 @@ module hd_top
       .i_fd_mode   (car_fd_mode),
       .i_car_set   (car_set),
       .i_restart   (acq_restart),
-      .i_cma_y     (1'b0),
+      .i_cma_y     (cfg.adapt.cma_y),
       .i_valid     (eq_valid),
       .i_y         (eq_y),
       .i_meta      (eq_meta),

@@ -306,6 +306,8 @@
 #define HD_EQ_CTRL_DECIM_M1_MASK              0x003F0000u
 #define HD_EQ_CTRL_LEAK_SHIFT_LSB             24u
 #define HD_EQ_CTRL_LEAK_SHIFT_MASK            0x0F000000u
+#define HD_EQ_CTRL_CMA_Y_LSB                  28u
+#define HD_EQ_CTRL_CMA_Y_MASK                 0x10000000u
 #define HD_EQ_CTRL_RESET_LARGE                0x00002000u
 #define HD_EQ_CTRL_RESET_SMALL                0x00001000u
 #define HD_EQ_FREEZE_FREEZE_LSB               0u

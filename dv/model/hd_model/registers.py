@@ -17,7 +17,7 @@ LAYOUT = {
     0x08C: ("timing", [("narrow_steps", 0, 4)]),
     0x090: ("timing", [("narrow_period", 0, 16)]),
     0x100: ("adapt", [("mode", 0, 3), ("init_mode", 4, 2), ("center", 8, 6), ("decim_m1", 16, 6),
-                      ("leak_shift", 24, 4)]),
+                      ("leak_shift", 24, 4), ("cma_y", 28, 1)]),
     0x104: ("adapt", [("freeze", 0, 4)]),
     0x180: ("carrier", [("loop_en", 0, 1), ("freeze", 1, 1), ("fd_en", 2, 1), ("dd_weight", 3, 1)]),
     0x184: ("carrier", [("kp.mant", 0, 4), ("kp.shift", 4, 5), ("ki.mant", 16, 4), ("ki.shift", 20, 5)]),
