@@ -63,10 +63,9 @@ ORDER_SETTINGS = {
                 "disp_gear": (0x50000, 0x20000, 0x10000), "car_sched": 0}},
 }
 
-# Model-only settings of the target runs, kept out of run_cfg because the RTL tests share it. The CMA
-# term is taken from the section output, because from the equalizer output CMA and SAG fight the
-# section and DD never converges.
-MODEL_SETTINGS = {1: {}, 3: {"adapt": {"cma_source": 1}}}
+# Model-only settings of the target runs, kept out of run_cfg because the RTL tests share it. None are
+# left: the CMA term is taken from the section output at the reset value of EQ_CTRL.CMA_Y.
+MODEL_SETTINGS = {1: {}, 3: {}}
 
 # Float budget of every seed: the input of the Wiener bound and the stages of the float loop, run at
 # zero carrier offset on noise and data of their own
@@ -562,7 +561,7 @@ def forced_run(tim, first, stop, cma_source, modes, taps, feedback):
     """
     cfg = run_cfg(3)
     cfg["acq"]["seq_en"] = 0
-    cfg["adapt"].update(mode=adapt.EQ_HOLD, cma_source=cma_source)
+    cfg["adapt"].update(mode=adapt.EQ_HOLD, cma_y=1 - cma_source)
     cfg["carrier"].update(loop_en=0, fd_en=0)
     commits = {COMPARE_MARGIN + at: {"adapt": {"mode": mode}} for at, mode in modes}
     sets = chain.committed_sets(cfg, commits)
@@ -632,7 +631,7 @@ def target_compare(seeds, jobs):
           f"{', '.join(str(count) for _, _, count in COMPARE_STAGES)} symbols, carrier loop open, {jobs} processes",
           flush=True)
     print(f"[compare] float: the float budget, float ahead: the same with the CMA term taken ahead of the section, "
-          f"bit-true: the model as the RTL is, bit-true z: the model with cma_source 1", flush=True)
+          f"bit-true: the model with EQ_CTRL.CMA_Y set, bit-true z: the model at the reset value", flush=True)
     rows = {}
     cases = [(seed, variant) for seed in seeds for variant in COMPARE_VARIANTS]
     with multiprocessing.Pool(jobs, maxtasksperchild=1) as pool:

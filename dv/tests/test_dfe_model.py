@@ -447,7 +447,7 @@ def test_chain_section_follows_its_slot_controls():
 
 
 def test_cma_input_is_the_section_output_turned_back():
-    """With cma_source the engine gets z turned back by the carrier phase, within one LSB of the exact rotation."""
+    """Where the section runs, the engine gets z turned back by the carrier phase, within one LSB of the exact rotation."""
     rng = np.random.default_rng(97)
     worst = 0.0
     for _ in range(400):
@@ -468,7 +468,7 @@ def test_cma_input_is_the_section_output_turned_back():
 
 
 def test_cma_source_acts_only_where_the_section_runs():
-    """cma_source changes nothing with the section OFF, and changes the CMA updates with the section SOFT."""
+    """EQ_CTRL.CMA_Y changes nothing with the section OFF, and changes the CMA updates with the section SOFT."""
     re, im, valid = chain_input(1200, 98)
     cfg, taps = chain_cfg()
     cfg["adapt"].update(mode=EQ_CMA, step_cma=(1, 12))
@@ -476,7 +476,7 @@ def test_cma_source_acts_only_where_the_section_runs():
     for soft in (0, 1):
         for source in (0, 1):
             run_cfg = {unit: dict(fields) for unit, fields in cfg.items()}
-            run_cfg["adapt"]["cma_source"] = source
+            run_cfg["adapt"]["cma_y"] = 1 - source
             run_cfg["dfe"] = {"mode_cma": soft, "step_soft": (1, 13)}
             result = chain.run(re, im, valid, run_cfg, taps)
             finals[(soft, source)] = (result["adapt"]["final"], result["tdata"])

@@ -320,11 +320,11 @@ def engine_cfg(fields, build="large"):
 
 
 def section_cma_input(y, step, dfe_step):
-    """Equalizer output for the update engine, replaced by the section output z derotated into the
-    equalizer frame for every polarization whose section is not OFF.
+    """Equalizer output for the update engine and the sequencer, replaced by the section output z
+    derotated into the equalizer frame for every polarization whose section is not OFF.
 
-    Model only (cfg.adapt.cma_source = 1), not in the RTL or the register map. With the section in the
-    loop, a CMA term of y drives the equalizer to cancel the post-cursor that the section already removes.
+    The chain applies it unless EQ_CTRL.CMA_Y (cfg.adapt.cma_y) is set. With the section in the loop,
+    a CMA term of y drives the equalizer to cancel the post-cursor that the section already removes.
     """
     y_re, y_im = np.array(y[0], np.int64), np.array(y[1], np.int64)
     for pol, result in enumerate(dfe_step):
@@ -495,7 +495,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
 
         # Take the CMA term from the section output where the section runs
         cma_y = (y_re[:, n], y_im[:, n])
-        if int(fields.get("cma_source", 0)):
+        if not int(fields["cma_y"]):
             cma_y = section_cma_input(cma_y, step, dfe_step)
 
         # Queue this symbol's error and apply the update due in this slot
