@@ -22,6 +22,7 @@ module hd_carrier
     output cplx_t        [NPOL-1:0]       o_z,
     output meta_t                         o_meta,
     input  logic                          i_dfe_valid,
+    input  cplx_t        [NPOL-1:0]       i_dfe_z,
     input  logic         [NPOL-1:0]       i_dfe_on,
     input  meta_t                         i_dfe_meta,
     input  logic                          i_dec_valid,
@@ -31,7 +32,9 @@ module hd_carrier
     output logic                          o_err_valid,
     output cplx_t        [NPOL-1:0]       o_err,
     output meta_t                         o_err_meta,
+    output logic                          o_src_valid,
     output cplx_t        [NPOL-1:0]       o_src,
+    output meta_t                         o_src_meta,
     output logic         [     1:0][23:0] o_freq,
     output logic         [     1:0][15:0] o_phase,
     output logic         [NPOL-1:0]       o_sat_rot,
@@ -88,8 +91,7 @@ module hd_carrier
   logic unused_inputs;
 
   // The detector choice comes from i_fd_mode, which carries fd_en when the sequencer is off
-  assign unused_inputs = ^{i_cfg.fd_en, i_slot_count[CNT_W-1:8], i_dfe_meta.tag,
-                           i_dfe_meta.count[CNT_W-1:SLOT_PTR_W]};
+  assign unused_inputs = ^{i_cfg.fd_en, i_slot_count[CNT_W-1:8]};
 
   assign load_cfg = i_valid & i_meta.tag;
 
@@ -237,11 +239,21 @@ module hd_carrier
     dd_weight_slot_r[symbol_ptr] <= dd_weight_eff;
   end
 
-  // Equalizer output, source choice and section activity of each symbol, held by count until its error
-  logic clk_active;
+  // Equalizer output and source choice of each symbol, held by count until its section output is
+  // turned back
+  localparam int SRC_STAGES = 4;
+
+  typedef struct packed {
+    meta_t meta;
+    logic [NPOL-1:0] on;
+  } src_side_t;
+
   cplx_t [NPOL-1:0] src_y_r[SLOT_DEPTH];
   logic [SLOT_DEPTH-1:0] src_keep_r;
-  logic [NPOL-1:0] src_on_r[SLOT_DEPTH];
+  logic [SRC_STAGES:1] src_valid_r;
+  logic [SRC_STAGES:1][$bits(src_side_t)-1:0] src_side_all;
+  logic [SRC_STAGES:1] clk_src;
+  src_side_t src_side;
   logic [SLOT_PTR_W-1:0] src_ptr;
   cplx_t [NPOL-1:0] z_back;
 
@@ -250,27 +262,42 @@ module hd_carrier
     src_keep_r[symbol_ptr] <= cma_y_sel;
   end
 
-  hd_clock_gate u_gate_active (
+  // The section's activity travels with its output through the four turn-back cycles
+  hd_pipe #(
+      .WIDTH ($bits(src_side_t)),
+      .STAGES(SRC_STAGES)
+  ) u_src_pipe (
       .i_clk    (i_clk),
-      .i_en     (i_en & i_dfe_valid),
+      .i_rst_n  (i_rst_n),
       .i_test_en(i_test_en),
-      .o_clk    (clk_active)
+      .i_en     (i_en),
+      .i_valid  (i_dfe_valid),
+      .i_data   ({i_dfe_meta, i_dfe_on}),
+      .o_valid  (src_valid_r),
+      .o_data   (src_side_all),
+      .o_clk    (clk_src)
   );
 
-  always_ff @(posedge clk_active) begin
-    src_on_r[i_dfe_meta.count[SLOT_PTR_W-1:0]] <= i_dfe_on;
-  end
+  assign src_side = src_side_t'(src_side_all[SRC_STAGES]);
+  assign src_ptr  = src_side.meta.count[SLOT_PTR_W-1:0];
 
   // Take z turned back where the section ran, unless the host keeps y
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
-      if (!src_keep_r[src_ptr] && src_on_r[src_ptr][p]) begin
+      if (!src_keep_r[src_ptr] && src_side.on[p]) begin
         o_src[p] = z_back[p];
       end else begin
         o_src[p] = src_y_r[src_ptr][p];
       end
     end
   end
+
+  assign o_src_valid = src_valid_r[SRC_STAGES];
+  assign o_src_meta  = src_side.meta;
+
+  logic unused_src;
+
+  assign unused_src = ^{src_valid_r[SRC_STAGES-1:1], src_side_all[SRC_STAGES-1:1]};
 
   // Drop the entries of symbols before a restart
   logic [VOID_W-1:0] void_r;
@@ -478,7 +505,7 @@ module hd_carrier
 
   hd_clock_gate u_gate_store (
       .i_clk    (i_clk),
-      .i_en     ((i_en & (store_push | store_pop)) | ~i_rst_n),
+      .i_en     ((i_en & (store_push | store_pop | i_dfe_valid)) | ~i_rst_n),
       .i_test_en(i_test_en),
       .o_clk    (clk_store)
   );
@@ -619,6 +646,7 @@ module hd_carrier
         .i_clk_index_second(clk_index_second),
         .i_clk_queue       (clk_queue),
         .i_clk_store       (clk_store),
+        .i_clk_src         (clk_src),
         .i_rot_direct      (pipe_valid[6]),
         .i_rot_mirror      (pipe_valid[7]),
         .i_err_mirror      (dec_valid[1]),
@@ -630,6 +658,7 @@ module hd_carrier
         .i_push            (queue_push),
         .i_store_push      (store_push),
         .i_store_pop       (store_pop),
+        .i_src_pop         (i_dfe_valid),
         .i_reload          (reload),
         .i_drop            (drop_0),
         .i_restart_base    (restart_r[2]),
@@ -651,6 +680,7 @@ module hd_carrier
         .i_y               (i_y[p]),
         .i_dec             (i_dec[p]),
         .i_dec_err         (i_dec_err[p]),
+        .i_dfe_z           (i_dfe_z[p]),
         .o_z               (o_z[p]),
         .o_sat_rot         (sat_rot[p]),
         .o_sat_loop        (sat_loop[p]),
@@ -676,7 +706,6 @@ module hd_carrier
   assign o_meta = meta_t'(rot_meta_all[ROT_STAGES]);
   assign o_err_valid = err_valid_r[ERR_STAGE];
   assign o_err_meta = meta_t'(err_meta_all[ERR_STAGE]);
-  assign src_ptr = o_err_meta.count[SLOT_PTR_W-1:0];
   assign o_sat_rot = sat_rot & {NPOL{pipe_valid_r[ROT_STAGES]}};
   assign o_sat_loop = sat_loop & {NPOL{pipe_valid_r[LOOP_STAGE]}};
   assign o_sat_err = sat_err & {NPOL{err_valid_r[ERR_STAGE]}};
@@ -743,22 +772,18 @@ module hd_carrier
     i_dec_valid |-> order_count_r[i_dec_meta.count[SLOT_PTR_W-1:0]] == i_dec_meta.count[7:0])
   else $error("hd_carrier: order of symbol %0d not held for its decision", i_dec_meta.count);
 
-  // The error takes the equalizer output and section activity of its own symbol
+  // The turned-back section output takes the equalizer output of its own symbol
   logic [7:0] src_count_r[SLOT_DEPTH];
-  logic [7:0] on_count_r[SLOT_DEPTH];
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       src_count_r[symbol_ptr] <= i_meta.count[7:0];
     end
-    if (i_dfe_valid) begin
-      on_count_r[i_dfe_meta.count[SLOT_PTR_W-1:0]] <= i_dfe_meta.count[7:0];
-    end
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_err_valid |-> src_count_r[src_ptr] == o_err_meta.count[7:0] && on_count_r[src_ptr] == o_err_meta.count[7:0])
-  else $error("hd_carrier: source of symbol %0d not held for its error", o_err_meta.count);
+    o_src_valid |-> src_count_r[src_ptr] == o_src_meta.count[7:0])
+  else $error("hd_carrier: equalizer output of symbol %0d not held for its source", o_src_meta.count);
 
   // The loop delay stays within eight symbols, and a push precedes the pop of its entry
   assert property (@(posedge i_clk) D_CAR <= 8 && PIPE_STAGES < D_CAR * SLOT_CYCLES)

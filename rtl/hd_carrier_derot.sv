@@ -3,13 +3,11 @@
 module hd_carrier_derot
   import hd_pkg::*;
 (
-    input  logic                         i_rst_n,
     input  logic                         i_clk_take,
     input  logic                         i_clk_first,
     input  logic                         i_clk_second,
     input  logic                         i_clk_sum,
-    input  cplx_t                        i_dec,
-    input  cplx_t                        i_dec_err,
+    input  cplx_t                        i_z,
     input  logic signed [CAR_TRIG_W-1:0] i_trig_direct,
     input  logic signed [CAR_TRIG_W-1:0] i_trig_mirror,
     input  logic                         i_swap,
@@ -30,20 +28,14 @@ module hd_carrier_derot
     return smp_t'(shifted);
   endfunction
 
-  // Cycle 0: the slicer output and its error add up to z exactly
-  logic signed [SMP_W:0] z_re_0;
-  logic signed [SMP_W:0] z_im_0;
+  // Cycle 0: take z and the table values of its symbol
   cplx_t z_r1;
   logic signed [CAR_TRIG_W-1:0] direct_r1;
   logic signed [CAR_TRIG_W-1:0] mirror_r1;
   logic swap_r1;
 
-  assign z_re_0 = (SMP_W + 1)'(i_dec.re) + (SMP_W + 1)'(i_dec_err.re);
-  assign z_im_0 = (SMP_W + 1)'(i_dec.im) + (SMP_W + 1)'(i_dec_err.im);
-
   always_ff @(posedge i_clk_take) begin
-    z_r1.re   <= smp_t'(z_re_0);
-    z_r1.im   <= smp_t'(z_im_0);
+    z_r1      <= i_z;
     direct_r1 <= i_trig_direct;
     mirror_r1 <= i_trig_mirror;
     swap_r1   <= i_swap;
@@ -124,12 +116,5 @@ module hd_carrier_derot
   end
 
   assign o_y = y_r4;
-
-`ifndef SYNTHESIS
-  // The slicer error never clamps, because the decision is the nearest point, so dec + err is z
-  assert property (@(posedge i_clk_take) disable iff (!i_rst_n) (z_re_0[SMP_W] == z_re_0[SMP_W-1])
-                                         && (z_im_0[SMP_W] == z_im_0[SMP_W-1]))
-  else $error("hd_carrier_derot: decision plus error beyond 16 bits");
-`endif
 
 endmodule

@@ -26,6 +26,7 @@ module hd_carrier_loop
     input  logic                                i_clk_index_second,
     input  logic                                i_clk_queue,
     input  logic                                i_clk_store,
+    input  logic        [                  4:1] i_clk_src,
     input  logic                                i_rot_direct,
     input  logic                                i_rot_mirror,
     input  logic                                i_err_mirror,
@@ -37,6 +38,7 @@ module hd_carrier_loop
     input  logic                                i_push,
     input  logic                                i_store_push,
     input  logic                                i_store_pop,
+    input  logic                                i_src_pop,
     input  logic                                i_reload,
     input  logic                                i_drop,
     input  logic                                i_restart_base,
@@ -58,6 +60,7 @@ module hd_carrier_loop
     input  cplx_t                               i_y,
     input  cplx_t                               i_dec,
     input  cplx_t                               i_dec_err,
+    input  cplx_t                               i_dfe_z,
     output cplx_t                               o_z,
     output logic                                o_sat_rot,
     output logic                                o_sat_loop,
@@ -287,12 +290,14 @@ module hd_carrier_loop
   logic signed [CAR_TRIG_W-1:0] store_mirror_r[STORE_DEPTH];
   logic [STORE_DEPTH-1:0] store_swap_r;
   logic [STORE_PTR_W-1:0] store_rd_r;
+  logic [STORE_PTR_W-1:0] store_src_r;
   logic [STORE_PTR_W-1:0] store_wr_r;
   logic [STORE_PTR_W:0] store_fill_r;
 
   always_ff @(posedge i_clk_store) begin
     if (!i_rst_n) begin
       store_rd_r   <= '0;
+      store_src_r  <= '0;
       store_wr_r   <= '0;
       store_fill_r <= '0;
     end else begin
@@ -304,6 +309,9 @@ module hd_carrier_loop
       end
       if (i_store_pop) begin
         store_rd_r <= store_rd_r + 1'b1;
+      end
+      if (i_src_pop) begin
+        store_src_r <= store_src_r + 1'b1;
       end
       store_fill_r <= store_fill_r + (STORE_PTR_W + 1)'(i_store_push)
           - (STORE_PTR_W + 1)'(i_store_pop);
@@ -338,24 +346,24 @@ module hd_carrier_loop
   );
 
   // Section output turned back by the phase of its symbol
+  // The section output of a symbol comes five cycles before its decision, while the error path may
+  // still hold the symbol before, so it reads the store through a pointer of its own.
   hd_carrier_derot u_derot (
-      .i_rst_n      (i_rst_n),
-      .i_clk_take   (i_clk_dec[1]),
-      .i_clk_first  (i_clk_dec[2]),
-      .i_clk_second (i_clk_dec[3]),
-      .i_clk_sum    (i_clk_dec[4]),
-      .i_dec        (i_dec),
-      .i_dec_err    (i_dec_err),
-      .i_trig_direct(store_direct_r[store_rd_r]),
-      .i_trig_mirror(store_mirror_r[store_rd_r]),
-      .i_swap       (store_swap_r[store_rd_r]),
+      .i_clk_take   (i_clk_src[1]),
+      .i_clk_first  (i_clk_src[2]),
+      .i_clk_second (i_clk_src[3]),
+      .i_clk_sum    (i_clk_src[4]),
+      .i_z          (i_dfe_z),
+      .i_trig_direct(store_direct_r[store_src_r]),
+      .i_trig_mirror(store_mirror_r[store_src_r]),
+      .i_swap       (store_swap_r[store_src_r]),
       .o_y          (o_z_back)
   );
 
-  // The rotator takes the energy clock
+  // The rotator takes the energy clock, and the error path has no stage 2 register
   logic unused_clocks;
 
-  assign unused_clocks = ^{i_clk_rot[8], i_clk_rot[4:2]};
+  assign unused_clocks = ^{i_clk_dec[2], i_clk_rot[8], i_clk_rot[4:2]};
 
   assign o_sat_loop = sat_loop_r3;
   assign o_freq = integ_r[INTEG_W-1:FRAC_W];
@@ -420,6 +428,21 @@ module hd_carrier_loop
 
   assert property (@(posedge i_clk_store) disable iff (!i_rst_n) i_store_pop |-> store_fill_r != '0)
   else $error("hd_carrier_loop: rotation store underflow");
+
+  // The section output of a symbol reads an entry that is pushed and not yet popped by the error path
+  logic [STORE_PTR_W:0] src_fill_r;
+
+  always_ff @(posedge i_clk_store) begin
+    if (!i_rst_n) begin
+      src_fill_r <= '0;
+    end else begin
+      src_fill_r <= src_fill_r + (STORE_PTR_W + 1)'(i_store_push) - (STORE_PTR_W + 1)'(i_src_pop);
+    end
+  end
+
+  assert property (@(posedge i_clk_store) disable iff (!i_rst_n)
+    i_src_pop |-> src_fill_r != '0 && src_fill_r <= store_fill_r)
+  else $error("hd_carrier_loop: section output without its rotation entry");
 
   assert property (@(posedge i_clk_store) disable iff (!i_rst_n)
     (i_store_push && !i_store_pop) |-> store_fill_r < (STORE_PTR_W + 1)'(STORE_DEPTH))

@@ -132,7 +132,9 @@ module hd_top
   logic err_valid;
   cplx_t [NPOL-1:0] err;
   meta_t err_meta;
+  logic cma_src_valid;
   cplx_t [NPOL-1:0] cma_src;
+  meta_t cma_src_meta;
   logic [1:0][23:0] car_freq;
   logic [1:0][15:0] car_phase;
   logic [NPOL-1:0] sat_rot;
@@ -345,8 +347,8 @@ module hd_top
   end
 
   // Tap store and adaptation
-  // The engine and the sequencer take the source of the CMA term from the carrier unit, in the cycle
-  // of the derotated error of the same symbol
+  // The engine and the sequencer take the source of the CMA term from the carrier unit, five cycles
+  // ahead of the derotated error of the same symbol
   hd_adapt u_adapt (
       .i_clk           (i_clk),
       .i_rst_n         (dp_rst_n),
@@ -364,9 +366,9 @@ module hd_top
       .i_slot_phase    (slot_phase),
       .i_slot_count    (slot_count),
       .i_reg_x         (reg_x),
-      .i_y_valid       (err_valid),
+      .i_y_valid       (cma_src_valid),
       .i_y             (cma_src),
-      .i_y_meta        (err_meta),
+      .i_y_meta        (cma_src_meta),
       .i_err_valid     (err_valid),
       .i_err           (err),
       .i_err_meta      (err_meta),
@@ -410,6 +412,7 @@ module hd_top
       .o_z         (rot_z),
       .o_meta      (rot_meta),
       .i_dfe_valid (dfe_valid),
+      .i_dfe_z     (dfe_z),
       .i_dfe_on    (dfe_on),
       .i_dfe_meta  (dfe_meta),
       .i_dec_valid (dec_valid),
@@ -419,7 +422,9 @@ module hd_top
       .o_err_valid (err_valid),
       .o_err       (err),
       .o_err_meta  (err_meta),
+      .o_src_valid (cma_src_valid),
       .o_src       (cma_src),
+      .o_src_meta  (cma_src_meta),
       .o_freq      (car_freq),
       .o_phase     (car_phase),
       .o_sat_rot   (sat_rot),
@@ -505,9 +510,9 @@ module hd_top
       .i_slot_phase    (slot_phase),
       .i_slot_count    (slot_count),
       .i_taps          (taps),
-      .i_eq_valid      (err_valid),
+      .i_eq_valid      (cma_src_valid),
       .i_eq_y          (cma_src),
-      .i_eq_meta       (err_meta),
+      .i_eq_meta       (cma_src_meta),
       .i_dec_valid     (dec_valid),
       .i_dec_err       (dec_err),
       .i_dec_meta      (dec_meta),

@@ -40,7 +40,9 @@ module hd_carrier_tb;
   logic cma_y;
   int cma_y_arg;
   logic [NPOL-1:0] dfe_on;
+  logic src_valid;
   cplx_t [NPOL-1:0] src;
+  meta_t src_meta;
 
   logic dec_valid;
   cplx_t [NPOL-1:0] dec;
@@ -96,6 +98,7 @@ module hd_carrier_tb;
       .o_z         (rot_z),
       .o_meta      (rot_meta),
       .i_dfe_valid (rot_valid),
+      .i_dfe_z     (rot_z),
       .i_dfe_on    (dfe_on),
       .i_dfe_meta  (rot_meta),
       .i_dec_valid (dec_valid),
@@ -105,7 +108,9 @@ module hd_carrier_tb;
       .o_err_valid (err_valid),
       .o_err       (err),
       .o_err_meta  (err_meta),
+      .o_src_valid (src_valid),
       .o_src       (src),
+      .o_src_meta  (src_meta),
       .o_freq      (freq),
       .o_phase     (phase),
       .o_sat_rot   (sat_rot),
@@ -269,11 +274,15 @@ module hd_carrier_tb;
         end
         num_z++;
       end
+      if (src_valid) begin
+        for (int p = 0; p < NPOL; p++) begin
+          $fdisplay(dump_fd, "S %0d %0d %0d %0d", src_meta.count, p, int'(src[p].re), int'(src[p].im));
+        end
+      end
       if (err_valid) begin
         for (int p = 0; p < NPOL; p++) begin
           $fdisplay(dump_fd, "E %0d %0d %0d %0d %0d", err_meta.count, p, int'(err[p].re),
                     int'(err[p].im), sat_err[p]);
-          $fdisplay(dump_fd, "S %0d %0d %0d %0d", err_meta.count, p, int'(src[p].re), int'(src[p].im));
         end
         num_err++;
       end
