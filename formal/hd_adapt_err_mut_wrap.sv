@@ -11,7 +11,7 @@ module hd_adapt_err_mut_wrap
     input logic any_track,
     input logic any_slot_valid,
     input logic [1:0] any_slot_phase,
-    input logic [ADAPT_SYM_IDX_W-1:0] any_slot_index,
+    input logic [ADAPT_CTRL_IDX_W-1:0] any_slot_index,
     input logic any_y_valid,
     input cplx_t [NPOL-1:0] any_y,
     input logic [ADAPT_TAG_W-1:0] any_y_count,
@@ -30,7 +30,7 @@ module hd_adapt_err_mut_wrap
   logic track_r;
   logic slot_valid_r;
   logic [1:0] slot_phase_r;
-  logic [ADAPT_SYM_IDX_W-1:0] slot_index_r;
+  logic [ADAPT_CTRL_IDX_W-1:0] slot_index_r;
   logic y_valid_r;
   cplx_t [NPOL-1:0] y_r;
   logic [ADAPT_TAG_W-1:0] y_count_r;

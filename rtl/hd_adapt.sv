@@ -155,7 +155,7 @@ module hd_adapt
       .i_track      (i_track),
       .i_slot_valid (i_slot_valid),
       .i_slot_phase (i_slot_phase),
-      .i_slot_index (i_slot_count[ADAPT_SYM_IDX_W-1:0]),
+      .i_slot_index (i_slot_count[ADAPT_CTRL_IDX_W-1:0]),
       .i_y_valid    (i_y_valid),
       .i_y          (i_y),
       .i_y_count    (i_y_meta.count[ADAPT_TAG_W-1:0]),
@@ -613,17 +613,17 @@ module hd_adapt
       |-> slots_since % (int'(decim_seen) + 1) == 0);
 
   // The source of a symbol reaches the engine before phase 1 of a later slot replaces its controls
-  logic [ADAPT_SYM_DEPTH-1:0][7:0] ctrl_count_r;
+  logic [ADAPT_CTRL_DEPTH-1:0][7:0] ctrl_count_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en && phase1) begin
-      ctrl_count_r[i_slot_count[ADAPT_SYM_IDX_W-1:0]] <= i_slot_count[7:0];
+      ctrl_count_r[i_slot_count[ADAPT_CTRL_IDX_W-1:0]] <= i_slot_count[7:0];
     end
   end
 
   a_source_in_its_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_en && i_y_valid |-> ctrl_count_r[i_y_meta.count[ADAPT_SYM_IDX_W-1:0]] == i_y_meta.count[7:0]);
+      i_en && i_y_valid |-> ctrl_count_r[i_y_meta.count[ADAPT_CTRL_IDX_W-1:0]] == i_y_meta.count[7:0]);
 `endif
 
 endmodule

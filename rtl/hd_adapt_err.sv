@@ -17,7 +17,7 @@ module hd_adapt_err
     input  logic                           i_track,
     input  logic                           i_slot_valid,
     input  logic     [                1:0] i_slot_phase,
-    input  logic     [ADAPT_SYM_IDX_W-1:0] i_slot_index,
+    input  logic     [ADAPT_CTRL_IDX_W-1:0] i_slot_index,
     input  logic                           i_y_valid,
     input  cplx_t    [           NPOL-1:0] i_y,
     input  logic     [    ADAPT_TAG_W-1:0] i_y_count,
@@ -35,7 +35,6 @@ module hd_adapt_err
   localparam int SYM_IDX_W = ADAPT_SYM_IDX_W;
   localparam int ERR_IDX_W = $clog2(ADAPT_ERR_DEPTH);
   localparam int TAG_W = ADAPT_TAG_W;
-  localparam int ERR_WAIT = 5;
   localparam int K_W = 25;
   localparam int P_W = 34;
   localparam int Q_W = 23;
@@ -96,7 +95,7 @@ module hd_adapt_err
   logic clk_u;
   logic clk_file;
 
-  ctrl_t [ADAPT_SYM_DEPTH-1:0] ctrl_r;
+  ctrl_t [ADAPT_CTRL_DEPTH-1:0] ctrl_r;
   sym_t [ADAPT_SYM_DEPTH-1:0] sym_r;
   entry_t [ADAPT_ERR_DEPTH-1:0] file_r;
   logic [ADAPT_ERR_DEPTH-1:0] file_valid_r;
@@ -195,9 +194,9 @@ module hd_adapt_err
     end
   end
 
-  // The source of symbol n arrives 32 cycles after its slot starts (30 in the small build), one cycle
-  // before phase 1 of slot n + ADAPT_SYM_DEPTH replaces its control entry
-  assign y_ctrl = ctrl_r[i_y_count[SYM_IDX_W-1:0]];
+  // The source of symbol n arrives 35 cycles after its slot starts (33 in the small build), after
+  // phase 1 of slot n + 8, so the controls are kept for 16 slots
+  assign y_ctrl = ctrl_r[i_y_count[ADAPT_CTRL_IDX_W-1:0]];
   assign y_pass = i_y_valid & (y_ctrl.mode != EQ_HOLD);
   assign y_cma  = i_y_valid & ((y_ctrl.mode == EQ_CMA) | (y_ctrl.mode == EQ_SAG));
 
@@ -381,52 +380,8 @@ module hd_adapt_err
     end
   end
 
-  // Hold the derotated error until the CMA term of its symbol is queued
-  // The top feeds the source of the CMA term in the cycle of the error of the same symbol, so the
-  // error waits the ERR_WAIT cycles that the output side takes to write the queue entry.
-  typedef struct packed {
-    cplx_t [NPOL-1:0] err;
-    logic [TAG_W-1:0] count;
-  } wait_t;
-
-  wait_t wait_in;
-  logic [ERR_WAIT:1] wait_vld;
-  logic [ERR_WAIT:1][$bits(wait_t)-1:0] wait_all;
-  logic [ERR_WAIT:1] clk_wait;
-  wait_t wait_out;
-  logic err_valid;
-  cplx_t [NPOL-1:0] err_in;
-  logic [TAG_W-1:0] err_count;
-
-  assign wait_in.err   = i_err;
-  assign wait_in.count = i_err_count;
-
-  hd_pipe #(
-      .WIDTH ($bits(wait_t)),
-      .STAGES(ERR_WAIT)
-  ) u_wait (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_test_en(i_test_en),
-      .i_en     (i_en),
-      .i_valid  (i_err_valid),
-      .i_data   (wait_in),
-      .o_valid  (wait_vld),
-      .o_data   (wait_all),
-      .o_clk    (clk_wait)
-  );
-
-  assign wait_out  = wait_t'(wait_all[ERR_WAIT]);
-  assign err_valid = wait_vld[ERR_WAIT];
-  assign err_in    = wait_out.err;
-  assign err_count = wait_out.count;
-
-  logic unused_wait;
-
-  assign unused_wait = ^{wait_vld[ERR_WAIT-1:1], wait_all[ERR_WAIT-1:1], clk_wait};
-
   // Select the error of the mode
-  assign sym_rd = sym_r[err_count[SYM_IDX_W-1:0]];
+  assign sym_rd = sym_r[i_err_count[SYM_IDX_W-1:0]];
 
   function automatic err_t stop_and_go(smp_t dd, err_t cma);
     return (dd[SMP_W-1] == cma[ADAPT_ERR_W-1]) ? ADAPT_ERR_W'(dd) : '0;
@@ -437,12 +392,12 @@ module hd_adapt_err
       unique case (sym_rd.mode)
         EQ_WHITEN, EQ_CMA: e_sel[p] = sym_rd.e[p];
         EQ_SAG: begin
-          e_sel[p].re = stop_and_go(err_in[p].re, sym_rd.e[p].re);
-          e_sel[p].im = stop_and_go(err_in[p].im, sym_rd.e[p].im);
+          e_sel[p].re = stop_and_go(i_err[p].re, sym_rd.e[p].re);
+          e_sel[p].im = stop_and_go(i_err[p].im, sym_rd.e[p].im);
         end
         EQ_DD: begin
-          e_sel[p].re = ADAPT_ERR_W'(err_in[p].re);
-          e_sel[p].im = ADAPT_ERR_W'(err_in[p].im);
+          e_sel[p].re = ADAPT_ERR_W'(i_err[p].re);
+          e_sel[p].im = ADAPT_ERR_W'(i_err[p].im);
         end
         default: e_sel[p] = '0;
       endcase
@@ -459,10 +414,10 @@ module hd_adapt_err
       t_upd_r <= 1'b0;
       u_upd_r <= 1'b0;
     end else if (i_en) begin
-      r_vld_r <= err_valid;
+      r_vld_r <= i_err_valid;
       t_vld_r <= r_vld_r;
       u_vld_r <= t_vld_r;
-      r_upd_r <= err_valid & (sym_rd.mode != EQ_HOLD);
+      r_upd_r <= i_err_valid & (sym_rd.mode != EQ_HOLD);
       t_upd_r <= r_upd_r;
       u_upd_r <= t_upd_r;
     end
@@ -471,7 +426,7 @@ module hd_adapt_err
   // Stage clock gates of the error side
   hd_clock_gate u_gate_r (
       .i_clk    (i_clk),
-      .i_en     ((i_en & err_valid) | ~i_rst_n),
+      .i_en     ((i_en & i_err_valid) | ~i_rst_n),
       .i_test_en(i_test_en),
       .o_clk    (clk_r)
   );
@@ -495,8 +450,8 @@ module hd_adapt_err
     e_r        <= (sym_rd.mode == EQ_HOLD) ? '0 : e_sel;
     r_step_r   <= (sym_rd.mode == EQ_HOLD) ? '0 : sym_rd.step;
     r_whiten_r <= sym_rd.mode == EQ_WHITEN;
-    r_idx_r    <= err_count[ERR_IDX_W-1:0];
-    r_tag_r    <= err_count[TAG_W-1:0];
+    r_idx_r    <= i_err_count[ERR_IDX_W-1:0];
+    r_tag_r    <= i_err_count[TAG_W-1:0];
   end
 
   // Apply the mantissa
@@ -592,7 +547,7 @@ module hd_adapt_err
   assign o_sat = sat_r;
 
   // Read the entry of the next update slot in phase 3 of the slot before
-  // The entry of symbol n is written 41 cycles after its slot starts (39 in the small build), and
+  // The entry of symbol n is written 44 cycles after its slot starts (42 in the small build), and
   // phase 3 of slot n + D_ADAPT - 1 starts no earlier than 47 cycles after it, so the read never
   // meets the write of its own entry.
   entry_t read_entry;
@@ -639,7 +594,7 @@ module hd_adapt_err
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_y_valid |-> !a_vld_r);
 
   a_error_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_valid |-> !r_vld_r && !t_vld_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_valid |-> !r_vld_r && !t_vld_r);
 
   // Count of the symbol in each queue entry
   logic [ADAPT_SYM_DEPTH-1:0][TAG_W-1:0] sym_tag_r;
@@ -662,7 +617,7 @@ module hd_adapt_err
 
   a_error_after_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_en && err_valid |-> sym_tag_r[err_count[SYM_IDX_W-1:0]] == err_count[TAG_W-1:0]);
+      i_en && i_err_valid |-> sym_tag_r[i_err_count[SYM_IDX_W-1:0]] == i_err_count[TAG_W-1:0]);
 `endif
 
 endmodule

@@ -338,6 +338,8 @@ package hd_pkg;
   localparam int ADAPT_ERR_DEPTH = 2 ** $clog2(D_ADAPT + 1);
   localparam int ADAPT_SYM_DEPTH = 8;
   localparam int ADAPT_SYM_IDX_W = $clog2(ADAPT_SYM_DEPTH);
+  localparam int ADAPT_CTRL_DEPTH = 16;
+  localparam int ADAPT_CTRL_IDX_W = $clog2(ADAPT_CTRL_DEPTH);
   localparam int ADAPT_TAG_W = 8;
   localparam int ENERGY_SHIFT = 14;
   localparam int ENERGY_W = 24;
