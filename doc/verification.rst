@@ -474,6 +474,12 @@ one symbol at a time with the equalizer, carrier, slicer, adaptation and sequenc
 written through the tap window reach the model as ``dfe_taps`` actions. Unless the table says
 otherwise, the runs use 110 Mbaud and the large build.
 
+With the section SOFT or HARD, the adaptation and the sequencer in these runs take the source of
+the CMA term, the section output turned back by the carrier phase. The unit test
+``test_carrier.py::test_carrier_cma_source`` compares that source with ``chain.section_cma_input``
+of the model over 1,200 symbols in both builds, with ``EQ_CTRL.CMA_Y`` at 0 and 1, a phase that
+turns through every quadrant and a burst of full-scale inputs that clamps the turned-back value.
+
 Where a test judges decisions, it compares the LLR signs with the symbols that the transmitter
 model wrote. The limit is 0.1 % of the symbols at QPSK and 16-QAM and 2 % at 256-QAM. The 256-QAM
 limit lies well above the model's own rate on these channels, which is 0.79 % on H and none on V in

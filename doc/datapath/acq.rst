@@ -32,8 +32,8 @@ Port                    Direction Width        Description
 ``i_slot_phase``        in        2            Phase of the slot, 0 to 3
 ``i_slot_count``        in        32           Count of the symbol of the slot
 ``i_taps``              in        ctap_t       Taps as read by the filter (large build only)
-``i_eq_valid``          in        1            Equalizer output strobe
-``i_eq_y``              in        NPOL x 32    Equalizer output y
+``i_eq_valid``          in        1            Strobe of y
+``i_eq_y``              in        NPOL x 32    Source of the CMA term y
 ``i_eq_meta``           in        33           Count and commit tag of y
 ``i_dec_valid``         in        1            Slicer error strobe
 ``i_dec_err``           in        NPOL x 32    Slicer error e = z - d
@@ -113,9 +113,12 @@ count once.
 Terms of the equalizer output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For each polarization, with ``y = (yr, yi)`` the equalizer output of symbol
-``m`` and ``y'`` that of symbol ``m - 1`` (zero before the first symbol
-after a reset):
+In the block ``y`` is the source of the CMA term from the carrier unit, which
+comes with the derotated error of the symbol. It is the equalizer output, or,
+wherever the decision-feedback section runs and ``EQ_CTRL.CMA_Y`` is 0, the
+section output turned back into the equalizer frame (see the carrier page).
+For each polarization, with ``y = (yr, yi)`` that value for symbol ``m`` and
+``y'`` that of symbol ``m - 1`` (zero before the first symbol after a reset):
 
 ============ ============================================================ ==========
 Term         Definition                                                   Width
@@ -639,7 +642,7 @@ on seeds 0 and 2 with the schedule above.
   The float SAG ends these seeds at 21.5 and 22.0 dB, and the float DD, entered on time, takes them
   to 26.3 and 26.6 dB. ``ACQ_MSE_LOSS`` cannot be raised, because it also declares the loss of lock,
   so the hand-off now has a threshold of its own, ``ACQ_MSE_DD``, set to 24,576 at 256-QAM by
-  ``make target-acq``. With ``cma_source`` set (see below) and
+  ``make target-acq``. With the CMA term taken from the section output (see below) and
   the carrier pinned, single runs of the bit-true model on seeds 0 and 2 still did not lock. The
   dispersion of ``z`` opens after 5,000 to 7,000 symbols of CMA, with or without the CMA gears, and
   SAG then stays above an MSE of 17,200. With ``ACQ_MSE_LOSS`` at 18,000 for a trial, DD
@@ -647,12 +650,13 @@ on seeds 0 and 2 with the schedule above.
   SAG ends seed 0 at 21.3 dB and DD reaches 26.4 and 26.7 dB, with the carrier loop closed from the
   phase that CMA left (``KP`` 4 x 2^-1, ``KI`` 0). The sequencer therefore needs a longer CMA before
   SAG as well as a hand-off threshold of its own.
-* CMA and SAG work against the section. ``hd_adapt`` forms the CMA term, and the sign that gates
-  SAG, from the equalizer output ``y`` ahead of the section, and the sequencer takes its terms of
-  the equalizer output from ``y`` too, while the float budget forms them from the section output
-  ``z``. A CMA term of ``y`` asks the butterfly to cancel the post-cursor that the section already
-  removes, so CMA ends 3.4 dB lower on seed 0 and SAG nearly 6 dB lower (see `CMA term behind the
-  section`_). This is also why DD did not converge in an earlier trial with ``ACQ_MSE_LOSS`` raised
+* CMA and SAG worked against the section while ``hd_adapt`` formed the CMA term, and the sign that
+  gates SAG, from the equalizer output ``y`` ahead of the section, and the sequencer took its terms
+  from ``y`` too, whereas the float budget forms them from the section output ``z``. A CMA term of
+  ``y`` asks the butterfly to cancel the post-cursor that the section already removes, so CMA ends
+  3.4 dB lower on seed 0 and SAG nearly 6 dB lower (see `CMA term behind the section`_). The block
+  now takes the term from ``z`` at the reset value of ``EQ_CTRL.CMA_Y``, and ``CMA_Y`` set gives
+  the earlier behaviour. This is also why DD did not converge in an earlier trial with ``ACQ_MSE_LOSS`` raised
   to 24,576. SAG then handed off about 2,000 symbols after it started, from an eye near 16 dB, and
   DD stayed at an MSE of 16,900 to 20,000, because DD at 256-QAM cannot open an eye that closed.
 * The carrier loop does not acquire, and no schedule of its gains can make it acquire. The ring
@@ -681,20 +685,22 @@ Seed Stage Float         Float ahead   Bit-true      Bit-true z
 ==== ===== ============= ============= ============= =============
 
 Float ahead is the float budget with the CMA term taken ahead of the section, as ``hd_adapt`` takes
-it, and it follows the bit-true chain within 0.5 dB at every stage. The widths and roundings of the
+it with ``CMA_Y`` set, and it follows the bit-true chain within 0.5 dB at every stage. The widths and roundings of the
 taps, the accumulators, the steps, the DD error and the section, and the update delays, are
-therefore not the cause. Bit-true z is the model with ``cma_source`` set, and it follows the float
-budget within 0.1 dB at the end of DD.
+therefore not the cause. Bit-true is the model with ``CMA_Y`` set, and bit-true z the model at the
+reset value of ``CMA_Y``, which follows the float budget within 0.1 dB at the end of DD. The table
+was measured before the RTL took the term from ``z``, with the model's earlier setting of the same
+arithmetic, and was not run again.
 
-With ``cfg.adapt.cma_source`` = 1, which exists in the bit-true model only, the chain turns ``z``
-back into the equalizer frame with the rotator's phase (rounded and clamped like the derotated
-error) for every polarization whose section is not OFF. The update engine takes that value in place
-of ``y`` for its CMA term, and the sequencer in place of its equalizer output. Symbols with the
-section OFF, and so every WHITEN symbol, still take ``y``, so a run with the section OFF is
-unchanged. ``make target-acq`` sets ``cma_source`` at 256-QAM. The RTL does not have it. It would
-need the carrier unit to derotate ``z`` beside the slicer error, ``hd_adapt_err`` to start its CMA
-term from that value, which arrives with the error 32 cycles after the slot start rather than with
-``y``, and ``hd_acq`` to take the same value for its terms of the equalizer output.
+With ``EQ_CTRL.CMA_Y`` at its reset value 0, the block and the model turn ``z`` back into the
+equalizer frame with the rotator's phase (rounded and clamped like the derotated error) for every
+polarization whose section is not OFF. The update engine takes that value in place of ``y`` for its
+CMA term and its SAG gate, and the sequencer for its terms. Symbols with the section OFF, and so
+every WHITEN symbol, still take ``y``, so a run with the section OFF is unchanged. The carrier unit
+turns the section output back as it leaves the section, 35 cycles after the slot start, so the CMA
+term is queued before the derotated error of the symbol arrives at 40 cycles and ``D_ADAPT`` did not
+have to change. The sequencer's terms come 22 cycles later than from the equalizer output, well
+inside the 32 symbols of ``ACQ_DELAY``.
 
 Frequency detector at 256-QAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -718,7 +724,7 @@ and 16 dB the turned and the still symbols cannot be told apart, because the ene
 symbol no longer selects the diagonal points. Blind CMA ends seeds 0 and 2 between 13 and 16.5 dB
 (table above), and the float CMA of the budget reaches at most 20.9 dB on any seed, so during CMA the
 detector gives the loop noise and no pull. A schedule of ``KP``, ``KI`` and ``KF`` only scales that
-output. In single runs of the bit-true model on seed 2 (-0.82 %) with ``cma_source`` set, the
+output. In single runs of the bit-true model on seed 2 (-0.82 %) with the CMA term from ``z``, the
 frequency words stayed within 45,000 of zero against the 136,930 needed, or ran away from it, with
 each of these settings:
 
@@ -732,7 +738,7 @@ each of these settings:
 The target's offsets therefore need a frequency detector that works at 13 to 17 dB, or a frequency
 estimate made after the eye has opened, before any gain schedule can help.
 
-``make target-acq`` with this schedule and ``cma_source`` (``python3 scripts/acq_target.py acq
+``make target-acq`` with this schedule and the CMA term from ``z`` (``python3 scripts/acq_target.py acq
 --jobs 3``) locked none of the 40 seeds within 60,000 symbols and missed the nonminimum-phase echo.
 Every channel ended in CMA or SAG, after one to three restarts on all seeds but 29 and 34, which used
 all eight. ``make target-acq`` with the section OFF locked 0 of 40 seeds in the previous release.

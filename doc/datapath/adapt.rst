@@ -54,7 +54,8 @@ Interface
      - Delayed regressor from the filter, one sample per polarization and bank in each phase.
    * - ``i_y_valid``, ``i_y``, ``i_y_meta``
      - in
-     - Equalizer output.
+     - Source of the CMA term from carrier recovery, five cycles ahead of the derotated error of the
+       same symbol (see `Error term`_).
    * - ``i_err_valid``, ``i_err``, ``i_err_meta``
      - in
      - Derotated decision-directed error from carrier recovery. One is expected for every symbol.
@@ -89,9 +90,12 @@ cycle S + f + 4, so
 
     W_{m+1} = update(W_m, error of symbol m - D_ADAPT, regressor of symbol m - D_ADAPT)
 
-at every symbol rate. The derotated error of symbol n arrives 32 cycles after its slot starts in the
-large build (30 in the small build), and its scaled error is written to the error queue four cycles
-later. The queue entry of symbol m - ``D_ADAPT`` is read in phase 3 of slot m - 1 and held in a
+at every symbol rate. The source of the CMA term of symbol n arrives 35 cycles after its slot
+starts in the large build (33 in the small build), and its CMA term is queued four cycles later. The
+derotated error arrives 40 cycles after the slot start (38 in the small build), finds the CMA term
+in the queue, and its scaled error is written to the error queue four cycles later, at 44 cycles.
+The source arrives after phase 1 of slot n + 8, so the mode, order and step sampled in phase 1 of
+each slot are kept for 16 slots (``ADAPT_CTRL_DEPTH``). The queue entry of symbol m - ``D_ADAPT`` is read in phase 3 of slot m - 1 and held in a
 register, so that the recoding of eps into radix-4 digits has a cycle of its own before phase 0 of
 slot m. Phase 3 of slot n + ``D_ADAPT`` - 1 starts at least 47 cycles after slot n, so the entry is
 always there when it is read. The read is tied to the slot count, not to a cycle count, so the loop
@@ -100,8 +104,11 @@ delay stays ``D_ADAPT`` symbols at every symbol rate.
 Error term
 ----------
 
-The error term of symbol n is formed per output p from the equalizer output y = ``i_y[p]`` and
-the derotated error d = ``i_err[p]`` of that symbol. Both are 16-bit integers. The mode is ``i_mode``
+The error term of symbol n is formed per output p from the source y = ``i_y[p]`` and the derotated
+error d = ``i_err[p]`` of that symbol. With ``EQ_CTRL.CMA_Y`` at its reset value 0, y is the
+decision-feedback section output of p turned back into the equalizer frame by the carrier phase of
+the symbol wherever the section of p runs (mode SOFT or HARD), and the equalizer output where it is
+OFF. With ``CMA_Y`` set, y is always the equalizer output. The carrier page gives the turn-back. Both are 16-bit integers. The mode is ``i_mode``
 as sampled in slot n. All shifts below are arithmetic, so floor(v / 2^s) is v >> s.
 
 .. list-table:: Error per mode
@@ -131,11 +138,11 @@ is 0, so in stop-and-go a zero CMA component passes a positive or zero DD compon
 committed ``ORDER`` for symbol n. R2 is E|s|^4 / E|s|^2 of the constellation with half level
 spacing ``LEVEL_A``, rounded to the nearest integer, and is ``CMA_R2`` in the package.
 
-Note that y is taken ahead of the decision-feedback section. With the section in SOFT or HARD mode
-behind a strong echo, the CMA term of y asks the butterfly to cancel the post-cursor that the
-section already removes, and CMA and SAG end several dB below the floating-point chain, which forms
-the term from the section output. The bit-true model can take the term from the section output
-instead (``cma_source``, model only), as the acquisition budget of the sequencer section describes.
+The source follows the section because a CMA term of the equalizer output, with the section in
+SOFT or HARD mode behind a strong echo, asks the butterfly to cancel the post-cursor that the
+section already removes. CMA and SAG then end several dB below the floating-point chain, as the
+acquisition budget of the sequencer section describes. Whitening symbols always run with the
+section OFF, so their error is the equalizer output.
 
 .. list-table:: R2 per order
    :header-rows: 1

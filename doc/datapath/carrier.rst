@@ -31,6 +31,10 @@ Port               Dir    Meaning
 ``o_valid``        out    rotated symbol ``o_z``, 10 cycles after ``i_valid``
 ``i_dec_valid``    in     slicer decision ``i_dec``, error ``i_dec_err = sat16(z - d)``
 ``o_err_valid``    out    derotated error ``o_err``, 4 cycles after ``i_dec_valid``
+``i_dfe_valid``    in     section output ``i_dfe_z`` of the symbol ``i_dfe_meta``
+``i_dfe_on[p]``    in     section of ``p`` not OFF for that symbol
+``o_src_valid``    out    source of the CMA term ``o_src``, ``o_src_meta``, 4 cycles after ``i_dfe_valid``
+``i_cma_y``        in     committed ``EQ_CTRL.CMA_Y``
 ``i_order``        in     committed slicer order (``cfg.slicer.order``)
 ``i_slot_start``   in     phase 0 of the equalizer slot of symbol ``i_slot_count``
 ``i_slot_count``   in     count of the symbol in the current slot
@@ -463,6 +467,29 @@ rotated symbol ``n``::
 
 ``o_sat_err[p]`` is asserted for one cycle together with ``o_err_valid`` when
 either part was clamped. ``o_err_meta`` is the ``i_dec_meta`` of the symbol.
+
+Source of the CMA term
+----------------------
+
+The update engine and the sequencer take their CMA term, the gate of SAG and
+the sequencer terms from ``o_src``. Where the section of ``p`` ran for the
+symbol and ``CMA_Y`` was 0, the section output ``z`` is turned back into the
+equalizer frame with the phase of that symbol::
+
+    o_src.re = sat16((z.re*c + z.im*s + 2^15) >> 16)
+    o_src.im = sat16((z.im*c - z.re*s + 2^15) >> 16)
+
+Otherwise ``o_src`` is the equalizer output ``y`` of the symbol. ``CMA_Y`` is
+taken with the tagged symbol of a commit, like the order. The section output
+comes five cycles before the decision of its symbol, when the error path may
+still hold the symbol before, so the turn-back reads the rotation store
+through a pointer of its own that advances with ``i_dfe_valid``. Four more
+multipliers per polarization form the products in cycles 1 and 2 after
+``i_dfe_valid``, the sums are rounded in cycle 3, and ``o_src`` leaves in
+cycle 4, five cycles ahead of ``o_err`` of the same symbol. ``y`` and
+``CMA_Y`` are kept by count from ``i_valid`` in eight entries. In the block
+the source of symbol ``n`` leaves 22 cycles after its ``i_valid``, and symbol
+``n + 8`` replaces its entry at the earliest in cycle 32.
 
 Pipeline and loop delay
 -----------------------

@@ -11,13 +11,15 @@ without noise enhancement:
 ``DFE_TAPS`` is 16 in both builds. The taps ``b[k]`` are complex Q2.15 values like the equalizer taps.
 The section is diagonal, so each output feeds back only its own symbols. Everything downstream takes
 ``z``: the slicer (decisions, error and LLRs), the carrier's phase detector and its derotated error
-for the adaptation unit, the sequencer's metrics and detectors, and the monitor's MER.
+for the adaptation unit, the sequencer's metrics and detectors, and the monitor's MER. The CMA term
+and SAG gate of the adaptation unit and the sequencer's terms of the equalizer output (energy,
+kurtosis, ring dispersion and lag-one correlation) take ``z`` turned back into the equalizer frame
+by the carrier phase, as long as ``EQ_CTRL.CMA_Y`` is 0. Symbols with the section OFF give them
+``y``, so a run with the section OFF behaves as a block without it.
 
-Two inputs stay ahead of the section. The ring frequency detector selects its symbols on the
-rotator input and forms its fourth power from the rotator output ``r``, because it runs before any
-decision can be trusted. The sequencer's terms of the equalizer output (energy, kurtosis, ring
-dispersion and lag-one correlation) still take ``y``, and only its error terms take the slicer
-error of ``z``.
+The ring frequency detector stays ahead of the section. It selects its symbols on the rotator input
+and forms its fourth power from the rotator output ``r``, because it runs before any decision can be
+trusted.
 
 Because the section works in the decision frame after the rotator, a constant carrier offset turns an
 echo into a constant feedback tap, so the section can work while the carrier loop pulls in.
@@ -59,6 +61,9 @@ Ports
    * - ``o_valid``, ``o_z``, ``o_meta``
      - out
      - Section output to the slicer, a fixed number of cycles after ``i_valid``.
+   * - ``o_on``
+     - out
+     - Per polarization, with ``o_valid``. The effective mode of the output symbol was not OFF.
    * - ``i_tap_we``, ``i_tap_pol``, ``i_tap_idx``, ``i_tap_wdata``, ``o_tap_rdata``
      - in, out
      - Host tap access, with the timing of the adaptation unit's tap port.
@@ -466,3 +471,5 @@ cycles after the carrier's ``i_valid``. ``hd_top`` sets the carrier's ``DEC_DELA
 of ``n + D_CAR`` at 32 cycles. The derotated error of symbol ``n`` reaches the adaptation unit
 40 cycles after its slot starts (38 in the small build), its queue entry is written 4 cycles later,
 and it is read in phase 3 of slot ``n + D_ADAPT - 1``, at least 47 cycles after slot ``n`` starts.
+The source of its CMA term leaves the carrier unit 35 cycles after the slot start, four cycles after
+the section output, so its CMA term is queued before the error arrives.
