@@ -101,11 +101,13 @@ depth of the worst path is counted in cells, buffers included.
      - ``i_cfg`` (integral gain) to ``u_loop/integ_mul_r`` through the integral gain product
        of the loop filter
    * - ``hd_carrier``
-     - 81,059
-     - 10,241
-     - 5,639
-     - 21
-     - ``i_meta`` (tag) through the gain select to ``integ_gain_r1``
+     - 113,307
+     - 14,306
+     - 7,680
+     - -267.0
+     - ``i_meta`` (count) through the lookup of the symbol's gain set to ``integ_gain_r1``. Register
+       to register +436.7 ps, the turn-back of the section output (``hd_carrier_derot``, 9,923
+       cells per polarization) at least +1,140 ps, ``o_src`` +756.9 ps
    * - ``hd_slicer``
      - 42,795
      - 5,675
@@ -190,8 +192,9 @@ The ``hd_timing`` figure before the reciprocal became sequential was 69,628 cell
 with 70 ps of slack, the sequential divider alone went from 7,515 cells to 905, and the shared mu
 multiplier saved another 2,700 cells. ``hd_slicer`` was 108,245 cells and 6,147 flops with 2 ps of
 slack before its LLR multipliers were shared over the slot. ``hd_carrier`` was 62,856 cells without
-the frequency detector, and 121,786 cells with -92 ps once the detector was added and before its
-once-per-symbol arithmetic was folded.
+the frequency detector, 121,786 cells with -92 ps once the detector was added and before its
+once-per-symbol arithmetic was folded, and 81,059 cells with +21 ps before the gain sets of the
+sequencer and the turn-back of the section output.
 
 The ``hd_feq_lane`` and ``hd_feq_tree`` rows were measured with ``make synth UNIT=hd_feq_lane`` and
 ``make synth UNIT=hd_feq_tree``, whose default parameters are those of the large build. Before the
@@ -399,7 +402,7 @@ Unit               Cells (synthesis)   Planned layout
 ``hd_mon``         41,010              Small build
 ``hd_slicer``      42,795              Small build
 ``hd_timing``      62,545              Small build
-``hd_carrier``     81,059              Small build
+``hd_carrier``     113,307             Small build
 ``hd_acq``         not counted         Small build
 ``hd_feq``         446,556             Sub-units (``hd_feq_lane``, ``hd_feq_tree``)
 ``hd_adapt``       about 773,000       Sub-units (``hd_adapt_lane``, ``hd_adapt_err``, and

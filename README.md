@@ -29,7 +29,7 @@ SystemVerilog for the ASAP7 flow.
 | Adaptation | Whitening with the even-distance rule, CMA 2-2, stop-and-go DD and DD-LMS, step as shift and 4-bit mantissa per mode and for tracking, leakage, tap saturation with counted events, decimation 1 to 64, per-path freeze, one complex update multiplier per bank lane folded four to one |
 | Taps | Host access through an indirect window, restart initialization with the reflection of the kept row and automatic row choice from the bank energies of both outputs, bank energies walked one bank per slot by one squarer |
 | Carrier | Rotator after the equalizer, ring-based frequency detector, decision-directed PLL with a loop delay of 8 symbols counted to the feedback section's output and a detector weighted by the decision level for pull-in at 256-QAM and above, hand-off between the two, 4,096-step sine table |
-| Decision feedback | 16 symbol-spaced complex feedback taps per output polarization between the rotator and the slicer, modes OFF, SOFT (clipped output fed back, CMA update) and HARD (decisions fed back, DD-LMS update) chosen per sequencer state, the one-symbol loop closed in the four-cycle slot, step as shift and mantissa per mode, leakage, saturation counts, decimation, freeze, and an error-propagation guard with fallback, dwell and loss of lock |
+| Decision feedback | 16 symbol-spaced complex feedback taps per output polarization between the rotator and the slicer, modes OFF, SOFT (clipped output fed back, CMA update) and HARD (decisions fed back, DD-LMS update) chosen per sequencer state, the equalizer's CMA term, SAG gate and the sequencer's terms taken from the section output turned back into the equalizer frame wherever the section runs, the one-symbol loop closed in the four-cycle slot, step as shift and mantissa per mode, leakage, saturation counts, decimation, freeze, and an error-propagation guard with fallback, dwell and loss of lock |
 | Slicer | Gray-mapped square QAM from 4 to 4,096 points, exact max-log LLRs by index arithmetic on six time-shared lanes, 6-bit LLRs with sign equal to the decision |
 | Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list with a centre gain measured in the first whitening, lock, loss and hand-off thresholds scaled to the committed order, CMA step gears and pull-in, pre-hand-off and tracking carrier gain sets chosen per state, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
 | Monitor | MER per polarization in 1/256 dB, 4,096-symbol constellation capture at four points, coherent tap snapshot of the equalizer and feedback taps that holds updates for 72 slots (12 in the small build) |
@@ -206,7 +206,7 @@ The 40-seed targets ran on the bit-true model:
 
 | Target | Result | Target |
 |---|---|---|
-| `make target-acq`: 256-QAM, 110 Mbaud, 30 dB, offset up to 1 %, two-ray echoes 1 to 10 symbols at -6 to -1 dB and the nonminimum-phase echo | 0 of 40 seeds lock within 60,000 symbols (missed) and the nonminimum-phase echo does not lock, with the section in the schedule of this release, the hand-off threshold `ACQ_MSE_DD` at 24,576 and the model-only `cma_source` (`python3 scripts/acq_target.py acq --jobs 3`, all 41 channels in one run of 17.5 minutes). 28 seeds end their last attempt in DD, 3 in SAG and 9 in CMA, and the nonminimum-phase echo in CMA. Without `ACQ_MSE_DD` every seed ended in CMA or SAG (59.2 minutes at a machine load of about 20), and with the section OFF 0 of 40 locked in the previous release | 38 of 40 |
+| `make target-acq`: 256-QAM, 110 Mbaud, 30 dB, offset up to 1 %, two-ray echoes 1 to 10 symbols at -6 to -1 dB and the nonminimum-phase echo | 0 of 40 seeds lock within 60,000 symbols (missed) and the nonminimum-phase echo does not lock, with the section in the schedule of this release, the hand-off threshold `ACQ_MSE_DD` at 24,576 and the CMA term taken from the section output, then a setting of the model only (`python3 scripts/acq_target.py acq --jobs 3`, all 41 channels in one run of 17.5 minutes). 28 seeds end their last attempt in DD, 3 in SAG and 9 in CMA, and the nonminimum-phase echo in CMA. Without `ACQ_MSE_DD` every seed ended in CMA or SAG (59.2 minutes at a machine load of about 20), and with the section OFF 0 of 40 locked in the previous release | 38 of 40 |
 | `make target-robust`, PN periods 63, 255 and 256, 16-QAM | 0 false locks in 40 seeds each, and every seed locks after the data turns independent | at most 1 false lock per case |
 | `make target-robust`, CW tone 10 dB above the data | 36 of 40 seeds judged false at a decision error rate of 1 % (worst 3.8 %), seed 21 without lock (missed) | at most 1 false lock |
 
@@ -229,8 +229,8 @@ scripts/acq_target.py acq --schedule`) brings 17 of 40 seeds to the threshold (0
 step gears the RTL does not have. Seeds 11 and 20 have a linear bound above the threshold and end
 the float schedule at 23.0 and 24.0 dB, and the nonminimum-phase echo ends at 9.0 dB.
 
-The bit-true model with the same settings, the model-only `cma_source` and the hand-off threshold
-`ACQ_MSE_DD` at 24,576 locked none of the 40 seeds and missed the nonminimum-phase echo (`python3
+The bit-true model with the same settings, the CMA term taken from the section output and the
+hand-off threshold `ACQ_MSE_DD` at 24,576 locked none of the 40 seeds and missed the nonminimum-phase echo (`python3
 scripts/acq_target.py acq --jobs 3`, which is `make target-acq` with three processes, 17.5 minutes on
 the shared 8-core machine). SAG now hands off, and 28 seeds end their last attempt in DD without
 lock, 3 in SAG and 9 in CMA. An earlier run of this release without `ACQ_MSE_DD` (59.2 minutes at a
@@ -240,8 +240,11 @@ are misses that the design owes, and every seed and the nonminimum-phase echo ha
 it (25.40 to 28.45 dB). The causes are listed in the known issues below and described in the budget
 section of `doc/datapath/acq.rst`: the early end of CMA, and the carrier loop, whose ring detector
 has no usable output at the MER of blind CMA. The CMA term ahead of the section, which kept the
-bit-true DD from converging, is taken from the section output in the model (`cma_source`) and not
-yet in the RTL.
+bit-true DD from converging, was then taken from the section output in the model only. The RTL now
+does the same at the reset value of `EQ_CTRL.CMA_Y`, and the model follows that reset value, so the
+model settings of `make target-acq` are empty. `make target-acq` was not run again after this
+change. At 256-QAM it runs the same arithmetic as in the run above, and at 16-QAM (`make
+target-robust`) the section's symbols now also give the CMA term from the section output.
 
 The robustness figures in the table are from the previous release, with the section OFF, and were
 made in several runs, each with part of the seeds. With the section in the schedule of this release
@@ -295,15 +298,15 @@ one unbuffered net before placement (see known issues). The cells per unit in th
 | hd_pwr | 5,452 |
 | hd_out (both) | 3,994 and 8 RAM macros |
 
-`doc/synthesis.rst` gives the cells of every unit. The units synthesized alone (`hd_feq` and
-`hd_dfe` in this release, the others earlier):
+`doc/synthesis.rst` gives the cells of every unit. The units synthesized alone (`hd_feq`,
+`hd_dfe` and `hd_carrier` in this release, the others earlier):
 
 | Unit | Cells | Worst setup slack (ps) |
 |---|---|---|
 | hd_regs | 22,967 | 124 |
 | hd_front | 25,210 | 884 (before the DC and AGC widening) |
 | hd_timing | 62,545 | 70 |
-| hd_carrier | 81,059 | 21 |
+| hd_carrier | 113,307 | -267.0 (from `i_meta` through the gain-set lookup), +436.7 register to register |
 | hd_slicer | 42,795 | 197 |
 | hd_mon | 41,010 | 636 |
 | hd_pwr | 5,445 | 671 |
@@ -338,12 +341,12 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 |---|---|
 | Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40), with the section OFF and with the section in the schedule of this release | Fifteen seeds have a linear bound above the 24.54 dB hand-off threshold and all 40 a DFE bound above it. With the one-step schedule the float chain brings 17 seeds to the threshold, and every echo of -2.5 dB or stronger or later than 7 symbols stays below it, as does the nonminimum-phase echo. The bit-true chain locks none, with 28 seeds ending in DD, for the reasons below |
 | The hand-off threshold `ACQ_MSE_DD` is not yet shown to bring 256-QAM to DD in the bit-true chain | SAG stays at an MSE of 17,500 to 20,000 even with the carrier pinned, above the loss threshold of 16,000. Rule 8 now compares with `ACQ_MSE_DD` (reset 20,706 at 256-QAM, 24,576 in `make target-acq`), and the run of `make target-acq` of this release with it locked no seed (see the results above). With the CMA term formed from the section output in the model, the dispersion of z opens after 5,000 to 7,000 symbols of CMA and SAG then stays above an MSE of 17,200, so the sequencer also needs a longer CMA before SAG |
-| The RTL forms the equalizer's CMA term, the gate of SAG and the sequencer's terms of the equalizer output ahead of the decision-feedback section | With the section in the loop, CMA and SAG then drive the butterfly to cancel the post-cursor that the section removes. On seed 0, with the schedule forced by the host and the carrier loop open, the bit-true chain ends CMA, SAG and DD at 13.1, 16.6 and 16.8 dB against 16.5, 22.5 and 26.6 dB in the float budget, and the float budget with the term moved ahead of the section gives 13.4, 16.6 and 16.8 dB (`python3 scripts/acq_target.py compare`). This is why DD stayed at an MSE of 16,900 to 20,000 in the earlier trial. The model's `cma_source` (model only, set by `make target-acq`) takes the term from the section output turned back into the equalizer frame and reaches 26.5 dB. The RTL change spans `hd_carrier` (derotate z), `hd_adapt_err` (start the CMA term from it, 32 cycles after the slot start) and `hd_acq` (its terms of the equalizer output), and is not made |
-| The carrier loop does not acquire at 256-QAM behind the target's echoes, and no schedule of its gains was found that does | The ring frequency detector has no usable output below about 30 dB MER at 256-QAM. On random symbols its mean pair output at a 0.82 % offset is -2,308 against a spread of 24,767 per pair at 30 dB and cannot be told from zero offset at 20 and 16 dB (`python3 scripts/acq_target.py fd`), while blind CMA ends seeds 0 and 2 at 13 to 16.5 dB. With `cma_source` set, single runs of seed 2 (-0.82 %) with the model's gears and carrier schedule, the detector fed z, `KF` 2^-4 and 2^-6, the detector off with `DD_WEIGHT` and larger `KI`, and the offset cut to -0.2 % did not settle near the 136,930 needed. The detector has to change before a gain schedule can help |
+| The CMA term from the section output (`EQ_CTRL.CMA_Y` at its reset value 0) is shown bit-exact in the RTL but not yet shown to acquire the target's channels | On seed 0, with the schedule forced by the host and the carrier loop open, the model with the term ahead of the section ends CMA, SAG and DD at 13.1, 16.6 and 16.8 dB against 16.5, 22.5 and 26.6 dB in the float budget, and with the term from the section output it reaches 26.5 dB (`python3 scripts/acq_target.py compare`, run before the RTL change). The RTL now forms the term, the gate of SAG and the sequencer's terms from the section output turned back by `hd_carrier_derot`, bit-exact with the model in `test_carrier.py::test_carrier_cma_source` and in the top-level runs listed in the results. `make target-acq`, `make target-robust` and `test_acq_target_top.py` were not run on this change, and `make formal` and `make mutants` were not run either, although `hd_adapt_err` now keeps 16 control entries and the mutant rows of `hd_carrier`, `hd_adapt_err`, `hd_dfe_loop` and `hd_regs_shadow` moved to new line numbers |
+| The carrier loop does not acquire at 256-QAM behind the target's echoes, and no schedule of its gains was found that does | The ring frequency detector has no usable output below about 30 dB MER at 256-QAM. On random symbols its mean pair output at a 0.82 % offset is -2,308 against a spread of 24,767 per pair at 30 dB and cannot be told from zero offset at 20 and 16 dB (`python3 scripts/acq_target.py fd`), while blind CMA ends seeds 0 and 2 at 13 to 16.5 dB. With the CMA term from the section output, single runs of seed 2 (-0.82 %) with the model's gears and carrier schedule, the detector fed z, `KF` 2^-4 and 2^-6, the detector off with `DD_WEIGHT` and larger `KI`, and the offset cut to -0.2 % did not settle near the 136,930 needed. The detector has to change before a gain schedule can help |
 | `make target-acq` was not timed on free cores | The run of this branch took 59.2 minutes on three processes with the machine at a load of about 20. Its channels took 10,538 s in all, which suggests about 22 minutes on eight free cores. The count of processes follows the cores and the available memory (1.5 GB each, against a measured peak of 0.8 GB) |
 | The loop schedule of the sequencer (`ACQ_SCHED.GEAR_EN` and `CAR_SCHED`) is off at reset and is checked only in the unit test of `hd_acq` | `test_acq.py::test_schedule_bit_exact` compares the gear step and gain set of every slot with the model. No top-level test runs the schedule through `hd_adapt` and `hd_carrier`, and no schedule values have been found that acquire the target's channels, so the reset values keep the earlier behaviour |
 | `RELEASE_MSE` of the trimming is an absolute MSE while the sequencer thresholds are scaled to the order | Its reset value of 32,768 lies above the reset loss threshold from 256-QAM up (15,530 at 256-QAM, 958 at 4096-QAM), so there a restore of trimmed banks cannot come before the loss of lock unless the host commits a lower value with the order |
-| The carrier unit looks up the gain set of a symbol by its count in the cycle that the loop multiplies the gains | The lookup adds an 8-to-1 select and a 2-to-1 select in front of the gain multipliers of `hd_carrier_loop`. `hd_carrier` was not synthesized again, so whether the path meets 480 MHz is not known |
+| The carrier unit misses 480 MHz from `i_meta` through the lookup of the gain set (`make synth UNIT=hd_carrier`, -267.0 ps, -4,135.9 ps in total) | The unit looks up the gain set of a symbol by its count in the cycle that the loop multiplies the gains, which adds an 8-to-1 select and a 2-to-1 select in front of the gain multipliers of `hd_carrier_loop`. The failing paths start at the count of `i_meta`, which has the input delay of a unit run, and end in `integ_gain_r1`. Every register-to-register path meets 480 MHz (+436.7 ps). Looking the set up one cycle earlier, when the symbol arrives, would remove the path |
 | Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency words after 12,000 symbols are -76,163 and -20,273 on the flat channel and +9,426 and +36,051 on the two-ray channel (direct path and echo), against -167,772 for the 1 % offset, in the RTL and the model alike (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The ring detector has no usable output at the MER that CMA reaches at 256-QAM (see the carrier row above) |
 | `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` (expected failure, different data on H and V) | The frequency word read at the hand-off was 1.117 of the offset on H against the 5 % the test asks, before the section was merged. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. `[minus1pct-110M]`, an expected failure before, passes with the section in place (words 165,152 and 162,236 against 167,772, DD MER 22.8/22.2 dB). Shortened to 3,000 pull-in symbols, `[plus1pct-6M]` reads words within 5 % but a DD MER of 10.5 dB on H, so the 5 % rule alone does not show a good hand-off. That CI run (`test_fd_pull_in_cma_then_dd_6m[plus1pct-6M]`) is an expected failure with this reason, and the full-length case runs under `make test-slow` (`test_fd_pull_in_cma_then_dd_6m_full[plus1pct-6M]`) |
 | Tone case of `make target-robust` with the section on: seed 0 does not lock within 200,000 symbols | Found in a run stopped after 8 minutes that reached only this seed of the case. The cause has not been looked into, and the other 39 seeds were not run with the section on |
