@@ -263,7 +263,10 @@ carrier phase wherever the section runs. `pytest -n 2 -m "not slow" dv/tests/tes
 with every compared beat bit-exact (21 minutes). `test_carrier.py::test_carrier_cma_source` compares
 the source with the model in both builds, with `EQ_CTRL.CMA_Y` at 0 and 1, and `test_carrier.py`,
 `test_adapt.py`, `test_dfe.py`, `test_dfe_model.py`, `test_regs.py` and `test_header.py` pass. The four
-cases of `test_carrier_cma_source` are new and not in the counts of `make test` above. The
+cases of `test_carrier_cma_source` are new and not in the counts of `make test` above. With the
+section OFF, `test_adapt_top.py` (2 passes and the expected failure of `test_small_cma_then_dd`),
+`test_acq_top.py::test_acq_iid_lock[110M]` (lock at symbol 8,224, as before) and
+`test_acq_top.py::test_acq_order_switch_in_tracking[64qam]` pass with every beat bit-exact. The
 derotated error reaches the engine 40 cycles after its slot starts, so a CMA term started from it
 would miss the read of slot n + `D_ADAPT` - 1 at 47 cycles. The carrier unit therefore turns the
 section output back as it leaves the section, the source reaches the engine at 35 cycles and its CMA
