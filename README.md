@@ -266,7 +266,8 @@ the source with the model in both builds, with `EQ_CTRL.CMA_Y` at 0 and 1, and `
 cases of `test_carrier_cma_source` are new and not in the counts of `make test` above. With the
 section OFF, `test_adapt_top.py` (2 passes and the expected failure of `test_small_cma_then_dd`),
 `test_acq_top.py::test_acq_iid_lock[110M]` (lock at symbol 8,224, as before) and
-`test_acq_top.py::test_acq_order_switch_in_tracking[64qam]` pass with every beat bit-exact. The
+`test_acq_top.py::test_acq_order_switch_in_tracking[64qam]` pass with every beat bit-exact, and
+both cases of `test_idle_top.py` pass. The
 derotated error reaches the engine 40 cycles after its slot starts, so a CMA term started from it
 would miss the read of slot n + `D_ADAPT` - 1 at 47 cycles. The carrier unit therefore turns the
 section output back as it leaves the section, the source reaches the engine at 35 cycles and its CMA
@@ -359,7 +360,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40), with the section OFF and with the section in the schedule of this release | Fifteen seeds have a linear bound above the 24.54 dB hand-off threshold and all 40 a DFE bound above it. With the one-step schedule the float chain brings 17 seeds to the threshold, and every echo of -2.5 dB or stronger or later than 7 symbols stays below it, as does the nonminimum-phase echo. The bit-true chain locks none, with 28 seeds ending in DD, for the reasons below |
 | The hand-off threshold `ACQ_MSE_DD` is not yet shown to bring 256-QAM to DD in the bit-true chain | SAG stays at an MSE of 17,500 to 20,000 even with the carrier pinned, above the loss threshold of 16,000. Rule 8 now compares with `ACQ_MSE_DD` (reset 20,706 at 256-QAM, 24,576 in `make target-acq`), and the run of `make target-acq` of this release with it locked no seed (see the results above). With the CMA term formed from the section output in the model, the dispersion of z opens after 5,000 to 7,000 symbols of CMA and SAG then stays above an MSE of 17,200, so the sequencer also needs a longer CMA before SAG |
 | The CMA term from the section output (`EQ_CTRL.CMA_Y` at its reset value 0) is shown bit-exact in the RTL but not yet shown to acquire the target's channels | On seed 0, with the schedule forced by the host and the carrier loop open, the model with the term ahead of the section ends CMA, SAG and DD at 13.1, 16.6 and 16.8 dB against 16.5, 22.5 and 26.6 dB in the float budget, and with the term from the section output it reaches 26.5 dB (`python3 scripts/acq_target.py compare`, run before the RTL change). The RTL now forms the term, the gate of SAG and the sequencer's terms from the section output turned back by `hd_carrier_derot`, bit-exact with the model in `test_carrier.py::test_carrier_cma_source`, `test_dfe_top.py` and `test_acq_target_top.py` (seeds 0 and 3 reach DD within 20,000 symbols and do not lock). `make target-acq` and `make target-robust` were not run on this change, and `make formal` and `make mutants` were not run either, although `hd_adapt_err` now keeps 16 control entries, which enlarges the state of `hd_adapt_err_mut.sby`, and the mutant rows of `hd_carrier`, `hd_adapt_err`, `hd_dfe_loop` and `hd_regs_shadow` moved to new line numbers |
-| The top-level tests with the section OFF were run only in part after the source of the CMA term moved | The engine's source now arrives 35 cycles after the slot start instead of 13, and the sequencer's terms 22 cycles later than before, in every run. `test_adapt_top.py` and two cases of `test_acq_top.py` were run (see the results). The other cases of `test_acq_top.py`, and `test_idle_top.py`, `test_pwr_top.py`, `test_carrier_top.py`, `test_acq_schedule_top.py`, `test_accuracy_top.py` and `test_top.py` were not, so the idle drain of `hd_pwr` is not rechecked for the later source |
+| The top-level tests with the section OFF were run only in part after the source of the CMA term moved | The engine's source now arrives 35 cycles after the slot start instead of 13, and the sequencer's terms 22 cycles later than before, in every run. `test_adapt_top.py`, two cases of `test_acq_top.py` and `test_idle_top.py` were run (see the results). The other cases of `test_acq_top.py`, and `test_pwr_top.py`, `test_carrier_top.py`, `test_acq_schedule_top.py`, `test_accuracy_top.py` and `test_top.py` were not. `test_idle_top.py` passes, but the margin of the idle drain of `hd_pwr` for the later source was not measured |
 | The turn-back of the section output has multipliers of its own | `hd_carrier_derot` adds four 16 by 17 bit multipliers per polarization, 9,923 cells for each polarization (`make synth UNIT=hd_carrier`). Sharing the multipliers of the error path was not tried |
 | The carrier loop does not acquire at 256-QAM behind the target's echoes, and no schedule of its gains was found that does | The ring frequency detector has no usable output below about 30 dB MER at 256-QAM. On random symbols its mean pair output at a 0.82 % offset is -2,308 against a spread of 24,767 per pair at 30 dB and cannot be told from zero offset at 20 and 16 dB (`python3 scripts/acq_target.py fd`), while blind CMA ends seeds 0 and 2 at 13 to 16.5 dB. With the CMA term from the section output, single runs of seed 2 (-0.82 %) with the model's gears and carrier schedule, the detector fed z, `KF` 2^-4 and 2^-6, the detector off with `DD_WEIGHT` and larger `KI`, and the offset cut to -0.2 % did not settle near the 136,930 needed. The detector has to change before a gain schedule can help |
 | `make target-acq` was not timed on free cores | The run of this branch took 59.2 minutes on three processes with the machine at a load of about 20. Its channels took 10,538 s in all, which suggests about 22 minutes on eight free cores. The count of processes follows the cores and the available memory (1.5 GB each, against a measured peak of 0.8 GB) |
