@@ -129,7 +129,7 @@ module hd_adapt
 
   // Trimming comes from i_trim with slot timing, mode, centre and initialization from their own ports
   logic unused_inputs;
-  assign unused_inputs = ^{i_bank_en, i_cfg.mode, i_cfg.center, i_cfg.init_mode,
+  assign unused_inputs = ^{i_bank_en, i_cfg.mode, i_cfg.center, i_cfg.init_mode, i_cfg.cma_y,
                            read_count[CNT_W-1:ADAPT_TAG_W],
                            i_y_meta.tag,
                            i_y_meta.count[CNT_W-1:ADAPT_TAG_W], i_err_meta.tag,
@@ -155,7 +155,7 @@ module hd_adapt
       .i_track      (i_track),
       .i_slot_valid (i_slot_valid),
       .i_slot_phase (i_slot_phase),
-      .i_slot_index (i_slot_count[ADAPT_SYM_IDX_W-1:0]),
+      .i_slot_index (i_slot_count[ADAPT_CTRL_IDX_W-1:0]),
       .i_y_valid    (i_y_valid),
       .i_y          (i_y),
       .i_y_count    (i_y_meta.count[ADAPT_TAG_W-1:0]),
@@ -611,6 +611,19 @@ module hd_adapt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_en && phase1 && update_r && update_seen && decim_same && i_cfg.decim_m1 == decim_seen
       |-> slots_since % (int'(decim_seen) + 1) == 0);
+
+  // The source of a symbol reaches the engine before phase 1 of a later slot replaces its controls
+  logic [ADAPT_CTRL_DEPTH-1:0][7:0] ctrl_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en && phase1) begin
+      ctrl_count_r[i_slot_count[ADAPT_CTRL_IDX_W-1:0]] <= i_slot_count[7:0];
+    end
+  end
+
+  a_source_in_its_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && i_y_valid |-> ctrl_count_r[i_y_meta.count[ADAPT_CTRL_IDX_W-1:0]] == i_y_meta.count[7:0]);
 `endif
 
 endmodule

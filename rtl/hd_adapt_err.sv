@@ -17,7 +17,7 @@ module hd_adapt_err
     input  logic                           i_track,
     input  logic                           i_slot_valid,
     input  logic     [                1:0] i_slot_phase,
-    input  logic     [ADAPT_SYM_IDX_W-1:0] i_slot_index,
+    input  logic     [ADAPT_CTRL_IDX_W-1:0] i_slot_index,
     input  logic                           i_y_valid,
     input  cplx_t    [           NPOL-1:0] i_y,
     input  logic     [    ADAPT_TAG_W-1:0] i_y_count,
@@ -95,7 +95,7 @@ module hd_adapt_err
   logic clk_u;
   logic clk_file;
 
-  ctrl_t [ADAPT_SYM_DEPTH-1:0] ctrl_r;
+  ctrl_t [ADAPT_CTRL_DEPTH-1:0] ctrl_r;
   sym_t [ADAPT_SYM_DEPTH-1:0] sym_r;
   entry_t [ADAPT_ERR_DEPTH-1:0] file_r;
   logic [ADAPT_ERR_DEPTH-1:0] file_valid_r;
@@ -194,7 +194,9 @@ module hd_adapt_err
     end
   end
 
-  assign y_ctrl = ctrl_r[i_y_count[SYM_IDX_W-1:0]];
+  // The source of symbol n arrives 35 cycles after its slot starts (33 in the small build), after
+  // phase 1 of slot n + 8, so the controls are kept for 16 slots
+  assign y_ctrl = ctrl_r[i_y_count[ADAPT_CTRL_IDX_W-1:0]];
   assign y_pass = i_y_valid & (y_ctrl.mode != EQ_HOLD);
   assign y_cma  = i_y_valid & ((y_ctrl.mode == EQ_CMA) | (y_ctrl.mode == EQ_SAG));
 
@@ -545,7 +547,7 @@ module hd_adapt_err
   assign o_sat = sat_r;
 
   // Read the entry of the next update slot in phase 3 of the slot before
-  // The entry of symbol n is written 36 cycles after its slot starts (34 in the small build), and
+  // The entry of symbol n is written 44 cycles after its slot starts (42 in the small build), and
   // phase 3 of slot n + D_ADAPT - 1 starts no earlier than 47 cycles after it, so the read never
   // meets the write of its own entry.
   entry_t read_entry;

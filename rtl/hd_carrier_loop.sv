@@ -26,6 +26,7 @@ module hd_carrier_loop
     input  logic                                i_clk_index_second,
     input  logic                                i_clk_queue,
     input  logic                                i_clk_store,
+    input  logic        [                  4:1] i_clk_src,
     input  logic                                i_rot_direct,
     input  logic                                i_rot_mirror,
     input  logic                                i_err_mirror,
@@ -37,6 +38,7 @@ module hd_carrier_loop
     input  logic                                i_push,
     input  logic                                i_store_push,
     input  logic                                i_store_pop,
+    input  logic                                i_src_pop,
     input  logic                                i_reload,
     input  logic                                i_drop,
     input  logic                                i_restart_base,
@@ -58,10 +60,12 @@ module hd_carrier_loop
     input  cplx_t                               i_y,
     input  cplx_t                               i_dec,
     input  cplx_t                               i_dec_err,
+    input  cplx_t                               i_dfe_z,
     output cplx_t                               o_z,
     output logic                                o_sat_rot,
     output logic                                o_sat_loop,
     output cplx_t                               o_err,
+    output cplx_t                               o_z_back,
     output logic                                o_sat_err,
     output logic                                o_sat_fd,
     output logic        [                 23:0] o_freq,
@@ -286,12 +290,14 @@ module hd_carrier_loop
   logic signed [CAR_TRIG_W-1:0] store_mirror_r[STORE_DEPTH];
   logic [STORE_DEPTH-1:0] store_swap_r;
   logic [STORE_PTR_W-1:0] store_rd_r;
+  logic [STORE_PTR_W-1:0] store_src_r;
   logic [STORE_PTR_W-1:0] store_wr_r;
   logic [STORE_PTR_W:0] store_fill_r;
 
   always_ff @(posedge i_clk_store) begin
     if (!i_rst_n) begin
       store_rd_r   <= '0;
+      store_src_r  <= '0;
       store_wr_r   <= '0;
       store_fill_r <= '0;
     end else begin
@@ -303,6 +309,9 @@ module hd_carrier_loop
       end
       if (i_store_pop) begin
         store_rd_r <= store_rd_r + 1'b1;
+      end
+      if (i_src_pop) begin
+        store_src_r <= store_src_r + 1'b1;
       end
       store_fill_r <= store_fill_r + (STORE_PTR_W + 1)'(i_store_push)
           - (STORE_PTR_W + 1)'(i_store_pop);
@@ -334,6 +343,21 @@ module hd_carrier_loop
       .o_err              (o_err),
       .o_sat              (o_sat_err),
       .o_pd               (pd_hold)
+  );
+
+  // Section output turned back by the phase of its symbol
+  // The section output of a symbol comes five cycles before its decision, while the error path may
+  // still hold the symbol before, so it reads the store through a pointer of its own.
+  hd_carrier_derot u_derot (
+      .i_clk_take   (i_clk_src[1]),
+      .i_clk_first  (i_clk_src[2]),
+      .i_clk_second (i_clk_src[3]),
+      .i_clk_sum    (i_clk_src[4]),
+      .i_z          (i_dfe_z),
+      .i_trig_direct(store_direct_r[store_src_r]),
+      .i_trig_mirror(store_mirror_r[store_src_r]),
+      .i_swap       (store_swap_r[store_src_r]),
+      .o_y          (o_z_back)
   );
 
   // The rotator takes the energy clock, and the error path has no stage 2 register
@@ -404,6 +428,21 @@ module hd_carrier_loop
 
   assert property (@(posedge i_clk_store) disable iff (!i_rst_n) i_store_pop |-> store_fill_r != '0)
   else $error("hd_carrier_loop: rotation store underflow");
+
+  // The section output of a symbol reads an entry that is pushed and not yet popped by the error path
+  logic [STORE_PTR_W:0] src_fill_r;
+
+  always_ff @(posedge i_clk_store) begin
+    if (!i_rst_n) begin
+      src_fill_r <= '0;
+    end else begin
+      src_fill_r <= src_fill_r + (STORE_PTR_W + 1)'(i_store_push) - (STORE_PTR_W + 1)'(i_src_pop);
+    end
+  end
+
+  assert property (@(posedge i_clk_store) disable iff (!i_rst_n)
+    i_src_pop |-> src_fill_r != '0 && src_fill_r <= store_fill_r)
+  else $error("hd_carrier_loop: section output without its rotation entry");
 
   assert property (@(posedge i_clk_store) disable iff (!i_rst_n)
     (i_store_push && !i_store_pop) |-> store_fill_r < (STORE_PTR_W + 1)'(STORE_DEPTH))
