@@ -566,6 +566,10 @@ package hd_pkg;
     logic [23:0] release_mse;
     logic [23:0] probe_interval;
     logic [3:0] retrim_windows;
+    logic [23:0] restore_thresh;
+    logic [3:0] trim_hold;
+    logic [3:0] trim_step;
+    logic [2:0] trim_rise;
   } cfg_pwr_t;
 
   typedef struct packed {
@@ -745,6 +749,8 @@ package hd_pkg;
   localparam logic [11:0] REG_TRIM_THRESH = 12'h2C4;
   localparam logic [11:0] REG_RELEASE_MSE = 12'h2C8;
   localparam logic [11:0] REG_PROBE_INTERVAL = 12'h2CC;
+  localparam logic [11:0] REG_RESTORE_THRESH = 12'h2D0;
+  localparam logic [11:0] REG_TRIM_PACE = 12'h2D4;
   localparam logic [11:0] REG_TRIM_MASK = 12'h2E0;
 
   localparam logic [11:0] REG_OUT_LEVEL = 12'h300;

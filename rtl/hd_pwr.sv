@@ -50,6 +50,17 @@ module hd_pwr
   // Trimming
   logic [NPATH-1:0][NBANK-1:0] trim_r;
   logic [NPATH-1:0][NBANK-1:0] trim_eval;
+  logic [NPATH-1:0][1:0][3:0] hold_r;
+  logic [NPATH-1:0][1:0][3:0] hold_eval;
+  logic [NPATH-1:0][1:0] fresh_r;
+  logic [NPATH-1:0][1:0] fresh_eval;
+  logic [NPATH-1:0][1:0][PWR_METRIC_W-1:0] edge_base_r;
+  logic [NPATH-1:0][1:0][PWR_METRIC_W-1:0] edge_base_eval;
+  logic [PWR_METRIC_W-1:0] mse_max;
+  logic [PWR_METRIC_W-1:0] mse_base_r;
+  logic [PWR_METRIC_W:0] mse_restore_level;
+  logic [PWR_METRIC_W:0] mse_trim_level;
+  logic calm;
   logic [BANK_IDX_W-1:0] ref_bank_r;
   logic window_r;
   logic restart_r;
@@ -136,14 +147,20 @@ module hd_pwr
   assign decision = slot_end && (i_slot_count_lsb == TRIM_DECISION_SLOT);
   assign any_trim = |trim_r;
 
+  // Compare the MSE with the level at the first trim
   always_comb begin
-    mse_high = 1'b0;
+    mse_max = '0;
     for (int p = 0; p < NPOL; p++) begin
-      if (i_mse[p] > i_cfg.release_mse) begin
-        mse_high = 1'b1;
+      if (i_mse[p] > mse_max) begin
+        mse_max = i_mse[p];
       end
     end
   end
+
+  assign mse_restore_level = {1'b0, mse_base_r} + {1'b0, mse_base_r >> i_cfg.trim_rise};
+  assign mse_trim_level = {1'b0, mse_base_r} + {1'b0, mse_base_r >> ({1'b0, i_cfg.trim_rise} + 4'd1)};
+  assign mse_high = (mse_max > i_cfg.release_mse) && ({1'b0, mse_max} > mse_restore_level);
+  assign calm = !any_trim || ({1'b0, mse_max} <= mse_trim_level);
 
   assign probe_hit = any_trim && (i_cfg.probe_interval != '0) &&
       ((probe_r + 1'b1) == i_cfg.probe_interval);
@@ -151,36 +168,92 @@ module hd_pwr
   assign restore = slot_end && (restart_r || probe_hit || leave ||
                                 (decision && window_r && any_trim && mse_high));
 
-  // Trim from both ends inward
-  // A direct path stops at the bank of the restart centre. Banks already trimmed have zero
-  // energy, so they extend the runs and stay trimmed.
+  // Step each end of each path by its edge bank
+  // The edge bank is the outermost bank still on. Below TRIM_THRESH for TRIM_HOLD decisions it is
+  // trimmed with the low banks inside it, at most TRIM_STEP of them. When its energy has risen by
+  // RESTORE_THRESH over the value it had as a new edge, the trimmed bank outside it comes back.
   always_comb begin
     for (int q = 0; q < NPATH; q++) begin
       logic direct;
-      logic [NBANK-1:0] stop;
-      logic [NBANK-1:0] from_low;
-      logic [NBANK-1:0] from_high;
+      logic [NBANK-1:0] low;
+      logic [NBANK-1:0] go;
+      logic [1:0][NBANK-1:0] edge_hot;
+      logic [1:0][NBANK-1:0] run_in;
+      logic [1:0][NBANK-1:0] cut_in;
+      logic [1:0][NBANK-1:0] outside;
+      logic [NBANK-1:0] grow;
+      logic [NBANK-1:0] cut;
       logic run;
 
       direct = (q == 0) || (q == NPATH - 1);
       for (int b = 0; b < NBANK; b++) begin
-        stop[b] = (i_bank_energy[q][b] >= i_cfg.trim_thresh) ||
-            (direct && (ref_bank_r == BANK_IDX_W'(b)));
+        low[b] = (i_bank_energy[q][b] < i_cfg.trim_thresh) &&
+            !(direct && (ref_bank_r == BANK_IDX_W'(b)));
+        go[b]  = trim_r[q][b] | low[b];
       end
 
+      // Find the edge banks and the low runs behind them
       run = 1'b1;
       for (int b = 0; b < NBANK; b++) begin
-        run = run & ~stop[b];
-        from_low[b] = run;
+        edge_hot[0][b] = run & ~trim_r[q][b];
+        run = run & trim_r[q][b];
       end
-
       run = 1'b1;
       for (int b = NBANK - 1; b >= 0; b--) begin
-        run = run & ~stop[b];
-        from_high[b] = run;
+        edge_hot[1][b] = run & ~trim_r[q][b];
+        run = run & trim_r[q][b];
+      end
+      run = 1'b1;
+      for (int b = 0; b < NBANK; b++) begin
+        run = run & go[b];
+        run_in[0][b] = run & ~trim_r[q][b];
+      end
+      run = 1'b1;
+      for (int b = NBANK - 1; b >= 0; b--) begin
+        run = run & go[b];
+        run_in[1][b] = run & ~trim_r[q][b];
+      end
+      outside[0] = edge_hot[0] >> 1;
+      outside[1] = edge_hot[1] << 1;
+
+      // Limit each run to TRIM_STEP banks, zero for no limit
+      cut_in = run_in;
+      if (i_cfg.trim_step != '0) begin
+        cut_in[0] = run_in[0] & ~(run_in[0] << i_cfg.trim_step);
+        cut_in[1] = run_in[1] & ~(run_in[1] >> i_cfg.trim_step);
       end
 
-      trim_eval[q] = trim_r[q] | from_low | from_high;
+      grow = '0;
+      cut  = '0;
+      for (int e = 0; e < 2; e++) begin
+        logic [PWR_METRIC_W-1:0] energy;
+        logic risen;
+        logic grows;
+        logic cuts;
+
+        energy = '0;
+        for (int b = 0; b < NBANK; b++) begin
+          energy = energy | (i_bank_energy[q][b] & {PWR_METRIC_W{edge_hot[e][b]}});
+        end
+        risen = {1'b0, energy} >= ({1'b0, edge_base_r[q][e]} + {1'b0, i_cfg.restore_thresh});
+        grows = !fresh_r[q][e] && (|outside[e]) && risen;
+        cuts  = !grows && (|(edge_hot[e] & low)) && calm && ((hold_r[q][e] + 4'd1) >= i_cfg.trim_hold);
+
+        hold_eval[q][e] = '0;
+        if (!grows && (|(edge_hot[e] & low)) && calm && !cuts) begin
+          hold_eval[q][e] = hold_r[q][e] + 4'd1;
+        end
+        fresh_eval[q][e] = !(|edge_hot[e]) || grows || cuts;
+        edge_base_eval[q][e] = fresh_r[q][e] ? energy : edge_base_r[q][e];
+        if (grows) begin
+          grow = grow | outside[e];
+        end
+        if (cuts) begin
+          cut = cut | cut_in[e];
+        end
+      end
+
+      trim_eval[q] = (trim_r[q] | cut) & ~grow;
     end
   end
 
@@ -188,6 +261,9 @@ module hd_pwr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trim_r     <= '0;
+      hold_r     <= '0;
+      fresh_r    <= '1;
+      mse_base_r <= '0;
       window_r   <= 1'b0;
       restart_r  <= 1'b0;
       retrim_r   <= '0;
@@ -212,6 +288,8 @@ module hd_pwr
 
       if (restore) begin
         trim_r   <= '0;
+        hold_r   <= '0;
+        fresh_r  <= '1;
         retrim_r <= i_cfg.retrim_windows;
         probe_r  <= '0;
       end else begin
@@ -222,10 +300,22 @@ module hd_pwr
           if (retrim_r != '0) begin
             retrim_r <= retrim_r - 1'b1;
           end else if (i_cfg.trim_en && i_track) begin
-            trim_r <= trim_eval;
+            trim_r  <= trim_eval;
+            hold_r  <= hold_eval;
+            fresh_r <= fresh_eval;
+            if (!any_trim) begin
+              mse_base_r <= mse_max;
+            end
           end
         end
       end
+    end
+  end
+
+  // Keep the energy of each new edge bank
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !restore && decision && window_r && (retrim_r == '0) && i_cfg.trim_en && i_track) begin
+      edge_base_r <= edge_base_eval;
     end
   end
 

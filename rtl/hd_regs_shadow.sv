@@ -55,7 +55,9 @@ module hd_regs_shadow
   localparam int SH_TRIM_THRESH = 41;
   localparam int SH_RELEASE_MSE = 42;
   localparam int SH_PROBE_INTERVAL = 43;
-  localparam int NSHADOW = 44;
+  localparam int SH_RESTORE_THRESH = 44;
+  localparam int SH_TRIM_PACE = 45;
+  localparam int NSHADOW = 46;
   localparam int SH_INDEX_W = $clog2(NSHADOW);
 
   // Field positions
@@ -113,6 +115,9 @@ module hd_regs_shadow
   localparam int PWR_CTRL_TRIM_EN_LSB = 0;
   localparam int PWR_CTRL_AGC_FREEZE_LOCKED_LSB = 1;
   localparam int PWR_CTRL_RETRIM_WINDOWS_LSB = 8;
+  localparam int TRIM_PACE_HOLD_LSB = 0;
+  localparam int TRIM_PACE_STEP_LSB = 8;
+  localparam int TRIM_PACE_RISE_LSB = 16;
 
   localparam int STEP_MANT_W = 4;
   localparam int STEP_SHIFT_W = 5;
@@ -200,6 +205,10 @@ module hd_regs_shadow
     c.pwr.release_mse = 24'd32768;
     c.pwr.probe_interval = 24'd65536;
     c.pwr.retrim_windows = 4'd4;
+    c.pwr.restore_thresh = 24'd256;
+    c.pwr.trim_hold = 4'd2;
+    c.pwr.trim_step = 4'd0;
+    c.pwr.trim_rise = 3'd1;
     return c;
   endfunction
 
@@ -330,6 +339,12 @@ module hd_regs_shadow
       SH_TRIM_THRESH: w[23:0] = c.pwr.trim_thresh;
       SH_RELEASE_MSE: w[23:0] = c.pwr.release_mse;
       SH_PROBE_INTERVAL: w[23:0] = c.pwr.probe_interval;
+      SH_RESTORE_THRESH: w[23:0] = c.pwr.restore_thresh;
+      SH_TRIM_PACE: begin
+        w[TRIM_PACE_HOLD_LSB+:4] = c.pwr.trim_hold;
+        w[TRIM_PACE_STEP_LSB+:4] = c.pwr.trim_step;
+        w[TRIM_PACE_RISE_LSB+:3] = c.pwr.trim_rise;
+      end
       default: w = '0;
     endcase
     return w;
@@ -461,6 +476,12 @@ module hd_regs_shadow
       SH_TRIM_THRESH: c.pwr.trim_thresh = w[23:0];
       SH_RELEASE_MSE: c.pwr.release_mse = w[23:0];
       SH_PROBE_INTERVAL: c.pwr.probe_interval = w[23:0];
+      SH_RESTORE_THRESH: c.pwr.restore_thresh = w[23:0];
+      SH_TRIM_PACE: begin
+        c.pwr.trim_hold = w[TRIM_PACE_HOLD_LSB+:4];
+        c.pwr.trim_step = w[TRIM_PACE_STEP_LSB+:4];
+        c.pwr.trim_rise = w[TRIM_PACE_RISE_LSB+:3];
+      end
       default: c = c_in;
     endcase
     return c;
@@ -520,6 +541,8 @@ module hd_regs_shadow
       REG_TRIM_THRESH: index = SH_INDEX_W'(SH_TRIM_THRESH);
       REG_RELEASE_MSE: index = SH_INDEX_W'(SH_RELEASE_MSE);
       REG_PROBE_INTERVAL: index = SH_INDEX_W'(SH_PROBE_INTERVAL);
+      REG_RESTORE_THRESH: index = SH_INDEX_W'(SH_RESTORE_THRESH);
+      REG_TRIM_PACE: index = SH_INDEX_W'(SH_TRIM_PACE);
       default: o_hit = 1'b0;
     endcase
   end

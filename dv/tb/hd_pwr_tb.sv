@@ -12,6 +12,7 @@ module hd_pwr_tb;
   localparam int MSE_DELAY = 40;
   localparam int ENERGY_LOW = 300;
   localparam int ENERGY_HIGH = 50000;
+  localparam int ENERGY_GROW = 40000;
 
   // Generate the clock
   logic clk = 1'b0;
@@ -115,7 +116,7 @@ module hd_pwr_tb;
   logic restart_req = 1'b0;
   logic [TAP_IDX_W-1:0] restart_next;
 
-  task automatic draw_profile(input logic cross_high);
+  task automatic draw_profile(input logic cross_high, input int top = ENERGY_HIGH);
     int ref_bank;
     int low_left;
     int low_right;
@@ -131,12 +132,20 @@ module hd_pwr_tb;
         end else if (b < low_left || b >= NBANK - low_right) begin
           profile[q][b] = PWR_METRIC_W'($urandom_range(0, ENERGY_LOW));
         end else begin
-          profile[q][b] = PWR_METRIC_W'($urandom_range(ENERGY_LOW + 1, ENERGY_HIGH));
+          profile[q][b] = PWR_METRIC_W'($urandom_range(ENERGY_LOW + 1, top));
         end
       end
       // Put one strong bank inside a low run now and then
       if ($urandom_range(0, 2) == 0) begin
         profile[q][$urandom_range(0, NBANK-1)] = PWR_METRIC_W'(ENERGY_HIGH);
+      end
+    end
+  endtask
+
+  task automatic fill_profile(input int low, input int high);
+    for (int q = 0; q < NPATH; q++) begin
+      for (int b = 0; b < NBANK; b++) begin
+        profile[q][b] = PWR_METRIC_W'($urandom_range(low, high));
       end
     end
   endtask
@@ -269,9 +278,10 @@ module hd_pwr_tb;
       $fdisplay(fd, "X %0d bank enable is not the inverse of trim", cycle - 1);
     end
     if (rst_n && slot_valid && slot_phase == 2'd3) begin
-      $fdisplay(fd, "L %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle - 1, slot_count,
-                track, cfg.trim_en, restart_center, cfg.trim_thresh, cfg.release_mse,
-                cfg.probe_interval, cfg.retrim_windows, mse[0], mse[NPOL-1], mse_valid);
+      $fdisplay(fd, "L %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle - 1,
+                slot_count, track, cfg.trim_en, restart_center, cfg.trim_thresh, cfg.release_mse,
+                cfg.probe_interval, cfg.retrim_windows, mse[0], mse[NPOL-1], mse_valid,
+                cfg.restore_thresh, cfg.trim_rise, cfg.trim_hold, cfg.trim_step);
       if (slot_count[TRIM_ALIGN_W-1:0] == TRIM_DECISION_SLOT) begin
         for (int q = 0; q < NPATH; q++) begin
           for (int b = 0; b < NBANK; b++) begin
@@ -323,6 +333,10 @@ module hd_pwr_tb;
     cfg.release_mse = PWR_METRIC_W'(5000);
     cfg.probe_interval = PWR_METRIC_W'(3000);
     cfg.retrim_windows = 4'd2;
+    cfg.restore_thresh = PWR_METRIC_W'(ENERGY_GROW);
+    cfg.trim_rise = 3'd1;
+    cfg.trim_hold = 4'd2;
+    cfg.trim_step = 4'd3;
     mse_level = '0;
     draw_profile(1'b0);
     wait_cycles(4);
@@ -357,10 +371,29 @@ module hd_pwr_tb;
       wait_symbols(1200);
       $display("[tb] rain fade: cross energies rise and the MSE passes the release level");
       draw_profile(1'b1);
-      mse_level = {NPOL{PWR_METRIC_W'(6000)}};
+      mse_level = {NPOL{PWR_METRIC_W'(9000)}};
       wait_symbols(600);
       mse_level = '0;
       wait_symbols(2000);
+      $display("[tb] energy rises at the edge banks");
+      restart_next = restart_center;
+      restart_req = 1'b1;
+      while (restart_req) @(negedge clk);
+      draw_profile(1'b1, 2000);
+      wait_symbols(2400);
+      fill_profile(ENERGY_HIGH, ENERGY_HIGH);
+      wait_symbols(600);
+      $display("[tb] MSE between the trim and restore levels");
+      mse_level = {NPOL{PWR_METRIC_W'(4000)}};
+      fill_profile(0, ENERGY_LOW);
+      wait_symbols(800);
+      $display("[tb] trimming without hold or step");
+      mse_level = '0;
+      cfg.trim_hold = 4'd0;
+      cfg.trim_step = 4'd0;
+      wait_symbols(800);
+      cfg.trim_hold = 4'd1;
+      cfg.trim_step = 4'd1;
       $display("[tb] restart with a new centre");
       restart_next = TAP_IDX_W'($urandom_range(4, NTAPS - 5));
       restart_req = 1'b1;

@@ -8,7 +8,9 @@ import numpy as np
 import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import simrun  # noqa: E402
+from hd_model import pwr  # noqa: E402
 
 SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_pwr.sv", "dv/tb/hd_pwr_tb.sv"]
 
@@ -153,78 +155,6 @@ def test_idle(build_name, strobe_gap, tmp_path):
           f"{resets_in_idle} reset cycles in idle", flush=True)
 
 
-class Trimming:
-    """The trimming rules of the power section."""
-
-    def __init__(self, npath, nbank):
-        self.npath, self.nbank = npath, nbank
-        self.reasons = defaultdict(int)
-
-    def reset(self, center):
-        self.trim = [0] * self.npath
-        self.window = 0
-        self.restart = 0
-        self.retrim = 0
-        self.probe = 0
-        self.ref = center // 4
-
-    def evaluate(self, energy, thresh):
-        new = []
-        for q in range(self.npath):
-            direct = q in (0, self.npath - 1)
-            stop = [energy[(q, b)] >= thresh or (direct and b == self.ref)
-                    for b in range(self.nbank)]
-            mask = self.trim[q]
-            for b in range(self.nbank):
-                if stop[b]:
-                    break
-                mask |= 1 << b
-            for b in reversed(range(self.nbank)):
-                if stop[b]:
-                    break
-                mask |= 1 << b
-            new.append(mask)
-        return new
-
-    def slot_end(self, rec, energy):
-        (_, count, track, trim_en, _center, thresh, release, probe_interval, retrim_windows,
-         mse0, mse1, mse_valid) = rec
-        any_trim = any(self.trim)
-        decision = (count % ALIGN) == DECISION_SLOT
-        probe_hit = any_trim and probe_interval != 0 and self.probe + 1 == probe_interval
-        leave = any_trim and (not track or not trim_en)
-        mse_high = max(mse0, mse1) > release
-        by_mse = decision and self.window and any_trim and mse_high
-        restore = self.restart or probe_hit or leave or by_mse
-        for name, hit in (("restart", self.restart), ("probe", probe_hit), ("leave", leave),
-                          ("mse", by_mse)):
-            if hit and restore:
-                self.reasons[name] += 1
-        window = self.window
-        if mse_valid:
-            self.window = 1
-        elif decision:
-            self.window = 0
-        self.restart = 0
-        if restore:
-            self.trim = [0] * self.npath
-            self.retrim = retrim_windows
-            self.probe = 0
-            return
-        if any_trim and self.probe != (1 << 24) - 1:
-            self.probe += 1
-        if decision and window:
-            if self.retrim:
-                self.retrim -= 1
-            elif trim_en and track:
-                new = self.evaluate(energy, thresh)
-                if new != self.trim:
-                    self.reasons["trim"] += 1
-                    if any(m == (1 << self.nbank) - 1 for m in new):
-                        self.reasons["whole path"] += 1
-                self.trim = new
-
-
 def split_mask(value, npath, nbank):
     return [(value >> (q * nbank)) & ((1 << nbank) - 1) for q in range(npath)]
 
@@ -255,37 +185,46 @@ def test_trimming(build_name, tmp_path):
         events.append((c, -1, None))
     events.sort(key=lambda e: (e[0], e[1]))
 
-    model = Trimming(npath, nbank)
+    model = pwr.Trimming("small" if npath == 1 else "large")
     center = int(recs["L"][0][4])
     model.reset(center)
     expected = []
+    whole = 0
     for cycle, kind, rec in events:
         if kind == -1:
             model.reset(center)
             continue
         if kind == 0:
-            model.restart = 1
-            model.ref = rec // 4
+            model.restart(rec)
             center = rec
             continue
         if kind == 1:
-            model.window = 1
+            model.mse_valid()
             continue
-        before = list(model.trim)
-        model.slot_end(rec, energy.get(cycle, {}))
-        if model.trim != before:
-            expected.append((cycle + 1, model.trim))
+        (_, count, track, trim_en, _center, thresh, release, probe_interval, retrim_windows, mse0, mse1,
+         mse_valid, restore_thresh, trim_rise, trim_hold, trim_step) = rec
+        cfg = {"trim_en": trim_en, "trim_thresh": thresh, "release_mse": release, "probe_interval": probe_interval,
+               "retrim_windows": retrim_windows, "restore_thresh": restore_thresh, "trim_rise": trim_rise,
+               "trim_hold": trim_hold, "trim_step": trim_step}
+        shown = energy.get(cycle, {})
+        table = [[shown.get((q, b), 0) for b in range(nbank)] for q in range(npath)]
+        before = model.trim.copy()
+        model.slot_end(count, table, (mse0, mse1), track, cfg, pulse=mse_valid)
+        if not np.array_equal(model.trim, before):
+            mask = [int(sum(int(bit) << b for b, bit in enumerate(row))) for row in model.trim]
+            expected.append((cycle + 1, mask))
+            whole += any(m == (1 << nbank) - 1 for m in mask)
 
     observed = [(c, m) for c, rst_n, m in seen if rst_n and c not in resets]
     observed = [(c, m) for c, m in observed if not any(r <= c <= r + 1 for r in resets)]
     expected = [(c, m) for c, m in expected if not any(r <= c <= r + 1 for r in resets)]
     assert observed == expected, f"trim changes {observed[:6]}, expected {expected[:6]}"
-    for reason in ("trim", "whole path", "mse", "restart", "probe", "leave"):
+    reasons = dict(model.reasons, **{"whole path": whole})
+    for reason in ("trim", "grow", "hold", "unsettled", "whole path", "mse", "restart", "probe", "leave"):
         if reason == "whole path" and npath == 1:
             continue
-        assert model.reasons[reason] > 0, f"the run never exercised {reason}"
-    print(f"[test_pwr] {len(expected)} trim changes match, reasons {dict(model.reasons)}",
-          flush=True)
+        assert reasons.get(reason, 0) > 0, f"the run never exercised {reason}: {reasons}"
+    print(f"[test_pwr] {len(expected)} trim changes match, reasons {reasons}", flush=True)
 
 
 def test_idle_top():

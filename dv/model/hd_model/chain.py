@@ -9,9 +9,9 @@ the front-end output stays bit-exact through a commit.
 
 import numpy as np
 
-from . import acq, adapt, carrier, dfe, feq, front, out, registers, slicer, timing
+from . import acq, adapt, carrier, dfe, feq, front, out, pwr, registers, slicer, timing
 from .fixed import as_int, split_complex, step_value
-from .params import D_ADAPT, TAP_FRAC, get_build, path_output, path_source
+from .params import D_ADAPT, FOLD, TAP_FRAC, get_build, path_output, path_source
 
 MAX_PASSES = 16
 FRONT_REGISTER = 1
@@ -345,6 +345,10 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     sets = dict(cfg_sets[1:])
     fields = engine_cfg(base["adapt"], spec)
     dfe_fields = dfe_cfg(base.get("dfe"), spec)
+    trimming = pwr.Trimming(spec)
+    feed = pwr.WindowFeed(spec.npol)
+    pwr_fields = pwr.cfg_of(base.get("pwr"))
+    records["trim"] = {}
 
     active = base
     for n in range(nsym):
@@ -352,6 +356,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
             active = sets[n]
             fields = engine_cfg(active["adapt"], spec)
             dfe_fields = dfe_cfg(active.get("dfe"), spec)
+            pwr_fields = pwr.cfg_of(active.get("pwr"))
 
         # Controls of this slot
         if seq is not None:
@@ -373,14 +378,16 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
             new_re, new_im = split_complex(writes[n])
             engine.acc = (new_re << adapt.EXTRA_BITS, new_im << adapt.EXTRA_BITS)
 
-        # Filter with the taps as read in this slot
+        # Filter with the taps as read in this slot, trimmed banks left out
+        trim = trimming.trim.copy()
         w_re, w_im = engine.taps()
         w = w_re.astype(float) + 1j * w_im.astype(float)
         if n in keep:
             records["taps"][n] = w.copy()
         x = window(streams, n, spec)
+        lanes = ~np.repeat(trim, FOLD, axis=1)
         acc = np.full(spec.npol, (1 + 1j) * (1 << (TAP_FRAC - 1)))
-        np.add.at(acc, output, np.sum(w * x[source], axis=1))
+        np.add.at(acc, output, np.sum(np.where(lanes, w * x[source], 0), axis=1))
         raw_re = np.floor(acc.real / (1 << TAP_FRAC)).astype(np.int64)
         raw_im = np.floor(acc.imag / (1 << TAP_FRAC)).astype(np.int64)
         y_re[:, n] = np.clip(raw_re, -32768, 32767)
@@ -422,11 +429,12 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
             slot_fields = dict(fields, step_cma=(shift, mant))
 
         # Queue this symbol's error and apply the update due in this slot
+        shown = engine.energy.copy()
         result = engine.step(cfg=slot_fields, mode=mode, track=track, order=step["order"],
                              y=(y_re[:, n], y_im[:, n]), err=(trace["err_re"][:, n], trace["err_im"][:, n]),
                              reg=regressor_pair(streams, n - D_ADAPT, spec), restart=restart,
                              restart_center=restart_center, restart_init=restart_init, restart_gain=restart_gain,
-                             snap_hold=bool(held[n]))
+                             trim=trim, snap_hold=bool(held[n]))
         records["updated"][n] = result["updated"]
         records["sat_tap"][n] = result["sat_tap"]
         records["sat_err"][:, n] = result["sat_err"]
@@ -438,6 +446,16 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
             seq.step(n, y_re[:, n] + 1j * y_im[:, n], np.array(step["d_re"]) + 1j * np.array(step["d_im"]),
                      np.array(step["e_re"]) + 1j * np.array(step["e_im"]), w,
                      idle=idle is not None and bool(idle[n]), guard_loss=[result["loss"] for result in dfe_step])
+            if seq.windows and seq.windows[-1]["m"] == n:
+                feed.add(n, seq.windows[-1]["E"])
+
+        # Decide the trim mask of the next slot at the end of this one
+        if restart and seq is not None:
+            trimming.restart(restart_center)
+        before = trimming.trim.copy()
+        trimming.slot_end(n, shown, feed.take(n, trimming), track, pwr_fields)
+        if not np.array_equal(before, trimming.trim):
+            records["trim"][n + 1] = trimming.trim.copy()
 
         # Stop early when the caller has seen enough
         if until is not None and n & 1023 == 1023 and n + 1 < nsym and until(n, records):

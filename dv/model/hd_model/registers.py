@@ -25,6 +25,12 @@ LAYOUT = {
                     ("mode_track", 8, 2), ("fallback", 10, 2), ("freeze", 12, 2)]),
     0x350: ("dfe", [("guard_en", 0, 1), ("guard_win", 4, 4), ("guard_loss", 8, 4), ("guard_trip", 16, 16)]),
     0x354: ("dfe", [("guard_dwell", 0, 24)]),
+    0x2C0: ("pwr", [("trim_en", 0, 1), ("agc_freeze_locked", 1, 1), ("retrim_windows", 8, 4)]),
+    0x2C4: ("pwr", [("trim_thresh", 0, 24)]),
+    0x2C8: ("pwr", [("release_mse", 0, 24)]),
+    0x2CC: ("pwr", [("probe_interval", 0, 24)]),
+    0x2D0: ("pwr", [("restore_thresh", 0, 24)]),
+    0x2D4: ("pwr", [("trim_hold", 0, 4), ("trim_step", 8, 4), ("trim_rise", 16, 3)]),
 }
 for _index, _name in enumerate(("step_whiten", "step_cma", "step_sag", "step_dd", "step_track")):
     LAYOUT[0x108 + 4 * _index] = ("adapt", [(f"{_name}.mant", 0, 4), (f"{_name}.shift", 4, 5)])
@@ -39,7 +45,8 @@ RESET = {
     0x114: 0x00000101, 0x118: 0x00000121, 0x180: 0x00000001, 0x184: 0x00710001, 0x188: 0x00A10840,
     0x18C: 0, 0x1C0: 0, 0x1C4: 0x1000, 0x1C8: 0x1000, 0x1CC: 0x1000, 0x1D0: 0x1000, 0x1D4: 0x1000,
     0x1D8: 0x1000, 0x340: 0, 0x344: 0x000000E1, 0x348: 0x00000101, 0x34C: 0x00000121, 0x350: 0x00100080,
-    0x354: 0x00001000,
+    0x354: 0x00001000, 0x2C0: 0x00000400, 0x2C4: 0x20, 0x2C8: 0x8000, 0x2CC: 0x10000, 0x2D0: 0x100,
+    0x2D4: 0x10002,
 }
 SMALL_RESET = {0x100: 0x00001000}
 
@@ -59,7 +66,7 @@ def cfg_from_registers(values, build="large"):
     """
     registers = reset_registers(build)
     registers.update({int(offset): int(value) for offset, value in values.items()})
-    cfg = {part: {} for part in ("front", "timing", "adapt", "carrier", "slicer", "dfe")}
+    cfg = {part: {} for part in ("front", "timing", "adapt", "carrier", "slicer", "dfe", "pwr")}
     steps = {}
     scales = [0] * 6
 
