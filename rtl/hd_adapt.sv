@@ -13,6 +13,7 @@ module hd_adapt
     input  eq_mode_e                                             i_mode,
     input  logic                                                 i_track,
     input  logic       [     NPATH-1:0][NBANK-1:0]               i_trim,
+    input  ctap_t      [     NPATH-1:0][NBANK-1:0]               i_phase_taps,
     input  logic                                                 i_snap_hold,
     input  logic                                                 i_slot_start,
     input  logic                                                 i_slot_valid,
@@ -330,7 +331,7 @@ module hd_adapt
       .i_slot_valid (i_slot_valid),
       .i_slot_phase (i_slot_phase),
       .i_walk       (i_slot_count[ENERGY_WALK_W-1:0]),
-      .i_taps       (taps),
+      .i_phase_taps (i_phase_taps),
       .o_bank_energy(o_bank_energy),
       .o_keep_v     (energy_keep_v)
   );

@@ -10,7 +10,7 @@ module hd_adapt_energy
     input  logic                                               i_slot_valid,
     input  logic  [              1:0]                          i_slot_phase,
     input  logic  [ENERGY_WALK_W-1:0]                          i_walk,
-    input  ctap_t [        NPATH-1:0][NTAPS-1:0]               i_taps,
+    input  ctap_t [        NPATH-1:0][NBANK-1:0]               i_phase_taps,
     output logic  [        NPATH-1:0][NBANK-1:0][ENERGY_W-1:0] o_bank_energy,
     output logic                                               o_keep_v
 );
@@ -47,8 +47,8 @@ module hd_adapt_energy
   logic publish;
   logic [ENERGY_W-1:0] energy_bus;
 
-  ctap_t [NWALK*FOLD-1:0] flat_taps;
-  logic [NWALK*FOLD-1:0] tap_hot;
+  ctap_t [NWALK-1:0] flat_taps;
+  logic [NWALK-1:0] tap_hot;
   logic [TAP_PAIR_W-1:0] tap_pick;
 
   // Stage control, advanced only while the unit is enabled
@@ -98,15 +98,15 @@ module hd_adapt_energy
   );
 
   // Take the tap of the walked bank that the filter reads in this phase
-  // Tap k of path q sits at flat index NTAPS q + k, which is {walk, phase} for bank k / FOLD. The
+  // The filter's own phase selection supplies one tap per bank, so only the bank is chosen here. The
   // selection is a one-hot AND-OR, which maps to about half the cells of an indexed mux tree.
-  assign flat_taps = i_taps;
+  assign flat_taps = i_phase_taps;
 
   always_comb begin
     tap_hot = '0;
-    tap_hot[{i_walk, i_slot_phase}] = 1'b1;
+    tap_hot[i_walk] = 1'b1;
     tap_pick = '0;
-    for (int i = 0; i < NWALK * FOLD; i++) begin
+    for (int i = 0; i < NWALK; i++) begin
       tap_pick = tap_pick | (flat_taps[i] & {TAP_PAIR_W{tap_hot[i]}});
     end
   end

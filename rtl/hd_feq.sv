@@ -12,6 +12,7 @@ module hd_feq
     input  logic                           i_hs_last,
     input  cplx_t   [ NPOL-1:0]            i_hs_data,
     input  ctap_t   [NPATH-1:0][NTAPS-1:0] i_taps,
+    output ctap_t   [NPATH-1:0][NBANK-1:0] o_phase_taps,
     input  logic                           i_commit_arm,
     output logic                           o_slot_start,
     output logic                           o_slot_valid,
@@ -206,8 +207,11 @@ module hd_feq
   end
 
   // MAC lanes, one per path and bank
+  // The tap each lane reads in this phase also feeds the bank energy walk of hd_adapt.
   for (genvar path = 0; path < NPATH; path++) begin : g_path
     for (genvar bank = 0; bank < NBANK; bank++) begin : g_bank
+      assign o_phase_taps[path][bank] = i_taps[path][FOLD*bank+int'(phase_r)];
+
       hd_feq_lane #(
           .LANE_W(LANE_W)
       ) u_lane (
@@ -217,7 +221,7 @@ module hd_feq
           .i_en(i_en),
           .i_valid(slot_valid_r & i_bank_en[path][bank] & filled_r[FOLD/2*bank+int'(phase_r[1])]),
           .i_x(line_r[path%NPOL][FOLD*bank+int'(phase_r)]),
-          .i_w(i_taps[path][FOLD*bank+int'(phase_r)]),
+          .i_w(o_phase_taps[path][bank]),
           .o_re_sum(lane_re_sum[NBANK*path+bank]),
           .o_re_carry(lane_re_carry[NBANK*path+bank]),
           .o_im_sum(lane_im_sum[NBANK*path+bank]),

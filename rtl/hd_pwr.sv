@@ -171,7 +171,7 @@ module hd_pwr
   // Step each end of each path by its edge bank
   // The edge bank is the outermost bank still on. Below TRIM_THRESH for TRIM_HOLD decisions it is
   // trimmed with the low banks inside it, at most TRIM_STEP of them. When its energy has risen by
-  // RESTORE_THRESH over the value it had as a new edge, the trimmed bank outside it comes back.
+  // the TRIM_RISE share and RESTORE_THRESH over its value as a new edge, the bank outside comes back.
   always_comb begin
     for (int q = 0; q < NPATH; q++) begin
       logic direct;
@@ -235,7 +235,8 @@ module hd_pwr
         for (int b = 0; b < NBANK; b++) begin
           energy = energy | (i_bank_energy[q][b] & {PWR_METRIC_W{edge_hot[e][b]}});
         end
-        risen = {1'b0, energy} >= ({1'b0, edge_base_r[q][e]} + {1'b0, i_cfg.restore_thresh});
+        risen = {2'b0, energy} >= ({2'b0, edge_base_r[q][e]} + {2'b0, edge_base_r[q][e] >> i_cfg.trim_rise} +
+                                   {2'b0, i_cfg.restore_thresh});
         grows = !fresh_r[q][e] && (|outside[e]) && risen;
         cuts  = !grows && (|(edge_hot[e] & low)) && calm && ((hold_r[q][e] + 4'd1) >= i_cfg.trim_hold);
 

@@ -208,7 +208,7 @@ module hd_regs_shadow
     c.pwr.restore_thresh = 24'd256;
     c.pwr.trim_hold = 4'd2;
     c.pwr.trim_step = 4'd0;
-    c.pwr.trim_rise = 3'd1;
+    c.pwr.trim_rise = 3'd0;
     return c;
   endfunction
 

@@ -104,6 +104,7 @@ module hd_top
 
   // Symbol-rate datapath
   ctap_t [NPATH-1:0][NTAPS-1:0] taps;
+  ctap_t [NPATH-1:0][NBANK-1:0] phase_taps;
   logic slot_start;
   logic slot_valid;
   logic [1:0] slot_phase;
@@ -318,6 +319,7 @@ module hd_top
       .i_hs_last   (hs_last),
       .i_hs_data   (hs_data),
       .i_taps      (taps),
+      .o_phase_taps(phase_taps),
       .i_commit_arm(commit_arm),
       .o_slot_start(slot_start),
       .o_slot_valid(slot_valid),
@@ -343,6 +345,7 @@ module hd_top
       .i_mode          (eq_mode),
       .i_track         (acq_track),
       .i_trim          (trim),
+      .i_phase_taps    (phase_taps),
       .i_snap_hold     (snap_hold),
       .i_slot_start    (slot_start),
       .i_slot_valid    (slot_valid),

@@ -88,6 +88,17 @@ module hd_adapt_tb;
   int y_rd = 0;
   int e_rd = 0;
 
+  // Select the tap of each bank for the phase, as the filter does
+  ctap_t [NPATH-1:0][NBANK-1:0] phase_taps;
+
+  always_comb begin
+    for (int path = 0; path < NPATH; path++) begin
+      for (int bank = 0; bank < NBANK; bank++) begin
+        phase_taps[path][bank] = taps[path][FOLD*bank+int'(slot_phase)];
+      end
+    end
+  end
+
   hd_adapt u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -99,6 +110,7 @@ module hd_adapt_tb;
       .i_mode          (mode),
       .i_track         (track),
       .i_trim          (trim),
+      .i_phase_taps    (phase_taps),
       .i_snap_hold     (snap_hold),
       .i_slot_start    (slot_start),
       .i_slot_valid    (slot_valid),

@@ -82,6 +82,7 @@ def test_rain_fade_restores_cross_banks():
     for addr, value in adapt_writes(scenario.cfg["adapt"]):
         sim.w(addr, value)
     pwr_writes(sim, RAIN_SETTINGS)
+    scenario.cfg["pwr"] = dict(RAIN_SETTINGS, trim_en=1)
     sim.w(MON_CTRL, 10)
     scenario.start()
     for _ in range(RAIN_WINDOWS):
@@ -151,8 +152,20 @@ def test_rain_fade_restores_cross_banks():
         assert min(after) < before - 3.0, f"pol {pol}: the fade did not lower the MER"
         assert after[-1] >= before - 1.0, f"pol {pol}: MER did not recover"
 
-    # The model has no trimming, so the beats are compared up to the first trim decision
-    acq_top.check_exact(scenario, records, first_trim)
+    # Compare every beat with the model, trims and restores included
+    last = min(max(user & 0xFFFFFFFF for _, _, user in top.beat_segments(beats)[-1]) for beats in records.beats)
+    report(f"beats compared with the model up to count {last}")
+    result = acq_top.check_exact(scenario, records, last + 1)
+
+    # Every mask change of the RTL comes at the count the model gives
+    modelled = []
+    for first, mask in sorted(result["adapt"]["trim"].items()):
+        if first <= last:
+            bits = [int(bit) << (16 * path + bank) for path, row in enumerate(mask) for bank, bit in enumerate(row)]
+            modelled.append((first, sum(bits)))
+    seen = [(count, mask) for count, mask in trims if count <= last]
+    report(f"{len(seen)} trim mask changes, {len(modelled)} in the model")
+    assert seen == modelled, f"trim masks {seen[:4]}, model {modelled[:4]}"
 
 
 # Idle mode at the top level

@@ -22,8 +22,8 @@ class Trimming:
 
     The outermost bank still on at each end of a path (its edge bank) is trimmed with the low banks
     behind it, up to trim_step banks, after it has been below trim_thresh at trim_hold decisions in a
-    row. An edge bank whose energy has risen by restore_thresh over its value as a new edge brings
-    back the trimmed bank outside it. The MSE at the first trim is the base of the restore and trim
+    row. An edge bank whose energy has risen over its value as a new edge by the trim_rise share and
+    restore_thresh brings back the trimmed bank outside it. The MSE at the first trim is the base of the restore and trim
     levels.
     """
 
@@ -84,8 +84,9 @@ class Trimming:
                 inward = 1 if end == 0 else -1
                 value = int(energy[path][edge])
                 outside = edge - inward
+                base = int(self.edge_base[path, end])
                 grows = (not self.fresh[path, end] and 0 <= outside < spec.nbank
-                         and value >= self.edge_base[path, end] + int(cfg["restore_thresh"]))
+                         and value >= base + (base >> int(cfg["trim_rise"])) + int(cfg["restore_thresh"]))
                 cuts = False
                 if grows:
                     new[path, outside] = False
