@@ -369,15 +369,23 @@ Trimming
 --------
 
 In tracking, with ``PWR_CTRL.TRIM_EN`` = 1, the block switches off outer tap banks whose energy is
-below ``TRIM_THRESH``, working inward from both ends of each path. The bank that holds the centre tap
-of a direct path is never trimmed. A trimmed bank has zero taps, is not updated and its clocks stop.
+below ``TRIM_THRESH``, working inward from both ends of each path. The outermost bank still on at an
+end must be low at ``TRIM_PACE.HOLD`` decisions in a row before it is trimmed, together with the low
+banks behind it (at most ``TRIM_PACE.STEP`` of them). The bank that holds the centre tap of a direct
+path is never trimmed. A trimmed bank has zero taps, is not updated and its clocks stop.
 ``TRIM_MASK[q]`` shows the trimmed banks of path ``q`` (bit ``b`` for bank ``b``, taps ``4b`` to
-``4b + 3``). Every bank is restored when the MSE of either polarization rises above
-``RELEASE_MSE``, at every restart, when the block leaves tracking, and every ``PROBE_INTERVAL``
-symbols while any bank is trimmed. After a restore trimming waits ``PWR_CTRL.RETRIM_WINDOWS``
-metric windows before it is evaluated again. ``RELEASE_MSE`` should be set below
-``ACQ_MSE_LOSS`` so that a restore comes before loss of lock. Trimming decisions are made once every
-64 symbols, and the rules are in the power section of the datapath description.
+``4b + 3``).
+
+The MSE of the window in which the first bank is trimmed is kept as the base. Every bank is restored
+when the MSE of either polarization rises above both ``RELEASE_MSE`` and ``base + (base >>
+TRIM_PACE.RISE)``, at every restart, when the block leaves tracking, and every ``PROBE_INTERVAL``
+symbols while any bank is trimmed. Between the two levels the trimmed banks stay as they are, and no
+further bank is trimmed once the MSE is above ``base + (base >> (RISE + 1))``. A single trimmed bank
+comes back when the energy of the bank inside it rises by ``RESTORE_THRESH`` and the same share over
+its energy when it became the outermost bank. After a restore trimming waits
+``PWR_CTRL.RETRIM_WINDOWS`` metric windows before it is evaluated again. ``RELEASE_MSE`` should be
+set below ``ACQ_MSE_LOSS`` so that a restore comes before loss of lock. Trimming decisions are made
+once every 64 symbols, and the rules are in the power section of the datapath description.
 
 Interrupts
 ----------
@@ -645,7 +653,9 @@ named differently.
                                                            (entry ``k``)
 ``mon``        MON_CTRL                                    None
 ``pwr``        PWR_CTRL, TRIM_THRESH, RELEASE_MSE,         ``trim_thresh``, ``release_mse``,
-               PROBE_INTERVAL                              ``probe_interval`` (VALUE)
+               PROBE_INTERVAL, RESTORE_THRESH, TRIM_PACE   ``probe_interval``, ``restore_thresh``
+                                                           (VALUE), ``trim_hold``, ``trim_step``,
+                                                           ``trim_rise`` (HOLD, STEP, RISE)
 ``dfe``        DFE_CTRL, DFE_STEP_SOFT, DFE_STEP_HARD,     ``step_soft`` to ``step_track`` (MANT and
                DFE_STEP_TRACK, DFE_GUARD, DFE_DWELL        SHIFT of the step registers), ``guard_en``,
                                                            ``guard_win``, ``guard_loss``,
@@ -743,6 +753,8 @@ Offset  Register            Access  Update     Reset       Content
 0x2C4   TRIM_THRESH         RW      shadowed   0x00000020  Bank trimming threshold
 0x2C8   RELEASE_MSE         RW      shadowed   0x00008000  Trimming release threshold
 0x2CC   PROBE_INTERVAL      RW      shadowed   0x00010000  Trimming probe interval
+0x2D0   RESTORE_THRESH      RW      shadowed   0x00000100  Edge energy rise that restores a bank
+0x2D4   TRIM_PACE           RW      shadowed   0x00000002  Trimming hold, step and rise
 0x2E0   TRIM_MASK[q]        RO      --         --          Trimmed banks of a path
 0x300   OUT_LEVEL[p]        RO      --         --          Output buffer fill level
 0x340   DFE_CTRL            RW      shadowed   0x00000000  Decision-feedback modes and freeze
@@ -1390,6 +1402,25 @@ TRIM_THRESH, RELEASE_MSE, PROBE_INTERVAL (0x2C4 to 0x2CC)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each holds one 24-bit unsigned field ``VALUE`` in bits 23:0.
+
+RESTORE_THRESH (0x2D0)
+~~~~~~~~~~~~~~~~~~~~~~
+
+It holds one 24-bit unsigned field ``VALUE`` in bits 23:0, in the units of the bank energies.
+
+TRIM_PACE (0x2D4)
+~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    HOLD        RW      2           Decisions in a row that an edge bank must be low
+                                       before it is trimmed (0 and 1 trim at once)
+11:8   STEP        RW      0           Most banks trimmed at one end in one decision,
+                                       0 for no limit
+18:16  RISE        RW      0           Shift of the rise share: a restore needs the
+                                       MSE above ``base + (base >> RISE)``
+=====  ==========  ======  ==========  ================================================
 
 TRIM_MASK (0x2E0 + 4q)
 ~~~~~~~~~~~~~~~~~~~~~~

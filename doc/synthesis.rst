@@ -154,12 +154,15 @@ depth of the worst path is counted in cells, buffers included.
      - ``i_eps_digits`` (a register of ``hd_adapt`` in the block) into ``im_sum_r``, charged 833 ps
        of input delay in the unit run
    * - ``hd_adapt_energy``
-     - 12,868
-     - not recorded
+     - 7,355
+     - 1,281
      - 1,736
-     - 621
-     - Not recorded. One squarer walks one bank per slot. The unit was 203,508 cells with 128
-       squarers before
+     - 839
+     - ``i_rst_n`` through the zero load of the shared energy bus into ``energy_r``, 9 cells. The
+       worst path from the walk is ``i_walk`` (833 ps of input delay) through the bank selection
+       into ``tap_r``, 846 ps. The bank registers take 1,536 of the flops and the squarer 1,633
+       cells. The unit was 12,868 cells while it chose among all 256 taps itself, and 203,508 with
+       128 squarers before that
    * - ``hd_adapt_err``
      - 33,432
      - 4,340

@@ -87,6 +87,8 @@
 #define HD_REG_TRIM_THRESH                    0x2C4u
 #define HD_REG_RELEASE_MSE                    0x2C8u
 #define HD_REG_PROBE_INTERVAL                 0x2CCu
+#define HD_REG_RESTORE_THRESH                 0x2D0u
+#define HD_REG_TRIM_PACE                      0x2D4u
 #define HD_REG_TRIM_MASK                      0x2E0u
 #define HD_REG_OUT_LEVEL                      0x300u
 #define HD_REG_DFE_CTRL                       0x340u
@@ -475,6 +477,14 @@
 #define HD_TRIM_THRESH_RESET                  0x00000020u
 #define HD_RELEASE_MSE_RESET                  0x00008000u
 #define HD_PROBE_INTERVAL_RESET               0x00010000u
+#define HD_RESTORE_THRESH_RESET               0x00000100u
+#define HD_TRIM_PACE_HOLD_LSB                 0u
+#define HD_TRIM_PACE_HOLD_MASK                0x0000000Fu
+#define HD_TRIM_PACE_STEP_LSB                 8u
+#define HD_TRIM_PACE_STEP_MASK                0x00000F00u
+#define HD_TRIM_PACE_RISE_LSB                 16u
+#define HD_TRIM_PACE_RISE_MASK                0x00070000u
+#define HD_TRIM_PACE_RESET                    0x00000002u
 #define HD_TRIM_MASK_BANKS_LSB                0u
 #define HD_TRIM_MASK_BANKS_MASK               0x0000FFFFu
 

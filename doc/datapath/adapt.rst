@@ -46,6 +46,9 @@ Interface
    * - ``i_trim``, ``i_snap_hold``
      - in
      - Bank trimmed (per path and bank) and snapshot hold, sampled in phase 1 of a slot.
+   * - ``i_phase_taps``
+     - in
+     - ``o_phase_taps`` of the filter, the tap of each bank that the filter reads in the current phase.
    * - ``i_slot_start``, ``i_slot_valid``, ``i_slot_phase``, ``i_slot_count``
      - in
      - Slot timing and symbol count from the filter.
@@ -264,7 +267,9 @@ of squaring every tap in every slot. Banks are numbered j = ``NBANK`` q + b (0 t
 build, 0 to 7 in the small build). Slot m measures bank j = m mod (``NPATH`` ``NBANK``). In phase f
 it squares tap 4b+f of path q, the tap that the filter reads in that phase, so the four taps come
 from W_m. One tap is squared per cycle, and a full pass over the banks takes 64 slots in the large
-build and 8 in the small build.
+build and 8 in the small build. The walk takes the tap from ``i_phase_taps``, which the filter
+already selects by phase for its MAC lanes, so the unit itself only chooses one bank of 64. Its own
+choice among all 256 taps was most of its area.
 
 .. list-table:: Walk timing (slot m starts in cycle S)
    :header-rows: 1

@@ -45,6 +45,10 @@ Interface
    * - ``i_taps``
      - in
      - Q2.15 taps from the tap store, read as described below.
+   * - ``o_phase_taps``
+     - out
+     - Per path and bank, tap 4b+f of bank b in phase f, the tap that the
+       bank's MAC lane reads. The bank energy walk of ``hd_adapt`` takes it.
    * - ``i_bank_en``
      - in
      - Per path and bank. A bank that is low contributes zero and its MAC

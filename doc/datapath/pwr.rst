@@ -175,46 +175,84 @@ windows end on counts with ``n mod 64 = 63`` and ``i_mse_valid`` comes within
 
 At a decision slot with the window flag set, the first matching rule applies:
 
-#. If any bank is trimmed and ``i_mse`` of either polarization is above
-   ``RELEASE_MSE``, every bank is restored.
+#. If any bank is trimmed and the largest ``i_mse`` of the two polarizations is above both
+   ``RELEASE_MSE`` and the restore level, every bank is restored.
 #. If the retrim counter is not zero, it counts down by one.
 #. If ``TRIM_EN`` is 1 and ``i_track`` is high, trimming is evaluated.
+
+MSE levels
+~~~~~~~~~~
+
+At every evaluation with no bank trimmed, the largest ``i_mse`` is kept as the base B, so B is the
+MSE of the window in which the first bank of a trimming pass is cut. With r = ``TRIM_PACE.RISE``
+the two levels are
+
+    restore level = B + (B >> r),  trim level = B + (B >> (r + 1))
+
+The reset value r = 0 restores at twice the base and stops further trims at 1.5 times the base. The
+levels follow the channel, which a fixed release level does not. On the two-ray channel of the power
+runs the MSE in tracking lies between 28,000 and 48,000 with no bank trimmed, above the
+``RELEASE_MSE`` of 32,768 that suits a flat channel, so a fixed level alone restored every trim one
+window later. ``RELEASE_MSE`` still sets the floor of the restore level, so a rain fade on a clean
+channel restores the banks as soon as the MSE passes it.
 
 Evaluation
 ~~~~~~~~~~
 
-A bank is low when its energy is below ``TRIM_THRESH``. For each path the
-monitor walks inward from bank 0 and trims every bank up to the first bank
-that is not low. It walks inward from bank ``NBANK - 1`` in the same way. On a
-direct path (HH and VV) the walk also stops at the reference bank
-``c / 4``, where ``c`` is the centre tap of the last restart, so that bank is
-never trimmed. A cross path (HV and VH) has no reference bank, and all of its
-banks are trimmed when all are low. Banks that are already trimmed stay
-trimmed. A trimmed bank has zero energy, so once trimmed it can only come
-back through a restore.
+A bank is low when its energy is below ``TRIM_THRESH``, except the reference bank ``c / 4`` of a
+direct path (HH and VV), where ``c`` is the centre tap of the last restart. Each path has two ends,
+and the edge bank of an end is the outermost bank that is not trimmed. Each end has a hold count, a
+fresh flag and an edge base E0. At an evaluation every end of every path takes the first of these
+steps that applies:
+
+#. The path has no bank left: the hold count is cleared and the end is fresh.
+#. Regrowth. The end is not fresh, a trimmed bank lies outside the edge bank, and the edge energy E
+   has reached ``E0 + (E0 >> r) + RESTORE_THRESH``. The trimmed bank just outside is restored, the
+   hold count is cleared and the end becomes fresh.
+#. The edge bank is low and any bank is trimmed with the MSE above the trim level. The hold count is
+   cleared.
+#. The edge bank is low and the hold count plus one reaches ``TRIM_PACE.HOLD``. The edge bank and the
+   low banks inside it are trimmed, up to ``TRIM_PACE.STEP`` banks in all (0 for no limit) and never
+   past a bank that is not low. The hold count is cleared and the end becomes fresh.
+#. The edge bank is low: the hold count counts up.
+#. Otherwise the hold count is cleared.
+
+An end that was fresh and is not made fresh again takes its edge energy as E0, so E0 is the energy
+of the edge bank at the first evaluation after it became the edge. All ends are evaluated on the
+mask before the decision, and the new mask is the old one with the trimmed banks set and the
+restored banks cleared. A cross path (HV and VH) has no reference bank, so all of its banks are
+trimmed when all are low. A trimmed bank keeps its taps until the next update slot writes them with
+zero, and the filter leaves it out from the first symbol of the new mask.
 
 Restore
 ~~~~~~~
 
-A restore clears every bit of ``o_trim`` and loads the retrim counter with
-``RETRIM_WINDOWS``, so trimming is evaluated again only after that many
-further windows. The restored banks start from zero taps with updates on.
-Besides rule 1 above, a restore happens at the end of phase 3 of:
+A restore clears every bit of ``o_trim``, clears the hold counts, makes every end fresh and loads
+the retrim counter with ``RETRIM_WINDOWS``, so trimming is evaluated again only after that many
+further windows. The restored banks start from zero taps with updates on. Besides rule 1 above, a
+restore happens at the end of phase 3 of:
 
-* the slot of an ``acq_restart`` (the restarted taps are written at the same
-  edge),
-* the slot in which the probe counter reaches ``PROBE_INTERVAL``. The counter
-  counts slots while any bank is trimmed and is cleared by every restore,
-* any slot in which a bank is trimmed while ``i_track`` is low or ``TRIM_EN`` is
-  0.
+* the slot of an ``acq_restart`` (the restarted taps are written at the same edge),
+* the slot in which the probe counter reaches ``PROBE_INTERVAL``. The counter counts slots while any
+  bank is trimmed and is cleared by every restore,
+* any slot in which a bank is trimmed while ``i_track`` is low or ``TRIM_EN`` is 0.
 
-A restore returns the cross-polar canceller when a rain fade lowers the
-cross-polar discrimination, because the MSE rises above ``RELEASE_MSE`` (set
-below ``ACQ_MSE_LOSS``) before loss of lock is declared.
+A restore returns the cross-polar canceller when a rain fade lowers the cross-polar discrimination,
+because the MSE rises above ``RELEASE_MSE`` (set below ``ACQ_MSE_LOSS``) and the restore level before
+loss of lock is declared.
 
-The hard and software resets clear ``o_trim``, the window flag, the probe
-counter and the retrim counter, and load the reference bank from
-``i_restart_center``.
+The hard and software resets clear ``o_trim``, the window flag, the hold counts, the base, the probe
+counter and the retrim counter, make every end fresh, and load the reference bank from
+``i_restart_bank``.
+
+Model
+~~~~~
+
+``hd_model.pwr.Trimming`` holds the same state and steps once per slot end. In the closed loop of the
+chain the energies it sees are those published up to the slot before, an MSE window that ends with
+symbol e reaches it at the end of slot e + 32, and the filter leaves the trimmed banks out from the
+first symbol of the new mask. This is exact as long as the windows end on counts with
+n mod 64 = 63.
 
 Power measurements
 ------------------
@@ -239,20 +277,25 @@ The enable figure weights each clock gate by the number of flops it clocks and
 averages over every cycle of the run. ``hd_front`` and the input delay line of
 the interpolator run at the sample rate by nature and are left out.
 
-The runs gave these results (large build, QPSK, fixed taps with the update
-engine in hold). They were made before ``hd_acq`` was connected.
+The enable runs use the large build at QPSK, with fixed taps and the update engine in hold, or
+with the sequencer in CMA or in tracking. The toggle runs use 16-QAM at 110 Mbaud, Es/N0 30 dB,
+-20 dB cross-polar coupling, ``TRIM_THRESH`` 32, ``RELEASE_MSE`` 32,768 and the reset values of the
+other trimming registers. The runs of this release gave these results.
 
 ==================  ================================================  ==============================
 Target              Run                                               Result
 ==================  ================================================  ==============================
-``power-enable``    500 symbols at 28 Mbaud, 814 clock gates          11.5% (limit 30%)
-``power-gating``    Three idle periods of 3,000 cycles at 110 Mbaud   No register of the five units
+``power-enable``    2,000 symbols at 28 Mbaud: fixed taps, CMA,       7.6%, 16.3%, 7.4% (limit 30%)
+                    tracking
+``power-gating``    Three idle periods of 3,000 cycles at 110 Mbaud   No register of the nine units
                                                                       changed
-``power-toggle``    Not run. It needs a tracking run of 20,000        Not measured
-                    symbols with a full VCD
+``power-toggle``    Flat channel, 50 of 64 banks trimmed              45.1% (limit 35%, missed)
+``power-toggle``    Two-ray channel, 42 of 64 banks trimmed           48.2% (limit 35%, missed)
 ==================  ================================================  ==============================
 
-Per unit, the enables of the enable run were high in 20.9% of the cycles
-in ``hd_feq``, 11.7% in the interpolator of ``hd_timing``, 5.8% in
-``hd_adapt`` and ``hd_carrier``, 5.7% in ``hd_slicer``, 4.0% in ``hd_mon`` and
-2.9% in ``hd_out``. ``hd_acq`` was not yet connected and is not included.
+On the flat channel CMA makes 53,550 flop toggles per symbol and tracking 24,173. In tracking the
+units that trimming does not reach (``hd_front``, ``hd_timing``, ``hd_acq``, ``hd_carrier``,
+``hd_dfe``, ``hd_slicer``, ``hd_mon`` and ``hd_out``) make about 16,300, and ``hd_feq`` makes 6,560
+against 13,419 in CMA. Its delay line of 5,376 bits shifts in every symbol whatever the banks, and
+the toggles inside ``hd_feq`` were not broken down further. ``hd_adapt`` falls to 5.9% of its CMA
+toggles.

@@ -141,17 +141,6 @@ def test_rain_fade_restores_cross_banks():
     states = [state for cycle, state in status if cycle > fade_cycle]
     assert all(state == acq_top.acq.LOCKED for state in states), f"sequencer left LOCKED: {states}"
 
-    # MER falls with the fade and returns to within 1 dB of its value before it
-    reads = [(int(row[0]), int(row[1], 16), signed16(int(row[2], 16)) / 256) for row in records.apb]
-    for pol in range(build.npol):
-        mer = [(cycle, value) for cycle, addr, value in reads if addr == MER + 4 * pol]
-        before = [value for cycle, value in mer if cycle < fade_cycle][-1]
-        after = [value for cycle, value in mer if cycle > fade_cycle]
-        report(f"pol {pol}: MER {before:.2f} dB before the fade, lowest {min(after):.2f} dB, "
-               f"last {after[-1]:.2f} dB")
-        assert min(after) < before - 3.0, f"pol {pol}: the fade did not lower the MER"
-        assert after[-1] >= before - 1.0, f"pol {pol}: MER did not recover"
-
     # Compare every beat with the model, trims and restores included
     last = min(max(user & 0xFFFFFFFF for _, _, user in top.beat_segments(beats)[-1]) for beats in records.beats)
     report(f"beats compared with the model up to count {last}")
@@ -166,6 +155,17 @@ def test_rain_fade_restores_cross_banks():
     seen = [(count, mask) for count, mask in trims if count <= last]
     report(f"{len(seen)} trim mask changes, {len(modelled)} in the model")
     assert seen == modelled, f"trim masks {seen[:4]}, model {modelled[:4]}"
+
+    # MER falls with the fade and returns to within 1 dB of its value before it
+    reads = [(int(row[0]), int(row[1], 16), signed16(int(row[2], 16)) / 256) for row in records.apb]
+    for pol in range(build.npol):
+        mer = [(cycle, value) for cycle, addr, value in reads if addr == MER + 4 * pol]
+        before = [value for cycle, value in mer if cycle < fade_cycle][-1]
+        after = [value for cycle, value in mer if cycle > fade_cycle]
+        report(f"pol {pol}: MER {before:.2f} dB before the fade, lowest {min(after):.2f} dB, "
+               f"last {after[-1]:.2f} dB")
+        assert min(after) < before - 3.0, f"pol {pol}: the fade did not lower the MER"
+        assert after[-1] >= before - 1.0, f"pol {pol}: MER did not recover"
 
 
 # Idle mode at the top level

@@ -33,7 +33,7 @@ SystemVerilog for the ASAP7 flow.
 | Slicer | Gray-mapped square QAM from 4 to 4,096 points, exact max-log LLRs by index arithmetic on six time-shared lanes, 6-bit LLRs with sign equal to the decision |
 | Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list with a centre gain measured in the first whitening, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
 | Monitor | MER per polarization in 1/256 dB, 4,096-symbol constellation capture at four points, coherent tap snapshot of the equalizer and feedback taps that holds updates for 72 slots (12 in the small build) |
-| Power | Unit and bank clock enables, idle mode that drains the pipelines and then stops every datapath clock including the front end and timing unit, gates that open during reset, trimming of outer banks with restore on MSE, restart and probe |
+| Power | Unit and bank clock enables, idle mode that drains the pipelines and then stops every datapath clock including the front end and timing unit, gates that open during reset, trimming of outer banks from both ends after a hold count, regrowth at an edge whose energy rises, restore on an MSE rise over the level of the first trim, on restart and on probe, trimming stepped bit-exact in the model |
 | Output | 2,048-symbol elastic buffer per polarization, prefetch FIFO, one beat per clock, full 32-bit symbol count, order, lock and gap flags in TUSER |
 | Control | APB4 register map with shadow copies committed at a symbol count, interrupts, 44 saturating counters, capture window |
 | Builds | Large (two polarizations, 64 taps, 4096-QAM) and small (one polarization, 32 taps, 1024-QAM) from one package |
@@ -221,30 +221,41 @@ The other seeds were not run, and `make target-robust` has no idle-tributary cas
 `test_acq_target_top.py` showed seeds 0 and 3 of the target setup bit-exact on the RTL over 20,000
 symbols with the section OFF, and it has not been run with the section on.
 
-Power, at 16-QAM, Es/N0 30 dB and -20 dB cross-polar coupling, measured in the previous release
-with the same trimming rule and the same data on H and V (not run again):
+Power, at 16-QAM, Es/N0 30 dB and -20 dB cross-polar coupling, with the trimming rule of this
+release at the reset values of `TRIM_PACE` and `RESTORE_THRESH`, `TRIM_THRESH` 32 and `RELEASE_MSE`
+32,768, and different data on H and V:
 
 | Target | Run | Measured | Target |
 |---|---|---|---|
-| `make power-toggle` | Flop toggles per symbol in tracking with update decimation 8 against CMA, 110 Mbaud, 20,000 symbols, flat channel (50 of 64 banks trimmed) | 31.3 % | at most 35 % |
-| `make power-toggle` | The same on a two-ray channel | 65.1 % (missed) | at most 35 % |
-| `make power-enable` | Cycles with datapath enables high at 28 Mbaud, flop-weighted: fixed taps, CMA, tracking | 13.9 %, 20.9 %, 9.5 % | at most 30 % |
-| `make power-gating` | Registers of `hd_front`, `hd_timing`, `hd_feq`, `hd_adapt`, `hd_carrier`, `hd_slicer`, `hd_acq` and `hd_mon` that change during three idle periods | none | none |
+| `make power-toggle` | Flop toggles per symbol in tracking with update decimation 8 against CMA, 110 Mbaud, 20,000 symbols, flat channel (50 of 64 banks trimmed from count 10,272, before the window, and never restored) | 45.1 % (missed) | at most 35 % |
+| `make power-toggle` | The same on a two-ray channel (42 of 64 banks trimmed, never restored) | 48.2 % (missed) | at most 35 % |
+| `make power-enable` | Cycles with datapath enables high at 28 Mbaud, flop-weighted: fixed taps, CMA, tracking | 7.6 %, 16.3 %, 7.4 % | at most 30 % |
+| `make power-gating` | Registers of `hd_front`, `hd_timing`, `hd_feq`, `hd_adapt`, `hd_carrier`, `hd_dfe`, `hd_slicer`, `hd_acq` and `hd_mon` that change during three idle periods | none | none |
 
 The toggle counts come from a Verilator VCD of every flop of the elaborated netlist, streamed through
-a pipe into a counter (`scripts/vcd_toggles.c`), so no dump is kept. `test_pwr_top.py` covers design
-review R2: after the cross banks are trimmed, a rain fade that raises the coupling from -45 to -20 dB
-restores every bank within 566 symbols, and the MER returns to within 1 dB with no restart and no loss
-of lock. `test_idle_top.py` runs eight idle periods at 110 and 28 Mbaud with every output beat
-bit-exact with the model, every unit enable checked against the idle state table in every cycle, and
-a hard and a software reset in idle mode.
+a pipe into a counter (`scripts/vcd_toggles.c`), so no dump is kept. On the flat channel CMA makes
+53,550 toggles per symbol and tracking 24,173. The units that do not depend on the trimmed banks
+(front end, timing unit, sequencer metrics, carrier loop, feedback section, slicer, monitor and
+output) make about 16,300 toggles per symbol in tracking, 30.5 % of CMA on their own, and the filter
+still makes 48.9 % of its CMA toggles with 14 banks on. Its delay line of 5,376 bits shifts in every
+symbol whatever the banks, and the toggles inside the filter were not broken down further. Trimming alone therefore cannot reach 35 % (see known issues). The 31.3 % and 65.1 % of the
+previous release were measured on earlier RTL and were not repeated with the old rule.
+
+`test_pwr_top.py` covers design review R2: after the cross banks are trimmed, a rain fade that raises
+the coupling from -45 to -20 dB restores every bank within 566 symbols with no restart and no loss of
+lock, and every one of the 74,004 beats and every trim mask change of the run match the model. The
+MER then returns to 27.14 and 26.74 dB against 28.02 and 28.23 dB before the fade, so V stays 1.49 dB
+below and the case fails its 1 dB check (see known issues). `test_idle_top.py` runs eight idle
+periods at 110 and 28 Mbaud with every output beat bit-exact with the model, every unit enable
+checked against the idle state table in every cycle, and a hard and a software reset in idle mode.
 
 Synthesis on ASAP7 at the slow corner and 2,083 ps (`make synth`). The integrated large build
 without the decision-feedback section (`make synth UNIT=hd_top`, not repeated in this release) was
 1,730,440 cells, 109,444 flops, 754 clock gates and eight RAM macros, 245,221 square micrometres,
 before placement, and its worst data path had -1,373 ps of slack (see known issues).
-`doc/synthesis.rst` gives the cells of every unit. The units synthesized alone (`hd_feq` and
-`hd_dfe` in this release, the others earlier):
+`doc/synthesis.rst` gives the cells of every unit. The units synthesized alone (`hd_feq`, `hd_dfe`
+and `hd_adapt_energy` in this release, the others earlier). `hd_feq` now also presents the tap of each
+bank for the phase to the energy walk, and it was not synthesized again after that change:
 
 | Unit | Cells | Worst setup slack (ps) |
 |---|---|---|
@@ -259,7 +270,7 @@ before placement, and its worst data path had -1,373 ps of slack (see known issu
 | hd_dfe (both polarizations) | 220,307 | 110.8 |
 | hd_adapt_lane (one of 64) | 8,893 | 85 (from an input port) |
 | hd_adapt_err | 33,432 | 625 |
-| hd_adapt_energy | 12,868 | 621 |
+| hd_adapt_energy | 7,355 | 839 |
 | hd_out | 1,996 and 3 RAM macros | 342 |
 
 Layout (`make pnr UNIT=hd_out`): `hd_out` is routed with every net wired and no router DRC
@@ -291,8 +302,12 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD does not open the eye within 60,000 symbols (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | DD MER 24.3 dB with 30 % symbol errors, the same in the floating-point chain. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
 | `test_adapt_top.py::test_small_cma_then_dd` expected failure | After CMA and DD at 1024-QAM and 35 dB the MER against the transmitted symbols is 24.1 dB, 6.6 dB below the 30.7 dB Wiener bound of the run, and the floating-point chain reaches 24.3 dB. Most decisions are wrong at that MER, so DD does not improve on CMA. The MER against the decisions reads 29.8 dB, because the slicer hides the errors that cross a decision boundary |
 | Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise |
-| Power toggle target missed on the two-ray channel (`make power-toggle`, 65.1 % against 35 %) | Each trimming pass raises the MSE above `RELEASE_MSE`, so every bank is restored one window later. Trimming with hysteresis and an energy budget per pass was built and kept out of this release, because it left the rain-fade MER 1.5 dB below its value before the fade (the test allows 1 dB) and trimmed no bank on the two-ray channel (80.5 %) |
-| Trimming is not in the model | `test_pwr_top.py::test_rain_fade_restores_cross_banks` compares beats with the model only up to the first trim |
+| Power toggle target missed on both channels (`make power-toggle`, 45.1 % flat and 48.2 % two-ray against 35 %) | With 50 and 42 of 64 banks trimmed and no restore in the window, the units that trimming does not reach make 30.5 % of the CMA toggles on their own, and `hd_feq` stays at 48.9 % of its CMA toggles. Reaching 35 % needs fewer toggles in those units in tracking (for example a delay line written in place instead of shifted, or the acquisition metrics other than the MSE stopped in LOCKED), which is not built |
+| `test_pwr_top.py::test_rain_fade_restores_cross_banks` fails its MER check (regression of this release) | After the fade every bank is restored and retrimmed four windows later to `f03f fe7f fe7f f03f` at `TRIM_THRESH` 32, and V ends 1.49 dB below its MER before the fade (1 dB allowed). Stepped in the model on the same input with `TRIM_PACE.HOLD` 1, the retrim timing of the earlier rule, it trims the same mask and ends at the same MER, and a threshold of 16 in the case no longer trims the echo banks before the fade that the case needs. A rule that undoes the last cut when the MSE rises after it was not built. Every beat and every mask change of the case match the model |
+| `hd_adapt_energy` is 7,355 cells, not a few thousand | The walk now takes the filter's per-phase tap of each bank and chooses one bank of 64 (12,868 cells before). What is left is mostly the 64 bank registers of 24 bits (1,536 flops) and the squarer (1,633 cells) |
+| `hd_feq` was not synthesized again after it started to present `o_phase_taps` | The selection it presents is the one its lanes already used |
+| Mutant M83 moved to the new bank selection loop of `hd_adapt_energy` (`i <= NWALK`) and was not run | Its kill by `test_energy_walk[large]` is not shown on the new line |
+| Trimming decisions in the model are exact only when the MSE windows end on counts with n mod 64 = 63 | The model hands a window to the trimming state at the end of slot e + 32, as `doc/datapath/pwr.rst` states |
 | The timing loop can lock up at signal onset (`test_acq_top.py::test_acq_fail_holdoff_and_retry`, expected failure, passed before this release) | After 30,000 symbols of noise alone the AGC gain sits about 23 dB above its value with signal. When the data starts, the Gardner error drives both loop terms to their limit, the loop output exceeds `TIM_INC`, and the NCO increment `clamp(inc - u, 0, 2^31)` becomes 0. With no NCO wrap there is no strobe, so the detector never runs again and the symbol stream stops until a datapath reset or `loop_en` = 0, which the sequencer never issues. The RTL and the model agree beat for beat, so the fault is in the timing loop's specification. Whether it happens depends on the alignment of the datapath start by a few cycles: the model's front end and timing loop stuck at 2 of 8 start offsets on this input. That the longer commit flight of this release moved the case into one of them is likely but was not confirmed on the earlier commit. A lower bound on the increment or a clamp of the loop output below `inc` would remove the lock-up, and neither is made yet |
 | The reset values do not acquire: `DFE_CTRL` resets to 0 (every state OFF) and `ACQ_CTRL.SEQ_EN` to 0 (`test_dfe_top.py::test_reset_values_256qam[echo_8]` and `[nonminimum_phase]`, expected failures) | The architecture asks that the reset values acquire the target's channels with no host write. No schedule that does has been found, so the reset values stay as they were |
 | `test_dfe_top.py::test_echo_8_symbols_256qam_locks` (expected failure) | With the target's settings written by the host, no lock within 30,000 symbols on a -1 dB echo 8 symbols late: the sequencer is in CMA after two restarts |
