@@ -243,7 +243,7 @@ loss of lock is declared.
 
 The hard and software resets clear ``o_trim``, the window flag, the hold counts, the base, the probe
 counter and the retrim counter, make every end fresh, and load the reference bank from
-``i_restart_bank``.
+``i_restart_center``.
 
 Model
 ~~~~~
