@@ -274,8 +274,7 @@ You bring a link up at 1024-QAM or 4096-QAM by acquiring at QPSK and then switch
 symbol count that you choose:
 
 1. Acquire with ``ORDER`` at QPSK while the far end sends QPSK, and wait for both lock flags.
-2. Read the count of a recent beat from TUSER. Write ``ORDER``, the lock thresholds of the new order
-   (``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS``), ``AGC_TARGET`` at the mean energy of the new order
+2. Read the count of a recent beat from TUSER. Write ``ORDER``, ``AGC_TARGET`` at the mean energy of the new order
    (4,152,330 for 4096-QAM and 4,149,288 for 1024-QAM), slow front-end loops in ``FRONT_CTRL``
    (``AGC_STEP`` 12, ``IQ_STEP`` 14, ``DC_SHIFT`` 15) and ``COMMIT_COUNT``, the count read plus a
    margin that covers the latency of your software. Then commit with ``AT`` = 1.
@@ -384,8 +383,10 @@ further bank is trimmed once the MSE is above ``base + (base >> (RISE + 1))``. A
 comes back when the energy of the bank inside it rises by ``RESTORE_THRESH`` and the same share over
 its energy when it became the outermost bank. After a restore trimming waits
 ``PWR_CTRL.RETRIM_WINDOWS`` metric windows before it is evaluated again. ``RELEASE_MSE`` should be
-set below ``ACQ_MSE_LOSS`` so that a restore comes before loss of lock. Trimming decisions are made
-once every 64 symbols, and the rules are in the power section of the datapath description.
+set below the loss threshold that ``ACQ_MSE_LOSS`` gives at the committed order, so that a restore
+comes before loss of lock. Unlike that threshold, ``RELEASE_MSE`` is not scaled to the order.
+Trimming decisions are made once every 64 symbols, and the rules are in the power section of the
+datapath description.
 
 Interrupts
 ----------
@@ -642,15 +643,23 @@ named differently.
 ``cfg`` part   Registers                                   Members named differently
 =============  ==========================================  ===========================================
 ``front``      FRONT_CTRL, AGC_TARGET, IQ_GAIN_OVR,        ``agc_target`` (TARGET), ``iq_gain_ovr``
-               IQ_PHASE_OVR                                (GAIN), ``iq_phase_ovr`` (PHASE)
-``timing``     TIM_CTRL, TIM_INC                           ``kp``, ``ki`` (KP_*, KI_*)
+               IQ_PHASE_OVR, AGC_TRACK                     (GAIN), ``iq_phase_ovr`` (PHASE),
+                                                           ``agc_step_track`` (STEP of AGC_TRACK)
+``timing``     TIM_CTRL, TIM_INC, TIM_NARROW_STEPS,        ``kp``, ``ki`` (KP_*, KI_*),
+               TIM_NARROW_PERIOD                           ``narrow_steps`` (STEPS),
+                                                           ``narrow_period`` (PERIOD)
 ``adapt``      EQ_CTRL, EQ_FREEZE, STEP_WHITEN, STEP_CMA,  ``step_whiten`` to ``step_track`` (MANT and
                STEP_SAG, STEP_DD, STEP_TRACK               SHIFT of the step registers)
-``carrier``    CAR_CTRL, CAR_GAIN, CAR_FD, CAR_FREQ_INIT   ``kp``, ``ki``, ``kf``, ``freq_init`` (FREQ)
+``carrier``    CAR_CTRL, CAR_GAIN, CAR_FD, CAR_FREQ_INIT,  ``kp``, ``ki``, ``kf``, ``freq_init`` (FREQ),
+               CAR_TRACK, CAR_KF_LOW                       ``kp_track``, ``ki_track`` (KP_*, KI_* of
+                                                           CAR_TRACK), ``kf_low`` (KF_* of CAR_KF_LOW)
 ``slicer``     ORDER, LLR_SCALE[0] to LLR_SCALE[5]         ``llr_scale[k]`` (SCALE of LLR_SCALE[k])
-``acq``        ACQ_CTRL, ACQ_T_SETTLE to ACQ_DET_FRAC,     ``t_settle`` to ``det_frac`` (VALUE of the
-               ACQ_CENTER0, ACQ_CENTER1                    register of that name), ``center_list[k]``
-                                                           (entry ``k``)
+``acq``        ACQ_CTRL, ACQ_T_SETTLE to ACQ_DET_FRAC,     ``t_settle`` to ``det_frac`` and ``mse_dd``
+               ACQ_CENTER0, ACQ_CENTER1, ACQ_MSE_DD,       (VALUE of the register of that name),
+               ACQ_SCHED, ACQ_STEP_GEAR0, ACQ_STEP_GEAR1,  ``center_list[k]`` (entry ``k``),
+               ACQ_DISP_GEAR0 to ACQ_DISP_GEAR2            ``step_gear[g]`` (MANT and SHIFT of gear
+                                                           ``g``), ``disp_gear[g]`` (VALUE of
+                                                           ACQ_DISP_GEARg)
 ``mon``        MON_CTRL                                    None
 ``pwr``        PWR_CTRL, TRIM_THRESH, RELEASE_MSE,         ``trim_thresh``, ``release_mse``,
                PROBE_INTERVAL, RESTORE_THRESH, TRIM_PACE   ``probe_interval``, ``restore_thresh``
@@ -696,9 +705,12 @@ Offset  Register            Access  Update     Reset       Content
 0x058   IQ_GAIN[p]          RO      --         --          IQ gain estimate
 0x060   IQ_PHASE[p]         RO      --         --          IQ phase estimate
 0x068   AGC_POWER[p]        RO      --         --          Power at the AGC output
+0x070   AGC_TRACK           RW      shadowed   0x0000000C  AGC step while tracking
 0x080   TIM_CTRL            RW      shadowed   0x0A102101  Timing loop control and gains
 0x084   TIM_INC             RW      shadowed   0x75555555  Nominal NCO increment
 0x088   TIM_INTEG           RO      --         --          Timing loop integrator
+0x08C   TIM_NARROW_STEPS    RW      shadowed   0x00000003  Timing loop narrowing steps
+0x090   TIM_NARROW_PERIOD   RW      shadowed   0x00000BB8  Symbols between narrowing steps
 0x100   EQ_CTRL             RW      shadowed   0x00002000  Equalizer mode and restart settings
 0x104   EQ_FREEZE           RW      shadowed   0x00000000  Per-path freeze
 0x108   STEP_WHITEN         RW      shadowed   0x000000C1  Whitening step
@@ -716,6 +728,8 @@ Offset  Register            Access  Update     Reset       Content
 0x18C   CAR_FREQ_INIT       RW      shadowed   0x00000000  Initial carrier frequency
 0x190   CAR_FREQ[p]         RO      --         --          Carrier frequency
 0x198   CAR_PHASE[p]        RO      --         --          Carrier phase
+0x1A0   CAR_TRACK           RW      shadowed   0x00BD0024  Carrier tracking gains
+0x1A4   CAR_KF_LOW          RW      shadowed   0x00000081  Frequency gain before the hand-off
 0x1C0   ORDER               RW      shadowed   0x00000000  Constellation order code
 0x1C4   LLR_SCALE[0]        RW      shadowed   0x00001000  LLR scale, QPSK
 0x1C8   LLR_SCALE[1]        RW      shadowed   0x00001000  LLR scale, 16-QAM
@@ -731,7 +745,7 @@ Offset  Register            Access  Update     Reset       Content
 0x214   ACQ_T_DD            RW      shadowed   0x00008000  Decision-directed time
 0x218   ACQ_T_HOLDOFF       RW      shadowed   0x00000400  Holdoff time
 0x21C   ACQ_MSE_LOCK        RW      shadowed   0x0000A3D7  Lock threshold
-0x220   ACQ_MSE_LOSS        RW      shadowed   0x000147AE  Loss threshold
+0x220   ACQ_MSE_LOSS        RW      shadowed   0x0000F5C3  Loss threshold
 0x224   ACQ_DISP_OPEN       RW      shadowed   0x00100000  Eye opening threshold
 0x228   ACQ_KURT_FRAC       RW      shadowed   0x00004000  Kurtosis fraction
 0x22C   ACQ_LINE_FRAC       RW      shadowed   0x00002000  Line fraction
@@ -741,6 +755,13 @@ Offset  Register            Access  Update     Reset       Content
 0x240   ACQ_STATUS          RO      --         --          Acquisition state
 0x244   ACQ_MSE[p]          RO      --         --          Acquisition MSE
 0x24C   ACQ_DISP[p]         RO      --         --          Acquisition dispersion
+0x258   ACQ_MSE_DD          RW      shadowed   0x000147AE  Hand-off threshold from SAG to DD
+0x25C   ACQ_SCHED           RW      shadowed   0x00000000  Loop schedule enables
+0x260   ACQ_STEP_GEAR0      RW      shadowed   0x00F100E1  CMA steps of gears 0 and 1
+0x264   ACQ_STEP_GEAR1      RW      shadowed   0x01110101  CMA steps of gears 2 and 3
+0x268   ACQ_DISP_GEAR0      RW      shadowed   0x00040000  Dispersion to leave gear 0
+0x26C   ACQ_DISP_GEAR1      RW      shadowed   0x00020000  Dispersion to leave gear 1
+0x270   ACQ_DISP_GEAR2      RW      shadowed   0x00010000  Dispersion to leave gear 2
 0x280   MON_CTRL            RW      shadowed   0x0000000A  Monitor control
 0x284   MER[p]              RO      --         --          MER
 0x28C   MER_ERR[p]          RO      --         --          MER error power
@@ -1010,6 +1031,19 @@ Bits   Field       Access  Reset       Description
                                        ``p``, on the scale of ``AGC_TARGET``
 =====  ==========  ======  ==========  ================================================
 
+AGC_TRACK (0x070)
+~~~~~~~~~~~~~~~~~
+
+The front end uses this step in place of ``FRONT_CTRL.AGC_STEP`` while the sequencer is in
+LOCKED, and returns to ``AGC_STEP`` when it leaves LOCKED.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    STEP        RW      12          AGC loop step while tracking, same scale as
+                                       ``FRONT_CTRL.AGC_STEP``
+=====  ==========  ======  ==========  ================================================
+
 TIM_CTRL (0x080)
 ~~~~~~~~~~~~~~~~
 
@@ -1042,6 +1076,28 @@ TIM_INTEG (0x088)
 Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
 31:0   INTEG       RO      --          Timing loop integrator
+=====  ==========  ======  ==========  ================================================
+
+TIM_NARROW_STEPS (0x08C)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+While the sequencer is in LOCKED, the timing loop halves ``kp`` and quarters ``ki`` once every
+``TIM_NARROW_PERIOD`` symbols, until it has done so ``STEPS`` times. When the sequencer leaves
+LOCKED, the loop returns to the gains of ``TIM_CTRL`` at once. 0 turns the narrowing off.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    STEPS       RW      3           Number of narrowing steps
+=====  ==========  ======  ==========  ================================================
+
+TIM_NARROW_PERIOD (0x090)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+15:0   PERIOD      RW      3000        Symbols between narrowing steps, 0 acts as 1
 =====  ==========  ======  ==========  ================================================
 
 EQ_CTRL (0x100)
@@ -1196,6 +1252,32 @@ Bits   Field       Access  Reset       Description
 15:0   PHASE       RO      --          Carrier phase of polarization ``p``
 =====  ==========  ======  ==========  ================================================
 
+CAR_TRACK (0x1A0)
+~~~~~~~~~~~~~~~~~
+
+The loop gains in LOCKED when ``ACQ_SCHED.CAR_SCHED`` is set, in the layout of ``CAR_GAIN``.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    KP_MANT     RW      4           Proportional gain mantissa
+8:4    KP_SHIFT    RW      2           Proportional gain shift
+19:16  KI_MANT     RW      13          Integral gain mantissa
+24:20  KI_SHIFT    RW      11          Integral gain shift
+=====  ==========  ======  ==========  ================================================
+
+CAR_KF_LOW (0x1A4)
+~~~~~~~~~~~~~~~~~~
+
+The frequency gain from the last CMA gear on when ``ACQ_SCHED.CAR_SCHED`` is set.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    KF_MANT     RW      1           Frequency gain mantissa
+8:4    KF_SHIFT    RW      8           Frequency gain shift
+=====  ==========  ======  ==========  ================================================
+
 ORDER (0x1C0)
 ~~~~~~~~~~~~~
 
@@ -1239,9 +1321,11 @@ ACQ_T_SETTLE to ACQ_DISP_OPEN (0x204 to 0x224)
 Each of the nine registers ``ACQ_T_SETTLE``, ``ACQ_T_WHITEN``, ``ACQ_T_CMA``, ``ACQ_T_SAG``,
 ``ACQ_T_DD``, ``ACQ_T_HOLDOFF``, ``ACQ_MSE_LOCK``, ``ACQ_MSE_LOSS`` and ``ACQ_DISP_OPEN`` holds one
 24-bit unsigned field ``VALUE`` in bits 23:0. Times are state limits in symbol slots, and a limit of 0
-acts as 1. ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS`` are in squared LSBs of the 16-bit symbol scale, whose
-mean symbol energy is 2^22. Both must stay below 2^22 / (M - 1) for an order of M points, because a
-random signal reaches that MSE (the reset values suit QPSK and 16-QAM). ``ACQ_DISP_OPEN`` is the normalized ring dispersion below which the eye
+acts as 1. ``ACQ_MSE_LOCK`` and ``ACQ_MSE_LOSS`` are slicer MSE thresholds, in squared LSBs of the
+16-bit symbol scale (mean symbol energy 2^22) at QPSK to 64-QAM. The sequencer scales them to the
+committed order with the table of the sequencer specification, so they follow the squared decision
+distance from 64-QAM up and an order commit needs no new thresholds. The reset values stay below
+the MSE of a random signal, 2^22 / (M - 1), at every order. ``ACQ_DISP_OPEN`` is the normalized ring dispersion below which the eye
 counts as open, with 1.0 = 2^24. The reset values are in the register map.
 
 ACQ_KURT_FRAC, ACQ_LINE_FRAC, ACQ_DET_FRAC (0x228 to 0x230)
@@ -1293,8 +1377,8 @@ ACQ_MSE (0x244 + 4p)
 Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
 23:0   MSE         RO      --          Mean squared error of the last completed metric
-                                       window of polarization ``p``, in the units of
-                                       ``ACQ_MSE_LOCK``
+                                       window of polarization ``p``, in squared LSBs
+                                       of the 16-bit symbol scale
 =====  ==========  ======  ==========  ================================================
 
 ACQ_DISP (0x24C + 4p)
@@ -1307,6 +1391,51 @@ Bits   Field       Access  Reset       Description
                                        of polarization ``p``, in the units of
                                        ``ACQ_DISP_OPEN``
 =====  ==========  ======  ==========  ================================================
+
+ACQ_MSE_DD (0x258)
+~~~~~~~~~~~~~~~~~~
+
+The register holds one 24-bit unsigned field ``VALUE`` in bits 23:0, in the units of
+``ACQ_MSE_LOCK`` and scaled to the order in the same way. SAG hands off to DD at a window where the MSE of no polarization is above it.
+Because it only gates the hand-off, you can set it above ``ACQ_MSE_LOSS`` and above the MSE of a
+random signal, which SAG needs at 256-QAM and above.
+
+ACQ_SCHED (0x25C)
+~~~~~~~~~~~~~~~~~
+
+The sequencer runs the loop schedule of the acquisition specification with these bits set. With
+``SEQ_EN`` = 0 both are ignored and the committed steps and gains apply.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+0      GEAR_EN     RW      0           Step CMA through the gears of ``ACQ_STEP_GEAR0``
+                                       and ``ACQ_STEP_GEAR1`` in place of ``STEP_CMA``
+1      CAR_SCHED   RW      0           Choose the carrier gains and ``DD_WEIGHT`` by
+                                       state in place of the committed ones
+=====  ==========  ======  ==========  ================================================
+
+ACQ_STEP_GEAR0 (0x260) and ACQ_STEP_GEAR1 (0x264)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two registers hold the CMA steps of gears 0 and 1 (``ACQ_STEP_GEAR0``) and of gears 2 and 3
+(``ACQ_STEP_GEAR1``), each as a mantissa and a shift like ``STEP_CMA``. The reset steps are 2^-14,
+2^-15, 2^-16 and 2^-17.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+3:0    MANT0       RW      --          Mantissa of gear 0 (or 2)
+8:4    SHIFT0      RW      --          Shift of gear 0 (or 2)
+19:16  MANT1       RW      --          Mantissa of gear 1 (or 3)
+24:20  SHIFT1      RW      --          Shift of gear 1 (or 3)
+=====  ==========  ======  ==========  ================================================
+
+ACQ_DISP_GEAR0 to ACQ_DISP_GEAR2 (0x268 to 0x270)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each holds one 24-bit unsigned field ``VALUE`` in bits 23:0, the normalized ring dispersion below
+which CMA leaves gear ``g`` for gear ``g + 1``, in the units of ``ACQ_DISP_OPEN``.
 
 MON_CTRL (0x280)
 ~~~~~~~~~~~~~~~~

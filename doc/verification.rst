@@ -36,7 +36,8 @@ in one place and the testbench stays the same for every test.
      - Sample clock offset by fractional resampling of the transmitter waveform, cross-polar
        coupling, a sample-spaced echo line read from a channel file, carrier offset, Wiener phase
        noise, tones, AWGN at a given Es/N0 (optionally shaped by a noise filter file), and
-       quantization to 14-bit I/Q. A mute switch gives exact zeros.
+       quantization to 14-bit I/Q. A mute switch gives exact zeros. The echo line applies only the
+       paths listed in the channel file, so a two-ray channel lists the direct path with its echo.
    * - ``hd_axis_sink_bfm``
      - One per polarization. TREADY at random with a given probability, random stall bursts and a
        hold-low switch. It records every beat and asserts the AXI4-Stream rules.
@@ -97,7 +98,8 @@ Tests
    * - ``test_qpsk_rates``
      - QPSK at 110, 28 and 6 Mbaud, +200, -200 and +200 ppm, 2 kHz carrier offset, Es/N0 25 dB, flat
        channel, matched-filter taps loaded over APB, timing and carrier loops closed. Beats bit-exact,
-       MER above 12 dB and at most 1 dB below the floating-point chain. The small build runs the
+       MER above 12 dB and at most 1 dB below the floating-point chain, and at most 1 % decision
+       errors against the transmitted symbols over the second half. The small build runs the
        110 Mbaud case.
      - both
      - CI
@@ -105,7 +107,9 @@ Tests
      - Order codes 0 to 5 at 110 Mbaud, Es/N0 40 dB, flat channel, fixed taps, 4,500 symbols. The
        carrier loop is closed by a commit after 1,500 symbols, once the AGC and timing have settled.
        Beats bit-exact, TUSER order is the effective code (code 5 gives 4 in the small build), MER at
-       most 1 dB below the floating-point chain over the last 40 % of the run.
+       most 1 dB below the floating-point chain over the last 40 % of the run. The decisions of the
+       last 40 % are judged against the transmitted symbols at the judge rates of the acquisition
+       scenarios (QPSK to 256-QAM only, because no rate is set for the denser orders).
      - both
      - CI
    * - ``test_backpressure_order_change``
@@ -160,9 +164,12 @@ Tests
      - ``test_bring_up_from_qpsk``: lock at QPSK, then commit 1024-QAM or 4096-QAM with the AGC target
        and tracking values at a count taken from TUSER. ``test_round_trip_4096``: QPSK to 4096-QAM and
        back. Both check that no count is lost or repeated, that the order and the LLR width change at
-       exactly the committed count and that both lock flags stay set. These two do not compare the
-       beats with the model. ``test_phase_noise_4096``: 4096-QAM tracking under Wiener phase noise at
-       22 Hz at 110 Mbaud, beats bit-exact, MER at least 39 dB (expected to fail).
+       exactly the committed count and that both lock flags stay set. They compare every beat with
+       the model, which takes each switch with its front-end values at the committed count, and they
+       judge the QPSK decisions after the lock against the transmitted symbols. The decisions at
+       1024-QAM and 4096-QAM are not judged.
+       ``test_phase_noise_4096``: 4096-QAM tracking under Wiener phase noise at 22 Hz at 110 Mbaud,
+       beats bit-exact, MER at least 39 dB (expected to fail).
      - large
      - CI
    * - ``test_accuracy_top.py::test_small_1024_mer``
@@ -197,7 +204,9 @@ Tests
    * - ``test_pwr.py``
      - Power control alone: idle drain and restart at several strobe gaps, trimming and restore, and
        ``test_idle_top``, ten idle exits at the top level with beats in order and a software reset
-       in idle mode.
+       in idle mode. The locked stretches between idle periods are about 300 beats, shorter than
+       the judge windows, so ``test_idle_top`` judges them whole, at least 1,000 locked beats per
+       polarization.
      - both
      - CI
    * - ``test_pwr_top.py``
@@ -262,6 +271,26 @@ Whitening is skipped (``ACQ_T_WHITEN`` = 1) except in the tone case, because on 
 narrowband interferer the half-symbol-spaced prediction lowers the output power and brings the
 butterfly close to singular before CMA starts.
 
+The unit test of the sequencer (``dv/tests/test_acq.py``) drives ``hd_acq`` with recorded symbol
+streams and compares the outputs of every slot with the model, including the CMA step and the
+carrier gain set. These cases cover the loop schedule and the scaled thresholds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Stimulus and check
+   * - ``test_schedule_bit_exact``
+     - 256-QAM points at an MSE near 3,600 with ``GEAR_EN`` and ``CAR_SCHED`` set, both builds. Every
+       gear is taken in CMA, the sets PULL, LOW and TRACK all occur, and HOST follows a commit of
+       ``CAR_SCHED`` = 0 in LOCKED
+   * - ``test_thresholds_follow_order``
+     - 4096-QAM with the reset thresholds. An MSE near 450 locks and one near 1,250 ends the lock,
+       and with QPSK committed before the rise the lock is kept
+   * - ``test_threshold_scale_matches_package``
+     - The per-order scale ``ACQ_MSE_SCALE`` of ``hd_pkg`` equals the model's
+
 Misconverged lock
 ~~~~~~~~~~~~~~~~~
 
@@ -277,7 +306,9 @@ two ways:
 * From the beats. The LLR signs of every beat with the lock flag set give the decisions. They are
   aligned with the transmitted symbols of their own polarization by cross-correlation, which also
   resolves the quarter-turn ambiguity, and compared in windows of 2,048 beats. A window whose
-  decision error rate is above the judge rate counts as a false lock.
+  decision error rate is above the judge rate counts as a false lock. Symbols that the transmitter
+  sent at another order are left out of the alignment and count as errors, so a run with an order
+  switch is judged one order at a time.
 
 The judge rate is 0.01 for QPSK and 16-QAM, 0.1 for 64-QAM and 0.5 for 256-QAM. The higher rates
 leave room for the decision errors of a correct lock at 30 dB Es/N0, where the bit-true chain
@@ -312,13 +343,15 @@ Scenarios
    * - ``test_acq_misconvergence_then_iid``
      - PN reset randomizer of period 63, 255 or 256 symbols, idle tributaries (Q bits from a
        randomizer of period 15) or missing tributaries (two label bits fixed at 0), then independent
-       data from transmitter symbol 30,000
+       data from transmitter symbol 30,000 (slow). The CI run switches at symbol 15,000 with
+       ``METRIC_WIN`` 9 and every state timer halved
      - No false lock, both polarizations lock within 200,000 symbols after the data turns
        independent, beats bit-exact for the first 12,000 symbols
    * - ``test_acq_cw_tone``
      - Independent data with a CW tone 10 dB above the signal at 0.21 times the symbol rate,
-       whitening for 8,000 symbols, ``ACQ_MSE_LOCK`` 0x28F5C (4 %) and ``ACQ_MSE_LOSS`` 0x33333
-       (5 %), above the MSE that the notch leaves
+       whitening for 8,000 symbols (slow), ``ACQ_MSE_LOCK`` 0x28F5C (4 %) and ``ACQ_MSE_LOSS``
+       0x33333 (5 %), above the MSE that the notch leaves. The CI run whitens for 4,000 symbols with
+       ``METRIC_WIN`` 9 and every other state timer halved as well
      - No false lock at the judge rate of 0.1, both polarizations lock within 200,000 symbols,
        beats bit-exact for the first 12,000 symbols
    * - ``test_acq_both_outputs_on_one_polarization``
@@ -330,6 +363,10 @@ Scenarios
        polarization (normalized correlation above 0.9 in the bit-true chain). Both lock after the
        restart with no false lock, so each output is on its own polarization. Beats bit-exact for
        the whole run
+   * - ``test_acq_qpsk_both_outputs_on_one_polarization``
+     - The H case above at QPSK, where the ring detector is off and only the determinant detector
+       can stop a lock on the misconverged eye
+     - As above, with the QPSK judge rate
    * - ``test_acq_echo_beyond_span``
      - Echo of -6 dB at 40 symbols, beyond the 32-symbol span, two restarts allowed, run for the
        verdict bound plus 4,000 symbols
@@ -342,7 +379,8 @@ Scenarios
        false lock outside the stretch from 200 symbols before the fade to 200 symbols after the
        declared loss
    * - ``test_acq_order_switch_in_tracking``
-     - Lock at 4096-QAM and 42 dB with ``ACQ_MSE_LOCK`` 600 and ``ACQ_MSE_LOSS`` 900, then an order
+     - Lock at 4096-QAM and 42 dB with lock and loss thresholds of 600 and 900 (``ACQ_MSE_LOCK``
+       39,401 and ``ACQ_MSE_LOSS`` 59,101), then an order
        change to QPSK committed at the count of the last beat plus 3,000, with the transmitter
        switched about 1,000 symbols earlier. The same from 64-QAM at 33 dB with the reset thresholds
      - The first QPSK beat has exactly the target count, the lock flag stays set from 1,000 symbols
@@ -356,7 +394,9 @@ Scenarios
        lock)
    * - ``test_acq_fail_holdoff_and_retry``
      - No signal for 30,000 symbols, then independent data, two restarts allowed, ``ACQ_T_CMA`` and
-       ``ACQ_T_SAG`` 3,000, ``ACQ_T_DD`` 5,000 and hold-off 2,000 symbols
+       ``ACQ_T_SAG`` 3,000, ``ACQ_T_DD`` 5,000 and hold-off 2,000 symbols, lock awaited for 200,000
+       symbols (slow). The CI run sends no signal for 15,000 symbols, sets ``METRIC_WIN`` to 9, halves
+       every state timer, reads the state every 500 symbols and awaits lock for 60,000 symbols
      - ``HOLDOFF`` is reached and left again, ``IRQ_STATUS.ACQ_FAIL`` is set, the final lock is not
        false
 
@@ -376,8 +416,7 @@ Carrier tests
        with the frequency detector (span 8, ring tolerance 128, ``kf`` 1/4, ``kp`` 2, ``ki``
        13/512), then ``kf`` 1/128 for 600 symbols, then DD with the DD detector, each by a commit.
        The pull-in and DD stretches last 8,000 and 3,000 symbols at 110 Mbaud. At 6 Mbaud they last
-       3,000 and 1,500 symbols in CI and 6,000 and 3,000 symbols in the slow case, except for the
-       expected failure at +1 % with independent data, which runs at full length in CI.
+       3,000 and 1,500 symbols in CI and 6,000 and 3,000 symbols in the slow case.
      - ``CAR_FREQ`` within 5 % of the offset at the hand-off, DD MER above 20 dB after it, beats
        bit-exact with the model through both commits
    * - ``test_fd_bit_exact_256qam``
@@ -403,11 +442,15 @@ Target runs
 ``make target-acq`` measures the acquisition target: 256-QAM, 110 Mbaud, 30 dB, a carrier offset
 drawn up to 1 % of the symbol rate, and 40 seeds that each draw a two-ray echo 1 to 10 symbols
 late at -6 to -1 dB with a random phase, plus the nonminimum-phase echo 1 dB above the direct path.
-Pass is a DD lock within 60,000 symbols in at least 38 of 40 seeds. It prints a table by echo delay
-and level with the linear MMSE bound of each channel and lists the misses. The run sets
-``ACQ_MSE_LOCK`` to 12,000 and ``ACQ_MSE_LOSS`` to 16,000, below 16,448 (2^22/(M - 1)), because a point
-spread evenly over a grid cell already has an MSE of 1/(M - 1) of the symbol energy (0.39 % at
-256-QAM), so the 1 % reset value would declare lock on any signal. Fixed matched taps settle near
+Pass is a DD lock within 60,000 symbols in at least 38 of 40 seeds. All 41 channels run in one pass,
+spread over parallel processes. For every channel it prints the linear MMSE bound, the bound with
+the decision-feedback section fed the transmitted symbols and the first locked symbol of each
+polarization, and it ends with a table by echo delay and level, the count against 38 of 40, the
+misses with their two bounds and the run time. A run that leaves out a seed or the nonminimum-phase
+echo does not pass. The run sets the lock and loss thresholds to 12,000 and 16,000 at 256-QAM (``ACQ_MSE_LOCK`` 48,615 and
+``ACQ_MSE_LOSS`` 64,819), below 16,448 (2^22/(M - 1)), because a point spread evenly over a grid cell
+already has an MSE of 1/(M - 1) of the symbol energy (0.39 % at 256-QAM). The hand-off threshold is
+24,576 (``ACQ_MSE_DD`` 99,562), above the MSE that SAG leaves at 256-QAM. Fixed matched taps settle near
 7,200 on a clean channel at 30 dB, so a lower threshold could never be met.
 
 ``make target-robust`` runs 40 seeds for each misconvergence case at 16-QAM, 110 Mbaud and 30 dB on
@@ -432,12 +475,9 @@ written through the tap window reach the model as ``dfe_taps`` actions. Unless t
 otherwise, the runs use 110 Mbaud and the large build.
 
 Where a test judges decisions, it compares the LLR signs with the symbols that the transmitter
-model wrote. The limit is 0.1 % of the symbols at QPSK and 16-QAM and 5 % at 256-QAM. The 256-QAM
+model wrote. The limit is 0.1 % of the symbols at QPSK and 16-QAM and 2 % at 256-QAM. The 256-QAM
 limit lies well above the model's own rate on these channels, which is 0.79 % on H and none on V in
 ``test_fixed_feedback_two_ray[256qam]`` and 1.06 % in ``test_small_build_256qam_two_ray``.
-
-The channel model applies only the paths listed in its file, so every echo is given together with
-the direct path.
 
 .. list-table::
    :header-rows: 1
@@ -477,21 +517,22 @@ the direct path.
      - The same channel under the sequencer, HARD feedback in DD and tracking, snapshot 1,000
        symbols after both lock flags are set
      - Snapshot taken in LOCKED with the section in HARD and its taps adapted away from zero,
-       snapshot words equal the model's, beats bit-exact for the whole run
+       snapshot words equal the model's, beats bit-exact for the whole run, decision error rate
+       within the limit from the later lock on
    * - ``test_reset_values_256qam``
      - 256-QAM at 30 dB, carrier offset +1 % of the symbol rate, an echo 8 symbols late at -1 dB or
        the nonminimum-phase echo 3 symbols late at +1 dB. Only ``ORDER`` and the data of both tap
        stores are written before the start. After ``CTRL.START`` the host only reads. 20,000
        symbols, and 60,000 in ``test_reset_values_256qam_full`` (slow)
-     - Beats bit-exact for the whole run, DD lock declared on both polarizations, decision error rate
-       within the limit from 2,048 symbols after the later lock. Expected to fail while the reset
-       values do not acquire at 256-QAM
+     - Beats bit-exact for the whole run. Every polarization that locks has no false lock window and
+       a decision error rate within the limit from 2,048 symbols after its lock, and then both must
+       have locked. Expected to fail while the reset values do not acquire at 256-QAM
    * - ``test_echo_8_symbols_256qam_locks``
      - The echo 8 symbols late with the settings of the acquisition target and the blind schedule
        of the section (SOFT in CMA, HARD in SAG, DD and tracking, guard at ``WIN`` 10 and ``TRIP``
        8) written before the start, and ``SEQ_EN`` committed after it, 30,000 symbols
-     - The first 12,000 symbols bit-exact, DD lock declared, no locked window above 1 % decision
-       errors. Expected to fail (no lock within the run)
+     - The first 12,000 symbols bit-exact, no locked window above 1 % decision errors, DD lock
+       declared on both polarizations. Expected to fail (no lock within the run)
    * - ``test_guard_trip_in_locked``
      - 16-QAM, echo 3 symbols late at -10 dB, HARD feedback in DD and tracking, guard at ``WIN`` 6,
        ``TRIP`` 4 and ``DWELL`` 1,000, SOFT fallback, a surge of the signal by 4 dB for 400 symbols
@@ -501,7 +542,7 @@ the direct path.
        surge, beats bit-exact. Expected to fail (lock lost after the surge)
    * - ``test_guard_trip_256qam_in_locked``
      - The same at 33 dB with the guard at ``WIN`` 10 and ``TRIP`` 8, the order switched to 256-QAM
-       after lock (``ACQ_MSE_LOCK`` 12,000, ``ACQ_MSE_LOSS`` 16,000) and the surge well after the
+       after lock (lock and loss thresholds 12,000 and 16,000 at 256-QAM) and the surge well after the
        switch
      - As above at 256-QAM, the order changing at exactly the committed count. Expected to fail
        (trips in normal tracking, lock lost after the surge)
@@ -509,20 +550,22 @@ the direct path.
      - 16-QAM, guard at ``LOSS`` 2 and ``DWELL`` 256, ``ACQ_MSE_LOSS`` at its largest value so that
        only the guard can end the lock, a fade of 25 dB for 3,000 symbols in LOCKED. The run ends
        7,000 symbols after the fade, or 41,000 in the slow case
-     - At least two trips per polarization, ``IRQ_STATUS.GUARD`` set, the lock flag dropped inside
-       the fade after a loss request in the model, beats bit-exact. The slow case also needs both
-       locks set again at the end with no false lock
+     - At least two trips per polarization, ``IRQ_STATUS.GUARD`` set, decision error rate within the
+       limit from the later lock to the fade, the lock flag dropped inside the fade after a loss
+       request in the model, beats bit-exact. The slow case also needs both locks set again at the
+       end with no false lock
    * - ``test_order_switch_with_feedback``
      - QPSK at 42 dB, echo 5 symbols late at -14 dB, HARD feedback in DD and tracking. After lock,
        4096-QAM and then QPSK are committed at a count, the transmitter following each time
-     - No symbol lost or repeated, the order changing at exactly each committed count, lock held,
-       ``b[5]`` at least half the echo gain at the end, beats bit-exact. Expected to fail (lock lost
-       at 4096-QAM)
+     - Beats bit-exact, QPSK decisions within the limit from the later lock to the first switch, no
+       symbol lost or repeated, the order changing at exactly each committed count, lock held,
+       ``b[5]`` at least half the echo gain at every later switch and at the end, and the decisions
+       of every QPSK stretch after a switch within the limit. Expected to fail (lock lost at
+       4096-QAM)
    * - ``test_order_switch_4096_qpsk_and_back``
      - The same with a third switch back to 4096-QAM
-     - As above for the switches from 4096-QAM to QPSK and back, ``b[5]`` in place at both switches
-       and at the end, decisions of the QPSK stretch within the limit. Expected to fail (lock lost
-       at 4096-QAM)
+     - As above. Both tests share one run and differ only in the list of switches. Expected to fail
+       (lock lost at 4096-QAM)
 
 Power
 -----
@@ -563,7 +606,9 @@ unless the table says otherwise.
        through it. ``ACQ_STATUS`` LOCKED before idle mode, DD inside it (the step after the
        request leaves LOCKED) and 500 symbols after the exit. The lock flag clear on every beat
        after the exit until at least three metric windows (3,072 symbols) later, then set again.
-       Beats delivered before the idle request bit-exact
+       Beats delivered before the idle request bit-exact. The locked beats of every stretch of at
+       least 64 beats, each aligned on its own, number at least 1,000 per polarization with decision
+       errors below the judge rate
    * - ``test_mon_top.py::test_idle_with_offered_beat``
      - Idle entry with a beat on offer and TREADY high, low and random (design review R4)
      - No beat lost, repeated or changed, no gap flag across idle mode
@@ -918,8 +963,9 @@ The register and gap covergroups were measured apart from the run above, with ``
 on ``test_regs.py`` (both builds) and on ``test_srst_in_commit_flight``,
 ``test_backpressure_order_change``, ``test_resets_mid_traffic`` and ``test_long_stall_reduced``,
 then read with ``scripts/coverage.py``. The tag flight was 38 cycles before the decision-feedback
-section joined the chain and is 46 cycles with it, so ``TAG_FLIGHT`` of ``hd_cover_regs`` must follow
-the flight that ``test_srst_in_commit_flight`` prints. The table gives the runs with the section.
+section joined the chain and is 46 cycles with it. ``test_srst_in_commit_flight`` reads
+``TAG_FLIGHT`` from ``hd_cover_regs`` and fails when the flight it measures is longer, because the
+cycles past the bins would otherwise go uncounted. The table gives the runs with the section.
 ``test_srst_in_commit_flight`` was run again with ``TAG_FLIGHT`` = 46 and hit cycles 2 to 45, and
 ``test_regs.py`` was not run again with that value.
 

@@ -55,9 +55,18 @@ module hd_regs_shadow
   localparam int SH_TRIM_THRESH = 41;
   localparam int SH_RELEASE_MSE = 42;
   localparam int SH_PROBE_INTERVAL = 43;
-  localparam int SH_RESTORE_THRESH = 44;
-  localparam int SH_TRIM_PACE = 45;
-  localparam int NSHADOW = 46;
+  localparam int SH_AGC_TRACK = 44;
+  localparam int SH_TIM_NARROW_STEPS = 45;
+  localparam int SH_TIM_NARROW_PERIOD = 46;
+  localparam int SH_ACQ_MSE_DD = 47;
+  localparam int SH_ACQ_SCHED = 48;
+  localparam int SH_ACQ_STEP_GEAR = 49;
+  localparam int SH_ACQ_DISP_GEAR = 51;
+  localparam int SH_CAR_TRACK = 54;
+  localparam int SH_CAR_KF_LOW = 55;
+  localparam int SH_RESTORE_THRESH = 56;
+  localparam int SH_TRIM_PACE = 57;
+  localparam int NSHADOW = 58;
   localparam int SH_INDEX_W = $clog2(NSHADOW);
 
   // Field positions
@@ -107,6 +116,17 @@ module hd_regs_shadow
   localparam int ACQ_CTRL_LOCK_WINDOWS_LSB = 12;
   localparam int ACQ_CTRL_LOSS_WINDOWS_LSB = 16;
   localparam int ACQ_CENTER_ENTRY_STRIDE = 8;
+  localparam int ACQ_SCHED_GEAR_EN_LSB = 0;
+  localparam int ACQ_SCHED_CAR_SCHED_LSB = 1;
+  localparam int ACQ_STEP_GEAR_MANT0_LSB = 0;
+  localparam int ACQ_STEP_GEAR_SHIFT0_LSB = 4;
+  localparam int ACQ_STEP_GEAR_STRIDE = 16;
+  localparam int CAR_TRACK_KP_MANT_LSB = 0;
+  localparam int CAR_TRACK_KP_SHIFT_LSB = 4;
+  localparam int CAR_TRACK_KI_MANT_LSB = 16;
+  localparam int CAR_TRACK_KI_SHIFT_LSB = 20;
+  localparam int CAR_KF_LOW_KF_MANT_LSB = 0;
+  localparam int CAR_KF_LOW_KF_SHIFT_LSB = 4;
 
   localparam int MON_CTRL_MER_WIN_LSB = 0;
   localparam int MON_CTRL_CAP_POL_LSB = 4;
@@ -143,11 +163,14 @@ module hd_regs_shadow
     c.front.agc_win = 4'd6;
     c.front.agc_step = 4'd10;
     c.front.agc_target = 26'h040_0000;
+    c.front.agc_step_track = 4'd12;
 
     c.timing.inc = 32'h7555_5555;
     c.timing.loop_en = 1'b1;
     c.timing.kp = make_step(1, 2);
     c.timing.ki = make_step(1, 10);
+    c.timing.narrow_steps = 4'd3;
+    c.timing.narrow_period = 16'd3000;
 
     c.adapt.mode = EQ_HOLD;
     c.adapt.center = TAP_IDX_W'(NTAPS / 2);
@@ -164,6 +187,9 @@ module hd_regs_shadow
     c.carrier.kf = make_step(1, 10);
     c.carrier.fd_span = 8'd64;
     c.carrier.fd_ring_tol = 8'd8;
+    c.carrier.kp_track = make_step(4, 2);
+    c.carrier.ki_track = make_step(13, 11);
+    c.carrier.kf_low = make_step(1, 8);
 
     // Put a symbol on its level at an LLR of 6 to 8
     c.slicer.order = ORDER_QPSK;
@@ -183,7 +209,14 @@ module hd_regs_shadow
     c.acq.t_dd = 24'd32768;
     c.acq.t_holdoff = 24'd1024;
     c.acq.mse_lock = 24'd41943;
-    c.acq.mse_loss = 24'd83886;
+    c.acq.mse_loss = 24'd62915;
+    c.acq.mse_dd = 24'd83886;
+    for (int g = 0; g < ACQ_GEARS; g++) begin
+      c.acq.step_gear[g] = make_step(1, 5'(14 + g));
+    end
+    c.acq.disp_gear[0] = 24'h04_0000;
+    c.acq.disp_gear[1] = 24'h02_0000;
+    c.acq.disp_gear[2] = 24'h01_0000;
     c.acq.disp_open = 24'h10_0000;
     c.acq.kurt_frac = 16'h4000;
     c.acq.line_frac = 16'h2000;
@@ -312,6 +345,31 @@ module hd_regs_shadow
       SH_ACQ_T_HOLDOFF: w[23:0] = c.acq.t_holdoff;
       SH_ACQ_MSE_LOCK: w[23:0] = c.acq.mse_lock;
       SH_ACQ_MSE_LOSS: w[23:0] = c.acq.mse_loss;
+      SH_ACQ_MSE_DD: w[23:0] = c.acq.mse_dd;
+      SH_ACQ_SCHED: begin
+        w[ACQ_SCHED_GEAR_EN_LSB]   = c.acq.gear_en;
+        w[ACQ_SCHED_CAR_SCHED_LSB] = c.acq.car_sched;
+      end
+      SH_ACQ_STEP_GEAR, SH_ACQ_STEP_GEAR + 1: begin
+        for (int k = 0; k < 2; k++) begin
+          w[k*ACQ_STEP_GEAR_STRIDE+ACQ_STEP_GEAR_MANT0_LSB+:STEP_MANT_W] =
+              c.acq.step_gear[2*(int'(index)-SH_ACQ_STEP_GEAR)+k].mant;
+          w[k*ACQ_STEP_GEAR_STRIDE+ACQ_STEP_GEAR_SHIFT0_LSB+:STEP_SHIFT_W] =
+              c.acq.step_gear[2*(int'(index)-SH_ACQ_STEP_GEAR)+k].shift;
+        end
+      end
+      SH_ACQ_DISP_GEAR, SH_ACQ_DISP_GEAR + 1, SH_ACQ_DISP_GEAR + 2:
+      w[23:0] = c.acq.disp_gear[int'(index)-SH_ACQ_DISP_GEAR];
+      SH_CAR_TRACK: begin
+        w[CAR_TRACK_KP_MANT_LSB+:STEP_MANT_W]   = c.carrier.kp_track.mant;
+        w[CAR_TRACK_KP_SHIFT_LSB+:STEP_SHIFT_W] = c.carrier.kp_track.shift;
+        w[CAR_TRACK_KI_MANT_LSB+:STEP_MANT_W]   = c.carrier.ki_track.mant;
+        w[CAR_TRACK_KI_SHIFT_LSB+:STEP_SHIFT_W] = c.carrier.ki_track.shift;
+      end
+      SH_CAR_KF_LOW: begin
+        w[CAR_KF_LOW_KF_MANT_LSB+:STEP_MANT_W]   = c.carrier.kf_low.mant;
+        w[CAR_KF_LOW_KF_SHIFT_LSB+:STEP_SHIFT_W] = c.carrier.kf_low.shift;
+      end
       SH_ACQ_DISP_OPEN: w[23:0] = c.acq.disp_open;
       SH_ACQ_KURT_FRAC: w[15:0] = c.acq.kurt_frac;
       SH_ACQ_LINE_FRAC: w[15:0] = c.acq.line_frac;
@@ -345,6 +403,9 @@ module hd_regs_shadow
         w[TRIM_PACE_STEP_LSB+:4] = c.pwr.trim_step;
         w[TRIM_PACE_RISE_LSB+:3] = c.pwr.trim_rise;
       end
+      SH_AGC_TRACK: w[3:0] = c.front.agc_step_track;
+      SH_TIM_NARROW_STEPS: w[3:0] = c.timing.narrow_steps;
+      SH_TIM_NARROW_PERIOD: w[15:0] = c.timing.narrow_period;
       default: w = '0;
     endcase
     return w;
@@ -449,6 +510,31 @@ module hd_regs_shadow
       SH_ACQ_T_HOLDOFF: c.acq.t_holdoff = w[23:0];
       SH_ACQ_MSE_LOCK: c.acq.mse_lock = w[23:0];
       SH_ACQ_MSE_LOSS: c.acq.mse_loss = w[23:0];
+      SH_ACQ_MSE_DD: c.acq.mse_dd = w[23:0];
+      SH_ACQ_SCHED: begin
+        c.acq.gear_en   = w[ACQ_SCHED_GEAR_EN_LSB];
+        c.acq.car_sched = w[ACQ_SCHED_CAR_SCHED_LSB];
+      end
+      SH_ACQ_STEP_GEAR, SH_ACQ_STEP_GEAR + 1: begin
+        for (int k = 0; k < 2; k++) begin
+          c.acq.step_gear[2*(int'(index)-SH_ACQ_STEP_GEAR)+k].mant =
+              w[k*ACQ_STEP_GEAR_STRIDE+ACQ_STEP_GEAR_MANT0_LSB+:STEP_MANT_W];
+          c.acq.step_gear[2*(int'(index)-SH_ACQ_STEP_GEAR)+k].shift =
+              w[k*ACQ_STEP_GEAR_STRIDE+ACQ_STEP_GEAR_SHIFT0_LSB+:STEP_SHIFT_W];
+        end
+      end
+      SH_ACQ_DISP_GEAR, SH_ACQ_DISP_GEAR + 1, SH_ACQ_DISP_GEAR + 2:
+      c.acq.disp_gear[int'(index)-SH_ACQ_DISP_GEAR] = w[23:0];
+      SH_CAR_TRACK: begin
+        c.carrier.kp_track.mant  = w[CAR_TRACK_KP_MANT_LSB+:STEP_MANT_W];
+        c.carrier.kp_track.shift = w[CAR_TRACK_KP_SHIFT_LSB+:STEP_SHIFT_W];
+        c.carrier.ki_track.mant  = w[CAR_TRACK_KI_MANT_LSB+:STEP_MANT_W];
+        c.carrier.ki_track.shift = w[CAR_TRACK_KI_SHIFT_LSB+:STEP_SHIFT_W];
+      end
+      SH_CAR_KF_LOW: begin
+        c.carrier.kf_low.mant  = w[CAR_KF_LOW_KF_MANT_LSB+:STEP_MANT_W];
+        c.carrier.kf_low.shift = w[CAR_KF_LOW_KF_SHIFT_LSB+:STEP_SHIFT_W];
+      end
       SH_ACQ_DISP_OPEN: c.acq.disp_open = w[23:0];
       SH_ACQ_KURT_FRAC: c.acq.kurt_frac = w[15:0];
       SH_ACQ_LINE_FRAC: c.acq.line_frac = w[15:0];
@@ -482,6 +568,9 @@ module hd_regs_shadow
         c.pwr.trim_step = w[TRIM_PACE_STEP_LSB+:4];
         c.pwr.trim_rise = w[TRIM_PACE_RISE_LSB+:3];
       end
+      SH_AGC_TRACK: c.front.agc_step_track = w[3:0];
+      SH_TIM_NARROW_STEPS: c.timing.narrow_steps = w[3:0];
+      SH_TIM_NARROW_PERIOD: c.timing.narrow_period = w[15:0];
       default: c = c_in;
     endcase
     return c;
@@ -530,6 +619,15 @@ module hd_regs_shadow
       REG_ACQ_T_HOLDOFF: index = SH_INDEX_W'(SH_ACQ_T_HOLDOFF);
       REG_ACQ_MSE_LOCK: index = SH_INDEX_W'(SH_ACQ_MSE_LOCK);
       REG_ACQ_MSE_LOSS: index = SH_INDEX_W'(SH_ACQ_MSE_LOSS);
+      REG_ACQ_MSE_DD: index = SH_INDEX_W'(SH_ACQ_MSE_DD);
+      REG_ACQ_SCHED: index = SH_INDEX_W'(SH_ACQ_SCHED);
+      REG_ACQ_STEP_GEAR0: index = SH_INDEX_W'(SH_ACQ_STEP_GEAR);
+      REG_ACQ_STEP_GEAR1: index = SH_INDEX_W'(SH_ACQ_STEP_GEAR + 1);
+      REG_ACQ_DISP_GEAR0: index = SH_INDEX_W'(SH_ACQ_DISP_GEAR);
+      REG_ACQ_DISP_GEAR1: index = SH_INDEX_W'(SH_ACQ_DISP_GEAR + 1);
+      REG_ACQ_DISP_GEAR2: index = SH_INDEX_W'(SH_ACQ_DISP_GEAR + 2);
+      REG_CAR_TRACK: index = SH_INDEX_W'(SH_CAR_TRACK);
+      REG_CAR_KF_LOW: index = SH_INDEX_W'(SH_CAR_KF_LOW);
       REG_ACQ_DISP_OPEN: index = SH_INDEX_W'(SH_ACQ_DISP_OPEN);
       REG_ACQ_KURT_FRAC: index = SH_INDEX_W'(SH_ACQ_KURT_FRAC);
       REG_ACQ_LINE_FRAC: index = SH_INDEX_W'(SH_ACQ_LINE_FRAC);
@@ -543,6 +641,9 @@ module hd_regs_shadow
       REG_PROBE_INTERVAL: index = SH_INDEX_W'(SH_PROBE_INTERVAL);
       REG_RESTORE_THRESH: index = SH_INDEX_W'(SH_RESTORE_THRESH);
       REG_TRIM_PACE: index = SH_INDEX_W'(SH_TRIM_PACE);
+      REG_AGC_TRACK: index = SH_INDEX_W'(SH_AGC_TRACK);
+      REG_TIM_NARROW_STEPS: index = SH_INDEX_W'(SH_TIM_NARROW_STEPS);
+      REG_TIM_NARROW_PERIOD: index = SH_INDEX_W'(SH_TIM_NARROW_PERIOD);
       default: o_hit = 1'b0;
     endcase
   end

@@ -35,9 +35,12 @@
 #define HD_REG_IQ_GAIN                        0x058u
 #define HD_REG_IQ_PHASE                       0x060u
 #define HD_REG_AGC_POWER                      0x068u
+#define HD_REG_AGC_TRACK                      0x070u
 #define HD_REG_TIM_CTRL                       0x080u
 #define HD_REG_TIM_INC                        0x084u
 #define HD_REG_TIM_INTEG                      0x088u
+#define HD_REG_TIM_NARROW_STEPS               0x08Cu
+#define HD_REG_TIM_NARROW_PERIOD              0x090u
 #define HD_REG_EQ_CTRL                        0x100u
 #define HD_REG_EQ_FREEZE                      0x104u
 #define HD_REG_STEP_WHITEN                    0x108u
@@ -55,6 +58,8 @@
 #define HD_REG_CAR_FREQ_INIT                  0x18Cu
 #define HD_REG_CAR_FREQ                       0x190u
 #define HD_REG_CAR_PHASE                      0x198u
+#define HD_REG_CAR_TRACK                      0x1A0u
+#define HD_REG_CAR_KF_LOW                     0x1A4u
 #define HD_REG_ORDER                          0x1C0u
 #define HD_REG_LLR_SCALE                      0x1C4u
 #define HD_REG_ACQ_CTRL                       0x200u
@@ -75,6 +80,13 @@
 #define HD_REG_ACQ_STATUS                     0x240u
 #define HD_REG_ACQ_MSE                        0x244u
 #define HD_REG_ACQ_DISP                       0x24Cu
+#define HD_REG_ACQ_MSE_DD                     0x258u
+#define HD_REG_ACQ_SCHED                      0x25Cu
+#define HD_REG_ACQ_STEP_GEAR0                 0x260u
+#define HD_REG_ACQ_STEP_GEAR1                 0x264u
+#define HD_REG_ACQ_DISP_GEAR0                 0x268u
+#define HD_REG_ACQ_DISP_GEAR1                 0x26Cu
+#define HD_REG_ACQ_DISP_GEAR2                 0x270u
 #define HD_REG_MON_CTRL                       0x280u
 #define HD_REG_MER                            0x284u
 #define HD_REG_MER_ERR                        0x28Cu
@@ -252,6 +264,11 @@
 #define HD_AGC_POWER_POWER_LSB                0u
 #define HD_AGC_POWER_POWER_MASK               0x03FFFFFFu
 
+/* AGC_TRACK */
+#define HD_AGC_TRACK_STEP_LSB                 0u
+#define HD_AGC_TRACK_STEP_MASK                0x0000000Fu
+#define HD_AGC_TRACK_RESET                    0x0000000Cu
+
 /* TIM_CTRL, TIM_INC, TIM_INTEG */
 #define HD_TIM_CTRL_LOOP_EN_LSB               0u
 #define HD_TIM_CTRL_LOOP_EN_MASK              0x00000001u
@@ -271,6 +288,14 @@
 #define HD_TIM_INC_RESET                      0x75555555u
 #define HD_TIM_INTEG_INTEG_LSB                0u
 #define HD_TIM_INTEG_INTEG_MASK               0xFFFFFFFFu
+
+/* TIM_NARROW_STEPS, TIM_NARROW_PERIOD */
+#define HD_TIM_NARROW_STEPS_STEPS_LSB         0u
+#define HD_TIM_NARROW_STEPS_STEPS_MASK        0x0000000Fu
+#define HD_TIM_NARROW_STEPS_RESET             0x00000003u
+#define HD_TIM_NARROW_PERIOD_PERIOD_LSB       0u
+#define HD_TIM_NARROW_PERIOD_PERIOD_MASK      0x0000FFFFu
+#define HD_TIM_NARROW_PERIOD_RESET            0x00000BB8u
 
 /* EQ_CTRL, EQ_FREEZE and the step registers */
 #define HD_EQ_CTRL_MODE_LSB                   0u
@@ -358,6 +383,20 @@
 #define HD_CAR_FREQ_FREQ_MASK                 0x00FFFFFFu
 #define HD_CAR_PHASE_PHASE_LSB                0u
 #define HD_CAR_PHASE_PHASE_MASK               0x0000FFFFu
+#define HD_CAR_TRACK_KP_MANT_LSB              0u
+#define HD_CAR_TRACK_KP_MANT_MASK             0x0000000Fu
+#define HD_CAR_TRACK_KP_SHIFT_LSB             4u
+#define HD_CAR_TRACK_KP_SHIFT_MASK            0x000001F0u
+#define HD_CAR_TRACK_KI_MANT_LSB              16u
+#define HD_CAR_TRACK_KI_MANT_MASK             0x000F0000u
+#define HD_CAR_TRACK_KI_SHIFT_LSB             20u
+#define HD_CAR_TRACK_KI_SHIFT_MASK            0x01F00000u
+#define HD_CAR_TRACK_RESET                    0x00BD0024u
+#define HD_CAR_KF_LOW_KF_MANT_LSB             0u
+#define HD_CAR_KF_LOW_KF_MANT_MASK            0x0000000Fu
+#define HD_CAR_KF_LOW_KF_SHIFT_LSB            4u
+#define HD_CAR_KF_LOW_KF_SHIFT_MASK           0x000001F0u
+#define HD_CAR_KF_LOW_RESET                   0x00000081u
 
 /* Slicer */
 #define HD_ORDER_ORDER_LSB                    0u
@@ -399,7 +438,27 @@
 #define HD_ACQ_T_DD_RESET                     0x00008000u
 #define HD_ACQ_T_HOLDOFF_RESET                0x00000400u
 #define HD_ACQ_MSE_LOCK_RESET                 0x0000A3D7u
-#define HD_ACQ_MSE_LOSS_RESET                 0x000147AEu
+#define HD_ACQ_MSE_LOSS_RESET                 0x0000F5C3u
+#define HD_ACQ_MSE_DD_RESET                   0x000147AEu
+#define HD_ACQ_SCHED_GEAR_EN_LSB              0u
+#define HD_ACQ_SCHED_GEAR_EN_MASK             0x00000001u
+#define HD_ACQ_SCHED_CAR_SCHED_LSB            1u
+#define HD_ACQ_SCHED_CAR_SCHED_MASK           0x00000002u
+#define HD_ACQ_SCHED_RESET                    0x00000000u
+#define HD_ACQ_STEP_GEAR_MANT0_LSB            0u
+#define HD_ACQ_STEP_GEAR_MANT0_MASK           0x0000000Fu
+#define HD_ACQ_STEP_GEAR_SHIFT0_LSB           4u
+#define HD_ACQ_STEP_GEAR_SHIFT0_MASK          0x000001F0u
+#define HD_ACQ_STEP_GEAR_MANT1_LSB            16u
+#define HD_ACQ_STEP_GEAR_MANT1_MASK           0x000F0000u
+#define HD_ACQ_STEP_GEAR_SHIFT1_LSB           20u
+#define HD_ACQ_STEP_GEAR_SHIFT1_MASK          0x01F00000u
+#define HD_ACQ_STEP_GEAR_STRIDE               16u
+#define HD_ACQ_STEP_GEAR0_RESET               0x00F100E1u
+#define HD_ACQ_STEP_GEAR1_RESET               0x01110101u
+#define HD_ACQ_DISP_GEAR0_RESET               0x00040000u
+#define HD_ACQ_DISP_GEAR1_RESET               0x00020000u
+#define HD_ACQ_DISP_GEAR2_RESET               0x00010000u
 #define HD_ACQ_DISP_OPEN_RESET                0x00100000u
 #define HD_ACQ_KURT_FRAC_RESET                0x00004000u
 #define HD_ACQ_LINE_FRAC_RESET                0x00002000u

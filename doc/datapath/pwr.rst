@@ -238,8 +238,9 @@ restore happens at the end of phase 3 of:
 * any slot in which a bank is trimmed while ``i_track`` is low or ``TRIM_EN`` is 0.
 
 A restore returns the cross-polar canceller when a rain fade lowers the cross-polar discrimination,
-because the MSE rises above ``RELEASE_MSE`` (set below ``ACQ_MSE_LOSS``) and the restore level before
-loss of lock is declared.
+because the MSE rises above ``RELEASE_MSE`` (set below the loss threshold of the order) and the
+restore level before loss of lock is declared. ``RELEASE_MSE`` is not scaled to the order like the
+sequencer thresholds, so an order commit must carry a new value.
 
 The hard and software resets clear ``o_trim``, the window flag, the hold counts, the base, the probe
 counter and the retrim counter, make every end fresh, and load the reference bank from

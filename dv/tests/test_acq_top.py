@@ -21,8 +21,9 @@ BAUD = 110e6
 ACQ_CTRL = 0x200
 ACQ_LIMITS = {"t_settle": 0x204, "t_whiten": 0x208, "t_cma": 0x20C, "t_sag": 0x210, "t_dd": 0x214,
               "t_holdoff": 0x218, "mse_lock": 0x21C, "mse_loss": 0x220, "disp_open": 0x224, "kurt_frac": 0x228,
-              "line_frac": 0x22C, "det_frac": 0x230}
+              "line_frac": 0x22C, "det_frac": 0x230, "mse_dd": 0x258}
 ACQ_CENTER0, ACQ_CENTER1, ACQ_STATUS = 0x234, 0x238, 0x240
+ACQ_SCHED, ACQ_STEP_GEAR, ACQ_DISP_GEAR = 0x25C, 0x260, 0x268
 EQ_CTRL = 0x100
 CTRL_START = 1
 STATUS_LOCK = 0x300
@@ -58,6 +59,10 @@ def acq_writes(fields):
     centers = fields["center_list"]
     writes.append((ACQ_CENTER0, sum(centers[k] << (8 * k) for k in range(4))))
     writes.append((ACQ_CENTER1, sum(centers[4 + k] << (8 * k) for k in range(4))))
+    writes.append((ACQ_SCHED, fields["gear_en"] | fields["car_sched"] << 1))
+    steps = [mant | shift << 4 for mant, shift in fields["step_gear"]]
+    writes += [(ACQ_STEP_GEAR + 4 * k, steps[2 * k] | steps[2 * k + 1] << 16) for k in range(2)]
+    writes += [(ACQ_DISP_GEAR + 4 * g, level) for g, level in enumerate(fields["disp_gear"])]
     return writes
 
 
@@ -167,6 +172,31 @@ def judge_locks(records, order, from_count=0, skip=None, segment=-1, rate=None):
     return verdicts
 
 
+def locked_errors(records, order, segment=-1, shortest=64):
+    """Judged beats and decision errors of the locked beats of each polarization.
+
+    Every stretch of consecutive locked beats is aligned on its own, because idle mode drops the
+    symbols sent while it lasts. A stretch shorter than shortest beats is too short to align and is
+    left out. Use this where the locked stretches are shorter than the windows of judge_locks.
+    """
+    sent = sent_symbols(records)
+    totals = []
+    for pol in range(2):
+        rx = judge.beat_decisions(top.beat_segments(records.beats[pol])[segment])
+        rows = np.flatnonzero(rx["lock"] == 1)
+        judged = errors = 0
+        for stretch in np.split(rows, np.flatnonzero(np.diff(rows) > 1) + 1):
+            if stretch.size < shortest:
+                continue
+            args = (rx["count"][stretch], rx["i"][stretch], rx["q"][stretch], order)
+            offset, turns = judge.align(sent[pol], *args)
+            judged += stretch.size
+            errors += int(judge.decision_errors(sent[pol], *args, offset, turns).sum())
+        report(f"  pol {pol}: {errors} decision errors in {judged} locked beats")
+        totals.append((judged, errors))
+    return totals
+
+
 def model_beats(scenario, records, symbols):
     """Bit-true chain with the sequencer on the recorded input, first symbols only."""
     if "sequencer" not in inspect.signature(chain.run).parameters:
@@ -263,10 +293,21 @@ MISCONVERGENCE = {
 }
 
 
+# Switch to independent data and sequencer settings of the CI runs and of the full runs. The CI runs
+# halve the metric window and every state timer, so each state holds as many windows as in the full run.
+MISCONVERGENCE_RUNS = {
+    "ci": (15000, {"metric_win": 9, "t_settle": 500, "t_cma": 10000, "t_sag": 5000, "t_dd": 5000, "t_holdoff": 500}),
+    "full": (30000, {}),
+}
+
+
+@pytest.mark.parametrize("length", ["ci", pytest.param("full", marks=pytest.mark.slow)])
 @pytest.mark.parametrize("case", list(MISCONVERGENCE))
-def test_acq_misconvergence_then_iid(case):
-    scenario = Scenario(f"acq_{case}", order=1)
-    iid_from = 30000
+def test_acq_misconvergence_then_iid(case, length):
+    """The CI run sends the periodic or thin data for 15,000 symbols instead of 30,000, with the
+    metric window and the state timers halved."""
+    iid_from, timers = MISCONVERGENCE_RUNS[length]
+    scenario = Scenario(f"acq_{case}_{length}", order=1, **timers)
     scenario.sim.plusargs.update(MISCONVERGENCE[case])
     scenario.sim.plusargs["iid_from"] = iid_from
     scenario.start()
@@ -289,12 +330,22 @@ def test_acq_misconvergence_then_iid(case):
 # MSE thresholds and judge rate of the tone case. The notch that removes the tone also removes part of
 # the signal spectrum, which leaves an MSE of 2.3 to 2.9 % and up to 1.3 % decision errors on a correct
 # lock, so both thresholds sit above 3 % and a misconverged lock still stays far above the rate.
-TONE_MSE = {"mse_lock": 0x28F5C, "mse_loss": 0x33333}
+TONE_MSE = {"mse_lock": 0x28F5C, "mse_loss": 0x33333, "mse_dd": 0x33333}
 TONE_JUDGE_RATE = 0.1
 
 
-def test_acq_cw_tone():
-    scenario = Scenario("acq_tone", order=1, t_whiten=8000, **TONE_MSE)
+# Whitening length and sequencer settings of the CI run and of the full run of the tone case
+TONE_RUNS = {
+    "ci": {"metric_win": 9, "t_settle": 500, "t_whiten": 4000, "t_cma": 10000, "t_sag": 5000, "t_dd": 5000,
+           "t_holdoff": 500},
+    "full": {"t_whiten": 8000},
+}
+
+
+@pytest.mark.parametrize("length", ["ci", pytest.param("full", marks=pytest.mark.slow)])
+def test_acq_cw_tone(length):
+    """The CI run halves the metric window and every state timer, whitening included."""
+    scenario = Scenario(f"acq_tone_{length}", order=1, **TONE_RUNS[length], **TONE_MSE)
     scenario.sim.plusargs["amplitude"] = 700.0
     scenario.sim.plusargs["tone"] = f"{0.21 * BAUD:.0f}:{channel.tone_amplitude(10.0):.4f}"
     scenario.start()
@@ -339,9 +390,18 @@ def carried_share(records, result, pol, first, last):
 
 @pytest.mark.parametrize("source", ["h", "v"])
 def test_acq_both_outputs_on_one_polarization(source):
+    both_outputs_run(f"acq_butterfly_{source}", source, 1)
+
+
+# QPSK has no ring detector, so the determinant detector alone must keep a misconverged eye from locking
+def test_acq_qpsk_both_outputs_on_one_polarization():
+    both_outputs_run("acq_butterfly_qpsk", "h", 0)
+
+
+def both_outputs_run(name, source, order):
     # Rotate the polarizations by 42 degrees and send the other polarization 6 dB weaker, so both
     # receiver ports carry mostly the strong one and CMA from a centre spike pulls both outputs onto it
-    scenario = Scenario(f"acq_butterfly_{source}", order=1)
+    scenario = Scenario(name, order=order)
     weak = "v" if source == "h" else "h"
     scenario.sim.plusargs.update({"xpol_re": f"{np.tan(np.radians(ROTATION_DEG)):.6f}", "xpol_into_h": 1.0,
                                   "xpol_into_v": -1.0, f"tx_gain_{weak}": WEAK_GAIN})
@@ -375,7 +435,7 @@ def test_acq_both_outputs_on_one_polarization(source):
     for pol in range(2):
         shares = carried_share(records, result, pol, end - 3000, end)
         report(f"  output {'hv'[pol]} at the end: H {shares[0]:.2f}, V {shares[1]:.2f}")
-    verdicts = judge_locks(records, 1)
+    verdicts = judge_locks(records, order)
     assert max(int(text.split(", ")[1].split()[0]) for _, text in status_trace(records)) >= 1
     assert all(v["first_lock"] is not None for v in verdicts), "no lock after the restart"
     assert all(v["first_lock"] > first for v in verdicts), "lock declared before the restart"
@@ -455,19 +515,27 @@ def test_acq_deep_fade_loss_and_reacquisition():
     assert all(v["false_windows"] == 0 for v in verdicts)
 
 
-@pytest.mark.xfail(reason="the timing loop locks up at signal onset: after 30,000 symbols of noise the AGC gain is "
-                          "about 23 dB high, the Gardner error drives the loop output above TIM_INC, the NCO increment "
-                          "clamps to 0 and no strobe follows, so the symbol stream stops for good, in the RTL and the "
-                          "model alike. Whether it happens depends on the start alignment by a few cycles, and the "
-                          "case passed before this release")
-def test_acq_fail_holdoff_and_retry():
+# Noise length, status reads, read spacing, lock poll and sequencer settings of the hold-off runs
+FAIL_RUNS = {
+    "ci": (15000, 13000, 500, 60000,
+           {"metric_win": 9, "t_settle": 500, "t_cma": 1500, "t_sag": 1500, "t_dd": 2500, "t_holdoff": 1000}),
+    "full": (30000, 26000, 1000, IID_LOCK_LIMIT, {"t_cma": 3000, "t_sag": 3000, "t_dd": 5000, "t_holdoff": 2000}),
+}
+
+
+@pytest.mark.parametrize("length", ["ci", pytest.param("full", marks=pytest.mark.slow)])
+def test_acq_fail_holdoff_and_retry(length):
+    """The CI run halves the metric window and every state timer, so each state holds as many
+    windows as in the full run, and it sends no signal for 15,000 symbols instead of 30,000 and
+    polls 60,000 symbols for the lock instead of 200,000."""
     # Send no signal at first, so every attempt ends at the restart bound
-    # DD needs a window inside the state and two more to lock, so it gets 5,000 slots
-    scenario = Scenario("acq_fail", order=1, max_restarts=2, t_cma=3000, t_sag=3000, t_dd=5000, t_holdoff=2000)
-    scenario.sim.plusargs.update({"tx_mode_h": 2, "tx_mode_v": 2, "iid_from": 30000})
+    # DD needs a window inside the state and two more to lock, so it gets about five windows
+    noise, reads, every, poll, timers = FAIL_RUNS[length]
+    scenario = Scenario(f"acq_fail_{length}", order=1, max_restarts=2, **timers)
+    scenario.sim.plusargs.update({"tx_mode_h": 2, "tx_mode_v": 2, "iid_from": noise})
     scenario.start()
-    scenario.symbols(26000, every=1000)
-    scenario.wait_lock(IID_LOCK_LIMIT)
+    scenario.symbols(reads, every=every)
+    scenario.wait_lock(poll)
     records = scenario.run()
     top.check_invariants(records)
     states = [text.split(",")[0] for _, text in status_trace(records)]
@@ -484,7 +552,8 @@ def test_acq_fail_holdoff_and_retry():
 # Order, Es/N0 and MSE thresholds of the lock before the switch. The thresholds stay below
 # 2^22 / (M - 1) of the order. 64-QAM runs the same switch at an order that locks today.
 SWITCH_FROM = {
-    "4096qam": (5, 42.0, {"mse_lock": 600, "mse_loss": 900}),
+    "4096qam": (5, 42.0, {name: acq.mse_register(mse, 5) for name, mse in
+                          (("mse_lock", 600), ("mse_loss", 900), ("mse_dd", 900))}),
     "64qam": (2, 33.0, {}),
 }
 

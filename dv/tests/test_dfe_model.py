@@ -8,7 +8,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from hd_model import acq, chain, dfe, qam, signal, slicer  # noqa: E402
+from hd_model import acq, chain, dfe, floatchain, qam, signal, slicer  # noqa: E402
 from hd_model.adapt import CMA_R2, EQ_CMA, EQ_DD, EQ_HOLD, EQ_SAG, EQ_WHITEN  # noqa: E402
 from hd_model.params import LEVEL_A  # noqa: E402
 
@@ -175,6 +175,36 @@ def test_dd_lms_converges_to_the_echo(delay, gain):
     assert abs(b[delay - 1] - gain) < 0.01
     assert abs(b[delay - 1] - b_float[delay - 1]) < 0.01
     assert np.max(np.abs(others)) < 0.01
+
+
+@pytest.mark.parametrize("decim_m1, leak", [(0, 0), (0, 18), (3, 0)])
+def test_float_chain_section_follows_the_bit_true_section(decim_m1, leak):
+    """The section of the floating-point chain reaches the taps and output of the bit-true one."""
+    order = 3
+    delay, gain = 4, -0.45 + 0.35j
+    s = symbols(20000, order, 70 + decim_m1)
+    r = two_ray(s, delay, gain, noise=25.0, seed=decim_m1)
+
+    # Start both sections at 80 % of the echo, so neither goes through a burst of wrong decisions
+    start = np.zeros(dfe.DFE_TAPS, complex)
+    start[delay - 1] = np.round(0.8 * gain.real * 2 ** 15) + 1j * np.round(0.8 * gain.imag * 2 ** 15)
+    cfg = dfe.full_cfg({"mode_dd": 2, "step_hard": (1, 11)})
+    out = dfe.run_section({"r": r, "cfg": cfg, "order": order, "eq_mode": EQ_DD, "decim_m1": decim_m1,
+                           "leak_shift": leak, "taps": start})
+    b = (out["taps_re"][-1] + 1j * out["taps_im"][-1]) / 2 ** 15
+
+    # Step the float section through the same symbols
+    section = floatchain.FloatSection()
+    section.taps = start.copy()
+    z_float = np.array([section.step(value, cfg, order, leak, decim_m1, EQ_DD, False) for value in r])
+    b_float = section.taps / 2 ** 15
+    z = out["z_re"] + 1j * out["z_im"]
+    rms = np.sqrt(np.mean(np.abs(z[-5000:] - z_float[-5000:]) ** 2))
+    report(f"decimation {decim_m1 + 1}, leak {leak}: echo tap {b[delay - 1]:.4f}, float {b_float[delay - 1]:.4f}, "
+           f"largest tap difference {np.max(np.abs(b - b_float)):.4f}, output difference {rms:.2f} LSB rms")
+    assert abs(b[delay - 1] - gain) < 0.01
+    assert np.max(np.abs(b - b_float)) < 0.005
+    assert rms < 8
 
 
 def test_soft_recursion_is_stable_for_a_weaker_echo():
@@ -413,6 +443,48 @@ def test_chain_section_follows_its_slot_controls():
         # The slicer and the carrier decide z
         _, d_re, _ = slicer.decide_axis(loop["z_re"][pol], loop["order"])
         assert np.array_equal(d_re, loop["d_re"][pol])
+
+
+
+def test_cma_input_is_the_section_output_turned_back():
+    """With cma_source the engine gets z turned back by the carrier phase, within one LSB of the exact rotation."""
+    rng = np.random.default_rng(97)
+    worst = 0.0
+    for _ in range(400):
+        y = (rng.integers(-20000, 20000, 2), rng.integers(-20000, 20000, 2))
+        step = {"phi": rng.integers(0, 1 << 24, 2).tolist(), "z_re": rng.integers(-20000, 20000, 2).tolist(),
+                "z_im": rng.integers(-20000, 20000, 2).tolist()}
+        modes = rng.integers(0, 3, 2)
+        got_re, got_im = chain.section_cma_input(y, step, [{"mode": int(mode)} for mode in modes])
+        for pol in range(2):
+            if modes[pol] == dfe.OFF:
+                assert got_re[pol] == y[0][pol] and got_im[pol] == y[1][pol]
+                continue
+            angle = 2 * np.pi * (((step["phi"][pol] >> 12) & 0xFFF) + 0.5) / 4096
+            exact = (step["z_re"][pol] + 1j * step["z_im"][pol]) * np.exp(-1j * angle) * 65535 / 65536
+            worst = max(worst, abs(got_re[pol] - exact.real), abs(got_im[pol] - exact.imag))
+    report(f"largest difference from the exact rotation {worst:.3f} LSB")
+    assert worst <= 1.0
+
+
+def test_cma_source_acts_only_where_the_section_runs():
+    """cma_source changes nothing with the section OFF, and changes the CMA updates with the section SOFT."""
+    re, im, valid = chain_input(1200, 98)
+    cfg, taps = chain_cfg()
+    cfg["adapt"].update(mode=EQ_CMA, step_cma=(1, 12))
+    finals = {}
+    for soft in (0, 1):
+        for source in (0, 1):
+            run_cfg = {unit: dict(fields) for unit, fields in cfg.items()}
+            run_cfg["adapt"]["cma_source"] = source
+            run_cfg["dfe"] = {"mode_cma": soft, "step_soft": (1, 13)}
+            result = chain.run(re, im, valid, run_cfg, taps)
+            finals[(soft, source)] = (result["adapt"]["final"], result["tdata"])
+    off_same = np.array_equal(finals[(0, 0)][0], finals[(0, 1)][0]) and finals[(0, 0)][1] == finals[(0, 1)][1]
+    soft_moved = np.abs(finals[(1, 0)][0] - finals[(1, 1)][0]).max()
+    report(f"section OFF: same taps and beats {off_same}; section SOFT: largest tap difference {soft_moved:.0f}")
+    assert off_same
+    assert soft_moved > 0
 
 
 # Sequencer input

@@ -859,8 +859,9 @@ def test_register_reset_fields():
     cfg = registers.reset_cfg()
     assert cfg["front"] == {"dc_en": 1, "dc_shift": 12, "iq_en": 1, "iq_ovr": 0, "iq_step": 10, "agc_en": 1,
                             "agc_freeze": 0, "agc_win": 6, "agc_step": 10, "agc_target": 0x400000,
-                            "iq_gain_ovr": 0, "iq_phase_ovr": 0}
-    assert cfg["timing"] == {"loop_en": 1, "freeze": 0, "kp": (1, 2), "ki": (1, 10), "inc": 0x75555555}
+                            "iq_gain_ovr": 0, "iq_phase_ovr": 0, "agc_step_track": 12}
+    assert cfg["timing"] == {"loop_en": 1, "freeze": 0, "kp": (1, 2), "ki": (1, 10), "inc": 0x75555555,
+                             "narrow_steps": 3, "narrow_period": 3000}
     assert cfg["adapt"]["center"] == 32 and cfg["adapt"]["init_mode"] == 0
     assert [cfg["adapt"][f"step_{n}"][1] for n in ("whiten", "cma", "sag", "dd", "track")] == [12, 14, 14, 16, 18]
     assert cfg["carrier"]["kp"] == (1, 0) and cfg["carrier"]["ki"] == (1, 7) and cfg["carrier"]["loop_en"] == 1
@@ -1847,6 +1848,26 @@ def test_acq_commit_at_the_current_slot():
     assert sequencer.step(0, zeros, zeros, zeros, unit_taps()).state == acq.SETTLE
     with pytest.raises(ValueError):
         sequencer.commit(0, {"acq": {"seq_en": 0}})
+
+
+def test_judge_alignment_after_order_switch():
+    from hd_model import judge
+    rng = np.random.default_rng(47)
+
+    # QPSK decisions of the first 3,000 symbols, then 6,000 symbols of 4096-QAM
+    sent = {"index": np.arange(9000), "order": np.where(np.arange(9000) < 3000, 0, 5)}
+    sent["i"] = np.where(sent["order"] == 0, rng.integers(0, 2, 9000), rng.integers(0, 64, 9000))
+    sent["q"] = np.where(sent["order"] == 0, rng.integers(0, 2, 9000), rng.integers(0, 64, 9000))
+    count = np.arange(1000, 3000)
+    offset, turns = judge.align(sent, count, sent["i"][count - 700], sent["q"][count - 700], 0)
+    errors = judge.decision_errors(sent, count, sent["i"][count - 700], sent["q"][count - 700], 0, offset, turns)
+    report(f"QPSK before the switch: offset {offset}, turns {turns}, errors {errors.sum()}")
+    assert (offset, turns) == (-700, 0)
+    assert not errors.any()
+
+    # A decision aligned with a symbol of the other order is an error
+    shifted = judge.decision_errors(sent, count, sent["i"][count - 700], sent["q"][count - 700], 0, 2000, turns)
+    assert shifted.all()
 
 
 def test_judge_relock_on_another_quarter_turn():

@@ -71,7 +71,7 @@ def signed16(value):
 # Design review R2: rain fade after the cross banks are trimmed
 
 def test_rain_fade_restores_cross_banks():
-    scenario = power_scenario("pwr_rain", order=1, esn0=30.0, mse_loss=0x28F5C)
+    scenario = power_scenario("pwr_rain", order=1, esn0=30.0, mse_loss=0x28F5C, mse_dd=0x28F5C)
     build = scenario.build
     sim = scenario.sim
     sim.plusargs.update({"xpol_re": XPOL_CLEAR,
@@ -247,6 +247,11 @@ def test_idle_stops_every_clock_and_relocks():
     assert states[-3] == acq_top.acq.DD, "the sequencer did not leave LOCKED on the idle request"
     assert states[-2] == acq_top.acq.DD, "the sequencer did not stay in DD after idle mode"
     assert states[-1] == acq_top.acq.LOCKED
+
+    # Both locks, before idle mode and after it, give the sent symbols
+    for judged, errors in acq_top.locked_errors(records, 1):
+        assert judged >= 1000, f"only {judged} locked beats to judge"
+        assert errors <= acq_top.JUDGE_RATE[1] * judged, f"{errors} decision errors in {judged} locked beats"
 
     # Symbols delivered before the idle request are bit-exact
     entry_cycle = records.event_values("MARK idle entry")[0][0]

@@ -2,6 +2,7 @@
 
 import copy
 import os
+import re
 import subprocess
 import sys
 import time
@@ -13,7 +14,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import simrun  # noqa: E402
-from hd_model import adapt, chain, channel, floatchain, out  # noqa: E402
+from hd_model import adapt, chain, channel, floatchain, judge, out  # noqa: E402
 
 TB_SOURCES = ["dv/tb/hd_apb_bfm.sv", "dv/tb/hd_tx_bfm.sv", "dv/tb/hd_chan_bfm.sv",
               "dv/tb/hd_axis_sink_bfm.sv", "dv/tb/hd_tb.sv"]
@@ -30,6 +31,7 @@ IRQ_STATUS = 0x024
 FRONT_CTRL, AGC_TARGET, TIM_CTRL, TIM_INC = 0x040, 0x044, 0x080, 0x084
 EQ_CTRL, EQ_FREEZE, TAP_ADDR, TAP_DATA_I, TAP_DATA_Q = 0x100, 0x104, 0x120, 0x124, 0x128
 CAR_CTRL, CAR_GAIN, CAR_FREQ_INIT, ORDER, LLR_SCALE = 0x180, 0x184, 0x18C, 0x1C0, 0x1C4
+CAR_TRACK, CAR_KF_LOW = 0x1A0, 0x1A4
 DFE_CTRL, DFE_STEP_SOFT, DFE_STEP_HARD, DFE_STEP_TRACK = 0x340, 0x344, 0x348, 0x34C
 DFE_GUARD, DFE_DWELL, DFE_STATUS = 0x350, 0x354, 0x358
 SAT_COUNT = 0x400
@@ -104,6 +106,10 @@ def register_writes(cfg):
         (TIM_CTRL, timing["loop_en"] | timing["freeze"] << 1 | timing["kp"][0] << 8 | timing["kp"][1] << 12
          | timing["ki"][0] << 20 | timing["ki"][1] << 24),
         (TIM_INC, timing["inc"]),
+        # Tracking AGC step and timing narrowing, only where a test sets them
+        *([(0x070, front["agc_step_track"])] if "agc_step_track" in front else []),
+        *([(0x08C, timing["narrow_steps"])] if "narrow_steps" in timing else []),
+        *([(0x090, timing["narrow_period"])] if "narrow_period" in timing else []),
         (EQ_CTRL, eq["init_mode"] << 4 | eq["center"] << 8),
         (CAR_CTRL, carrier["loop_en"] | carrier["freeze"] << 1),
         (CAR_GAIN, carrier["kp"][0] | carrier["kp"][1] << 4 | carrier["ki"][0] << 16 | carrier["ki"][1] << 20),
@@ -111,6 +117,9 @@ def register_writes(cfg):
         (ORDER, slicer["order"]),
     ]
     writes += [(LLR_SCALE + 4 * k, value) for k, value in enumerate(slicer["llr_scale"])]
+    if "kp_track" in carrier:
+        writes.append((CAR_TRACK, step_word(carrier["kp_track"]) | step_word(carrier["ki_track"]) << 16))
+        writes.append((CAR_KF_LOW, step_word(carrier["kf_low"])))
     if "dfe" in cfg:
         writes += dfe_register_writes(cfg["dfe"])
     return writes
@@ -420,10 +429,28 @@ def mer_report(result, label, records=None, span=None, cfg=None, taps=None, acti
     return bit, flt_mer
 
 
+class AccuracyMissed(AssertionError):
+    """The MER missed the accuracy target, with every beat bit-exact."""
+
+
 def check_loss(bit, flt, limit=1.0):
     """Fail on an implementation loss above `limit` dB against the floating-point chain."""
     for pol, (b, f) in enumerate(zip(bit, flt)):
         assert b >= f - limit, f"pol {pol}: bit-true MER {b:.2f} dB, {f - b:.2f} dB below the floating-point chain"
+
+
+def decision_error_rates(records, beats, order, from_count):
+    """Share of the beats from from_count on whose LLR signs give another symbol than the one sent."""
+    rates = []
+    for pol, pol_beats in enumerate(beats):
+        tx = judge.read_tx(records.dir / f"tx_{'hv'[pol]}.txt")
+        kept = [beat for beat in pol_beats if (beat[2] & 0xFFFFFFFF) >= from_count]
+        assert len(kept) >= 500, f"pol {pol}: only {len(kept)} beats to judge"
+        rx = judge.beat_decisions(kept)
+        offset, turns = judge.align(tx, rx["count"], rx["i"], rx["q"], order)
+        rates.append(float(judge.decision_errors(tx, rx["count"], rx["i"], rx["q"], order, offset, turns).mean()))
+    print(f"[top]   decision error rates {rates} from count {from_count}", flush=True)
+    return rates
 
 
 _BUILT = {}
@@ -506,6 +533,10 @@ def test_qpsk_rates(build_name, baud, ppm):
     assert min(mer) > 12.0, f"MER {mer} too low for QPSK at Es/N0 25 dB"
     check_loss(mer, flt)
 
+    # Judge the decisions of the second half against the sent symbols
+    from test_acq_top import JUDGE_RATE
+    assert max(decision_error_rates(records, beats, 0, nsym // 2)) <= JUDGE_RATE[0]
+
 
 # Every order on a flat channel
 
@@ -541,13 +572,19 @@ def test_every_order(build_name):
         check_invariants(records)
         check_loss(mer, flt)
 
+        # Judge the decisions of the last 40 % against the sent symbols where the plan gives a rate
+        from test_acq_top import JUDGE_RATE
+        if tx_order in JUDGE_RATE:
+            assert max(decision_error_rates(records, beats, tx_order, 2700)) <= JUDGE_RATE[tx_order]
+
 
 # Accuracy at 4096-QAM on a flat channel
 
-@pytest.mark.xfail(strict=True, reason="with the AGC target at the order's energy and the DD weight for pull-in only, "
-                   "the beats are bit-exact but the MER is 37.2 and 35.5 dB (floating-point chain 36.6 and 36.2 dB). "
-                   "The front end cannot be slowed down in mid-stream bit-exactly, and the timing loop costs about "
-                   "1 dB (see the accuracy section of the datapath document)")
+@pytest.mark.xfail(strict=True, raises=AccuracyMissed,
+                   reason="with the AGC target at the order's energy and the DD weight for pull-in only, "
+                   "the beats are bit-exact but the MER is 36.91 and 36.75 dB (floating-point chain 36.79 and "
+                   "35.94 dB), below 39 dB. The timing loop costs about 1 dB (see the accuracy section of the "
+                   "datapath document)")
 def test_4096_accuracy():
     from test_accuracy_top import acquire_cfg, start_tracked, tracked_actions
     build = Build("large")
@@ -567,8 +604,8 @@ def test_4096_accuracy():
     compare(result, beats, "4096-QAM beats", require=nsym // 2)
     mer, flt = mer_report(result, "4096-QAM", records, span, cfg, taps, actions=actions)
     check_invariants(records)
-    check_loss(mer, flt, limit=0.3)
-    assert min(mer) >= 39.0, f"MER {mer} below 39 dB at 4096-QAM and Es/N0 42 dB"
+    if min(mer) < 39.0 or any(b < f - 0.3 for b, f in zip(mer, flt)):
+        raise AccuracyMissed(f"MER {mer} at 4096-QAM and Es/N0 42 dB, floating-point chain {flt}")
 
 
 # Backpressure, overflow and an order change at a count taken from TUSER
@@ -692,6 +729,14 @@ def test_resets_mid_traffic():
     check_invariants(records)
 
 
+def cover_tag_flight():
+    """TAG_FLIGHT of hd_cover_regs, the count of flight cycles that cg_srst_flight bins."""
+    text = (simrun.ROOT / "dv" / "tb" / "hd_cover_regs.sv").read_text()
+    match = re.search(r"parameter\s+int\s+TAG_FLIGHT\s*=\s*(\d+)", text)
+    assert match, "no TAG_FLIGHT parameter in hd_cover_regs.sv"
+    return int(match.group(1))
+
+
 def test_srst_in_commit_flight():
     build = Build("large")
     baud = 110e6
@@ -727,6 +772,12 @@ def test_srst_in_commit_flight():
     flights = [int(text.split()[1]) for _, text in records.event_values("TAG_FLIGHT")]
     print(f"[top]   tag flight {flights} cycles, reset delays 0 to {flight_guess - 1}", flush=True)
     assert flights and flights[0] + 3 <= flight_guess, "the delay sweep does not cover the tag flight"
+
+    # Fail on a flight longer than the cover bins, whose extra cycles would go unbinned unnoticed
+    binned = cover_tag_flight()
+    print(f"[top]   cg_srst_flight bins {binned} cycles", flush=True)
+    assert max(flights) <= binned, (f"tag flight of {max(flights)} cycles exceeds TAG_FLIGHT {binned} of "
+                                    "hd_cover_regs, so cg_srst_flight misses the cycles past it")
     spans = records.segments()[1:]
     assert len(spans) == flight_guess + 1, f"{len(spans)} segments"
     groups = [beat_segments(b)[-len(spans):] for b in records.beats]

@@ -23,15 +23,15 @@ SystemVerilog for the ASAP7 flow.
 | Area | What is built |
 |---|---|
 | Input | Two AXI4-Stream inputs, 14-bit I and Q, one sample per clock |
-| Front end | DC removal and AGC with time constants up to 2^21 and 2^18 samples, blind IQ gain and phase correction with override, AGC to an RMS of 2,048 LSB |
-| Timing | 32-bit NCO, cubic Farrow interpolator per polarization, Gardner detector over both polarizations, PI loop, sequential reciprocal, 12 to 220 Msps half-symbol output |
+| Front end | DC removal and AGC with time constants up to 2^21 and 2^18 samples, blind IQ gain and phase correction with override, AGC to an RMS of 2,048 LSB, a slower AGC step of its own while the sequencer tracks |
+| Timing | 32-bit NCO with its increment held between half the programmed value and 2^31, cubic Farrow interpolator per polarization, Gardner detector over both polarizations, PI loop narrowed in programmed steps while the sequencer tracks, sequential reciprocal, 12 to 220 Msps half-symbol output |
 | Equalizer | 2x2 butterfly, 64 taps per path (18-bit Q2.15), 64 complex MAC lanes folded four to one, exact sum with one final rounding |
 | Adaptation | Whitening with the even-distance rule, CMA 2-2, stop-and-go DD and DD-LMS, step as shift and 4-bit mantissa per mode and for tracking, leakage, tap saturation with counted events, decimation 1 to 64, per-path freeze, one complex update multiplier per bank lane folded four to one |
 | Taps | Host access through an indirect window, restart initialization with the reflection of the kept row and automatic row choice from the bank energies of both outputs, bank energies walked one bank per slot by one squarer |
 | Carrier | Rotator after the equalizer, ring-based frequency detector, decision-directed PLL with a loop delay of 8 symbols counted to the feedback section's output and a detector weighted by the decision level for pull-in at 256-QAM and above, hand-off between the two, 4,096-step sine table |
 | Decision feedback | 16 symbol-spaced complex feedback taps per output polarization between the rotator and the slicer, modes OFF, SOFT (clipped output fed back, CMA update) and HARD (decisions fed back, DD-LMS update) chosen per sequencer state, the one-symbol loop closed in the four-cycle slot, step as shift and mantissa per mode, leakage, saturation counts, decimation, freeze, and an error-propagation guard with fallback, dwell and loss of lock |
 | Slicer | Gray-mapped square QAM from 4 to 4,096 points, exact max-log LLRs by index arithmetic on six time-shared lanes, 6-bit LLRs with sign equal to the decision |
-| Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list with a centre gain measured in the first whitening, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
+| Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list with a centre gain measured in the first whitening, lock, loss and hand-off thresholds scaled to the committed order, CMA step gears and pull-in, pre-hand-off and tracking carrier gain sets chosen per state, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
 | Monitor | MER per polarization in 1/256 dB, 4,096-symbol constellation capture at four points, coherent tap snapshot of the equalizer and feedback taps that holds updates for 72 slots (12 in the small build) |
 | Power | Unit and bank clock enables, idle mode that drains the pipelines and then stops every datapath clock including the front end and timing unit, gates that open during reset, trimming of outer banks from both ends after a hold count, regrowth at an edge whose energy rises, restore on an MSE rise over the level of the first trim, on restart and on probe, trimming stepped bit-exact in the model |
 | Output | 2,048-symbol elastic buffer per polarization, prefetch FIFO, one beat per clock, full 32-bit symbol count, order, lock and gap flags in TUSER |
@@ -75,7 +75,7 @@ Longer runs have their own targets:
 | `make gate` | A synthesized netlist started from X in Icarus Verilog, every control output known after reset |
 | `make accuracy` | Error budget of the chain and loss budget at 4096-QAM, one impairment at a time |
 | `make test-accuracy` | 4096-QAM accuracy with DD-LMS from a CMA start, 100,000 symbols |
-| `make target-acq`, `make target-robust` | Acquisition and robustness targets over 40 seeds on the bit-true model, with the Wiener bound of every acquisition seed |
+| `make target-acq`, `make target-robust` | Acquisition and robustness targets over 40 seeds on the bit-true model, with the linear and the decision-feedback bound of every acquisition seed, one process per core as the memory allows (`--jobs` sets the count) |
 | `make power-enable`, `make power-toggle`, `make power-gating` | Power targets from Verilator VCDs |
 
 ## Measured results
@@ -83,31 +83,30 @@ Longer runs have their own targets:
 Every figure below names the target or test that measured it.
 
 CI. `.ci/run` was run on a clean clone of the release candidate with an empty HOME on the 8-core,
-24 GB machine of this release. It passed lint, `make test` (21 minutes 39 seconds, with one other
-top-level simulation on the machine for part of the time) and elab, and stopped in `make coverage`
-on an exclusion whose line the runs now reach. The exclusion was removed, `make coverage` then passed
-on the same data, and `make formal` and `make mutants` were run in the same clone, side by side, with
-the times given below. Lint, test, elab and coverage took 28.5 minutes together. A run pinned to two
-cores was not made in this release (see known issues).
+24 GB machine of this release, with a layout of one unit running beside it for the first 35 minutes.
+Lint, `make test` (30 minutes 12 seconds), elab, `make coverage`, `make formal` (3.7 minutes) and
+`make mutants` passed, in 60.8 minutes in all. A run pinned to two cores was not made (see known
+issues).
 
-Tests. `make test` runs 571 tests (unit and top level, both builds, random initial state,
-assertions on): 555 pass and 16 are expected failures, each with its reason in the test and in the
+Tests. `make test` runs 586 tests (unit and top level, both builds, random initial state,
+assertions on): 571 pass and 15 are expected failures, each with its reason in the test and in the
 known issues below. The top-level runs compare every beat bit for bit with the closed-loop model
 (equalizer, carrier, decision-feedback section, slicer, adaptation, sequencer and idle mode stepped
-one symbol at a time). The longest test call took 6.4 minutes
-(`test_acq_fail_holdoff_and_retry`), five more took over five minutes, and the longest setup waited
-6.7 minutes for a testbench build, so `make test` stays above the ten minutes aimed at. H and V carry different data in every top-level test unless the test says
-why they share it.
+one symbol at a time), and judge the decisions against the transmitted symbols after lock. The
+acquisition scenarios run CI-sized in `make test` (half the metric window and state timers, shorter
+stretches before the data turns independent, the same checks) with their full length under `make
+test-slow`. Simulation is 95 % of a top-level case (a third of it in the 64 update lanes), and the
+large testbench takes about 13 minutes to build, so `make test` stays well above the ten minutes aimed
+at. The full-length hold-off and retry case passed on the timing loop change alone and was not run
+again after the merge with the sequencer's. H and V carry different data in every top-level test
+unless the test says why they share it.
 
-Coverage (`make coverage`, from the same `make test`): 96.2 % of the RTL's lines (5,484 of 5,700)
-and 96.2 % of its branches (5,987 of 6,224) over both builds, `hd_dfe` included. Three lines are
-excluded with their reasons. Every one of the 81 cover bins of the test plan is reached, and none is
-excluded.
+Coverage (`make coverage`, from the same `make test`): 96.0 % of the RTL's lines (5,626 of 5,858)
+and 96.1 % of its branches (6,153 of 6,405) over both builds. Three lines are excluded with their
+reasons. Every one of the 81 cover bins of the test plan is reached, and none is excluded.
 
-Formal (`make formal`, in the same clone): twelve SymbiYosys tasks pass, in 6.1 minutes on 8 cores
-with the mutant stage running beside them, the sequencer bound taking 364 s. One task
-(`hd_adapt_err_mut`) first reported an error because the mutant stage ran the same proof in the same
-build folder at the same time, and it passed when run again alone. The tasks prove, in every
+Formal (`make formal`, in the same clone): twelve SymbiYosys tasks pass, in 3.7 minutes on 8 cores,
+the sequencer bound taking 224 s. The tasks prove, in every
 reachable state, that the sequencer reaches a verdict within its bound at 4-bit timers and every
 restart limit (`hd_acq_bound.sby`), that the elastic buffer keeps order, drops only when full, flags
 every gap and makes progress at buffer depths of 4, 8 and 16 (`hd_out_order.sby`, k-induction on
@@ -116,14 +115,12 @@ queue invariants), that every saturating counter equals a full-width count that 
 (`hd_carrier_rot_mut.sby`, `hd_adapt_err_mut.sby`).
 
 Mutants (`make mutants`, in the same clone): the 75 rows of `dv/mutants.tsv` are deliberate test bugs,
-each applied to a copy of the repository and run against the test it names. The stage took 25.3
-minutes on 8 cores, four at a time, with `make formal` beside it: 67 mutants were killed by their
-row's test, six were proved equivalent (M03, M13, M30 and M87 by a structural Yosys proof or eqy,
-M39 and M42 in SymbiYosys) and M80 is waived with its reason in the table (a valid flag set during
-reset that reaches only an accumulation which the next slot replaces, reasoned and not proved). The
-proof of M31 collided with the same task of `make formal` and failed to run, and it proved equivalent
-when run again alone, so M31 has a proof and no kill test. The four rows of `hd_dfe` (M85 to M88) are
-killed by cases of `test_dfe.py` or, for M87, proved equivalent.
+each applied to a copy of the repository and run against the test it names. The stage took 24.4
+minutes on 8 cores, four at a time: 67 mutants were killed by their row's test, seven were proved
+equivalent (M03, M13, M30, M31 and M87 by a structural Yosys proof or eqy, M39 and M42 in
+SymbiYosys) and M80 is waived with its reason in the table (a valid flag set during reset that
+reaches only an accumulation which the next slot replaces, reasoned and not proved). The four rows of
+`hd_dfe` (M85 to M88) are killed by cases of `test_dfe.py` or, for M87, proved equivalent.
 
 Accuracy (`make accuracy`, the error budget in the accuracy section of `doc/datapath.rst`). The
 fixed-point stages add less than -62 dB of error against the floating-point chain on the same samples
@@ -138,6 +135,10 @@ wherever the loops of the two chains follow the same trajectory:
 | 1024-QAM, 110 Mbaud, Es/N0 36 dB, small build | 33.89 dB | 33.90 dB |
 | 4096-QAM, 110 Mbaud, Es/N0 42 dB, fixed taps (target 39 dB) | 37.05 dB | 37.16 dB |
 
+The two dense rows are from an earlier release. Run again in this release (`python3
+scripts/accuracy.py --case QAM`), the 4096-QAM row gives 32.95 dB bit-true against 36.58 dB floating
+point and the small build's 1024-QAM row 32.43 dB against 33.89 dB (see known issues).
+
 The loss budget of `make accuracy` adds one impairment at a time to an ideal floating-point receiver
 at 4096-QAM and 42 dB, which reaches 40.86 dB on the test stimulus. All fixed-point stages together
 cost 0.02 dB, the carrier loop 0.08 dB, the DC notch 0.06 dB, the IQ correction 0.67 dB, the AGC
@@ -148,7 +149,28 @@ loops and the weighted DD detector for pull-in only, and reaches 37.17/35.48 dB 
 point 36.56/36.20 dB), short of 39 dB. `test_accuracy_top.py` brings the link up at QPSK and switches
 to 1024-QAM and to 4096-QAM at a count taken from TUSER, and from 4096-QAM back to QPSK, with no
 symbol lost or repeated, the order and LLR width changing at exactly the committed count and lock
-held. The monitor then reads 38.3/39.4 dB at 4096-QAM and 37.7/38.4 dB at 1024-QAM, both at 42 dB.
+held. The monitor then reads 38.3/39.8 dB at 4096-QAM and 38.2/39.7 dB at 1024-QAM, both at 42 dB, with
+the timing loop narrowed in LOCKED (38.3/39.4 dB and 37.7/38.4 dB before the narrowing).
+`scripts/accuracy.py --flag` runs the bit-true chain on the 4096-QAM case with the tracking flag
+raised at symbol 3,000, as a lock would, and the reset values of the tracking AGC step and the
+narrowing. It reaches 40.12 dB (seed 3) and 39.64 dB (seed 4) against 36.06 and 35.58 dB with the
+flag low. With the other tracking values found in the floating-point chain as well (AGC window 10,
+IQ step 14, DC shift 15, DD-LMS tracking at 2^-18 and the section in HARD, `scripts/accuracy.py
+--tracking` and `--bit-true-tracking`), the floating-point chain reaches 41.44/41.12 dB on seeds 3
+and 4 and the bit-true chain 41.42/41.09 dB, and 40.12/39.98 dB bit-true at the test plan's 22 Hz
+linewidth. The section in HARD changes the MER by 0.01 dB on the flat channel, inside the 0.1 dB
+allowed. These further values are not reset values of the block yet.
+
+The 4096-QAM figures at 42 dB Es/N0 against the 39 dB target, MER of H/V:
+
+| Run | Measured | Target |
+|---|---|---|
+| `pytest dv/tests/test_top.py::test_4096_accuracy` (RTL, fixed start, sequencer off) | 36.91/36.75 dB, floating point 36.79/35.94 dB (missed, expected failure) | 39 dB, within 0.3 dB of floating point |
+| `pytest dv/tests/test_accuracy_top.py::test_bring_up_from_qpsk[4096qam]` (RTL, QPSK bring-up, tracking in LOCKED) | 38.3/39.8 dB (missed on H) | 39 dB |
+| `pytest dv/tests/test_accuracy_top.py::test_phase_noise_4096` (RTL, 22 Hz) | 36.52/35.57 dB (missed, expected failure) | 39 dB |
+| `python3 scripts/accuracy.py --bit-true-tracking` (bit-true model, every tracking value) | 41.42 dB (seed 3), 41.09 dB (seed 4) | 39 dB |
+| `python3 scripts/accuracy.py --bit-true-tracking --linewidth 22` | 40.12 dB (seed 3), 39.98 dB (seed 4) | 39 dB |
+| `pytest dv/tests/test_accuracy_top.py::test_small_1024_mer` (small build, 1024-QAM, 36 dB, section OFF) | 33.38 dB against decisions, 33.37 dB against the transmitted symbols, floating point 33.39 dB, Wiener bound 34.87 dB | within 0.3 dB of floating point |
 
 The top-level tests check the same bound on their own runs: `test_qpsk_rates` and
 `test_every_order` fail when the bit-true MER is more than 1 dB below the floating-point chain on
@@ -184,7 +206,7 @@ The 40-seed targets ran on the bit-true model:
 
 | Target | Result | Target |
 |---|---|---|
-| `make target-acq`: 256-QAM, 110 Mbaud, 30 dB, offset up to 1 %, two-ray echoes 1 to 10 symbols at -6 to -1 dB and the nonminimum-phase echo | With the section OFF, 0 of 40 seeds lock within 60,000 symbols (missed) and the nonminimum-phase echo does not lock. With the section in the schedule of this release, none of seeds 0 to 24 locks (`scripts/acq_target.py acq --model-only --minutes 16`, stopped before the other seeds) | 38 of 40 |
+| `make target-acq`: 256-QAM, 110 Mbaud, 30 dB, offset up to 1 %, two-ray echoes 1 to 10 symbols at -6 to -1 dB and the nonminimum-phase echo | 0 of 40 seeds lock within 60,000 symbols (missed) and the nonminimum-phase echo does not lock, with the section in the schedule of this release, the hand-off threshold `ACQ_MSE_DD` at 24,576 and the model-only `cma_source` (`python3 scripts/acq_target.py acq --jobs 3`, all 41 channels in one run of 17.5 minutes). 28 seeds end their last attempt in DD, 3 in SAG and 9 in CMA, and the nonminimum-phase echo in CMA. Without `ACQ_MSE_DD` every seed ended in CMA or SAG (59.2 minutes at a machine load of about 20), and with the section OFF 0 of 40 locked in the previous release | 38 of 40 |
 | `make target-robust`, PN periods 63, 255 and 256, 16-QAM | 0 false locks in 40 seeds each, and every seed locks after the data turns independent | at most 1 false lock per case |
 | `make target-robust`, CW tone 10 dB above the data | 36 of 40 seeds judged false at a decision error rate of 1 % (worst 3.8 %), seed 21 without lock (missed) | at most 1 false lock |
 
@@ -192,7 +214,7 @@ The 40-seed targets ran on the bit-true model:
 bound of the 64-tap T/2 butterfly at the best delay, the same with the decision-feedback section fed
 the transmitted symbols (DFE bound), and the MER of a floating-point blind schedule on an ideal
 carrier. DD can declare lock only above the hand-off threshold of 24.54 dB (the MER whose slicer MSE
-equals `ACQ_MSE_LOCK` = 12,000 at 256-QAM). The run of `make target-acq` with the section OFF
+equals the lock threshold of 12,000 at 256-QAM). The run of `make target-acq` with the section OFF
 (the settings before this release) locked 0 of 40 seeds and missed the nonminimum-phase echo. Its
 budget gives 15 seeds (2, 3, 6, 11, 20, 22, 24, 25, 26, 29, 30, 32, 35, 36 and 38) a linear bound
 above the threshold, from 25.21 to 27.50 dB, and each of them is a miss that the design owes. The
@@ -200,17 +222,26 @@ other 25 seeds lie below it, down to 13.71 dB (seed 13), and the nonminimum-phas
 bound of 17.25 dB. The DFE bound is above the threshold on all 40 seeds (25.40 to 28.45 dB) and on
 the nonminimum-phase echo (27.53 dB).
 
-`make target-acq` now runs the section SOFT in CMA and HARD from SAG on, with one step per state,
+`make target-acq` runs the section SOFT in CMA and HARD from SAG on, with one step per state,
 because the RTL sequencer has no step gears. The float blind schedule with those settings (`python3
 scripts/acq_target.py acq --schedule`) brings 17 of 40 seeds to the threshold (0, 2, 3, 6, 16, 22,
 24, 25, 26, 29, 30, 32, 33, 35, 36, 38 and 39), against 14 with the earlier float schedule, whose
 step gears the RTL does not have. Seeds 11 and 20 have a linear bound above the threshold and end
-the float schedule at 23.0 and 24.0 dB, and the nonminimum-phase echo ends at 9.0 dB. The bit-true
-model with the same settings locked none of seeds 0 to 24 (`python3 scripts/acq_target.py acq
---model-only --minutes 16`, which stopped before seeds 25 to 39 and the nonminimum-phase echo). The
-three causes found in the bit-true chain are listed in the known issues below. The schedule, the
-variants it was chosen from and those causes are described in the budget section of
-`doc/datapath/acq.rst`.
+the float schedule at 23.0 and 24.0 dB, and the nonminimum-phase echo ends at 9.0 dB.
+
+The bit-true model with the same settings, the model-only `cma_source` and the hand-off threshold
+`ACQ_MSE_DD` at 24,576 locked none of the 40 seeds and missed the nonminimum-phase echo (`python3
+scripts/acq_target.py acq --jobs 3`, which is `make target-acq` with three processes, 17.5 minutes on
+the shared 8-core machine). SAG now hands off, and 28 seeds end their last attempt in DD without
+lock, 3 in SAG and 9 in CMA. An earlier run of this release without `ACQ_MSE_DD` (59.2 minutes at a
+load of about 20) ended every channel in CMA or SAG. The 15 seeds with a linear bound above the
+hand-off threshold (2, 3, 6, 11, 20, 22, 24, 25, 26, 29, 30, 32, 35, 36 and 38, 25.21 to 27.50 dB)
+are misses that the design owes, and every seed and the nonminimum-phase echo has a DFE bound above
+it (25.40 to 28.45 dB). The causes are listed in the known issues below and described in the budget
+section of `doc/datapath/acq.rst`: the early end of CMA, and the carrier loop, whose ring detector
+has no usable output at the MER of blind CMA. The CMA term ahead of the section, which kept the
+bit-true DD from converging, is taken from the section output in the model (`cma_source`) and not
+yet in the RTL.
 
 The robustness figures in the table are from the previous release, with the section OFF, and were
 made in several runs, each with part of the seeds. With the section in the schedule of this release
@@ -249,10 +280,31 @@ below and the case fails its 1 dB check (see known issues). `test_idle_top.py` r
 periods at 110 and 28 Mbaud with every output beat bit-exact with the model, every unit enable
 checked against the idle state table in every cycle, and a hard and a software reset in idle mode.
 
-Synthesis on ASAP7 at the slow corner and 2,083 ps (`make synth`). The integrated large build
-without the decision-feedback section (`make synth UNIT=hd_top`, not repeated in this release) was
-1,730,440 cells, 109,444 flops, 754 clock gates and eight RAM macros, 245,221 square micrometres,
-before placement, and its worst data path had -1,373 ps of slack (see known issues).
+Synthesis on ASAP7 at the slow corner and 2,083 ps (`make synth`). The integrated large build with
+the decision-feedback section (`make synth UNIT=hd_top`, 2 h 4 min and 7.2 GB on a shared machine,
+run on the sources before this release's changes to the timing loop, the front end, the sequencer and
+the carrier gain sets) is 1,816,158 cells, 95,050 flops, 770 clock gates and eight RAM macros, 249,692 square micrometres,
+before placement. Every register-to-register path meets 480 MHz, with a worst slack of +125.4 ps
+(a software reset into the sequencer's averages). The paths from the APB inputs into the tap
+registers of the 64 update lanes fail, with -180.9 ps of slack and -232,684 ps in total, because the
+tap write enable is decoded from `i_pstrb` in the access's setup phase and drives every lane through
+one unbuffered net before placement (see known issues). The cells per unit in that run:
+
+| Unit | Cells |
+|---|---|
+| hd_adapt | 719,465 |
+| hd_feq | 454,377 |
+| hd_dfe | 219,986 |
+| hd_acq | 100,254 |
+| hd_carrier | 89,812 |
+| hd_timing | 62,303 |
+| hd_front (both) | 50,062 |
+| hd_mon | 43,561 |
+| hd_slicer | 41,303 |
+| hd_regs | 25,601 |
+| hd_pwr | 5,452 |
+| hd_out (both) | 3,994 and 8 RAM macros |
+
 `doc/synthesis.rst` gives the cells of every unit. The units synthesized alone (`hd_feq`, `hd_dfe`
 and `hd_adapt_energy` in this release, the others earlier). `hd_feq` now also presents the tap of each
 bank for the phase to the energy walk, and it was not synthesized again after that change:
@@ -273,11 +325,19 @@ bank for the phase to the energy walk, and it was not synthesized again after th
 | hd_adapt_energy | 7,355 | 839 |
 | hd_out | 1,996 and 3 RAM macros | 342 |
 
-Layout (`make pnr UNIT=hd_out`): `hd_out` is routed with every net wired and no router DRC
-violation, 4,510 cells including hold buffers, with setup slack of 28.3 ps at WC and 240.0 ps at BC
-and hold slack of 76.9 ps at WC and 21.9 ps at BC. That run used the earlier constraints, which
-counted the port delays from the ideal clock, and it has not been repeated with the port delays
-referenced to the clock tree. No other unit has been laid out to the end (see known issues).
+Layout (`make pnr UNIT=...`) with the port delays referenced to the clock tree, every net routed and
+no router DRC violation:
+
+| Unit | Cells after layout | WC setup / hold (ps) | BC setup / hold (ps) |
+|---|---|---|---|
+| hd_out | 2,558 and 3 RAM macros | 324.2 / 16.4 | 373.6 / 19.2 |
+| hd_pwr | 6,809 | 275.1 / 50.7 | 774.1 / 36.5 |
+| hd_regs | 28,118 | -6.8 / 57.4 (missed, -103.7 ps in total) | 224.6 / 35.4 |
+
+`hd_out` and `hd_pwr` took about 45 minutes each and `hd_regs` 86 minutes and 12.9 GB, on a shared
+machine. The die of `hd_pwr` is set by its 1,828 pins. The failing paths of `hd_regs` run from the
+APB address (`i_paddr`, 833 ps of input delay) into the clear of the saturation counters in
+`hd_regs_sat`. No other unit has been laid out to the end (see known issues).
 
 Gate level (`make gate`): the synthesized netlists of `hd_out`, `hd_regs`, `hd_pwr` and `hd_mon`
 and the routed netlist of `hd_out` leave reset from X with every control output known. The first
@@ -287,19 +347,22 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 
 | Item | Reason |
 |---|---|
-| Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40), with the section OFF and with the section in the schedule of this release | Fifteen seeds have a linear bound above the 24.54 dB hand-off threshold and all 40 a DFE bound above it. With the one-step schedule the float chain brings 17 seeds to the threshold, and every echo of -2.5 dB or stronger or later than 7 symbols stays below it, as does the nonminimum-phase echo. The bit-true chain locks none, for the three reasons below |
-| SAG never hands off to DD at 256-QAM | Rule 8 of the sequencer compares the slicer MSE with `ACQ_MSE_LOSS` (16,000), and SAG stays at 17,500 to 20,000 even with the carrier pinned, so every attempt times out in SAG. `ACQ_MSE_LOSS` also declares the loss of lock and cannot be raised, so `hd_acq` needs a hand-off threshold of its own |
-| Bit-true DD at 256-QAM stays at an MSE of 16,900 to 20,000 | Found with the hand-off threshold raised to 24,576 for a trial and the carrier pinned, on seeds 0 and 2. The float DD on the same seeds reaches 26.3 and 26.6 dB. The cause is not found |
-| The carrier loop does not acquire at 256-QAM behind the target's echoes | On seed 2 (-0.82 %) the frequency words stayed between -102,000 and 90,000 against the 136,930 needed, with `DD_WEIGHT` on or off and `KF` at 2^-2, 2^-4 or 2^-6, and at zero offset they wandered up to 48,000 |
-| The CMA gears and the carrier schedule (pull-in and tracking gains, `kf` lowered before the hand-off, `DD_WEIGHT` on until lock) exist in the model only | The RTL sequencer does not run a loop schedule yet, so the host sets the gains, and `CAR_CTRL.DD_WEIGHT` is switched by the host |
-| Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency word after 12,000 symbols is -6,988 and +6,427 on the flat channel and +56,264 and -71,051 on the two-ray channel, against -167,772 for the 1 % offset, in the RTL and the model alike. The RTL and the model agree on every beat of these runs (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The earlier disagreement came from the test, which did not write the CMA step to the block |
-| `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` (expected failure, different data on H and V) | The frequency word read at the hand-off was 1.117 of the offset on H against the 5 % the test asks, before the section was merged. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. `[minus1pct-110M]`, an expected failure before, passes with the section in place (words 165,152 and 162,236 against 167,772, DD MER 22.8/22.2 dB). Shortened to 3,000 pull-in symbols, `[plus1pct-6M]` reads words within 5 % but a DD MER of 10.5 dB on H, so the 5 % rule alone does not show a good hand-off, and the case keeps its full length in CI |
+| Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40), with the section OFF and with the section in the schedule of this release | Fifteen seeds have a linear bound above the 24.54 dB hand-off threshold and all 40 a DFE bound above it. With the one-step schedule the float chain brings 17 seeds to the threshold, and every echo of -2.5 dB or stronger or later than 7 symbols stays below it, as does the nonminimum-phase echo. The bit-true chain locks none, with 28 seeds ending in DD, for the reasons below |
+| The hand-off threshold `ACQ_MSE_DD` is not yet shown to bring 256-QAM to DD in the bit-true chain | SAG stays at an MSE of 17,500 to 20,000 even with the carrier pinned, above the loss threshold of 16,000. Rule 8 now compares with `ACQ_MSE_DD` (reset 20,706 at 256-QAM, 24,576 in `make target-acq`), and the run of `make target-acq` of this release with it locked no seed (see the results above). With the CMA term formed from the section output in the model, the dispersion of z opens after 5,000 to 7,000 symbols of CMA and SAG then stays above an MSE of 17,200, so the sequencer also needs a longer CMA before SAG |
+| The RTL forms the equalizer's CMA term, the gate of SAG and the sequencer's terms of the equalizer output ahead of the decision-feedback section | With the section in the loop, CMA and SAG then drive the butterfly to cancel the post-cursor that the section removes. On seed 0, with the schedule forced by the host and the carrier loop open, the bit-true chain ends CMA, SAG and DD at 13.1, 16.6 and 16.8 dB against 16.5, 22.5 and 26.6 dB in the float budget, and the float budget with the term moved ahead of the section gives 13.4, 16.6 and 16.8 dB (`python3 scripts/acq_target.py compare`). This is why DD stayed at an MSE of 16,900 to 20,000 in the earlier trial. The model's `cma_source` (model only, set by `make target-acq`) takes the term from the section output turned back into the equalizer frame and reaches 26.5 dB. The RTL change spans `hd_carrier` (derotate z), `hd_adapt_err` (start the CMA term from it, 32 cycles after the slot start) and `hd_acq` (its terms of the equalizer output), and is not made |
+| The carrier loop does not acquire at 256-QAM behind the target's echoes, and no schedule of its gains was found that does | The ring frequency detector has no usable output below about 30 dB MER at 256-QAM. On random symbols its mean pair output at a 0.82 % offset is -2,308 against a spread of 24,767 per pair at 30 dB and cannot be told from zero offset at 20 and 16 dB (`python3 scripts/acq_target.py fd`), while blind CMA ends seeds 0 and 2 at 13 to 16.5 dB. With `cma_source` set, single runs of seed 2 (-0.82 %) with the model's gears and carrier schedule, the detector fed z, `KF` 2^-4 and 2^-6, the detector off with `DD_WEIGHT` and larger `KI`, and the offset cut to -0.2 % did not settle near the 136,930 needed. The detector has to change before a gain schedule can help |
+| `make target-acq` was not timed on free cores | The run of this branch took 59.2 minutes on three processes with the machine at a load of about 20. Its channels took 10,538 s in all, which suggests about 22 minutes on eight free cores. The count of processes follows the cores and the available memory (1.5 GB each, against a measured peak of 0.8 GB) |
+| The loop schedule of the sequencer (`ACQ_SCHED.GEAR_EN` and `CAR_SCHED`) is off at reset and is checked only in the unit test of `hd_acq` | `test_acq.py::test_schedule_bit_exact` compares the gear step and gain set of every slot with the model. No top-level test runs the schedule through `hd_adapt` and `hd_carrier`, and no schedule values have been found that acquire the target's channels, so the reset values keep the earlier behaviour |
+| `RELEASE_MSE` of the trimming is an absolute MSE while the sequencer thresholds are scaled to the order | Its reset value of 32,768 lies above the reset loss threshold from 256-QAM up (15,530 at 256-QAM, 958 at 4096-QAM), so there a restore of trimmed banks cannot come before the loss of lock unless the host commits a lower value with the order |
+| The carrier unit looks up the gain set of a symbol by its count in the cycle that the loop multiplies the gains | The lookup adds an 8-to-1 select and a 2-to-1 select in front of the gain multipliers of `hd_carrier_loop`. `hd_carrier` was not synthesized again, so whether the path meets 480 MHz is not known |
+| Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat]` and `[two_ray]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency words after 12,000 symbols are -76,163 and -20,273 on the flat channel and +9,426 and +36,051 on the two-ray channel (direct path and echo), against -167,772 for the 1 % offset, in the RTL and the model alike (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The ring detector has no usable output at the MER that CMA reaches at 256-QAM (see the carrier row above) |
+| `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` (expected failure, different data on H and V) | The frequency word read at the hand-off was 1.117 of the offset on H against the 5 % the test asks, before the section was merged. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. `[minus1pct-110M]`, an expected failure before, passes with the section in place (words 165,152 and 162,236 against 167,772, DD MER 22.8/22.2 dB). Shortened to 3,000 pull-in symbols, `[plus1pct-6M]` reads words within 5 % but a DD MER of 10.5 dB on H, so the 5 % rule alone does not show a good hand-off. That CI run (`test_fd_pull_in_cma_then_dd_6m[plus1pct-6M]`) is an expected failure with this reason, and the full-length case runs under `make test-slow` (`test_fd_pull_in_cma_then_dd_6m_full[plus1pct-6M]`) |
 | Tone case of `make target-robust` with the section on: seed 0 does not lock within 200,000 symbols | Found in a run stopped after 8 minutes that reached only this seed of the case. The cause has not been looked into, and the other 39 seeds were not run with the section on |
 | Tone case of `make target-robust` judged false in 36 of 40 seeds | The sequencer restarts with a centre gain of 2 or 3 measured in the first whitening, and the link then locks. The notch leaves an MSE of 2.3 to 2.9 % and decision error rates of 1.4 to 3.8 %, so the 1 % judge cannot tell this noisy correct lock from a misconverged one. The top-level tone test judges at 0.1 and passes |
-| 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met: `test_top.py::test_4096_accuracy` (37.17/35.48 dB, and 0.72 dB below the floating-point chain on V against the 0.3 dB target), `test_accuracy_top.py::test_phase_noise_4096` (36.16/34.60 dB at the test plan's 22 Hz), `test_carrier_top.py::test_phase_noise_top` (fixed taps, about 34 dB without phase noise) and `make test-accuracy` are expected failures | The loss budget puts the largest costs in the AGC (2.39 dB) and the timing loop (1.63 dB). A slower tracking AGC gained about 2 dB in the floating-point chain. A commit of every front-end field in mid-stream is bit-exact between the RTL and the model (`test_front_top.py`), but the tests do not use a slower tracking AGC yet. A timing loop narrowed in one step loses MER because the wide loop's integrator error is kept by the narrow loop's small `ki`; narrowed in steps (`scripts/accuracy.py --bandwidth`) the floating-point MER rises to 40.49 dB at an eighth of the bandwidth, and the tests do not narrow it yet |
+| 4096-QAM accuracy target (39 dB at 42 dB Es/N0) not met in the RTL: `test_top.py::test_4096_accuracy` (36.91/36.75 dB bit-exact, floating point 36.79/35.94 dB), `test_accuracy_top.py::test_phase_noise_4096` (36.52/35.57 dB at the test plan's 22 Hz), `test_carrier_top.py::test_phase_noise_top` (fixed taps, 34.36/34.13 dB) and `make test-accuracy` are expected failures | The best RTL figure at 4096-QAM is 38.3/39.8 dB, from the bring-up at QPSK with the tracking AGC step and the timing loop narrowed in LOCKED (`test_accuracy_top.py::test_bring_up_from_qpsk[4096qam]`). `test_4096_accuracy` and the phase-noise cases run with the sequencer off, so neither the narrowing nor the tracking AGC step acts in them, and the sequencer does not lock blindly at 4096-QAM. The bit-true model reaches 41.42/41.09 dB with every tracking value of the accuracy page and 40.12/39.98 dB at 22 Hz. Those values are not all reset values, and the float budget shows that such a test must run about 15,000 symbols before it measures |
 | Order switch at 4096-QAM under the sequencer (`test_acq_order_switch_in_tracking[4096qam]`, expected failure) | No lock at 4096-QAM: SAG stays at an MSE of 1,300 to 2,900, above `ACQ_MSE_LOSS` 900. The host bring-up of `test_accuracy_top.py` (acquire at QPSK, then commit the order with the AGC target and the tracking values) switches both ways and holds lock |
-| `ACQ_MSE_LOCK` and `ACQ_MSE_LOSS` are absolute values, not scaled by the committed order | They must stay below 2^22/(M - 1) for the order in use, as the interface document states, so an order switch must commit them too |
-| Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD does not open the eye within 60,000 symbols (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | DD MER 24.3 dB with 30 % symbol errors, the same in the floating-point chain. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
+| Lock of 1024- and 4096-QAM with the scaled reset thresholds is shown only in the unit test of `hd_acq` | `test_acq.py::test_thresholds_follow_order` checks the scaled thresholds bit-exact on synthetic errors. The top-level order switch tests still write their earlier thresholds, converted to the new register values, and were not run with the reset values |
+| Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD misses the symbol error limit (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | With the direct path and the echo, DD reaches 27.49/27.33 dB, equal to the floating-point chain, with 2.09 %/2.34 % symbol errors against the 1 % the test asks, and 120,034 beats bit-exact. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
 | `test_adapt_top.py::test_small_cma_then_dd` expected failure | After CMA and DD at 1024-QAM and 35 dB the MER against the transmitted symbols is 24.1 dB, 6.6 dB below the 30.7 dB Wiener bound of the run, and the floating-point chain reaches 24.3 dB. Most decisions are wrong at that MER, so DD does not improve on CMA. The MER against the decisions reads 29.8 dB, because the slicer hides the errors that cross a decision boundary |
 | Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise |
 | Power toggle target missed on both channels (`make power-toggle`, 45.1 % flat and 48.2 % two-ray against 35 %) | With 50 and 42 of 64 banks trimmed and no restore in the window, the units that trimming does not reach make 30.5 % of the CMA toggles on their own, and `hd_feq` stays at 48.9 % of its CMA toggles. Reaching 35 % needs fewer toggles in those units in tracking (for example a delay line written in place instead of shifted, or the acquisition metrics other than the MSE stopped in LOCKED), which is not built |
@@ -308,27 +371,32 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | `hd_feq` was not synthesized again after it started to present `o_phase_taps` | The selection it presents is the one its lanes already used |
 | Mutant M83 moved to the new bank selection loop of `hd_adapt_energy` (`i <= NWALK`) and was not run | Its kill by `test_energy_walk[large]` is not shown on the new line |
 | Trimming decisions in the model are exact only when the MSE windows end on counts with n mod 64 = 63 | The model hands a window to the trimming state at the end of slot e + 32, as `doc/datapath/pwr.rst` states |
-| The timing loop can lock up at signal onset (`test_acq_top.py::test_acq_fail_holdoff_and_retry`, expected failure, passed before this release) | After 30,000 symbols of noise alone the AGC gain sits about 23 dB above its value with signal. When the data starts, the Gardner error drives both loop terms to their limit, the loop output exceeds `TIM_INC`, and the NCO increment `clamp(inc - u, 0, 2^31)` becomes 0. With no NCO wrap there is no strobe, so the detector never runs again and the symbol stream stops until a datapath reset or `loop_en` = 0, which the sequencer never issues. The RTL and the model agree beat for beat, so the fault is in the timing loop's specification. Whether it happens depends on the alignment of the datapath start by a few cycles: the model's front end and timing loop stuck at 2 of 8 start offsets on this input. That the longer commit flight of this release moved the case into one of them is likely but was not confirmed on the earlier commit. A lower bound on the increment or a clamp of the loop output below `inc` would remove the lock-up, and neither is made yet |
+| The chain model runs the closed loop again for every edge of the sequencer's tracking flag | The front end and the timing unit take the flag, so `chain.run` with the sequencer reruns the sample-rate units and the closed loop until the cycles of the edges settle. A pass stops within 1,024 symbols of a new edge, so a run with one lock costs about one extra pass up to the lock, and a run that locks and loses lock several times costs more |
+| Top-level runs that are compared bit for bit through a long stretch of narrowing are few | `test_acq_iid_lock` compares 12,000 symbols and locks at 8,224, so it covers the first narrowing step only. `test_acq_fail_holdoff_and_retry` ends about 15 symbols after its lock. `test_pwr_top.py::test_idle_stops_every_clock_and_relocks` compares 9,214 symbols per polarization through a lock, an idle period that leaves LOCKED and a new lock at 13,344, so it covers both edges of the flag with idle mode. The unit test `test_timing.py::test_narrowing` checks every step and the return to the acquisition gains. The other tests that run the sequencer into LOCKED (`test_acq_top.py`, `test_carrier_top.py`, `test_dfe_top.py`, `test_idle_top.py` and others) were not run on this change |
+| `hd_front` and `hd_timing` were not synthesized again | The lower bound of the NCO increment adds a 35-bit compare beside the existing upper one, and the narrowing adds two small shift adders in front of the gain registers. Their slack at 480 MHz is not measured |
+| The floating-point chain and the error budget of `make accuracy` have no tracking flag | `floatchain.run` models neither the tracking AGC step nor the narrowing, and `make accuracy` gave the same rows before and after this change |
 | The reset values do not acquire: `DFE_CTRL` resets to 0 (every state OFF) and `ACQ_CTRL.SEQ_EN` to 0 (`test_dfe_top.py::test_reset_values_256qam[echo_8]` and `[nonminimum_phase]`, expected failures) | The architecture asks that the reset values acquire the target's channels with no host write. No schedule that does has been found, so the reset values stay as they were |
 | `test_dfe_top.py::test_echo_8_symbols_256qam_locks` (expected failure) | With the target's settings written by the host, no lock within 30,000 symbols on a -1 dB echo 8 symbols late: the sequencer is in CMA after two restarts |
 | The guard trips in normal HARD tracking and after a short surge (`test_dfe_top.py::test_guard_trip_in_locked` and `test_guard_trip_256qam_in_locked`, expected failures) | After a 400-symbol surge of +4 dB at 16-QAM the guard trips again at every return to ARMED and lock is lost on the MSE. At 256-QAM it trips in normal tracking even at `WIN` 10 and `TRIP` 8, as the guard study of the decision-feedback page predicts, because the clamp count does not separate error propagation from normal operation. Reacquisition after a held guard took 29,747 symbols and three restarts, against 9,248 for the first lock |
-| Lock lost at 4096-QAM with HARD feedback (`test_dfe_top.py::test_order_switch_with_feedback` and `test_order_switch_4096_qpsk_and_back`, expected failures) | Both polarizations lose lock on `ACQ_MSE_LOSS` (900) about 7,000 symbols after the switch to 4096-QAM with a -14 dB echo at 42 dB, before the switch back, in the RTL and the model alike. The order switch with feedback taps in place is therefore not shown at 4096-QAM |
+| Lock lost at 4096-QAM with HARD feedback (`test_dfe_top.py::test_order_switch_with_feedback` and `test_order_switch_4096_qpsk_and_back`, expected failures) | Both polarizations lose lock on the MSE 3,200 and 4,200 symbols after the transmitter switches to 4096-QAM behind a -14 dB echo at 42 dB, in the RTL and the model alike. The tests commit only the order and the thresholds and keep the QPSK front-end loop settings, with which the chain reaches only 27.5 to 33.6 dB at 4096-QAM. The bit-true model run on the recorded input samples with the front-end tracking values committed with the order holds lock to the end, with H 0.2 dB inside the threshold. The feedback taps were never in place in these runs (`|b[5]|` 0.006), because the linear equalizer takes the echo while the section is OFF, so an order switch with the feedback taps in place is not shown |
 | The nonminimum-phase hand-over of design review D1 is not built | The float chain has not shown a schedule that passes with it. The nonminimum-phase echo ends the float blind schedule at 9.0 dB |
-| Several two-ray cases ran on one delayed ray | The channel file applies only the paths it is given, and `test_adapt_top.py` (`test_mode_sequence_bit_exact`, `test_echo_256qam_converges`) and `test_acq_schedule_top.py` (`[two_ray]` cases) pass only the echo. Their figures in this README describe a single delayed ray. The decision-feedback tests pass the direct path too |
+| The acquisition judge leaves short locks and dense orders unjudged | `judge_locks` skips locked stretches and window tails under 512 beats, so a short false lock is not judged in the acquisition tests. 256-QAM is judged at a decision error rate of 0.5, and 1024- and 4096-QAM have no rate, so the accuracy MERs of those orders are measured against the decisions only. `test_qpsk_rates` asserts `len(groups) >= 1`, which cannot fail, and `test_small_1024_mer` prints its MER against the transmitted symbols and the Wiener bound without asserting them |
 | The raw DD detector false-locks more often at 4096-QAM with the loop delay of 8 symbols | In the carrier unit's phase-noise case the model gives 40.3/25.1, 40.4/33.9 and 32.5/37.1 dB on three seeds without `DD_WEIGHT`. The case now runs with `DD_WEIGHT` set (40.10/40.05 dB in the RTL) |
 | The CMA error multiply of `hd_dfe_err` takes the whole sample and splits it inside the function | Passing the 8-bit halves as arguments gave a sign-extended low half in the small-build simulation (Verilator 5.052). Other places that pass a slice into a function and zero-extend it there have not been searched |
 | `make synth UNIT=hd_dfe` figures predate the last two changes of the section | The leak shift fix of `hd_dfe_store` and the CMA multiply of `hd_dfe_err` were not synthesized again |
-| `TAG_FLIGHT` in `dv/tb/hd_cover_regs.sv` is a fixed number (46) | If the flight of a commit tag grows again, the cycles past it go unbinned without a failure. It must follow the flight that `test_srst_in_commit_flight` prints |
+| `TAG_FLIGHT` in `dv/tb/hd_cover_regs.sv` is set by hand (46) | `test_srst_in_commit_flight` now reads it and fails when the measured flight of a commit tag is longer, so bins cannot go missing silently, but the number must be raised by hand when the flight grows |
 | `make mutants` run alone does not check that each row's test passes without the mutant | In `.ci/run` the mutant stage runs only after `make test` passed |
-| The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24 |
+| The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24. With the CMA gears in the sequencer it passed in 447 s (`python3 formal/run.py hd_acq_bound --jobs 2`, its cover task beside it, load 22 to 25) |
 | The idle drain of `hd_pwr` was not rechecked for the section's 8 extra cycles | `test_idle_top.py` passes with every beat bit-exact, but the margin of the drain count was not measured |
-| The integrated block is not shown to meet 480 MHz (`make synth UNIT=hd_top` gave -1,373 ps on data paths before placement, before the section was added) | The tap window index and path that drove the 9,216-bit tap read multiplexer of `hd_adapt` straight from APB are now registered in `hd_regs_tap`, and a host tap read takes several cycles with its ready, as the interface document states. The integrated top with the section was not synthesized again in this release, so its slack and the other failing paths are not known |
-| Area | The integrated block was 1.73 million cells before the section, of which `hd_adapt` had 701,547 (64 update lanes of 8,893 cells). `hd_feq` fell from 611,615 to 446,556 cells with carry-save products, and `hd_dfe` adds 220,307. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not there yet |
-| Only `hd_out` is laid out (`make pnr`), and before the port delays were referenced to the clock tree | The constraints now count every port delay from the clock at a flop of the unit (`-reference_pin`), because the neighbouring units share the clock tree, which removes the hold buffers that the ideal-clock reference put on every input. A layout of `hd_regs` with them passed clock-tree synthesis and global routing with positive setup slack and no hold violation (WC setup 9.6 ps and hold 50.4 ps, BC 213.1 ps and 31.2 ps, timed on placement-estimated wires, not sign-off figures), and was stopped in the third detailed-routing pass with 1,923 violations left. The detailed router needs over an hour and about 9 GB for a unit of 23,000 cells |
-| No gate-level test of `hd_top` | The netlist of the integrated block (1.73 million cells) has not been simulated, neither for the reset check nor for a top-level test |
-| `.ci/run` not measured as one run on the final commit, nor on two cores | The run on 8 cores stopped in `make coverage` on a stale exclusion, and `make formal` and `make mutants` were run after it by hand. No run pinned to two cores was made, so whether the stages fit in 120 minutes on two cores is not known |
-| `make test` takes 21.7 minutes on 8 cores, above the ten minutes aimed at, and six test calls take over five minutes | The top-level testbench builds are waited for by the first top-level cases, and the acquisition scenarios need their full length to reach the states that they check. The 6 Mbaud pull-in cases run at half length in CI, with their full length under `make test-slow` |
+| The APB path into the equalizer's tap registers fails 480 MHz in the integrated block (`make synth UNIT=hd_top`, -180.9 ps, -232,684 ps in total, before placement) | `hd_regs_tap` decodes the tap write enable from `i_pstrb` and the offset in the setup phase of the access, so that the address can move on in the access phase, and that enable reaches the tap flops of all 64 lanes through one net, which the synthesis does not buffer. The 833 ps input delay of the APB ports leaves 1.25 ns for it. Registering the write enable, index and data in `hd_regs_tap` and issuing the write one cycle later removes the path. It was not made in this release, because the tap read after a write and the auto-increment depend on that cycle. Every register-to-register path meets 480 MHz (+125.4 ps) |
+| Area | The integrated block is 1.82 million cells with the section (`make synth UNIT=hd_top`), of which `hd_adapt` has 719,465 (64 update lanes), `hd_feq` 454,377 and `hd_dfe` 219,986. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not shown in the RTL yet |
+| Only `hd_out` and `hd_pwr` pass layout (`make pnr`), and `hd_regs` misses setup at WC by 6.8 ps | `hd_regs` routes with no DRC and meets hold at both corners, but paths from `i_paddr` through the address decode into the clear of the saturation counters miss setup at WC (-103.7 ps in total). The clear must be decoded from a registered address. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
+| No gate-level test of `hd_top` | The netlist of the integrated block (1.82 million cells) has not been simulated, neither for the reset check nor for a top-level test |
+| `.ci/run` not measured on two cores | The clean-clone run on 8 cores passed as one run (see CI above). No run pinned to two cores was made, so whether the stages fit in 120 minutes on two cores is not known. At 30 minutes of `make test` on 8 cores the test stage alone would take about two hours on two |
+| `make test` takes 30.2 minutes on 8 cores (with a layout beside it), against the ten minutes aimed at | Most of a top-level case is the Verilator run of the large testbench, which simulated 1,500 to 2,600 cycles per CPU second on a loaded machine, 95 % of it in the design and a third in the 64 update lanes. The large testbench takes about 13 minutes to build. The CI-sized scenarios shortened the acquisition cases, and the tests added in this release (judging against the transmitted symbols, the QPSK misconverged eye, the direct path in the two-ray cases) lengthened others. A compiler cache for the testbench builds cut a unit mutant's build from 45 s to 8 s and gave nothing on a top-level mutant, because Verilator renumbers its temporaries across the model, and it was kept out |
 | Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
 | One mutant waived (M80) | See the mutant results above. It is not proved equivalent |
 | `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
 | The row choice of `INIT_AUTO` weighs the bank energies of both outputs | It assumes that each input port carries more of its own polarization. In a model study near a 45 degree rotation one seed of the H case kept V at its second restart and ended unseparated, a seed that the earlier rule handled |
+| The error budget of `make accuracy` reads lower at the dense orders than in the earlier release | `python3 scripts/accuracy.py --case QAM` gives 32.95 dB bit-true against 36.58 dB floating point at 4096-QAM (phase jitter 124.6 mrad) and 32.43 dB against 33.89 dB for the small build's 1024-QAM row. The commit before this release's changes gives the same 1024-QAM row. The cause was not looked into. The raw DD detector's false lock with the loop delay of 8 symbols is a likely one, not confirmed |
+| Serial bank energies and trimming with hysteresis were built and kept out of this release | The rule (trim after a hold count below `TRIM_THRESH`, regrow above a higher energy, restore all on an MSE rise over the MSE at the first trim) was bit-exact with a new model of trimming, and the energy unit fell to 7,355 cells (`make synth UNIT=hd_adapt_energy`, +839 ps). It left `test_pwr_top.py::test_rain_fade_restores_cross_banks` 1.49 dB below the MER before the fade on V (the test allows 1 dB), and `scripts/power.py toggle` gave 45.1 % flat and 48.2 % two-ray against 35 %. The units that do not depend on the trimmed banks make about 30 % of the CMA toggles on their own, so trimming alone cannot meet the target |
