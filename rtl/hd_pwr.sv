@@ -61,6 +61,15 @@ module hd_pwr
   logic [PWR_METRIC_W:0] mse_restore_level;
   logic [PWR_METRIC_W:0] mse_trim_level;
   logic calm;
+  logic [NPATH-1:0][NBANK-1:0] last_cut_r;
+  logic [PWR_METRIC_W-1:0] cut_mse_r;
+  logic [PWR_METRIC_W:0] mse_undo_level;
+  logic [1:0] cut_windows_r;
+  logic pending_r;
+  logic frozen_r;
+  logic checked;
+  logic undo;
+  logic [NPATH-1:0][NBANK-1:0] cut_new;
   logic [BANK_IDX_W-1:0] ref_bank_r;
   logic window_r;
   logic restart_r;
@@ -160,7 +169,13 @@ module hd_pwr
   assign mse_restore_level = {1'b0, mse_base_r} + {1'b0, mse_base_r >> i_cfg.trim_rise};
   assign mse_trim_level = {1'b0, mse_base_r} + {1'b0, mse_base_r >> ({1'b0, i_cfg.trim_rise} + 4'd1)};
   assign mse_high = (mse_max > i_cfg.release_mse) && ({1'b0, mse_max} > mse_restore_level);
-  assign calm = !any_trim || ({1'b0, mse_max} <= mse_trim_level);
+  assign calm = (!any_trim || ({1'b0, mse_max} <= mse_trim_level)) && !pending_r && !frozen_r;
+
+  // Take back the last cut when the MSE two windows after it has risen over the undo level
+  assign mse_undo_level = {1'b0, cut_mse_r} + {1'b0, cut_mse_r >> ({1'b0, i_cfg.trim_rise} + 4'd2)};
+  assign checked = pending_r && (cut_windows_r == 2'd2);
+  assign undo = checked && ({1'b0, mse_max} > mse_undo_level);
+  assign cut_new = trim_eval & ~trim_r;
 
   assign probe_hit = any_trim && (i_cfg.probe_interval != '0) &&
       ((probe_r + 1'b1) == i_cfg.probe_interval);
@@ -265,6 +280,11 @@ module hd_pwr
       hold_r     <= '0;
       fresh_r    <= '1;
       mse_base_r <= '0;
+      last_cut_r <= '0;
+      cut_mse_r  <= '0;
+      cut_windows_r <= '0;
+      pending_r  <= 1'b0;
+      frozen_r   <= 1'b0;
       window_r   <= 1'b0;
       restart_r  <= 1'b0;
       retrim_r   <= '0;
@@ -287,12 +307,19 @@ module hd_pwr
         window_r <= 1'b0;
       end
 
+      if (i_mse_valid && pending_r && (cut_windows_r != 2'd2)) begin
+        cut_windows_r <= cut_windows_r + 1'b1;
+      end
+
       if (restore) begin
-        trim_r   <= '0;
-        hold_r   <= '0;
-        fresh_r  <= '1;
-        retrim_r <= i_cfg.retrim_windows;
-        probe_r  <= '0;
+        trim_r        <= '0;
+        hold_r        <= '0;
+        fresh_r       <= '1;
+        retrim_r      <= i_cfg.retrim_windows;
+        probe_r       <= '0;
+        pending_r     <= 1'b0;
+        frozen_r      <= 1'b0;
+        cut_windows_r <= '0;
       end else begin
         if (slot_end && any_trim && (probe_r != '1)) begin
           probe_r <= probe_r + 1'b1;
@@ -300,12 +327,26 @@ module hd_pwr
         if (decision && window_r) begin
           if (retrim_r != '0) begin
             retrim_r <= retrim_r - 1'b1;
+          end else if (undo) begin
+            trim_r    <= trim_r & ~last_cut_r;
+            hold_r    <= '0;
+            fresh_r   <= '1;
+            pending_r <= 1'b0;
+            frozen_r  <= 1'b1;
           end else if (i_cfg.trim_en && i_track) begin
             trim_r  <= trim_eval;
             hold_r  <= hold_eval;
             fresh_r <= fresh_eval;
             if (!any_trim) begin
               mse_base_r <= mse_max;
+            end
+            if (|cut_new) begin
+              last_cut_r    <= cut_new;
+              cut_mse_r     <= mse_max;
+              cut_windows_r <= '0;
+              pending_r     <= 1'b1;
+            end else if (checked) begin
+              pending_r <= 1'b0;
             end
           end
         end
@@ -315,7 +356,8 @@ module hd_pwr
 
   // Keep the energy of each new edge bank
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && !restore && decision && window_r && (retrim_r == '0) && i_cfg.trim_en && i_track) begin
+    if (i_rst_n && !restore && decision && window_r && (retrim_r == '0) && !undo && i_cfg.trim_en &&
+        i_track) begin
       edge_base_r <= edge_base_eval;
     end
   end

@@ -355,6 +355,7 @@ def gating_check(_args):
         sys.stdout.write(result.stdout[-3000:])
         raise SystemExit(f"[power] the simulation failed ({windows} idle periods seen)")
     changes = flop_changes(vcd)
+    drains = drain_depths(vcd)
     vcd.unlink()
     print(f"{'unit':<12}{'flop bits':>10}{'changes running':>18}{'changes gated':>16}")
     failed = False
@@ -366,7 +367,93 @@ def gating_check(_args):
         failed |= count > 0 or running == 0
     verdict = "some units toggle" if failed else "no flop toggles"
     print(f"[power] {windows} idle periods checked: {verdict} while their enable is low", flush=True)
+
+    # The last register change of the symbol-rate units must come before their enables fall
+    for close, depth, drain, names in drains:
+        print(f"[power] drain from cycle {close}: last register change {depth} cycles after the close "
+              f"({' '.join(sorted(names)[:4])}), enables low after {drain}, margin {drain - depth}", flush=True)
+    if len(drains) < windows or any(drain - depth < 1 for _, depth, drain, _ in drains):
+        print(f"[power] drain margin not shown in every idle period ({len(drains)} of {windows} measured)", flush=True)
+        failed = True
     return 1 if failed else 0
+
+
+def clock_period():
+    text = (ROOT / "dv" / "tb" / "hd_tb.sv").read_text()
+    match = re.search(r"HALF_PERIOD\s*=\s*(\d+)", text)
+    if not match:
+        raise SystemExit("[power] no clock period in the testbench")
+    return 2 * int(match.group(1))
+
+
+def drain_depths(path):
+    """(close cycle, cycles to the last register change, cycles to the enable fall, names) per idle entry.
+
+    The close is the fall of the source flag of hd_pwr. A register change counts when it belongs to
+    a symbol-rate unit and comes at or before the edge at which en_feq falls, because the gates
+    latched their enables in the low phase before that edge.
+    """
+    period = clock_period()
+    symbol_units = {unit for unit, enable in GATED_UNITS.items() if enable == "en_feq"}
+    codes = {}
+    source = None
+    enable = None
+    scope = []
+    drains = []
+    close = None
+    last = None
+    last_names = set()
+    now = 0
+    with open(path) as fh:
+        header = True
+        for line in fh:
+            line = line.strip()
+            if header:
+                if line.startswith("$scope"):
+                    scope.append(line.split()[2])
+                elif line.startswith("$upscope"):
+                    scope.pop()
+                elif line.startswith("$var"):
+                    fields = line.split()
+                    name = re.sub(r"[\\[(].*", "", fields[4])
+                    if scope and scope[-1] == "u_pwr" and name == "src_open_r":
+                        source = fields[3]
+                    elif scope and scope[-1] == "u_top" and name == "en_feq":
+                        enable = fields[3]
+                    elif "u_top" in scope and name.endswith("_r") and not UNGATED_NAMES.match(name):
+                        below = scope[scope.index("u_top") + 1:]
+                        unit = re.sub(r"[\\[(].*", "", below[0]) if below else ""
+                        if unit in symbol_units:
+                            codes.setdefault(fields[3], []).append(f"{unit}.{name}")
+                elif line.startswith("$enddefinitions"):
+                    header = False
+                    if source is None or enable is None:
+                        raise SystemExit("[power] src_open_r or en_feq not in the VCD")
+                continue
+            if not line:
+                continue
+            if line.startswith("#"):
+                now = int(line[1:])
+                continue
+            if line[:1] in "01xz":
+                code, value = line[1:], line[0]
+            elif line[:1] in "br":
+                code, value = line.split()[1], None
+            else:
+                continue
+            if code == source and value == "0":
+                close, last, last_names = now, None, set()
+            elif code == enable and value == "0" and close is not None:
+                if last is not None:
+                    drains.append((close // period, round((last - close) / period), round((now - close) / period),
+                                   last_names))
+                close = None
+            elif close is not None and code in codes:
+                if last != now:
+                    last_names = set()
+                last = now
+                last_names.update(codes[code])
+    return drains
 
 
 def flop_changes(path):

@@ -178,6 +178,8 @@ At a decision slot with the window flag set, the first matching rule applies:
 #. If any bank is trimmed and the largest ``i_mse`` of the two polarizations is above both
    ``RELEASE_MSE`` and the restore level, every bank is restored.
 #. If the retrim counter is not zero, it counts down by one.
+#. If the last cut is on trial, two windows have ended since it and the largest ``i_mse`` is above
+   the undo level, the banks of that cut are restored and trimming is stopped (see below).
 #. If ``TRIM_EN`` is 1 and ``i_track`` is high, trimming is evaluated.
 
 MSE levels
@@ -189,7 +191,21 @@ the two levels are
 
     restore level = B + (B >> r),  trim level = B + (B >> (r + 1))
 
-The reset value r = 0 restores at twice the base and stops further trims at 1.5 times the base. The
+The reset value r = 0 restores at twice the base and stops further trims at 1.5 times the base.
+A third level judges each cut on its own. An evaluation that trims any bank keeps the largest
+``i_mse`` of its window as C, the banks it trimmed as the last cut, and puts the cut on trial. The
+window count of the trial counts ``i_mse_valid`` pulses from the cut on, up to two. At the first
+decision with the window flag set after two pulses, the cut is taken back if the largest ``i_mse``
+is above
+
+    undo level = C + (C >> (r + 2))
+
+and is otherwise kept, which ends the trial. The first window after a cut still holds 32 symbols
+from before it, so only the second one judges it. Taking a cut back restores its banks with zero
+taps, clears the hold counts, makes every end fresh and stops trimming, so no bank is trimmed
+again until the next restore. This keeps a cut of many small banks whose energies are each below
+``TRIM_THRESH`` but which together still cancel a cross-polar term (after a rain fade at -20 dB
+coupling, for example) from costing more than about 1 dB at r = 0. The
 levels follow the channel, which a fixed release level does not. On the two-ray channel of the power
 runs the MSE in tracking lies between 28,000 and 48,000 with no bank trimmed, above the
 ``RELEASE_MSE`` of 32,768 that suits a flat channel, so a fixed level alone restored every trim one
@@ -209,8 +225,8 @@ steps that applies:
 #. Regrowth. The end is not fresh, a trimmed bank lies outside the edge bank, and the edge energy E
    has reached ``E0 + (E0 >> r) + RESTORE_THRESH``. The trimmed bank just outside is restored, the
    hold count is cleared and the end becomes fresh.
-#. The edge bank is low and any bank is trimmed with the MSE above the trim level. The hold count is
-   cleared.
+#. The edge bank is low, and a cut is on trial, trimming is stopped, or any bank is trimmed with the
+   MSE above the trim level. The hold count is cleared.
 #. The edge bank is low and the hold count plus one reaches ``TRIM_PACE.HOLD``. The edge bank and the
    low banks inside it are trimmed, up to ``TRIM_PACE.STEP`` banks in all (0 for no limit) and never
    past a bank that is not low. The hold count is cleared and the end becomes fresh.
@@ -227,7 +243,8 @@ zero, and the filter leaves it out from the first symbol of the new mask.
 Restore
 ~~~~~~~
 
-A restore clears every bit of ``o_trim``, clears the hold counts, makes every end fresh and loads
+A restore clears every bit of ``o_trim``, clears the hold counts, ends the trial of the last cut and
+the stop of trimming, makes every end fresh and loads
 the retrim counter with ``RETRIM_WINDOWS``, so trimming is evaluated again only after that many
 further windows. The restored banks start from zero taps with updates on. Besides rule 1 above, a
 restore happens at the end of phase 3 of:

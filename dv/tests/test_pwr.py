@@ -220,7 +220,7 @@ def test_trimming(build_name, tmp_path):
     expected = [(c, m) for c, m in expected if not any(r <= c <= r + 1 for r in resets)]
     assert observed == expected, f"trim changes {observed[:6]}, expected {expected[:6]}"
     reasons = dict(model.reasons, **{"whole path": whole})
-    for reason in ("trim", "grow", "hold", "unsettled", "whole path", "mse", "restart", "probe", "leave"):
+    for reason in ("trim", "grow", "hold", "unsettled", "undo", "whole path", "mse", "restart", "probe", "leave"):
         if reason == "whole path" and npath == 1:
             continue
         assert reasons.get(reason, 0) > 0, f"the run never exercised {reason}: {reasons}"

@@ -39,6 +39,11 @@ class Trimming:
         self.fresh = np.ones((spec.npath, 2), bool)
         self.edge_base = np.zeros((spec.npath, 2), np.int64)
         self.mse_base = 0
+        self.last_cut = np.zeros((spec.npath, spec.nbank), bool)
+        self.cut_mse = 0
+        self.cut_windows = 0
+        self.pending = False
+        self.frozen = False
         self.window = False
         self.restart_pending = False
         self.retrim = 0
@@ -53,6 +58,8 @@ class Trimming:
 
     def mse_valid(self):
         self.window = True
+        if self.pending and self.cut_windows < 2:
+            self.cut_windows += 1
 
     def _count(self, name):
         self.reasons[name] = self.reasons.get(name, 0) + 1
@@ -62,12 +69,16 @@ class Trimming:
         rise = int(cfg["trim_rise"])
         return self.mse_base + (self.mse_base >> rise), self.mse_base + (self.mse_base >> (rise + 1))
 
+    def undo_level(self, cfg):
+        """MSE level above the one at the last cut that takes the cut back."""
+        return self.cut_mse + (self.cut_mse >> (int(cfg["trim_rise"]) + 2))
+
     def evaluate(self, energy, mse, cfg):
         """One trimming step at a decision slot; returns the new mask and updates the end states."""
         spec = self.spec
         new = self.trim.copy()
         worst = max(int(value) for value in mse[: spec.npol])
-        calm = not self.trim.any() or worst <= self.levels(cfg)[1]
+        calm = (not self.trim.any() or worst <= self.levels(cfg)[1]) and not self.pending and not self.frozen
         hold = int(cfg["trim_hold"])
         step = int(cfg["trim_step"]) or spec.nbank
         for path in range(spec.npath):
@@ -139,6 +150,7 @@ class Trimming:
             if hit:
                 self._count(name)
         window = self.window
+        bump = pulse and self.pending and self.cut_windows < 2
         if pulse:
             self.window = True
         elif decision:
@@ -149,16 +161,39 @@ class Trimming:
             self.trim[:] = False
             self.hold[:] = 0
             self.fresh[:] = True
+            self.pending = False
+            self.frozen = False
+            self.cut_windows = 0
             self.retrim = int(cfg["retrim_windows"])
             self.probe = 0
             return self.trim.copy()
         if any_trim and self.probe != PROBE_MAX:
             self.probe += 1
+        windows = self.cut_windows
+        if bump:
+            self.cut_windows += 1
         if decision and window:
             if self.retrim:
                 self.retrim -= 1
+            elif self.pending and windows >= 2 and worst > self.undo_level(cfg):
+                self.trim &= ~self.last_cut
+                self.hold[:] = 0
+                self.fresh[:] = True
+                self.pending = False
+                self.frozen = True
+                self._count("undo")
             elif int(cfg["trim_en"]) and track:
+                checked = self.pending and windows >= 2
+                before = self.trim
                 self.trim = self.evaluate(energy, mse, cfg)
+                cut = self.trim & ~before
+                if cut.any():
+                    self.last_cut = cut
+                    self.cut_mse = worst
+                    self.cut_windows = 0
+                    self.pending = True
+                elif checked:
+                    self.pending = False
         return self.trim.copy()
 
 
