@@ -654,7 +654,8 @@ minutes together and the gating run about two.
      - QPSK at 110 Mbaud, three idle periods of 3,000 cycles
      - No register of ``hd_front``, ``hd_timing``, ``hd_feq``, ``hd_adapt``, ``hd_carrier``,
        ``hd_slicer``, ``hd_acq`` or ``hd_mon`` (without its host read path) changes while its
-       enable is low, and each of them changes while running
+       enable is low, each of them changes while running, and the last register change of a
+       symbol-rate unit after the source closes comes before the edge at which ``en_feq`` falls
 
 The toggle VCD of a 20,000-symbol window of the large build is far too large to keep, so the
 simulation writes it into a named pipe and ``scripts/vcd_toggles.c`` counts the bit toggles of
@@ -671,8 +672,9 @@ tracking run on the flat channel lost lock.
 Results
 ~~~~~~~
 
-These results are from the large build after idle mode was extended to the front end and the
-timing unit, with ``hd_acq`` connected.
+These results are from the large build with the decision-feedback section and the trimming rule
+with hysteresis and the trial of each cut, at the reset values of ``TRIM_PACE`` and
+``RESTORE_THRESH``.
 
 .. list-table::
    :header-rows: 1
@@ -682,29 +684,21 @@ timing unit, with ``hd_acq`` connected.
      - Result
      - Limit
    * - ``power-toggle``, flat
-     - 39,308 toggles per symbol in tracking against 125,514 in CMA, 31.3 %. Trimming holds with 50
-       of 64 banks trimmed (``TRIM_MASK`` f83f, fe7f, fe7f, f83f)
-     - 35 %, met
-   * - ``power-toggle``, two-ray
-     - 82,646 against 126,855, 65.1 %. Each pass trims 42 banks (e01f, fe7f, fc7f, 803f), the next
-       window restores them all because the MSE rises above ``RELEASE_MSE``, and the next pass comes
-       four windows later, so every bank runs in four windows of five
+     - 24,171 toggles per symbol in tracking against 53,553 in CMA, 45.1 %. 50 of 64 banks are
+       trimmed at count 10,272, before the window, and none is restored or taken back in it
+       (``TRIM_MASK`` f83f, fe7f, fe7f, f83f)
      - 35 %, missed
-   * - ``power-enable``
-     - 13.9 % of cycles with fixed taps, 20.9 % in CMA and 9.5 % in tracking, over 875 clock gates.
-       In CMA ``hd_feq`` and ``hd_adapt`` are enabled in 21 % of cycles each, and ``hd_acq`` in 45 %
-       in every run
-     - 30 %, met
+   * - ``power-toggle``, two-ray
+     - 25,819 against 53,629, 48.1 %. 42 banks are trimmed at count 16,416 and stay trimmed
+       (e01f, fe7f, fc7f, 803f)
+     - 35 %, missed
    * - ``power-gating``
-     - No register changed in the eight units during three idle periods
-     - none may change
+     - No register changed in the nine units during three idle periods. The last register change
+       of a symbol-rate unit comes 47 cycles after the close (``valid_r`` of ``hd_slicer``), 17
+       cycles before the enables fall
+     - none may change, and the last change before the enables fall
 
-A further tracking run on the two-ray channel with ``RELEASE_MSE`` at 0x10000 (1.56 %) kept the 42
-banks trimmed for the whole window and gave 50,350 toggles per symbol, 39.7 % of the same CMA run
-(``hd_feq`` 27,847 and ``hd_adapt`` 6,716), so the two-ray figure misses the limit even when
-trimming holds.
-
-Every one of the 130,716 flop bits was in the toggle VCDs. Toggles per symbol by unit:
+Every one of the 98,748 flop bits was in the toggle VCDs. Toggles per symbol by unit:
 
 .. list-table::
    :header-rows: 1
@@ -716,58 +710,65 @@ Every one of the 130,716 flop bits was in the toggle VCDs. Toggles per symbol by
      - Flat, tracking
      - Two-ray, CMA
      - Two-ray, tracking
-   * - ``hd_feq``
-     - 41,704
-     - 64,781
-     - 19,464
-     - 65,607
-     - 55,490
    * - ``hd_adapt``
-     - 55,822
-     - 44,891
-     - 4,144
-     - 45,388
-     - 11,370
+     - 35,608
+     - 23,800
+     - 1,405
+     - 23,725
+     - 1,663
+   * - ``hd_feq``
+     - 12,524
+     - 13,418
+     - 6,551
+     - 13,516
+     - 7,832
    * - ``hd_timing``
-     - 5,474
+     - 5,494
      - 4,804
-     - 4,805
-     - 4,776
+     - 4,811
      - 4,777
+     - 4,779
    * - ``hd_front`` (two)
-     - 3,500
+     - 3,510
      - 4,332
-     - 4,327
-     - 4,387
-     - 4,383
+     - 4,338
+     - 4,388
+     - 4,371
    * - ``hd_acq``
-     - 7,655
-     - 3,079
-     - 3,030
-     - 3,077
-     - 3,063
+     - 8,717
+     - 3,080
+     - 3,029
+     - 3,082
+     - 3,066
    * - ``hd_slicer``
-     - 3,862
-     - 1,778
-     - 1,711
+     - 3,926
+     - 1,802
+     - 1,735
+     - 1,812
      - 1,787
-     - 1,756
    * - ``hd_carrier``
-     - 5,832
-     - 1,492
-     - 1,492
-     - 1,472
-     - 1,458
+     - 6,964
+     - 1,584
+     - 1,588
+     - 1,592
+     - 1,593
+   * - ``hd_dfe``
+     - 13,772
+     - 375
+     - 378
+     - 375
+     - 376
    * - ``hd_mon``, ``hd_out`` (two), ``hd_regs``, ``hd_pwr``
-     - 6,867
+     - 8,233
      - 358
      - 335
      - 362
-     - 349
+     - 352
 
-The filter and the update engine carry almost all of the difference between the two modes. The
-other units run once per symbol in both, so they set a floor of about 15,700 toggles per symbol
-(12.5 % of CMA) that trimming and decimation cannot lower.
+The units other than the filter and the update engine run once per symbol in both modes and make
+16,215 toggles per symbol in flat tracking, 30.3 % of CMA on their own. Trimming and decimation
+cannot lower that floor, and the filter keeps 48.8 % (flat) and 57.9 % (two-ray) of its CMA toggles
+with 14 and 22 banks on, so the target needs fewer toggles in those units in tracking.
 
 Register block test
 -------------------

@@ -62,8 +62,8 @@ module hd_pwr
   logic [PWR_METRIC_W:0] mse_trim_level;
   logic calm;
   logic [NPATH-1:0][NBANK-1:0] last_cut_r;
-  logic [PWR_METRIC_W-1:0] cut_mse_r;
-  logic [PWR_METRIC_W:0] mse_undo_level;
+  logic [NPOL-1:0][PWR_METRIC_W-1:0] cut_mse_r;
+  logic [NPOL-1:0] mse_risen;
   logic [1:0] cut_windows_r;
   logic pending_r;
   logic frozen_r;
@@ -171,10 +171,17 @@ module hd_pwr
   assign mse_high = (mse_max > i_cfg.release_mse) && ({1'b0, mse_max} > mse_restore_level);
   assign calm = (!any_trim || ({1'b0, mse_max} <= mse_trim_level)) && !pending_r && !frozen_r;
 
-  // Take back the last cut when the MSE two windows after it has risen over the undo level
-  assign mse_undo_level = {1'b0, cut_mse_r} + {1'b0, cut_mse_r >> ({1'b0, i_cfg.trim_rise} + 4'd2)};
+  // Take back the last cut when the MSE of either polarization two windows after it has risen over
+  // its own undo level
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      mse_risen[p] = {1'b0, i_mse[p]} >
+          ({1'b0, cut_mse_r[p]} + {1'b0, cut_mse_r[p] >> ({1'b0, i_cfg.trim_rise} + 4'd3)});
+    end
+  end
+
   assign checked = pending_r && (cut_windows_r == 2'd2);
-  assign undo = checked && ({1'b0, mse_max} > mse_undo_level);
+  assign undo = checked && (|mse_risen);
   assign cut_new = trim_eval & ~trim_r;
 
   assign probe_hit = any_trim && (i_cfg.probe_interval != '0) &&
@@ -342,7 +349,7 @@ module hd_pwr
             end
             if (|cut_new) begin
               last_cut_r    <= cut_new;
-              cut_mse_r     <= mse_max;
+              cut_mse_r     <= i_mse;
               cut_windows_r <= '0;
               pending_r     <= 1'b1;
             end else if (checked) begin

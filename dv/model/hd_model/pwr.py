@@ -40,7 +40,7 @@ class Trimming:
         self.edge_base = np.zeros((spec.npath, 2), np.int64)
         self.mse_base = 0
         self.last_cut = np.zeros((spec.npath, spec.nbank), bool)
-        self.cut_mse = 0
+        self.cut_mse = [0] * spec.npol
         self.cut_windows = 0
         self.pending = False
         self.frozen = False
@@ -70,8 +70,9 @@ class Trimming:
         return self.mse_base + (self.mse_base >> rise), self.mse_base + (self.mse_base >> (rise + 1))
 
     def undo_level(self, cfg):
-        """MSE level above the one at the last cut that takes the cut back."""
-        return self.cut_mse + (self.cut_mse >> (int(cfg["trim_rise"]) + 2))
+        """MSE level per polarization above its MSE at the last cut that takes the cut back."""
+        shift = int(cfg["trim_rise"]) + 3
+        return [value + (value >> shift) for value in self.cut_mse]
 
     def evaluate(self, energy, mse, cfg):
         """One trimming step at a decision slot; returns the new mask and updates the end states."""
@@ -175,7 +176,8 @@ class Trimming:
         if decision and window:
             if self.retrim:
                 self.retrim -= 1
-            elif self.pending and windows >= 2 and worst > self.undo_level(cfg):
+            elif self.pending and windows >= 2 and any(
+                    int(value) > level for value, level in zip(mse[: self.spec.npol], self.undo_level(cfg))):
                 self.trim &= ~self.last_cut
                 self.hold[:] = 0
                 self.fresh[:] = True
@@ -189,7 +191,7 @@ class Trimming:
                 cut = self.trim & ~before
                 if cut.any():
                     self.last_cut = cut
-                    self.cut_mse = worst
+                    self.cut_mse = [int(value) for value in mse[: self.spec.npol]]
                     self.cut_windows = 0
                     self.pending = True
                 elif checked:

@@ -33,7 +33,7 @@ SystemVerilog for the ASAP7 flow.
 | Slicer | Gray-mapped square QAM from 4 to 4,096 points, exact max-log LLRs by index arithmetic on six time-shared lanes, 6-bit LLRs with sign equal to the decision |
 | Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list with a centre gain measured in the first whitening, lock, loss and hand-off thresholds scaled to the committed order, CMA step gears and pull-in, pre-hand-off and tracking carrier gain sets chosen per state, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
 | Monitor | MER per polarization in 1/256 dB, 4,096-symbol constellation capture at four points, coherent tap snapshot of the equalizer and feedback taps that holds updates for 72 slots (12 in the small build) |
-| Power | Unit and bank clock enables, idle mode that drains the pipelines and then stops every datapath clock including the front end and timing unit, gates that open during reset, trimming of outer banks from both ends after a hold count, regrowth at an edge whose energy rises, restore on an MSE rise over the level of the first trim, on restart and on probe, trimming stepped bit-exact in the model |
+| Power | Unit and bank clock enables, idle mode that drains the pipelines and then stops every datapath clock including the front end and timing unit, gates that open during reset, trimming of outer banks from both ends after a hold count, a trial of every cut that takes it back when the MSE rises after it, regrowth at an edge whose energy rises, restore on an MSE rise over the level of the first trim, on restart and on probe, trimming stepped bit-exact in the model |
 | Output | 2,048-symbol elastic buffer per polarization, prefetch FIFO, one beat per clock, full 32-bit symbol count, order, lock and gap flags in TUSER |
 | Control | APB4 register map with shadow copies committed at a symbol count, interrupts, 44 saturating counters, capture window |
 | Builds | Large (two polarizations, 64 taps, 4096-QAM) and small (one polarization, 32 taps, 1024-QAM) from one package |
@@ -258,27 +258,45 @@ release at the reset values of `TRIM_PACE` and `RESTORE_THRESH`, `TRIM_THRESH` 3
 
 | Target | Run | Measured | Target |
 |---|---|---|---|
-| `make power-toggle` | Flop toggles per symbol in tracking with update decimation 8 against CMA, 110 Mbaud, 20,000 symbols, flat channel (50 of 64 banks trimmed from count 10,272, before the window, and never restored) | 45.1 % (missed) | at most 35 % |
-| `make power-toggle` | The same on a two-ray channel (42 of 64 banks trimmed, never restored) | 48.2 % (missed) | at most 35 % |
-| `make power-enable` | Cycles with datapath enables high at 28 Mbaud, flop-weighted: fixed taps, CMA, tracking | 7.6 %, 16.3 %, 7.4 % | at most 30 % |
+| `make power-toggle` | Flop toggles per symbol in tracking with update decimation 8 against CMA, 110 Mbaud, 20,000 symbols, flat channel (50 of 64 banks trimmed from count 10,272, before the window, never restored or taken back) | 45.1 % (missed) | at most 35 % |
+| `make power-toggle` | The same on a two-ray channel (42 of 64 banks trimmed from count 16,416, never restored) | 48.1 % (missed) | at most 35 % |
+| `make power-enable` | Cycles with datapath enables high at 28 Mbaud, flop-weighted: fixed taps, CMA, tracking | ENABLE_FIGURES | at most 30 % |
 | `make power-gating` | Registers of `hd_front`, `hd_timing`, `hd_feq`, `hd_adapt`, `hd_carrier`, `hd_dfe`, `hd_slicer`, `hd_acq` and `hd_mon` that change during three idle periods | none | none |
+| `make power-gating` | Cycles from the close of the source to the last register change of a symbol-rate unit, against the 64 drain cycles | 47 (`valid_r` of `hd_slicer`), a margin of 17 | below 64 |
 
 The toggle counts come from a Verilator VCD of every flop of the elaborated netlist, streamed through
-a pipe into a counter (`scripts/vcd_toggles.c`), so no dump is kept. On the flat channel CMA makes
-53,550 toggles per symbol and tracking 24,173. The units that do not depend on the trimmed banks
-(front end, timing unit, sequencer metrics, carrier loop, feedback section, slicer, monitor and
-output) make about 16,300 toggles per symbol in tracking, 30.5 % of CMA on their own, and the filter
-still makes 48.9 % of its CMA toggles with 14 banks on. Its delay line of 5,376 bits shifts in every
-symbol whatever the banks, and the toggles inside the filter were not broken down further. Trimming alone therefore cannot reach 35 % (see known issues). The 31.3 % and 65.1 % of the
-previous release were measured on earlier RTL and were not repeated with the old rule.
+a pipe into a counter (`scripts/vcd_toggles.c`), so no dump is kept. Toggles per symbol by unit on
+the flat channel (`make power-toggle`):
 
-`test_pwr_top.py` covers design review R2: after the cross banks are trimmed, a rain fade that raises
-the coupling from -45 to -20 dB restores every bank within 566 symbols with no restart and no loss of
-lock, and every one of the 74,004 beats and every trim mask change of the run match the model. The
-MER then returns to 27.14 and 26.74 dB against 28.02 and 28.23 dB before the fade, so V stays 1.49 dB
-below and the case fails its 1 dB check (see known issues). `test_idle_top.py` runs eight idle
-periods at 110 and 28 Mbaud with every output beat bit-exact with the model, every unit enable
-checked against the idle state table in every cycle, and a hard and a software reset in idle mode.
+| Unit | CMA | Tracking | Tracking against the whole of CMA |
+|---|---|---|---|
+| `hd_feq` | 13,418 | 6,551 | 12.2 % |
+| `hd_adapt` | 23,800 | 1,405 | 2.6 % |
+| `hd_timing` | 4,804 | 4,811 | 9.0 % |
+| `hd_front` (two) | 4,332 | 4,338 | 8.1 % |
+| `hd_acq` | 3,080 | 3,029 | 5.7 % |
+| `hd_slicer` | 1,802 | 1,735 | 3.2 % |
+| `hd_carrier` | 1,584 | 1,588 | 3.0 % |
+| `hd_dfe` | 375 | 378 | 0.7 % |
+| `hd_mon`, `hd_out`, `hd_regs`, `hd_pwr` | 358 | 335 | 0.6 % |
+| All | 53,553 | 24,171 | 45.1 % |
+
+The units that do not depend on the trimmed banks make 16,215 toggles per symbol in tracking, 30.3 %
+of CMA on their own, and the filter still makes 48.8 % of its own CMA toggles with 14 banks on. On
+the two-ray channel the filter keeps 57.9 % with 22 banks on, and the whole is 25,819 against 53,629.
+The best figure, 45.1 % on the flat channel, misses 35 % (see known issues). `doc/verification.rst`
+gives the two-ray column.
+
+`test_pwr_top.py` covers design review R2. The cross banks are trimmed at count 10,272, and a rain
+fade at count 10,730 raises the coupling from -45 to -20 dB and adds a -20 dB echo. The MSE rise
+restores every bank 566 symbols after the fade, with no restart and no loss of lock, and every one of
+the 75,036 beats and every trim mask change of the run match the model. With every bank on the MER
+reads 28.27 to 28.34 dB on H and 27.75 to 27.95 dB on V. The retrim at count 17,440 leaves banks 6 to
+11 of the direct paths and banks 7 and 8 of the cross paths (`f03f fe7f fe7f f03f`), and the MER then
+ends at 27.48 and 27.76 dB against 28.32 and 28.46 dB before the fade, 0.84 and 0.70 dB below (1 dB
+allowed), so the case passes. RAIN_REPLAY `test_idle_top.py` runs eight idle periods at 110 and 28
+Mbaud with every output beat bit-exact with the model, every unit enable checked against the idle
+state table in every cycle, and a hard and a software reset in idle mode.
 
 Synthesis on ASAP7 at the slow corner and 2,083 ps (`make synth`). The integrated large build with
 the decision-feedback section (`make synth UNIT=hd_top`, 2 h 4 min and 7.2 GB on a shared machine,
@@ -365,9 +383,10 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD misses the symbol error limit (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | With the direct path and the echo, DD reaches 27.49/27.33 dB, equal to the floating-point chain, with 2.09 %/2.34 % symbol errors against the 1 % the test asks, and 120,034 beats bit-exact. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
 | `test_adapt_top.py::test_small_cma_then_dd` expected failure | After CMA and DD at 1024-QAM and 35 dB the MER against the transmitted symbols is 24.1 dB, 6.6 dB below the 30.7 dB Wiener bound of the run, and the floating-point chain reaches 24.3 dB. Most decisions are wrong at that MER, so DD does not improve on CMA. The MER against the decisions reads 29.8 dB, because the slicer hides the errors that cross a decision boundary |
 | Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise |
-| Power toggle target missed on both channels (`make power-toggle`, 45.1 % flat and 48.2 % two-ray against 35 %) | With 50 and 42 of 64 banks trimmed and no restore in the window, the units that trimming does not reach make 30.5 % of the CMA toggles on their own, and `hd_feq` stays at 48.9 % of its CMA toggles. Reaching 35 % needs fewer toggles in those units in tracking (for example a delay line written in place instead of shifted, or the acquisition metrics other than the MSE stopped in LOCKED), which is not built |
-| `test_pwr_top.py::test_rain_fade_restores_cross_banks` fails its MER check (regression of this release) | After the fade every bank is restored and retrimmed four windows later to `f03f fe7f fe7f f03f` at `TRIM_THRESH` 32, and V ends 1.49 dB below its MER before the fade (1 dB allowed). Stepped in the model on the same input with `TRIM_PACE.HOLD` 1, the retrim timing of the earlier rule, it trims the same mask and ends at the same MER, and a threshold of 16 in the case no longer trims the echo banks before the fade that the case needs. A rule that undoes the last cut when the MSE rises after it was not built. Every beat and every mask change of the case match the model |
+| Power toggle target missed on both channels (`make power-toggle`, 45.1 % flat, the best figure, and 48.1 % two-ray against 35 %) | With 50 and 42 of 64 banks trimmed and no restore in the window, the units that trimming does not reach make 30.3 % of the CMA toggles on their own (16,215 per symbol, 9.0 % in `hd_timing`, 8.1 % in the two front ends and 5.7 % in `hd_acq`), and `hd_feq` stays at 48.8 % of its own CMA toggles (12.2 % of the CMA whole). Reaching 35 % needs fewer toggles in those units in tracking (for example a delay line written in place instead of shifted, or the acquisition metrics other than the MSE stopped in LOCKED), which is not built |
+RAIN_ROW
 | `hd_adapt_energy` is 7,355 cells, not a few thousand | The walk now takes the filter's per-phase tap of each bank and chooses one bank of 64 (12,868 cells before). What is left is mostly the 64 bank registers of 24 bits (1,536 flops) and the squarer (1,633 cells) |
+| `hd_pwr` was not synthesized or laid out again with the trimming rule of this release | The figures above (5,445 cells alone, 5,452 in `hd_top`, 6,809 after layout) are of the earlier rule. The new rule adds 348 flop bits (eight 24-bit edge bases, eight 4-bit hold counts, the 24-bit base, the 64-bit last cut, the 24-bit MSE at the cut and the trial state) and the comparators of the edge energies |
 | `hd_feq` was not synthesized again after it started to present `o_phase_taps` | The selection it presents is the one its lanes already used |
 | Mutant M83 moved to the new bank selection loop of `hd_adapt_energy` (`i <= NWALK`) and was not run | Its kill by `test_energy_walk[large]` is not shown on the new line |
 | Trimming decisions in the model are exact only when the MSE windows end on counts with n mod 64 = 63 | The model hands a window to the trimming state at the end of slot e + 32, as `doc/datapath/pwr.rst` states |
@@ -387,7 +406,6 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | `TAG_FLIGHT` in `dv/tb/hd_cover_regs.sv` is set by hand (46) | `test_srst_in_commit_flight` now reads it and fails when the measured flight of a commit tag is longer, so bins cannot go missing silently, but the number must be raised by hand when the flight grows |
 | `make mutants` run alone does not check that each row's test passes without the mutant | In `.ci/run` the mutant stage runs only after `make test` passed |
 | The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24. With the CMA gears in the sequencer it passed in 447 s (`python3 formal/run.py hd_acq_bound --jobs 2`, its cover task beside it, load 22 to 25) |
-| The idle drain of `hd_pwr` was not rechecked for the section's 8 extra cycles | `test_idle_top.py` passes with every beat bit-exact, but the margin of the drain count was not measured |
 | The APB path into the equalizer's tap registers fails 480 MHz in the integrated block (`make synth UNIT=hd_top`, -180.9 ps, -232,684 ps in total, before placement) | `hd_regs_tap` decodes the tap write enable from `i_pstrb` and the offset in the setup phase of the access, so that the address can move on in the access phase, and that enable reaches the tap flops of all 64 lanes through one net, which the synthesis does not buffer. The 833 ps input delay of the APB ports leaves 1.25 ns for it. Registering the write enable, index and data in `hd_regs_tap` and issuing the write one cycle later removes the path. It was not made in this release, because the tap read after a write and the auto-increment depend on that cycle. Every register-to-register path meets 480 MHz (+125.4 ps) |
 | Area | The integrated block is 1.82 million cells with the section (`make synth UNIT=hd_top`), of which `hd_adapt` has 719,465 (64 update lanes), `hd_feq` 454,377 and `hd_dfe` 219,986. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not shown in the RTL yet |
 | Only `hd_out` and `hd_pwr` pass layout (`make pnr`), and `hd_regs` misses setup at WC by 6.8 ps | `hd_regs` routes with no DRC and meets hold at both corners, but paths from `i_paddr` through the address decode into the clear of the saturation counters miss setup at WC (-103.7 ps in total). The clear must be decoded from a registered address. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
@@ -399,4 +417,3 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
 | The row choice of `INIT_AUTO` weighs the bank energies of both outputs | It assumes that each input port carries more of its own polarization. In a model study near a 45 degree rotation one seed of the H case kept V at its second restart and ended unseparated, a seed that the earlier rule handled |
 | The error budget of `make accuracy` reads lower at the dense orders than in the earlier release | `python3 scripts/accuracy.py --case QAM` gives 32.95 dB bit-true against 36.58 dB floating point at 4096-QAM (phase jitter 124.6 mrad) and 32.43 dB against 33.89 dB for the small build's 1024-QAM row. The commit before this release's changes gives the same 1024-QAM row. The cause was not looked into. The raw DD detector's false lock with the loop delay of 8 symbols is a likely one, not confirmed |
-| Serial bank energies and trimming with hysteresis were built and kept out of this release | The rule (trim after a hold count below `TRIM_THRESH`, regrow above a higher energy, restore all on an MSE rise over the MSE at the first trim) was bit-exact with a new model of trimming, and the energy unit fell to 7,355 cells (`make synth UNIT=hd_adapt_energy`, +839 ps). It left `test_pwr_top.py::test_rain_fade_restores_cross_banks` 1.49 dB below the MER before the fade on V (the test allows 1 dB), and `scripts/power.py toggle` gave 45.1 % flat and 48.2 % two-ray against 35 %. The units that do not depend on the trimmed banks make about 30 % of the CMA toggles on their own, so trimming alone cannot meet the target |
