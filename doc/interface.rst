@@ -380,9 +380,9 @@ when the MSE of either polarization rises above both ``RELEASE_MSE`` and ``base 
 TRIM_PACE.RISE)``, at every restart, when the block leaves tracking, and every ``PROBE_INTERVAL``
 symbols while any bank is trimmed. Between the two levels the trimmed banks stay as they are, and no
 further bank is trimmed once the MSE is above ``base + (base >> (RISE + 1))``. Each cut is on trial
-for two windows. If the MSE then lies above ``C + (C >> (RISE + 2))``, where C is the MSE of the
-window in which the cut was made, its banks come back and no bank is trimmed again until the next
-restore. A single trimmed bank
+for two windows. If the MSE of either polarization then lies above ``C + (C >> (RISE + 3))``, where
+C is the MSE of that polarization in the window in which the cut was made, its banks come back and no
+bank is trimmed again until the next restore. A single trimmed bank
 comes back when the energy of the bank inside it rises by ``RESTORE_THRESH`` and the same share over
 its energy when it became the outermost bank. After a restore trimming waits
 ``PWR_CTRL.RETRIM_WINDOWS`` metric windows before it is evaluated again. ``RELEASE_MSE`` should be

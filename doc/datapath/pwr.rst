@@ -180,8 +180,9 @@ At a decision slot with the window flag set, the first matching rule applies:
 #. If any bank is trimmed and the largest ``i_mse`` of the two polarizations is above both
    ``RELEASE_MSE`` and the restore level, every bank is restored.
 #. If the retrim counter is not zero, it counts down by one.
-#. If the last cut is on trial, two windows have ended since it and the largest ``i_mse`` is above
-   the undo level, the banks of that cut are restored and trimming is stopped (see below).
+#. If the last cut is on trial, two windows have ended since it and the ``i_mse`` of either
+   polarization is above its undo level, the banks of that cut are restored and trimming is
+   stopped (see below).
 #. If ``TRIM_EN`` is 1 and ``i_track`` is high, trimming is evaluated.
 
 MSE levels
@@ -194,20 +195,22 @@ the two levels are
     restore level = B + (B >> r),  trim level = B + (B >> (r + 1))
 
 The reset value r = 0 restores at twice the base and stops further trims at 1.5 times the base.
-A third level judges each cut on its own. An evaluation that trims any bank keeps the largest
-``i_mse`` of its window as C, the banks it trimmed as the last cut, and puts the cut on trial. The
-window count of the trial counts ``i_mse_valid`` pulses from the cut on, up to two. At the first
-decision with the window flag set after two pulses, the cut is taken back if the largest ``i_mse``
-is above
+A third level judges each cut on its own. An evaluation that trims any bank keeps the ``i_mse`` of
+each polarization in its window as C[p], the banks it trimmed as the last cut, and puts the cut on
+trial. The window count of the trial counts ``i_mse_valid`` pulses from the cut on, up to two. At
+the first decision with the window flag set after two pulses, the cut is taken back if the
+``i_mse`` of either polarization is above its
 
-    undo level = C + (C >> (r + 2))
+    undo level = C[p] + (C[p] >> (r + 3))
 
-and is otherwise kept, which ends the trial. The first window after a cut still holds 32 symbols
+and is otherwise kept, which ends the trial. Each polarization is judged against its own level,
+because a cut of cross banks can raise the MSE of the cleaner polarization by a larger share while
+the largest MSE hardly moves. The first window after a cut still holds 32 symbols
 from before it, so only the second one judges it. Taking a cut back restores its banks with zero
 taps, clears the hold counts, makes every end fresh and stops trimming, so no bank is trimmed
 again until the next restore. This keeps a cut of many small banks whose energies are each below
 ``TRIM_THRESH`` but which together still cancel a cross-polar term (after a rain fade at -20 dB
-coupling, for example) from costing more than about 1 dB at r = 0. The
+coupling, for example) from costing more than about 0.5 dB at r = 0. The
 levels follow the channel, which a fixed release level does not. On the two-ray channel of the power
 runs the MSE in tracking lies between 28,000 and 48,000 with no bank trimmed, above the
 ``RELEASE_MSE`` of 32,768 that suits a flat channel, so a fixed level alone restored every trim one

@@ -289,12 +289,24 @@ gives the two-ray column.
 
 `test_pwr_top.py` covers design review R2. The cross banks are trimmed at count 10,272, and a rain
 fade at count 10,730 raises the coupling from -45 to -20 dB and adds a -20 dB echo. The MSE rise
-restores every bank 566 symbols after the fade, with no restart and no loss of lock, and every one of
-the 75,036 beats and every trim mask change of the run match the model. With every bank on the MER
-reads 28.27 to 28.34 dB on H and 27.75 to 27.95 dB on V. The retrim at count 17,440 leaves banks 6 to
-11 of the direct paths and banks 7 and 8 of the cross paths (`f03f fe7f fe7f f03f`), and the MER then
-ends at 27.48 and 27.76 dB against 28.32 and 28.46 dB before the fade, 0.84 and 0.70 dB below (1 dB
-allowed), so the case passes. RAIN_REPLAY `test_idle_top.py` runs eight idle periods at 110 and 28
+restores every bank 566 symbols after the fade, with no restart and no loss of lock. The retrim at
+count 17,440 leaves banks 6 to 11 of the direct paths and banks 7 and 8 of the cross paths
+(`f03f fe7f fe7f f03f`). Two windows later the MSE of H has risen by 17 % over its value at the cut
+while the larger MSE of V has risen by 8 %, so the trial takes the cut back at count 19,488. The MER
+then ends at 28.16 and 28.39 dB against 28.32 and 28.46 dB before the fade, and every one of the
+75,034 beats and all four trim mask changes match the model.
+
+Before the merge with the tracking changes of this release, the same retrim left V 1.49 dB below its
+MER before the fade. No bank stayed trimmed or regrew late there either: the restore on the MSE rise
+fired, and the loss came from the retrim itself. Each cross bank it cut lies below `TRIM_THRESH`, but
+together they still cancel part of the -20 dB term. The rule of the release before (restore above
+`RELEASE_MSE` alone, every low bank cut at once) has no way back from such a cut short of the MSE
+passing `RELEASE_MSE`, and it was not stepped on the input of this run. With the tracking changes alone and a trial judged
+on the larger MSE of the two polarizations at 1.25 times its value, the cut stayed and the MER ended
+0.84 and 0.70 dB below, because the cleaner polarization's rise was hidden. The trial now judges each
+polarization against its own MSE at the cut, at 1.125 times at the reset `TRIM_PACE.RISE` of 0.
+
+`test_idle_top.py` runs eight idle periods at 110 and 28
 Mbaud with every output beat bit-exact with the model, every unit enable checked against the idle
 state table in every cycle, and a hard and a software reset in idle mode.
 
@@ -384,7 +396,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | `test_adapt_top.py::test_small_cma_then_dd` expected failure | After CMA and DD at 1024-QAM and 35 dB the MER against the transmitted symbols is 24.1 dB, 6.6 dB below the 30.7 dB Wiener bound of the run, and the floating-point chain reaches 24.3 dB. Most decisions are wrong at that MER, so DD does not improve on CMA. The MER against the decisions reads 29.8 dB, because the slicer hides the errors that cross a decision boundary |
 | Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise |
 | Power toggle target missed on both channels (`make power-toggle`, 45.1 % flat, the best figure, and 48.1 % two-ray against 35 %) | With 50 and 42 of 64 banks trimmed and no restore in the window, the units that trimming does not reach make 30.3 % of the CMA toggles on their own (16,215 per symbol, 9.0 % in `hd_timing`, 8.1 % in the two front ends and 5.7 % in `hd_acq`), and `hd_feq` stays at 48.8 % of its own CMA toggles (12.2 % of the CMA whole). Reaching 35 % needs fewer toggles in those units in tracking (for example a delay line written in place instead of shifted, or the acquisition metrics other than the MSE stopped in LOCKED), which is not built |
-RAIN_ROW
+| After a cut is taken back, no bank is trimmed until the next restore | In the rain-fade case every bank stays on from count 19,488 to the end, because the test sets `PROBE_INTERVAL` to its largest value. At the reset `PROBE_INTERVAL` of 65,536 symbols trimming starts again after the next probe, and a cut that costs MER again is taken back again after two windows. The toggle cost of a taken-back cut was not measured, and the trial may also take back a cut on a window whose MSE rises for another reason |
 | `hd_adapt_energy` is 7,355 cells, not a few thousand | The walk now takes the filter's per-phase tap of each bank and chooses one bank of 64 (12,868 cells before). What is left is mostly the 64 bank registers of 24 bits (1,536 flops) and the squarer (1,633 cells) |
 | `hd_pwr` was not synthesized or laid out again with the trimming rule of this release | The figures above (5,445 cells alone, 5,452 in `hd_top`, 6,809 after layout) are of the earlier rule. The new rule adds 348 flop bits (eight 24-bit edge bases, eight 4-bit hold counts, the 24-bit base, the 64-bit last cut, the 24-bit MSE at the cut and the trial state) and the comparators of the edge energies |
 | `hd_feq` was not synthesized again after it started to present `o_phase_taps` | The selection it presents is the one its lanes already used |
