@@ -689,8 +689,9 @@ with hysteresis and the trial of each cut, at the reset values of ``TRIM_PACE`` 
        (``TRIM_MASK`` f83f, fe7f, fe7f, f83f)
      - 35 %, missed
    * - ``power-toggle``, two-ray
-     - 25,819 against 53,629, 48.1 %. 42 banks are trimmed at count 16,416 and stay trimmed
-       (e01f, fe7f, fc7f, 803f)
+     - 32,550 against 53,629, 60.7 %. 42 banks are trimmed at count 16,416 (e01f, fe7f, fc7f,
+       803f), and the trial takes the cut back at count 18,464 because the MSE of one polarization
+       rose by more than 1/8, so no bank is trimmed in the window
      - 35 %, missed
    * - ``power-gating``
      - No register changed in the nine units during three idle periods. The last register change
@@ -698,7 +699,7 @@ with hysteresis and the trial of each cut, at the reset values of ``TRIM_PACE`` 
        cycles before the enables fall
      - none may change, and the last change before the enables fall
 
-Every one of the 98,748 flop bits was in the toggle VCDs. Toggles per symbol by unit:
+Every one of the 98,772 flop bits was in the toggle VCDs. Toggles per symbol by unit:
 
 .. list-table::
    :header-rows: 1
@@ -715,13 +716,13 @@ Every one of the 98,748 flop bits was in the toggle VCDs. Toggles per symbol by 
      - 23,800
      - 1,405
      - 23,725
-     - 1,663
+     - 2,972
    * - ``hd_feq``
      - 12,524
      - 13,418
      - 6,551
      - 13,516
-     - 7,832
+     - 13,258
    * - ``hd_timing``
      - 5,494
      - 4,804
@@ -739,13 +740,13 @@ Every one of the 98,748 flop bits was in the toggle VCDs. Toggles per symbol by 
      - 3,080
      - 3,029
      - 3,082
-     - 3,066
+     - 3,065
    * - ``hd_slicer``
      - 3,926
      - 1,802
      - 1,735
      - 1,812
-     - 1,787
+     - 1,786
    * - ``hd_carrier``
      - 6,964
      - 1,584
@@ -759,16 +760,17 @@ Every one of the 98,748 flop bits was in the toggle VCDs. Toggles per symbol by 
      - 375
      - 376
    * - ``hd_mon``, ``hd_out`` (two), ``hd_regs``, ``hd_pwr``
-     - 8,233
+     - 8,257
      - 358
      - 335
      - 362
-     - 352
+     - 349
 
 The units other than the filter and the update engine run once per symbol in both modes and make
 16,215 toggles per symbol in flat tracking, 30.3 % of CMA on their own. Trimming and decimation
-cannot lower that floor, and the filter keeps 48.8 % (flat) and 57.9 % (two-ray) of its CMA toggles
-with 14 and 22 banks on, so the target needs fewer toggles in those units in tracking.
+cannot lower that floor, and the filter keeps 48.8 % of its CMA toggles with 14 banks on in flat
+tracking, so the target needs fewer toggles in those units in tracking. On the two-ray channel no
+bank is trimmed in the window, and the filter keeps 98.1 %.
 
 Register block test
 -------------------

@@ -259,8 +259,8 @@ release at the reset values of `TRIM_PACE` and `RESTORE_THRESH`, `TRIM_THRESH` 3
 | Target | Run | Measured | Target |
 |---|---|---|---|
 | `make power-toggle` | Flop toggles per symbol in tracking with update decimation 8 against CMA, 110 Mbaud, 20,000 symbols, flat channel (50 of 64 banks trimmed from count 10,272, before the window, never restored or taken back) | 45.1 % (missed) | at most 35 % |
-| `make power-toggle` | The same on a two-ray channel (42 of 64 banks trimmed from count 16,416, never restored) | 48.1 % (missed) | at most 35 % |
-| `make power-enable` | Cycles with datapath enables high at 28 Mbaud, flop-weighted: fixed taps, CMA, tracking | ENABLE_FIGURES | at most 30 % |
+| `make power-toggle` | The same on a two-ray channel (42 of 64 banks trimmed at count 16,416 and taken back by the trial at 18,464, before the window, so no bank is trimmed in it) | 60.7 % (missed) | at most 35 % |
+| `make power-enable` | Cycles with datapath enables high at 28 Mbaud, flop-weighted: fixed taps, CMA, tracking | 7.7 %, 16.3 %, 8.7 % | at most 30 % |
 | `make power-gating` | Registers of `hd_front`, `hd_timing`, `hd_feq`, `hd_adapt`, `hd_carrier`, `hd_dfe`, `hd_slicer`, `hd_acq` and `hd_mon` that change during three idle periods | none | none |
 | `make power-gating` | Cycles from the close of the source to the last register change of a symbol-rate unit, against the 64 drain cycles | 47 (`valid_r` of `hd_slicer`), a margin of 17 | below 64 |
 
@@ -283,9 +283,11 @@ the flat channel (`make power-toggle`):
 
 The units that do not depend on the trimmed banks make 16,215 toggles per symbol in tracking, 30.3 %
 of CMA on their own, and the filter still makes 48.8 % of its own CMA toggles with 14 banks on. On
-the two-ray channel the filter keeps 57.9 % with 22 banks on, and the whole is 25,819 against 53,629.
-The best figure, 45.1 % on the flat channel, misses 35 % (see known issues). `doc/verification.rst`
-gives the two-ray column.
+the two-ray channel the trial takes the only cut back, so the filter keeps 98.1 % of its CMA toggles
+and the whole is 32,550 against 53,629. With the trial judged on the larger MSE at 1.25 times (the
+first commit of this rule) the same cut stayed, 22 banks ran and the two-ray figure was 48.1 %. The
+best figure, 45.1 % on the flat channel, misses 35 % (see known issues). `doc/verification.rst` gives
+the two-ray column.
 
 `test_pwr_top.py` covers design review R2. The cross banks are trimmed at count 10,272, and a rain
 fade at count 10,730 raises the coupling from -45 to -20 dB and adds a -20 dB echo. The MSE rise
@@ -395,7 +397,7 @@ and the routed netlist of `hd_out` leave reset from X with every control output 
 | Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD misses the symbol error limit (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | With the direct path and the echo, DD reaches 27.49/27.33 dB, equal to the floating-point chain, with 2.09 %/2.34 % symbol errors against the 1 % the test asks, and 120,034 beats bit-exact. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
 | `test_adapt_top.py::test_small_cma_then_dd` expected failure | After CMA and DD at 1024-QAM and 35 dB the MER against the transmitted symbols is 24.1 dB, 6.6 dB below the 30.7 dB Wiener bound of the run, and the floating-point chain reaches 24.3 dB. Most decisions are wrong at that MER, so DD does not improve on CMA. The MER against the decisions reads 29.8 dB, because the slicer hides the errors that cross a decision boundary |
 | Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise |
-| Power toggle target missed on both channels (`make power-toggle`, 45.1 % flat, the best figure, and 48.1 % two-ray against 35 %) | With 50 and 42 of 64 banks trimmed and no restore in the window, the units that trimming does not reach make 30.3 % of the CMA toggles on their own (16,215 per symbol, 9.0 % in `hd_timing`, 8.1 % in the two front ends and 5.7 % in `hd_acq`), and `hd_feq` stays at 48.8 % of its own CMA toggles (12.2 % of the CMA whole). Reaching 35 % needs fewer toggles in those units in tracking (for example a delay line written in place instead of shifted, or the acquisition metrics other than the MSE stopped in LOCKED), which is not built |
+| Power toggle target missed on both channels (`make power-toggle`, 45.1 % flat, the best figure, and 60.7 % two-ray against 35 %) | On the two-ray channel the trial takes back the cut of 42 banks, because the MSE of one polarization rises by more than 1/8 after it, and the trial share cannot be set looser than 1/8 (it follows `TRIM_PACE.RISE`, whose smallest value is 0). With the 50 banks of the flat channel trimmed and no restore in the window, the units that trimming does not reach make 30.3 % of the CMA toggles on their own (16,215 per symbol, 9.0 % in `hd_timing`, 8.1 % in the two front ends and 5.7 % in `hd_acq`), and `hd_feq` stays at 48.8 % of its own CMA toggles (12.2 % of the CMA whole). Reaching 35 % needs fewer toggles in those units in tracking (for example a delay line written in place instead of shifted, or the acquisition metrics other than the MSE stopped in LOCKED), which is not built |
 | After a cut is taken back, no bank is trimmed until the next restore | In the rain-fade case every bank stays on from count 19,488 to the end, because the test sets `PROBE_INTERVAL` to its largest value. At the reset `PROBE_INTERVAL` of 65,536 symbols trimming starts again after the next probe, and a cut that costs MER again is taken back again after two windows. The toggle cost of a taken-back cut was not measured, and the trial may also take back a cut on a window whose MSE rises for another reason |
 | `hd_adapt_energy` is 7,355 cells, not a few thousand | The walk now takes the filter's per-phase tap of each bank and chooses one bank of 64 (12,868 cells before). What is left is mostly the 64 bank registers of 24 bits (1,536 flops) and the squarer (1,633 cells) |
 | `hd_pwr` was not synthesized or laid out again with the trimming rule of this release | The figures above (5,445 cells alone, 5,452 in `hd_top`, 6,809 after layout) are of the earlier rule. The new rule adds 348 flop bits (eight 24-bit edge bases, eight 4-bit hold counts, the 24-bit base, the 64-bit last cut, the 24-bit MSE at the cut and the trial state) and the comparators of the edge energies |
