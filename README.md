@@ -120,7 +120,7 @@ minutes on 8 cores, four at a time: 67 mutants were killed by their row's test, 
 equivalent (M03, M13, M30, M31 and M87 by a structural Yosys proof or eqy, M39 and M42 in
 SymbiYosys) and M80 is waived with its reason in the table (a valid flag set during reset that
 reaches only an accumulation which the next slot replaces, reasoned and not proved). The four rows of
-`hd_dfe` (M85 to M88) are killed by cases of `test_dfe.py` or, for M87, proved equivalent.
+`hd_dfe` (M85 to M88) are killed by cases of `test_dfe.py` or, for M87, proved equivalent. M89 (on the trial of a trimming cut in `hd_pwr`) was added after that run, and it and the two moved rows of `hd_pwr` (M36, M47) are killed by `test_pwr.py` (`python3 scripts/mutants.py run --table dv/mutants.tsv M89 M36 M47`), while the whole stage was not run again.
 
 Accuracy (`make accuracy`, the error budget in the accuracy section of `doc/datapath.rst`). The
 fixed-point stages add less than -62 dB of error against the floating-point chain on the same samples
