@@ -693,6 +693,10 @@ with hysteresis and the trial of each cut, at the reset values of ``TRIM_PACE`` 
        803f), and the trial takes the cut back at count 18,464 because the MSE of one polarization
        rose by more than 1/8, so no bank is trimmed in the window
      - 35 %, missed
+   * - ``power-enable``
+     - 7.7 % of cycles with fixed taps, 16.3 % in CMA and 8.7 % in tracking, flop-weighted over the
+       clock gates
+     - 30 %, met
    * - ``power-gating``
      - No register changed in the nine units during three idle periods. The last register change
        of a symbol-rate unit comes 47 cycles after the close (``valid_r`` of ``hd_slicer``), 17

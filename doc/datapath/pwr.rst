@@ -79,7 +79,8 @@ close. With the decision-feedback section in the path, the last register change
 of a symbol-rate unit comes 47 cycles after the close (``valid_r`` of
 ``hd_slicer``), so the 64 drain cycles leave a margin of 17 cycles.
 ``make power-gating`` measures this in every idle period and fails when a
-change comes at or after the edge at which the enables fall. ``PWR_DRAIN_CYCLES`` and ``PWR_WAKE_CYCLES`` are in
+change comes at or after the edge at which the enables fall.
+``PWR_DRAIN_CYCLES`` and ``PWR_WAKE_CYCLES`` are in
 ``hd_pkg``. Entry takes the time to the next pair boundary plus 67 cycles from
 the ``CTRL`` write, and the exit takes 19 cycles plus the time to the next pair
 boundary.
