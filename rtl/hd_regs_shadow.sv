@@ -64,7 +64,9 @@ module hd_regs_shadow
   localparam int SH_ACQ_DISP_GEAR = 51;
   localparam int SH_CAR_TRACK = 54;
   localparam int SH_CAR_KF_LOW = 55;
-  localparam int NSHADOW = 56;
+  localparam int SH_RESTORE_THRESH = 56;
+  localparam int SH_TRIM_PACE = 57;
+  localparam int NSHADOW = 58;
   localparam int SH_INDEX_W = $clog2(NSHADOW);
 
   // Field positions
@@ -134,6 +136,9 @@ module hd_regs_shadow
   localparam int PWR_CTRL_TRIM_EN_LSB = 0;
   localparam int PWR_CTRL_AGC_FREEZE_LOCKED_LSB = 1;
   localparam int PWR_CTRL_RETRIM_WINDOWS_LSB = 8;
+  localparam int TRIM_PACE_HOLD_LSB = 0;
+  localparam int TRIM_PACE_STEP_LSB = 8;
+  localparam int TRIM_PACE_RISE_LSB = 16;
 
   localparam int STEP_MANT_W = 4;
   localparam int STEP_SHIFT_W = 5;
@@ -234,6 +239,10 @@ module hd_regs_shadow
     c.pwr.release_mse = 24'd32768;
     c.pwr.probe_interval = 24'd65536;
     c.pwr.retrim_windows = 4'd4;
+    c.pwr.restore_thresh = 24'd256;
+    c.pwr.trim_hold = 4'd2;
+    c.pwr.trim_step = 4'd0;
+    c.pwr.trim_rise = 3'd0;
     return c;
   endfunction
 
@@ -390,6 +399,12 @@ module hd_regs_shadow
       SH_TRIM_THRESH: w[23:0] = c.pwr.trim_thresh;
       SH_RELEASE_MSE: w[23:0] = c.pwr.release_mse;
       SH_PROBE_INTERVAL: w[23:0] = c.pwr.probe_interval;
+      SH_RESTORE_THRESH: w[23:0] = c.pwr.restore_thresh;
+      SH_TRIM_PACE: begin
+        w[TRIM_PACE_HOLD_LSB+:4] = c.pwr.trim_hold;
+        w[TRIM_PACE_STEP_LSB+:4] = c.pwr.trim_step;
+        w[TRIM_PACE_RISE_LSB+:3] = c.pwr.trim_rise;
+      end
       SH_AGC_TRACK: w[3:0] = c.front.agc_step_track;
       SH_TIM_NARROW_STEPS: w[3:0] = c.timing.narrow_steps;
       SH_TIM_NARROW_PERIOD: w[15:0] = c.timing.narrow_period;
@@ -550,6 +565,12 @@ module hd_regs_shadow
       SH_TRIM_THRESH: c.pwr.trim_thresh = w[23:0];
       SH_RELEASE_MSE: c.pwr.release_mse = w[23:0];
       SH_PROBE_INTERVAL: c.pwr.probe_interval = w[23:0];
+      SH_RESTORE_THRESH: c.pwr.restore_thresh = w[23:0];
+      SH_TRIM_PACE: begin
+        c.pwr.trim_hold = w[TRIM_PACE_HOLD_LSB+:4];
+        c.pwr.trim_step = w[TRIM_PACE_STEP_LSB+:4];
+        c.pwr.trim_rise = w[TRIM_PACE_RISE_LSB+:3];
+      end
       SH_AGC_TRACK: c.front.agc_step_track = w[3:0];
       SH_TIM_NARROW_STEPS: c.timing.narrow_steps = w[3:0];
       SH_TIM_NARROW_PERIOD: c.timing.narrow_period = w[15:0];
@@ -621,6 +642,8 @@ module hd_regs_shadow
       REG_TRIM_THRESH: index = SH_INDEX_W'(SH_TRIM_THRESH);
       REG_RELEASE_MSE: index = SH_INDEX_W'(SH_RELEASE_MSE);
       REG_PROBE_INTERVAL: index = SH_INDEX_W'(SH_PROBE_INTERVAL);
+      REG_RESTORE_THRESH: index = SH_INDEX_W'(SH_RESTORE_THRESH);
+      REG_TRIM_PACE: index = SH_INDEX_W'(SH_TRIM_PACE);
       REG_AGC_TRACK: index = SH_INDEX_W'(SH_AGC_TRACK);
       REG_TIM_NARROW_STEPS: index = SH_INDEX_W'(SH_TIM_NARROW_STEPS);
       REG_TIM_NARROW_PERIOD: index = SH_INDEX_W'(SH_TIM_NARROW_PERIOD);

@@ -33,7 +33,7 @@ SystemVerilog for the ASAP7 flow.
 | Slicer | Gray-mapped square QAM from 4 to 4,096 points, exact max-log LLRs by index arithmetic on six time-shared lanes, 6-bit LLRs with sign equal to the decision |
 | Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list with a centre gain measured in the first whitening, lock, loss and hand-off thresholds scaled to the committed order, CMA step gears and pull-in, pre-hand-off and tracking carrier gain sets chosen per state, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
 | Monitor | MER per polarization in 1/256 dB, 4,096-symbol constellation capture at four points, coherent tap snapshot of the equalizer and feedback taps that holds updates for 72 slots (12 in the small build) |
-| Power | Unit and bank clock enables, idle mode that drains the pipelines and then stops every datapath clock including the front end and timing unit, gates that open during reset, trimming of outer banks with restore on MSE, restart and probe |
+| Power | Unit and bank clock enables, idle mode that drains the pipelines and then stops every datapath clock including the front end and timing unit, gates that open during reset, trimming of outer banks from both ends after a hold count, a trial of every cut that takes it back when the MSE rises after it, regrowth at an edge whose energy rises, restore on an MSE rise over the level of the first trim, on restart and on probe, trimming stepped bit-exact in the model |
 | Output | 2,048-symbol elastic buffer per polarization, prefetch FIFO, one beat per clock, full 32-bit symbol count, order, lock and gap flags in TUSER |
 | Control | APB4 register map with shadow copies committed at a symbol count, interrupts, 44 saturating counters, capture window |
 | Builds | Large (two polarizations, 64 taps, 4096-QAM) and small (one polarization, 32 taps, 1024-QAM) from one package |
@@ -149,7 +149,7 @@ its small-build twin. Each was applied to a copy and killed by the new case (`py
 scripts/mutants.py run --table dv/mutants.tsv <id> --test <case>`), which took 19 to 60 CPU-seconds per
 mutant against 208 for M01 on its large case. M43 survives the small case and keeps its large one.
 The stage was not run again after this change, and M66 and M79 still build the large top-level
-testbench.
+testbench. M89 (on the trial of a trimming cut in `hd_pwr`) was added after that run. It and the two moved rows of `hd_pwr` (M36, M47) are killed by `test_pwr.py` (`python3 scripts/mutants.py run --table dv/mutants.tsv M89 M36 M47`), while the whole stage was not run again.
 
 Accuracy (`make accuracy`, the error budget in the accuracy section of `doc/datapath.rst`). The
 fixed-point stages add less than -62 dB of error against the floating-point chain on the same samples
@@ -304,23 +304,65 @@ would miss the read of slot n + `D_ADAPT` - 1 at 47 cycles. The carrier unit the
 section output back as it leaves the section, the source reaches the engine at 35 cycles and its CMA
 term is queued before the error arrives, and `D_ADAPT` stays at 12.
 
-Power, at 16-QAM, Es/N0 30 dB and -20 dB cross-polar coupling, measured in the previous release
-with the same trimming rule and the same data on H and V (not run again):
+Power, at 16-QAM, Es/N0 30 dB and -20 dB cross-polar coupling, with the trimming rule of this
+release at the reset values of `TRIM_PACE` and `RESTORE_THRESH`, `TRIM_THRESH` 32 and `RELEASE_MSE`
+32,768, and different data on H and V:
 
 | Target | Run | Measured | Target |
 |---|---|---|---|
-| `make power-toggle` | Flop toggles per symbol in tracking with update decimation 8 against CMA, 110 Mbaud, 20,000 symbols, flat channel (50 of 64 banks trimmed) | 31.3 % | at most 35 % |
-| `make power-toggle` | The same on a two-ray channel | 65.1 % (missed) | at most 35 % |
-| `make power-enable` | Cycles with datapath enables high at 28 Mbaud, flop-weighted: fixed taps, CMA, tracking | 13.9 %, 20.9 %, 9.5 % | at most 30 % |
-| `make power-gating` | Registers of `hd_front`, `hd_timing`, `hd_feq`, `hd_adapt`, `hd_carrier`, `hd_slicer`, `hd_acq` and `hd_mon` that change during three idle periods | none | none |
+| `make power-toggle` | Flop toggles per symbol in tracking with update decimation 8 against CMA, 110 Mbaud, 20,000 symbols, flat channel (50 of 64 banks trimmed from count 10,272, before the window, never restored or taken back) | 45.1 % (missed) | at most 35 % |
+| `make power-toggle` | The same on a two-ray channel (42 of 64 banks trimmed at count 16,416 and taken back by the trial at 18,464, before the window, so no bank is trimmed in it) | 60.7 % (missed) | at most 35 % |
+| `make power-enable` | Cycles with datapath enables high at 28 Mbaud, flop-weighted: fixed taps, CMA, tracking | 7.7 %, 16.3 %, 8.7 % | at most 30 % |
+| `make power-gating` | Registers of `hd_front`, `hd_timing`, `hd_feq`, `hd_adapt`, `hd_carrier`, `hd_dfe`, `hd_slicer`, `hd_acq` and `hd_mon` that change during three idle periods | none | none |
+| `make power-gating` | Cycles from the close of the source to the last register change of a symbol-rate unit, against the 64 drain cycles | 47 (`valid_r` of `hd_slicer`), a margin of 17 | below 64 |
 
 The toggle counts come from a Verilator VCD of every flop of the elaborated netlist, streamed through
-a pipe into a counter (`scripts/vcd_toggles.c`), so no dump is kept. `test_pwr_top.py` covers design
-review R2: after the cross banks are trimmed, a rain fade that raises the coupling from -45 to -20 dB
-restores every bank within 566 symbols, and the MER returns to within 1 dB with no restart and no loss
-of lock. `test_idle_top.py` runs eight idle periods at 110 and 28 Mbaud with every output beat
-bit-exact with the model, every unit enable checked against the idle state table in every cycle, and
-a hard and a software reset in idle mode.
+a pipe into a counter (`scripts/vcd_toggles.c`), so no dump is kept. Toggles per symbol by unit on
+the flat channel (`make power-toggle`):
+
+| Unit | CMA | Tracking | Tracking against the whole of CMA |
+|---|---|---|---|
+| `hd_feq` | 13,418 | 6,551 | 12.2 % |
+| `hd_adapt` | 23,800 | 1,405 | 2.6 % |
+| `hd_timing` | 4,804 | 4,811 | 9.0 % |
+| `hd_front` (two) | 4,332 | 4,338 | 8.1 % |
+| `hd_acq` | 3,080 | 3,029 | 5.7 % |
+| `hd_slicer` | 1,802 | 1,735 | 3.2 % |
+| `hd_carrier` | 1,584 | 1,588 | 3.0 % |
+| `hd_dfe` | 375 | 378 | 0.7 % |
+| `hd_mon`, `hd_out`, `hd_regs`, `hd_pwr` | 358 | 335 | 0.6 % |
+| All | 53,553 | 24,171 | 45.1 % |
+
+The units that do not depend on the trimmed banks make 16,215 toggles per symbol in tracking, 30.3 %
+of CMA on their own, and the filter still makes 48.8 % of its own CMA toggles with 14 banks on. On
+the two-ray channel the trial takes the only cut back, so the filter keeps 98.1 % of its CMA toggles
+and the whole is 32,550 against 53,629. With the trial judged on the larger MSE at 1.25 times (the
+first commit of this rule) the same cut stayed, 22 banks ran and the two-ray figure was 48.1 %. The
+best figure, 45.1 % on the flat channel, misses 35 % (see known issues). `doc/verification.rst` gives
+the two-ray column.
+
+`test_pwr_top.py` covers design review R2. The cross banks are trimmed at count 10,272, and a rain
+fade at count 10,730 raises the coupling from -45 to -20 dB and adds a -20 dB echo. The MSE rise
+restores every bank 566 symbols after the fade, with no restart and no loss of lock. The retrim at
+count 17,440 leaves banks 6 to 11 of the direct paths and banks 7 and 8 of the cross paths
+(`f03f fe7f fe7f f03f`). Two windows later the MSE of H has risen by 17 % over its value at the cut
+while the larger MSE of V has risen by 8 %, so the trial takes the cut back at count 19,488. The MER
+then ends at 28.16 and 28.39 dB against 28.32 and 28.46 dB before the fade, and every one of the
+75,034 beats and all four trim mask changes match the model.
+
+Before the merge with the tracking changes of this release, the same retrim left V 1.49 dB below its
+MER before the fade. No bank stayed trimmed or regrew late there either: the restore on the MSE rise
+fired, and the loss came from the retrim itself. Each cross bank it cut lies below `TRIM_THRESH`, but
+together they still cancel part of the -20 dB term. The rule of the release before (restore above
+`RELEASE_MSE` alone, every low bank cut at once) has no way back from such a cut short of the MSE
+passing `RELEASE_MSE`, and it was not stepped on the input of this run. With the tracking changes alone and a trial judged
+on the larger MSE of the two polarizations at 1.25 times its value, the cut stayed and the MER ended
+0.84 and 0.70 dB below, because the cleaner polarization's rise was hidden. The trial now judges each
+polarization against its own MSE at the cut, at 1.125 times at the reset `TRIM_PACE.RISE` of 0.
+
+`test_idle_top.py` runs eight idle periods at 110 and 28
+Mbaud with every output beat bit-exact with the model, every unit enable checked against the idle
+state table in every cycle, and a hard and a software reset in idle mode.
 
 Synthesis on ASAP7 at the slow corner and 2,083 ps (`make synth`). The integrated large build with
 the decision-feedback section (`make synth UNIT=hd_top`, 2 h 4 min and 7.2 GB on a shared machine,
@@ -350,7 +392,9 @@ that run:
 | hd_out (both) | 3,994 and 8 RAM macros |
 
 `doc/synthesis.rst` gives the cells of every unit. The units synthesized alone (`hd_regs`, `hd_feq`,
-`hd_dfe` and `hd_carrier` in this release, the others earlier):
+`hd_dfe`, `hd_carrier` and `hd_adapt_energy` in this release, the others earlier). `hd_feq` now also
+presents the tap of each bank for the phase to the energy walk, and it was not synthesized again after
+that change:
 
 | Unit | Cells | Worst setup slack (ps) |
 |---|---|---|
@@ -365,7 +409,7 @@ that run:
 | hd_dfe (both polarizations) | 220,307 | 110.8 |
 | hd_adapt_lane (one of 64) | 8,893 | 85 (from an input port) |
 | hd_adapt_err | 33,432 | 625 |
-| hd_adapt_energy | 12,868 | 621 |
+| hd_adapt_energy | 7,355 | 839 |
 | hd_out | 1,996 and 3 RAM macros | 342 |
 
 Layout (`make pnr UNIT=...`) with the port delays referenced to the clock tree, every net routed and
@@ -417,8 +461,13 @@ with 2,994 beats equal to the model.
 | Two-ray 256-QAM with host-forced WHITEN, CMA, SAG, DD misses the symbol error limit (`test_adapt_top.py::test_echo_256qam_converges`, slow, expected failure) | With the direct path and the echo, DD reaches 27.49/27.33 dB, equal to the floating-point chain, with 2.09 %/2.34 % symbol errors against the 1 % the test asks, and 120,034 beats bit-exact. The short CI version (`test_mode_sequence_bit_exact`) is bit-exact |
 | `test_adapt_top.py::test_small_cma_then_dd` expected failure | After CMA and DD at 1024-QAM and 35 dB the MER against the transmitted symbols is 24.1 dB, 6.6 dB below the 30.7 dB Wiener bound of the run, and the floating-point chain reaches 24.3 dB. Most decisions are wrong at that MER, so DD does not improve on CMA. The MER against the decisions reads 29.8 dB, because the slicer hides the errors that cross a decision boundary |
 | Frequency detector capture at 1024- and 4096-QAM | In the model a 1 % offset is not pulled in within 60,000 symbols at 42 dB, because only the inner rings stand clear of the noise |
-| Power toggle target missed on the two-ray channel (`make power-toggle`, 65.1 % against 35 %) | Each trimming pass raises the MSE above `RELEASE_MSE`, so every bank is restored one window later. Trimming with hysteresis and an energy budget per pass was built and kept out of this release, because it left the rain-fade MER 1.5 dB below its value before the fade (the test allows 1 dB) and trimmed no bank on the two-ray channel (80.5 %) |
-| Trimming is not in the model | `test_pwr_top.py::test_rain_fade_restores_cross_banks` compares beats with the model only up to the first trim |
+| Power toggle target missed on both channels (`make power-toggle`, 45.1 % flat, the best figure, and 60.7 % two-ray against 35 %) | On the two-ray channel the trial takes back the cut of 42 banks, because the MSE of one polarization rises by more than 1/8 after it, and the trial share cannot be set looser than 1/8 (it follows `TRIM_PACE.RISE`, whose smallest value is 0). With the 50 banks of the flat channel trimmed and no restore in the window, the units that trimming does not reach make 30.3 % of the CMA toggles on their own (16,215 per symbol, 9.0 % in `hd_timing`, 8.1 % in the two front ends and 5.7 % in `hd_acq`), and `hd_feq` stays at 48.8 % of its own CMA toggles (12.2 % of the CMA whole). Reaching 35 % needs fewer toggles in those units in tracking (for example a delay line written in place instead of shifted, or the acquisition metrics other than the MSE stopped in LOCKED), which is not built |
+| After a cut is taken back, no bank is trimmed until the next restore | In the rain-fade case every bank stays on from count 19,488 to the end, because the test sets `PROBE_INTERVAL` to its largest value. At the reset `PROBE_INTERVAL` of 65,536 symbols trimming starts again after the next probe, and a cut that costs MER again is taken back again after two windows. The toggle cost of a taken-back cut was not measured, and the trial may also take back a cut on a window whose MSE rises for another reason |
+| `hd_adapt_energy` is 7,355 cells, not a few thousand | The walk now takes the filter's per-phase tap of each bank and chooses one bank of 64 (12,868 cells before). What is left is mostly the 64 bank registers of 24 bits (1,536 flops) and the squarer (1,633 cells) |
+| `hd_pwr` was not synthesized or laid out again with the trimming rule of this release | The figures above (5,445 cells alone, 5,452 in `hd_top`, 6,809 after layout) are of the earlier rule. The new rule adds 348 flop bits (eight 24-bit edge bases, eight 4-bit hold counts, the 24-bit base, the 64-bit last cut, the 24-bit MSE at the cut and the trial state) and the comparators of the edge energies |
+| `hd_feq` was not synthesized again after it started to present `o_phase_taps` | The selection it presents is the one its lanes already used |
+| Mutant M83 moved to the new bank selection loop of `hd_adapt_energy` (`i <= NWALK`) and was not run | Its kill by `test_energy_walk[large]` is not shown on the new line |
+| Trimming decisions in the model are exact only when the MSE windows end on counts with n mod 64 = 63 | The model hands a window to the trimming state at the end of slot e + 32, as `doc/datapath/pwr.rst` states |
 | The chain model runs the closed loop again for every edge of the sequencer's tracking flag | The front end and the timing unit take the flag, so `chain.run` with the sequencer reruns the sample-rate units and the closed loop until the cycles of the edges settle. A pass stops within 1,024 symbols of a new edge, so a run with one lock costs about one extra pass up to the lock, and a run that locks and loses lock several times costs more |
 | Top-level runs that are compared bit for bit through a long stretch of narrowing are few | `test_acq_iid_lock` compares 12,000 symbols and locks at 8,224, so it covers the first narrowing step only. `test_acq_fail_holdoff_and_retry` ends about 15 symbols after its lock. `test_pwr_top.py::test_idle_stops_every_clock_and_relocks` compares 9,214 symbols per polarization through a lock, an idle period that leaves LOCKED and a new lock at 13,344, so it covers both edges of the flag with idle mode. The unit test `test_timing.py::test_narrowing` checks every step and the return to the acquisition gains. The other tests that run the sequencer into LOCKED (`test_acq_top.py`, `test_carrier_top.py`, `test_dfe_top.py`, `test_idle_top.py` and others) were not run on this change |
 | `hd_front` and `hd_timing` were not synthesized again | The lower bound of the NCO increment adds a 35-bit compare beside the existing upper one, and the narrowing adds two small shift adders in front of the gain registers. Their slack at 480 MHz is not measured |
@@ -437,7 +486,6 @@ with 2,994 beats equal to the model.
 | `TAG_FLIGHT` in `dv/tb/hd_cover_regs.sv` is set by hand (46) | `test_srst_in_commit_flight` now reads it and fails when the measured flight of a commit tag is longer, so bins cannot go missing silently, but the number must be raised by hand when the flight grows |
 | `make mutants` run alone does not check that each row's test passes without the mutant | In `.ci/run` the mutant stage runs only after `make test` passed |
 | The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24. With the CMA gears in the sequencer it passed in 447 s (`python3 formal/run.py hd_acq_bound --jobs 2`, its cover task beside it, load 22 to 25) |
-| The idle drain of `hd_pwr` was not rechecked for the section's 8 extra cycles | `test_idle_top.py` passes with every beat bit-exact, but the margin of the drain count was not measured |
 | The fix of the APB path into the equalizer's tap registers is not confirmed in the integrated block | `make synth UNIT=hd_top` gave -180.9 ps (-232,684 ps in total, before placement) on the sources before the fix, where the tap write enable was decoded from `i_pstrb` in the setup phase and reached the tap flops of all 64 lanes through one unbuffered net. `hd_regs_tap` now registers the write enable and the staged data and issues the write in the access phase. The address flops move only at the end of the access phase, so they hold the written tap in that cycle and need no copy. The tap read after a write and the auto-increment are unchanged and no wait state was added (`test_regs.py::test_regs`). The integrated synthesis has not been run on the change, so the slack of those paths is not measured |
 | Area | The integrated block is 1.82 million cells with the section (`make synth UNIT=hd_top`), of which `hd_adapt` has 719,465 (64 update lanes), `hd_feq` 454,377 and `hd_dfe` 219,986. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not shown in the RTL yet |
 | Only `hd_out` and `hd_pwr` pass layout (`make pnr`), and `hd_regs` missed setup at WC by 6.8 ps before its counter clear was registered | `hd_regs` routed with no DRC and met hold at both corners, but paths from `i_paddr` through the address decode into the clear of the saturation counters missed setup at WC (-103.7 ps in total). The clear is now decoded in the setup phase into a flop and a registered counter index and applied in the access phase, so a clear and an event in one cycle still read 1 (`test_regs.py::test_regs`, `formal/hd_regs_sat.sby`). `make pnr UNIT=hd_regs` has not been run on the change. Before placement the worst path is now the counter read from `i_psel` into `o_prdata` (+111.2 ps, `make synth UNIT=hd_regs`), which the layout has to hold. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
@@ -452,4 +500,3 @@ with 2,994 beats equal to the model.
 | `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
 | The row choice of `INIT_AUTO` weighs the bank energies of both outputs | It assumes that each input port carries more of its own polarization. In a model study near a 45 degree rotation one seed of the H case kept V at its second restart and ended unseparated, a seed that the earlier rule handled |
 | The error budget of `make accuracy` reads lower at the dense orders than in the earlier release | `python3 scripts/accuracy.py --case QAM` gives 32.95 dB bit-true against 36.58 dB floating point at 4096-QAM (phase jitter 124.6 mrad) and 32.43 dB against 33.89 dB for the small build's 1024-QAM row. The commit before this release's changes gives the same 1024-QAM row. The cause was not looked into. The raw DD detector's false lock with the loop delay of 8 symbols is a likely one, not confirmed |
-| Serial bank energies and trimming with hysteresis were built and kept out of this release | The rule (trim after a hold count below `TRIM_THRESH`, regrow above a higher energy, restore all on an MSE rise over the MSE at the first trim) was bit-exact with a new model of trimming, and the energy unit fell to 7,355 cells (`make synth UNIT=hd_adapt_energy`, +839 ps). It left `test_pwr_top.py::test_rain_fade_restores_cross_banks` 1.49 dB below the MER before the fade on V (the test allows 1 dB), and `scripts/power.py toggle` gave 45.1 % flat and 48.2 % two-ray against 35 %. The units that do not depend on the trimmed banks make about 30 % of the CMA toggles on their own, so trimming alone cannot meet the target |
