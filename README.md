@@ -277,6 +277,24 @@ model settings of `make target-acq` are empty. `make target-acq` was not run aga
 change. At 256-QAM it runs the same arithmetic as in the run above, and at 16-QAM (`make
 target-robust`) the section's symbols now also give the CMA term from the section output.
 
+A study of the schedule on the bit-true model (`python3 scripts/acq_target.py study`, two processes)
+shows where the blind schedule stands. With the carrier pinned to the true offset (the integrator
+loaded with the true word, the integral path and the ring detector off), the best schedule found,
+`fast-long` (CMA step gears of 2^-14, 2^-14, 2^-15 and 2^-16 with every dispersion gear at 0x8000,
+hand-off to DD at a slicer MSE of 17,700, `STEP_SAG` 2^-13, `STEP_DD` 2^-14, `T_SAG` and `T_DD`
+30,000), locks 20 of the 40 seeds at symbols 30,752 to 58,400 (median 45,088) with no false window
+(`study --schedule-name fast-long --ideal-carrier`, 18.8 minutes). Of the 15 seeds whose linear bound
+lies above the hand-off threshold, 14 lock and seed 29 misses. Every echo of -2.5 dB or stronger
+misses, echoes 7 to 10 symbols late lock in 2 of 14 seeds, and the nonminimum-phase echo misses. With
+the carrier loop running, the same schedule locks none of 8 seeds, because the frequency words of the
+ring detector bear no relation to the offset. Started with a known residual, the chain locks only
+when the frequency word is within about 200 to 400 of the true one (2^24 per cycle). On the
+floating-point CMA output of 8 seeds (13.97 to 16.49 dB), a fourth-power delay-and-multiply estimator
+at a lag of 8 symbols pulls in within about 15,000 symbols but ends 3.5 to 8.4 % off the offset, and
+only a periodogram of z^4 over 4,096 symbols comes within 20 words (`python3 scripts/acq_target.py
+fd4`, a synthetic rotation of the equalizer output). None of these estimators is in the RTL, and no
+reset value was changed, because no schedule with the carrier loop running was shown to acquire.
+
 The robustness figures in the table are from the previous release, with the section OFF, and were
 made in several runs, each with part of the seeds. With the section in the schedule of this release
 at 16-QAM as well, `python3 scripts/acq_target.py robust --minutes 8` finished 3 seeds of PN period
@@ -391,22 +409,29 @@ that run:
 | hd_pwr | 5,452 |
 | hd_out (both) | 3,994 and 8 RAM macros |
 
+The small build of `hd_top` (`make synth UNIT=hd_top BUILD_DEFINE=HD_SMALL`, 23 minutes, run on the
+sources before this release's changes to `hd_regs`, the CMA source and the trimming) is 512,958
+cells, 38,789 flops, 319 clock gates and five RAM macros, 82,579 square micrometres, and meets
+480 MHz on every path before placement, with a worst setup slack of +135.8 ps.
+
 `doc/synthesis.rst` gives the cells of every unit. The units synthesized alone (`hd_regs`, `hd_feq`,
-`hd_dfe`, `hd_carrier` and `hd_adapt_energy` in this release, the others earlier). `hd_feq` now also
+`hd_front`, `hd_timing`, `hd_acq`, `hd_dfe`, `hd_carrier` and `hd_adapt_energy` in this release, the
+others earlier; `hd_dfe` on its sources before this release's change to the CMA source). `hd_feq` now also
 presents the tap of each bank for the phase to the energy walk, and it was not synthesized again after
 that change:
 
 | Unit | Cells | Worst setup slack (ps) |
 |---|---|---|
 | hd_regs | 27,847 | 111.2 (the counter read path, 134.0 on the sources before the tap write and the counter clear were registered) |
-| hd_front | 25,210 | 884 (before the DC and AGC widening) |
-| hd_timing | 62,545 | 70 |
-| hd_carrier | 113,307 | -267.0 (from `i_meta` through the gain-set lookup), +436.7 register to register |
+| hd_front | 25,266 | 363.6 |
+| hd_timing | 62,038 | 69.6 |
+| hd_acq | 113,274 | 61.2 |
+| hd_carrier | 113,307 | -267.0 (from `i_meta` through the gain-set lookup), +436.7 register to register; 90,576 cells and -127.6 ps before the turn-back of the section output |
 | hd_slicer | 42,795 | 197 |
 | hd_mon | 41,010 | 636 |
 | hd_pwr | 5,445 | 671 |
 | hd_feq (carry-save products) | 446,556 | 758 |
-| hd_dfe (both polarizations) | 220,307 | 110.8 |
+| hd_dfe (both polarizations) | 222,211 | 58.9 |
 | hd_adapt_lane (one of 64) | 8,893 | 85 (from an input port) |
 | hd_adapt_err | 33,432 | 625 |
 | hd_adapt_energy | 7,355 | 839 |
@@ -420,13 +445,15 @@ no router DRC violation:
 | hd_out | 2,558 and 3 RAM macros | 324.2 / 16.4 | 373.6 / 19.2 |
 | hd_pwr | 6,809 | 275.1 / 50.7 | 774.1 / 36.5 |
 | hd_regs | 28,118 | -6.8 / 57.4 (missed, -103.7 ps in total) | 224.6 / 35.4 |
+| hd_front | 24,664 | 234.1 / 21.8 | 325.5 / 21.2 |
 
 `hd_out` and `hd_pwr` took about 45 minutes each and `hd_regs` 86 minutes and 12.9 GB, on a shared
-machine. The die of `hd_pwr` is set by its 1,828 pins. The failing paths of `hd_regs` run from the
+machine. `hd_front` (one instance) took 40 minutes with two threads (`make pnr UNIT=hd_front
+NUM_CORES=2`) at 41 % utilization. The die of `hd_pwr` is set by its 1,828 pins. The failing paths of `hd_regs` run from the
 APB address (`i_paddr`, 833 ps of input delay) into the clear of the saturation counters in
 `hd_regs_sat`. The clear is now decoded from a registered address, and `make synth UNIT=hd_regs`
 finds no path from `i_paddr` into a counter, but the layout has not been run again. No other unit
-has been laid out to the end (see known issues).
+has been laid out to the end, and the units above 40,000 cells are not laid out (see known issues).
 
 Gate level (`make gate`): the synthesized netlists of `hd_out`, `hd_regs`, `hd_pwr` and `hd_mon`
 and the routed netlist of `hd_out` leave reset from X with every control output known. The first
@@ -441,7 +468,7 @@ with 2,994 beats equal to the model.
 
 | Item | Reason |
 |---|---|
-| Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40), with the section OFF and with the section in the schedule of this release | Fifteen seeds have a linear bound above the 24.54 dB hand-off threshold and all 40 a DFE bound above it. With the one-step schedule the float chain brings 17 seeds to the threshold, and every echo of -2.5 dB or stronger or later than 7 symbols stays below it, as does the nonminimum-phase echo. The bit-true chain locks none, with 28 seeds ending in DD, for the reasons below |
+| Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40), with the section OFF and with the section in the schedule of this release | Fifteen seeds have a linear bound above the 24.54 dB hand-off threshold and all 40 a DFE bound above it. With the one-step schedule the float chain brings 17 seeds to the threshold, and every echo of -2.5 dB or stronger or later than 7 symbols stays below it, as does the nonminimum-phase echo. The bit-true chain locks none, with 28 seeds ending in DD, for the reasons below. The best schedule of the model study locks 20 of 40 with the carrier pinned to the true offset and none of 8 with the carrier loop running (see the results above) |
 | The hand-off threshold `ACQ_MSE_DD` is not yet shown to bring 256-QAM to DD in the bit-true chain | SAG stays at an MSE of 17,500 to 20,000 even with the carrier pinned, above the loss threshold of 16,000. Rule 8 now compares with `ACQ_MSE_DD` (reset 20,706 at 256-QAM, 24,576 in `make target-acq`), and the run of `make target-acq` of this release with it locked no seed (see the results above). With the CMA term formed from the section output in the model, the dispersion of z opens after 5,000 to 7,000 symbols of CMA and SAG then stays above an MSE of 17,200, so the sequencer also needs a longer CMA before SAG |
 | The CMA term from the section output (`EQ_CTRL.CMA_Y` at its reset value 0) is shown bit-exact in the RTL but not yet shown to acquire the target's channels | On seed 0, with the schedule forced by the host and the carrier loop open, the model with the term ahead of the section ends CMA, SAG and DD at 13.1, 16.6 and 16.8 dB against 16.5, 22.5 and 26.6 dB in the float budget, and with the term from the section output it reaches 26.5 dB (`python3 scripts/acq_target.py compare`, run before the RTL change). The RTL now forms the term, the gate of SAG and the sequencer's terms from the section output turned back by `hd_carrier_derot`, bit-exact with the model in `test_carrier.py::test_carrier_cma_source`, `test_dfe_top.py` and `test_acq_target_top.py` (seeds 0 and 3 reach DD within 20,000 symbols and do not lock). `make target-acq` and `make target-robust` were not run on this change, and `make formal` and `make mutants` were not run either, although `hd_adapt_err` now keeps 16 control entries, which enlarges the state of `hd_adapt_err_mut.sby`, and the mutant rows of `hd_carrier`, `hd_adapt_err`, `hd_dfe_loop` and `hd_regs_shadow` moved to new line numbers |
 | The top-level tests with the section OFF were run only in part after the source of the CMA term moved | The engine's source now arrives 35 cycles after the slot start instead of 13, and the sequencer's terms 22 cycles later than before, in every run. `test_adapt_top.py`, two cases of `test_acq_top.py` and `test_idle_top.py` were run (see the results). The other cases of `test_acq_top.py`, and `test_pwr_top.py`, `test_carrier_top.py`, `test_acq_schedule_top.py`, `test_accuracy_top.py` and `test_top.py` were not. `test_idle_top.py` passes, but the margin of the idle drain of `hd_pwr` for the later source was not measured |
@@ -470,7 +497,6 @@ with 2,994 beats equal to the model.
 | Trimming decisions in the model are exact only when the MSE windows end on counts with n mod 64 = 63 | The model hands a window to the trimming state at the end of slot e + 32, as `doc/datapath/pwr.rst` states |
 | The chain model runs the closed loop again for every edge of the sequencer's tracking flag | The front end and the timing unit take the flag, so `chain.run` with the sequencer reruns the sample-rate units and the closed loop until the cycles of the edges settle. A pass stops within 1,024 symbols of a new edge, so a run with one lock costs about one extra pass up to the lock, and a run that locks and loses lock several times costs more |
 | Top-level runs that are compared bit for bit through a long stretch of narrowing are few | `test_acq_iid_lock` compares 12,000 symbols and locks at 8,224, so it covers the first narrowing step only. `test_acq_fail_holdoff_and_retry` ends about 15 symbols after its lock. `test_pwr_top.py::test_idle_stops_every_clock_and_relocks` compares 9,214 symbols per polarization through a lock, an idle period that leaves LOCKED and a new lock at 13,344, so it covers both edges of the flag with idle mode. The unit test `test_timing.py::test_narrowing` checks every step and the return to the acquisition gains. The other tests that run the sequencer into LOCKED (`test_acq_top.py`, `test_carrier_top.py`, `test_dfe_top.py`, `test_idle_top.py` and others) were not run on this change |
-| `hd_front` and `hd_timing` were not synthesized again | The lower bound of the NCO increment adds a 35-bit compare beside the existing upper one, and the narrowing adds two small shift adders in front of the gain registers. Their slack at 480 MHz is not measured |
 | The floating-point chain and the error budget of `make accuracy` have no tracking flag | `floatchain.run` models neither the tracking AGC step nor the narrowing, and `make accuracy` gave the same rows before and after this change |
 | The reset values do not acquire: `DFE_CTRL` resets to 0 (every state OFF) and `ACQ_CTRL.SEQ_EN` to 0 (`test_dfe_top.py::test_reset_values_256qam[echo_8]` and `[nonminimum_phase]`, expected failures) | The architecture asks that the reset values acquire the target's channels with no host write. No schedule that does has been found, so the reset values stay as they were |
 | `test_dfe_top.py::test_echo_8_symbols_256qam_locks[full]` and its CI run `[ci]` (expected failures) | With the target's settings written by the host, no lock within 30,000 symbols on a -1 dB echo 8 symbols late: the sequencer is in CMA after two restarts |
@@ -482,7 +508,7 @@ with 2,994 beats equal to the model.
 | The judge rates of the dense orders rest on few runs | The rate of 0.15 at 1024-QAM is about three times the 5.6 % of the small build's run in `test_every_order_dense_decisions`. The rate of 0.5 at 4096-QAM is 2.5 times the 20 % of Gaussian noise at 35.5 dB, the lowest bit-true MER of a 4096-QAM test (`test_4096_accuracy`), and the highest rate measured in a passing run is 8.1 % (`test_bring_up_from_qpsk[4096qam]`, H). 256-QAM stays at 0.5. A locked stretch shorter than 256 beats is aligned together with the beats before it, locked or not, so a short correct lock right after a misconverged stretch can be judged false |
 | The raw DD detector false-locks more often at 4096-QAM with the loop delay of 8 symbols | In the carrier unit's phase-noise case the model gives 40.3/25.1, 40.4/33.9 and 32.5/37.1 dB on three seeds without `DD_WEIGHT`. The case now runs with `DD_WEIGHT` set (40.10/40.05 dB in the RTL) |
 | The CMA error multiply of `hd_dfe_err` takes the whole sample and splits it inside the function | Passing the 8-bit halves as arguments gave a sign-extended low half in the small-build simulation (Verilator 5.052). Other places that pass a slice into a function and zero-extend it there have not been searched |
-| `make synth UNIT=hd_dfe` figures predate the last two changes of the section | The leak shift fix of `hd_dfe_store` and the CMA multiply of `hd_dfe_err` were not synthesized again |
+| `hd_dfe` was synthesized on the sources before the CMA source moved | `make synth UNIT=hd_dfe` gives 222,211 cells and +58.9 ps with the leak shift fix and the CMA multiply of this release. The CMA source then added the section output to the ports of `hd_dfe`, and the unit was not synthesized again |
 | `TAG_FLIGHT` in `dv/tb/hd_cover_regs.sv` is set by hand (46) | `test_srst_in_commit_flight` now reads it and fails when the measured flight of a commit tag is longer, so bins cannot go missing silently, but the number must be raised by hand when the flight grows |
 | `make mutants` run alone does not check that each row's test passes without the mutant | In `.ci/run` the mutant stage runs only after `make test` passed |
 | The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24. With the CMA gears in the sequencer it passed in 447 s (`python3 formal/run.py hd_acq_bound --jobs 2`, its cover task beside it, load 22 to 25) |
