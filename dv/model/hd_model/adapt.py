@@ -1,5 +1,7 @@
 """Tap store and restart initialization"""
 
+from dataclasses import dataclass
+
 import numpy as np
 
 from .fixed import TAP_W_MAX, join_complex, split_complex
@@ -158,6 +160,26 @@ ACC_MAX = (1 << 29) - 1
 EPS_MIN = -(1 << 17)
 EPS_MAX = (1 << 17) - 1
 ENERGY_SHIFT = 14
+PROD_SHIFT = 8
+
+
+@dataclass(frozen=True)
+class LaneWidths:
+    """Widths of the update lane: scaled error, regressor sample, gradient term D and the extra fraction
+    bits of the accumulator.
+
+    A narrower width drops low bits and keeps the range. The error is rounded at the coarser step, the
+    regressor is truncated, and D is rounded to the accumulator LSB times 2^(27 - product)."""
+
+    eps: int = 18
+    data: int = 16
+    product: int = 27
+    fraction: int = EXTRA_BITS
+
+    def cuts(self):
+        """Bits dropped from the error, the regressor, D above the accumulator LSB and the fraction."""
+        return 18 - self.eps, 16 - self.data, 27 - self.product, EXTRA_BITS - self.fraction
+
 
 
 def _pair(value):
@@ -192,15 +214,17 @@ def mode_error(mode, y, err, order):
     return np.zeros_like(y_re), np.zeros_like(y_im)
 
 
-def scale_error(e, step):
-    """Scaled error sat18(floor((e * mant * 2^16 + h) / 2^shift)); step is (shift, mant)."""
-    shift, mant = int(step[0]), int(step[1])
+def scale_error(e, step, drop=0):
+    """Scaled error sat18(floor((e * mant * 2^16 + h) / 2^shift)); step is (shift, mant).
+
+    drop rounds the error at 2^drop instead and clamps it to the same range in 18 - drop bits."""
+    shift, mant = int(step[0]) + int(drop), int(step[1])
     half = (1 << (shift - 1)) if shift > 0 else 0
     out = []
     flags = []
     for part in _pair(e):
         value = (part * mant * (1 << 16) + half) >> shift
-        clamped = np.clip(value, EPS_MIN, EPS_MAX)
+        clamped = np.clip(value, EPS_MIN >> drop, EPS_MAX >> drop)
         out.append(clamped)
         flags.append(clamped != value)
     return out[0], out[1], flags[0] | flags[1]
@@ -226,9 +250,14 @@ def _path_masks(spec, freeze, trim, whiten, center):
     return keep, zero
 
 
-def update_taps(acc, eps, reg, *, leak_shift, freeze, trim=None, whiten=False, center=None, build="large"):
-    """One update slot of every path; returns (new_acc, sat per path)."""
+def update_taps(acc, eps, reg, *, leak_shift, freeze, trim=None, whiten=False, center=None, build="large",
+                widths=None):
+    """One update slot of every path; returns (new_acc, sat per path).
+
+    widths: LaneWidths of a narrower lane, with eps already scaled by scale_error at its drop. The
+    accumulator keeps its units, and its low bits below the cut fraction stay zero."""
     spec = get_build(build)
+    eps_cut, data_cut, product_cut, fraction_cut = (widths or LaneWidths()).cuts()
     a_re, a_im = _pair(acc)
     e_re, e_im = _pair(eps)
     x_re, x_im = _pair(reg)
@@ -239,19 +268,29 @@ def update_taps(acc, eps, reg, *, leak_shift, freeze, trim=None, whiten=False, c
     # Form the gradient term of every tap
     er = e_re[out][:, None]
     ei = e_im[out][:, None]
-    xr = x_re[src]
-    xi = x_im[src]
-    d_re = (er * xr + ei * xi + (1 << 7)) >> 8
-    d_im = (ei * xr - er * xi + (1 << 7)) >> 8
+    xr = x_re[src] >> data_cut
+    xi = x_im[src] >> data_cut
+    sum_re = er * xr + ei * xi
+    sum_im = ei * xr - er * xi
+    shift = PROD_SHIFT - eps_cut - data_cut + product_cut + fraction_cut
+    if shift > 0:
+        sum_re = (sum_re + (1 << (shift - 1))) >> shift
+        sum_im = (sum_im + (1 << (shift - 1))) >> shift
+    else:
+        sum_re = sum_re << -shift
+        sum_im = sum_im << -shift
+    d_re = sum_re << (product_cut + fraction_cut)
+    d_im = sum_im << (product_cut + fraction_cut)
 
     # Leak and saturate
     leak = int(leak_shift)
-    l_re = (a_re >> leak) if leak > 0 else 0
-    l_im = (a_im >> leak) if leak > 0 else 0
+    l_re = ((a_re >> fraction_cut >> leak) << fraction_cut) if leak > 0 else 0
+    l_im = ((a_im >> fraction_cut >> leak) << fraction_cut) if leak > 0 else 0
     raw_re = a_re - l_re - d_re
     raw_im = a_im - l_im - d_im
-    new_re = np.clip(raw_re, ACC_MIN, ACC_MAX)
-    new_im = np.clip(raw_im, ACC_MIN, ACC_MAX)
+    top = (ACC_MAX >> fraction_cut) << fraction_cut
+    new_re = np.clip(raw_re, ACC_MIN, top)
+    new_im = np.clip(raw_im, ACC_MIN, top)
     clamped = (new_re != raw_re) | (new_im != raw_im)
 
     # Apply whitening, trim and freeze
@@ -289,8 +328,9 @@ class AdaptEngine:
 
     _energy_type = np.int64
 
-    def __init__(self, build="large", acc=None):
+    def __init__(self, build="large", acc=None, widths=None):
         self.spec = get_build(build)
+        self.widths = widths or LaneWidths()
         shape = (self.spec.npath, self.spec.ntaps)
         if acc is None:
             acc = (np.zeros(shape, np.int64), np.zeros(shape, np.int64))
@@ -315,12 +355,12 @@ class AdaptEngine:
     # Arithmetic, replaced by the floating-point engine
     def _error(self, mode, y, err, order, step):
         e = mode_error(mode, y, err, order)
-        eps_re, eps_im, sat = scale_error(e, step)
+        eps_re, eps_im, sat = scale_error(e, step, self.widths.cuts()[0])
         return (eps_re, eps_im), sat
 
     def _update(self, eps, reg, cfg, trim, whiten):
         return update_taps(self.acc, eps, reg, leak_shift=cfg["leak_shift"], freeze=cfg["freeze"], trim=trim,
-                           whiten=whiten, center=self.center, build=self.spec)
+                           whiten=whiten, center=self.center, build=self.spec, widths=self.widths)
 
     def _restart_rows(self, init, center, gain=(1, 1)):
         """Restart write from the taps read in this slot; rows not written keep their extra bits."""
@@ -421,7 +461,7 @@ class FloatEngine(AdaptEngine):
     Taps and accumulators keep the units of the bit-true engine (a unit tap is 2^27).
     """
 
-    def __init__(self, build="large", acc=None):
+    def __init__(self, build="large", acc=None, widths=None):
         super().__init__(build, acc)
         self.acc = tuple(np.asarray(part, float) for part in self.acc)
 

@@ -168,7 +168,7 @@ def sample_units(re, im, valid, cfg_sets, spec, power, track_edges):
 
 
 def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(), keep=(), sequencer=False,
-        power=None, until=None, track=()):
+        power=None, until=None, track=(), lane_widths=None):
     """Whole chain, input samples to output beats per polarization.
 
     re, im, valid: arrays (NPOL, nsamples) of the input samples in every cycle after the datapath
@@ -196,6 +196,7 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     until: with the closed loop, a function of (symbol n, records so far) asked after every symbol
     whose count ends in ten ones; the run ends after n when it returns True, and every per-symbol
     result then stops at n.
+    lane_widths: adapt.LaneWidths of a narrower update lane, for width studies (None for the RTL widths).
     Returns a dict: 'tdata', 'tuser' (lists per polarization of integers), the unit results
     'front', 'timing', 'feq', 'carrier', 'restarts', 'slot_start', 'switch_cycle', and 'adapt'
     (the adaptation records of closed_loop, None without adaptation).
@@ -231,7 +232,7 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
                                              tap_writes, taps, spec, holds, keep, sequencer,
                                              idle=None if power is None else power.step_idle(slot_start),
                                              until=stop if sequencer else until,
-                                             dfe_writes=dfe_tap_writes(actions))
+                                             dfe_writes=dfe_tap_writes(actions), lane_widths=lane_widths)
         seen = track_cycles(engine["track"], slot_start) if sequencer else track_edges
         if seen == track_edges:
             break
@@ -347,7 +348,7 @@ def regressor_pair(streams, n, spec):
 
 
 def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, taps, spec, holds=(), keep=(),
-                sequencer=False, idle=None, until=None, dfe_writes=None):
+                sequencer=False, idle=None, until=None, dfe_writes=None, lane_widths=None):
     """Filter, carrier, decision feedback, slicer and tap updates stepped one symbol at a time.
 
     The error of symbol n updates the taps in the slot of symbol n + D_ADAPT with the regressor of
@@ -386,7 +387,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
 
     base = cfg_sets[0][1]
     start_re, start_im = split_complex(taps)
-    engine = adapt.AdaptEngine(spec, (start_re << adapt.EXTRA_BITS, start_im << adapt.EXTRA_BITS))
+    engine = adapt.AdaptEngine(spec, (start_re << adapt.EXTRA_BITS, start_im << adapt.EXTRA_BITS), lane_widths)
     loop = carrier.Loop({"carrier": base["carrier"], "slicer": base["slicer"]}, spec.npol, spec)
     seq = None
     if sequencer:
