@@ -3,6 +3,7 @@
 
 import argparse
 import sys
+from multiprocessing import Pool
 from pathlib import Path
 
 import numpy as np
@@ -10,7 +11,7 @@ import numpy as np
 ROOT = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
-from hd_model import chain, channel, dfe, floatchain, qam, signal, timing  # noqa: E402
+from hd_model import adapt, chain, channel, dfe, floatchain, qam, signal, timing  # noqa: E402
 from hd_model.params import LEVEL_A, get_build  # noqa: E402
 from test_accuracy_top import ACQUIRE_4096, TRACKING_SCHEDULE  # noqa: E402
 from test_top import Build, centre_taps, run_cfg  # noqa: E402
@@ -581,6 +582,10 @@ def main():
                         help="Wiener linewidth in Hz of the --bit-true-tracking stimulus")
     parser.add_argument("--flag", action="store_true",
                         help="print only the bit-true MER at 4096-QAM with the tracking AGC step and timing narrowing")
+    parser.add_argument("--lane-widths", action="store_true",
+                        help="print only the bit-true MER at 4096-QAM and the DD-LMS convergence at 256-QAM with "
+                             "narrower update lanes (--case selects rows by label)")
+    parser.add_argument("--jobs", type=int, default=1, help="processes of the --lane-widths runs")
     parser.add_argument("--start", type=float, default=None,
                         help="strobe phase of the ideal receiver in symbols, searched for when not given")
     args = parser.parse_args()
@@ -607,6 +612,9 @@ def main():
         return
     if args.flag:
         flag_table(args)
+        return
+    if args.lane_widths:
+        lane_table(args)
         return
     if not args.ladder:
         error_budget(args)
@@ -677,21 +685,32 @@ def tracking_table(args):
         print(f"| {label} | {' | '.join(cells)} |", flush=True)
 
 
-def tracking_bit_true(args):
-    """Print the bit-true and floating-point MER of H at 4096-QAM with every tracking value, over the last third.
+def tracking_run(seed, linewidth=0.0, lane_widths=None):
+    """Stimulus, actions and taps of the bit-true tracking run at 4096-QAM, and the bit-true result.
 
-    Without the sequencer the bit-true chain has no tracking flag, so both chains run DD-LMS and the
-    section in DD mode from TRACK_FROM with the tracking steps as their DD steps, which is the same
-    arithmetic."""
-    ladder = Ladder(args.seed, tracked=True, nsym=TRACKING_SYMBOLS, linewidth=args.linewidth)
+    Without the sequencer the bit-true chain has no tracking flag, so DD-LMS and the section in DD mode
+    run from TRACK_FROM with the tracking steps as their DD steps, which is the same arithmetic."""
+    ladder = Ladder(seed, tracked=True, nsym=TRACKING_SYMBOLS, linewidth=linewidth)
     dd = {"adapt": {"mode": EQ_DD, "step_dd": TRACKING_ADAPT["step_track"], "decim_m1": TRACKING_ADAPT["decim_m1"]},
           "dfe": {"mode_dd": dfe.HARD, "step_hard": TRACKING_DFE["step_track"]}}
     changes = tracking_changes(("front", "timing"), [(TRACK_FROM, dd)])
     actions = [("commit", symbol, change) for symbol, change in changes]
     taps = centre_taps(ladder.build)
+    bit = chain.run(ladder.re, ladder.im, ladder.valid, ladder.cfg, taps, actions=actions, lane_widths=lane_widths)
+    return ladder, actions, taps, bit
+
+
+def bit_true_mer(bit, pol, first):
+    z = bit["carrier"]["z_re"][pol] + 1j * bit["carrier"]["z_im"][pol]
+    d = bit["carrier"]["d_re"][pol] + 1j * bit["carrier"]["d_im"][pol]
+    return mer_db(z[first:], d[first:])
+
+
+def tracking_bit_true(args):
+    """Print the bit-true and floating-point MER of H at 4096-QAM with every tracking value, over the last third."""
     print(f"[accuracy] bit-true chain with the tracking values, seed {args.seed}, linewidth {args.linewidth:g} Hz",
           file=sys.stderr, flush=True)
-    bit = chain.run(ladder.re, ladder.im, ladder.valid, ladder.cfg, taps, actions=actions)
+    ladder, actions, taps, bit = tracking_run(args.seed, args.linewidth)
     print(f"[accuracy] floating-point chain with the tracking values, seed {args.seed}", file=sys.stderr, flush=True)
     flt = floatchain.run(ladder.re, ladder.im, ladder.valid, ladder.cfg, taps, actions=actions,
                          switch_cycle=bit["switch_cycle"])
@@ -699,9 +718,7 @@ def tracking_bit_true(args):
     print("| Polarization | MER bit-true | MER floating point | Difference |")
     print("|---|---|---|---|")
     for pol in range(ladder.spec.npol):
-        z = bit["carrier"]["z_re"][pol] + 1j * bit["carrier"]["z_im"][pol]
-        d = bit["carrier"]["d_re"][pol] + 1j * bit["carrier"]["d_im"][pol]
-        mer_bit = mer_db(z[first:], d[first:])
+        mer_bit = bit_true_mer(bit, pol, first)
         mer_float = mer_db(flt["z"][pol][first:], flt["d"][pol][first:])
         print(f"| {'HV'[pol]} | {mer_bit:.2f} dB | {mer_float:.2f} dB | {mer_bit - mer_float:+.2f} dB |", flush=True)
 
@@ -799,6 +816,112 @@ def switch_table(args):
     print(f"|---|{'---|' * len(SWITCH_VARIANTS)}")
     for rows in zip(*columns):
         print(f"| {rows[0][0]:,} | {' | '.join(f'{value:,.0f}' for _, value in rows)} |", flush=True)
+
+
+# Update lane widths
+
+LANE_FIELDS = (("eps", "Scaled error"), ("data", "Regressor"), ("product", "Gradient term"),
+               ("fraction", "Accumulator fraction"))
+LANE_CUTS = (1, 2, 3, 4)
+
+# Cuts in bits of (error, regressor, gradient term, fraction) run together
+LANE_COMBINATIONS = [(3, 4, 0, 4), (2, 4, 0, 4), (3, 4, 4, 4)]
+
+# DD-LMS convergence at 256-QAM: a post-cursor of -30 dB at 60 degrees put into tap 38 of HH and VV,
+# removed by DD-LMS from CONVERGE_FROM on
+CONVERGE_ORDER = 3
+CONVERGE_ESN0 = 36.0
+CONVERGE_SYMBOLS = 24000
+CONVERGE_FROM = 3000
+CONVERGE_STEP = (1, 15)
+CONVERGE_BUMP = (38, 0.03, 60.0)
+CONVERGE_BLOCK = 500
+CONVERGE_WINDOW = 2000
+CONVERGE_MARGIN = 1.0
+
+
+def lane_rows():
+    """(label, LaneWidths) of the current widths, every single cut and the combinations."""
+    full = adapt.LaneWidths()
+    rows = [("Current widths", full)]
+    for field, label in LANE_FIELDS:
+        for cut in LANE_CUTS:
+            rows.append((f"{label} -{cut}", adapt.LaneWidths(**{field: getattr(full, field) - cut})))
+    for cuts in LANE_COMBINATIONS:
+        fields = {field: getattr(full, field) - cut for (field, _), cut in zip(LANE_FIELDS, cuts)}
+        names = ", ".join(f"{label.lower()} -{cut}" for (_, label), cut in zip(LANE_FIELDS, cuts) if cut)
+        rows.append((f"Together: {names}", adapt.LaneWidths(**fields)))
+    return rows
+
+
+def converge_run(seed, lane_widths):
+    """MER of H at 256-QAM per block of CONVERGE_BLOCK symbols from CONVERGE_FROM, over the first
+    CONVERGE_WINDOW symbols from there, and over the last third of the run."""
+    build = Build("large")
+    re, im, _ = stimulus(build, 110e6, CONVERGE_ORDER, CONVERGE_ESN0, CONVERGE_SYMBOLS, seed)
+    front = {"front": {"agc_target": int(qam.mean_energy(CONVERGE_ORDER))}}
+    cfg = chain._merge(run_cfg(build, 110e6, order=CONVERGE_ORDER), chain._merge(ACQUIRE_4096, front))
+    dd = {"adapt": {"mode": EQ_DD, "step_dd": CONVERGE_STEP}}
+    actions = [("commit", symbol, change) for symbol, change in
+               tracking_changes(("front", "timing"), [(CONVERGE_FROM, dd)])]
+    taps = centre_taps(build)
+    index, level, angle = CONVERGE_BUMP
+    bump = np.round(level * 2 ** 15 * np.exp(1j * np.radians(angle)))
+    taps[0, index] += bump
+    taps[3, index] += bump
+    bit = chain.run(re, im, np.ones_like(re, bool), cfg, taps, actions=actions, lane_widths=lane_widths)
+    z = bit["carrier"]["z_re"][0] + 1j * bit["carrier"]["z_im"][0]
+    d = bit["carrier"]["d_re"][0] + 1j * bit["carrier"]["d_im"][0]
+    blocks = [mer_db(z[first:first + CONVERGE_BLOCK], d[first:first + CONVERGE_BLOCK])
+              for first in range(CONVERGE_FROM, z.size - CONVERGE_BLOCK + 1, CONVERGE_BLOCK)]
+    window = slice(CONVERGE_FROM, CONVERGE_FROM + CONVERGE_WINDOW)
+    return blocks, mer_db(z[window], d[window]), mer_db(z[2 * z.size // 3:], d[2 * z.size // 3:])
+
+
+def lane_job(job):
+    """One run of the lane study: ('track', seed) or ('converge', seed) with the widths."""
+    kind, seed, label, widths = job
+    if kind == "track":
+        result = bit_true_mer(tracking_run(seed, lane_widths=widths)[3], 0, 2 * TRACKING_SYMBOLS // 3)
+        print(f"[accuracy] lane widths: {label}, 4096-QAM seed {seed}: {result:.2f} dB", file=sys.stderr, flush=True)
+    else:
+        result = converge_run(seed, widths)
+        print(f"[accuracy] lane widths: {label}, 256-QAM seed {seed}: {result[1]:.2f} dB, {result[2]:.2f} dB",
+              file=sys.stderr, flush=True)
+    return result
+
+
+def settle_symbols(blocks, level):
+    """Symbols after CONVERGE_FROM until the first block at or above level, None if none is."""
+    for index, mer in enumerate(blocks):
+        if mer >= level:
+            return index * CONVERGE_BLOCK
+    return None
+
+
+def lane_table(args):
+    """Print the bit-true MER at 4096-QAM and the DD-LMS convergence at 256-QAM for narrower update lanes."""
+    seeds = (args.seed, args.seed + 1)
+    rows = [row for row in lane_rows() if row[0] == "Current widths" or args.case in row[0]]
+    jobs = [(kind, seed, label, widths) for label, widths in rows for kind in ("track", "converge")
+            for seed in (seeds if kind == "track" else seeds[:1])]
+    print(f"[accuracy] lane widths: {len(jobs)} runs on {args.jobs} processes", file=sys.stderr, flush=True)
+    with Pool(args.jobs) as pool:
+        results = pool.map(lane_job, jobs, chunksize=1)
+    found = {(job[0], job[1], job[2]): result for job, result in zip(jobs, results)}
+    base = [found["track", seed, "Current widths"] for seed in seeds]
+    level = found["converge", seeds[0], "Current widths"][2] - CONVERGE_MARGIN
+    print(f"| Lane | {' | '.join(f'MER 4096-QAM, seed {seed}' for seed in seeds)} | Loss, mean | "
+          f"MER 256-QAM, first {CONVERGE_WINDOW:,} | MER 256-QAM, last third | Symbols to {level:.2f} dB |")
+    print(f"|---|{'---|' * len(seeds)}---|---|---|---|")
+    for label, _ in rows:
+        mers = [found["track", seed, label] for seed in seeds]
+        loss = np.mean(base) - np.mean(mers)
+        blocks, window, final = found["converge", seeds[0], label]
+        settle = settle_symbols(blocks, level)
+        cells = " | ".join(f"{mer:.2f} dB" for mer in mers)
+        print(f"| {label} | {cells} | {loss:+.2f} dB | {window:.2f} dB | {final:.2f} dB | "
+              f"{'not reached' if settle is None else f'{settle:,}'} |", flush=True)
 
 
 def error_budget(args):

@@ -1037,6 +1037,56 @@ def test_update_taps_against_direct_form(leak):
     report(f"leak shift {leak}: update equals the direct form, clamps per path {clamped}")
 
 
+def narrow_update(acc, e, step, reg, leak, cuts, spec):
+    """Update of a lane narrowed by cuts (error, regressor, gradient term, fraction), in its own units."""
+    eps_cut, data_cut, product_cut, fraction_cut = cuts
+    shift, mant = step
+    scale = shift + eps_cut
+    top = 1 << (17 - eps_cut)
+    eps = [[min(max((int(v) * mant * 2 ** 16 + (2 ** (scale - 1) if scale else 0)) // 2 ** scale, -top), top - 1)
+            for v in part] for part in e]
+    rounding = 8 - eps_cut - data_cut + product_cut + fraction_cut
+    limit = 1 << (29 - fraction_cut)
+    out_re, out_im = acc[0].copy(), acc[1].copy()
+    for q in range(spec.npath):
+        p, src = q // 2, q % 2
+        for k in range(spec.ntaps):
+            a_re, a_im = int(acc[0][q, k]) // 2 ** fraction_cut, int(acc[1][q, k]) // 2 ** fraction_cut
+            xr, xi = int(reg[0][src, k]) // 2 ** data_cut, int(reg[1][src, k]) // 2 ** data_cut
+            er, ei = eps[0][p], eps[1][p]
+            sums = (er * xr + ei * xi, ei * xr - er * xi)
+            if rounding > 0:
+                d_re, d_im = ((value + 2 ** (rounding - 1)) // 2 ** rounding * 2 ** product_cut for value in sums)
+            else:
+                d_re, d_im = (value * 2 ** (product_cut - rounding) for value in sums)
+            raw_re = a_re - (a_re // 2 ** leak if leak else 0) - d_re
+            raw_im = a_im - (a_im // 2 ** leak if leak else 0) - d_im
+            out_re[q, k] = min(max(raw_re, -limit), limit - 1) * 2 ** fraction_cut
+            out_im[q, k] = min(max(raw_im, -limit), limit - 1) * 2 ** fraction_cut
+    return out_re, out_im
+
+
+@pytest.mark.parametrize("cuts", [(1, 0, 0, 0), (0, 3, 0, 0), (0, 0, 2, 0), (0, 0, 0, 4), (2, 3, 1, 4), (4, 4, 0, 0)])
+def test_narrow_lane_against_direct_form(cuts):
+    spec = chain.get_build("large")
+    rng = np.random.default_rng(sum(cuts) + 7)
+    full = adapt.LaneWidths()
+    widths = adapt.LaneWidths(full.eps - cuts[0], full.data - cuts[1], full.product - cuts[2], full.fraction - cuts[3])
+    assert widths.cuts() == cuts
+    grain = 1 << cuts[3]
+    acc = tuple(rng.integers(-(1 << 29) // grain, (1 << 29) // grain, (4, 64)) * grain for _ in range(2))
+    acc[0][0, :4] = (1 << 29) - grain
+    acc[1][3, 8:12] = -(1 << 29)
+    e = (rng.integers(-3000, 3000, 2), rng.integers(-3000, 3000, 2))
+    reg = (rng.integers(-32768, 32768, (2, 64)), rng.integers(-32768, 32768, (2, 64)))
+    for step, leak in (((13, 5), 0), ((18, 1), 3)):
+        eps_re, eps_im, _ = adapt.scale_error(e, step, cuts[0])
+        new, _ = adapt.update_taps(acc, (eps_re, eps_im), reg, leak_shift=leak, freeze=0, build=spec, widths=widths)
+        want_re, want_im = narrow_update(acc, e, step, reg, leak, cuts, spec)
+        assert np.array_equal(new[0], want_re) and np.array_equal(new[1], want_im)
+    report(f"cuts {cuts}: narrowed update equals the direct form")
+
+
 def test_update_freeze_trim_and_whitening_rules():
     spec = chain.get_build("large")
     rng = np.random.default_rng(45)
