@@ -585,6 +585,9 @@ def main():
     parser.add_argument("--lane-widths", action="store_true",
                         help="print only the bit-true MER at 4096-QAM and the DD-LMS convergence at 256-QAM with "
                              "narrower update lanes (--case selects rows by label)")
+    parser.add_argument("--lane-step", type=int, default=None,
+                        help="shift of the equalizer tracking step in the --lane-widths runs at 4096-QAM "
+                             "(mantissa 1, the shift of TRACKING_ADAPT when not given)")
     parser.add_argument("--jobs", type=int, default=1, help="processes of the --lane-widths runs")
     parser.add_argument("--start", type=float, default=None,
                         help="strobe phase of the ideal receiver in symbols, searched for when not given")
@@ -685,13 +688,15 @@ def tracking_table(args):
         print(f"| {label} | {' | '.join(cells)} |", flush=True)
 
 
-def tracking_run(seed, linewidth=0.0, lane_widths=None):
+def tracking_run(seed, linewidth=0.0, lane_widths=None, step=None):
     """Stimulus, actions and taps of the bit-true tracking run at 4096-QAM, and the bit-true result.
+    step replaces the equalizer tracking step (mant, shift).
 
     Without the sequencer the bit-true chain has no tracking flag, so DD-LMS and the section in DD mode
     run from TRACK_FROM with the tracking steps as their DD steps, which is the same arithmetic."""
     ladder = Ladder(seed, tracked=True, nsym=TRACKING_SYMBOLS, linewidth=linewidth)
-    dd = {"adapt": {"mode": EQ_DD, "step_dd": TRACKING_ADAPT["step_track"], "decim_m1": TRACKING_ADAPT["decim_m1"]},
+    step = TRACKING_ADAPT["step_track"] if step is None else step
+    dd = {"adapt": {"mode": EQ_DD, "step_dd": step, "decim_m1": TRACKING_ADAPT["decim_m1"]},
           "dfe": {"mode_dd": dfe.HARD, "step_hard": TRACKING_DFE["step_track"]}}
     changes = tracking_changes(("front", "timing"), [(TRACK_FROM, dd)])
     actions = [("commit", symbol, change) for symbol, change in changes]
@@ -825,7 +830,7 @@ LANE_FIELDS = (("eps", "Scaled error"), ("data", "Regressor"), ("product", "Grad
 LANE_CUTS = (1, 2, 3, 4)
 
 # Cuts in bits of (error, regressor, gradient term, fraction) run together
-LANE_COMBINATIONS = [(3, 4, 0, 4), (2, 4, 0, 4), (3, 4, 4, 4)]
+LANE_COMBINATIONS = [(3, 4, 0, 4), (2, 4, 0, 4), (1, 4, 0, 4), (3, 4, 4, 4)]
 
 # DD-LMS convergence at 256-QAM: a post-cursor of -30 dB at 60 degrees put into tap 38 of HH and VV,
 # removed by DD-LMS from CONVERGE_FROM on
@@ -880,9 +885,9 @@ def converge_run(seed, lane_widths):
 
 def lane_job(job):
     """One run of the lane study: ('track', seed) or ('converge', seed) with the widths."""
-    kind, seed, label, widths = job
+    kind, seed, label, widths, step = job
     if kind == "track":
-        result = bit_true_mer(tracking_run(seed, lane_widths=widths)[3], 0, 2 * TRACKING_SYMBOLS // 3)
+        result = bit_true_mer(tracking_run(seed, lane_widths=widths, step=step)[3], 0, 2 * TRACKING_SYMBOLS // 3)
         print(f"[accuracy] lane widths: {label}, 4096-QAM seed {seed}: {result:.2f} dB", file=sys.stderr, flush=True)
     else:
         result = converge_run(seed, widths)
@@ -903,9 +908,11 @@ def lane_table(args):
     """Print the bit-true MER at 4096-QAM and the DD-LMS convergence at 256-QAM for narrower update lanes."""
     seeds = (args.seed, args.seed + 1)
     rows = [row for row in lane_rows() if row[0] == "Current widths" or args.case in row[0]]
-    jobs = [(kind, seed, label, widths) for label, widths in rows for kind in ("track", "converge")
+    step = TRACKING_ADAPT["step_track"] if args.lane_step is None else (1, args.lane_step)
+    jobs = [(kind, seed, label, widths, step) for label, widths in rows for kind in ("track", "converge")
             for seed in (seeds if kind == "track" else seeds[:1])]
-    print(f"[accuracy] lane widths: {len(jobs)} runs on {args.jobs} processes", file=sys.stderr, flush=True)
+    print(f"[accuracy] lane widths: {len(jobs)} runs on {args.jobs} processes, 4096-QAM tracking step "
+          f"{step[0]} x 2^-{step[1]}", file=sys.stderr, flush=True)
     with Pool(args.jobs) as pool:
         results = pool.map(lane_job, jobs, chunksize=1)
     found = {(job[0], job[1], job[2]): result for job, result in zip(jobs, results)}

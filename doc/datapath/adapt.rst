@@ -226,6 +226,148 @@ eps.im - eps.re need 19 bits and x.re - x.im needs 17. Leakage moves a toward ze
 lies within plus or minus (2^29 + 2^25). It therefore fits in 31 bits before sat30, and a clamp is
 seen as a difference between its two top bits.
 
+Proposed lane widths
+~~~~~~~~~~~~~~~~~~~~
+
+The widths below are proposed and are not yet in the RTL. The RTL, the model's default and every
+figure of the other sections use the widths given above.
+
+The update lanes hold most of the cells of hd_adapt (8,893 cells per lane and 719,465 for the unit in
+the integrated synthesis). Their widths are set by the accuracy at 4096-QAM, where the tracking
+step is smallest. With ``STEP_TRACK`` at mantissa 1 and shift 18 the scaled error is about a quarter
+of the DD error, a few LSB, so its resolution decides the cost of a cut. The regressor and the
+accumulator fraction have bits to spare there. Every cut drops low bits and keeps the range, so the
+clamps of eps and of the taps are unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Current
+     - Proposed
+   * - Scaled error eps
+     - 18 bits
+     - 17 bits, LSB of 2 current LSB
+   * - Radix-4 digits per eps factor
+     - 10
+     - 9
+   * - Regressor sample in the lane
+     - 16 bits
+     - 12 bits, the top bits of x (floor)
+   * - Sum of two products
+     - 35 bits
+     - 30 bits
+   * - Gradient term D
+     - 27 bits
+     - 23 bits
+   * - Tap accumulator
+     - 30 bits, 12 extra fraction bits
+     - 26 bits, 8 extra fraction bits
+
+In units of the narrower accumulator (one LSB is 2^4 LSB of the current one), with x' the regressor
+taken as floor(x / 2^4), the proposed lane computes
+
+    eps = sat17(floor((t * 2^16 + 2^s) / 2^(s+1)))
+    D.re = floor((eps.re * x'.re + eps.im * x'.im + 2^6) / 2^7)
+    D.im = floor((eps.im * x'.re - eps.re * x'.im + 2^6) / 2^7)
+    a'   = sat26(a - L - D)
+
+where sat17 clamps to -2^16 and 2^16 - 1 and sat26 to -2^25 and 2^25 - 1, and L is the leakage of the
+narrower a. D is rounded at the accumulator LSB. A coarser D gains nothing, because with leakage off
+the bits of a below the LSB of D never change, so it costs the same MER as the same cut of the
+fraction and saves fewer cells.
+
+The loss was measured with ``scripts/accuracy.py --lane-widths --jobs 2``. It runs the bit-true
+chain of the tracking case (4096-QAM, 42 dB Es/N0, every tracking value, DD-LMS from symbol 12,000,
+MER of H over the last third of 36,000 symbols) on seeds 3 and 4, with one width cut at a time and
+then together. ``--lane-step 20`` runs the same with ``STEP_TRACK`` at shift 20. The current widths
+give 41.31 dB and 41.09 dB at shift 18, and 41.13 dB and 40.82 dB at shift 20. The loss is the drop
+of the mean MER of the two seeds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cut
+     - 1 bit
+     - 2 bits
+     - 3 bits
+     - 4 bits
+   * - Scaled error
+     - 0.01 dB
+     - 0.01 dB
+     - 0.03 dB
+     - 0.45 dB
+   * - Regressor
+     - 0.00 dB
+     - 0.01 dB
+     - 0.01 dB
+     - 0.01 dB
+   * - Gradient term, below the accumulator LSB
+     - 0.01 dB
+     - 0.01 dB
+     - 0.01 dB
+     - 0.01 dB
+   * - Accumulator fraction
+     - 0.01 dB
+     - 0.01 dB
+     - 0.01 dB
+     - 0.01 dB
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cuts together (error, regressor, fraction)
+     - Loss, shift 18
+     - Loss, shift 20
+   * - 1, 4, 4 (proposed)
+     - 0.01 dB
+     - 0.04 dB
+   * - 2, 4, 4
+     - 0.01 dB
+     - 0.37 dB
+   * - 3, 4, 4
+     - 0.04 dB
+     - 0.57 dB
+   * - 3, 4, 4 and the gradient term 4 bits above the accumulator LSB
+     - 0.70 dB
+     - 0.57 dB
+
+A cut of 3 error bits meets 0.1 dB at shift 18 and removes a second digit row, but it loses 0.57 dB
+when ``STEP_TRACK`` is set to shift 20, a step that the accuracy section lists as a tracking option.
+The proposal therefore cuts one error bit. If you limit ``STEP_TRACK`` to shift 18 or below, the
+cut of 3 bits is the narrower choice.
+
+The same study runs DD-LMS at 256-QAM (36 dB Es/N0, the loops and schedule of the tracking case,
+step mantissa 1 and shift 15 from symbol 3,000) from the matched-filter taps with a post-cursor of
+-30 dB put into tap 38 of HH and VV. Convergence is measured as the symbols from the DD-LMS start
+until the MER of a block of 500 symbols first comes within 1 dB of the final MER of the current
+widths, and as the MER of the first 2,000 symbols. Every cut and combination above gave 1,500
+symbols, 30.61 dB and a final MER of 35.80 dB, the same as the current widths. Without DD-LMS the
+MER stays near 28.8 dB. At this step the scaled error is about twice the DD error, so the check
+shows that the cuts do not slow convergence but is not sensitive to the error resolution.
+
+Cell estimate
+^^^^^^^^^^^^^
+
+The proposed widths have not been synthesized, so the saving is estimated from bit counts. Each of
+the three products of a lane is a radix-4 array of one row per eps digit and one regressor bit per
+column, so its selection cells and the full adders of its carry-save tree scale with digits times
+regressor bits. The proposal gives 9 rows of 14 bits instead of 10 rows of 18 bits, 378 partial
+product bits per lane instead of 540 (30 % fewer), and about 345 full adders instead of 500. The
+sum and carry registers lose 20 flops and the D registers 8. The tap store, leakage, subtraction,
+saturation and tap multiplexers scale with the accumulator width and lose 13 %, including 32 of the
+240 tap flops.
+
+If the product arrays with their registers and final adders make up about 60 % of a lane, the lane
+shrinks by about 23 %, about 2,000 cells, or about 130,000 cells over the 64 lanes of the large
+build. The cut of 3 error bits would give 8 rows (336 bits, 38 % fewer) and about 2,500 cells per
+lane. The recoding of the eps digits and the regressor bus in hd_adapt also narrow and are not
+counted. ``make synth UNIT=hd_adapt_lane`` on an RTL with these widths gives the real figure.
+
+Not yet run with these widths: the RTL and its tests, the phase-noise case, leakage
+(``LEAK_SHIFT`` above 0 on the narrower accumulator), acquisition with whitening, CMA and
+stop-and-go, and the small build.
+
 Update slots
 ------------
 
