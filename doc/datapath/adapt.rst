@@ -302,7 +302,7 @@ of the mean MER of the two seeds:
      - 0.01 dB
      - 0.01 dB
      - 0.01 dB
-   * - Gradient term, below the accumulator LSB
+   * - Gradient term, rounded above the accumulator LSB
      - 0.01 dB
      - 0.01 dB
      - 0.01 dB
