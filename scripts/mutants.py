@@ -11,8 +11,10 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import tempfile
 import time
 from pathlib import Path
 
@@ -179,6 +181,62 @@ def run_proof(row, timeout, jobs):
     return row, "not proved", detail
 
 
+def is_proof(test):
+    return test.startswith("formal/") or test.startswith("scripts/mutants.py equiv")
+
+
+def run_test(dest, test, timeout, build_jobs):
+    """Run one row's test in a copy of the repository, the same way for a mutant and for its baseline.
+
+    Returns the outcome (passed, failed, timeout, build-error or error), the wall and CPU seconds and
+    the end of the output.
+    """
+    # Run a case named with its parameters whatever its mark, because some rows name large unit cases
+    # that make test leaves to make test-slow. Any other row runs its CI cases only.
+    cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", test]
+    if "[" not in test:
+        cmd[-1:-1] = ["-m", "not slow"]
+
+    # Reap the run with wait4 to get the CPU time of pytest and every build and simulation below it,
+    # and kill its whole process group at the time-out so that no simulation is left behind
+    started = time.monotonic()
+    with tempfile.TemporaryFile(mode="w+", errors="replace") as log:
+        process = subprocess.Popen(cmd, cwd=dest, stdout=log, stderr=subprocess.STDOUT,
+                                   env=mutant_env(build_jobs), start_new_session=True)
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() - started > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                _, status, usage = os.wait4(process.pid, 0)
+                timed_out = True
+                break
+            time.sleep(0.2)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        log.seek(0)
+        output = log.read()
+    seconds = time.monotonic() - started
+    cpu = usage.ru_utime + usage.ru_stime
+
+    if timed_out:
+        outcome = "timeout"
+    elif "verilator build of" in output and "failed" in output:
+        outcome = "build-error"
+    elif process.returncode == 0:
+        outcome = "passed"
+    elif process.returncode == 1:
+        outcome = "failed"
+    else:
+        outcome = "error"
+    return outcome, seconds, cpu, output[-2000:]
+
+
+def run_baseline(dest, test, timeout, build_jobs):
+    return test, *run_test(dest, test, timeout, build_jobs)
+
+
 def run_one(row, timeout, build_jobs):
     if not line_present(row):
         return row, "line-gone", ""
@@ -191,29 +249,15 @@ def run_one(row, timeout, build_jobs):
     indent = original[:len(original) - len(original.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    # Run a case named with its parameters whatever its mark, because some rows name large unit cases
-    # that make test leaves to make test-slow. Any other row runs its CI cases only.
-    cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", row["test"]]
-    if "[" not in row["test"]:
-        cmd[-1:-1] = ["-m", "not slow"]
-    started = time.monotonic()
-    try:
-        result = subprocess.run(cmd, cwd=dest, capture_output=True, text=True, timeout=timeout,
-                                env=mutant_env(build_jobs))
-    except subprocess.TimeoutExpired:
-        return row, "timeout", ""
-    seconds = time.monotonic() - started
-    output = result.stdout + result.stderr
-    if "verilator build of" in output and "failed" in output:
-        return row, "build-error", output[-2000:]
-    if result.returncode == 0:
-        return row, "survived", output[-2000:]
-    if result.returncode == 1:
+    outcome, seconds, cpu, output = run_test(dest, row["test"], timeout, build_jobs)
+    if outcome == "passed":
+        return row, "survived", output
+    if outcome == "failed":
         failed = re.findall(r"^FAILED (\S+)", output, re.M)
         # Drop the copy of a killed mutant to keep its build from filling the disk
         shutil.rmtree(dest, ignore_errors=True)
-        return row, f"killed by {failed[0] if failed else row['test']} in {seconds:.0f} s", ""
-    return row, "error", output[-2000:]
+        return row, f"killed by {failed[0] if failed else row['test']} in {seconds:.0f} s ({cpu:.0f} CPU-s)", ""
+    return row, outcome, "" if outcome == "timeout" else output
 
 
 def expected_cost(row):
@@ -251,7 +295,7 @@ def run(args):
             return 1
         rows[0] = dict(rows[0], test=args.test)
 
-    killed = failures = skipped = 0
+    killed = failures = skipped = baseline_failed = 0
     started = time.monotonic()
     jobs = args.jobs or default_jobs()
     cores = len(os.sched_getaffinity(0))
@@ -260,37 +304,76 @@ def run(args):
     build_jobs = max(1, cores // jobs)
     print(f"[mutants] {len(rows)} mutants, {jobs} at a time, {build_jobs} build threads each", flush=True)
 
-    # Prove the equivalent mutants again beside the test runs, one run per proof file
+    # Prove the equivalent mutants again beside the test runs, one run per proof file. Every other
+    # row waits for its test to pass on an unchanged copy, unless its line is gone or it names a proof.
     proofs = {}
     tests = []
+    waiting = {}
     for row in rows:
         if row["id"] in proved:
             proofs.setdefault(row["test"] if row["test"].startswith("formal/") else row["id"], []).append(row)
+        elif not args.no_baseline and not is_proof(row["test"]) and line_present(row):
+            waiting.setdefault(row["test"], []).append(row)
         else:
             tests.append(row)
     tests.sort(key=expected_cost)
+    baselines = sorted(waiting, key=lambda test: expected_cost(waiting[test][0]))
+    clean = WORK / "baseline"
+    if baselines:
+        print(f"[baseline] {len(baselines)} tests on an unchanged copy", flush=True)
+        copy_tree(clean)
+    baseline_open = len(baselines)
+    baseline_cpu = 0.0
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_proof, group[0], args.timeout, build_jobs): group for group in proofs.values()}
-        futures.update({pool.submit(run_one, row, args.timeout, build_jobs): [row] for row in tests})
-        for job in concurrent.futures.as_completed(futures):
-            _, verdict, detail = job.result()
-            for row in futures[job]:
-                if verdict.startswith("proved"):
-                    skipped += 1
-                elif verdict == "survived" and row["id"] in waived:
-                    verdict = "survived, waived"
-                    skipped += 1
-                elif verdict.startswith("killed"):
-                    killed += 1
-                else:
-                    failures += 1
-                    if detail:
-                        print(detail)
-                print(f"[mutants] {row['id']} {row['file']}:{row['line']} {verdict}", flush=True)
+        pending = {pool.submit(run_proof, group[0], args.timeout, build_jobs): group for group in proofs.values()}
+        pending.update({pool.submit(run_baseline, clean, test, args.timeout, build_jobs): test
+                        for test in baselines})
+        pending.update({pool.submit(run_one, row, args.timeout, build_jobs): [row] for row in tests})
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for job in done:
+                item = pending.pop(job)
+
+                # Start the mutants of a test that passed unchanged, and fail the rows of any other
+                if isinstance(item, str):
+                    _, outcome, seconds, cpu, detail = job.result()
+                    baseline_cpu += cpu
+                    baseline_open -= 1
+                    print(f"[baseline] {item} {outcome} in {seconds:.0f} s ({cpu:.0f} CPU-s)", flush=True)
+                    if outcome == "passed":
+                        pending.update({pool.submit(run_one, row, args.timeout, build_jobs): [row]
+                                        for row in waiting[item]})
+                    else:
+                        if outcome != "timeout":
+                            print(detail)
+                        for row in waiting[item]:
+                            baseline_failed += 1
+                            print(f"[mutants] {row['id']} {row['file']}:{row['line']} baseline failed", flush=True)
+                    if baseline_open == 0:
+                        shutil.rmtree(clean, ignore_errors=True)
+                    continue
+
+                _, verdict, detail = job.result()
+                for row in item:
+                    if verdict.startswith("proved"):
+                        skipped += 1
+                    elif verdict == "survived" and row["id"] in waived:
+                        verdict = "survived, waived"
+                        skipped += 1
+                    elif verdict.startswith("killed"):
+                        killed += 1
+                    else:
+                        failures += 1
+                        if detail:
+                            print(detail)
+                    print(f"[mutants] {row['id']} {row['file']}:{row['line']} {verdict}", flush=True)
     minutes = (time.monotonic() - started) / 60
-    print(f"[mutants] {killed} killed, {failures} failed, {skipped} proved or waived, {minutes:.1f} minutes")
-    return 1 if failures else 0
+    if baselines:
+        print(f"[baseline] {len(baselines)} tests, {baseline_cpu / 60:.1f} CPU-minutes")
+    print(f"[mutants] {killed} killed, {failures} failed, {baseline_failed} baseline failed, "
+          f"{skipped} proved or waived, {minutes:.1f} minutes")
+    return 1 if failures or baseline_failed else 0
 
 
 def equiv_one(row, jobs=1):
@@ -396,6 +479,8 @@ def main():
     p_run.add_argument("--jobs", type=int, default=0,
                        help="mutants at a time, by default from the cores and the memory")
     p_run.add_argument("--timeout", type=int, default=900)
+    p_run.add_argument("--no-baseline", action="store_true",
+                       help="start every mutant without first running its test on an unchanged copy")
     p_run.add_argument("--waive", nargs="*", help="survivors waived with a reason in the table")
     p_run.add_argument("--equivalent", nargs="*", help="survivors proved equivalent by eqy or by a proof in formal/")
     p_equiv = sub.add_parser("equiv", help="prove surviving mutants equivalent with eqy")
