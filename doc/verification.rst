@@ -1243,8 +1243,12 @@ Mutants
 one. Most rows name one test case. Ten rows (M05, M07, M17, M40, M53, M54, M55, M60, M63 and M82)
 name a whole test file, because the single case first chosen for them let the mutant survive and
 the file kills it. M80 survives every test and is waived with its reason in the header of the table. ``make mutants`` first runs the equivalence proofs, then applies every other mutant to its
-own copy of the repository under ``build/mutants/`` and runs its test case with ``pytest -x``. A
-mutant counts as killed only when the test fails. A build error, a test that cannot start and the
+own copy of the repository under ``build/mutants/`` and runs its test case with ``pytest -x``. Each
+distinct test of the table first runs once on an unchanged copy with the same command, environment
+and time-out, and a row's mutant starts only after its test has passed there. The rows of a test
+that fails, errors or times out on the unchanged copy get the verdict "baseline failed", which is a
+failure of the stage and never a kill. ``test_mutants.py`` checks these verdicts on a small tree of
+its own. A mutant counts as killed only when the test fails. A build error, a test that cannot start and the
 wall-clock limit of 40 minutes per mutant are failures of the stage, never kills, while the
 testbench's own cycle watchdog is a kill. A mutant proved equivalent runs no test, but its line must
 still be present. The stage prints the test case that killed each mutant and its own run time.

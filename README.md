@@ -150,6 +150,7 @@ scripts/mutants.py run --table dv/mutants.tsv <id> --test <case>`), which took 1
 mutant against 208 for M01 on its large case. M43 survives the small case and keeps its large one.
 The stage was not run again after this change, and M66 and M79 still build the large top-level
 testbench. M89 (on the trial of a trimming cut in `hd_pwr`) was added after that run. It and the two moved rows of `hd_pwr` (M36, M47) are killed by `test_pwr.py` (`python3 scripts/mutants.py run --table dv/mutants.tsv M89 M36 M47`), while the whole stage was not run again.
+Before the mutants, the stage now runs each distinct test of the table once on an unchanged copy, and the rows of a test that fails, errors or times out there get the verdict "baseline failed", which fails the stage and never counts as a kill (`--no-baseline` skips this check). The whole stage has not been run with it, and on M71 and M85 the clean runs took 44 and 23 CPU-seconds against 41 and 22 for their mutants (`python3 scripts/mutants.py run --table dv/mutants.tsv M85 M71 --jobs 2`).
 
 Accuracy (`make accuracy`, the error budget in the accuracy section of `doc/datapath.rst`). The
 fixed-point stages add less than -62 dB of error against the floating-point chain on the same samples
@@ -510,7 +511,6 @@ with 2,994 beats equal to the model.
 | The CMA error multiply of `hd_dfe_err` takes the whole sample and splits it inside the function | Passing the 8-bit halves as arguments gave a sign-extended low half in the small-build simulation (Verilator 5.052). Other places that pass a slice into a function and zero-extend it there have not been searched |
 | `hd_dfe` was synthesized on the sources before the CMA source moved | `make synth UNIT=hd_dfe` gives 222,211 cells and +58.9 ps with the leak shift fix and the CMA multiply of this release. The CMA source then added the section output to the ports of `hd_dfe`, and the unit was not synthesized again |
 | `TAG_FLIGHT` in `dv/tb/hd_cover_regs.sv` is set by hand (46) | `test_srst_in_commit_flight` now reads it and fails when the measured flight of a commit tag is longer, so bins cannot go missing silently, but the number must be raised by hand when the flight grows |
-| `make mutants` run alone does not check that each row's test passes without the mutant | In `.ci/run` the mutant stage runs only after `make test` passed |
 | The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24. With the CMA gears in the sequencer it passed in 447 s (`python3 formal/run.py hd_acq_bound --jobs 2`, its cover task beside it, load 22 to 25) |
 | The fix of the APB path into the equalizer's tap registers is not confirmed in the integrated block | `make synth UNIT=hd_top` gave -180.9 ps (-232,684 ps in total, before placement) on the sources before the fix, where the tap write enable was decoded from `i_pstrb` in the setup phase and reached the tap flops of all 64 lanes through one unbuffered net. `hd_regs_tap` now registers the write enable and the staged data and issues the write in the access phase. The address flops move only at the end of the access phase, so they hold the written tap in that cycle and need no copy. The tap read after a write and the auto-increment are unchanged and no wait state was added (`test_regs.py::test_regs`). The integrated synthesis has not been run on the change, so the slack of those paths is not measured |
 | Area | The integrated block is 1.82 million cells with the section (`make synth UNIT=hd_top`), of which `hd_adapt` has 719,465 (64 update lanes), `hd_feq` 454,377 and `hd_dfe` 219,986. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not shown in the RTL yet |
