@@ -513,7 +513,7 @@ with 2,994 beats equal to the model.
 | `TAG_FLIGHT` in `dv/tb/hd_cover_regs.sv` is set by hand (46) | `test_srst_in_commit_flight` now reads it and fails when the measured flight of a commit tag is longer, so bins cannot go missing silently, but the number must be raised by hand when the flight grows |
 | The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24. With the CMA gears in the sequencer it passed in 447 s (`python3 formal/run.py hd_acq_bound --jobs 2`, its cover task beside it, load 22 to 25) |
 | The fix of the APB path into the equalizer's tap registers is not confirmed in the integrated block | `make synth UNIT=hd_top` gave -180.9 ps (-232,684 ps in total, before placement) on the sources before the fix, where the tap write enable was decoded from `i_pstrb` in the setup phase and reached the tap flops of all 64 lanes through one unbuffered net. `hd_regs_tap` now registers the write enable and the staged data and issues the write in the access phase. The address flops move only at the end of the access phase, so they hold the written tap in that cycle and need no copy. The tap read after a write and the auto-increment are unchanged and no wait state was added (`test_regs.py::test_regs`). The integrated synthesis has not been run on the change, so the slack of those paths is not measured |
-| Area | The integrated block is 1.82 million cells with the section (`make synth UNIT=hd_top`), of which `hd_adapt` has 719,465 (64 update lanes), `hd_feq` 454,377 and `hd_dfe` 219,986. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed, because the accuracy margin at 4096-QAM is not shown in the RTL yet |
+| Area | The integrated block is 1.82 million cells with the section (`make synth UNIT=hd_top`), of which `hd_adapt` has 719,465 (64 update lanes), `hd_feq` 454,377 and `hd_dfe` 219,986. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed in the RTL. The adaptation page proposes a 17-bit scaled error, a 12-bit regressor and a 26-bit accumulator, which cost 0.01 dB at 4096-QAM at the reset tracking step (41.30/41.09 dB against 41.31/41.09 dB on seeds 3 and 4) and 0.04 dB at 2^-20 in the bit-true model (`python3 scripts/accuracy.py --lane-widths`), and save an estimated 23 % of a lane, from the bit counts and not from a synthesis |
 | Only `hd_out` and `hd_pwr` pass layout (`make pnr`), and `hd_regs` missed setup at WC by 6.8 ps before its counter clear was registered | `hd_regs` routed with no DRC and met hold at both corners, but paths from `i_paddr` through the address decode into the clear of the saturation counters missed setup at WC (-103.7 ps in total). The clear is now decoded in the setup phase into a flop and a registered counter index and applied in the access phase, so a clear and an event in one cycle still read 1 (`test_regs.py::test_regs`, `formal/hd_regs_sat.sby`). `make pnr UNIT=hd_regs` has not been run on the change. Before placement the worst path is now the counter read from `i_psel` into `o_prdata` (+111.2 ps, `make synth UNIT=hd_regs`), which the layout has to hold. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
 | No gate-level top-level test of `hd_top` (`make gate-top`) | The Verilator build of the small build's netlist (512,958 cells) did not complete. Verilator ran for 15 minutes at 4.8 GB without writing any C++, with the sequential cells of `dv/gate/asap7_seq_cells.v`, and profiler samples after 10 and 14 minutes were almost all in one loop that walks a linked list. An earlier run with the PDK's own sequential cells was in the same loop after 13 minutes. Both runs were stopped. On single units Verilator's module inlining grows about with the square of the cell count (6.8 s on `hd_slicer`, 32,871 cells, and 75.8 s on `hd_dfe`, 112,327 cells), and whether the whole netlist builds, and in what time, is not known |
 | The netlist of the large build of `hd_top` (1.82 million cells) has not been simulated | Neither the reset check nor a top-level test was run on it. The reset check passes on the small build's netlist |
