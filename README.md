@@ -198,7 +198,7 @@ The 4096-QAM figures at 42 dB Es/N0 against the 39 dB target, MER of H/V:
 | `pytest dv/tests/test_top.py::test_4096_accuracy` (RTL, fixed start, sequencer off) | 36.91/36.75 dB, floating point 36.79/35.94 dB (missed, expected failure) | 39 dB, within 0.3 dB of floating point |
 | `pytest dv/tests/test_accuracy_top.py::test_bring_up_from_qpsk[4096qam]` (RTL, QPSK bring-up, tracking in LOCKED) | 38.3/39.8 dB (missed on H) | 39 dB |
 | `pytest dv/tests/test_accuracy_top.py::test_phase_noise_4096` (RTL, 22 Hz) | 36.52/35.57 dB (missed, expected failure) | 39 dB |
-| `python3 scripts/accuracy.py --bit-true-tracking` (bit-true model, every tracking value) | 41.42 dB (seed 3), 41.09 dB (seed 4) | 39 dB |
+| `python3 scripts/accuracy.py --bit-true-tracking` (bit-true model, every tracking value) | 41.42 dB (seed 3), 41.09 dB (seed 4), and 41.31 dB (seed 3) when run again on the sources of this release, cause not looked into | 39 dB |
 | `python3 scripts/accuracy.py --bit-true-tracking --linewidth 22` | 40.12 dB (seed 3), 39.98 dB (seed 4) | 39 dB |
 | `pytest dv/tests/test_accuracy_top.py::test_small_1024_mer` (small build, 1024-QAM, 36 dB, section OFF) | 33.38 dB against decisions, 33.37 dB against the transmitted symbols, floating point 33.39 dB, Wiener bound 34.87 dB (1.5 dB below the bound, missed, expected failure) | within 0.3 dB of floating point, at most 1 dB below the Wiener bound |
 
