@@ -83,14 +83,18 @@ Longer runs have their own targets:
 
 Every figure below names the target or test that measured it.
 
-CI. `.ci/run` was run on a clean clone of the release candidate with an empty HOME on the 8-core,
-24 GB machine of this release, with a layout of one unit running beside it for the first 35 minutes.
-Lint, `make test` (30 minutes 12 seconds), elab, `make coverage`, `make formal` (3.7 minutes) and
-`make mutants` passed, in 60.8 minutes in all. A run pinned to two cores was not made (see known
-issues).
+CI. `.ci/run` was run on clean clones with an empty HOME. The release commit ran on six cores of the
+shared 8-core, 24 GB machine (`taskset -c 2-7`, with `HD_BUILD_SLOTS=2` and `MUTANT_JOBS=3` to leave
+memory for a layout beside it): lint, `make test` (14 minutes 52 seconds), elab, `make coverage`,
+`make formal` (2.3 minutes) and `make mutants` (21.9 minutes) passed, in 40.5 minutes in all. Pinned to two cores (`taskset -c 0,1 .ci/run`),
+a commit of this release from before the CMA source, the trimming and the mutant baseline were merged
+ran every stage in 78.1 minutes: `make test` 42.2 minutes (520 passed, 17 expected failures),
+`make coverage` 96.0 % of lines and 96.1 % of branches, `make formal` 2.6 minutes and `make mutants`
+31.8 minutes on two jobs. That run failed in the mutant stage, because M07 and M82 survived (see known
+issues), so no passing two-core run exists yet.
 
-Tests. `make test` runs 586 tests (unit and top level, both builds, random initial state,
-assertions on): 571 pass and 15 are expected failures, each with its reason in the test and in the
+Tests. `make test` runs 550 tests (unit and top level, both builds, random initial state,
+assertions on): 533 pass and 17 are expected failures, each with its reason in the test and in the
 known issues below. The top-level runs compare every beat bit for bit with the closed-loop model
 (equalizer, carrier, decision-feedback section, slicer, adaptation, sequencer and idle mode stepped
 one symbol at a time), and judge the decisions against the transmitted symbols after lock.
@@ -122,14 +126,15 @@ at. The full-length hold-off and retry case passed on the timing loop change alo
 again after the merge with the sequencer's. H and V carry different data in every top-level test
 unless the test says why they share it.
 
-Coverage (`make coverage`, from the same `make test`): 96.0 % of the RTL's lines (5,626 of 5,858)
-and 96.1 % of its branches (6,153 of 6,405) over both builds. With the large unit variants moved to
-`make test-slow`, `make test` gives 96.0 % of the lines (5,626 of 5,858) and 96.0 % of the branches
-(6,120 of 6,372). Three lines are excluded with their
+Coverage (`make coverage`, from the `make test` of the release commit above): 96.0 % of the RTL's lines
+(5,781 of 6,020) and 96.0 % of its branches (6,292 of 6,553) over both builds. The large unit variants
+that moved to `make test-slow` reach no line or branch that the rest of `make test` leaves uncovered (measured before
+this release's CMA source and trimming changes: 96.1 % of branches with them, 96.0 % without, the same
+uncovered list). Three lines are excluded with their
 reasons. Every one of the 81 cover bins of the test plan is reached, and none is excluded.
 
-Formal (`make formal`, in the same clone): twelve SymbiYosys tasks pass, in 3.7 minutes on 8 cores,
-the sequencer bound taking 224 s. The tasks prove, in every
+Formal (`make formal`, in the same clone): twelve SymbiYosys tasks pass, in 2.3 minutes on six cores,
+the sequencer bound taking 138 s. The tasks prove, in every
 reachable state, that the sequencer reaches a verdict within its bound at 4-bit timers and every
 restart limit (`hd_acq_bound.sby`), that the elastic buffer keeps order, drops only when full, flags
 every gap and makes progress at buffer depths of 4, 8 and 16 (`hd_out_order.sby`, k-induction on
@@ -137,20 +142,18 @@ queue invariants), that every saturating counter equals a full-width count that 
 (`hd_regs_sat.sby`), and that mutants M31, M39 and M42 are equivalent to their units
 (`hd_carrier_rot_mut.sby`, `hd_adapt_err_mut.sby`).
 
-Mutants (`make mutants`, in the same clone): the 75 rows of `dv/mutants.tsv` are deliberate test bugs,
-each applied to a copy of the repository and run against the test it names. The stage took 24.4
-minutes on 8 cores, four at a time: 67 mutants were killed by their row's test, seven were proved
-equivalent (M03, M13, M30, M31 and M87 by a structural Yosys proof or eqy, M39 and M42 in
-SymbiYosys) and M80 is waived with its reason in the table (a valid flag set during reset that
-reaches only an accumulation which the next slot replaces, reasoned and not proved). The four rows of
-`hd_dfe` (M85 to M88) are killed by cases of `test_dfe.py` or, for M87, proved equivalent. Eleven rows
-that named a large-build unit case (M01, M02, M04, M34, M35, M67, M72, M73, M77, M81 and M83) now name
-its small-build twin. Each was applied to a copy and killed by the new case (`python3
-scripts/mutants.py run --table dv/mutants.tsv <id> --test <case>`), which took 19 to 60 CPU-seconds per
-mutant against 208 for M01 on its large case. M43 survives the small case and keeps its large one.
-The stage was not run again after this change, and M66 and M79 still build the large top-level
-testbench. M89 (on the trial of a trimming cut in `hd_pwr`) was added after that run. It and the two moved rows of `hd_pwr` (M36, M47) are killed by `test_pwr.py` (`python3 scripts/mutants.py run --table dv/mutants.tsv M89 M36 M47`), while the whole stage was not run again.
-Before the mutants, the stage now runs each distinct test of the table once on an unchanged copy, and the rows of a test that fails, errors or times out there get the verdict "baseline failed", which fails the stage and never counts as a kill (`--no-baseline` skips this check). The whole stage has not been run with it, and on M71 and M85 the clean runs took 44 and 23 CPU-seconds against 41 and 22 for their mutants (`python3 scripts/mutants.py run --table dv/mutants.tsv M85 M71 --jobs 2`).
+Mutants (`make mutants`, in the same clone): the 76 rows of `dv/mutants.tsv` are deliberate test bugs,
+each applied to a copy of the repository and run against the test it names. Before the mutants, the
+stage runs each distinct test of the table once on an unchanged copy, and the rows of a test that
+fails, errors or times out there get the verdict "baseline failed", which fails the stage and never
+counts as a kill (`--no-baseline` skips this check). The stage took 21.9 minutes on six cores, three at
+a time, of which the 37 clean runs took 18.4 CPU-minutes. 68 mutants were killed by their row's test,
+seven were proved equivalent (M03, M13, M30, M31 and M87 by a structural Yosys proof or eqy, M39 and
+M42 in SymbiYosys) and M80 is waived with its reason in the table (a valid flag set during reset that
+reaches only an accumulation which the next slot replaces, reasoned and not proved). Rows name the
+narrowest case that kills them, a small-build unit case where one does (19 to 60 CPU-seconds per
+mutant against 208 for M01 on its large case). M07, M43, M82 and M84 need a large-build unit case, and
+M66 and M79 still build the large top-level testbench.
 
 Accuracy (`make accuracy`, the error budget in the accuracy section of `doc/datapath.rst`). The
 fixed-point stages add less than -62 dB of error against the floating-point chain on the same samples
@@ -446,6 +449,7 @@ no router DRC violation:
 | hd_out | 2,558 and 3 RAM macros | 324.2 / 16.4 | 373.6 / 19.2 |
 | hd_pwr | 6,809 | 275.1 / 50.7 | 774.1 / 36.5 |
 | hd_regs | 28,118 | -6.8 / 57.4 (missed, -103.7 ps in total) | 224.6 / 35.4 |
+| hd_regs, counter clear registered | 30,329 | -27.0 / 43.4 (missed, -198.9 ps in total) | 256.2 / 27.5 |
 | hd_front | 24,664 | 234.1 / 21.8 | 325.5 / 21.2 |
 
 `hd_out` and `hd_pwr` took about 45 minutes each and `hd_regs` 86 minutes and 12.9 GB, on a shared
@@ -453,7 +457,9 @@ machine. `hd_front` (one instance) took 40 minutes with two threads (`make pnr U
 NUM_CORES=2`) at 41 % utilization. The die of `hd_pwr` is set by its 1,828 pins. The failing paths of `hd_regs` run from the
 APB address (`i_paddr`, 833 ps of input delay) into the clear of the saturation counters in
 `hd_regs_sat`. The clear is now decoded from a registered address, and `make synth UNIT=hd_regs`
-finds no path from `i_paddr` into a counter, but the layout has not been run again. No other unit
+finds no path from `i_paddr` into a counter. The layout run again on that change (75 minutes with two
+threads) has no path into a counter clear, and misses WC setup by 27.0 ps on other paths from `i_paddr`,
+through the read multiplexer into `o_prdata` and through the shadow write enables. After these two attempts the miss is listed with its best figure (-6.8 ps). No other unit
 has been laid out to the end, and the units above 40,000 cells are not laid out (see known issues).
 
 Gate level (`make gate`): the synthesized netlists of `hd_out`, `hd_regs`, `hd_pwr` and `hd_mon`
@@ -471,8 +477,7 @@ with 2,994 beats equal to the model.
 |---|---|
 | Acquisition target (`make target-acq`) not met: 0 of 40 seeds lock (target 38 of 40), with the section OFF and with the section in the schedule of this release | Fifteen seeds have a linear bound above the 24.54 dB hand-off threshold and all 40 a DFE bound above it. With the one-step schedule the float chain brings 17 seeds to the threshold, and every echo of -2.5 dB or stronger or later than 7 symbols stays below it, as does the nonminimum-phase echo. The bit-true chain locks none, with 28 seeds ending in DD, for the reasons below. The best schedule of the model study locks 20 of 40 with the carrier pinned to the true offset and none of 8 with the carrier loop running (see the results above) |
 | The hand-off threshold `ACQ_MSE_DD` is not yet shown to bring 256-QAM to DD in the bit-true chain | SAG stays at an MSE of 17,500 to 20,000 even with the carrier pinned, above the loss threshold of 16,000. Rule 8 now compares with `ACQ_MSE_DD` (reset 20,706 at 256-QAM, 24,576 in `make target-acq`), and the run of `make target-acq` of this release with it locked no seed (see the results above). With the CMA term formed from the section output in the model, the dispersion of z opens after 5,000 to 7,000 symbols of CMA and SAG then stays above an MSE of 17,200, so the sequencer also needs a longer CMA before SAG |
-| The CMA term from the section output (`EQ_CTRL.CMA_Y` at its reset value 0) is shown bit-exact in the RTL but not yet shown to acquire the target's channels | On seed 0, with the schedule forced by the host and the carrier loop open, the model with the term ahead of the section ends CMA, SAG and DD at 13.1, 16.6 and 16.8 dB against 16.5, 22.5 and 26.6 dB in the float budget, and with the term from the section output it reaches 26.5 dB (`python3 scripts/acq_target.py compare`, run before the RTL change). The RTL now forms the term, the gate of SAG and the sequencer's terms from the section output turned back by `hd_carrier_derot`, bit-exact with the model in `test_carrier.py::test_carrier_cma_source`, `test_dfe_top.py` and `test_acq_target_top.py` (seeds 0 and 3 reach DD within 20,000 symbols and do not lock). `make target-acq` and `make target-robust` were not run on this change, and `make formal` and `make mutants` were not run either, although `hd_adapt_err` now keeps 16 control entries, which enlarges the state of `hd_adapt_err_mut.sby`, and the mutant rows of `hd_carrier`, `hd_adapt_err`, `hd_dfe_loop` and `hd_regs_shadow` moved to new line numbers |
-| The top-level tests with the section OFF were run only in part after the source of the CMA term moved | The engine's source now arrives 35 cycles after the slot start instead of 13, and the sequencer's terms 22 cycles later than before, in every run. `test_adapt_top.py`, two cases of `test_acq_top.py` and `test_idle_top.py` were run (see the results). The other cases of `test_acq_top.py`, and `test_pwr_top.py`, `test_carrier_top.py`, `test_acq_schedule_top.py`, `test_accuracy_top.py` and `test_top.py` were not. `test_idle_top.py` passes, but the margin of the idle drain of `hd_pwr` for the later source was not measured |
+| The CMA term from the section output (`EQ_CTRL.CMA_Y` at its reset value 0) is shown bit-exact in the RTL but not yet shown to acquire the target's channels | On seed 0, with the schedule forced by the host and the carrier loop open, the model with the term ahead of the section ends CMA, SAG and DD at 13.1, 16.6 and 16.8 dB against 16.5, 22.5 and 26.6 dB in the float budget, and with the term from the section output it reaches 26.5 dB (`python3 scripts/acq_target.py compare`, run before the RTL change). The RTL now forms the term, the gate of SAG and the sequencer's terms from the section output turned back by `hd_carrier_derot`, bit-exact with the model in `test_carrier.py::test_carrier_cma_source`, `test_dfe_top.py` and `test_acq_target_top.py` (seeds 0 and 3 reach DD within 20,000 symbols and do not lock). `make target-acq` and `make target-robust` were not run on this change. `make formal` (with `hd_adapt_err_mut.sby` on the 16 control entries) and `make mutants` ran on it in the CI run above |
 | The turn-back of the section output has multipliers of its own | `hd_carrier_derot` adds four 16 by 17 bit multipliers per polarization, 9,923 cells for each polarization (`make synth UNIT=hd_carrier`). Sharing the multipliers of the error path was not tried |
 | The carrier loop does not acquire at 256-QAM behind the target's echoes, and no schedule of its gains was found that does | The ring frequency detector has no usable output below about 30 dB MER at 256-QAM. On random symbols its mean pair output at a 0.82 % offset is -2,308 against a spread of 24,767 per pair at 30 dB and cannot be told from zero offset at 20 and 16 dB (`python3 scripts/acq_target.py fd`), while blind CMA ends seeds 0 and 2 at 13 to 16.5 dB. With the CMA term from the section output, single runs of seed 2 (-0.82 %) with the model's gears and carrier schedule, the detector fed z, `KF` 2^-4 and 2^-6, the detector off with `DD_WEIGHT` and larger `KI`, and the offset cut to -0.2 % did not settle near the 136,930 needed. The detector has to change before a gain schedule can help |
 | `make target-acq` was not timed on free cores | The run of this branch took 59.2 minutes on three processes with the machine at a load of about 20. Its channels took 10,538 s in all, which suggests about 22 minutes on eight free cores. The count of processes follows the cores and the available memory (1.5 GB each, against a measured peak of 0.8 GB) |
@@ -514,13 +519,13 @@ with 2,994 beats equal to the model.
 | The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24. With the CMA gears in the sequencer it passed in 447 s (`python3 formal/run.py hd_acq_bound --jobs 2`, its cover task beside it, load 22 to 25) |
 | The fix of the APB path into the equalizer's tap registers is not confirmed in the integrated block | `make synth UNIT=hd_top` gave -180.9 ps (-232,684 ps in total, before placement) on the sources before the fix, where the tap write enable was decoded from `i_pstrb` in the setup phase and reached the tap flops of all 64 lanes through one unbuffered net. `hd_regs_tap` now registers the write enable and the staged data and issues the write in the access phase. The address flops move only at the end of the access phase, so they hold the written tap in that cycle and need no copy. The tap read after a write and the auto-increment are unchanged and no wait state was added (`test_regs.py::test_regs`). The integrated synthesis has not been run on the change, so the slack of those paths is not measured |
 | Area | The integrated block is 1.82 million cells with the section (`make synth UNIT=hd_top`), of which `hd_adapt` has 719,465 (64 update lanes), `hd_feq` 454,377 and `hd_dfe` 219,986. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed in the RTL. The adaptation page proposes a 17-bit scaled error, a 12-bit regressor and a 26-bit accumulator, which cost 0.01 dB at 4096-QAM at the reset tracking step (41.30/41.09 dB against 41.31/41.09 dB on seeds 3 and 4) and 0.04 dB at 2^-20 in the bit-true model (`python3 scripts/accuracy.py --lane-widths`), and save an estimated 23 % of a lane, from the bit counts and not from a synthesis |
-| Only `hd_out` and `hd_pwr` pass layout (`make pnr`), and `hd_regs` missed setup at WC by 6.8 ps before its counter clear was registered | `hd_regs` routed with no DRC and met hold at both corners, but paths from `i_paddr` through the address decode into the clear of the saturation counters missed setup at WC (-103.7 ps in total). The clear is now decoded in the setup phase into a flop and a registered counter index and applied in the access phase, so a clear and an event in one cycle still read 1 (`test_regs.py::test_regs`, `formal/hd_regs_sat.sby`). `make pnr UNIT=hd_regs` has not been run on the change. Before placement the worst path is now the counter read from `i_psel` into `o_prdata` (+111.2 ps, `make synth UNIT=hd_regs`), which the layout has to hold. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
+| `hd_regs` misses WC setup in layout after two attempts (best -6.8 ps, `make pnr UNIT=hd_regs`), and only `hd_out`, `hd_pwr` and `hd_front` pass | The first layout missed by 6.8 ps (-103.7 ps in total) from `i_paddr` into the clear of the saturation counters. With the clear decoded into a flop, the second misses by 27.0 ps (-198.9 ps in total) from `i_paddr` into `o_prdata` and into the shadow write enables, and routes with no DRC and meets hold at both corners. The APB inputs carry 833 ps of input delay, so the address decode has about 1.25 ns, and decoding the address into flops in the setup phase for every register, not only the counters, is the next step. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
 | No gate-level top-level test of `hd_top` (`make gate-top`) | The Verilator build of the small build's netlist (512,958 cells) did not complete. Verilator ran for 15 minutes at 4.8 GB without writing any C++, with the sequential cells of `dv/gate/asap7_seq_cells.v`, and profiler samples after 10 and 14 minutes were almost all in one loop that walks a linked list. An earlier run with the PDK's own sequential cells was in the same loop after 13 minutes. Both runs were stopped. On single units Verilator's module inlining grows about with the square of the cell count (6.8 s on `hd_slicer`, 32,871 cells, and 75.8 s on `hd_dfe`, 112,327 cells), and whether the whole netlist builds, and in what time, is not known |
 | The netlist of the large build of `hd_top` (1.82 million cells) has not been simulated | Neither the reset check nor a top-level test was run on it. The reset check passes on the small build's netlist |
 | The gate build of `hd_tb` leaves out every probe of internal nets | The stage record, the script steps `SLOT`, `TAG`, `FLIGHT`, `TAGSRST` and `SLOTSRST` (which fail in that build) and the power record are not available, and the assertions inside the RTL, the cover points of `hd_cover*.sv` and the power wrapper `hd_power_tb` do not run on a netlist. The datapath reset is rebuilt from the host bus, and only the RTL run checks the rebuild against the register block |
 | The flop and the clock gate of the gate-level test are plain models (`dv/gate/asap7_seq_cells.v`) | Verilator turns the UDP tables of the PDK's sequential models into processes triggered by every input of every instance, which doubled the C++ of the slicer's part of the netlist (52 MB against 27 MB). The reset check in Icarus keeps the PDK's models |
-| `.ci/run` not measured on two cores | The clean-clone run on 8 cores passed as one run (see CI above). No run pinned to two cores was made, so whether the stages fit in 120 minutes on two cores is not known. At 30 minutes of `make test` on 8 cores the test stage alone would take about two hours on two |
-| `make test` was not measured on a machine of its own in this release | On this branch `make test` with four workers and one build slot (`JOBS=4`, `HD_BUILD_SLOTS=1`, the large top-level testbench already built) took 55.6 minutes on the shared 8-core machine at a load of 15 to 18, with 519 passed and 15 expected failures. It used 73.2 CPU-minutes (`/usr/bin/time -v make test`), and the large top-level testbench with coverage takes another 9.3 CPU-minutes to build (6.0 minutes on 4 threads), so a clean run needs about 83 CPU-minutes, or about 42 minutes on two busy cores. The top-level cases take most of it (`test_acq_top.py` 17.0, `test_dfe_top.py` 11.2 and `test_carrier_top.py` 10.1 CPU-minutes). Each case's setup and call time in CPU seconds is written to `build/cpu` during the run. The longest single case is `test_idle_periods_and_resets[28M]` (218 CPU-seconds), which has no CI size yet, and neither have the guard-trip and order-switch expected failures of `test_dfe_top.py` (95 to 111 CPU-seconds each) |
+| No passing run of `.ci/run` on two cores | The run pinned to two cores (see CI above) ran every stage in 78.1 minutes and failed only in the mutant stage, on M07 and M82, whose rows then still named the whole of `test_adapt.py` after its large-build cases moved to `make test-slow`. Both rows now name the large case that kills them, and the mutant stage now also runs each row's test on an unchanged copy first, which adds 37 test runs whose cost on two cores was not measured. The landed commit has not been run on two cores |
+| `make test` was not measured on a free 8-core machine | It uses about 83 CPU-minutes: 42.2 minutes pinned to two cores, and 14.9 minutes on six cores of the shared machine (see CI above). The top-level cases take most of it (`test_acq_top.py` 17.0, `test_dfe_top.py` 11.2 and `test_carrier_top.py` 10.1 CPU-minutes, from `build/cpu`). The longest single case is `test_idle_periods_and_resets[28M]` (218 CPU-seconds), which has no CI size, and neither have the guard-trip and order-switch expected failures of `test_dfe_top.py` (95 to 111 CPU-seconds each) |
 | Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
 | One mutant waived (M80) | See the mutant results above. It is not proved equivalent |
 | `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
