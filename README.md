@@ -121,8 +121,9 @@ build with coverage). Their runs reach no RTL line or branch that the rest of `m
 them added, `make coverage` lists the same uncovered points and counts 33 more branch points, which
 only the large unit builds instrument and which they all hit. The mutant rows that name one of these
 cases still run it (see `make mutants`). Simulation is 95 % of a top-level case (a third of it in the 64 update lanes), and the
-large testbench takes about 13 minutes to build, so `make test` stays well above the ten minutes aimed
-at. The full-length hold-off and retry case passed on the timing loop change alone and was not run
+large top-level testbench with coverage takes 9.3 CPU-minutes to build (6.0 minutes on four threads).
+`make test` took 14.9 minutes on six cores of the shared machine, against the ten minutes on eight
+cores aimed at, which was not measured on a free machine. The full-length hold-off and retry case passed on the timing loop change alone and was not run
 again after the merge with the sequencer's. H and V carry different data in every top-level test
 unless the test says why they share it.
 
