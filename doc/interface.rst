@@ -470,6 +470,8 @@ Index  Name                Event
 41     SAT_DFE_TAP_V       Feedback tap or scaled error clamped, V
 42     DFE_GUARD_H         Error-propagation guard tripped, H
 43     DFE_GUARD_V         Error-propagation guard tripped, V
+44     SAT_CAR_FE_H        Frequency estimator square or block mean clamped, H
+45     SAT_CAR_FE_V        Frequency estimator square or block mean clamped, V
 =====  ==================  ============================================
 
 
@@ -645,7 +647,7 @@ named differently.
 ``cfg`` part   Registers                                   Members named differently
 =============  ==========================================  ===========================================
 ``front``      FRONT_CTRL, AGC_TARGET, IQ_GAIN_OVR,        ``agc_target`` (TARGET), ``iq_gain_ovr``
-               IQ_PHASE_OVR, AGC_TRACK                     (GAIN), ``iq_phase_ovr`` (PHASE),
+               IQ_PHASE_OVR, FRONT_TRACK                   (GAIN), ``iq_phase_ovr`` (PHASE),
                                                            ``agc_step_track`` (STEP of AGC_TRACK)
 ``timing``     TIM_CTRL, TIM_INC, TIM_NARROW_STEPS,        ``kp``, ``ki`` (KP_*, KI_*),
                TIM_NARROW_PERIOD                           ``narrow_steps`` (STEPS),
@@ -707,7 +709,7 @@ Offset  Register            Access  Update     Reset       Content
 0x058   IQ_GAIN[p]          RO      --         --          IQ gain estimate
 0x060   IQ_PHASE[p]         RO      --         --          IQ phase estimate
 0x068   AGC_POWER[p]        RO      --         --          Power at the AGC output
-0x070   AGC_TRACK           RW      shadowed   0x0000000C  AGC step while tracking
+0x070   FRONT_TRACK         RW      shadowed   0x0000FEAC  Front-end loop settings while tracking
 0x080   TIM_CTRL            RW      shadowed   0x0A102101  Timing loop control and gains
 0x084   TIM_INC             RW      shadowed   0x75555555  Nominal NCO increment
 0x088   TIM_INTEG           RO      --         --          Timing loop integrator
@@ -732,6 +734,8 @@ Offset  Register            Access  Update     Reset       Content
 0x198   CAR_PHASE[p]        RO      --         --          Carrier phase
 0x1A0   CAR_TRACK           RW      shadowed   0x00BD0024  Carrier tracking gains
 0x1A4   CAR_KF_LOW          RW      shadowed   0x00000081  Frequency gain before the hand-off
+0x1A8   CAR_FE              RW      shadowed   0x04000008  Frequency estimator control
+0x1AC   CAR_FE_STAGES       RW      shadowed   0x39395663  Frequency estimator stages
 0x1C0   ORDER               RW      shadowed   0x00000000  Constellation order code
 0x1C4   LLR_SCALE[0]        RW      shadowed   0x00001000  LLR scale, QPSK
 0x1C8   LLR_SCALE[1]        RW      shadowed   0x00001000  LLR scale, 16-QAM
@@ -1033,17 +1037,23 @@ Bits   Field       Access  Reset       Description
                                        ``p``, on the scale of ``AGC_TARGET``
 =====  ==========  ======  ==========  ================================================
 
-AGC_TRACK (0x070)
-~~~~~~~~~~~~~~~~~
+FRONT_TRACK (0x070)
+~~~~~~~~~~~~~~~~~~~
 
-The front end uses this step in place of ``FRONT_CTRL.AGC_STEP`` while the sequencer is in
-LOCKED, and returns to ``AGC_STEP`` when it leaves LOCKED.
+The front end uses these settings in place of the ones of ``FRONT_CTRL`` while the sequencer is in
+LOCKED, and returns to ``FRONT_CTRL`` when it leaves LOCKED.
 
 =====  ==========  ======  ==========  ================================================
 Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
-3:0    STEP        RW      12          AGC loop step while tracking, same scale as
+3:0    AGC_STEP    RW      12          AGC loop step, same scale as
                                        ``FRONT_CTRL.AGC_STEP``
+7:4    AGC_WIN     RW      10          AGC power window, same scale as
+                                       ``FRONT_CTRL.AGC_WIN``
+11:8   IQ_STEP     RW      14          IQ estimator step, same scale as
+                                       ``FRONT_CTRL.IQ_STEP``
+15:12  DC_SHIFT    RW      15          DC removal shift, same scale as
+                                       ``FRONT_CTRL.DC_SHIFT``
 =====  ==========  ======  ==========  ================================================
 
 TIM_CTRL (0x080)
@@ -1284,6 +1294,38 @@ Bits   Field       Access  Reset       Description
 3:0    KF_MANT     RW      1           Frequency gain mantissa
 8:4    KF_SHIFT    RW      8           Frequency gain shift
 =====  ==========  ======  ==========  ================================================
+
+CAR_FE (0x1A8)
+~~~~~~~~~~~~~~
+
+The frequency estimator run of the acquisition sequencer. It needs ``ACQ_CTRL.SEQ_EN``.
+
+=====  ==========  ======  ==========  ================================================
+Bits   Field       Access  Reset       Description
+=====  ==========  ======  ==========  ================================================
+0      EN          RW      0           Run the fourth-power estimator in CMA in place
+                                       of the ring detector
+3:2    LAST        RW      2           Index of the last stage of a run
+31:16  START       RW      1024        CMA symbols before a run starts
+=====  ==========  ======  ==========  ================================================
+
+CAR_FE_STAGES (0x1AC)
+~~~~~~~~~~~~~~~~~~~~~
+
+Byte ``s`` describes stage ``s`` of a run, whose ``2^N`` blocks have ``2^B`` symbols each.
+
+=======  ==========  ======  ==========  ================================================
+Bits     Field       Access  Reset       Description
+=======  ==========  ======  ==========  ================================================
+3:0      B0          RW      3           Block length exponent of stage 0
+6:4      N0          RW      6           Block count exponent of stage 0
+11:8     B1          RW      6           Stage 1
+14:12    N1          RW      5
+19:16    B2          RW      9           Stage 2
+22:20    N2          RW      3
+27:24    B3          RW      9           Stage 3
+30:28    N3          RW      3
+=======  ==========  ======  ==========  ================================================
 
 ORDER (0x1C0)
 ~~~~~~~~~~~~~

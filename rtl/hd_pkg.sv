@@ -284,6 +284,41 @@ package hd_pkg;
   localparam int CAR_FD_EN = 7;
   localparam int CAR_FD_PUSH = 22;
 
+  // Fourth-power frequency estimator: stage fields, widths, load gap and CORDIC angles
+  localparam int CAR_FE_STAGES = 4;
+  localparam int CAR_FE_B_W = 4;
+  localparam int CAR_FE_N_W = 3;
+  localparam int CAR_FE_SQ_W = 18;
+  localparam int CAR_FE_U_W = 25;
+  localparam int CAR_FE_A_W = CAR_FE_U_W + (1 << CAR_FE_B_W) - 1;
+  localparam int CAR_FE_BLK_W = 18;
+  localparam int CAR_FE_P_W = 2 * CAR_FE_BLK_W + 1 + (1 << CAR_FE_N_W) - 1;
+  localparam int CAR_FE_NORM_W = 17;
+  localparam int CAR_FE_XY_W = 19;
+  localparam int CAR_FE_ITER = 16;
+  localparam int CAR_FE_GAP = 16;
+  localparam int CAR_FE_COUNT_W = (1 << CAR_FE_B_W) - 1 + (1 << CAR_FE_N_W) - 1;
+  localparam int CAR_FE_ATAN[CAR_FE_ITER] = '{
+      2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860,
+      10430, 5215, 2608, 1304, 652, 326, 163, 81
+  };
+
+  typedef struct packed {
+    logic [CAR_FE_N_W-1:0] n;
+    logic [CAR_FE_B_W-1:0] b;
+  } car_fe_stage_t;
+
+  // Estimator control of one symbol, from the sequencer
+  typedef struct packed {
+    logic quiet;
+    logic acc;
+    logic block_end;
+    logic first_block;
+    logic stage_end;
+    logic [CAR_FE_B_W-1:0] b;
+    logic load;
+  } car_fe_ctl_t;
+
   function automatic int car_ring_level(input order_t order, input logic [2:0] ring);
     return (order > ORDER_4096) ? 0 : CAR_RING_LEVEL[order][ring];
   endfunction
@@ -507,6 +542,9 @@ package hd_pkg;
     logic [3:0] agc_step;
     logic [25:0] agc_target;
     logic [3:0] agc_step_track;
+    logic [3:0] agc_win_track;
+    logic [3:0] iq_step_track;
+    logic [3:0] dc_shift_track;
   } cfg_front_t;
 
   typedef struct packed {
@@ -548,6 +586,10 @@ package hd_pkg;
     step_t kp_track;
     step_t ki_track;
     step_t kf_low;
+    logic fe_en;
+    logic [1:0] fe_last;
+    logic [15:0] fe_start;
+    car_fe_stage_t [CAR_FE_STAGES-1:0] fe_stage;
   } cfg_carrier_t;
 
   typedef struct packed {
@@ -747,6 +789,8 @@ package hd_pkg;
   localparam logic [11:0] REG_CAR_PHASE = 12'h198;
   localparam logic [11:0] REG_CAR_TRACK = 12'h1A0;
   localparam logic [11:0] REG_CAR_KF_LOW = 12'h1A4;
+  localparam logic [11:0] REG_CAR_FE = 12'h1A8;
+  localparam logic [11:0] REG_CAR_FE_STAGES = 12'h1AC;
 
   localparam logic [11:0] REG_ORDER = 12'h1C0;
   localparam logic [11:0] REG_LLR_SCALE = 12'h1C4;

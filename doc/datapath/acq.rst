@@ -292,7 +292,7 @@ LOCKED      EQ_DD          1            0              none
 HOLDOFF     EQ_HOLD        0            FD_EN          ``ACQ_T_HOLDOFF``
 =========== ============== ============ ============== ===================
 
-FD_EN is ``CAR_CTRL.FD_EN`` as committed. The sequencer keeps a restart
+FD_EN is ``CAR_CTRL.FD_EN`` as committed, and 0 while ``CAR_FE.EN`` is set. The sequencer keeps a restart
 count ``R`` (``o_restarts``), a list index ``L`` into the eight entries of
 ``ACQ_CENTER0`` and ``ACQ_CENTER1``, and per polarization a count ``G`` of
 consecutive good windows and a count ``B`` of consecutive bad windows, both
@@ -425,6 +425,47 @@ For Gaussian error at 256-QAM the dispersion is about 217,000 at an MER of
 
 With ``GEAR_EN`` set, rule 7 also needs the last gear, so CMA never hands off
 to SAG before it has run at least one window in gear 3.
+
+Frequency estimator run
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``CAR_FE.EN`` and ``SEQ_EN`` set, the sequencer runs the fourth-power
+estimator of the carrier section in place of the ring detector. It sends the
+control word ``ctl`` of each slot on ``o_fe_ctl`` and keeps a run state: the
+stage ``s`` (0 to ``CAR_FE.LAST``), the symbol ``c`` within the stage, a gap
+count ``g`` and a flag ``done``. With ``B`` and ``N`` the fields of stage
+``s`` in ``CAR_FE_STAGES``, a stage has ``2^(B+N)`` symbols.
+
+* A run starts in CMA, at the first slot whose state timer ``T`` is at least
+  ``CAR_FE.START`` while ``done`` is 0 and no stage runs. That slot is symbol
+  ``c = 0`` of stage 0.
+* Each symbol of a stage has ``acc`` set. It has ``block_end`` set when the
+  low ``B`` bits of ``c`` are all ones, ``first_block`` when ``c >> B`` is
+  0, and ``stage_end`` (with ``b = B``) when ``c = 2^(B+N) - 1``.
+* The ``CAR_FE_GAP - 1`` slots after ``stage_end`` carry no ``acc``. The next
+  slot carries ``load``. If ``s`` was the last stage, ``done`` is set in that
+  slot. Otherwise the same slot is ``c = 0`` of stage ``s + 1``.
+* ``quiet`` is set in every slot while ``done`` is 0, the load slot of the
+  last stage included.
+
+With ``CAR_FE.EN`` or ``SEQ_EN`` clear, every field of ``o_fe_ctl`` is 0.
+
+A restart of any kind, a change to IDLE, the entry to idle mode and a
+software reset drop a running stage or gap, so the run starts again from
+stage 0 when the start rule next holds. Every restart and a change to IDLE
+also clear ``done``, while idle mode leaves it, so a run that has ended is
+not repeated after an idle period. With ``CAR_FE.EN`` set, rule 7 also needs
+``done``, so CMA never hands off to SAG before the last stage has loaded, and
+``o_fd_mode`` is 0 in every state, so the loop runs the DD detector once it
+is no longer quiet, with the gains of the carrier schedule.
+
+The restart keeps the frequency integrator where the estimate is still
+valid. With ``CAR_FE.EN`` set, ``o_restart_keep[p]`` is 1 for a moving
+restart that the ring detector or a timeout started, and for H in a
+butterfly restart. It is 0 for V in a butterfly restart, for a moving restart
+in whose window the line detector of either polarization fired (the estimate
+may be the tone's), for the attempt restart and for a host restart. With
+``CAR_FE.EN`` clear it is always 0.
 
 Carrier schedule
 ~~~~~~~~~~~~~~~~

@@ -327,6 +327,115 @@ sets it before the restart symbol. No span reaches 31, so the next qualifying
 symbol finds no partner and only becomes the new reference. After reset
 ``k = 31``.
 
+Fourth-power frequency estimator
+--------------------------------
+
+The ring detector needs rings that stand apart, which blind CMA does not give
+at 256-QAM. Each polarization therefore also has a feed-forward estimator that
+measures the residual frequency of the rotator output over a list of stages
+and adds each result to the loop integrator. The sequencer schedules it (see
+the frequency estimator run in the acquisition sequencer section) and sends a
+control word ``ctl`` with every slot, which the carrier holds by count like
+the detector mode and applies when the symbol reaches the rotator:
+
+=============== ===============================================================
+Field           Meaning for symbol ``n``
+=============== ===============================================================
+``quiet``       the loop entry of ``n`` is ``(0, 0)``
+``acc``         ``n`` belongs to a block of the running stage
+``block_end``   ``n`` is the last symbol of its block
+``first_block`` that block is the first of its stage
+``stage_end``   ``n`` is the last symbol of the stage
+``b``           block length exponent ``B`` of the stage, with ``stage_end``
+``load``        the estimate of the last stage that ended is added to the
+                integrator at ``n``
+=============== ===============================================================
+
+Fourth power
+~~~~~~~~~~~~
+
+With ``z`` the rotator output of a symbol with ``acc`` set::
+
+    s.re = sat18((z.re^2 - z.im^2 + 2^11) >> 12)
+    s.im = sat18((z.re * z.im + 2^10) >> 11)
+    u.re = (s.re^2 - s.im^2 + 2^11) >> 12          (25-bit signed)
+    u.im = (s.re * s.im + 2^10) >> 11              (25-bit signed)
+
+``sat18`` clamps to -131072 .. 131071. At the mean symbol energy of 2^22 the
+modulus of ``s`` is 1,024 and that of ``u`` 256, and ``s`` is clamped only
+above 21 dB over the mean energy. ``u`` needs no clamp.
+
+Blocks and products
+~~~~~~~~~~~~~~~~~~~
+
+The block sum ``A`` (40-bit signed) starts from zero at the first symbol of
+every block and adds ``u`` of each symbol of the block. At ``block_end`` the
+block is reduced to its mean::
+
+    a.re = sat18((A.re + 2^(B-1)) >> B)     (a = sat18(A) for B = 0)
+    a.im = sat18((A.im + 2^(B-1)) >> B)
+
+For the first block of a stage the product sum ``P`` (44-bit signed) is set
+to zero and ``a`` is stored as ``a_prev``. For every later block::
+
+    P.re = P.re + a.re * a_prev.re + a.im * a_prev.im
+    P.im = P.im + a.im * a_prev.re - a.re * a_prev.im
+    a_prev = a
+
+``P`` sums ``a_k * conj(a_(k-1))`` over the ``2^N - 1`` pairs of the stage's
+``2^N`` blocks and cannot overflow at ``N`` up to 7. A stage of one block
+(``N`` = 0) leaves ``P`` at zero.
+
+``o_sat_fe[p]`` is set for a symbol when ``s`` or ``a`` was clamped in it.
+
+Angle
+~~~~~
+
+At ``stage_end`` the angle of ``P`` is found by a vectoring CORDIC that both
+polarizations have of their own and that serves every stage. ``P`` is first
+normalized. With ``L`` the bit length of ``max(|P.re|, |P.im|)`` (0 for
+zero) and ``h = max(L - 16, 0)``::
+
+    x0 = P.re >> h,   y0 = P.im >> h            (17-bit signed)
+
+If ``x0 < 0`` the vector is turned by half a turn, ``x = -x0``, ``y = -y0``
+and ``t = 2^23``, and otherwise ``x = x0``, ``y = y0`` and ``t = 0``. Then, for
+``i = 0 .. 15``::
+
+    if y >= 0:  x, y, t = x + (y >> i), y - (x >> i), t + T[i]
+    else:       x, y, t = x - (y >> i), y + (x >> i), t - T[i]
+
+with ``x`` and ``y`` 19-bit signed, ``t`` taken modulo ``2^24`` and
+``T[i] = round(2^24 * atan(2^-i) / (2*pi))``::
+
+    2097152 1238021 654136 332050 166669 83416 41718 20860
+    10430 5215 2608 1304 652 326 163 81
+
+``t``, read as a 24-bit signed value, is the angle of ``P`` in phase units
+(``2^24`` per turn), and ``t = 0`` when ``P`` is zero. The package holds the
+table as ``CAR_FE_ATAN``.
+
+Frequency word
+~~~~~~~~~~~~~~
+
+A residual of ``w`` phase units per symbol turns ``u`` by ``4w`` per symbol and
+``P`` by ``4 * w * 2^B``, so the estimate is::
+
+    delta = (t + 2^(B+1)) >> (B + 2)
+
+with ``B`` of the stage that ended. ``delta`` is kept until the next
+``stage_end``, and the symbol with ``load`` set lowers the integrator by it
+(see `Loop filter and NCO`_). ``B`` of a stage must keep ``4 * w * 2^B`` inside
+half a turn for the largest residual that the stage before can leave.
+
+Timing
+~~~~~~
+
+The sequencer sets ``load`` on the symbol ``CAR_FE_GAP`` (16) symbols after
+``stage_end``, and the next stage starts with that symbol, the first one
+rotated at the new frequency. The fourth power takes the rotator output in
+cycle 10 and the angle is ready within the gap at the highest symbol rate.
+
 Loop filter and NCO
 -------------------
 
@@ -350,9 +459,11 @@ The rotator for symbol ``n`` uses::
     prop_n = (g_n * kp.mant) >> kp.shift
     inc_n  = ((g_n * ki.mant * 2^8) >> ki.shift)
            + ((h_n * kf.mant * 2^8) >> kf.shift)
-    base_n = freq_init * 2^8    if n == 0, reload_n or restart_n
+    base_n = freq_init * 2^8    if n == 0, reload_n, or restart_n with keep_n = 0
            = integ_(n-1)        otherwise
-    integ_n = clamp(base_n + inc_n, -2^31, 2^31 - 1)
+    load_n = delta * 2^8        if ctl_n.load, loop_en == 1 and freeze == 0
+           = 0                  otherwise
+    integ_n = clamp(base_n + inc_n - load_n, -2^31, 2^31 - 1)
     step_n = ((integ_n >> 8) + prop_n) mod 2^24
     phi_n  = (phi_(n-1) + step_n) mod 2^24
 
@@ -361,6 +472,7 @@ with ``phi_(n-1)`` taken as 0 for ``n = 0`` and for a restart symbol.
 active values for symbol ``n``. ``reload_n`` is true when symbol ``n`` is
 tagged and its active ``freq_init`` differs from that of symbol ``n-1``.
 ``o_sat_loop[p]`` is set for symbol ``n`` when the clamp of ``integ_n`` acts.
+The entry of a symbol with ``ctl.quiet`` set is ``(0, 0)`` whatever its mode.
 In words: the detector output of symbol ``n`` first rotates symbol ``n + 6``,
 and symbol 0 is rotated by ``freq_init``.
 
@@ -411,11 +523,13 @@ Restart
 -------
 
 A restart pulse in the slot of symbol ``s`` restarts the loop at symbol
-``r = s + 1``, the first symbol filtered with the restarted taps. For symbol
-``r`` the integrator is loaded from the active ``freq_init``, the phase
-accumulator starts from zero, the detector reference is cleared, and the
+``r = s + 1``, the first symbol filtered with the restarted taps. The pulse
+comes with a keep flag per polarization (``keep``). For symbol ``r`` the
+integrator is loaded from the active ``freq_init`` where ``keep`` is 0 and
+keeps its value where it is 1, the phase accumulator starts from zero, the detector reference is cleared, and the
 entries of symbols before ``r`` are dropped (symbols ``r`` to ``r + 5`` read
-zero entries). Symbol ``r`` therefore behaves like symbol 0 after reset. The
+zero entries). Apart from a kept integrator, symbol ``r`` therefore behaves
+like symbol 0 after reset. The
 carrier holds pending restarts by count like the mode, so a restart is never
 lost or applied to another symbol, whatever the equalizer latency.
 
