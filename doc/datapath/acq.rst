@@ -439,9 +439,10 @@ count ``g`` and a flag ``done``. With ``B`` and ``N`` the fields of stage
 * A run starts in CMA, at the first slot whose state timer ``T`` is at least
   ``CAR_FE.START`` while ``done`` is 0 and no stage runs. That slot is symbol
   ``c = 0`` of stage 0.
-* Each symbol of a stage has ``acc`` set. It has ``block_end`` set when the
-  low ``B`` bits of ``c`` are all ones, ``first_block`` when ``c >> B`` is
-  0, and ``stage_end`` (with ``b = B``) when ``c = 2^(B+N) - 1``.
+* Each symbol of a stage has ``acc`` set and ``b = B``. It has
+  ``block_end`` set when the low ``B`` bits of ``c`` are all ones,
+  ``first_block`` when ``c >> B`` is 0, and ``stage_end`` when
+  ``c = 2^(B+N) - 1``.
 * The ``CAR_FE_GAP - 1`` slots after ``stage_end`` carry no ``acc``. The next
   slot carries ``load``. If ``s`` was the last stage, ``done`` is set in that
   slot. Otherwise the same slot is ``c = 0`` of stage ``s + 1``.

@@ -346,7 +346,8 @@ Field           Meaning for symbol ``n``
 ``block_end``   ``n`` is the last symbol of its block
 ``first_block`` that block is the first of its stage
 ``stage_end``   ``n`` is the last symbol of the stage
-``b``           block length exponent ``B`` of the stage, with ``stage_end``
+``b``           block length exponent ``B`` of the running stage, with every
+                symbol that has ``acc`` set
 ``load``        the estimate of the last stage that ended is added to the
                 integrator at ``n``
 =============== ===============================================================
@@ -369,7 +370,9 @@ Blocks and products
 ~~~~~~~~~~~~~~~~~~~
 
 The block sum ``A`` (40-bit signed) starts from zero at the first symbol of
-every block and adds ``u`` of each symbol of the block. At ``block_end`` the
+every block and adds ``u`` of each symbol of the block. A block starts at a
+symbol with ``acc`` set that follows a ``block_end`` or a symbol without
+``acc``. At ``block_end`` the
 block is reduced to its mean::
 
     a.re = sat18((A.re + 2^(B-1)) >> B)     (a = sat18(A) for B = 0)
@@ -412,7 +415,8 @@ with ``x`` and ``y`` 19-bit signed, ``t`` taken modulo ``2^24`` and
     10430 5215 2608 1304 652 326 163 81
 
 ``t``, read as a 24-bit signed value, is the angle of ``P`` in phase units
-(``2^24`` per turn), and ``t = 0`` when ``P`` is zero. The package holds the
+(``2^24`` per turn). When ``P`` is zero the iterations are skipped and
+``t = 0``. The package holds the
 table as ``CAR_FE_ATAN``.
 
 Frequency word
@@ -424,7 +428,7 @@ A residual of ``w`` phase units per symbol turns ``u`` by ``4w`` per symbol and
     delta = (t + 2^(B+1)) >> (B + 2)
 
 with ``B`` of the stage that ended. ``delta`` is kept until the next
-``stage_end``, and the symbol with ``load`` set lowers the integrator by it
+``stage_end``, and a restart leaves the estimator's state alone, and the symbol with ``load`` set lowers the integrator by it
 (see `Loop filter and NCO`_). ``B`` of a stage must keep ``4 * w * 2^B`` inside
 half a turn for the largest residual that the stage before can leave.
 
@@ -452,8 +456,8 @@ FD    ``pe_n``   ``fd_n``
 
 The rotator for symbol ``n`` uses::
 
-    (u_n, f_n) = entry of symbol n-6, or (0, 0) if n < 6 or a restart
-                 took place at a symbol r with n-6 < r <= n
+    (u_n, f_n) = entry of symbol n-8, or (0, 0) if n < 8 or a restart
+                 took place at a symbol r with n-8 < r <= n
     g_n    = u_n if (loop_en == 1 and freeze == 0) else 0
     h_n    = f_n if (loop_en == 1 and freeze == 0) else 0
     prop_n = (g_n * kp.mant) >> kp.shift
@@ -473,7 +477,7 @@ active values for symbol ``n``. ``reload_n`` is true when symbol ``n`` is
 tagged and its active ``freq_init`` differs from that of symbol ``n-1``.
 ``o_sat_loop[p]`` is set for symbol ``n`` when the clamp of ``integ_n`` acts.
 The entry of a symbol with ``ctl.quiet`` set is ``(0, 0)`` whatever its mode.
-In words: the detector output of symbol ``n`` first rotates symbol ``n + 6``,
+In words: the detector output of symbol ``n`` first rotates symbol ``n + 8``,
 and symbol 0 is rotated by ``freq_init``.
 
 In FD mode the loop is a fourth-power PLL on the qualifying symbols, with the
@@ -481,7 +485,7 @@ pair difference added to the integrator. The mean phase-detector gain in FD
 mode is the DD gain times the share of qualifying symbols (1 for QPSK, 1/2 for
 16-QAM, 3/16 for 64-QAM, 7/64 for 256-QAM and less above), and ``fd`` adds
 ``kf * 0.098`` of the residual frequency to ``o_freq`` per pair. With the
-6-symbol loop delay, keep that correction well below 1/6 per pair (``kf`` of 1
+8-symbol loop delay, keep that correction well below 1/8 per pair (``kf`` of 1
 or less).
 
 Detector selection
@@ -498,7 +502,7 @@ symbol reaches the rotator.
 A change of mode takes effect at a symbol boundary:
 
 * Symbol ``m``, the first in its new mode, leaves the first entry of the new
-  detector, which first acts on the rotation of symbol ``m + 6``.
+  detector, which first acts on the rotation of symbol ``m + 8``.
 * Entries already in the delay queue are applied with the loop filter as they
   were made, so no entry is read with the other detector's meaning.
 * The switch leaves ``integ`` and ``phi`` untouched.
@@ -527,7 +531,7 @@ A restart pulse in the slot of symbol ``s`` restarts the loop at symbol
 comes with a keep flag per polarization (``keep``). For symbol ``r`` the
 integrator is loaded from the active ``freq_init`` where ``keep`` is 0 and
 keeps its value where it is 1, the phase accumulator starts from zero, the detector reference is cleared, and the
-entries of symbols before ``r`` are dropped (symbols ``r`` to ``r + 5`` read
+entries of symbols before ``r`` are dropped (symbols ``r`` to ``r + 7`` read
 zero entries). Apart from a kept integrator, symbol ``r`` therefore behaves
 like symbol 0 after reset. The
 carrier holds pending restarts by count like the mode, so a restart is never
