@@ -345,7 +345,7 @@ Field           Meaning for symbol ``n``
 ``acc``         ``n`` belongs to a block of the running stage
 ``block_end``   ``n`` is the last symbol of its block
 ``first_block`` that block is the first of its stage
-``stage_end``   ``n`` is the last symbol of the stage
+``stage_end``   ``n`` is the last symbol of the stage, always with ``block_end``
 ``b``           block length exponent ``B`` of the running stage, with every
                 symbol that has ``acc`` set
 ``load``        the estimate of the last stage that ended is added to the
