@@ -2,7 +2,9 @@
 
 module hd_carrier
   import hd_pkg::*;
-#(parameter int DEC_DELAY = 0) (
+#(
+    parameter int DEC_DELAY = 0
+) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_test_en,
@@ -13,7 +15,9 @@ module hd_carrier
     input  symcnt_t                       i_slot_count,
     input  logic                          i_fd_mode,
     input  car_set_e                      i_car_set,
+    input  car_fe_ctl_t                   i_fe_ctl,
     input  logic                          i_restart,
+    input  logic         [NPOL-1:0]       i_restart_keep,
     input  logic                          i_cma_y,
     input  logic                          i_valid,
     input  cplx_t        [NPOL-1:0]       i_y,
@@ -40,7 +44,8 @@ module hd_carrier
     output logic         [NPOL-1:0]       o_sat_rot,
     output logic         [NPOL-1:0]       o_sat_loop,
     output logic         [NPOL-1:0]       o_sat_err,
-    output logic         [NPOL-1:0]       o_sat_fd
+    output logic         [NPOL-1:0]       o_sat_fd,
+    output logic         [NPOL-1:0]       o_sat_fe
 );
 
   localparam int ROT_STAGES = 10;
@@ -48,6 +53,8 @@ module hd_carrier
   localparam int HOLD_STAGE = 5;
   localparam int ERR_STAGE = 4;
   localparam int LOOP_STAGE = 3;
+  localparam int INTEG_STAGE = 2;
+  localparam int FE_OPEN_STAGE = ROT_STAGES + 7;
   localparam int STORE_STAGE = 7;
   localparam int SLOT_CYCLES = 4;
   localparam int PIPE_STAGES = CAR_FD_PUSH + DEC_DELAY;
@@ -58,162 +65,55 @@ module hd_carrier
   localparam int SPAN_W = 5;
   localparam int VOID_W = $clog2(D_CAR);
 
-  // Active configuration
-  logic load_cfg;
+  // Active configuration and the gains of the symbol's set
   logic reload;
-  logic loop_en_r;
-  logic freeze_r;
-  step_t kp_r;
-  step_t ki_r;
-  step_t kf_r;
-  logic [7:0] fd_span_r;
-  logic [7:0] fd_ring_tol_r;
-  logic dd_weight_r;
-  step_t kp_track_r;
-  step_t ki_track_r;
-  step_t kf_low_r;
-  order_t order_r;
-  logic signed [23:0] freq_init_r;
   logic loop_on_sel;
-  step_t kp_sel;
-  step_t ki_sel;
-  step_t kf_sel;
+  step_t kp_r1;
+  step_t ki_r1;
+  step_t kf_r1;
+  logic dd_weight_eff;
+  order_t order_sel;
   logic [7:0] fd_span_sel;
   logic [7:0] fd_ring_tol_sel;
-  logic dd_weight_sel;
-  step_t kp_track_sel;
-  step_t ki_track_sel;
-  step_t kf_low_sel;
-  order_t order_sel;
-  logic cma_y_r;
   logic cma_y_sel;
-  logic clk_cfg;
-  logic unused_inputs;
+  logic signed [23:0] freq_init_r;
+  logic unused_count;
 
-  // The detector choice comes from i_fd_mode, which carries fd_en when the sequencer is off
-  assign unused_inputs = ^{i_cfg.fd_en, i_slot_count[CNT_W-1:8]};
+  assign unused_count = ^i_meta.count[CNT_W-1:8];
 
-  assign load_cfg = i_valid & i_meta.tag;
-
-  // Reload the integrator only for a new start frequency, so other commits keep the tracked value
-  assign reload = load_cfg & (i_cfg.freq_init != freq_init_r);
-  assign loop_on_sel = load_cfg ? (i_cfg.loop_en & ~i_cfg.freeze) : (loop_en_r & ~freeze_r);
-  assign kp_sel = load_cfg ? i_cfg.kp : kp_r;
-  assign ki_sel = load_cfg ? i_cfg.ki : ki_r;
-  assign kf_sel = load_cfg ? i_cfg.kf : kf_r;
-  assign fd_span_sel = load_cfg ? i_cfg.fd_span : fd_span_r;
-  assign fd_ring_tol_sel = load_cfg ? i_cfg.fd_ring_tol : fd_ring_tol_r;
-  assign dd_weight_sel = load_cfg ? i_cfg.dd_weight : dd_weight_r;
-  assign kp_track_sel = load_cfg ? i_cfg.kp_track : kp_track_r;
-  assign ki_track_sel = load_cfg ? i_cfg.ki_track : ki_track_r;
-  assign kf_low_sel = load_cfg ? i_cfg.kf_low : kf_low_r;
-  assign order_sel = load_cfg ? i_order : order_r;
-  assign cma_y_sel = load_cfg ? i_cma_y : cma_y_r;
-
-  hd_clock_gate u_gate_cfg (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & load_cfg) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_cfg)
-  );
-
-  always_ff @(posedge clk_cfg) begin
-    if (!i_rst_n || load_cfg) begin
-      loop_en_r <= i_cfg.loop_en;
-      freeze_r <= i_cfg.freeze;
-      kp_r <= i_cfg.kp;
-      ki_r <= i_cfg.ki;
-      kf_r <= i_cfg.kf;
-      fd_span_r <= i_cfg.fd_span;
-      fd_ring_tol_r <= i_cfg.fd_ring_tol;
-      dd_weight_r <= i_cfg.dd_weight;
-      kp_track_r <= i_cfg.kp_track;
-      ki_track_r <= i_cfg.ki_track;
-      kf_low_r <= i_cfg.kf_low;
-      order_r <= i_order;
-      cma_y_r <= i_cma_y;
-      freq_init_r <= i_cfg.freq_init;
-    end
-  end
-
-  // Mode and restart of each slot, held by count until the symbol arrives
-  logic clk_slot;
-  logic mode_due_r;
-  logic [SLOT_PTR_W-1:0] mode_ptr_r;
-  logic [SLOT_DEPTH-1:0] mode_slot_r;
-  logic [SLOT_DEPTH-1:0] restart_slot_r;
-  car_set_e set_slot_r[SLOT_DEPTH];
-  logic [SLOT_PTR_W-1:0] slot_ptr;
+  // Mode, gain set, estimator control and restart of each slot, held by count until the symbol
+  // arrives
   logic [SLOT_PTR_W-1:0] symbol_ptr;
   logic mode_0;
   logic restart_0;
+  logic [NPOL-1:0] keep_0;
   car_set_e set_0;
+  car_fe_ctl_t fe_ctl_0;
 
-  assign slot_ptr   = i_slot_count[SLOT_PTR_W-1:0];
   assign symbol_ptr = i_meta.count[SLOT_PTR_W-1:0];
-  assign mode_0     = mode_slot_r[symbol_ptr];
-  assign restart_0  = restart_slot_r[symbol_ptr];
-  assign set_0      = set_slot_r[symbol_ptr];
 
-  hd_clock_gate u_gate_slot (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & (i_slot_start | mode_due_r)) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_slot)
+  hd_carrier_slot #(
+      .SLOT_DEPTH(SLOT_DEPTH)
+  ) u_slot (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_test_en     (i_test_en),
+      .i_en          (i_en),
+      .i_slot_start  (i_slot_start),
+      .i_slot_count  (i_slot_count),
+      .i_fd_mode     (i_fd_mode),
+      .i_car_set     (i_car_set),
+      .i_fe_ctl      (i_fe_ctl),
+      .i_restart     (i_restart),
+      .i_restart_keep(i_restart_keep),
+      .i_valid       (i_valid),
+      .i_count       (i_meta.count),
+      .o_mode        (mode_0),
+      .o_restart     (restart_0),
+      .o_keep        (keep_0),
+      .o_set         (set_0),
+      .o_fe_ctl      (fe_ctl_0)
   );
-
-  // Sample the mode one cycle after the slot start, when a commit of that slot is visible
-  always_ff @(posedge clk_slot) begin
-    if (!i_rst_n) begin
-      mode_due_r <= 1'b0;
-      mode_ptr_r <= '0;
-      mode_slot_r <= '0;
-      restart_slot_r <= '0;
-    end else begin
-      mode_due_r <= i_slot_start;
-      if (i_slot_start) begin
-        mode_ptr_r <= slot_ptr;
-        restart_slot_r[slot_ptr+1'b1] <= i_restart;
-      end
-      if (mode_due_r) begin
-        mode_slot_r[mode_ptr_r] <= i_fd_mode;
-      end
-    end
-  end
-
-  // Sample the gain set of the slot with its mode
-  always_ff @(posedge clk_slot) begin
-    if (!i_rst_n) begin
-      for (int s = 0; s < SLOT_DEPTH; s++) begin
-        set_slot_r[s] <= CAR_SET_HOST;
-      end
-    end else if (mode_due_r) begin
-      set_slot_r[mode_ptr_r] <= i_car_set;
-    end
-  end
-
-  // Take the gains of the symbol's set
-  step_t kp_eff;
-  step_t ki_eff;
-  step_t kf_eff;
-  logic dd_weight_eff;
-
-  always_comb begin
-    kp_eff = kp_sel;
-    ki_eff = ki_sel;
-    kf_eff = kf_sel;
-    dd_weight_eff = dd_weight_sel;
-    if (set_0 != CAR_SET_HOST) begin
-      dd_weight_eff = set_0 != CAR_SET_TRACK;
-    end
-    if (set_0 == CAR_SET_LOW || set_0 == CAR_SET_TRACK) begin
-      kf_eff = kf_low_sel;
-    end
-    if (set_0 == CAR_SET_TRACK) begin
-      kp_eff = kp_track_sel;
-      ki_eff = ki_track_sel;
-    end
-  end
 
   // Order and weight choice of each symbol, held by count until its decision returns
   logic clk_order;
@@ -317,28 +217,33 @@ module hd_carrier
     end
   end
 
-  // Stage valids with the mode and restart of each symbol
+  // Stage valids with the mode, quiet flag and restart of each symbol
   logic [PIPE_STAGES:1] pipe_valid_r;
   logic [PIPE_STAGES-1:0] pipe_valid;
   logic [PIPE_STAGES:1] mode_r;
   logic [PIPE_STAGES-1:0] mode;
+  logic [PIPE_STAGES:1] quiet_r;
+  logic [PIPE_STAGES-1:0] quiet;
   logic [AGE_STAGE:1] restart_r;
   logic [DEC_STAGES-1:1] dec_valid_r;
   logic [DEC_STAGES-1:0] dec_valid;
 
   assign pipe_valid = {pipe_valid_r[PIPE_STAGES-1:1], i_valid};
   assign mode = {mode_r[PIPE_STAGES-1:1], mode_0};
+  assign quiet = {quiet_r[PIPE_STAGES-1:1], fe_ctl_0.quiet};
   assign dec_valid = {dec_valid_r, i_dec_valid};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pipe_valid_r <= '0;
       mode_r <= '0;
+      quiet_r <= '0;
       restart_r <= '0;
       dec_valid_r <= '0;
     end else begin
       pipe_valid_r <= pipe_valid;
       mode_r <= mode & pipe_valid;
+      quiet_r <= quiet & pipe_valid;
       restart_r <= {restart_r[AGE_STAGE-1:1], restart_0} & pipe_valid[AGE_STAGE-1:0];
       dec_valid_r <= dec_valid[DEC_STAGES-2:0];
     end
@@ -366,6 +271,7 @@ module hd_carrier
   logic clk_ref_second;
   logic clk_cross_first;
   logic clk_cross_second;
+  logic clk_hold;
   logic queue_pop;
   logic queue_push;
   logic store_push;
@@ -377,137 +283,40 @@ module hd_carrier
   assign store_pop  = i_dec_valid;
   assign fd_valid   = {pipe_valid_r & mode_r, i_valid & mode_0};
 
-  // Frequency detector stages run only for symbols in FD mode
-  for (genvar s = CAR_FD_EN; s <= PIPE_STAGES; s++) begin : g_gate_fd
-    hd_clock_gate u_gate (
-        .i_clk    (i_clk),
-        .i_en     ((i_en & fd_valid[s-1]) | ~i_rst_n),
-        .i_test_en(i_test_en),
-        .o_clk    (clk_fd[s])
-    );
-  end
-
-  hd_clock_gate u_gate_age (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & pipe_valid[AGE_STAGE]) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_age)
-  );
-
-  // Rotator products: squares in cycle 4 for FD symbols, rotation in cycles 6 and 7
-  hd_clock_gate u_gate_rot_first (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & (fd_valid[4] | pipe_valid[6] | pipe_valid[7])) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_rot_first)
-  );
-
-  hd_clock_gate u_gate_rot_second (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & (fd_valid[5] | pipe_valid[7] | pipe_valid[8])) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_rot_second)
-  );
-
-  // Error products: derotation in cycles 0 and 1, DD detector in cycle 2
-  hd_clock_gate u_gate_err_first (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & (dec_valid[0] | dec_valid[1] | dec_valid[2])) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_err_first)
-  );
-
-  hd_clock_gate u_gate_err_second (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & (dec_valid[1] | dec_valid[2] | dec_valid[3])) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_err_second)
-  );
-
-  // Weight index in error cycles 1 and 2, weighting in cycles 5 and 6
-  hd_clock_gate u_gate_index_first (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & dec_valid[1]) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_index_first)
-  );
-
-  hd_clock_gate u_gate_index_second (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & dec_valid[2]) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_index_second)
-  );
-
-  hd_clock_gate u_gate_weight_first (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & dec_valid[HOLD_STAGE]) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_weight_first)
-  );
-
-  hd_clock_gate u_gate_weight_second (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & dec_valid[HOLD_STAGE+1]) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_weight_second)
-  );
-
-  // Ring scaling in cycles 10 and 11, reference scaling in 14 and 15, cross product in 17 and 18
-  hd_clock_gate u_gate_scale_first (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & (fd_valid[10] | fd_valid[11])) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_scale_first)
-  );
-
-  hd_clock_gate u_gate_scale_second (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & (fd_valid[11] | fd_valid[12])) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_scale_second)
-  );
-
-  hd_clock_gate u_gate_ref_first (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & (fd_valid[14] | fd_valid[15])) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_ref_first)
-  );
-
-  hd_clock_gate u_gate_ref_second (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & (fd_valid[15] | fd_valid[16])) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_ref_second)
-  );
-
-  hd_clock_gate u_gate_cross_first (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & (fd_valid[17] | fd_valid[18])) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_cross_first)
-  );
-
-  hd_clock_gate u_gate_cross_second (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & (fd_valid[18] | fd_valid[19])) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_cross_second)
-  );
-
-  hd_clock_gate u_gate_queue (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & (queue_pop | queue_push)) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_queue)
-  );
-
-  hd_clock_gate u_gate_store (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & (store_push | store_pop | i_dfe_valid)) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_store)
+  hd_carrier_gate #(
+      .PIPE_STAGES(PIPE_STAGES),
+      .DEC_STAGES (DEC_STAGES),
+      .AGE_STAGE  (AGE_STAGE),
+      .HOLD_STAGE (HOLD_STAGE)
+  ) u_gate (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_test_en          (i_test_en),
+      .i_en               (i_en),
+      .i_pipe_valid       (pipe_valid),
+      .i_fd_valid         (fd_valid),
+      .i_dec_valid        (dec_valid),
+      .i_queue            (queue_pop | queue_push),
+      .i_store            (store_push | store_pop | i_dfe_valid),
+      .o_clk_fd           (clk_fd),
+      .o_clk_age          (clk_age),
+      .o_clk_rot_first    (clk_rot_first),
+      .o_clk_rot_second   (clk_rot_second),
+      .o_clk_err_first    (clk_err_first),
+      .o_clk_err_second   (clk_err_second),
+      .o_clk_index_first  (clk_index_first),
+      .o_clk_index_second (clk_index_second),
+      .o_clk_weight_first (clk_weight_first),
+      .o_clk_weight_second(clk_weight_second),
+      .o_clk_scale_first  (clk_scale_first),
+      .o_clk_scale_second (clk_scale_second),
+      .o_clk_ref_first    (clk_ref_first),
+      .o_clk_ref_second   (clk_ref_second),
+      .o_clk_cross_first  (clk_cross_first),
+      .o_clk_cross_second (clk_cross_second),
+      .o_clk_queue        (clk_queue),
+      .o_clk_store        (clk_store),
+      .o_clk_hold         (clk_hold)
   );
 
   // Meta travels with the symbol, and its chains gate the rotator and error stages
@@ -516,7 +325,6 @@ module hd_carrier
   logic [ROT_STAGES:1][$bits(meta_t)-1:0] rot_meta_all;
   logic [ERR_STAGE:1][$bits(meta_t)-1:0] err_meta_all;
   logic [ERR_STAGE:1] clk_err;
-  logic clk_hold;
 
   hd_pipe #(
       .WIDTH ($bits(meta_t)),
@@ -546,13 +354,6 @@ module hd_carrier
       .o_valid  (err_valid_r),
       .o_data   (err_meta_all),
       .o_clk    (clk_err)
-  );
-
-  hd_clock_gate u_gate_hold (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & dec_valid[HOLD_STAGE-1]) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_hold)
   );
 
   assign clk_dec = {clk_weight_second, clk_weight_first, clk_hold, clk_err};
@@ -601,7 +402,7 @@ module hd_carrier
   logic unused_fd;
 
   assign unused_fd = ^{fd_cfg_valid_r, clk_fd_cfg, fd_cfg_width.span, fd_cfg_ring.tol, fd_cfg_ring.span,
-                       fd_cfg_age.order, fd_cfg_age.tol, fd_valid[PIPE_STAGES], fd_valid[3:1]};
+                       fd_cfg_age.order, fd_cfg_age.tol};
 
   // Ring tolerance in energy units of the order
   logic [CAR_RING_W_W-1:0] ring_width_r;
@@ -614,7 +415,73 @@ module hd_carrier
     ring_width_r <= CAR_RING_W_W'(ring_width_full >> 6);
   end
 
+  hd_carrier_cfg u_cfg (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_en    (i_test_en),
+      .i_en         (i_en),
+      .i_clk_take   (clk_rot[1]),
+      .i_cfg        (i_cfg),
+      .i_order      (i_order),
+      .i_cma_y      (i_cma_y),
+      .i_valid      (i_valid),
+      .i_tag        (i_meta.tag),
+      .i_set        (set_0),
+      .o_reload     (reload),
+      .o_loop_on    (loop_on_sel),
+      .o_kp         (kp_r1),
+      .o_ki         (ki_r1),
+      .o_kf         (kf_r1),
+      .o_dd_weight  (dd_weight_eff),
+      .o_order      (order_sel),
+      .o_fd_span    (fd_span_sel),
+      .o_fd_ring_tol(fd_ring_tol_sel),
+      .o_cma_y      (cma_y_sel),
+      .o_freq_init  (freq_init_r)
+  );
+
+  // Loop controls of the symbol, registered in stage 0 to keep the slot lookup off the input path
+  logic reload_r1;
+  logic open_r1;
+  logic load_r1;
+  logic [NPOL-1:0] keep_r1;
+  logic [NPOL-1:0] keep_r2;
+
+  always_ff @(posedge clk_rot[1]) begin
+    reload_r1 <= reload;
+    open_r1   <= ~loop_on_sel | drop_0;
+    load_r1   <= fe_ctl_0.load & loop_on_sel;
+    keep_r1   <= keep_0;
+  end
+
+  always_ff @(posedge clk_rot[2]) keep_r2 <= keep_r1;
+
+  // Frequency estimator
+  logic fe_sat_valid;
+  logic fe_busy;
+  logic signed [NPOL-1:0][CAR_PHASE_W-1:0] delta;
+  logic [NPOL-1:0] sat_fe;
+
+  hd_carrier_fe #(
+      .Z_STAGE   (ROT_STAGES),
+      .LOAD_STAGE(INTEG_STAGE)
+  ) u_fe (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_test_en   (i_test_en),
+      .i_en        (i_en),
+      .i_valid     (i_valid),
+      .i_fe_ctl    (fe_ctl_0),
+      .i_open_valid(pipe_valid[FE_OPEN_STAGE]),
+      .i_z         (o_z),
+      .o_sat       (sat_fe),
+      .o_sat_valid (fe_sat_valid),
+      .o_delta     (delta),
+      .o_busy      (fe_busy)
+  );
+
   // One loop per polarization
+
   logic [NPOL-1:0] sat_rot;
   logic [NPOL-1:0] sat_loop;
   logic [NPOL-1:0] sat_err;
@@ -625,7 +492,8 @@ module hd_carrier
   for (genvar p = 0; p < NPOL; p++) begin : g_pol
     hd_carrier_loop #(
         .ROT_STAGES(ROT_STAGES),
-        .DEC_STAGES(DEC_STAGES), .PUSH_STAGE(PIPE_STAGES)
+        .DEC_STAGES(DEC_STAGES),
+        .PUSH_STAGE(PIPE_STAGES)
     ) u_loop (
         .i_rst_n           (i_rst_n),
         .i_clk_rot         (clk_rot),
@@ -659,14 +527,16 @@ module hd_carrier
         .i_store_push      (store_push),
         .i_store_pop       (store_pop),
         .i_src_pop         (i_dfe_valid),
-        .i_reload          (reload),
-        .i_drop            (drop_0),
-        .i_restart_base    (restart_r[2]),
+        .i_reload          (reload_r1),
+        .i_open            (open_r1),
+        .i_restart_base    (restart_r[INTEG_STAGE]),
+        .i_keep            (keep_r2[p]),
         .i_restart_phase   (restart_r[4]),
-        .i_loop_on         (loop_on_sel),
-        .i_kp              (kp_eff),
-        .i_ki              (ki_eff),
-        .i_kf              (kf_eff),
+        .i_load            (load_r1),
+        .i_delta           (delta[p]),
+        .i_kp              (kp_r1),
+        .i_ki              (ki_r1),
+        .i_kf              (kf_r1),
         .i_freq_init       (freq_init_r),
         .i_freq_reset      (i_cfg.freq_init),
         .i_fd_order        (fd_cfg_ring.order),
@@ -675,6 +545,7 @@ module hd_carrier
         .i_fd_mode_age     (mode_r[AGE_STAGE]),
         .i_fd_restart_age  (restart_r[AGE_STAGE]),
         .i_push_mode       (mode_r[PIPE_STAGES]),
+        .i_push_quiet      (quiet_r[PIPE_STAGES]),
         .i_dd_order        (dd_order),
         .i_dd_weight       (dd_weight),
         .i_y               (i_y[p]),
@@ -710,6 +581,7 @@ module hd_carrier
   assign o_sat_loop = sat_loop & {NPOL{pipe_valid_r[LOOP_STAGE]}};
   assign o_sat_err = sat_err & {NPOL{err_valid_r[ERR_STAGE]}};
   assign o_sat_fd = sat_fd & {NPOL{pipe_valid_r[PIPE_STAGES] & mode_r[PIPE_STAGES]}};
+  assign o_sat_fe = sat_fe & {NPOL{fe_sat_valid}};
 
 `ifndef SYNTHESIS
   // Symbol spacing
@@ -724,40 +596,6 @@ module hd_carrier
       gap_r <= gap_r + 1'b1;
     end
   end
-
-  // Count of the symbol each slot entry was written for
-  logic [7:0] mode_count_r[SLOT_DEPTH];
-  logic [7:0] restart_count_r[SLOT_DEPTH];
-  logic [SLOT_DEPTH-1:0] restart_written_r;
-  logic [7:0] mode_slot_count_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      restart_written_r <= '0;
-    end else begin
-      if (i_slot_start) begin
-        mode_slot_count_r <= i_slot_count[7:0];
-        restart_count_r[slot_ptr+1'b1] <= i_slot_count[7:0] + 8'd1;
-        restart_written_r[slot_ptr+1'b1] <= 1'b1;
-      end
-      if (mode_due_r) begin
-        mode_count_r[mode_ptr_r] <= mode_slot_count_r;
-      end
-    end
-  end
-
-  // Symbols arrive at least one slot apart, which the loop filter relies on
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> gap_r == 2'(SLOT_CYCLES - 1))
-  else $error("hd_carrier: symbols closer than %0d cycles", SLOT_CYCLES);
-
-  // A symbol takes the mode and restart of its own slot
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> mode_count_r[symbol_ptr] == i_meta.count[7:0])
-  else $error("hd_carrier: detector mode not from the slot of symbol %0d", i_meta.count);
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_valid && restart_written_r[symbol_ptr]) |-> restart_count_r[symbol_ptr] == i_meta.count[7:0])
-  else $error("hd_carrier: restart not from the slot before symbol %0d", i_meta.count);
 
   // A decision is weighted with the order of its own symbol
   logic [7:0] order_count_r[SLOT_DEPTH];
@@ -783,7 +621,23 @@ module hd_carrier
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_src_valid |-> src_count_r[src_ptr] == o_src_meta.count[7:0])
-  else $error("hd_carrier: equalizer output of symbol %0d not held for its source", o_src_meta.count);
+  else
+    $error("hd_carrier: equalizer output of symbol %0d not held for its source", o_src_meta.count);
+
+  // The estimate of a stage is written before the load symbol reaches the integrator
+  logic [INTEG_STAGE:1] load_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_r <= '0;
+    end else begin
+      load_r <= {load_r[INTEG_STAGE-1:1], i_valid & fe_ctl_0.load} & pipe_valid[INTEG_STAGE-1:0];
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pipe_valid_r[INTEG_STAGE] && load_r[INTEG_STAGE]) |-> !fe_busy)
+  else $error("hd_carrier: frequency estimate not ready for the load symbol");
 
   // The loop delay stays within eight symbols, and a push precedes the pop of its entry
   assert property (@(posedge i_clk) D_CAR <= 8 && PIPE_STAGES < D_CAR * SLOT_CYCLES)

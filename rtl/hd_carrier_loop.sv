@@ -7,69 +7,72 @@ module hd_carrier_loop
     parameter int DEC_STAGES = 7,
     parameter int PUSH_STAGE = CAR_FD_PUSH
 ) (
-    input  logic                                i_rst_n,
-    input  logic        [         ROT_STAGES:1] i_clk_rot,
-    input  logic        [         DEC_STAGES:1] i_clk_dec,
-    input  logic        [ PUSH_STAGE:CAR_FD_EN] i_clk_fd,
-    input  logic                                i_clk_scale_first,
-    input  logic                                i_clk_scale_second,
-    input  logic                                i_clk_ref_first,
-    input  logic                                i_clk_ref_second,
-    input  logic                                i_clk_cross_first,
-    input  logic                                i_clk_cross_second,
-    input  logic                                i_clk_age,
-    input  logic                                i_clk_rot_first,
-    input  logic                                i_clk_rot_second,
-    input  logic                                i_clk_err_first,
-    input  logic                                i_clk_err_second,
-    input  logic                                i_clk_index_first,
-    input  logic                                i_clk_index_second,
-    input  logic                                i_clk_queue,
-    input  logic                                i_clk_store,
-    input  logic        [                  4:1] i_clk_src,
-    input  logic                                i_rot_direct,
-    input  logic                                i_rot_mirror,
-    input  logic                                i_err_mirror,
-    input  logic                                i_err_detect,
-    input  logic                                i_scale_second,
-    input  logic                                i_ref_second,
-    input  logic                                i_cross_second,
-    input  logic                                i_pop,
-    input  logic                                i_push,
-    input  logic                                i_store_push,
-    input  logic                                i_store_pop,
-    input  logic                                i_src_pop,
-    input  logic                                i_reload,
-    input  logic                                i_drop,
-    input  logic                                i_restart_base,
-    input  logic                                i_restart_phase,
-    input  logic                                i_loop_on,
-    input  step_t                               i_kp,
-    input  step_t                               i_ki,
-    input  step_t                               i_kf,
-    input  logic signed [                 23:0] i_freq_init,
-    input  logic signed [                 23:0] i_freq_reset,
-    input  order_t                              i_fd_order,
-    input  logic        [     CAR_RING_W_W-1:0] i_fd_ring_width,
-    input  logic        [                  4:0] i_fd_span,
-    input  logic                                i_fd_mode_age,
-    input  logic                                i_fd_restart_age,
-    input  logic                                i_push_mode,
-    input  order_t                              i_dd_order,
-    input  logic                                i_dd_weight,
-    input  cplx_t                               i_y,
-    input  cplx_t                               i_dec,
-    input  cplx_t                               i_dec_err,
-    input  cplx_t                               i_dfe_z,
-    output cplx_t                               o_z,
-    output logic                                o_sat_rot,
-    output logic                                o_sat_loop,
-    output cplx_t                               o_err,
-    output cplx_t                               o_z_back,
-    output logic                                o_sat_err,
-    output logic                                o_sat_fd,
-    output logic        [                 23:0] o_freq,
-    output logic        [                 15:0] o_phase
+    input  logic                               i_rst_n,
+    input  logic        [        ROT_STAGES:1] i_clk_rot,
+    input  logic        [        DEC_STAGES:1] i_clk_dec,
+    input  logic        [PUSH_STAGE:CAR_FD_EN] i_clk_fd,
+    input  logic                               i_clk_scale_first,
+    input  logic                               i_clk_scale_second,
+    input  logic                               i_clk_ref_first,
+    input  logic                               i_clk_ref_second,
+    input  logic                               i_clk_cross_first,
+    input  logic                               i_clk_cross_second,
+    input  logic                               i_clk_age,
+    input  logic                               i_clk_rot_first,
+    input  logic                               i_clk_rot_second,
+    input  logic                               i_clk_err_first,
+    input  logic                               i_clk_err_second,
+    input  logic                               i_clk_index_first,
+    input  logic                               i_clk_index_second,
+    input  logic                               i_clk_queue,
+    input  logic                               i_clk_store,
+    input  logic        [                 4:1] i_clk_src,
+    input  logic                               i_rot_direct,
+    input  logic                               i_rot_mirror,
+    input  logic                               i_err_mirror,
+    input  logic                               i_err_detect,
+    input  logic                               i_scale_second,
+    input  logic                               i_ref_second,
+    input  logic                               i_cross_second,
+    input  logic                               i_pop,
+    input  logic                               i_push,
+    input  logic                               i_store_push,
+    input  logic                               i_store_pop,
+    input  logic                               i_src_pop,
+    input  logic                               i_reload,
+    input  logic                               i_open,
+    input  logic                               i_restart_base,
+    input  logic                               i_keep,
+    input  logic                               i_restart_phase,
+    input  logic                               i_load,
+    input  logic signed [     CAR_PHASE_W-1:0] i_delta,
+    input  step_t                              i_kp,
+    input  step_t                              i_ki,
+    input  step_t                              i_kf,
+    input  logic signed [                23:0] i_freq_init,
+    input  logic signed [                23:0] i_freq_reset,
+    input  order_t                             i_fd_order,
+    input  logic        [    CAR_RING_W_W-1:0] i_fd_ring_width,
+    input  logic        [                 4:0] i_fd_span,
+    input  logic                               i_fd_mode_age,
+    input  logic                               i_fd_restart_age,
+    input  logic                               i_push_mode,
+    input  logic                               i_push_quiet,
+    input  order_t                             i_dd_order,
+    input  logic                               i_dd_weight,
+    input  cplx_t                              i_y,
+    input  cplx_t                              i_dec,
+    input  cplx_t                              i_dec_err,
+    input  cplx_t                              i_dfe_z,
+    output cplx_t                              o_z,
+    output logic                               o_sat_rot,
+    output logic                               o_sat_loop,
+    output cplx_t                              o_err,
+    output cplx_t                              o_z_back,
+    output logic                               o_sat_err,
+    output logic                               o_sat_fd,
+    output logic        [                23:0] o_freq,
+    output logic        [                15:0] o_phase
 );
 
   localparam int PD_W = CAR_PD_W;
@@ -99,8 +102,15 @@ module hd_carrier_loop
   logic signed [PD_W-1:0] push_u;
   logic signed [CAR_FD_W-1:0] push_f;
 
-  assign push_u = i_push_mode ? PD_W'(fd_pe) : pd_hold;
-  assign push_f = i_push_mode ? fd_f : '0;
+  // A quiet symbol leaves a zero entry in either mode
+  always_comb begin
+    push_u = i_push_mode ? PD_W'(fd_pe) : pd_hold;
+    push_f = i_push_mode ? fd_f : '0;
+    if (i_push_quiet) begin
+      push_u = '0;
+      push_f = '0;
+    end
+  end
 
   always_ff @(posedge i_clk_queue) begin
     if (!i_rst_n) begin
@@ -124,35 +134,20 @@ module hd_carrier_loop
     end
   end
 
-  // Stage 0: pop and gain multiply
-  // An open loop or a dropped entry is zeroed in stage 1.
-  // This keeps the slot lookup off the input path.
-  logic signed [PD_W-1:0] head_u_0;
-  logic signed [CAR_FD_W-1:0] head_f_0;
-  logic signed [GAIN_W-1:0] prop_gain_r1;
-  logic signed [GAIN_W-1:0] integ_gain_r1;
-  logic signed [FGAIN_W-1:0] freq_gain_r1;
-  logic [4:0] kp_shift_r1;
-  logic [4:0] ki_shift_r1;
-  logic [4:0] kf_shift_r1;
-  logic reload_r1;
-  logic open_r1;
-
-  assign head_u_0 = queue_u_r[queue_rd_r];
-  assign head_f_0 = queue_f_r[queue_rd_r];
+  // Stage 0: pop
+  logic signed [PD_W-1:0] head_u_r1;
+  logic signed [CAR_FD_W-1:0] head_f_r1;
 
   always_ff @(posedge i_clk_rot[1]) begin
-    prop_gain_r1 <= GAIN_W'(head_u_0) * $signed({1'b0, i_kp.mant});
-    integ_gain_r1 <= GAIN_W'(head_u_0) * $signed({1'b0, i_ki.mant});
-    freq_gain_r1 <= FGAIN_W'(head_f_0) * $signed({1'b0, i_kf.mant});
-    kp_shift_r1 <= i_kp.shift;
-    ki_shift_r1 <= i_ki.shift;
-    kf_shift_r1 <= i_kf.shift;
-    reload_r1 <= i_reload;
-    open_r1 <= ~i_loop_on | i_drop;
+    head_u_r1 <= queue_u_r[queue_rd_r];
+    head_f_r1 <= queue_f_r[queue_rd_r];
   end
 
-  // Stage 1: gain shifts
+  // Stage 1: gain multiply and shift, with the gains of the symbol registered in stage 0, and the
+  // entry zeroed if the loop is open or the entry dropped
+  logic signed [GAIN_W-1:0] prop_gain_1;
+  logic signed [GAIN_W-1:0] integ_gain_1;
+  logic signed [FGAIN_W-1:0] freq_gain_1;
   logic [PHASE_W-1:0] prop_1;
   logic signed [INC_W-1:0] inc_1;
   logic signed [FINC_W-1:0] finc_1;
@@ -160,16 +155,21 @@ module hd_carrier_loop
   logic signed [INC_W-1:0] inc_r2;
   logic signed [FINC_W-1:0] finc_r2;
   logic reload_r2;
+  logic load_r2;
 
-  assign prop_1 = PHASE_W'(prop_gain_r1 >>> kp_shift_r1);
-  assign inc_1  = $signed({integ_gain_r1, FRAC_W'(0)}) >>> ki_shift_r1;
-  assign finc_1 = $signed({freq_gain_r1, FRAC_W'(0)}) >>> kf_shift_r1;
+  assign prop_gain_1 = GAIN_W'(head_u_r1) * $signed({1'b0, i_kp.mant});
+  assign integ_gain_1 = GAIN_W'(head_u_r1) * $signed({1'b0, i_ki.mant});
+  assign freq_gain_1 = FGAIN_W'(head_f_r1) * $signed({1'b0, i_kf.mant});
+  assign prop_1 = PHASE_W'(prop_gain_1 >>> i_kp.shift);
+  assign inc_1 = $signed({integ_gain_1, FRAC_W'(0)}) >>> i_ki.shift;
+  assign finc_1 = $signed({freq_gain_1, FRAC_W'(0)}) >>> i_kf.shift;
 
   always_ff @(posedge i_clk_rot[2]) begin
-    prop_r2 <= open_r1 ? '0 : prop_1;
-    inc_r2 <= open_r1 ? '0 : inc_1;
-    finc_r2 <= open_r1 ? '0 : finc_1;
-    reload_r2 <= reload_r1;
+    prop_r2 <= i_open ? '0 : prop_1;
+    inc_r2 <= i_open ? '0 : inc_1;
+    finc_r2 <= i_open ? '0 : finc_1;
+    reload_r2 <= i_reload;
+    load_r2 <= i_load;
   end
 
   // Stage 2: integrator with clamp
@@ -181,9 +181,13 @@ module hd_carrier_loop
   logic [PHASE_W-1:0] prop_r3;
   logic sat_loop_r3;
 
-  // A reload takes the active copy, which was written two cycles earlier
-  assign base_2  = (reload_r2 || i_restart_base) ? {i_freq_init, FRAC_W'(0)} : integ_r;
-  assign total_2 = (INC_W + 2)'(base_2) + (INC_W + 2)'(inc_r2) + (INC_W + 2)'(finc_r2);
+  // A reload takes the active copy, which was written two cycles earlier, and a restart keeps the
+  // integrator where its keep flag is set
+  assign base_2 = (reload_r2 || (i_restart_base && !i_keep)) ? {i_freq_init, FRAC_W'(0)} : integ_r;
+  assign total_2 = (INC_W + 2)'(base_2) + (INC_W + 2)'(inc_r2) + (INC_W + 2)'(finc_r2)
+      - (load_r2 ? (INC_W + 2)'($signed(
+      {i_delta, FRAC_W'(0)}
+  )) : '0);
 
   always_comb begin
     clamp_2 = 1'b1;

@@ -39,6 +39,12 @@ rtl/hd_carrier_rot.sv
 rtl/hd_carrier_err.sv
 rtl/hd_carrier_derot.sv
 rtl/hd_carrier_loop.sv
+rtl/hd_carrier_slot.sv
+rtl/hd_carrier_cfg.sv
+rtl/hd_carrier_gate.sv
+rtl/hd_carrier_fe_pol.sv
+rtl/hd_carrier_fe_seq.sv
+rtl/hd_carrier_fe.sv
 rtl/hd_carrier.sv
 rtl/hd_dfe_guard.sv
 rtl/hd_dfe_err.sv

@@ -142,6 +142,7 @@ module hd_top
   logic [NPOL-1:0] sat_car_loop;
   logic [NPOL-1:0] sat_car_err;
   logic [NPOL-1:0] sat_car_fd;
+  logic [NPOL-1:0] sat_car_fe;
   logic car_fd_mode;
   car_set_e car_set;
   step_t acq_step_cma;
@@ -406,7 +407,9 @@ module hd_top
       .i_slot_count(slot_count),
       .i_fd_mode   (car_fd_mode),
       .i_car_set   (car_set),
+      .i_fe_ctl    ('0),
       .i_restart   (acq_restart),
+      .i_restart_keep('0),
       .i_cma_y     (cfg.adapt.cma_y),
       .i_valid     (eq_valid),
       .i_y         (eq_y),
@@ -433,8 +436,14 @@ module hd_top
       .o_sat_rot   (sat_rot),
       .o_sat_loop  (sat_car_loop),
       .o_sat_err   (sat_car_err),
-      .o_sat_fd    (sat_car_fd)
+      .o_sat_fd    (sat_car_fd),
+      .o_sat_fe    (sat_car_fe)
   );
+
+  // The estimator clamp has no counter in this build yet
+  logic unused_sat_car_fe;
+
+  assign unused_sat_car_fe = ^sat_car_fe;
 
   // Decision feedback, one section per output polarization
   hd_dfe u_dfe (

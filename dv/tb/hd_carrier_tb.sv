@@ -10,6 +10,11 @@ module hd_carrier_tb;
   localparam int STATE_DELAY = 5;
   localparam int CFG_FIELDS = 19;
   localparam int SLOT_FIELDS = 2;
+  localparam int FE_FIELDS = 7;
+  localparam int BASE_FIELDS = 2 + CFG_FIELDS + SLOT_FIELDS + 2 * NPOL;
+  localparam int MAX_FIELDS = BASE_FIELDS + FE_FIELDS + NPOL;
+  localparam int FE_SAT_DELAY = 18;
+  localparam int FE_DELTA_DELAY = 43;
   localparam int SLOT_LEAD = 2;
   localparam int MAX_INJECT = 8192;
 
@@ -24,6 +29,8 @@ module hd_carrier_tb;
   symcnt_t slot_count;
   logic fd_mode;
   logic restart;
+  car_fe_ctl_t fe_ctl;
+  logic [NPOL-1:0] restart_keep;
 
   logic rot_valid;
   cplx_t [NPOL-1:0] rot_z;
@@ -37,6 +44,7 @@ module hd_carrier_tb;
   logic [NPOL-1:0] sat_loop;
   logic [NPOL-1:0] sat_err;
   logic [NPOL-1:0] sat_fd;
+  logic [NPOL-1:0] sat_fe;
   logic cma_y;
   int cma_y_arg;
   logic [NPOL-1:0] dfe_on;
@@ -70,7 +78,10 @@ module hd_carrier_tb;
   int cycle;
   int max_cycles;
   logic [STATE_DELAY:0] in_history;
+  logic [FE_DELTA_DELAY:0] fe_history;
   int state_count;
+  int fe_sat_count;
+  int fe_delta_count;
   int sat_loop_total[NPOL];
   logic inject_on;
   int inject_count;
@@ -79,44 +90,47 @@ module hd_carrier_tb;
   always #1 clk = ~clk;
 
   hd_carrier u_carrier (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_test_en   (1'b0),
-      .i_en        (1'b1),
-      .i_cfg       (cfg_carrier),
-      .i_order     (cfg_slicer.order),
-      .i_slot_start(slot_start),
-      .i_slot_count(slot_count),
-      .i_fd_mode   (fd_mode),
-      .i_car_set   (CAR_SET_HOST),
-      .i_restart   (restart),
-      .i_cma_y     (cma_y),
-      .i_valid     (in_valid),
-      .i_y         (in_y),
-      .i_meta      (in_meta),
-      .o_valid     (rot_valid),
-      .o_z         (rot_z),
-      .o_meta      (rot_meta),
-      .i_dfe_valid (rot_valid),
-      .i_dfe_z     (rot_z),
-      .i_dfe_on    (dfe_on),
-      .i_dfe_meta  (rot_meta),
-      .i_dec_valid (dec_valid),
-      .i_dec       (dec),
-      .i_dec_err   (car_dec_err),
-      .i_dec_meta  (dec_meta),
-      .o_err_valid (err_valid),
-      .o_err       (err),
-      .o_err_meta  (err_meta),
-      .o_src_valid (src_valid),
-      .o_src       (src),
-      .o_src_meta  (src_meta),
-      .o_freq      (freq),
-      .o_phase     (phase),
-      .o_sat_rot   (sat_rot),
-      .o_sat_loop  (sat_loop),
-      .o_sat_err   (sat_err),
-      .o_sat_fd    (sat_fd)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_test_en     (1'b0),
+      .i_en          (1'b1),
+      .i_cfg         (cfg_carrier),
+      .i_order       (cfg_slicer.order),
+      .i_slot_start  (slot_start),
+      .i_slot_count  (slot_count),
+      .i_fd_mode     (fd_mode),
+      .i_car_set     (CAR_SET_HOST),
+      .i_fe_ctl      (fe_ctl),
+      .i_restart     (restart),
+      .i_restart_keep(restart_keep),
+      .i_cma_y       (cma_y),
+      .i_valid       (in_valid),
+      .i_y           (in_y),
+      .i_meta        (in_meta),
+      .o_valid       (rot_valid),
+      .o_z           (rot_z),
+      .o_meta        (rot_meta),
+      .i_dfe_valid   (rot_valid),
+      .i_dfe_z       (rot_z),
+      .i_dfe_on      (dfe_on),
+      .i_dfe_meta    (rot_meta),
+      .i_dec_valid   (dec_valid),
+      .i_dec         (dec),
+      .i_dec_err     (car_dec_err),
+      .i_dec_meta    (dec_meta),
+      .o_err_valid   (err_valid),
+      .o_err         (err),
+      .o_err_meta    (err_meta),
+      .o_src_valid   (src_valid),
+      .o_src         (src),
+      .o_src_meta    (src_meta),
+      .o_freq        (freq),
+      .o_phase       (phase),
+      .o_sat_rot     (sat_rot),
+      .o_sat_loop    (sat_loop),
+      .o_sat_err     (sat_err),
+      .o_sat_fd      (sat_fd),
+      .o_sat_fe      (sat_fe)
   );
 
   hd_slicer u_slicer (
@@ -181,19 +195,64 @@ module hd_carrier_tb;
     $display("hd_carrier_tb: %0d injected errors", inject_count);
   endtask
 
-  // Read one record: gap, tag, carrier and slicer fields, mode, restart, then y per polarization
+  // Split a line into decimal integers, returning their count
+  function automatic int parse_line(input string line, output int fields[MAX_FIELDS]);
+    int count;
+    int value;
+    int sign;
+    bit in_number;
+    count = 0;
+    value = 0;
+    sign = 1;
+    in_number = 0;
+    for (int c = 0; c <= line.len(); c++) begin
+      byte ch;
+      ch = (c < line.len()) ? line.getc(c) : " ";
+      if (ch == "-" && !in_number) begin
+        sign = -1;
+      end else if (ch >= "0" && ch <= "9") begin
+        value = value * 10 + int'(ch - "0");
+        in_number = 1;
+      end else begin
+        if (in_number) begin
+          if (count < MAX_FIELDS) fields[count] = sign * value;
+          count++;
+        end
+        value = 0;
+        sign = 1;
+        in_number = 0;
+      end
+    end
+    return count;
+  endfunction
+
+  // Read one record, one line: gap, tag, carrier and slicer fields, mode, restart, then y per
+  // polarization. An extended record then gives the estimator control of the slot (quiet, acc,
+  // block_end, first_block, stage_end, b, load) and the restart keep flag per polarization, and a
+  // record without them leaves both at zero.
   task automatic read_record(output int ok, output int gap, output logic tag,
                              output cfg_carrier_t record_carrier, output cfg_slicer_t record_slicer,
                              output logic record_mode, output logic record_restart,
-                             output cplx_t [NPOL-1:0] record_y);
-    int fields[2+CFG_FIELDS+SLOT_FIELDS+2*NPOL];
-    ok = 1;
-    for (int f = 0; f < 2 + CFG_FIELDS + SLOT_FIELDS + 2 * NPOL; f++) begin
-      if ($fscanf(stim_fd, "%d", fields[f]) != 1) begin
-        ok = 0;
-        return;
-      end
+                             output cplx_t [NPOL-1:0] record_y, output car_fe_ctl_t record_fe,
+                             output logic [NPOL-1:0] record_keep);
+    int fields[MAX_FIELDS];
+    int count;
+    string line;
+    ok = 0;
+    count = 0;
+    while (count == 0) begin
+      if ($fgets(line, stim_fd) == 0) return;
+      count = parse_line(line, fields);
     end
+    if (count != BASE_FIELDS && count != MAX_FIELDS)
+      $fatal(
+          1,
+          "hd_carrier_tb: record of %0d fields, %0d or %0d expected",
+          count,
+          BASE_FIELDS,
+          MAX_FIELDS
+      );
+    ok = 1;
     gap = fields[0];
     tag = fields[1][0];
     record_carrier = '0;
@@ -219,23 +278,41 @@ module hd_carrier_tb;
       record_y[p].re = smp_t'(fields[2+CFG_FIELDS+SLOT_FIELDS+2*p]);
       record_y[p].im = smp_t'(fields[3+CFG_FIELDS+SLOT_FIELDS+2*p]);
     end
+    record_fe   = '0;
+    record_keep = '0;
+    if (count == MAX_FIELDS) begin
+      record_fe.quiet = fields[BASE_FIELDS][0];
+      record_fe.acc = fields[BASE_FIELDS+1][0];
+      record_fe.block_end = fields[BASE_FIELDS+2][0];
+      record_fe.first_block = fields[BASE_FIELDS+3][0];
+      record_fe.stage_end = fields[BASE_FIELDS+4][0];
+      record_fe.b = CAR_FE_B_W'(fields[BASE_FIELDS+5]);
+      record_fe.load = fields[BASE_FIELDS+6][0];
+      for (int p = 0; p < NPOL; p++) begin
+        record_keep[p] = fields[BASE_FIELDS+FE_FIELDS+p][0];
+      end
+    end
   endtask
 
   // Drive one symbol after its idle gap, with its slot start two cycles ahead
   task automatic send_symbol(input int gap, input logic tag, input cfg_carrier_t symbol_carrier,
                              input cfg_slicer_t symbol_slicer, input logic symbol_mode,
-                             input logic slot_restart, input cplx_t [NPOL-1:0] symbol_y);
+                             input logic slot_restart, input cplx_t [NPOL-1:0] symbol_y,
+                             input car_fe_ctl_t symbol_fe, input logic [NPOL-1:0] slot_keep);
     for (int c = 0; c < gap; c++) begin
       @(negedge clk);
       slot_start = (c == gap - 1 - SLOT_LEAD);
       restart = (c == gap - 1 - SLOT_LEAD) && slot_restart;
+      restart_keep = (c == gap - 1 - SLOT_LEAD) ? slot_keep : '0;
       if (c == gap - 1 - SLOT_LEAD) begin
         slot_count = symcnt_t'(num_in);
         fd_mode = symbol_mode;
+        fe_ctl = symbol_fe;
       end
     end
     slot_start = 1'b0;
     restart = 1'b0;
+    restart_keep = '0;
     cfg_carrier = symbol_carrier;
     cfg_slicer = symbol_slicer;
     in_valid = 1'b1;
@@ -253,8 +330,31 @@ module hd_carrier_tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       in_history <= '0;
+      fe_history <= '0;
     end else begin
       in_history <= {in_history[STATE_DELAY-1:0], in_valid};
+      fe_history <= {fe_history[FE_DELTA_DELAY-1:0], in_valid};
+    end
+  end
+
+  // Record the estimator clamp of every symbol in the cycle of its pulse, and the estimate held
+  // after the symbol, once a stage ending with it has been written
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (fe_history[FE_SAT_DELAY]) begin
+        for (int p = 0; p < NPOL; p++) begin
+          $fdisplay(dump_fd, "X %0d %0d %0d", fe_sat_count, p, sat_fe[p]);
+        end
+        fe_sat_count++;
+      end else if (sat_fe != '0) begin
+        $fatal(1, "hd_carrier_tb: o_sat_fe outside the clamp cycle of a symbol");
+      end
+      if (fe_history[FE_DELTA_DELAY]) begin
+        for (int p = 0; p < NPOL; p++) begin
+          $fdisplay(dump_fd, "D %0d %0d %0d", fe_delta_count, p, int'($signed(u_carrier.delta[p])));
+        end
+        fe_delta_count++;
+      end
     end
   end
 
@@ -276,7 +376,8 @@ module hd_carrier_tb;
       end
       if (src_valid) begin
         for (int p = 0; p < NPOL; p++) begin
-          $fdisplay(dump_fd, "S %0d %0d %0d %0d", src_meta.count, p, int'(src[p].re), int'(src[p].im));
+          $fdisplay(dump_fd, "S %0d %0d %0d %0d", src_meta.count, p, int'(src[p].re),
+                    int'(src[p].im));
         end
       end
       if (err_valid) begin
@@ -347,6 +448,8 @@ module hd_carrier_tb;
     logic tag;
     logic record_mode;
     logic record_restart;
+    car_fe_ctl_t record_fe;
+    logic [NPOL-1:0] record_keep;
     cfg_carrier_t record_carrier;
     cfg_slicer_t record_slicer;
     cplx_t [NPOL-1:0] record_y;
@@ -357,6 +460,10 @@ module hd_carrier_tb;
     num_err = 0;
     num_llr = 0;
     state_count = 0;
+    fe_sat_count = 0;
+    fe_delta_count = 0;
+    fe_ctl = '0;
+    restart_keep = '0;
     for (int p = 0; p < NPOL; p++) sat_loop_total[p] = 0;
     in_valid = 1'b0;
     in_y = '0;
@@ -383,7 +490,8 @@ module hd_carrier_tb;
     if (stim_fd == 0 || dump_fd == 0) $fatal(1, "hd_carrier_tb: cannot open files");
 
     // Reset with the configuration of the first record
-    read_record(ok, gap, tag, record_carrier, record_slicer, record_mode, record_restart, record_y);
+    read_record(ok, gap, tag, record_carrier, record_slicer, record_mode, record_restart, record_y,
+                record_fe, record_keep);
     if (ok == 0) $fatal(1, "hd_carrier_tb: empty stimulus");
     cfg_carrier = record_carrier;
     cfg_slicer  = record_slicer;
@@ -394,11 +502,12 @@ module hd_carrier_tb;
     // Symbols
     forever begin
       read_record(ok, gap, tag, record_carrier, record_slicer, record_mode, record_restart,
-                  record_y);
+                  record_y, record_fe, record_keep);
       if (ok == 0) break;
       if (gap < SLOT_LEAD + 1)
         $fatal(1, "hd_carrier_tb: gap %0d leaves no room for the slot start", gap);
-      send_symbol(gap, tag, record_carrier, record_slicer, record_mode, record_restart, record_y);
+      send_symbol(gap, tag, record_carrier, record_slicer, record_mode, record_restart, record_y,
+                  record_fe, record_keep);
     end
 
     repeat (DRAIN_CYCLES) @(negedge clk);
@@ -406,7 +515,7 @@ module hd_carrier_tb;
     $display("hd_carrier_tb: %0d symbols in, %0d rotated, %0d errors, %0d LLR records", num_in,
              num_z, num_err, num_llr);
     if (num_z != num_in || num_err != num_in || num_llr != num_in || state_count != num_in
-        || num_push != num_in) begin
+        || num_push != num_in || fe_sat_count != num_in || fe_delta_count != num_in) begin
       $fatal(1, "hd_carrier_tb: symbol count mismatch");
     end
     $fclose(dump_fd);

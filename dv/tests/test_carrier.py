@@ -21,7 +21,9 @@ from hd_model.params import D_CAR, LEVEL_A, NLLR, get_build  # noqa: E402
 
 SOURCES = ["rtl/hd_pkg.sv", "rtl/hd_clock_gate.sv", "rtl/hd_pipe.sv", "rtl/hd_sincos_rom.sv", "rtl/hd_carrier_mul.sv",
            "rtl/hd_carrier_fd.sv", "rtl/hd_carrier_rot.sv", "rtl/hd_carrier_err.sv", "rtl/hd_carrier_derot.sv",
-           "rtl/hd_carrier_loop.sv", "rtl/hd_carrier.sv", "rtl/hd_slicer_mul.sv",
+           "rtl/hd_carrier_loop.sv", "rtl/hd_carrier_slot.sv", "rtl/hd_carrier_cfg.sv",
+           "rtl/hd_carrier_gate.sv", "rtl/hd_carrier_fe_pol.sv", "rtl/hd_carrier_fe_seq.sv",
+           "rtl/hd_carrier_fe.sv", "rtl/hd_carrier.sv", "rtl/hd_slicer_mul.sv",
            "rtl/hd_slicer_axis.sv", "rtl/hd_slicer_llr.sv", "rtl/hd_slicer.sv", "dv/tb/hd_carrier_tb.sv"]
 PHASE_TURN = 1 << 24
 SCALES = [4096] * 6
