@@ -144,4 +144,27 @@ module hd_carrier_cfg
   assign o_cma_y = cma_y_sel;
   assign o_freq_init = freq_init_r;
 
+`ifndef SYNTHESIS
+  // The active copy changes only with a tagged symbol
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !load_cfg |=> ($stable(
+      kp_r
+  ) && $stable(
+      ki_r
+  ) && $stable(
+      kf_r
+  ) && $stable(
+      freq_init_r
+  )))
+  else $error("hd_carrier_cfg: active configuration changed without a tagged symbol");
+
+  // A symbol of the tracking set takes the tracking gains in stage 1
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid && i_set == CAR_SET_TRACK) |=> (o_kp == $past(
+      kp_track_sel
+  ) && o_ki == $past(
+      ki_track_sel
+  )))
+  else $error("hd_carrier_cfg: tracking gains not taken");
+`endif
+
 endmodule

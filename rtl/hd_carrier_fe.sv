@@ -146,4 +146,10 @@ module hd_carrier_fe
     );
   end
 
+`ifndef SYNTHESIS
+  // The estimate only changes at the end of the angle steps of a stage
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_busy |=> $stable(o_delta))
+  else $error("hd_carrier_fe: estimate changed outside the angle of a stage");
+`endif
+
 endmodule

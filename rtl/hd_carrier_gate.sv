@@ -185,4 +185,15 @@ module hd_carrier_gate
   assign unused_valid = ^{i_fd_valid[PIPE_STAGES], i_fd_valid[3:0], i_pipe_valid[PIPE_STAGES-1:AGE_STAGE+1],
                           i_pipe_valid[AGE_STAGE-1:9], i_pipe_valid[5:0]};
 
+`ifndef SYNTHESIS
+  // Each shared multiplier serves one symbol at a time
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_fd_valid[4], i_pipe_valid[6], i_pipe_valid[7]}
+  ))
+  else $error("hd_carrier_gate: rotator products claimed twice in one cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_dec_valid[2:0]))
+  else $error("hd_carrier_gate: error products claimed twice in one cycle");
+`endif
+
 endmodule

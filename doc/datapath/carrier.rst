@@ -40,13 +40,16 @@ Port               Dir    Meaning
 ``i_slot_count``   in     count of the symbol in the current slot
 ``i_fd_mode``      in     detector of the slot's symbol, 1 for FD and 0 for DD
 ``i_car_set``      in     gain set of the slot's symbol from the sequencer (``car_set_e``)
+``i_fe_ctl``       in     estimator control word of the slot's symbol (``car_fe_ctl_t``)
 ``i_restart``      in     loop restart, a pulse with ``i_slot_start``
+``i_restart_keep`` in     keep flag per polarization, with ``i_restart``
 ``o_freq[p]``      out    loop integrator, frequency word (24-bit signed)
 ``o_phase[p]``     out    NCO phase, top 16 bits
 ``o_sat_rot[p]``   out    rotator output saturated, with ``o_valid``
 ``o_sat_loop[p]``  out    loop integrator clamped, one cycle per symbol
 ``o_sat_err[p]``   out    derotated error clamped, with ``o_err_valid``
 ``o_sat_fd[p]``    out    frequency detector clamped, with the queue push (cycle 22 + ``DEC_DELAY``)
+``o_sat_fe[p]``    out    estimator square or block mean clamped, in cycle 19 of a symbol with ``acc``
 ================== ====== ==================================================
 
 In the small build ``o_freq[1]`` and ``o_phase[1]`` are zero.
@@ -619,9 +622,9 @@ one part per cycle.
 ================ ========================================================
 Cycle            Work
 ================ ========================================================
-0                queue pop, gain multiply
-1                gain shifts, entry zeroed if the loop is open or dropped
-2                integrator
+0                queue pop, gains of the symbol's set registered
+1                gain multiply and shifts, entry zeroed if the loop is open or dropped
+2                integrator, load of the estimate
 3                frequency step
 4                phase accumulator, products ``y.re^2`` and ``y.im^2``
 5                table read at ``k``, signed by the quadrant
@@ -634,6 +637,33 @@ Cycle            Work
 17 to 21         cross product terms, difference, rounding and clamp of ``fd``
 22               queue push
 ================ ========================================================
+
+The estimator runs beside the detector, for symbols with ``acc`` only:
+
+================ ========================================================
+Cycle            Work
+================ ========================================================
+10 and 11        squares of ``z``, real part then imaginary part
+13 and 14        ``s`` clamped, one part per cycle
+14 and 15        squares of ``s``, giving ``u``
+16 and 17        block sums ``A``
+17 and 18        block means ``a`` at a block end
+18 to 21         products with the block before, one term per cycle
+19               ``o_sat_fe``
+20 to 23         product sums ``P``
+24 to 26         magnitude, shift and half turn of ``P`` at a stage end
+27 to 42         CORDIC iterations
+43               ``delta``, used by a load from cycle 44
+================ ========================================================
+
+Each polarization has two squarers, one for ``z`` and one for ``s``, and one
+multiplier for the block products, each used in two or four consecutive
+cycles of its symbol. The imaginary part of a square is formed as
+``(2*re) * im``, so that both parts round at bit 12 with the same constant.
+The CORDIC and its step count serve both stages of a run and take the angle
+one iteration per cycle. A load symbol reaches the integrator 16 symbols after
+the stage end, at the earliest in cycle 66 of the stage-end symbol, so the
+estimate is ready with 22 cycles to spare at the highest symbol rate.
 
 The table value read at ``k`` is the sine in quadrants 0 and 2 and the cosine
 in quadrants 1 and 3, and the value read at ``1023-k`` takes the other role,
@@ -669,7 +699,9 @@ Every stage register is behind a clock gate enabled by ``(i_en & stage valid) |
 ~i_rst_n``, the frequency detector stages and the energy products are only
 enabled for symbols in FD mode (the testbench counts the ticks of the last
 one), and the meta, the detector settings and their stage gates come from
-``hd_pipe``.
+``hd_pipe``. The estimator stages are only enabled for symbols with ``acc``,
+the block mean and product stages only at block ends, and the angle steps only
+after a stage end.
 
 Checks
 ------
@@ -685,4 +717,8 @@ Concurrent assertions check that:
   decision, and the weighted output fits 24 bits;
 * the ``c, s`` store of the error path never overflows or underflows;
 * the mode and restart held for a count are used by the symbol of that count;
+* the estimate of a stage is written before its load symbol reaches the
+  integrator, and a stage ends only after the angle of the one before is done;
+* the product sum holds still while its angle is taken, ``u`` fits 25 bits,
+  ``P`` never overflows and the normalized vector fits 17 bits;
 * symbols arrive at least 4 cycles apart.

@@ -5,6 +5,7 @@ import sys
 from pathlib import Path
 
 import numpy as np
+import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import simrun  # noqa: E402
@@ -98,6 +99,23 @@ def read_dump(build, case, npol, count):
     return seen
 
 
+def fe_records(y_re, y_im, reset_cfg, rng, start, b, n, load, restart, keep, dense=False):
+    """Stimulus records with the control word of one stage and the keep flags of one restart."""
+    length = 1 << (b + n)
+    stage_end = start + length - 1
+    records = tc.make_records(y_re, y_im, reset_cfg, {}, rng, restarts=[restart])
+    for k, record in enumerate(records[1:]):
+        if dense:
+            record[0] = 3
+        c = k - start
+        acc = 0 <= c < length
+        block_end = acc and (c & ((1 << b) - 1)) == (1 << b) - 1
+        record += [int(k <= load), int(acc), int(block_end), int(acc and (c >> b) == 0),
+                   int(k == stage_end), b if acc else 0, int(k == load)]
+        record += [int(k == restart - 1 and keep[p]) for p in range(len(keep))]
+    return records
+
+
 def test_carrier_fe_stage_load_and_keep():
     """A quiet QPSK loop at a known offset takes one stage's estimate at its load symbol.
 
@@ -121,16 +139,7 @@ def test_carrier_fe_stage_load_and_keep():
     for p in range(npol):
         y_re[p], y_im[p] = tc.impair(tx[p], 0.3 + 2 * np.pi * offsets[p] * np.arange(count), 30.0, rng)
     reset_cfg = {"carrier": tc.TRACK, "slicer": {"order": 0, "llr_scale": tc.SCALES}}
-    records = tc.make_records(y_re, y_im, reset_cfg, {}, rng, restarts=[restart])
-
-    # Estimator control of every slot, as the sequencer sends it for one stage
-    for k, record in enumerate(records[1:]):
-        c = k - start
-        acc = 0 <= c < length
-        block_end = acc and (c & ((1 << b) - 1)) == (1 << b) - 1
-        record += [int(k <= load), int(acc), int(block_end), int(acc and (c >> b) == 0),
-                   int(k == stage_end), b if acc else 0, int(k == load)]
-        record += [int(k == restart - 1), 0]
+    records = fe_records(y_re, y_im, reset_cfg, rng, start, b, n, load, restart, (1, 0))
     seen = tc.simulate(build, "fe_stage", records)
     fe = read_dump(build, "fe_stage", npol, count)
 
@@ -179,3 +188,40 @@ def test_carrier_fe_stage_load_and_keep():
     if kept[0] != kept[1] or loaded != 0:
         failures += 1
     assert failures == 0
+
+
+@pytest.mark.parametrize("b, n, dense", [(0, 4, True), (2, 0, False), (4, 3, True)])
+def test_carrier_fe_stage_shapes(b, n, dense):
+    """Stages of one-symbol blocks, of a single block and of long blocks, every symbol 4 cycles apart
+    where dense is set, give the estimate and clamp flags of the equations.
+
+    The stage starts right after reset at full scale, so the squares of some symbols clamp.
+    """
+    build = "small"
+    npol = 1
+    rng = np.random.default_rng(67 + b)
+    start = 3
+    length = 1 << (b + n)
+    stage_end = start + length - 1
+    load = stage_end + GAP
+    count = load + 60
+    offset = 0.004 / (1 << b)
+    tx = tc.symbols(0, count, rng)[None, :] * 11
+    y_re, y_im = tc.impair(tx[0], 0.1 + 2 * np.pi * offset * np.arange(count), 200.0, rng)
+    y_re, y_im = y_re[None, :].copy(), y_im[None, :].copy()
+    reset_cfg = {"carrier": dict(tc.TRACK, freq_init=0), "slicer": {"order": 0, "llr_scale": tc.SCALES}}
+    records = fe_records(y_re, y_im, reset_cfg, rng, start, b, n, load, count - 10, (0,), dense=dense)
+    case = f"fe_shape_{b}_{n}"
+    seen = tc.simulate(build, case, records)
+    fe = read_dump(build, case, npol, count)
+    z = [rotate(int(y_re[0, k]), int(y_im[0, k]), 0) for k in range(start, start + length)]
+    delta, angle, flags = estimate(z, b, n)
+    want_flags = np.zeros(count, np.int64)
+    want_flags[start:start + length] = flags
+    report(f"[carrier fe] b {b} n {n}: angle {angle}, delta {delta}, {int(sum(flags))} clamped symbols, "
+           f"integrator {seen['freq'][0, load]} at the load")
+    assert np.array_equal(fe["sat_fe"][0], want_flags)
+    assert fe["delta"][0, stage_end - 1] == 0 and np.all(fe["delta"][0, stage_end:] == delta)
+    assert seen["freq"][0, load] == -delta
+    if n == 0:
+        assert delta == 0
