@@ -102,13 +102,14 @@ depth of the worst path is counted in cells, buffers included.
      - ``i_cfg`` (integral gain) to ``u_loop/integ_mul_r`` through the integral gain product
        of the loop filter
    * - ``hd_carrier``
-     - 113,307
-     - 14,306
-     - 7,680
-     - -267.0
-     - ``i_meta`` (count) through the lookup of the symbol's gain set to ``integ_gain_r1``. Register
-       to register +436.7 ps, the turn-back of the section output (``hd_carrier_derot``, 9,923
-       cells per polarization) at least +1,140 ps, ``o_src`` +756.9 ps
+     - 142,057
+     - 17,840
+     - 9,299
+     - 163.3
+     - ``s_re_r13`` of the frequency estimator through the sum ``s.re + s.im`` into the partial
+       products of the square of ``s`` (``u_mul_u``), register to register. The estimator has
+       6,290 cells per polarization. The gains of the symbol's set are registered in stage 0, so
+       the lookup from ``i_meta`` (-267.0 ps before) no longer limits the unit
    * - ``hd_slicer``
      - 42,795
      - 5,675
@@ -422,7 +423,7 @@ Unit               Cells (synthesis)   Planned layout
 ``hd_mon``         41,010              Small build
 ``hd_slicer``      42,795              Small build
 ``hd_timing``      62,545              Small build
-``hd_carrier``     113,307             Small build
+``hd_carrier``     142,057             Small build
 ``hd_acq``         not counted         Small build
 ``hd_feq``         446,556             Sub-units (``hd_feq_lane``, ``hd_feq_tree``)
 ``hd_adapt``       about 773,000       Sub-units (``hd_adapt_lane``, ``hd_adapt_err``, and
