@@ -75,6 +75,7 @@ module hd_carrier_tb;
   int num_llr;
   int num_push;
   int fd_ticks;
+  int fe_ticks;
   int cycle;
   int max_cycles;
   logic [STATE_DELAY:0] in_history;
@@ -434,6 +435,11 @@ module hd_carrier_tb;
     if (rst_n) fd_ticks++;
   end
 
+  // Count ticks of the estimator's clamp stage clock, which only symbols with acc may open
+  always @(posedge u_carrier.u_fe.clk_fe_sat) begin
+    if (rst_n) fe_ticks++;
+  end
+
   // Cycle watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -474,6 +480,7 @@ module hd_carrier_tb;
     restart = 1'b0;
     num_push = 0;
     fd_ticks = 0;
+    fe_ticks = 0;
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "hd_carrier_tb: +stim missing");
     if (!$value$plusargs("dump=%s", dump_path)) $fatal(1, "hd_carrier_tb: +dump missing");
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 1000000;
@@ -511,7 +518,7 @@ module hd_carrier_tb;
     end
 
     repeat (DRAIN_CYCLES) @(negedge clk);
-    $fdisplay(dump_fd, "G %0d", fd_ticks);
+    $fdisplay(dump_fd, "G %0d %0d", fd_ticks, fe_ticks);
     $display("hd_carrier_tb: %0d symbols in, %0d rotated, %0d errors, %0d LLR records", num_in,
              num_z, num_err, num_llr);
     if (num_z != num_in || num_err != num_in || num_llr != num_in || state_count != num_in

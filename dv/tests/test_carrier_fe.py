@@ -89,7 +89,9 @@ def read_dump(build, case, npol, count):
     seen = {key: np.zeros((npol, count), np.int64) for key in ("sat_fe", "delta", "u", "f")}
     for line in dump.read_text().splitlines():
         f = line.split()
-        if f[0] == "X":
+        if f[0] == "G":
+            seen["fe_ticks"] = int(f[2])
+        elif f[0] == "X":
             seen["sat_fe"][int(f[2]), int(f[1])] = int(f[3])
         elif f[0] == "D":
             seen["delta"][int(f[2]), int(f[1])] = int(f[3])
@@ -143,7 +145,9 @@ def test_carrier_fe_stage_load_and_keep():
     seen = tc.simulate(build, "fe_stage", records)
     fe = read_dump(build, "fe_stage", npol, count)
 
-    failures = 0
+    # The estimator stages are clocked once per symbol with acc
+    failures = int(fe["fe_ticks"] != length)
+    report(f"[carrier fe] estimator clamp stage clocked {fe['fe_ticks']} times for {length} symbols with acc")
     for p in range(npol):
         z = [rotate(int(y_re[p, k]), int(y_im[p, k]), 0) for k in range(start, start + length)]
         delta, angle, flags = estimate(z, b, n)
@@ -220,6 +224,8 @@ def test_carrier_fe_stage_shapes(b, n, dense):
     want_flags[start:start + length] = flags
     report(f"[carrier fe] b {b} n {n}: angle {angle}, delta {delta}, {int(sum(flags))} clamped symbols, "
            f"integrator {seen['freq'][0, load]} at the load")
+    report(f"[carrier fe] b {b} n {n}: estimator clamp stage clocked {fe['fe_ticks']} times for {length} symbols")
+    assert fe["fe_ticks"] == length
     assert np.array_equal(fe["sat_fe"][0], want_flags)
     assert fe["delta"][0, stage_end - 1] == 0 and np.all(fe["delta"][0, stage_end:] == delta)
     assert seen["freq"][0, load] == -delta
