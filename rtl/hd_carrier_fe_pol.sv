@@ -69,7 +69,7 @@ module hd_carrier_fe_pol
     return value > SQ_RAW_W'(SQ_MAX) || value < SQ_RAW_W'(-SQ_MAX - 1);
   endfunction
 
-  // Square of z in cycles 10 and 11. The imaginary product takes twice the first operand, so both
+  // Square z in cycles 10 and 11. The imaginary product takes twice the first operand, so both
   // products round at the same bit.
   logic signed [CAR_FE_SQ_W-1:0] s_re_r13;
   logic signed [CAR_FE_SQ_W-1:0] s_im_r14;
@@ -113,7 +113,7 @@ module hd_carrier_fe_pol
 
   always_ff @(posedge i_clk_s_keep) s_clamp_r18 <= s_clamp_r14;
 
-  // Square of s in cycles 14 and 15
+  // Square s in cycles 14 and 15
   logic signed [SQ_W-1:0] u_a;
   logic signed [SQ_W-1:0] u_b;
   logic signed [SQ_PROD_W-1:0] u_prod;
@@ -134,7 +134,7 @@ module hd_carrier_fe_pol
       .o_p         (u_prod)
   );
 
-  // Block sum, real part in cycle 18 and imaginary part in cycle 19
+  // Add u to the block sum, real part in cycle 16 and imaginary part in cycle 17
   logic signed [U_RAW_W-1:0] u_raw;
   logic signed [U_W-1:0] u;
   logic signed [A_W-1:0] sum_re_r;
@@ -146,7 +146,7 @@ module hd_carrier_fe_pol
   always_ff @(posedge i_clk_sum_re) sum_re_r <= (i_open ? sum_re_r : '0) + A_W'(u);
   always_ff @(posedge i_clk_sum_im) sum_im_r <= (i_open ? sum_im_r : '0) + A_W'(u);
 
-  // Block mean, rounded half up and clamped
+  // Reduce the block to its mean, rounded half up and clamped
   logic signed [A_W-1:0] mean_in;
   logic signed [A_W-1:0] mean_shifted;
   logic mean_round;
@@ -183,13 +183,13 @@ module hd_carrier_fe_pol
 
   always_ff @(posedge i_clk_mean_im) a_im_r <= mean_sat;
 
-  // Clamp flag of the symbol, the block mean only counting at a block end
+  // Flag a clamp of the symbol, the block mean only counting at a block end
   always_ff @(posedge i_clk_sat)
     sat_r <= s_clamp_r18 | (i_sat_block_end & (a_clamp_re_r | mean_clamp));
 
   assign o_sat = sat_r;
 
-  // Product with the block before, one term per cycle
+  // Multiply with the block before, one term per cycle
   logic signed [ BLK_W-1:0] prev_re_r;
   logic signed [ BLK_W-1:0] prev_im_r;
   logic signed [ BLK_W-1:0] prod_a;
@@ -229,7 +229,7 @@ module hd_carrier_fe_pol
       .o_p         (prod)
   );
 
-  // Product sum and the block kept for the next product
+  // Accumulate the product sum and keep the block for the next product
   logic signed [P_W-1:0] pair_re_r;
   logic signed [P_W-1:0] pair_im_r;
 
@@ -257,7 +257,7 @@ module hd_carrier_fe_pol
     end
   end
 
-  // Normalize: magnitude bits, then the shift that leaves 17 bits
+  // Normalize to 17 bits by the bit length of the larger part
   logic [P_W-1:0] abs_re;
   logic [P_W-1:0] abs_im;
   logic [P_W-1:0] mag_r;
@@ -283,7 +283,7 @@ module hd_carrier_fe_pol
     zero_r  <= mag_r == '0;
   end
 
-  // Vectoring CORDIC, turned to the right half plane first, one iteration per cycle
+  // Turn to the right half plane, then rotate toward the real axis one iteration per cycle
   logic signed [NORM_W-1:0] x0;
   logic signed [NORM_W-1:0] y0;
   logic signed [XY_W-1:0] x_r;
@@ -315,7 +315,7 @@ module hd_carrier_fe_pol
     end
   end
 
-  // Frequency word of the stage, kept until the next stage ends
+  // Form the frequency word, kept until the next stage ends
   logic signed [T_W-1:0] angle;
   logic signed [T_W+1:0] delta_sum;
   logic signed [T_W-1:0] delta_r;
