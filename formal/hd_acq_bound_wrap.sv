@@ -31,6 +31,10 @@ module hd_acq_bound_wrap
     input logic [1:0] any_lock_windows,
     input logic [1:0] any_loss_windows,
     input logic [5:0][TIMER_W-1:0] any_limit,
+    input logic any_fe_en,
+    input logic [1:0] any_fe_last,
+    input logic [TIMER_W-1:0] any_fe_start,
+    input car_fe_stage_t [CAR_FE_STAGES-1:0] any_fe_stage,
     input logic any_cfg_load
 );
 
@@ -63,6 +67,10 @@ module hd_acq_bound_wrap
   logic [1:0] loss_windows_r;
   logic [5:0][TIMER_W-1:0] limit_r;
   logic gear_en_r;
+  logic fe_en_r;
+  logic [1:0] fe_last_r;
+  logic [TIMER_W-1:0] fe_start_r;
+  car_fe_stage_t [CAR_FE_STAGES-1:0] fe_stage_r;
   logic cfg_load;
   cfg_t cfg;
 
@@ -77,6 +85,10 @@ module hd_acq_bound_wrap
       loss_windows_r <= any_loss_windows;
       limit_r        <= any_limit;
       gear_en_r      <= any_gear_en;
+      fe_en_r        <= any_fe_en;
+      fe_last_r      <= any_fe_last;
+      fe_start_r     <= any_fe_start;
+      fe_stage_r     <= any_fe_stage;
     end
   end
 
@@ -94,6 +106,10 @@ module hd_acq_bound_wrap
     cfg.acq.t_dd         = 24'(limit_r[4]);
     cfg.acq.t_holdoff    = 24'(limit_r[5]);
     cfg.acq.gear_en      = gear_en_r;
+    cfg.carrier.fe_en    = fe_en_r;
+    cfg.carrier.fe_last  = fe_last_r;
+    cfg.carrier.fe_start = 16'(fe_start_r);
+    cfg.carrier.fe_stage = fe_stage_r;
   end
 
   logic step;
@@ -109,7 +125,9 @@ module hd_acq_bound_wrap
   logic fd_mode;
   step_t step_cma;
   car_set_e car_set;
+  car_fe_ctl_t fe_ctl;
   logic restart;
+  logic [NPOL-1:0] restart_keep;
   logic [TAP_IDX_W-1:0] restart_center;
   init_mode_e restart_init;
   acq_gain_t [NPOL-1:0] restart_gain;
@@ -150,7 +168,9 @@ module hd_acq_bound_wrap
       .o_fd_mode       (fd_mode),
       .o_step_cma      (step_cma),
       .o_car_set       (car_set),
+      .o_fe_ctl        (fe_ctl),
       .o_restart       (restart),
+      .o_restart_keep  (restart_keep),
       .o_restart_center(restart_center),
       .o_restart_init  (restart_init),
       .o_restart_gain  (restart_gain),

@@ -33,7 +33,9 @@ module hd_acq_seq
     output logic                         o_fd_mode,
     output step_t                        o_step_cma,
     output car_set_e                     o_car_set,
+    output car_fe_ctl_t                  o_fe_ctl,
     output logic                         o_restart,
+    output logic       [       NPOL-1:0] o_restart_keep,
     output logic       [  TAP_IDX_W-1:0] o_restart_center,
     output init_mode_e                   o_restart_init,
     output acq_gain_t  [       NPOL-1:0] o_restart_gain,
@@ -49,6 +51,10 @@ module hd_acq_seq
   localparam logic [TIMER_W-1:0] TIMER_MAX = '1;
   localparam logic [ACQ_COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [ACQ_GEAR_W-1:0] GEAR_LAST = ACQ_GEAR_W'(ACQ_GEARS - 1);
+  localparam int FE_GAP_W = $clog2(CAR_FE_GAP + 1);
+  localparam int FE_SUM_W = $clog2(CAR_FE_COUNT_W + 1);
+  localparam int FE_STAGE_W = $clog2(CAR_FE_STAGES);
+  localparam logic [FE_GAP_W-1:0] FE_GAP = FE_GAP_W'(CAR_FE_GAP);
 
   // Hold the sequencer state
   acq_state_e state_r;
@@ -81,6 +87,21 @@ module hd_acq_seq
   logic idle_seen_r;
   logic [ACQ_GEAR_W-1:0] gear_r;
   logic [ACQ_GEAR_W-1:0] gear_nxt;
+  logic [NPOL-1:0] keep_r;
+  logic [NPOL-1:0] keep_nxt;
+  logic host_slot_r;
+
+  // Hold the estimator run of the slot
+  logic fe_run_r;
+  logic fe_run_nxt;
+  logic [FE_STAGE_W-1:0] fe_stage_r;
+  logic [FE_STAGE_W-1:0] fe_stage_nxt;
+  logic [CAR_FE_COUNT_W-1:0] fe_count_r;
+  logic [CAR_FE_COUNT_W-1:0] fe_count_nxt;
+  logic [FE_GAP_W-1:0] fe_gap_r;
+  logic [FE_GAP_W-1:0] fe_gap_nxt;
+  logic fe_done_r;
+  logic fe_done_nxt;
 
   logic idle_at_i_step;
   logic window;
@@ -104,6 +125,58 @@ module hd_acq_seq
   assign detect_move = window && (|i_ring || |i_line);
   assign gear_done = !i_cfg.acq.gear_en || gear_r == GEAR_LAST;
   assign calm = &i_calm[(gear_r == GEAR_LAST) ? ACQ_GEAR_W'(ACQ_GEARS - 2) : gear_r];
+
+  // Find the run state of the slot, which a host restart in the slot drops
+  logic fe_on;
+  logic fe_host;
+  logic fe_running;
+  logic fe_done;
+  logic fe_start;
+  logic fe_load;
+  logic fe_last;
+  logic fe_next;
+  logic fe_in_stage;
+  logic [FE_STAGE_W-1:0] fe_stage;
+  logic [CAR_FE_COUNT_W-1:0] fe_count;
+  car_fe_stage_t fe_fields;
+  logic [FE_SUM_W-1:0] fe_span;
+  logic [CAR_FE_COUNT_W-1:0] fe_block_mask;
+  logic [CAR_FE_COUNT_W-1:0] fe_stage_mask;
+  logic fe_done_now;
+
+  assign fe_on = seq_on_r && i_cfg.carrier.fe_en;
+  assign fe_host = i_host_restart || host_slot_r;
+  assign fe_running = fe_run_r && !fe_host;
+  assign fe_done = fe_done_r && !fe_host;
+  assign fe_start = fe_on && state_r == ACQ_CMA && !fe_running && !fe_done
+      && WIDE_W'(timer_r) >= WIDE_W'(i_cfg.carrier.fe_start);
+  assign fe_load = fe_on && fe_running && fe_gap_r == FE_GAP;
+  assign fe_last = fe_stage_r >= i_cfg.carrier.fe_last;
+  assign fe_next = fe_load && !fe_last;
+  assign fe_in_stage = fe_start || fe_next || (fe_on && fe_running && fe_gap_r == '0);
+  assign fe_stage = fe_start ? '0 : fe_next ? fe_stage_r + 1'b1 : fe_stage_r;
+  assign fe_count = (fe_start || fe_next) ? '0 : fe_count_r;
+  assign fe_fields = i_cfg.carrier.fe_stage[fe_stage];
+  assign fe_span = FE_SUM_W'(fe_fields.b) + FE_SUM_W'(fe_fields.n);
+  assign fe_block_mask = ~({CAR_FE_COUNT_W{1'b1}} << fe_fields.b);
+  assign fe_stage_mask = ~({CAR_FE_COUNT_W{1'b1}} << fe_span);
+  assign fe_done_now = fe_done || (fe_load && fe_last);
+
+  // Form the control word of the slot
+  always_comb begin
+    o_fe_ctl = '0;
+    if (fe_on) begin
+      o_fe_ctl.quiet = !fe_done;
+      o_fe_ctl.load  = fe_load;
+      if (fe_in_stage) begin
+        o_fe_ctl.acc         = 1'b1;
+        o_fe_ctl.block_end   = (fe_count & fe_block_mask) == fe_block_mask;
+        o_fe_ctl.first_block = (fe_count & ~fe_block_mask) == '0;
+        o_fe_ctl.stage_end   = fe_count == fe_stage_mask;
+        o_fe_ctl.b           = fe_fields.b;
+      end
+    end
+  end
 
   // Pick the limit of the current state
   always_comb begin
@@ -135,6 +208,7 @@ module hd_acq_seq
     logic enter;
     logic counted;
     logic move;
+    logic line_fired;
 
     state_nxt        = state_r;
     timer_nxt        = (timer_r == TIMER_MAX) ? TIMER_MAX : timer_r + 1'b1;
@@ -148,10 +222,12 @@ module hd_acq_seq
     init_nxt         = init_r;
     gain_nxt         = gain_r;
     restart_gain_nxt = restart_gain_r;
+    keep_nxt         = keep_r;
     fail_nxt         = 1'b0;
     enter            = 1'b0;
     counted          = 1'b0;
     move             = 1'b0;
+    line_fired       = 1'b0;
 
     if (!i_cfg.acq.seq_en || !i_run) begin
       state_nxt = ACQ_IDLE;
@@ -173,6 +249,7 @@ module hd_acq_seq
             init_nxt         = INIT_CENTER;
             gain_nxt         = {NPOL{ACQ_GAIN_ONE}};
             restart_gain_nxt = {NPOL{ACQ_GAIN_ONE}};
+            keep_nxt         = '0;
             enter            = 1'b1;
           end
         end
@@ -188,7 +265,9 @@ module hd_acq_seq
           end else if (detect_move) begin
             counted = 1'b1;
             move    = 1'b1;
-          end else if (window && state_r == ACQ_CMA && &i_open && gear_done) begin
+            line_fired = |i_line;
+          end else if (window && state_r == ACQ_CMA && &i_open && gear_done
+              && (!i_cfg.carrier.fe_en || fe_done_now)) begin
             state_nxt = ACQ_SAG;
             enter     = 1'b1;
           end else if (window && state_r == ACQ_SAG && !(|i_high)) begin
@@ -265,11 +344,13 @@ module hd_acq_seq
             center_nxt = i_cfg.acq.center_list[list_r+1'b1];
             init_nxt = INIT_CENTER;
             restart_gain_nxt = gain_r;
+            keep_nxt = line_fired ? '0 : '1;
             state_nxt = ACQ_WHITEN;
           end else begin
             center_nxt = i_cfg.acq.center_list[list_r];
             init_nxt = INIT_AUTO;
             restart_gain_nxt = {NPOL{ACQ_GAIN_ONE}};
+            keep_nxt = NPOL'(1);
             state_nxt = ACQ_CMA;
           end
         end else begin
@@ -297,6 +378,48 @@ module hd_acq_seq
       good_nxt  = '0;
       bad_nxt   = '0;
     end
+
+    // Keep the frequency integrator only with the estimator on
+    if (!i_cfg.carrier.fe_en) begin
+      keep_nxt = '0;
+    end
+  end
+
+  // Advance the estimator run
+  always_comb begin
+    fe_run_nxt   = fe_running;
+    fe_stage_nxt = fe_stage_r;
+    fe_count_nxt = fe_count_r;
+    fe_gap_nxt   = fe_gap_r;
+    fe_done_nxt  = fe_done_now;
+    if (fe_in_stage) begin
+      fe_run_nxt   = 1'b1;
+      fe_stage_nxt = fe_stage;
+      if (o_fe_ctl.stage_end) begin
+        fe_gap_nxt = FE_GAP_W'(1);
+      end else begin
+        fe_gap_nxt   = '0;
+        fe_count_nxt = fe_count + 1'b1;
+      end
+    end else if (fe_load) begin
+      fe_run_nxt = 1'b0;
+    end else if (fe_running) begin
+      fe_gap_nxt = fe_gap_r + 1'b1;
+    end
+
+    // Drop the run on a restart, idle mode and IDLE, and its result on a restart and IDLE
+    if (!i_cfg.acq.seq_en || !i_cfg.carrier.fe_en || restart_nxt
+        || (state_nxt == ACQ_IDLE && state_r != ACQ_IDLE)) begin
+      fe_run_nxt  = 1'b0;
+      fe_done_nxt = 1'b0;
+    end else if (idle_at_i_step) begin
+      fe_run_nxt = 1'b0;
+    end
+    if (!fe_run_nxt) begin
+      fe_stage_nxt = '0;
+      fe_count_nxt = '0;
+      fe_gap_nxt   = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -314,6 +437,12 @@ module hd_acq_seq
       gain_r         <= {NPOL{ACQ_GAIN_ONE}};
       restart_gain_r <= {NPOL{ACQ_GAIN_ONE}};
       gear_r         <= '0;
+      keep_r         <= '0;
+      fe_run_r       <= 1'b0;
+      fe_stage_r     <= '0;
+      fe_count_r     <= '0;
+      fe_gap_r       <= '0;
+      fe_done_r      <= 1'b0;
     end else if (i_step) begin
       state_r        <= state_nxt;
       timer_r        <= timer_nxt;
@@ -328,6 +457,12 @@ module hd_acq_seq
       gain_r         <= gain_nxt;
       restart_gain_r <= restart_gain_nxt;
       gear_r         <= gear_nxt;
+      keep_r         <= keep_nxt;
+      fe_run_r       <= fe_run_nxt;
+      fe_stage_r     <= fe_stage_nxt;
+      fe_count_r     <= fe_count_nxt;
+      fe_gap_r       <= fe_gap_nxt;
+      fe_done_r      <= fe_done_nxt;
     end
   end
 
@@ -346,7 +481,6 @@ module hd_acq_seq
   end
 
   // Hold the host restart's centre and mode through its slot, so a commit at that slot start counts
-  logic host_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_step) begin
@@ -377,7 +511,8 @@ module hd_acq_seq
       default:    o_eq_mode = EQ_HOLD;
     endcase
     case (state_r)
-      ACQ_IDLE, ACQ_SETTLE, ACQ_WHITEN, ACQ_CMA, ACQ_HOLDOFF: o_fd_mode = i_cfg.carrier.fd_en;
+      ACQ_IDLE, ACQ_SETTLE, ACQ_WHITEN, ACQ_CMA, ACQ_HOLDOFF:
+      o_fd_mode = i_cfg.carrier.fd_en && !i_cfg.carrier.fe_en;
       default: o_fd_mode = 1'b0;
     endcase
     if (!seq_on_r) begin
@@ -407,6 +542,7 @@ module hd_acq_seq
 
   assign o_track = seq_on_r && state_r == ACQ_LOCKED;
   assign o_restart = i_host_restart | (restart_pend_r & i_slot_start);
+  assign o_restart_keep = (restart_pend_r && i_slot_start && !i_host_restart) ? keep_r : '0;
   assign o_restart_center = (i_host_restart || host_slot_r) ? i_cfg.adapt.center : center_r;
   assign o_restart_init = (i_host_restart || host_slot_r) ? i_cfg.adapt.init_mode : init_r;
   assign o_restart_gain = (i_host_restart || host_slot_r) ? {NPOL{ACQ_GAIN_ONE}} : restart_gain_r;
@@ -450,6 +586,58 @@ module hd_acq_seq
   a_history_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_llr_valid |-> stream_age >= symcnt_t'(1) && stream_age < symcnt_t'(ACQ_HIST));
+
+  // Count the slots since the last stage end of a run that was not dropped
+  logic [FE_GAP_W:0] fe_since_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fe_since_r <= '0;
+    end else if (i_step) begin
+      if (o_fe_ctl.stage_end && fe_run_nxt) begin
+        fe_since_r <= (FE_GAP_W + 1)'(1);
+      end else if (!fe_run_nxt || o_fe_ctl.load) begin
+        fe_since_r <= '0;
+      end else if (fe_since_r != '0) begin
+        fe_since_r <= fe_since_r + 1'b1;
+      end
+    end
+  end
+
+  a_fe_gap_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_step && fe_since_r != '0 && fe_since_r < (FE_GAP_W + 1)'(CAR_FE_GAP) |-> !o_fe_ctl.acc && !o_fe_ctl.load);
+
+  a_fe_load_after_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_step && fe_on && !fe_host && fe_since_r == (FE_GAP_W + 1)'(CAR_FE_GAP) |-> o_fe_ctl.load);
+
+  a_fe_load_only_after_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_step && o_fe_ctl.load |-> fe_since_r == (FE_GAP_W + 1)'(CAR_FE_GAP));
+
+  a_fe_acc_not_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fe_ctl.acc |-> !fe_done_now);
+
+  a_fe_quiet_until_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fe_on && !fe_done |-> o_fe_ctl.quiet);
+
+  a_fe_off_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fe_on |-> o_fe_ctl == '0);
+
+  a_fe_stage_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fe_ctl.stage_end |-> o_fe_ctl.acc && o_fe_ctl.block_end);
+
+  a_fe_sag_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_step && i_cfg.carrier.fe_en && state_r == ACQ_CMA && state_nxt == ACQ_SAG |-> fe_done_now);
+
+  a_fe_no_ring_detector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fe_on |-> !o_fd_mode);
+
+  a_fe_keep_with_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restart_keep != '0 |-> o_restart);
 
   // Count the slots of the attempt from SETTLE entry or from the last change of the registers
   cfg_acq_t cfg_seen_r;
@@ -498,7 +686,8 @@ module hd_acq_seq
   a_state_between_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_step |=> $stable({state_r, timer_r, restarts_r, list_r, good_r, bad_r, lock_r, seq_on_r, center_r,
-                           init_r, gain_r, restart_gain_r, gear_r, hist_r, latest_r}))
+                           init_r, gain_r, restart_gain_r, gear_r, hist_r, latest_r, keep_r,
+                           fe_run_r, fe_stage_r, fe_count_r, fe_gap_r, fe_done_r}))
   else $error("hd_acq_seq: state changed between steps");
 `endif
 

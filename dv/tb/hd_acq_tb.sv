@@ -8,7 +8,7 @@ module hd_acq_tb;
   localparam int RESET_CYCLES = 4;
   localparam int FIRST_SLOT = 8;
   localparam int DRAIN_CYCLES = 200;
-  localparam int NCFG = 47;
+  localparam int NCFG = 58;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -35,7 +35,9 @@ module hd_acq_tb;
   logic fd_mode;
   step_t step_cma;
   car_set_e car_set;
+  car_fe_ctl_t fe_ctl;
   logic restart;
+  logic [NPOL-1:0] restart_keep;
   logic [TAP_IDX_W-1:0] restart_center;
   init_mode_e restart_init;
   acq_gain_t [NPOL-1:0] restart_gain;
@@ -81,7 +83,9 @@ module hd_acq_tb;
       .o_fd_mode       (fd_mode),
       .o_step_cma      (step_cma),
       .o_car_set       (car_set),
+      .o_fe_ctl        (fe_ctl),
       .o_restart       (restart),
+      .o_restart_keep  (restart_keep),
       .o_restart_center(restart_center),
       .o_restart_init  (restart_init),
       .o_restart_gain  (restart_gain),
@@ -168,6 +172,13 @@ module hd_acq_tb;
     end
     value.adapt.step_cma.mant = 4'(fields[45]);
     value.adapt.step_cma.shift = 5'(fields[46]);
+    value.carrier.fe_en = fields[47][0];
+    value.carrier.fe_last = 2'(fields[48]);
+    value.carrier.fe_start = 16'(fields[49]);
+    for (int s = 0; s < CAR_FE_STAGES; s++) begin
+      value.carrier.fe_stage[s].b = CAR_FE_B_W'(fields[50+2*s]);
+      value.carrier.fe_stage[s].n = CAR_FE_N_W'(fields[51+2*s]);
+    end
     return value;
   endfunction
 
@@ -317,11 +328,13 @@ module hd_acq_tb;
   // The restart and failure pulses come in the slot-start cycle, the rest is read one cycle later
   logic restart_seen;
   logic fail_seen;
+  logic [NPOL-1:0] keep_seen;
 
   always @(negedge clk) begin
     if (slot_start) begin
       restart_seen = restart;
       fail_seen = fail;
+      keep_seen = restart_keep;
     end
     if (rst_n && slot_valid && slot_phase == 2'd1) begin
       $fwrite(dump_fd, "C %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", slot_count, int'(eq_mode),
@@ -333,10 +346,19 @@ module hd_acq_tb;
       for (int p = 0; p < NPOL; p++) begin
         $fwrite(dump_fd, " %0d", restart_gain[p]);
       end
-      $fwrite(dump_fd, " %0d %0d %0d\n", step_cma.mant, step_cma.shift, int'(car_set));
+      $fwrite(dump_fd, " %0d %0d %0d", step_cma.mant, step_cma.shift, int'(car_set));
+      $fwrite(dump_fd, " %0d %0d %0d %0d %0d %0d %0d", fe_ctl.quiet, fe_ctl.acc, fe_ctl.block_end,
+              fe_ctl.first_block, fe_ctl.stage_end, fe_ctl.b, fe_ctl.load);
+      for (int p = 0; p < NPOL; p++) begin
+        $fwrite(dump_fd, " %0d", keep_seen[p]);
+      end
+      $fwrite(dump_fd, "\n");
     end
     if (rst_n && !slot_start && (restart || fail)) begin
       $fatal(1, "hd_acq_tb: restart or failure outside a slot start");
+    end
+    if (rst_n && !restart && restart_keep != '0) begin
+      $fatal(1, "hd_acq_tb: keep flag without a restart");
     end
     if (rst_n && llr_valid) begin
       $fwrite(dump_fd, "T %0d", llr_meta.count);

@@ -24,6 +24,8 @@ ENERGY = 1 << 22
 EQ_DD = 4
 INIT_CENTER, INIT_AUTO = 0, 3
 STEP_CMA = (1, 14)
+FE_RESET = {"fe_en": 0, "fe_last": 2, "fe_start": 1024, "fe_stage": ((3, 6), (6, 5), (9, 3), (9, 3))}
+CTL_FIELDS = ("quiet", "acc", "block_end", "first_block", "stage_end", "b", "load")
 
 ACQ_FIELDS = ("seq_en", "auto_retry", "max_restarts", "metric_win", "lock_windows", "loss_windows",
               "t_settle", "t_whiten", "t_cma", "t_sag", "t_dd", "t_holdoff", "mse_lock", "mse_loss",
@@ -60,7 +62,16 @@ def cfg_fields(cfg):
                int(cfg["carrier"]["fd_en"]), int(cfg["slicer"]["order"]), int(a["mse_dd"]),
                int(a["gear_en"]), int(a["car_sched"])]
             + [int(part) for step in a["step_gear"] for part in step] + [int(v) for v in a["disp_gear"]]
-            + list(cfg["adapt"].get("step_cma", STEP_CMA)))
+            + list(cfg["adapt"].get("step_cma", STEP_CMA)) + fe_fields(cfg))
+
+
+def fe_fields(cfg):
+    """Estimator run fields of the carrier part, (B, N) per stage."""
+    car = dict(FE_RESET, **cfg["carrier"])
+    fields = [int(car["fe_en"]), int(car["fe_last"]), int(car["fe_start"])]
+    for stage in car["fe_stage"]:
+        fields += [int(stage["b"]), int(stage["n"])] if isinstance(stage, dict) else [int(v) for v in stage]
+    return fields
 
 
 def merge(base, update):
