@@ -596,7 +596,7 @@ module hd_acq_seq
     end else if (i_step) begin
       if (o_fe_ctl.stage_end && fe_run_nxt) begin
         fe_since_r <= (FE_GAP_W + 1)'(1);
-      end else if (!fe_run_nxt || o_fe_ctl.load) begin
+      end else if (!fe_run_nxt || o_fe_ctl.acc || o_fe_ctl.load) begin
         fe_since_r <= '0;
       end else if (fe_since_r != '0) begin
         fe_since_r <= fe_since_r + 1'b1;
@@ -606,7 +606,8 @@ module hd_acq_seq
 
   a_fe_gap_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_step && fe_since_r != '0 && fe_since_r < (FE_GAP_W + 1)'(CAR_FE_GAP) |-> !o_fe_ctl.acc && !o_fe_ctl.load);
+      i_step && !fe_host && fe_since_r != '0 && fe_since_r < (FE_GAP_W + 1)'(CAR_FE_GAP)
+      |-> !o_fe_ctl.acc && !o_fe_ctl.load);
 
   a_fe_load_after_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

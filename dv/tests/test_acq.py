@@ -2,6 +2,7 @@
 
 import re
 import sys
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -740,3 +741,298 @@ def test_schedule_bit_exact(build, tmp_path):
     assert sets == [acq.CAR_SET_HOST, acq.CAR_SET_PULL, acq.CAR_SET_LOW, acq.CAR_SET_TRACK]
     assert want["state"][3600] == acq.LOCKED, "not locked when the schedule is turned off"
     assert all(value == acq.CAR_SET_HOST for value in want["car_set"][3600:]), "set kept after CAR_SCHED = 0"
+
+
+# Frequency estimator run
+
+CAR_FE_GAP = 16
+
+
+def fe_settings(cfg):
+    car = dict(FE_RESET, **cfg["carrier"])
+    stages = [(int(s["b"]), int(s["n"])) if isinstance(s, dict) else tuple(int(v) for v in s)
+              for s in car["fe_stage"]]
+    return bool(car["fe_en"]), int(car["fe_last"]), int(car["fe_start"]), stages
+
+
+def stage_words(b, n, load=False):
+    """Control words of one stage from its first symbol, with load on the first when it follows a gap."""
+    words = []
+    for c in range(1 << (b + n)):
+        words.append({"quiet": 1, "acc": 1, "block_end": int(c % (1 << b) == (1 << b) - 1),
+                      "first_block": int(c >> b == 0), "stage_end": int(c == (1 << (b + n)) - 1), "b": b,
+                      "load": int(load and c == 0)})
+    return words
+
+
+def run_words(stages, last):
+    """Control words of a whole run from its start slot to its last load, one per slot."""
+    words = []
+    for s in range(last + 1):
+        words += stage_words(*stages[s], load=s > 0)
+        words += [{**dict.fromkeys(CTL_FIELDS, 0), "quiet": 1} for _ in range(CAR_FE_GAP - 1)]
+    words.append({**dict.fromkeys(CTL_FIELDS, 0), "quiet": 1, "load": 1})
+    return words
+
+
+class FeSequencer(acq.Sequencer):
+    """The model sequencer with the estimator run added from its rules in the sequencer section."""
+
+    def __init__(self, cfg, build="large"):
+        self.npol = get_build(build).npol
+        self.run = {"active": False, "stage": 0, "count": 0, "gap": 0, "done": False}
+        self.slot = None
+        self.keep = (0,) * self.npol
+        self.fe = {}
+        super().__init__(cfg, build)
+
+    def _slot(self, symbol, cfg):
+        """Control word of a slot and the run state that it leaves to the step."""
+        enabled, last, start, stages = fe_settings(cfg)
+        on = enabled and not self.pass_through
+        run = dict(self.run)
+
+        # A host restart drops the run from its own slot
+        if symbol in self.host:
+            run.update(active=False, done=False)
+        ctl = dict.fromkeys(CTL_FIELDS, 0)
+        slot = {"run": run, "stage": None, "load": False, "done": run["done"]}
+        if not on:
+            return ctl, slot
+        ctl["quiet"] = int(not run["done"])
+        if run["active"] and run["gap"] == CAR_FE_GAP:
+            ctl["load"] = slot["load"] = 1
+            if run["stage"] >= last:
+                slot["done"] = True
+            else:
+                slot["stage"], slot["count"] = run["stage"] + 1, 0
+        elif run["active"] and run["gap"] == 0:
+            slot["stage"], slot["count"] = run["stage"], run["count"]
+        elif not run["active"] and not run["done"] and self.state == acq.CMA and self.timer >= start:
+            slot["stage"], slot["count"] = 0, 0
+        if slot["stage"] is not None:
+            b, n = stages[slot["stage"]]
+            c = slot["count"]
+            ctl.update(acc=1, block_end=int(c % (1 << b) == (1 << b) - 1), first_block=int(c >> b == 0),
+                       stage_end=int(c == (1 << (b + n)) - 1), b=b)
+        slot["ctl"] = ctl
+        return ctl, slot
+
+    def _transition(self, cfg, run, idle, result, guard=()):
+        enabled = fe_settings(cfg)[0]
+        slot = self.slot
+        before = self.state
+
+        # Hold CMA until the last stage has loaded
+        if enabled and before == acq.CMA and result is not None and not slot["done"]:
+            result = dict(result, open=[False] * len(result["open"]))
+        fail, restart = super()._transition(cfg, run, idle, result, guard)
+
+        # Keep the integrator on moving restarts without a line and for H on the butterfly restart
+        self.keep = (0,) * self.npol
+        if enabled and restart is not None and before != acq.SETTLE:
+            if restart[1] == INIT_AUTO:
+                self.keep = (1,) + (0,) * (self.npol - 1)
+            elif result is None or not any(result["line"]):
+                self.keep = (1,) * self.npol
+
+        # Advance the run by the slot just taken
+        state = dict(slot["run"], done=slot["done"])
+        if slot["stage"] is not None:
+            state.update(active=True, stage=slot["stage"])
+            if slot["ctl"]["stage_end"]:
+                state["gap"] = 1
+            else:
+                state.update(gap=0, count=slot["count"] + 1)
+        elif slot["load"]:
+            state["active"] = False
+        elif state["active"]:
+            state["gap"] += 1
+        if not cfg["acq"]["seq_en"] or not enabled or restart is not None or (
+                self.state == acq.IDLE and before != acq.IDLE):
+            state.update(active=False, done=False)
+        elif idle:
+            state["active"] = False
+        if not state["active"]:
+            state.update(stage=0, count=0, gap=0)
+        self.run = state
+        return fail, restart
+
+    def _outputs(self, symbol, cfg, fail, restart, mse_valid, sat):
+        controls = super()._outputs(symbol, cfg, fail, restart, mse_valid, sat)
+        if fe_settings(cfg)[0] and not self.pass_through:
+            controls = replace(controls, fd_mode=False)
+        ctl, self.slot = self._slot(symbol, cfg)
+        keep = self.keep if restart is not None and symbol not in self.host else (0,) * self.npol
+        self.fe[symbol] = (ctl, keep)
+        return controls
+
+
+def fe_model(case):
+    """Controls of every slot from the sequencer with the run, and its control words and keep flags."""
+    sequencer = FeSequencer(case.cfg, case.build)
+    for n, update in case.commits.items():
+        sequencer.commit(n, update)
+    for n in sorted(case.restarts):
+        sequencer.host_restart(n)
+    taps = sorted(case.taps, key=lambda item: item[0])
+    entries = [sequencer.controls(0)]
+    segment = 0
+    zero = np.zeros(case.spec.npol, complex)
+    for n in range(case.nsym):
+        while segment + 1 < len(taps) and taps[segment + 1][0] <= n:
+            segment += 1
+        entries.append(sequencer.step(n, case.y[:, n], zero, case.e[:, n], taps[segment][1], run=case.run[n],
+                                      idle=case.idle[n]))
+    want = {name: np.array([getattr(entry, name) for entry in entries]) for name in acq.CONTROL_FIELDS
+            if name not in ("step_cma", "carrier")}
+    want["step_cma"] = [entry.step_cma for entry in entries]
+    want["windows"] = sequencer.windows
+    want["ctl"] = [sequencer.fe[n][0] for n in range(case.nsym + 1)]
+    want["keep"] = [sequencer.fe[n][1] for n in range(case.nsym + 1)]
+    return want
+
+
+def check_fe(case, name, tmp_path):
+    """Compare every slot with the sequencer extended by the run, control words and keep flags included."""
+    want = fe_model(case)
+    want_step = case.committed_steps()
+    slots, _, _, _ = simulate(case, name, tmp_path)
+    npol = case.spec.npol
+    assert len(slots) == case.nsym, f"{len(slots)} slots recorded for {case.nsym} symbols"
+    mismatches = []
+    for n in range(case.nsym):
+        eq_mode, fd, track, restart, center, init, fail, state, restarts = slots[n][:9]
+        fields = slots[n][12 + 2 * npol:]
+        seen = {"eq_mode": eq_mode, "fd_mode": fd, "track": track, "restart": restart, "acq_fail": fail,
+                "state": state, "restarts": restarts, "lock": slots[n][9:9 + npol],
+                "step_cma": tuple(slots[n][9 + 2 * npol:11 + 2 * npol]), "car_set": slots[n][11 + 2 * npol],
+                "ctl": dict(zip(CTL_FIELDS, fields[:len(CTL_FIELDS)])),
+                "keep": tuple(fields[len(CTL_FIELDS):len(CTL_FIELDS) + npol])}
+        expected = {"eq_mode": int(want["eq_mode"][n]), "fd_mode": int(want["fd_mode"][n]),
+                    "track": int(want["track"][n]), "restart": int(want["restart"][n]),
+                    "acq_fail": int(want["acq_fail"][n]), "state": int(want["state"][n]),
+                    "restarts": int(want["restarts"][n]), "lock": [int(v) for v in want["lock"][n][:npol]],
+                    "step_cma": tuple(want["step_cma"][n] or want_step[n]), "car_set": int(want["car_set"][n]),
+                    "ctl": want["ctl"][n], "keep": tuple(want["keep"][n])}
+        if restart:
+            seen.update(center=center, init=init)
+            expected.update(center=int(want["restart_center"][n]), init=int(want["restart_init"][n]))
+        if seen != expected:
+            mismatches.append(f"slot {n}: rtl {seen}, model {expected}")
+    assert not mismatches, "\n".join(mismatches[:6])
+    report(f"[acq] {name}: {case.nsym} slots with their control words match the model")
+    return want
+
+
+def fe_cfg(build, **acq_fields):
+    cfg = fast_cfg(build, **acq_fields)
+    cfg["carrier"].update({"fe_en": 1, "fe_last": 2, "fe_start": 70,
+                           "fe_stage": ((2, 1), (0, 2), (1, 0), (3, 1))})
+    return cfg
+
+
+def test_gap_matches_package():
+    text = (simrun.ROOT / "rtl" / "hd_pkg.sv").read_text()
+    match = re.search(r"CAR_FE_GAP = (\d+);", text)
+    assert match and int(match.group(1)) == CAR_FE_GAP
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_fe_run(build, tmp_path):
+    """A clean eye with the estimator on: the CMA timeout drops a run, idle mode and a host restart start it
+    again, and CMA hands off only after the last load."""
+    rng = np.random.default_rng(31)
+    spec = get_build(build)
+    count = 1100
+    y = np.array([qam(rng, 1, count, noise=8) for _ in range(spec.npol)])
+    e = np.array([error(rng, count, 40) for _ in range(spec.npol)])
+    cfg = fe_cfg(build, t_cma=100, t_sag=400, t_dd=400)
+    _, last, start, stages = fe_settings(cfg)
+    words = run_words(stages, last)
+    report(f"[acq] one run takes {len(words)} slots")
+
+    # Find the second CMA of the probe and put idle mode and a host restart into its run
+    probe = Case(build, cfg, y, e)
+    probe.commit(200, {"acq": {"t_cma": 600}})
+    first = fe_model(probe)
+    cma = [n for n in range(1, count) if first["state"][n] == acq.CMA and first["state"][n - 1] != acq.CMA]
+    assert len(cma) >= 2, f"CMA entered at {cma}"
+    idle_at = cma[1] + start - 1 + 5
+    host_at = idle_at + 30
+    case = Case(build, cfg, y, e)
+    case.commit(200, {"acq": {"t_cma": 600}})
+    case.idle[idle_at] = True
+    case.restarts = {host_at}
+    want = check_fe(case, f"fe_run_{build}", tmp_path)
+
+    # The first CMA times out inside the run and keeps the integrator
+    ctl = want["ctl"]
+    first_start = cma[0] + start - 1
+    assert ctl[first_start - 1]["acc"] == 0 and ctl[first_start:first_start + 30] == words[:30]
+    timeout = cma[0] + 100
+    assert want["restart"][timeout] and want["keep"][timeout] == (1,) * spec.npol
+    assert ctl[timeout]["acc"] == 0 and ctl[timeout]["quiet"] == 1
+
+    # Idle mode drops the run at its step and the next slot starts it again, and so does the host restart
+    second = cma[1] + start - 1
+    assert ctl[second:idle_at + 1] == words[:idle_at + 1 - second]
+    assert ctl[idle_at + 1:host_at] == words[:host_at - idle_at - 1]
+    assert want["restart"][host_at] and want["keep"][host_at] == (0,) * spec.npol
+    assert ctl[host_at:host_at + len(words)] == words
+    done = host_at + len(words) - 1
+    seen = states_seen(want)
+    report(f"[acq] runs from {first_start}, {second}, {idle_at + 1} and {host_at}, last load at {done}, "
+           f"states {seen}")
+
+    # CMA leaves only after the last load, with its first window there, and every word after is zero but quiet
+    handoff = next(n for n in range(1, count) if want["state"][n] == acq.SAG)
+    assert want["state"][done] == acq.CMA and handoff > done
+    plain = probe.model()
+    assert acq.SAG in plain["state"][cma[0]:timeout], "the eye does not open in the first CMA"
+    assert all(word == dict.fromkeys(CTL_FIELDS, 0) for word in ctl[done + 1:])
+    assert "LOCKED" in seen and not any(want["fd_mode"][1:])
+
+
+@pytest.mark.parametrize("kind", ["line", "ring", "butterfly", "off"])
+def test_fe_restart_keep(kind, tmp_path):
+    """Keep flags of each restart kind with the estimator on, and none with it off."""
+    rng = np.random.default_rng(32)
+    count = 1500
+    if kind in ("line", "off"):
+        y = np.array([tone(rng, count) for _ in range(2)])
+    elif kind == "ring":
+        y = np.array([ring(rng, count) for _ in range(2)])
+    else:
+        y = np.array([qam(rng, 1, count, noise=8) for _ in range(2)])
+    e = np.array([error(rng, count, 40) for _ in range(2)])
+    cfg = fe_cfg("large")
+    cfg["carrier"]["fe_en"] = int(kind != "off")
+    taps = unit_taps("large", singular=kind == "butterfly")
+    case = Case("large", cfg, y, e, taps=taps)
+    if kind == "butterfly":
+        case.taps.append((900, unit_taps("large")))
+    want = check_fe(case, f"fe_keep_{kind}", tmp_path)
+
+    # Sort the restarts into attempts and counted ones
+    starts = [int(n) for n in np.flatnonzero(want["restart"])]
+    counted = [n for n in starts if want["restarts"][n] > want["restarts"][n - 1]]
+    attempts = [n for n in starts if n not in counted]
+    keeps = {n: tuple(int(v) for v in want["keep"][n]) for n in starts}
+    report(f"[acq] {kind}: restarts {[(n, int(want['restart_init'][n]), keeps[n]) for n in starts[:8]]}")
+    assert counted and attempts and all(keeps[n] == (0, 0) for n in attempts)
+    if kind == "line":
+        assert all(keeps[n] == (0, 0) for n in counted)
+        assert any(any(w["line"]) for w in want["windows"])
+    elif kind == "ring":
+        assert all(keeps[n] == (1, 1) for n in counted)
+        assert any(any(w["ring"]) for w in want["windows"])
+    elif kind == "butterfly":
+        auto = [n for n in counted if want["restart_init"][n] == INIT_AUTO]
+        assert auto and all(keeps[n] == (1, 0) for n in auto)
+    else:
+        plain = case.model()
+        for name in ("state", "restart", "fd_mode", "eq_mode", "restarts"):
+            assert np.array_equal(plain[name], want[name]), f"{name} differs from the model with the run off"
+        assert all(keeps[n] == (0, 0) for n in starts)
+        assert all(word == dict.fromkeys(CTL_FIELDS, 0) for word in want["ctl"])
