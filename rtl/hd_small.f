@@ -16,6 +16,7 @@ rtl/hd_regs_map.sv
 rtl/hd_regs.sv
 rtl/hd_pwr.sv
 rtl/hd_front_mul.sv
+rtl/hd_front_agc.sv
 rtl/hd_front.sv
 rtl/hd_timing_recip.sv
 rtl/hd_timing_farrow.sv

@@ -37,7 +37,7 @@ Ports
    * - ``i_track``
      - 1
      - Tracking flag of the sequencer (``o_track`` of ``hd_acq``), high in LOCKED. It selects the
-       tracking AGC step.
+       tracking settings.
    * - ``o_valid``
      - 1
      - Low during reset and the pipeline fill, then high in every cycle with ``i_en`` high.
@@ -107,9 +107,10 @@ The front end registers the committed configuration ``cfg.front`` once before us
      - 26
      - Target mean power of the output, ``|y|^2`` in output LSB squared (2^22 gives an RMS of
        2048 LSB for the complex sample).
-   * - ``agc_step_track``
+   * - ``agc_step_track``, ``agc_win_track``, ``iq_step_track``, ``dc_shift_track``
      - 4
-     - AGC loop step used in place of ``agc_step`` while ``i_track`` is high.
+     - Tracking settings (register ``FRONT_TRACK``), used in place of ``agc_step``, ``agc_win``,
+       ``iq_step`` and ``dc_shift`` while ``i_track`` is high.
 
 A change of the configuration takes effect in mid-stream without a pause, and the estimators keep
 their state across it. Each step reads the registered copy at its own pipeline position, so a new
@@ -150,14 +151,18 @@ rules of the host interface give. The set is then used from the sample given bel
      - ``agc_target``
      - *c* - 15
    * - AGC step ``err << (15 - k)``
-     - ``agc_step``, ``agc_step_track``
+     - ``agc_step``
      - *c* - 16
    * - Log gain update
      - ``agc_en``, ``agc_freeze``
      - *c* - 17
 
-``i_track`` is registered together with the configuration, so a change of ``i_track`` first seen in
-cycle *c* acts like a new ``agc_step`` in that cycle and reaches the AGC step from sample *c* - 16.
+``i_track`` is registered together with the configuration. A change of ``i_track`` first seen in
+cycle *c* therefore acts like a commit of ``agc_step``, ``agc_win``, ``iq_step`` and ``dc_shift`` in
+that cycle, with the tracking or the normal values, and each step takes the new value from the sample
+in the table above. The AGC step switches from sample *c* - 16, the IQ error scaling from *c* - 8, the
+power input term from *c* - 12 and its decay term from *c* - 13, and the DC input term from *c* + 1
+and its decay term from *c*. With tracking values equal to the normal ones the output does not change.
 
 Note that the DC update of sample *c* combines the old ``dc_shift`` in its input term with the new
 one in its decay term, and that the power mean update of sample *c* - 13 does the same with
@@ -332,7 +337,7 @@ its mean, and a piecewise-linear log2 has a kink at every power of two, so with 
 Gain update
 ~~~~~~~~~~~
 
-With ``k = agc_step``, or ``k = agc_step_track`` while the registered ``i_track`` is high::
+With ``k = agc_step``::
 
    lg[0]    = 0
    lg[n+1]  = clamp(lg[n] + (err[n] << (15 - k)), -4 * 2^31, 8 * 2^31 - 1)
@@ -354,9 +359,9 @@ low-frequency content of the data, and the AGC follows the power of the last few
 an error of roughly ``(480 MHz / symbol rate) * 2^-(time constant bits + 1)`` of the signal power, so
 you should scale ``dc_shift`` and ``agc_step`` with the number of samples per symbol.
 
-Once the sequencer tracks, the signal power no longer changes quickly, and a slower AGC adds less
-of this error. You should set ``agc_step_track`` (register ``AGC_TRACK``) a few steps above
-``agc_step``. The reset value of 12 is two steps above the reset ``agc_step`` of 10.
+Once the sequencer tracks, the signal power no longer changes quickly, and slower loops add less
+of this error. You should set the tracking settings of ``FRONT_TRACK`` a few steps above the ones of
+``FRONT_CTRL``. Their reset values lie two to four steps above those of ``FRONT_CTRL``.
 
 The gain noise of the AGC depends on its step, not on its window, as long as the window is shorter
 than the loop time constant. At 110 Mbaud with 4096-QAM the output gain wanders by about 0.5 %
@@ -454,8 +459,9 @@ that is still acquiring sees more than two to three times the target power.
 Clock enable
 ------------
 
-Every register of the unit, the multipliers included, runs on one clock gated by
-``i_en | ~i_rst_n``, so a reset reaches every register even with ``i_en`` low. With ``i_en``
+Every register of the unit, the multipliers included, runs on a clock gated by
+``i_en | ~i_rst_n`` (the AGC, ``hd_front_agc``, has a gate of its own with the same enable), so a
+reset reaches every register even with ``i_en`` low. With ``i_en``
 low the unit holds its whole state and the input sample of that cycle is not registered. After the
 enable returns, the unit continues as if the samples of the stopped cycles had never arrived.
 ``hd_pwr`` lowers ``i_en`` only in idle mode.

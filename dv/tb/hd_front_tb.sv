@@ -82,6 +82,9 @@ module hd_front_tb;
     cfg.agc_step = 4'(arg_int("agc_step", 8));
     cfg.agc_target = 26'(arg_int("agc_target", 1 << 22));
     cfg.agc_step_track = 4'(arg_int("agc_step_track", 12));
+    cfg.agc_win_track = 4'(arg_int("agc_win_track", int'(cfg.agc_win)));
+    cfg.iq_step_track = 4'(arg_int("iq_step_track", int'(cfg.iq_step)));
+    cfg.dc_shift_track = 4'(arg_int("dc_shift_track", int'(cfg.dc_shift)));
     $display(
         "[tb] cfg dc_en=%0d dc_shift=%0d iq_en=%0d iq_ovr=%0d iq_step=%0d agc_en=%0d win=%0d step=%0d",
         cfg.dc_en, cfg.dc_shift, cfg.iq_en, cfg.iq_ovr, cfg.iq_step, cfg.agc_en, cfg.agc_win,

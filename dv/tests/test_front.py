@@ -17,7 +17,7 @@ LAT = 11
 IN_MIN, IN_MAX = -8192, 8191
 TARGET = 1 << 22
 SOURCES = ["rtl/hd_pkg.sv", "dv/tb/hd_tb_pkg.sv", "rtl/hd_clock_gate.sv", "rtl/hd_front_mul.sv",
-           "rtl/hd_front.sv", "dv/tb/hd_front_tb.sv"]
+           "rtl/hd_front_agc.sv", "rtl/hd_front.sv", "dv/tb/hd_front_tb.sv"]
 
 DEFAULT_CFG = {
     "dc_en": 1,
@@ -356,6 +356,28 @@ def test_agc_tracking_step(binary):
     front = load_model()
     schedule = front.tracked(cfg, [(track_on + 1, True), (track_off + 1, False)])
     compare_with_model("agc_tracking_step", dump, valid, re, im, schedule)
+
+
+def test_tracking_settings(binary):
+    """While i_track is high all four FRONT_TRACK settings replace those of FRONT_CTRL, switched like a
+    commit of the four fields in the cycle of the registered flag."""
+    rng = np.random.default_rng(18)
+    seg = 6000
+    sig = np.concatenate([qam16(rng, seg, lvl) for lvl in (600.0, 2400.0, 1200.0, 2400.0)])
+    re, im = impair(sig, gain=1.05, phase_deg=3.0, dc=150 - 90j)
+    valid = np.ones(len(re), np.int64)
+    track_on, track_off = 9000, 17000
+    cfg = dict(DEFAULT_CFG)
+    settings = {"agc_step": 9, "agc_win": 6, "iq_step": 9, "dc_shift": 5}
+    cfg.update({f"{name}_track": value for name, value in settings.items()})
+    extra = [f"+track_on={track_on}", f"+track_off={track_off}"]
+    dump = simulate(binary, "tracking_settings", valid, re, im, cfg, extra=extra)
+    check_valid_timing(dump, len(re))
+
+    # Expect the committed fields swapped from the cycle after i_track changes until it falls again
+    plain = {name: value for name, value in cfg.items() if not name.endswith("_track")}
+    schedule = [(0, plain), (track_on + 1, dict(plain, **settings)), (track_off + 1, plain)]
+    compare_with_model("tracking_settings", dump, valid, re, im, schedule)
 
 
 def test_agc_power_unbiased(binary):
