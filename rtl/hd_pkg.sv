@@ -733,8 +733,10 @@ package hd_pkg;
   localparam int SAT_DFE_TAP_V = 41;
   localparam int DFE_GUARD_H = 42;
   localparam int DFE_GUARD_V = 43;
+  localparam int SAT_CAR_FE_H = 44;
+  localparam int SAT_CAR_FE_V = 45;
 
-  localparam int NSAT = 44;
+  localparam int NSAT = 46;
 
   // Register map, byte offsets
   localparam int APB_ADDR_W = 12;

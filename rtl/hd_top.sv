@@ -125,6 +125,7 @@ module hd_top
   logic [TAP_IDX_W-1:0] acq_restart_center;
   init_mode_e acq_restart_init;
   acq_gain_t [NPOL-1:0] acq_restart_gain;
+  logic [NPOL-1:0] acq_restart_keep;
   logic [NPATH-1:0][NBANK-1:0] trim;
 
   logic rot_valid;
@@ -142,7 +143,9 @@ module hd_top
   logic [NPOL-1:0] sat_car_loop;
   logic [NPOL-1:0] sat_car_err;
   logic [NPOL-1:0] sat_car_fd;
+  logic [NPOL-1:0] sat_car_fe;
   logic car_fd_mode;
+  car_fe_ctl_t car_fe_ctl;
   car_set_e car_set;
   step_t acq_step_cma;
   cfg_adapt_t adapt_cfg;
@@ -406,7 +409,9 @@ module hd_top
       .i_slot_count(slot_count),
       .i_fd_mode   (car_fd_mode),
       .i_car_set   (car_set),
+      .i_fe_ctl    (car_fe_ctl),
       .i_restart   (acq_restart),
+      .i_restart_keep(acq_restart_keep),
       .i_cma_y     (cfg.adapt.cma_y),
       .i_valid     (eq_valid),
       .i_y         (eq_y),
@@ -433,7 +438,8 @@ module hd_top
       .o_sat_rot   (sat_rot),
       .o_sat_loop  (sat_car_loop),
       .o_sat_err   (sat_car_err),
-      .o_sat_fd    (sat_car_fd)
+      .o_sat_fd    (sat_car_fd),
+      .o_sat_fe    (sat_car_fe)
   );
 
   // Decision feedback, one section per output polarization
@@ -529,7 +535,9 @@ module hd_top
       .o_fd_mode       (car_fd_mode),
       .o_step_cma      (acq_step_cma),
       .o_car_set       (car_set),
+      .o_fe_ctl        (car_fe_ctl),
       .o_restart       (acq_restart),
+      .o_restart_keep  (acq_restart_keep),
       .o_restart_center(acq_restart_center),
       .o_restart_init  (acq_restart_init),
       .o_restart_gain  (acq_restart_gain),
@@ -667,6 +675,7 @@ module hd_top
       sat[SAT_DFE_H+p] = sat_dfe[p];
       sat[SAT_DFE_TAP_H+p] = sat_dfe_tap[p];
       sat[DFE_GUARD_H+p] = dfe_guard_trip[p];
+      sat[SAT_CAR_FE_H+p] = sat_car_fe[p];
     end
     for (int path = 0; path < NPATH; path++) begin
       sat[SAT_TAP_HH+path] = sat_tap[path];
