@@ -48,7 +48,9 @@ Port                    Direction Width        Description
 ``o_fd_mode``           out       1            1 selects the ring frequency detector (``car_fd_mode``)
 ``o_step_cma``          out       step_t       CMA step of the slot
 ``o_car_set``           out       car_set_e    Carrier gain set of the slot
+``o_fe_ctl``            out       car_fe_ctl_t Frequency estimator control word of the slot
 ``o_restart``           out       1            Restart pulse in the slot-start cycle (``acq_restart``)
+``o_restart_keep``      out       NPOL         Keep flags of that restart, 0 without a restart
 ``o_restart_center``    out       TAP_IDX_W    Centre tap of that restart
 ``o_restart_init``      out       init_mode_e  Initialization mode of that restart
 ``o_restart_gain``      out       NPOL x 2     Centre tap value of that restart, 1 to 3
@@ -458,6 +460,14 @@ not repeated after an idle period. With ``CAR_FE.EN`` set, rule 7 also needs
 ``done``, so CMA never hands off to SAG before the last stage has loaded, and
 ``o_fd_mode`` is 0 in every state, so the loop runs the DD detector once it
 is no longer quiet, with the gains of the carrier schedule.
+
+The word of a slot is formed from the run state of that slot and the registers committed for it,
+like ``o_fd_mode``, and the step of the slot advances the run. ``b`` carries ``B`` in every slot
+with ``acc`` set and is 0 in the others. A host restart drops the run from the slot of its own pulse,
+so the start rule can start a new run in that same slot, and a restart of the sequencer drops it from
+the slot of its pulse, the one after its step. A step with ``CAR_FE.EN`` clear drops the run and
+clears ``done``. Once started, a run goes on in every state until one of these events drops it, so
+it also goes on in HOLDOFF after a failure.
 
 The restart keeps the frequency integrator where the estimate is still
 valid. With ``CAR_FE.EN`` set, ``o_restart_keep[p]`` is 1 for a moving
