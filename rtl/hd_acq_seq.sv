@@ -407,7 +407,8 @@ module hd_acq_seq
       fe_gap_nxt = fe_gap_r + 1'b1;
     end
 
-    // Drop the run on a restart, idle mode and IDLE, and its result on a restart and IDLE
+    // Drop the run and its result on a restart, on IDLE and with the estimator off
+    // Idle mode drops the run but keeps the result, so an ended run is not repeated after it.
     if (!i_cfg.acq.seq_en || !i_cfg.carrier.fe_en || restart_nxt
         || (state_nxt == ACQ_IDLE && state_r != ACQ_IDLE)) begin
       fe_run_nxt  = 1'b0;
@@ -481,7 +482,6 @@ module hd_acq_seq
   end
 
   // Hold the host restart's centre and mode through its slot, so a commit at that slot start counts
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_step) begin
       host_slot_r <= 1'b0;
