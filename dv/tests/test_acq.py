@@ -25,7 +25,8 @@ ENERGY = 1 << 22
 EQ_DD = 4
 INIT_CENTER, INIT_AUTO = 0, 3
 STEP_CMA = (1, 14)
-FE_RESET = {"fe_en": 0, "fe_last": 2, "fe_start": 1024, "fe_stage": ((3, 6), (6, 5), (9, 3), (9, 3))}
+FE_RESET = {"fe_en": 0, "fe_last": 2, "fe_start": 1024,
+            "fe_stage": [{"b": 3, "n": 6}, {"b": 6, "n": 5}, {"b": 9, "n": 3}, {"b": 9, "n": 3}]}
 CTL_FIELDS = ("quiet", "acc", "block_end", "first_block", "stage_end", "b", "load")
 
 ACQ_FIELDS = ("seq_en", "auto_retry", "max_restarts", "metric_win", "lock_windows", "loss_windows",
@@ -928,7 +929,8 @@ def check_fe(case, name, tmp_path):
 def fe_cfg(build, **acq_fields):
     cfg = fast_cfg(build, **acq_fields)
     cfg["carrier"].update({"fe_en": 1, "fe_last": 2, "fe_start": 70,
-                           "fe_stage": ((2, 1), (0, 2), (1, 0), (3, 1))})
+                           "fe_stage": [{"b": 2, "n": 1}, {"b": 0, "n": 2}, {"b": 1, "n": 0},
+                                                        {"b": 3, "n": 1}]})
     return cfg
 
 
@@ -988,7 +990,7 @@ def test_fe_run(build, tmp_path):
     # CMA leaves only after the last load, with its first window there, and every word after is zero but quiet
     handoff = next(n for n in range(1, count) if want["state"][n] == acq.SAG)
     assert want["state"][done] == acq.CMA and handoff > done
-    plain = probe.model()
+    plain = Case(build, merge(cfg, {"carrier": {"fe_en": 0}}), y, e).model()
     assert acq.SAG in plain["state"][cma[0]:timeout], "the eye does not open in the first CMA"
     assert all(word == dict.fromkeys(CTL_FIELDS, 0) for word in ctl[done + 1:])
     assert "LOCKED" in seen and not any(want["fd_mode"][1:])
