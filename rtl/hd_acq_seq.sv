@@ -399,7 +399,7 @@ module hd_acq_seq
         fe_gap_nxt = FE_GAP_W'(1);
       end else begin
         fe_gap_nxt   = '0;
-        fe_count_nxt = fe_count + 1'b1;
+        fe_count_nxt = (fe_start || fe_next) ? CAR_FE_COUNT_W'(1) : fe_count_r + 1'b1;
       end
     end else if (fe_load) begin
       fe_run_nxt = 1'b0;
