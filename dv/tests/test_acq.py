@@ -926,7 +926,7 @@ def check_fe(case, name, tmp_path):
     return want
 
 
-def fe_cfg(build, **acq_fields):
+def fe_unit_cfg(build, **acq_fields):
     cfg = fast_cfg(build, **acq_fields)
     cfg["carrier"].update({"fe_en": 1, "fe_last": 2, "fe_start": 70,
                            "fe_stage": [{"b": 2, "n": 1}, {"b": 0, "n": 2}, {"b": 1, "n": 0},
@@ -949,7 +949,7 @@ def test_fe_run(build, tmp_path):
     count = 1100
     y = np.array([qam(rng, 1, count, noise=8) for _ in range(spec.npol)])
     e = np.array([error(rng, count, 40) for _ in range(spec.npol)])
-    cfg = fe_cfg(build, t_cma=100, t_sag=400, t_dd=400)
+    cfg = fe_unit_cfg(build, t_cma=100, t_sag=400, t_dd=400)
     _, last, start, stages = fe_settings(cfg)
     words = run_words(stages, last)
     report(f"[acq] one run takes {len(words)} slots")
@@ -1008,7 +1008,7 @@ def test_fe_restart_keep(kind, tmp_path):
     else:
         y = np.array([qam(rng, 1, count, noise=8) for _ in range(2)])
     e = np.array([error(rng, count, 40) for _ in range(2)])
-    cfg = fe_cfg("large")
+    cfg = fe_unit_cfg("large")
     cfg["carrier"]["fe_en"] = int(kind != "off")
     taps = unit_taps("large", singular=kind == "butterfly")
     case = Case("large", cfg, y, e, taps=taps)
