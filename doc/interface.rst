@@ -408,7 +408,7 @@ LOSS            5    A lock flag of either polarization went from 1 to 0
 ACQ_FAIL        6    An acquisition attempt reached ``ACQ_CTRL.MAX_RESTARTS`` and gave up
 CAPTURE_DONE    7    The monitor finished a capture
 SNAPSHOT_DONE   8    The monitor finished a snapshot
-SAT             9    Any of the saturation and overflow events of ``SAT_COUNT`` 0 to 41
+SAT             9    Any of the saturation and overflow events of ``SAT_COUNT`` 0 to 41, 44 and 45
 GUARD           10   An error-propagation guard tripped (``SAT_COUNT`` 42 or 43)
 ==============  ===  ===========================================================================
 
@@ -419,7 +419,7 @@ Every saturation and overflow point of the datapath has a 32-bit counter ``SAT_C
 ``0x400 + 4i``. The counter advances by one in every cycle in which its event occurs (at most once
 per sample or symbol of the unit) and stops at ``2^32 - 1``. A write of any value with at least one
 strobe set clears it. ``SAT_SUMMARY`` bit ``i`` is 1 while ``SAT_COUNT[i]`` is not zero, for
-counters 0 to 31, and ``SAT_SUMMARY_HI`` bit ``i - 32`` does the same for counters 32 to 43.
+counters 0 to 31, and ``SAT_SUMMARY_HI`` bit ``i - 32`` does the same for counters 32 to 45.
 Counters 42 and 43 count the trips of the error-propagation guards, which set ``IRQ_STATUS.GUARD``
 instead of ``IRQ_STATUS.SAT``.
 
@@ -648,15 +648,22 @@ named differently.
 =============  ==========================================  ===========================================
 ``front``      FRONT_CTRL, AGC_TARGET, IQ_GAIN_OVR,        ``agc_target`` (TARGET), ``iq_gain_ovr``
                IQ_PHASE_OVR, FRONT_TRACK                   (GAIN), ``iq_phase_ovr`` (PHASE),
-                                                           ``agc_step_track`` (STEP of AGC_TRACK)
+                                                           ``agc_step_track``, ``agc_win_track``,
+                                                           ``iq_step_track``, ``dc_shift_track``
+                                                           (AGC_STEP, AGC_WIN, IQ_STEP, DC_SHIFT of
+                                                           FRONT_TRACK)
 ``timing``     TIM_CTRL, TIM_INC, TIM_NARROW_STEPS,        ``kp``, ``ki`` (KP_*, KI_*),
                TIM_NARROW_PERIOD                           ``narrow_steps`` (STEPS),
                                                            ``narrow_period`` (PERIOD)
 ``adapt``      EQ_CTRL, EQ_FREEZE, STEP_WHITEN, STEP_CMA,  ``step_whiten`` to ``step_track`` (MANT and
                STEP_SAG, STEP_DD, STEP_TRACK               SHIFT of the step registers)
 ``carrier``    CAR_CTRL, CAR_GAIN, CAR_FD, CAR_FREQ_INIT,  ``kp``, ``ki``, ``kf``, ``freq_init`` (FREQ),
-               CAR_TRACK, CAR_KF_LOW                       ``kp_track``, ``ki_track`` (KP_*, KI_* of
-                                                           CAR_TRACK), ``kf_low`` (KF_* of CAR_KF_LOW)
+               CAR_TRACK, CAR_KF_LOW, CAR_FE,              ``kp_track``, ``ki_track`` (KP_*, KI_* of
+               CAR_FE_STAGES                               CAR_TRACK), ``kf_low`` (KF_* of CAR_KF_LOW),
+                                                           ``fe_en``, ``fe_last``, ``fe_start`` (EN,
+                                                           LAST, START of CAR_FE), ``fe_stage[s].b``
+                                                           and ``fe_stage[s].n`` (Bs and Ns of
+                                                           CAR_FE_STAGES)
 ``slicer``     ORDER, LLR_SCALE[0] to LLR_SCALE[5]         ``llr_scale[k]`` (SCALE of LLR_SCALE[k])
 ``acq``        ACQ_CTRL, ACQ_T_SETTLE to ACQ_DET_FRAC,     ``t_settle`` to ``det_frac`` and ``mse_dd``
                ACQ_CENTER0, ACQ_CENTER1, ACQ_MSE_DD,       (VALUE of the register of that name),
@@ -700,7 +707,7 @@ Offset  Register            Access  Update     Reset       Content
 0x024   IRQ_STATUS          W1C     immediate  0x00000000  Interrupt status
 0x028   IRQ_ENABLE          RW      immediate  0x00000000  Interrupt enable
 0x02C   SAT_SUMMARY         RO      --         0x00000000  Non-zero saturation counters 0 to 31
-0x030   SAT_SUMMARY_HI      RO      --         0x00000000  Non-zero saturation counters 32 to 43
+0x030   SAT_SUMMARY_HI      RO      --         0x00000000  Non-zero saturation counters 32 to 45
 0x040   FRONT_CTRL          RW      shadowed   0x0A61A1C1  Front end control
 0x044   AGC_TARGET          RW      shadowed   0x00400000  AGC target power
 0x048   IQ_GAIN_OVR         RW      shadowed   0x00000000  IQ gain override
@@ -794,7 +801,7 @@ Offset  Register            Access  Update     Reset       Content
 0x400   SAT_COUNT[i]        RW      immediate  0x00000000  Saturation and overflow counters
 ======  ==================  ======  =========  ==========  ========================================
 
-Every other offset answers PSLVERR. ``SAT_COUNT`` covers ``0x400`` to ``0x4AC``.
+Every other offset answers PSLVERR. ``SAT_COUNT`` covers ``0x400`` to ``0x4B4``.
 
 Fields
 ------
@@ -953,7 +960,7 @@ SAT_SUMMARY_HI (0x030)
 =====  ==========  ======  ==========  ================================================
 Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
-11:0   NONZERO     RO      0           Bit ``i`` is 1 while ``SAT_COUNT[32 + i]`` is not zero
+13:0   NONZERO     RO      0           Bit ``i`` is 1 while ``SAT_COUNT[32 + i]`` is not zero
 =====  ==========  ======  ==========  ================================================
 
 FRONT_CTRL (0x040)

@@ -11,10 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'out_tag_done'*"
 // The feedback bit of the tap window path is decoded into the two write enables inside hd_regs
 lint_off -rule UNUSEDSIGNAL -file "*hd_top.sv" -match "*'tap_path'*"
 
-// The decision-feedback registers keep their own shadow in hd_regs_dfe, so the shadow word functions
-// never read that part of the set
-lint_off -rule UNUSEDSIGNAL -file "*hd_regs_shadow.sv" -match "*'c'*"
-
 // The AGC freeze while locked acts in the front end, so hd_pwr does not read it
 lint_off -rule UNUSEDSIGNAL -file "*hd_pwr.sv" -match "*'i_cfg'*"
 

@@ -733,8 +733,10 @@ package hd_pkg;
   localparam int SAT_DFE_TAP_V = 41;
   localparam int DFE_GUARD_H = 42;
   localparam int DFE_GUARD_V = 43;
+  localparam int SAT_CAR_FE_H = 44;
+  localparam int SAT_CAR_FE_V = 45;
 
-  localparam int NSAT = 44;
+  localparam int NSAT = 46;
 
   // Register map, byte offsets
   localparam int APB_ADDR_W = 12;
@@ -761,7 +763,7 @@ package hd_pkg;
   localparam logic [11:0] REG_IQ_GAIN = 12'h058;
   localparam logic [11:0] REG_IQ_PHASE = 12'h060;
   localparam logic [11:0] REG_AGC_POWER = 12'h068;
-  localparam logic [11:0] REG_AGC_TRACK = 12'h070;
+  localparam logic [11:0] REG_FRONT_TRACK = 12'h070;
 
   localparam logic [11:0] REG_TIM_CTRL = 12'h080;
   localparam logic [11:0] REG_TIM_INC = 12'h084;
@@ -849,6 +851,13 @@ package hd_pkg;
   localparam logic [11:0] REG_DFE_STATUS = 12'h358;
 
   localparam logic [11:0] REG_SAT_COUNT = 12'h400;
+
+  // Shadowed register of a register set: offset, writable bits and reset word
+  typedef struct packed {
+    logic [APB_ADDR_W-1:0] offset;
+    logic [31:0] mask;
+    logic [31:0] reset;
+  } reg_entry_t;
 
   localparam logic [31:0] ID_VALUE = 32'h4844_0001;
 

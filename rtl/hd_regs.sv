@@ -89,7 +89,7 @@ module hd_regs
   cfg_t committed_main;
   cfg_t committed;
 
-  hd_regs_shadow u_shadow (
+  hd_regs_config u_config (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_addr (offset),

@@ -15,6 +15,15 @@ module hd_regs_dfe
     output cfg_dfe_t                  o_cfg
 );
 
+  // Register slots
+  localparam int SH_DFE_CTRL = 0;
+  localparam int SH_DFE_STEP_SOFT = 1;
+  localparam int SH_DFE_STEP_HARD = 2;
+  localparam int SH_DFE_STEP_TRACK = 3;
+  localparam int SH_DFE_GUARD = 4;
+  localparam int SH_DFE_DWELL = 5;
+  localparam int NSHADOW = 6;
+
   // Field positions
   localparam int DFE_CTRL_MODE_HOLD_LSB = 0;
   localparam int DFE_CTRL_MODE_CMA_LSB = 2;
@@ -34,144 +43,72 @@ module hd_regs_dfe
   localparam int STEP_SHIFT_LSB = 4;
   localparam int STEP_MANT_W = 4;
   localparam int STEP_SHIFT_W = 5;
-  localparam logic [1:0] FREEZE_PRESENT = (NPOL > 1) ? 2'b11 : 2'b01;
+  localparam logic [31:0] DFE_CTRL_MASK = (NPOL > 1) ? 32'h0000_3FFF : 32'h0000_1FFF;
 
-  // Reset values, steps as the equalizer's CMA, DD and tracking steps
-  function automatic cfg_dfe_t reset_config();
-    cfg_dfe_t c;
-    c = '0;
-    c.step_soft.mant = 4'd1;
-    c.step_soft.shift = 5'd14;
-    c.step_hard.mant = 4'd1;
-    c.step_hard.shift = 5'd16;
-    c.step_track.mant = 4'd1;
-    c.step_track.shift = 5'd18;
-    c.guard_win = 4'd8;
-    c.guard_trip = 16'd16;
-    c.guard_dwell = 24'd4096;
-    return c;
+  // Register table, steps reset as the equalizer's CMA, DD and tracking steps
+  typedef reg_entry_t [NSHADOW-1:0] table_t;
+
+  function automatic table_t register_table();
+    table_t t;
+    t[SH_DFE_CTRL] = '{REG_DFE_CTRL, DFE_CTRL_MASK, 32'h0000_0000};
+    t[SH_DFE_STEP_SOFT] = '{REG_DFE_STEP_SOFT, 32'h0000_01FF, 32'h0000_00E1};
+    t[SH_DFE_STEP_HARD] = '{REG_DFE_STEP_HARD, 32'h0000_01FF, 32'h0000_0101};
+    t[SH_DFE_STEP_TRACK] = '{REG_DFE_STEP_TRACK, 32'h0000_01FF, 32'h0000_0121};
+    t[SH_DFE_GUARD] = '{REG_DFE_GUARD, 32'hFFFF_0FF1, 32'h0010_0080};
+    t[SH_DFE_DWELL] = '{REG_DFE_DWELL, 32'h00FF_FFFF, 32'h0000_1000};
+    return t;
   endfunction
 
-  localparam cfg_dfe_t CFG_RESET = reset_config();
+  localparam table_t TABLE = register_table();
 
-  function automatic logic [31:0] step_word(input step_t step);
-    logic [31:0] w;
-    w = '0;
-    w[STEP_MANT_LSB+:STEP_MANT_W] = step.mant;
-    w[STEP_SHIFT_LSB+:STEP_SHIFT_W] = step.shift;
-    return w;
-  endfunction
+  // Shadow and committed words
+  logic [NSHADOW-1:0][31:0] words;
 
-  function automatic step_t word_step(input logic [STEP_SHIFT_LSB+STEP_SHIFT_W-1:0] w);
+  hd_regs_shadow #(
+      .NREG (NSHADOW),
+      .TABLE(TABLE)
+  ) u_shadow (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_addr (i_addr),
+      .i_write(i_write),
+      .i_wdata(i_wdata),
+      .i_wmask(i_wmask),
+      .i_apply(i_apply),
+      .o_hit  (o_hit),
+      .o_rdata(o_rdata),
+      .o_words(words)
+  );
+
+  // Committed fields by name
+  function automatic step_t step_at(input logic [STEP_SHIFT_LSB+STEP_SHIFT_W-1:0] word);
     step_t step;
-    step.mant  = w[STEP_MANT_LSB+:STEP_MANT_W];
-    step.shift = w[STEP_SHIFT_LSB+:STEP_SHIFT_W];
+    step.mant  = word[STEP_MANT_LSB+:STEP_MANT_W];
+    step.shift = word[STEP_SHIFT_LSB+:STEP_SHIFT_W];
     return step;
   endfunction
 
-  // Register word of the addressed shadow
-  cfg_dfe_t shadow_r;
-  cfg_dfe_t shadow_nxt;
-  cfg_dfe_t committed_r;
-  logic [31:0] word;
-  logic [31:0] merged;
-
   always_comb begin
-    o_hit = 1'b1;
-    word  = '0;
-    case (i_addr)
-      REG_DFE_CTRL: begin
-        word[DFE_CTRL_MODE_HOLD_LSB+:2] = shadow_r.mode_hold;
-        word[DFE_CTRL_MODE_CMA_LSB+:2] = shadow_r.mode_cma;
-        word[DFE_CTRL_MODE_SAG_LSB+:2] = shadow_r.mode_sag;
-        word[DFE_CTRL_MODE_DD_LSB+:2] = shadow_r.mode_dd;
-        word[DFE_CTRL_MODE_TRACK_LSB+:2] = shadow_r.mode_track;
-        word[DFE_CTRL_FALLBACK_LSB+:2] = shadow_r.fallback;
-        word[DFE_CTRL_FREEZE_LSB+:2] = shadow_r.freeze;
-      end
-      REG_DFE_STEP_SOFT: word = step_word(shadow_r.step_soft);
-      REG_DFE_STEP_HARD: word = step_word(shadow_r.step_hard);
-      REG_DFE_STEP_TRACK: word = step_word(shadow_r.step_track);
-      REG_DFE_GUARD: begin
-        word[DFE_GUARD_EN_LSB] = shadow_r.guard_en;
-        word[DFE_GUARD_WIN_LSB+:4] = shadow_r.guard_win;
-        word[DFE_GUARD_LOSS_LSB+:4] = shadow_r.guard_loss;
-        word[DFE_GUARD_TRIP_LSB+:16] = shadow_r.guard_trip;
-      end
-      REG_DFE_DWELL: word[DFE_DWELL_W-1:0] = shadow_r.guard_dwell;
-      default: o_hit = 1'b0;
-    endcase
+    o_cfg = '0;
+    o_cfg.mode_hold = words[SH_DFE_CTRL][DFE_CTRL_MODE_HOLD_LSB+:2];
+    o_cfg.mode_cma = words[SH_DFE_CTRL][DFE_CTRL_MODE_CMA_LSB+:2];
+    o_cfg.mode_sag = words[SH_DFE_CTRL][DFE_CTRL_MODE_SAG_LSB+:2];
+    o_cfg.mode_dd = words[SH_DFE_CTRL][DFE_CTRL_MODE_DD_LSB+:2];
+    o_cfg.mode_track = words[SH_DFE_CTRL][DFE_CTRL_MODE_TRACK_LSB+:2];
+    o_cfg.fallback = words[SH_DFE_CTRL][DFE_CTRL_FALLBACK_LSB+:2];
+    o_cfg.freeze = words[SH_DFE_CTRL][DFE_CTRL_FREEZE_LSB+:2];
+    o_cfg.step_soft = step_at(words[SH_DFE_STEP_SOFT][STEP_SHIFT_LSB+STEP_SHIFT_W-1:0]);
+    o_cfg.step_hard = step_at(words[SH_DFE_STEP_HARD][STEP_SHIFT_LSB+STEP_SHIFT_W-1:0]);
+    o_cfg.step_track = step_at(words[SH_DFE_STEP_TRACK][STEP_SHIFT_LSB+STEP_SHIFT_W-1:0]);
+    o_cfg.guard_en = words[SH_DFE_GUARD][DFE_GUARD_EN_LSB];
+    o_cfg.guard_win = words[SH_DFE_GUARD][DFE_GUARD_WIN_LSB+:4];
+    o_cfg.guard_loss = words[SH_DFE_GUARD][DFE_GUARD_LOSS_LSB+:4];
+    o_cfg.guard_trip = words[SH_DFE_GUARD][DFE_GUARD_TRIP_LSB+:16];
+    o_cfg.guard_dwell = words[SH_DFE_DWELL][DFE_DWELL_W-1:0];
   end
 
-  assign o_rdata = word;
-
-  // Byte-merged write into the shadow
-  assign merged  = (word & ~i_wmask) | (i_wdata & i_wmask);
-
-  always_comb begin
-    shadow_nxt = shadow_r;
-    if (i_write) begin
-      case (i_addr)
-        REG_DFE_CTRL: begin
-          shadow_nxt.mode_hold = merged[DFE_CTRL_MODE_HOLD_LSB+:2];
-          shadow_nxt.mode_cma = merged[DFE_CTRL_MODE_CMA_LSB+:2];
-          shadow_nxt.mode_sag = merged[DFE_CTRL_MODE_SAG_LSB+:2];
-          shadow_nxt.mode_dd = merged[DFE_CTRL_MODE_DD_LSB+:2];
-          shadow_nxt.mode_track = merged[DFE_CTRL_MODE_TRACK_LSB+:2];
-          shadow_nxt.fallback = merged[DFE_CTRL_FALLBACK_LSB+:2];
-          shadow_nxt.freeze = merged[DFE_CTRL_FREEZE_LSB+:2] & FREEZE_PRESENT;
-        end
-        REG_DFE_STEP_SOFT:
-        shadow_nxt.step_soft = word_step(merged[STEP_SHIFT_LSB+STEP_SHIFT_W-1:0]);
-        REG_DFE_STEP_HARD:
-        shadow_nxt.step_hard = word_step(merged[STEP_SHIFT_LSB+STEP_SHIFT_W-1:0]);
-        REG_DFE_STEP_TRACK:
-        shadow_nxt.step_track = word_step(merged[STEP_SHIFT_LSB+STEP_SHIFT_W-1:0]);
-        REG_DFE_GUARD: begin
-          shadow_nxt.guard_en   = merged[DFE_GUARD_EN_LSB];
-          shadow_nxt.guard_win  = merged[DFE_GUARD_WIN_LSB+:4];
-          shadow_nxt.guard_loss = merged[DFE_GUARD_LOSS_LSB+:4];
-          shadow_nxt.guard_trip = merged[DFE_GUARD_TRIP_LSB+:16];
-        end
-        REG_DFE_DWELL: shadow_nxt.guard_dwell = merged[DFE_DWELL_W-1:0];
-        default: shadow_nxt = shadow_r;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      shadow_r <= CFG_RESET;
-    end else begin
-      shadow_r <= shadow_nxt;
-    end
-  end
-
-  // Committed set
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      committed_r <= CFG_RESET;
-    end else if (i_apply) begin
-      committed_r <= shadow_r;
-    end
-  end
-
-  assign o_cfg = committed_r;
-
-`ifndef SYNTHESIS
-  a_dfe_write_only_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && o_hit) |=> $stable(
-      shadow_r
-  ));
-
-  a_dfe_committed_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_apply |=> $stable(committed_r));
-
-  a_dfe_reset_state :
-  assert property (@(posedge i_clk) !i_rst_n |=> (shadow_r == CFG_RESET && committed_r == CFG_RESET));
-
-  a_dfe_freeze_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (committed_r.freeze & ~FREEZE_PRESENT) == '0);
-`endif
+  // Bits outside the fields
+  logic unused;
+  assign unused = ^words;
 
 endmodule

@@ -47,6 +47,7 @@ module hd_regs_sat
       mask[SAT_DFE_V] = 1'b0;
       mask[SAT_DFE_TAP_V] = 1'b0;
       mask[DFE_GUARD_V] = 1'b0;
+      mask[SAT_CAR_FE_V] = 1'b0;
     end
     return mask;
   endfunction

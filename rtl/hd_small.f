@@ -5,6 +5,7 @@ rtl/hd_clock_gate.sv
 rtl/hd_ram_sp.sv
 rtl/hd_pipe.sv
 rtl/hd_regs_shadow.sv
+rtl/hd_regs_config.sv
 rtl/hd_regs_dfe.sv
 rtl/hd_regs_sat.sv
 rtl/hd_regs_ctrl.sv

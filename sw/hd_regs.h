@@ -7,7 +7,7 @@
 #define HD_ID_VALUE                           0x48440001u
 #define HD_ID_VALUE_LSB                       0u
 #define HD_ID_VALUE_MASK                      0xFFFFFFFFu
-#define HD_NSAT                               44u
+#define HD_NSAT                               46u
 #define HD_NIRQ                               11u
 #define HD_SRST_CYCLES                        8u
 #define HD_NTAPS_LARGE                        64u
@@ -35,7 +35,7 @@
 #define HD_REG_IQ_GAIN                        0x058u
 #define HD_REG_IQ_PHASE                       0x060u
 #define HD_REG_AGC_POWER                      0x068u
-#define HD_REG_AGC_TRACK                      0x070u
+#define HD_REG_FRONT_TRACK                    0x070u
 #define HD_REG_TIM_CTRL                       0x080u
 #define HD_REG_TIM_INC                        0x084u
 #define HD_REG_TIM_INTEG                      0x088u
@@ -60,6 +60,8 @@
 #define HD_REG_CAR_PHASE                      0x198u
 #define HD_REG_CAR_TRACK                      0x1A0u
 #define HD_REG_CAR_KF_LOW                     0x1A4u
+#define HD_REG_CAR_FE                         0x1A8u
+#define HD_REG_CAR_FE_STAGES                  0x1ACu
 #define HD_REG_ORDER                          0x1C0u
 #define HD_REG_LLR_SCALE                      0x1C4u
 #define HD_REG_ACQ_CTRL                       0x200u
@@ -221,7 +223,7 @@
 #define HD_SAT_SUMMARY_NONZERO_MASK           0xFFFFFFFFu
 #define HD_SAT_SUMMARY_RESET                  0x00000000u
 #define HD_SAT_SUMMARY_HI_NONZERO_LSB         0u
-#define HD_SAT_SUMMARY_HI_NONZERO_MASK        0x00000FFFu
+#define HD_SAT_SUMMARY_HI_NONZERO_MASK        0x00003FFFu
 #define HD_SAT_SUMMARY_HI_RESET               0x00000000u
 
 /* FRONT_CTRL */
@@ -264,10 +266,16 @@
 #define HD_AGC_POWER_POWER_LSB                0u
 #define HD_AGC_POWER_POWER_MASK               0x03FFFFFFu
 
-/* AGC_TRACK */
-#define HD_AGC_TRACK_STEP_LSB                 0u
-#define HD_AGC_TRACK_STEP_MASK                0x0000000Fu
-#define HD_AGC_TRACK_RESET                    0x0000000Cu
+/* FRONT_TRACK */
+#define HD_FRONT_TRACK_AGC_STEP_LSB           0u
+#define HD_FRONT_TRACK_AGC_STEP_MASK          0x0000000Fu
+#define HD_FRONT_TRACK_AGC_WIN_LSB            4u
+#define HD_FRONT_TRACK_AGC_WIN_MASK           0x000000F0u
+#define HD_FRONT_TRACK_IQ_STEP_LSB            8u
+#define HD_FRONT_TRACK_IQ_STEP_MASK           0x00000F00u
+#define HD_FRONT_TRACK_DC_SHIFT_LSB           12u
+#define HD_FRONT_TRACK_DC_SHIFT_MASK          0x0000F000u
+#define HD_FRONT_TRACK_RESET                  0x0000FEACu
 
 /* TIM_CTRL, TIM_INC, TIM_INTEG */
 #define HD_TIM_CTRL_LOOP_EN_LSB               0u
@@ -399,6 +407,31 @@
 #define HD_CAR_KF_LOW_KF_SHIFT_LSB            4u
 #define HD_CAR_KF_LOW_KF_SHIFT_MASK           0x000001F0u
 #define HD_CAR_KF_LOW_RESET                   0x00000081u
+#define HD_CAR_FE_EN_LSB                      0u
+#define HD_CAR_FE_EN_MASK                     0x00000001u
+#define HD_CAR_FE_LAST_LSB                    2u
+#define HD_CAR_FE_LAST_MASK                   0x0000000Cu
+#define HD_CAR_FE_START_LSB                   16u
+#define HD_CAR_FE_START_MASK                  0xFFFF0000u
+#define HD_CAR_FE_RESET                       0x04000008u
+#define HD_CAR_FE_STAGES_B0_LSB               0u
+#define HD_CAR_FE_STAGES_B0_MASK              0x0000000Fu
+#define HD_CAR_FE_STAGES_N0_LSB               4u
+#define HD_CAR_FE_STAGES_N0_MASK              0x00000070u
+#define HD_CAR_FE_STAGES_B1_LSB               8u
+#define HD_CAR_FE_STAGES_B1_MASK              0x00000F00u
+#define HD_CAR_FE_STAGES_N1_LSB               12u
+#define HD_CAR_FE_STAGES_N1_MASK              0x00007000u
+#define HD_CAR_FE_STAGES_B2_LSB               16u
+#define HD_CAR_FE_STAGES_B2_MASK              0x000F0000u
+#define HD_CAR_FE_STAGES_N2_LSB               20u
+#define HD_CAR_FE_STAGES_N2_MASK              0x00700000u
+#define HD_CAR_FE_STAGES_B3_LSB               24u
+#define HD_CAR_FE_STAGES_B3_MASK              0x0F000000u
+#define HD_CAR_FE_STAGES_N3_LSB               28u
+#define HD_CAR_FE_STAGES_N3_MASK              0x70000000u
+#define HD_CAR_FE_STAGES_STRIDE               8u
+#define HD_CAR_FE_STAGES_RESET                0x39395663u
 
 /* Slicer */
 #define HD_ORDER_ORDER_LSB                    0u
@@ -652,5 +685,7 @@
 #define HD_SAT_DFE_TAP_V                      41u
 #define HD_DFE_GUARD_H                        42u
 #define HD_DFE_GUARD_V                        43u
+#define HD_SAT_CAR_FE_H                       44u
+#define HD_SAT_CAR_FE_V                       45u
 
 #endif /* HD_REGS_H */

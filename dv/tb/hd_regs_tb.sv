@@ -505,6 +505,15 @@ module hd_regs_tb;
     else if (pin == "dfe_guard")
       seen = {cfg.dfe.guard_trip, 4'd0, cfg.dfe.guard_loss, cfg.dfe.guard_win, 3'd0, cfg.dfe.guard_en};
     else if (pin == "dfe_dwell") seen = 32'(cfg.dfe.guard_dwell);
+    else if (pin == "car_fe") seen = 32'({cfg.carrier.fe_start, cfg.carrier.fe_last, cfg.carrier.fe_en});
+    else if (pin == "car_fe_stages") seen = 32'(cfg.carrier.fe_stage);
+    else if (pin == "front_track")
+      seen = 32'({
+        cfg.front.dc_shift_track,
+        cfg.front.iq_step_track,
+        cfg.front.agc_win_track,
+        cfg.front.agc_step_track
+      });
     else begin
       fail($sformatf("line %0d: unknown pin %s", line_no, pin));
       seen = value;

@@ -25,6 +25,7 @@ MER, MER_ERR, MER_SIG = 0x284, 0x28C, 0x294
 CAP_ADDR, CAP_DATA_LO, CAP_DATA_HI, CAP_STATUS = 0x2A0, 0x2A4, 0x2A8, 0x2AC
 TRIM_MASK = 0x2E0
 CAR_CTRL, CAR_FREQ_INIT, ORDER, LLR_SCALE = 0x180, 0x18C, 0x1C0, 0x1C4
+FRONT_TRACK, CAR_FE, CAR_FE_STAGES = 0x070, 0x1A8, 0x1AC
 OUT_LEVEL, SAT_COUNT = 0x300, 0x400
 DFE_CTRL, DFE_STEP_SOFT, DFE_STEP_HARD, DFE_STEP_TRACK = 0x340, 0x344, 0x348, 0x34C
 DFE_GUARD, DFE_DWELL, DFE_STATUS = 0x350, 0x354, 0x358
@@ -41,10 +42,10 @@ IRQ_ALL = 0x7FF
 HW_ACQ_FAIL, HW_CAPTURE_DONE, HW_SNAPSHOT_DONE = 4, 2, 1
 OVF_OUT_H = 30
 SAT_ERR_H, SAT_DEC_ERR_H, SAT_UPD_ERR_H, SAT_CAR_FD_H = 18, 32, 34, 36
-SAT_DFE_H, SAT_DFE_TAP_H, DFE_GUARD_H = 38, 40, 42
-NSAT = 44
+SAT_DFE_H, SAT_DFE_TAP_H, DFE_GUARD_H, SAT_CAR_FE_H = 38, 40, 42, 44
+NSAT = 46
 SRST_CYCLES = 8
-V_EVENTS = {1, 3, 5, 7, 11, 13, 15, 16, 17, 19, 21, 23, 25, 27, 29, 31, 33, 35, 37, 39, 41, 43}
+V_EVENTS = {1, 3, 5, 7, 11, 13, 15, 16, 17, 19, 21, 23, 25, 27, 29, 31, 33, 35, 37, 39, 41, 43, 45}
 DFE_TAPS = 16
 CAP_DEPTH = 4096
 
@@ -72,7 +73,7 @@ def register_map(build):
         (0x04C, "RW", 0, 0xFFFF),
         (TIM_CTRL, "RW", 0x0A102101, 0x1FF1FF03),
         (TIM_INC, "RW", 0x75555555, 0xFFFFFFFF),
-        (0x070, "RW", 0xC, 0xF),
+        (FRONT_TRACK, "RW", 0xFEAC, 0xFFFF),
         (0x08C, "RW", 0x3, 0xF),
         (0x090, "RW", 3000, 0xFFFF),
         (EQ_CTRL, "RW", 0x1000 if small else 0x2000, 0x1F3F1F37 if small else 0x1F3F3F37),
@@ -104,6 +105,8 @@ def register_map(build):
     regs += [
         (0x1A0, "RW", 0x00BD0024, 0x01FF01FF),
         (0x1A4, "RW", 0x81, 0x1FF),
+        (CAR_FE, "RW", 0x04000008, 0xFFFF000D),
+        (CAR_FE_STAGES, "RW", 0x39395663, 0x7F7F7F7F),
         (0x258, "RW", 0x147AE, 0xFFFFFF),
         (0x25C, "RW", 0, 0x3),
         (0x260, "RW", 0x00F100E1, 0x01FF01FF),
@@ -149,9 +152,9 @@ def register_map(build):
     return regs
 
 
-UNMAPPED = [0x034, 0x03C, 0x074, 0x07C, 0x094, 0x0FC, 0x11C, 0x130, 0x17C, 0x1A8, 0x1BC, 0x1DC,
+UNMAPPED = [0x034, 0x03C, 0x074, 0x07C, 0x094, 0x0FC, 0x11C, 0x130, 0x17C, 0x1B0, 0x1BC, 0x1DC,
             0x1FC, 0x23C, 0x254, 0x27C, 0x29C, 0x2B0, 0x2D8, 0x2DC, 0x2F0, 0x308, 0x33C, 0x35C,
-            0x3FC, 0x4B0, 0x4BC, 0x800, 0xFFC]
+            0x3FC, 0x4B8, 0x4BC, 0x800, 0xFFC]
 
 
 def tap_addr_kept(word, small):
@@ -374,6 +377,19 @@ def case_irq_and_counters(s):
     s.r(SAT_SUMMARY_HI, (1 << (SAT_DEC_ERR_H - 32)) | (1 << (SAT_CAR_FD_H - 32)))
     for index in (SAT_DEC_ERR_H, SAT_CAR_FD_H):
         s.w(SAT_COUNT + 4 * index, 0)
+    s.r(SAT_SUMMARY_HI, 0)
+
+    # The frequency estimator counters sit at the top of SAT_SUMMARY_HI and set SAT
+    s.w(IRQ_STATUS, IRQ_ALL)
+    for index in (SAT_CAR_FE_H, SAT_CAR_FE_H + 1):
+        present = not (s.small and index in V_EVENTS)
+        s.step("SAT", index, 5)
+        s.r(SAT_COUNT + 4 * index, 5 if present else 0)
+        s.r(SAT_SUMMARY_HI, (1 << (index - 32)) if present else 0)
+        if present:
+            s.r(IRQ_STATUS, IRQ_SAT)
+        s.w(SAT_COUNT + 4 * index, 0)
+        s.w(IRQ_STATUS, IRQ_ALL)
     s.r(SAT_SUMMARY_HI, 0)
 
     # W1C with and without a meeting event
@@ -1145,8 +1161,51 @@ def case_dfe(s):
     s.w(IRQ_STATUS, IRQ_ALL)
 
 
+def fe_stage_bits(word):
+    """Stages of CAR_FE_STAGES as the packed fe_stage member, stage s in bits 7s + 6 to 7s."""
+    bits = 0
+    for stage in range(4):
+        byte = (word >> (8 * stage)) & 0xFF
+        bits |= ((byte >> 4 & 0x7) << 4 | (byte & 0xF)) << (7 * stage)
+    return bits
+
+
+def case_estimator_and_tracking(s):
+    s.mark("frequency estimator and front-end tracking registers commit with the other shadows")
+    s.expect("car_fe", 1024 << 3 | 2 << 1)
+    s.expect("car_fe_stages", fe_stage_bits(0x39395663))
+    s.expect("front_track", 0xFEAC)
+    s.w(CAR_FE, 0xBEEF_FFF7)
+    s.w(CAR_FE_STAGES, 0xF1A2B3C4)
+    s.w(FRONT_TRACK, 0xFFFF1357)
+    s.r(CAR_FE, 0xBEEF0005)
+    s.r(CAR_FE_STAGES, 0x71223344)
+    s.r(FRONT_TRACK, 0x1357)
+    s.expect("car_fe", 1024 << 3 | 2 << 1)
+    s.w(COMMIT, COMMIT_GO)
+    s.step("SLOT", 2200)
+    s.expect("car_fe", 0xBEEF << 3 | 1 << 1 | 1)
+    s.expect("car_fe_stages", fe_stage_bits(0x71223344))
+    s.expect("front_track", 0x1357)
+    s.step("TAGDONE")
+    s.r(COMMIT, 0)
+
+    # Byte strobes reach single stages
+    s.w(CAR_FE_STAGES, 0x00550000, strb=0x4)
+    s.r(CAR_FE_STAGES, 0x71553344)
+    for offset, reset in ((CAR_FE, 0x04000008), (CAR_FE_STAGES, 0x39395663), (FRONT_TRACK, 0xFEAC)):
+        s.w(offset, reset)
+    s.w(COMMIT, COMMIT_GO)
+    s.step("SLOT", 2201)
+    s.step("TAGDONE")
+    s.expect("car_fe", 1024 << 3 | 2 << 1)
+    s.expect("car_fe_stages", fe_stage_bits(0x39395663))
+    s.expect("front_track", 0xFEAC)
+
+
 CASES = [case_reset_and_access, case_commit, case_commit_timing, case_restart, case_actions,
-         case_status_new, case_capture, case_software_reset, case_taps, case_dfe, case_hard_reset,
+         case_status_new, case_capture, case_software_reset, case_taps, case_dfe,
+         case_estimator_and_tracking, case_hard_reset,
          case_irq_and_counters]
 
 
