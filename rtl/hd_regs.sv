@@ -82,6 +82,36 @@ module hd_regs
 
   assign write = access & i_pwrite & ~error_r;
 
+  // Decode the written register in the setup phase. The address holds into the access phase,
+  // so the write strobes there come from flops and not from the address comparators.
+  logic ctrl_select_r;
+  logic commit_select_r;
+  logic count_select_r;
+  logic irq_status_select_r;
+  logic irq_enable_select_r;
+  logic cap_addr_select_r;
+  logic cap_high_select_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_select_r <= 1'b0;
+      commit_select_r <= 1'b0;
+      count_select_r <= 1'b0;
+      irq_status_select_r <= 1'b0;
+      irq_enable_select_r <= 1'b0;
+      cap_addr_select_r <= 1'b0;
+      cap_high_select_r <= 1'b0;
+    end else if (decide) begin
+      ctrl_select_r <= (offset == REG_CTRL);
+      commit_select_r <= (offset == REG_COMMIT);
+      count_select_r <= (offset == REG_COMMIT_COUNT);
+      irq_status_select_r <= (offset == REG_IRQ_STATUS);
+      irq_enable_select_r <= (offset == REG_IRQ_ENABLE);
+      cap_addr_select_r <= (offset == REG_CAP_ADDR);
+      cap_high_select_r <= (offset == REG_CAP_DATA_HI);
+    end
+  end
+
   // Shadow and committed configuration
   logic shadow_hit;
   logic [31:0] shadow_rdata;
@@ -90,10 +120,11 @@ module hd_regs
   cfg_t committed;
 
   hd_regs_config u_config (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_addr (offset),
-      .i_write(write & shadow_hit),
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_decide(decide),
+      .i_addr  (offset),
+      .i_write (write),
       .i_wdata(i_pwdata),
       .i_wmask(wmask),
       .i_apply(commit_apply),
@@ -108,10 +139,11 @@ module hd_regs
   cfg_dfe_t committed_dfe;
 
   hd_regs_dfe u_dfe (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_addr (offset),
-      .i_write(write & dfe_hit),
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_decide(decide),
+      .i_addr  (offset),
+      .i_write (write),
       .i_wdata(i_pwdata),
       .i_wmask(wmask),
       .i_apply(commit_apply),
@@ -189,7 +221,7 @@ module hd_regs
   hd_regs_ctrl u_ctrl (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_write           (write && (offset == REG_CTRL)),
+      .i_write           (write && ctrl_select_r),
       .i_wdata           (i_pwdata),
       .i_wmask           (wmask),
       .i_slot_start      (i_slot_start),
@@ -224,8 +256,8 @@ module hd_regs
   hd_regs_commit u_commit (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_commit_write(write && (offset == REG_COMMIT)),
-      .i_count_write (write && (offset == REG_COMMIT_COUNT)),
+      .i_commit_write(write && commit_select_r),
+      .i_count_write (write && count_select_r),
       .i_wdata       (i_pwdata),
       .i_wmask       (wmask),
       .i_slot_start  (i_slot_start),
@@ -256,8 +288,8 @@ module hd_regs
   hd_regs_irq u_irq (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_status_write(write && (offset == REG_IRQ_STATUS)),
-      .i_enable_write(write && (offset == REG_IRQ_ENABLE)),
+      .i_status_write(write && irq_status_select_r),
+      .i_enable_write(write && irq_enable_select_r),
       .i_wdata       (i_pwdata),
       .i_wmask       (wmask),
       .i_sat         (i_sat),
@@ -328,10 +360,10 @@ module hd_regs
   hd_regs_cap u_cap (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_addr_write(write && (offset == REG_CAP_ADDR)),
+      .i_addr_write(write && cap_addr_select_r),
       .i_wdata     (i_pwdata),
       .i_wmask     (wmask),
-      .i_advance   (access && !i_pwrite && !error_r && (offset == REG_CAP_DATA_HI)),
+      .i_advance   (access && !i_pwrite && !error_r && cap_high_select_r),
       .i_fetch     (cap_fetch),
       .o_wait      (cap_wait),
       .o_addr_word (cap_addr_word),
@@ -439,6 +471,15 @@ module hd_regs
   a_sat_clear_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sat_clear_r |-> access && i_pwrite && sat_hit && sat_index == sat_clear_index_r);
+
+  a_write_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    access |-> ctrl_select_r == (offset == REG_CTRL) && commit_select_r == (offset == REG_COMMIT)
+               && count_select_r == (offset == REG_COMMIT_COUNT)
+               && irq_status_select_r == (offset == REG_IRQ_STATUS)
+               && irq_enable_select_r == (offset == REG_IRQ_ENABLE)
+               && cap_addr_select_r == (offset == REG_CAP_ADDR)
+               && cap_high_select_r == (offset == REG_CAP_DATA_HI));
 
   a_cap_rd_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

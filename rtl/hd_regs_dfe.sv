@@ -5,6 +5,7 @@ module hd_regs_dfe
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_decide,
     input  logic     [APB_ADDR_W-1:0] i_addr,
     input  logic                      i_write,
     input  logic     [          31:0] i_wdata,
@@ -68,16 +69,17 @@ module hd_regs_dfe
       .NREG (NSHADOW),
       .TABLE(TABLE)
   ) u_shadow (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_addr (i_addr),
-      .i_write(i_write),
-      .i_wdata(i_wdata),
-      .i_wmask(i_wmask),
-      .i_apply(i_apply),
-      .o_hit  (o_hit),
-      .o_rdata(o_rdata),
-      .o_words(words)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_decide(i_decide),
+      .i_addr  (i_addr),
+      .i_write (i_write),
+      .i_wdata (i_wdata),
+      .i_wmask (i_wmask),
+      .i_apply (i_apply),
+      .o_hit   (o_hit),
+      .o_rdata (o_rdata),
+      .o_words (words)
   );
 
   // Committed fields by name

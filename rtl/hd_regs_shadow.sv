@@ -8,6 +8,7 @@ module hd_regs_shadow
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
+    input  logic                        i_decide,
     input  logic [APB_ADDR_W-1:0]       i_addr,
     input  logic                        i_write,
     input  logic [          31:0]       i_wdata,
@@ -27,6 +28,18 @@ module hd_regs_shadow
 
   assign o_hit = |select;
 
+  // Keep the decode of the setup phase for the write of the access phase, so the write enables
+  // come from flops. The address does not change between the two phases.
+  logic [NREG-1:0] select_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      select_r <= '0;
+    end else if (i_decide) begin
+      select_r <= select;
+    end
+  end
+
   // Shadow read
   logic [NREG-1:0][31:0] shadow_r;
   logic [NREG-1:0][31:0] shadow_nxt;
@@ -43,7 +56,7 @@ module hd_regs_shadow
   always_comb begin
     shadow_nxt = shadow_r;
     for (int r = 0; r < NREG; r++) begin
-      if (i_write && select[r]) begin
+      if (i_write && select_r[r]) begin
         shadow_nxt[r] = ((shadow_r[r] & ~i_wmask) | (i_wdata & i_wmask)) & TABLE[r].mask;
       end
     end
@@ -83,7 +96,7 @@ module hd_regs_shadow
   end
 
   a_write_only_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && o_hit) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && |select_r) |=> $stable(
       shadow_r
   ));
 
@@ -95,6 +108,9 @@ module hd_regs_shadow
 
   a_field_bits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (committed_r & ~field_bits) == '0);
+
+  a_write_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> select_r == select);
 
   a_one_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(select));

@@ -100,6 +100,7 @@ module hd_regs_tap
   logic [TAP_PATH_W-1:0] path_written;
   logic write_hit;
   logic auto_move_r;
+  logic stage_select_r;
 
   // Decide the tap write in the setup phase and issue it from flops in the access phase. The
   // address flops move only at the end of the access phase, so they still hold the written tap
@@ -137,8 +138,10 @@ module hd_regs_tap
       index_move_r <= '0;
       path_move_r <= '0;
       auto_move_r <= 1'b0;
+      stage_select_r <= 1'b0;
     end else if (i_decide) begin
       move_r <= addr_hit | (auto_r & q_hit);
+      stage_select_r <= (i_offset == REG_TAP_DATA_I);
       if (addr_hit) begin
         index_move_r <= kept_index(path_written, addr_written[TAP_ADDR_INDEX_LSB+:TAP_IDX_W]);
         path_move_r  <= path_written;
@@ -183,7 +186,7 @@ module hd_regs_tap
       path_r  <= path_nxt;
       auto_r  <= auto_nxt;
 
-      if (i_write && i_offset == REG_TAP_DATA_I) begin
+      if (i_write && stage_select_r) begin
         stage_re_r <= (stage_re_r & ~i_wmask[TAP_W-1:0]) | wbits[TAP_W-1:0];
       end
 
