@@ -125,12 +125,12 @@ module hd_regs
       .i_decide(decide),
       .i_addr  (offset),
       .i_write (write),
-      .i_wdata(i_pwdata),
-      .i_wmask(wmask),
-      .i_apply(commit_apply),
-      .o_hit  (shadow_hit),
-      .o_rdata(shadow_rdata),
-      .o_cfg  (committed_main)
+      .i_wdata (i_pwdata),
+      .i_wstrb (i_pstrb),
+      .i_apply (commit_apply),
+      .o_hit   (shadow_hit),
+      .o_rdata (shadow_rdata),
+      .o_cfg   (committed_main)
   );
 
   // Decision-feedback registers, committed with the same commit
@@ -144,12 +144,12 @@ module hd_regs
       .i_decide(decide),
       .i_addr  (offset),
       .i_write (write),
-      .i_wdata(i_pwdata),
-      .i_wmask(wmask),
-      .i_apply(commit_apply),
-      .o_hit  (dfe_hit),
-      .o_rdata(dfe_rdata),
-      .o_cfg  (committed_dfe)
+      .i_wdata (i_pwdata),
+      .i_wstrb (i_pstrb),
+      .i_apply (commit_apply),
+      .o_hit   (dfe_hit),
+      .o_rdata (dfe_rdata),
+      .o_cfg   (committed_dfe)
   );
 
   always_comb begin

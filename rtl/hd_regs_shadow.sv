@@ -12,7 +12,7 @@ module hd_regs_shadow
     input  logic [APB_ADDR_W-1:0]       i_addr,
     input  logic                        i_write,
     input  logic [          31:0]       i_wdata,
-    input  logic [          31:0]       i_wmask,
+    input  logic [           3:0]       i_wstrb,
     input  logic                        i_apply,
     output logic                        o_hit,
     output logic [          31:0]       o_rdata,
@@ -40,11 +40,12 @@ module hd_regs_shadow
     end
   end
 
-  // Shadow read
+  // Shadow and committed words
   logic [NREG-1:0][31:0] shadow_r;
   logic [NREG-1:0][31:0] shadow_nxt;
   logic [NREG-1:0][31:0] committed_r;
 
+  // Read the addressed shadow
   always_comb begin
     o_rdata = '0;
     for (int r = 0; r < NREG; r++) begin
@@ -52,12 +53,14 @@ module hd_regs_shadow
     end
   end
 
-  // Byte-merged write, keeping only the bits of the fields
+  // Write the strobed bytes, keeping only the bits of the fields
   always_comb begin
     shadow_nxt = shadow_r;
     for (int r = 0; r < NREG; r++) begin
-      if (i_write && select_r[r]) begin
-        shadow_nxt[r] = ((shadow_r[r] & ~i_wmask) | (i_wdata & i_wmask)) & TABLE[r].mask;
+      for (int b = 0; b < 4; b++) begin
+        if (i_write && select_r[r] && i_wstrb[b]) begin
+          shadow_nxt[r][8*b+:8] = i_wdata[8*b+:8] & TABLE[r].mask[8*b+:8];
+        end
       end
     end
   end
