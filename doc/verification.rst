@@ -84,6 +84,32 @@ the run unless a test says otherwise), both for the bit-true chain and for the f
 ``hd_model.floatchain`` on the same input samples. ``test_qpsk_rates`` and ``test_every_order`` fail
 when the bit-true MER is more than 1 dB below the floating-point one.
 
+Decision judge
+--------------
+
+Where a top-level test judges decisions, it takes the hard decisions from the LLR signs of the beats,
+aligns them with the symbols that the transmitter model wrote by cross-correlation, which also
+resolves the quarter-turn ambiguity, and counts the symbols decided wrong. The slicer input of the
+same symbols comes from the model, which the beats match bit for bit. Its MER against the
+transmitted points gives the symbol error rate of Gaussian error at that MER, ``1 - (1 - p)^2`` with
+the per-axis rate ``p = 2 (1 - 1/L) Q(sqrt(3 MER / (M - 1)))`` for ``M`` points and ``L`` levels per
+axis. The count of errors must lie between the count that this rate divided by 1.25 falls below and
+the count that this rate times 1.25 exceeds, each with a probability of 10^-4 (binomial). A symbol
+sent at another order than the decisions' cannot be judged and stops the test.
+
+The factor of 1.25 comes from the spread of correct runs. On the bit-true model of the 4096-QAM case
+of ``test_every_order_dense_decisions`` (``model_dense_run`` of ``test_top.py``, seeds 1 to 8, both
+polarizations, 3,600 symbols each), the count of errors was 0.88 to 1.13 times the Gaussian count.
+With the outermost level of each axis of the same decisions pulled in by one level, the count rises
+1.3 to 2.4 times, and 14 of the 16 runs fail. The two that pass lie at an MER of 36.7 and 36.9 dB,
+where the slip adds only 30 % to the errors of the noise. ``test_judge_fails_gain_slip`` runs seed
+1, in which both polarizations fail with the slip and pass without it.
+
+The judge checks that the decisions agree with the slicer input, not that the slicer input is
+good. A lock on the wrong polarization or a constellation slipped by the equalizer lowers the MER
+against the transmitted symbols as much as it raises the errors, so the tests that must catch
+those judge the lock windows against the rates of the acquisition section instead.
+
 Tests
 -----
 
@@ -98,8 +124,8 @@ Tests
    * - ``test_qpsk_rates``
      - QPSK at 110, 28 and 6 Mbaud, +200, -200 and +200 ppm, 2 kHz carrier offset, Es/N0 25 dB, flat
        channel, matched-filter taps loaded over APB, timing and carrier loops closed. Beats bit-exact,
-       MER above 12 dB and at most 1 dB below the floating-point chain, and at most 1 % decision
-       errors against the transmitted symbols over the second half. Every output delivers one
+       MER above 12 dB and at most 1 dB below the floating-point chain, and the decisions of the
+       second half pass the decision judge. Every output delivers one
        unbroken run of counts after the reset, with no gap flag. The small build runs the 110 Mbaud
        case.
      - both
@@ -109,10 +135,12 @@ Tests
        carrier loop is closed by a commit after 1,500 symbols, once the AGC and timing have settled.
        Beats bit-exact, TUSER order is the effective code (code 5 gives 4 in the small build), MER at
        most 1 dB below the floating-point chain over the last 40 % of the run. The decisions of the
-       last 40 % are judged against the transmitted symbols at the judge rates of the acquisition
-       scenarios, QPSK to 256-QAM here and the dense orders in ``test_every_order_dense_decisions``,
-       which runs order codes 4 and 5 again the same way. Its large build is expected to fail, see its
-       reason.
+       last 40 % pass the decision judge, QPSK to 256-QAM here and the dense orders in
+       ``test_every_order_dense_decisions``, which runs order codes 4 and 5 over 9,000 symbols with
+       the front end of the dense orders: ``AGC_TARGET`` at the order's mean energy, ``AGC_WIN`` 8,
+       ``AGC_STEP`` 8, ``IQ_STEP`` 13 and ``DC_SHIFT`` 15 from the start, ``AGC_STEP`` 10 committed
+       with the carrier loop at 1,500 symbols, and ``AGC_STEP`` 12 and ``IQ_STEP`` 14 at 4,000
+       symbols. ``test_judge_fails_gain_slip`` shows on the model that the judge fails a gain slip.
      - both
      - CI
    * - ``test_backpressure_order_change``
@@ -169,9 +197,8 @@ Tests
        back. Both check that no count is lost or repeated, that the order and the LLR width change at
        exactly the committed count and that both lock flags stay set. They compare every beat with
        the model, which takes each switch with its front-end values at the committed count, and they
-       judge the QPSK decisions after the lock against the transmitted symbols. The decisions at
-       1024-QAM and 4096-QAM are judged at the rate of their order from 2,000 symbols after the
-       transmitter switch until it switches back.
+       pass the locked QPSK decisions through the decision judge, and the locked decisions at
+       1024-QAM and 4096-QAM from 2,000 symbols after the transmitter switch until it switches back.
        ``test_phase_noise_4096``: 4096-QAM tracking under Wiener phase noise at 22 Hz at 110 Mbaud,
        beats bit-exact, MER at least 39 dB (expected to fail).
      - large
@@ -330,13 +357,15 @@ two ways:
   3 errors. Symbols that the transmitter sent at another order are left out of the alignment and
   count as errors, so a run with an order switch is judged one order at a time.
 
-The judge rate is 0.01 for QPSK and 16-QAM, 0.1 for 64-QAM and 0.5 for 256-QAM. The higher rates
+The lock windows of the acquisition, idle and power tests are judged at these rates, because most of
+their beats lie beyond the stretch that the model runs, and the decision judge alone passes a lock on
+the wrong polarization (see `Decision judge`_). The judge rate is 0.01 for QPSK and 16-QAM, 0.1 for
+64-QAM and 0.5 for 256-QAM. The higher rates
 leave room for the decision errors of a correct lock at 30 dB Es/N0, where the bit-true chain
 reaches an MSE of about 0.5 % of the symbol energy (23 dB), which gives 256-QAM a symbol error rate
 near 0.25. A misconverged equalizer stays above 0.8. The dense orders are judged at 40 and 42 dB
-Es/N0, 1024-QAM at 0.15 and 4096-QAM at 0.5. These rates are 2.5 to 3 times the decision error rate
-of a correct run of the bit-true model in the tests, 5.6 % at 1024-QAM (``test_every_order`` on the
-small build) and, at 4096-QAM, 20 %, the rate of Gaussian noise at the lowest MER of 35.5 dB. The tone case uses 0.1 at 16-QAM, because the
+Es/N0, 1024-QAM at 0.15 and 4096-QAM at 0.5, which ``test_acq_order_switch_in_tracking`` uses. The
+tone case uses 0.1 at 16-QAM, because the
 notch that removes the tone also removes part of the signal spectrum and leaves an MSE of 2.3 to 2.9 %
 of the symbol energy (acquisition sequencer, section Centre gain), which gives a correct lock up to
 about 1.3 % decision errors.
@@ -503,10 +532,8 @@ the CMA term, the section output turned back by the carrier phase. The unit test
 of the model over 1,200 symbols in both builds, with ``EQ_CTRL.CMA_Y`` at 0 and 1, a phase that
 turns through every quadrant and a burst of full-scale inputs that clamps the turned-back value.
 
-Where a test judges decisions, it compares the LLR signs with the symbols that the transmitter
-model wrote. The limit is 0.1 % of the symbols at QPSK and 16-QAM and 2 % at 256-QAM. The 256-QAM
-limit lies well above the model's own rate on these channels, which is 0.79 % on H and none on V in
-``test_fixed_feedback_two_ray[256qam]`` and 1.06 % in ``test_small_build_256qam_two_ray``.
+Where a test judges decisions, it passes the LLR signs and the slicer input of the model through the
+decision judge (see `Decision judge`_).
 
 .. list-table::
    :header-rows: 1
@@ -521,8 +548,8 @@ limit lies well above the model's own rate on these channels, which is 0.79 % on
        16-QAM at 30 dB with an echo 4 symbols late at -6 dB, and 256-QAM at 40 dB with an echo
        3 symbols late at -10 dB
      - Beats bit-exact, model MER over the second half at least 6 dB above the same model
-       with the section off, feedback taps read back unchanged, decision error rate within the
-       limit from count 1,000
+       with the section off, feedback taps read back unchanged, decisions from count 1,000 pass
+       the decision judge
    * - ``test_small_build_256qam_two_ray``
      - The 256-QAM case above on the small build
      - As above
@@ -546,16 +573,15 @@ limit lies well above the model's own rate on these channels, which is 0.79 % on
      - The same channel under the sequencer, HARD feedback in DD and tracking, snapshot 1,000
        symbols after both lock flags are set
      - Snapshot taken in LOCKED with the section in HARD and its taps adapted away from zero,
-       snapshot words equal the model's, beats bit-exact for the whole run, decision error rate
-       within the limit from the later lock on
+       snapshot words equal the model's, beats bit-exact for the whole run, decisions from the
+       later lock on passing the decision judge
    * - ``test_reset_values_256qam``
      - 256-QAM at 30 dB, carrier offset +1 % of the symbol rate, an echo 8 symbols late at -1 dB or
        the nonminimum-phase echo 3 symbols late at +1 dB. Only ``ORDER`` and the data of both tap
        stores are written before the start. After ``CTRL.START`` the host only reads. 20,000
        symbols, and 60,000 in ``test_reset_values_256qam_full`` (slow)
-     - Beats bit-exact for the whole run. Every polarization that locks has no false lock window and
-       a decision error rate within the limit from 2,048 symbols after its lock, and then both must
-       have locked. Expected to fail while the reset values do not acquire at 256-QAM
+     - Beats bit-exact for the whole run. The locked decisions of every polarization that locks pass
+       the decision judge from its first locked beat on, and then both must have locked. Expected to fail while the reset values do not acquire at 256-QAM
    * - ``test_echo_8_symbols_256qam_locks``
      - The echo 8 symbols late with the settings of the acquisition target and the blind schedule
        of the section (SOFT in CMA, HARD in SAG, DD and tracking, guard at ``WIN`` 10 and ``TRIP``
@@ -567,8 +593,8 @@ limit lies well above the model's own rate on these channels, which is 0.79 % on
        ``TRIP`` 4 and ``DWELL`` 1,000, SOFT fallback, a surge of the signal by 4 dB for 400 symbols
        in LOCKED
      - Guard counter raised and ``IRQ_STATUS.GUARD`` set, no guard in fallback at the end, LOCKED
-       held with no restart, decision error rate within the limit from 3,000 symbols after the
-       surge, beats bit-exact. Expected to fail (lock lost after the surge)
+       held with no restart, decisions from 3,000 symbols after the surge passing the decision
+       judge, beats bit-exact. Expected to fail (lock lost after the surge)
    * - ``test_guard_trip_256qam_in_locked``
      - The same at 33 dB with the guard at ``WIN`` 10 and ``TRIP`` 8, the order switched to 256-QAM
        after lock (lock and loss thresholds 12,000 and 16,000 at 256-QAM) and the surge well after the
@@ -579,22 +605,19 @@ limit lies well above the model's own rate on these channels, which is 0.79 % on
      - 16-QAM, guard at ``LOSS`` 2 and ``DWELL`` 256, ``ACQ_MSE_LOSS`` at its largest value so that
        only the guard can end the lock, a fade of 25 dB for 3,000 symbols in LOCKED. The run ends
        7,000 symbols after the fade, or 41,000 in the slow case
-     - At least two trips per polarization, ``IRQ_STATUS.GUARD`` set, decision error rate within the
-       limit from the later lock to the fade, the lock flag dropped inside the fade after a loss
+     - At least two trips per polarization, ``IRQ_STATUS.GUARD`` set, decisions from the later lock
+       to the fade passing the decision judge, the lock flag dropped inside the fade after a loss
        request in the model, beats bit-exact. The slow case also needs both locks set again at the
        end with no false lock
    * - ``test_order_switch_with_feedback``
      - QPSK at 42 dB, echo 5 symbols late at -14 dB, HARD feedback in DD and tracking. After lock,
        4096-QAM and then QPSK are committed at a count, the transmitter following each time
-     - Beats bit-exact, QPSK decisions within the limit from the later lock to the first switch, no
-       symbol lost or repeated, the order changing at exactly each committed count, lock held,
-       ``b[5]`` at least half the echo gain at every later switch and at the end, and the decisions
-       of every QPSK stretch after a switch within the limit. Expected to fail (lock lost at
-       4096-QAM)
-   * - ``test_order_switch_4096_qpsk_and_back``
-     - The same with a third switch back to 4096-QAM
-     - As above. Both tests share one run and differ only in the list of switches. Expected to fail
-       (lock lost at 4096-QAM)
+       (``up_and_down``), and in ``round_trip`` a third switch back to 4096-QAM
+     - Beats bit-exact, QPSK decisions from the later lock to the first switch passing the decision
+       judge, no symbol lost or repeated, the order changing at exactly each committed count, lock
+       held, ``b[5]`` at least half the echo gain at every later switch and at the end, and the
+       decisions of every QPSK stretch after a switch passing the judge. Both cases are expected to
+       fail (lock lost at 4096-QAM)
 
 Power
 -----

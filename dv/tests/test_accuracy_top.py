@@ -204,13 +204,13 @@ def compare_switches(scenario, records, orders):
     result = top.model_segment(records, records.segments()[-1], cfg, scenario.taps, actions=actions)
     beats = [top.beat_segments(b)[-1] for b in records.beats]
     top.compare(result, beats, "beats through the order switches", require=switch_targets(records)[-1])
+    return result, beats
 
 
-def judge_qpsk(records, from_count, until):
-    """Judge the locked QPSK beats from from_count up to until against the sent symbols."""
-    verdicts = acq_top.judge_locks(records, 0, from_count=from_count, skip=(until, 1 << 32))
-    assert all(v["locked"] and v["windows"] for v in verdicts), "no locked QPSK window to judge"
-    assert all(v["false_windows"] == 0 for v in verdicts), "QPSK lock with decision errors above the judge rate"
+def judge_locked(records, result, beats, order, from_count, until):
+    """Judge the locked beats of one order with counts from from_count up to until against the sent symbols."""
+    locked = [[beat for beat in pol_beats if beat[2] >> 35 & 1] for pol_beats in beats]
+    top.check_decisions(top.judge_decisions(records, result, locked, order, from_count, until), f"order code {order}")
 
 
 def tx_switches(records, order):
@@ -218,13 +218,6 @@ def tx_switches(records, order):
     sent = acq_top.sent_symbols(records)[0]
     index = sent["index"][1:][(sent["order"][1:] == order) & (sent["order"][:-1] != order)]
     return [acq_top.switch_count(records, acq_top.BAUD, int(value)) for value in index]
-
-
-def judge_dense(records, order, from_count, until):
-    """Judge the locked beats of a dense order from from_count up to until against the sent symbols."""
-    verdicts = acq_top.judge_locks(records, order, from_count=from_count, skip=(until, 1 << 32))
-    assert all(v["locked"] and v["windows"] for v in verdicts), f"no locked window of order {order} to judge"
-    assert all(v["false_windows"] == 0 for v in verdicts), f"order {order} decision errors above the judge rate"
 
 
 # Symbols after the transmitter switch before the dense decisions are judged, for the AGC to settle
@@ -246,9 +239,9 @@ def test_bring_up_from_qpsk(order, length):
     top.check_invariants(records)
     report_mer(records, f"order code {order}")
     target, = switch_targets(records)
-    compare_switches(scenario, records, [order])
-    judge_qpsk(records, 0, target)
-    judge_dense(records, order, tx_switches(records, order)[0] + DENSE_SETTLE, 1 << 32)
+    result, beats = compare_switches(scenario, records, [order])
+    judge_locked(records, result, beats, 0, 0, target)
+    judge_locked(records, result, beats, order, tx_switches(records, order)[0] + DENSE_SETTLE, 1 << 32)
     held = [check_switch(records, pol, target, 0, order, target - SWITCH_AHEAD + 1000) for pol in range(2)]
     assert all(held), "lock lost after the switch"
 
@@ -271,10 +264,10 @@ def test_round_trip_4096(length):
     report_mer(records, "4096-QAM", 0)
     report_mer(records, "back at QPSK")
     up, down = switch_targets(records)
-    compare_switches(scenario, records, [5, 0])
-    judge_qpsk(records, 0, up)
-    judge_qpsk(records, down + 500, 1 << 32)
-    judge_dense(records, 5, tx_switches(records, 5)[0] + DENSE_SETTLE, tx_switches(records, 0)[0] - 200)
+    result, beats = compare_switches(scenario, records, [5, 0])
+    judge_locked(records, result, beats, 0, 0, up)
+    judge_locked(records, result, beats, 0, down + 500, 1 << 32)
+    judge_locked(records, result, beats, 5, tx_switches(records, 5)[0] + DENSE_SETTLE, tx_switches(records, 0)[0] - 200)
     held = [check_switch(records, pol, up, 0, 5, up - SWITCH_AHEAD + 1000) for pol in range(2)]
     held += [check_switch(records, pol, down, 5, 0, down - SWITCH_AHEAD) for pol in range(2)]
     assert all(held), "lock lost after a switch"

@@ -27,9 +27,6 @@ IRQ_GUARD = 1 << 10
 LOCKED = acq.STATE_NAMES.index("LOCKED")
 STATUS_FALLBACK = (1 << 4, 1 << 5)
 
-# Symbol errors allowed against the transmitted symbols once the section has cancelled the echo. The
-# model gives 0.8 % and 0 % on the two-ray case at 256-QAM and 40 dB, and 1.1 % on the small build.
-ERROR_RATE = {0: 1e-3, 1: 1e-3, 3: 0.02}
 SECTION_GAIN_DB = 6.0
 
 
@@ -125,23 +122,9 @@ def hold_cfg(build, order, **dfe_fields):
     return cfg
 
 
-def decision_error_rate(records, pol, beats, order, from_count):
-    """Share of beats from from_count on whose LLR signs give another symbol than the one sent."""
-    tx = judge.read_tx(records.dir / f"tx_{'hv'[pol]}.txt")
-    kept = [beat for beat in beats if (beat[2] & 0xFFFFFFFF) >= from_count]
-    assert len(kept) >= 500, f"pol {pol}: only {len(kept)} beats to judge"
-    rx = judge.beat_decisions(kept)
-    offset, turns = judge.align(tx, rx["count"], rx["i"], rx["q"], order)
-    errors = judge.decision_errors(tx, rx["count"], rx["i"], rx["q"], order, offset, turns)
-    return float(errors.mean())
-
-
-def check_decisions(records, beats, order, from_count, limit=None):
-    limit = ERROR_RATE[order] if limit is None else limit
-    for pol, pol_beats in enumerate(beats):
-        rate = decision_error_rate(records, pol, pol_beats, order, from_count)
-        report(f"pol {pol}: decision error rate {rate:.5f} from count {from_count}")
-        assert rate <= limit, f"pol {pol}: decision error rate {rate:.4f} above {limit}"
+def check_decisions(records, result, beats, order, from_count):
+    """Judge the decisions of the beats from from_count on against the sent symbols."""
+    top.check_decisions(top.judge_decisions(records, result, beats, order, from_count), f"order code {order}")
 
 
 def later_lock(beats):
@@ -192,7 +175,7 @@ def fixed_feedback_run(name, build, order, nsym):
     report(f"{name}: model MER {np.round(with_section, 2)} dB with the section, {np.round(without, 2)} dB without")
     assert min(np.subtract(with_section, without)) >= SECTION_GAIN_DB, "the section did not remove the echo"
     assert np.array_equal(feedback_words(records, build), feedback), "feedback taps moved in EQ_HOLD"
-    check_decisions(records, beats, order, 1000)
+    check_decisions(records, result, beats, order, 1000)
     return records, result
 
 
@@ -471,7 +454,7 @@ def test_guard_trip_in_locked():
         raise LockLost(f"the sequencer left LOCKED, read at cycle {left[0]}")
     assert len({value >> 8 & 15 for _, value in after}) == 1, "a restart was counted"
     surge_end = acq_top.switch_count(records, BAUD, start + length)
-    check_decisions(records, beats, 1, surge_end + 3000)
+    check_decisions(records, result, beats, 1, surge_end + 3000)
 
 
 # Order switch in tracking with the feedback taps in place
@@ -559,7 +542,7 @@ def order_switch_run(name, plan):
     # Judge the QPSK decisions between the lock and the first switch
     first_lock = later_lock(beats)
     before = [[beat for beat in pol_beats if (beat[2] & 0xFFFFFFFF) < targets[0]] for pol_beats in beats]
-    check_decisions(records, before, 0, first_lock)
+    check_decisions(records, result, before, 0, first_lock)
 
     # Order change at exactly each count, lock held through every switch
     for pol in range(2):
@@ -577,15 +560,22 @@ def order_switch_run(name, plan):
         if order == 0:
             until = targets[index + 1] if index + 1 < len(targets) else 1 << 32
             stretch = [[beat for beat in pol_beats if (beat[2] & 0xFFFFFFFF) < until] for pol_beats in beats]
-            check_decisions(records, stretch, 0, at + 500)
+            check_decisions(records, result, stretch, 0, at + 500)
 
 
-@pytest.mark.xfail(strict=True, raises=LockLost,
-                   reason="Lock is lost at 4096-QAM before the switch back: H at count 19,488 and V at 20,512, "
-                          "7,240 and 8,264 symbols after the switch at 12,248 (ACQ_MSE_LOSS 900), bit-exact with "
-                          "the model over 60,568 beats")
-def test_order_switch_with_feedback():
-    order_switch_run("dfe_order_switch", SWITCH_PLANS["up_and_down"])
+@pytest.mark.parametrize("plan", [
+    pytest.param("up_and_down", marks=pytest.mark.xfail(
+        strict=True, raises=LockLost,
+        reason="Lock is lost at 4096-QAM before the switch back: H at count 19,488 and V at 20,512, 7,240 and "
+        "8,264 symbols after the switch at 12,248 (ACQ_MSE_LOSS 900), bit-exact with the model over 60,568 beats")),
+    pytest.param("round_trip", marks=pytest.mark.xfail(
+        strict=True, raises=LockLost,
+        reason="Lock is lost at 4096-QAM before the switch to QPSK: H at count 19,488 and V at 20,512 after the "
+        "switch at 12,248 (ACQ_MSE_LOSS 900), bit-exact with the model over 76,598 beats")),
+])
+def test_order_switch_with_feedback(plan):
+    """QPSK to 4096-QAM and back, and once more to 4096-QAM in the round trip."""
+    order_switch_run(f"dfe_order_{plan}", SWITCH_PLANS[plan])
 
 
 # Acquisition from the register reset values
@@ -644,16 +634,14 @@ def reset_value_run(name, echoes, nsym):
 
     # Judge every polarization that locked before asking for both, so a false lock is never hidden
     # behind the expected miss
-    verdicts = acq_top.judge_locks(records, 3, rate=ERROR_RATE[3])
-    for pol, verdict in enumerate(verdicts):
-        if not verdict["locked"]:
-            continue
-        assert verdict["false_windows"] == 0, f"pol {pol}: lock declared with decision errors above the limit"
-        rate = decision_error_rate(records, pol, beats[pol], 3, verdict["first_lock"] + 2048)
-        report(f"pol {pol}: decision error rate {rate:.5f} from 2,048 symbols after the lock")
-        assert rate <= ERROR_RATE[3], f"pol {pol}: decision error rate {rate:.4f} above {ERROR_RATE[3]}"
-    if not all(v["locked"] for v in verdicts):
-        raise NoLock(f"DD lock declared on {sum(v['locked'] for v in verdicts)} of 2 polarizations")
+    first_locks = [acq_top.lock_counts(pol_beats) for pol_beats in beats]
+    locked = [pol for pol, count in enumerate(first_locks) if count is not None]
+    for pol in locked:
+        kept = [[beat for beat in pol_beats if beat[2] >> 35 & 1] for pol_beats in beats]
+        top.check_decisions(top.judge_decisions(records, result, kept, 3, first_locks[pol], pols=[pol]),
+                            f"locked pol {pol}")
+    if None in first_locks:
+        raise NoLock(f"DD lock declared on {2 - first_locks.count(None)} of 2 polarizations")
 
 
 @pytest.mark.xfail(strict=True, raises=NoLock, reason=RESET_REASON)
@@ -765,7 +753,7 @@ def test_guard_trip_256qam_in_locked():
     if left:
         raise LockLost(f"the sequencer left LOCKED, read at cycle {left[0]}")
     assert len({value >> 8 & 15 for _, value in after}) == 1, "a restart was counted"
-    check_decisions(records, beats, 3, surge_end + 3000)
+    check_decisions(records, result, beats, 3, surge_end + 3000)
 
 
 # A guard that keeps tripping ends the lock
@@ -829,7 +817,7 @@ def guard_held_run(name, nsym, reacquire):
     # Judge the LLR signs against the sent symbols from the later lock up to the fade
     first_lock = later_lock(beats)
     before = [[beat for beat in pol_beats if (beat[2] & 0xFFFFFFFF) < fade_start] for pol_beats in beats]
-    check_decisions(records, before, 1, first_lock)
+    check_decisions(records, result, before, 1, first_lock)
 
     # Locked before the fade, lock flag dropped in it after a loss request
     drops = []
@@ -854,16 +842,6 @@ def guard_held_run(name, nsym, reacquire):
     assert status & acq_top.STATUS_LOCK == acq_top.STATUS_LOCK, f"STATUS 0x{status:08x} without both locks"
     verdicts = acq_top.judge_locks(records, 1, skip=(fade_start - 200, max(drops) + 200))
     assert all(v["false_windows"] == 0 for v in verdicts), "false lock"
-
-
-# Order switch 4096-QAM to QPSK and back
-
-@pytest.mark.xfail(strict=True, raises=LockLost,
-                   reason="Lock is lost at 4096-QAM before the switch to QPSK: H at count 19,488 and V at "
-                          "20,512 after the switch at 12,248 (ACQ_MSE_LOSS 900), bit-exact with the model over "
-                          "76,598 beats")
-def test_order_switch_4096_qpsk_and_back():
-    order_switch_run("dfe_order_round_trip", SWITCH_PLANS["round_trip"])
 
 
 # Tap snapshot in LOCKED with the section in HARD
@@ -920,4 +898,4 @@ def test_snapshot_in_locked():
 
     # Judge the LLR signs against the sent symbols from the later lock on
     first_lock = later_lock(beats)
-    check_decisions(records, beats, 1, first_lock)
+    check_decisions(records, result, beats, 1, first_lock)

@@ -14,7 +14,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import simrun  # noqa: E402
-from hd_model import adapt, chain, channel, floatchain, judge, out  # noqa: E402
+from hd_model import adapt, chain, channel, floatchain, judge, out, qam, signal  # noqa: E402
 
 TB_SOURCES = ["dv/tb/hd_apb_bfm.sv", "dv/tb/hd_tx_bfm.sv", "dv/tb/hd_chan_bfm.sv",
               "dv/tb/hd_axis_sink_bfm.sv", "dv/tb/hd_tb.sv"]
@@ -442,18 +442,45 @@ def check_loss(bit, flt, limit=1.0):
         assert b >= f - limit, f"pol {pol}: bit-true MER {b:.2f} dB, {f - b:.2f} dB below the floating-point chain"
 
 
-def decision_error_rates(records, beats, order, from_count):
-    """Share of the beats from from_count on whose LLR signs give another symbol than the one sent."""
-    rates = []
-    for pol, pol_beats in enumerate(beats):
+class DecisionsWrong(AssertionError):
+    """Decision errors outside the judge's bounds against the sent symbols, with every beat bit-exact."""
+
+
+def judge_decisions(records, result, beats, order, from_count, until=1 << 32, pols=None):
+    """Judge the decisions of the beats with counts from from_count up to until against the sent symbols.
+
+    The slicer input of the same symbols comes from the model, which the beats match bit for bit.
+    Returns the judge.error_verdict of each polarization in pols (every one by default).
+    """
+    loop = result["carrier"]
+    verdicts = []
+    for pol in range(len(beats)) if pols is None else pols:
+        pol_beats = beats[pol]
         tx = judge.read_tx(records.dir / f"tx_{'hv'[pol]}.txt")
-        kept = [beat for beat in pol_beats if (beat[2] & 0xFFFFFFFF) >= from_count]
+        kept = [beat for beat in pol_beats if from_count <= (beat[2] & 0xFFFFFFFF) < until]
         assert len(kept) >= 500, f"pol {pol}: only {len(kept)} beats to judge"
         rx = judge.beat_decisions(kept)
         offset, turns = judge.align(tx, rx["count"], rx["i"], rx["q"], order)
-        rates.append(float(judge.decision_errors(tx, rx["count"], rx["i"], rx["q"], order, offset, turns).mean()))
-    print(f"[top]   decision error rates {rates} from count {from_count}", flush=True)
-    return rates
+        errors = judge.decision_errors(tx, rx["count"], rx["i"], rx["q"], order, offset, turns)
+        points = judge.sent_points(tx, rx["count"], order, offset, turns)
+        soft = loop["z_re"][pol][rx["count"]] + 1j * loop["z_im"][pol][rx["count"]]
+        verdict = judge.error_verdict(errors, soft, points, order)
+        print(f"[top]   pol {pol}, order code {order}: {verdict['errors']} decision errors in {verdict['symbols']} "
+              f"from count {from_count}, MER against the sent symbols {verdict['mer_db']:.2f} dB, Gaussian rate "
+              f"{verdict['predicted']:.2e}, bounds {verdict['lower']} to {verdict['upper']}", flush=True)
+        verdicts.append(verdict)
+    return verdicts
+
+
+def misjudged(verdicts, label):
+    """Text of every verdict outside its bounds, empty when all pass."""
+    return [f"{label} pol {pol}: {v['errors']} errors in {v['symbols']}, bounds {v['lower']} to {v['upper']} "
+            f"at {v['mer_db']:.2f} dB" for pol, v in enumerate(verdicts) if not v["passed"]]
+
+
+def check_decisions(verdicts, label):
+    wrong = misjudged(verdicts, label)
+    assert not wrong, "; ".join(wrong)
 
 
 _BUILT = {}
@@ -550,36 +577,48 @@ def run_qpsk(build_name, baud, ppm, run_class=TopRun, name=None, flags=()):
     check_loss(mer, flt)
 
     # Judge the decisions of the second half against the sent symbols
-    from test_acq_top import JUDGE_RATE
-    assert max(decision_error_rates(records, beats, 0, nsym // 2)) <= JUDGE_RATE[0]
+    check_decisions(judge_decisions(records, result, beats, 0, nsym // 2), "QPSK")
     return compared
 
 
 # Every order on a flat channel
 
-class DecisionsWrong(AssertionError):
-    """Decisions above the judge rate against the sent symbols, with every beat bit-exact."""
+def every_order_run(build, order, prefix="order", dense=False):
+    """Run one order code at 40 dB, check it against the model, and judge the decisions of the last 40 %.
 
-
-def every_order_run(build, order, prefix="order"):
-    """Run one order code at 40 dB, check it against the model, and return its decision error rates."""
+    With dense the front end starts and steps as DENSE_START and DENSE_SCHEDULE give, over
+    DENSE_SYMBOLS. Returns the records, the model result, the beats and the verdicts.
+    """
     tx_order = min(order, build.max_order)
+    nsym = DENSE_SYMBOLS if dense else 4500
     sim = TopRun(f"{prefix}_{order}", build, 110e6, order=tx_order, esn0=40.0)
     cfg = run_cfg(build, 110e6, order=order, carrier_loop=0)
+    schedule = CLOSE_CARRIER
+    if dense:
+        cfg["front"].update(DENSE_START, agc_target=int(qam.mean_energy(tx_order)))
+        schedule = DENSE_SCHEDULE
     taps = centre_taps(build)
     sim.preamble(cfg, taps)
 
     # Close the carrier loop once the AGC and the timing loop have settled, as the sequencer's
     # settle state does, so the decision-directed detector starts near the true lock point
-    sim.wait_symbols(1500)
-    sim.w(CAR_CTRL, 1)
-    sim.commit_wait()
-    sim.wait_symbols(3000)
+    current = cfg
+    elapsed = 0
+    for at, change in schedule:
+        sim.wait_symbols(at - elapsed)
+        elapsed = at
+        current = chain._merge(current, change)
+        changed = [UNIT_REGISTER[unit] for unit in change]
+        for addr, value in register_writes(current):
+            if addr in changed:
+                sim.w(addr, value)
+        sim.commit_wait()
+    sim.wait_symbols(nsym - elapsed)
     sim.finish()
     records = sim.run()
     spans = records.segments()
-    done = records.reads(COMMIT_DONE)[-1]
-    actions = [("commit", done, {"carrier": {"loop_en": 1}})]
+    done = records.reads(COMMIT_DONE)[-len(schedule):]
+    actions = [("commit", symbol, change) for symbol, (_, change) in zip(done, schedule)]
     result = model_segment(records, spans[-1], cfg, taps, actions=actions)
     beats = [beat_segments(b)[-1] for b in records.beats]
     compare(result, beats, f"order code {order}", require=600)
@@ -589,40 +628,114 @@ def every_order_run(build, order, prefix="order"):
                           settle=0.6)
     check_invariants(records)
     check_loss(mer, flt)
+    verdicts = judge_decisions(records, result, beats, tx_order, int(0.6 * nsym))
+    return records, result, beats, verdicts
 
-    # Take the decision errors of the last 40 % against the sent symbols
-    return decision_error_rates(records, beats, tx_order, 2700)
+
+# Register that holds the fields of a unit in a schedule step
+UNIT_REGISTER = {"carrier": CAR_CTRL, "front": FRONT_CTRL}
+
+CLOSE_CARRIER = [(1500, {"carrier": {"loop_en": 1}})]
 
 
 @pytest.mark.parametrize("build_name", ["large", "small"])
 def test_every_order(build_name):
-    from test_acq_top import JUDGE_RATE
     build = Build(build_name)
+    wrong = []
     for order in range(6):
-        rates = every_order_run(build, order)
+        verdicts = every_order_run(build, order)[3]
         if order <= 3:
-            assert max(rates) <= JUDGE_RATE[order], f"order code {order}: decision error rates {rates}"
+            wrong += misjudged(verdicts, f"order code {order}")
+    assert not wrong, "; ".join(wrong)
 
 
-@pytest.mark.parametrize("build_name", [
-    pytest.param("large", marks=pytest.mark.xfail(
-        strict=True, raises=DecisionsWrong,
-        reason="at 40 dB the decisions disagree with the transmitted symbols while the MER against the "
-        "decisions looks normal: 3.7 % and 54 % at 1024-QAM (MER 33.46 and 29.64 dB, floating-point chain 33.47 "
-        "and 29.63 dB), 45 % and 82 % at 4096-QAM (35.70 and 34.79 dB, floating point 35.60 and 34.06 dB). "
-        "Every beat is bit-exact")),
-    "small",
-])
+# Front end of the dense orders: the AGC aimed at the order's mean energy from the start, then its step
+# and the IQ step raised in two gears, by symbols after the start. Fixed taps cannot take out a gain
+# error, and at 4096-QAM a gain error of 1 % moves the outermost level by 0.6 of a half level spacing.
+# With the QPSK loops of run_cfg the AGC gain wanders by about 2 % over 64 symbols, and a single change
+# from AGC_STEP 8 to 12 keeps the error of that moment for thousands of symbols, so either way most
+# 4096-QAM decisions are wrong.
+DENSE_START = {"agc_win": 8, "agc_step": 8, "iq_step": 13, "dc_shift": 15}
+DENSE_SCHEDULE = [(1500, {"carrier": {"loop_en": 1}, "front": {"agc_step": 10}}),
+                  (4000, {"front": {"agc_step": 12, "iq_step": 14}})]
+DENSE_SYMBOLS = 9000
+
+
+@pytest.mark.parametrize("build_name", ["large", "small"])
 def test_every_order_dense_decisions(build_name):
-    from test_acq_top import JUDGE_RATE
     build = Build(build_name)
     wrong = []
     for order in sorted({min(code, build.max_order) for code in (4, 5)}):
-        rates = every_order_run(build, order, prefix="dense_order")
-        if max(rates) > JUDGE_RATE[order]:
-            wrong.append(f"order code {order}: {rates}")
+        wrong += misjudged(every_order_run(build, order, prefix="dense_order", dense=True)[3], f"order code {order}")
     if wrong:
-        raise DecisionsWrong(f"decision error rates above the judge rate: {'; '.join(wrong)}")
+        raise DecisionsWrong(f"decision errors outside the judge's bounds: {'; '.join(wrong)}")
+
+
+def model_dense_run(build, order, seed):
+    """Bit-true chain on a synthesized flat channel at 40 dB with the dense front-end schedule.
+
+    The input follows the testbench: root-raised-cosine pulses, noise limited to 1.5 times the symbol
+    rate and an amplitude of 1,500. Returns the model result and the sent symbols of each
+    polarization in the format of judge.read_tx.
+    """
+    baud = 110e6
+    rng = np.random.default_rng(seed)
+    samples = int(DENSE_SYMBOLS * SAMPLE_RATE / baud)
+    levels = qam.num_levels(order)
+    sent, re, im = [], [], []
+    for _ in range(build.npol):
+        index_i, index_q = rng.integers(0, levels, (2, DENSE_SYMBOLS + 40))
+        points = qam.index_to_value(index_i, order) + 1j * qam.index_to_value(index_q, order)
+        wave = signal.qam_waveform(points / 2048.0, baud, samples, span=channel.SPAN, rms=1.0, pulse="rrc")
+
+        # Add white noise at the Es/N0 of the testbench and limit it to the channel band
+        sigma = np.sqrt(SAMPLE_RATE / baud / 10 ** 4.0 / 2)
+        noise = sigma * (rng.normal(size=samples + 300) + 1j * rng.normal(size=samples + 300))
+        noise = np.convolve(noise, channel.noise_filter(1.5 * baud))[300:300 + samples]
+        part_re, part_im = signal.quantize((wave + noise) * 1500.0)
+        re.append(part_re)
+        im.append(part_im)
+        sent.append({"index": np.arange(index_i.size), "order": np.full(index_i.size, order), "i": index_i,
+                     "q": index_q})
+    cfg = run_cfg(build, baud, order=order, carrier_loop=0)
+    cfg["front"].update(DENSE_START, agc_target=int(qam.mean_energy(order)))
+    actions = [("commit", at, change) for at, change in DENSE_SCHEDULE]
+    result = chain.run(np.array(re), np.array(im), np.ones((build.npol, samples), bool), cfg, centre_taps(build),
+                       actions=actions, build=build.name, sequencer=True)
+    return result, sent
+
+
+def slip_outer(index, order):
+    """Indices with the outermost level of the axis pulled in by one level."""
+    outer = qam.num_levels(order) - 1
+    return np.where(index == 0, 1, np.where(index == outer, outer - 1, index))
+
+
+def test_judge_fails_gain_slip():
+    """A one-level gain error at the outer points of 4096-QAM fails the judge, the same decisions pass."""
+    build = Build("large")
+    order = 5
+    result, sent = model_dense_run(build, order, seed=1)
+    loop = result["carrier"]
+    first = int(0.6 * DENSE_SYMBOLS)
+    for pol in range(build.npol):
+        beats = [(0, data, user) for data, user in zip(result["tdata"][pol][first:], result["tuser"][pol][first:])]
+        rx = judge.beat_decisions(beats)
+        offset, turns = judge.align(sent[pol], rx["count"], rx["i"], rx["q"], order)
+        points = judge.sent_points(sent[pol], rx["count"], order, offset, turns)
+        soft = loop["z_re"][pol][rx["count"]] + 1j * loop["z_im"][pol][rx["count"]]
+
+        # Judge the decisions as they are and with the outer levels slipped
+        verdicts = []
+        for index_i, index_q in ((rx["i"], rx["q"]), (slip_outer(rx["i"], order), slip_outer(rx["q"], order))):
+            errors = judge.decision_errors(sent[pol], rx["count"], index_i, index_q, order, offset, turns)
+            verdicts.append(judge.error_verdict(errors, soft, points, order))
+        plain, slipped = verdicts
+        print(f"[top]   pol {pol}: MER against the sent symbols {plain['mer_db']:.2f} dB, bounds {plain['lower']} "
+              f"to {plain['upper']}, {plain['errors']} errors as decided, {slipped['errors']} with the outer levels "
+              f"slipped", flush=True)
+        assert plain["passed"], f"pol {pol}: the judge fails the decisions of a correct run"
+        assert not slipped["passed"], f"pol {pol}: the judge passes the decisions with the outer levels slipped"
 
 
 # Accuracy at 4096-QAM on a flat channel

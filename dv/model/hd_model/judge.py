@@ -3,6 +3,7 @@
 import math
 
 import numpy as np
+from scipy import stats
 
 from . import channel, out, qam
 from .params import get_build
@@ -203,6 +204,81 @@ def decision_errors(tx, rx_count, rx_i, rx_q, order, offset, turns):
     sent_q = np.where(inside, lookup_q[np.clip(where, 0, lookup_q.size - 1)], -1)
     turned_i, turned_q = rotate_indices(np.asarray(rx_i), np.asarray(rx_q), order, -turns % 4)
     return (turned_i != sent_i) | (turned_q != sent_q)
+
+
+# Decision error rate against the sent symbols: held within JUDGE_FACTOR of the symbol error rate that
+# Gaussian error at the MER against the sent symbols gives, with a binomial allowance per count
+JUDGE_FACTOR = 1.25
+
+
+def gaussian_ser(mer_db, order):
+    """Symbol error rate of square QAM under Gaussian error at an MER of mer_db.
+
+    Each axis is a PAM of L levels with the error probability 2 (1 - 1/L) Q(sqrt(3 MER / (M - 1))),
+    and the symbol is wrong when either axis is.
+    """
+    levels = qam.num_levels(order)
+    argument = math.sqrt(3.0 * 10.0 ** (mer_db / 10.0) / (levels * levels - 1))
+    axis = 2.0 * (1.0 - 1.0 / levels) * 0.5 * math.erfc(argument / math.sqrt(2.0))
+    return 1.0 - (1.0 - axis) ** 2
+
+
+def sent_points(tx, rx_count, order, offset, turns):
+    """Transmitted points of the beats, turned into the frame of the decisions.
+
+    The points are in units of the half level spacing (odd integers on each axis), and a beat whose
+    symbol was sent at another order or outside the record gives NaN.
+    """
+    lookup_i = np.full(int(tx["index"].max()) + 1, -1, np.int64)
+    lookup_q = np.full_like(lookup_i, -1)
+    lookup_i[tx["index"]] = np.where(tx["order"] == order, tx["i"], -1)
+    lookup_q[tx["index"]] = np.where(tx["order"] == order, tx["q"], -1)
+    where = np.asarray(rx_count) + offset
+    inside = (where >= 0) & (where < lookup_i.size)
+    sent_i = np.where(inside, lookup_i[np.clip(where, 0, lookup_i.size - 1)], -1)
+    sent_q = np.where(inside, lookup_q[np.clip(where, 0, lookup_q.size - 1)], -1)
+    known = (sent_i >= 0) & (sent_q >= 0)
+    turned_i, turned_q = rotate_indices(sent_i, sent_q, order, turns)
+    return np.where(known, _values(turned_i, turned_q, order), np.nan)
+
+
+def sent_mer_db(soft, points, order):
+    """MER of the slicer input soft (slicer LSB) against the sent points (half level spacings)."""
+    scaled = np.asarray(soft, complex) / qam.level_a(order)
+    return 10.0 * math.log10(np.mean(np.abs(points) ** 2) / max(np.mean(np.abs(scaled - points) ** 2), 1e-12))
+
+
+def binomial_bounds(count, low, high, false_alarm=FALSE_ALARM):
+    """Fewest and most errors in count symbols that error rates of low and high reach.
+
+    The lower bound is the count that a rate of low falls below with the chance false_alarm, and the
+    upper bound the count that a rate of high exceeds with that chance.
+    """
+    lower = int(stats.binom.ppf(false_alarm, count, low)) if low > 0 else 0
+    upper = int(stats.binom.isf(false_alarm, count, min(high, 1.0))) if high > 0 else 0
+    return lower, upper
+
+
+def error_verdict(errors, soft, points, order, factor=JUDGE_FACTOR):
+    """Judge decision errors against the symbol error rate that the MER against the sent symbols gives.
+
+    errors: per symbol, True where the decision differs from the sent symbol; soft: the slicer input of
+    the same symbols; points: their sent points from sent_points. The count of errors must lie between
+    the binomial bounds of the Gaussian rate divided and multiplied by factor. Returns a dict with
+    'passed', 'errors', 'symbols', 'rate', 'predicted', 'ratio', 'mer_db', 'lower' and 'upper'.
+    """
+    errors = np.asarray(errors, bool)
+    points = np.asarray(points, complex)
+    if np.isnan(points).any():
+        raise ValueError("every judged symbol needs a sent point of the order")
+    mer = sent_mer_db(soft, points, order)
+    predicted = gaussian_ser(mer, order)
+    count = int(errors.sum())
+    lower, upper = binomial_bounds(errors.size, predicted / factor, predicted * factor)
+    rate = count / errors.size
+    return {"passed": lower <= count <= upper, "errors": count, "symbols": int(errors.size), "rate": rate,
+            "predicted": predicted, "ratio": rate / predicted if predicted > 0 else math.inf if count else 1.0,
+            "mer_db": mer, "lower": lower, "upper": upper}
 
 
 def count_limit(beats, rate, window):
