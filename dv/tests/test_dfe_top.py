@@ -778,9 +778,11 @@ def guard_held_run(name, nsym, reacquire):
     scenario = acq_top.Scenario(name, order=1, esn0=30.0, mse_loss=0xFFFFFF, mse_dd=0xFFFFFF)
     scenario.cfg["dfe"] = dict(dfe.DEFAULT_CFG, **GUARD_HELD_DFE)
 
-    # Keep the acquisition AGC step and timing gains in LOCKED. The slower tracking AGC rides a 25 dB
+    # Keep the acquisition front end and timing gains in LOCKED. The slower tracking AGC rides a 25 dB
     # fade with a shrunken eye and no error bursts on H, and the bursts are what this case needs.
-    scenario.cfg["front"] = dict(scenario.cfg["front"], agc_step_track=scenario.cfg["front"]["agc_step"])
+    front = scenario.cfg["front"]
+    scenario.cfg["front"] = dict(front, **{f"{name}_track": front[name] for name in ("agc_step", "agc_win",
+                                                                                    "iq_step", "dc_shift")})
     scenario.cfg["timing"] = dict(scenario.cfg["timing"], narrow_steps=0)
     two_ray_channel(scenario.sim, [(3, -10.0, 20.0)])
     start, length, depth = GUARD_HELD_FADE

@@ -339,7 +339,10 @@ def test_agc_tracking_step(binary):
     re, im = impair(sig)
     valid = np.ones(len(re), np.int64)
     track_on, track_off = 12000, 20000
-    cfg = dict(DEFAULT_CFG, agc_step_track=10)
+
+    # Give FRONT_TRACK the other three fields of FRONT_CTRL, so only the AGC step changes
+    cfg = dict(DEFAULT_CFG, agc_step_track=10, agc_win_track=DEFAULT_CFG["agc_win"],
+               iq_step_track=DEFAULT_CFG["iq_step"], dc_shift_track=DEFAULT_CFG["dc_shift"])
     extra = [f"+track_on={track_on}", f"+track_off={track_off}"]
     dump = simulate(binary, "agc_tracking_step", valid, re, im, cfg, extra=extra)
     check_valid_timing(dump, len(re))
@@ -609,3 +612,36 @@ def test_config_change_midstream(binary):
     # The registered copy takes a set one cycle after it is presented
     schedule = [(0, cfg)] + [(cycle + 1, new) for cycle, new in changes]
     compare_with_model("cfg_change", dump, valid, re, im, schedule)
+
+
+def test_front_track_settings(binary):
+    """While the registered i_track is high every FRONT_TRACK field replaces its FRONT_CTRL field, and
+    the model's tracked schedule matches the RTL sample for sample across both switches."""
+    rng = np.random.default_rng(23)
+    seg = 5000
+    sig = np.concatenate([qam16(rng, seg, level) for level in (700.0, 2200.0, 900.0, 2600.0, 1100.0)])
+    re, im = impair(sig, gain=0.94, phase_deg=-3.5, dc=-180 + 110j)
+    valid = (rng.random(len(re)) > 0.01).astype(np.int64)
+    track_on, track_off = 7000, 17000
+
+    # Choose tracking values that differ from FRONT_CTRL's in every field
+    cfg = dict(DEFAULT_CFG, agc_step_track=8, agc_win_track=7, iq_step_track=10, dc_shift_track=6)
+    for name in ("agc_step", "agc_win", "iq_step", "dc_shift"):
+        assert cfg[f"{name}_track"] != cfg[name]
+    extra = [f"+track_on={track_on}", f"+track_off={track_off}"]
+    dump = simulate(binary, "front_track_settings", valid, re, im, cfg, extra=extra)
+    check_valid_timing(dump, len(re))
+
+    # Check that the switch changes the output, so the comparison below can tell the settings apart
+    front = load_model()
+    schedule = front.tracked(cfg, [(track_on + 1, True), (track_off + 1, False)])
+    plain = model_outputs(valid, re, im, cfg)
+    switched = model_outputs(valid, re, im, schedule)
+    inside = slice(track_on, track_off)
+    differ = int(np.count_nonzero(plain["re"][inside] != switched["re"][inside]))
+    print(f"[front] front_track_settings: {differ} of {track_off - track_on} outputs change with the tracking "
+          f"settings", flush=True)
+    assert differ > (track_off - track_on) // 2, "the tracking settings hardly change the output"
+
+    # The registered copy of i_track selects the settings one cycle after it is presented
+    compare_with_model("front_track_settings", dump, valid, re, im, schedule)

@@ -15,6 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import simrun  # noqa: E402
 from hd_model import adapt, chain, channel, floatchain, judge, out, qam, signal  # noqa: E402
+from hd_model import front as front_model  # noqa: E402
 
 TB_SOURCES = ["dv/tb/hd_apb_bfm.sv", "dv/tb/hd_tx_bfm.sv", "dv/tb/hd_chan_bfm.sv",
               "dv/tb/hd_axis_sink_bfm.sv", "dv/tb/hd_tb.sv"]
@@ -28,7 +29,7 @@ SAMPLE_RATE = 480e6
 # Register offsets and fields
 CTRL, STATUS, COMMIT, COMMIT_COUNT, COMMIT_DONE, ACTION_COUNT = 0x008, 0x00C, 0x010, 0x014, 0x018, 0x01C
 IRQ_STATUS = 0x024
-FRONT_CTRL, AGC_TARGET, TIM_CTRL, TIM_INC = 0x040, 0x044, 0x080, 0x084
+FRONT_CTRL, AGC_TARGET, FRONT_TRACK, TIM_CTRL, TIM_INC = 0x040, 0x044, 0x070, 0x080, 0x084
 EQ_CTRL, EQ_FREEZE, TAP_ADDR, TAP_DATA_I, TAP_DATA_Q = 0x100, 0x104, 0x120, 0x124, 0x128
 CAR_CTRL, CAR_GAIN, CAR_FREQ_INIT, ORDER, LLR_SCALE = 0x180, 0x184, 0x18C, 0x1C0, 0x1C4
 CAR_TRACK, CAR_KF_LOW = 0x1A0, 0x1A4
@@ -106,8 +107,8 @@ def register_writes(cfg):
         (TIM_CTRL, timing["loop_en"] | timing["freeze"] << 1 | timing["kp"][0] << 8 | timing["kp"][1] << 12
          | timing["ki"][0] << 20 | timing["ki"][1] << 24),
         (TIM_INC, timing["inc"]),
-        # Tracking AGC step and timing narrowing, only where a test sets them
-        *([(0x070, front["agc_step_track"])] if "agc_step_track" in front else []),
+        # Tracking front-end settings and timing narrowing, only where a test sets them
+        *([(FRONT_TRACK, front_track_word(front))] if any(name in front for name in TRACK_FIELDS) else []),
         *([(0x08C, timing["narrow_steps"])] if "narrow_steps" in timing else []),
         *([(0x090, timing["narrow_period"])] if "narrow_period" in timing else []),
         (EQ_CTRL, eq["init_mode"] << 4 | eq["center"] << 8),
@@ -123,6 +124,15 @@ def register_writes(cfg):
     if "dfe" in cfg:
         writes += dfe_register_writes(cfg["dfe"])
     return writes
+
+
+# Fields of FRONT_TRACK from the least significant nibble up
+TRACK_FIELDS = ("agc_step_track", "agc_win_track", "iq_step_track", "dc_shift_track")
+
+
+def front_track_word(front):
+    """FRONT_TRACK from the tracking fields of cfg.front, the model's defaults for the missing ones."""
+    return sum((front.get(name, front_model.DEFAULT_CFG[name]) & 15) << (4 * k) for k, name in enumerate(TRACK_FIELDS))
 
 
 def step_word(step):

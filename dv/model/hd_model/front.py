@@ -24,8 +24,12 @@ READ_AGC_UPDATE = 18
 DEFAULT_CFG = {
     "dc_en": 0, "dc_shift": 0, "iq_en": 0, "iq_ovr": 0, "iq_step": 0,
     "iq_gain_ovr": 0, "iq_phase_ovr": 0, "agc_en": 0, "agc_freeze": 0,
-    "agc_win": 0, "agc_step": 0, "agc_target": 1 << 22, "agc_step_track": 12,
+    "agc_win": 0, "agc_step": 0, "agc_target": 1 << 22,
+    "agc_step_track": 12, "agc_win_track": 10, "iq_step_track": 14, "dc_shift_track": 15,
 }
+
+# Fields that FRONT_TRACK replaces while the registered i_track is high
+TRACKED_FIELDS = ("agc_step", "agc_win", "iq_step", "dc_shift")
 
 S16_MIN, S16_MAX = -32768, 32767
 ACC_MIN, ACC_MAX = -(1 << 30), (1 << 30) - 1
@@ -75,9 +79,11 @@ def _fields(cfg):
 
 
 def tracked(cfg, track):
-    """Schedule of cfg with the tracking AGC step in place of agc_step while the registered i_track is high.
+    """Schedule of cfg with the FRONT_TRACK settings in place of their fields while the registered i_track is high.
 
-    track: list of (first_cycle, high) of the registered copy of i_track, low before the first.
+    track: list of (first_cycle, high) of the registered copy of i_track, low before the first. A change
+    of the flag acts like a new set of the four fields in that cycle, so each step takes it at its own
+    pipeline position.
     """
     schedule = Schedule(cfg)
     edges = sorted((int(cycle), bool(high)) for cycle, high in track)
@@ -90,7 +96,7 @@ def tracked(cfg, track):
             if cycle <= start:
                 high = value
         if high:
-            fields = dict(fields, agc_step=fields["agc_step_track"])
+            fields = dict(fields, **{name: fields[f"{name}_track"] for name in TRACKED_FIELDS})
         merged.append((start, fields))
     return merged
 
@@ -102,7 +108,8 @@ def run(re, im, valid, cfg, track=()):
     cfg: dict of cfg_front_t fields, or a list of (first_cycle, dict) for a changing configuration,
     where first_cycle is the first cycle in which the unit's registered copy holds the set (one
     cycle after it is presented at i_cfg). Each step reads the copy at its own pipeline position.
-    track: (first_cycle, high) pairs of the registered tracking flag, which selects agc_step_track.
+    track: (first_cycle, high) pairs of the registered tracking flag, which selects the FRONT_TRACK
+    settings (agc_step_track, agc_win_track, iq_step_track, dc_shift_track).
     Returns a dict of per-sample arrays, index n = sample n, which leaves the unit in cycle n + 11:
     'y_re', 'y_im' (16-bit output), 'sat_dc', 'sat_iq', 'sat_agc', 'in_gap' (flags),
     'iq_gain', 'iq_phase', 'agc_gain', 'power' (status outputs in that cycle),
