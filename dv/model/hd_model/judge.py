@@ -207,8 +207,11 @@ def decision_errors(tx, rx_count, rx_i, rx_q, order, offset, turns):
 
 
 # Decision error rate against the sent symbols: held within JUDGE_FACTOR of the symbol error rate that
-# Gaussian error at the MER against the sent symbols gives, with a binomial allowance per count
+# Gaussian error at the MER against the sent symbols gives, with a binomial allowance per count. The
+# rate is taken per block of JUDGE_BLOCK symbols, because the rate at the mean MER of a stretch whose
+# MER dips understates the errors of the dip.
 JUDGE_FACTOR = 1.25
+JUDGE_BLOCK = 256
 
 
 def gaussian_ser(mer_db, order):
@@ -259,20 +262,27 @@ def binomial_bounds(count, low, high, false_alarm=FALSE_ALARM):
     return lower, upper
 
 
-def error_verdict(errors, soft, points, order, factor=JUDGE_FACTOR):
+def error_verdict(errors, soft, points, order, factor=JUDGE_FACTOR, block=JUDGE_BLOCK):
     """Judge decision errors against the symbol error rate that the MER against the sent symbols gives.
 
     errors: per symbol, True where the decision differs from the sent symbol; soft: the slicer input of
-    the same symbols; points: their sent points from sent_points. The count of errors must lie between
-    the binomial bounds of the Gaussian rate divided and multiplied by factor. Returns a dict with
-    'passed', 'errors', 'symbols', 'rate', 'predicted', 'ratio', 'mer_db', 'lower' and 'upper'.
+    the same symbols; points: their sent points from sent_points. The Gaussian rate is the mean of the
+    rates at the MER of each block of consecutive symbols (the last block takes the remainder), and
+    the count of errors must lie between the binomial bounds of that rate divided and multiplied by
+    factor. Returns a dict with 'passed', 'errors', 'symbols', 'rate', 'predicted', 'ratio', 'mer_db'
+    (of the whole stretch), 'lower' and 'upper'.
     """
     errors = np.asarray(errors, bool)
     points = np.asarray(points, complex)
+    soft = np.asarray(soft, complex)
     if np.isnan(points).any():
         raise ValueError("every judged symbol needs a sent point of the order")
     mer = sent_mer_db(soft, points, order)
-    predicted = gaussian_ser(mer, order)
+
+    # Average the Gaussian rate over the blocks
+    parts = np.split(np.arange(errors.size), list(range(block, errors.size - block + 1, block)))
+    predicted = sum(part.size * gaussian_ser(sent_mer_db(soft[part], points[part], order), order)
+                    for part in parts) / errors.size
     count = int(errors.sum())
     lower, upper = binomial_bounds(errors.size, predicted / factor, predicted * factor)
     rate = count / errors.size
