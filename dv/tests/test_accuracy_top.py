@@ -69,19 +69,8 @@ def start_tracked(sim, cfg, taps, nsym):
     program(sim, cfg)
     sim.load_taps(taps)
     sim.commit_wait()
-    sim.add("WAIT", int(2 * (sim.build.ntaps + 24) * top.SAMPLE_RATE / sim.baud) + 400)
-    sim.mark("start")
-    sim.add("MUTE", 0)
-    sim.add("SRST")
-    sim.add("DPWAIT")
-    current = cfg
-    elapsed = 0
-    for at, change in TRACKING_SCHEDULE:
-        sim.wait_symbols(at - elapsed)
-        elapsed = at
-        current = chain._merge(current, change)
-        program(sim, current)
-        sim.commit_wait()
+    sim.start_stream()
+    elapsed = sim.commit_schedule(cfg, TRACKING_SCHEDULE, program=lambda current: program(sim, current))
     sim.wait_symbols(nsym - elapsed)
     sim.finish()
 

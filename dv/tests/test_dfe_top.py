@@ -107,11 +107,7 @@ def preamble(sim, cfg, taps, feedback):
     sim.load_taps(taps)
     write_feedback_taps(sim, feedback)
     sim.commit_wait()
-    sim.add("WAIT", int(2 * (sim.build.ntaps + 24) * SAMPLE_RATE / sim.baud) + 400)
-    sim.mark("start")
-    sim.add("MUTE", 0)
-    sim.add("SRST")
-    sim.add("DPWAIT")
+    sim.start_stream()
     sim.r(0x000, top.ID_VALUE)
 
 
@@ -125,6 +121,18 @@ def hold_cfg(build, order, **dfe_fields):
 def check_decisions(records, result, beats, order, from_count):
     """Judge the decisions of the beats from from_count on against the sent symbols."""
     top.check_decisions(top.judge_decisions(records, result, beats, order, from_count), f"order code {order}")
+
+
+def check_lock_held(records):
+    """Raise LockLost when ACQ_STATUS leaves LOCKED after the first read in LOCKED, and fail on a restart."""
+    trace = acq_trace(records)
+    locked_from = next((k for k, (_, value) in enumerate(trace) if value & 15 == LOCKED), None)
+    assert locked_from is not None, "the link did not lock"
+    after = trace[locked_from:]
+    left = [cycle for cycle, value in after if value & 15 != LOCKED]
+    if left:
+        raise LockLost(f"the sequencer left LOCKED, read at cycle {left[0]}")
+    assert len({value >> 8 & 15 for _, value in after}) == 1, "a restart was counted"
 
 
 def later_lock(beats):
@@ -364,11 +372,7 @@ def test_echo_8_symbols_256qam_locks(length):
         sim.w(addr, value)
     sim.load_taps(taps)
     sim.commit_wait()
-    sim.add("WAIT", int(2 * (build.ntaps + 24) * SAMPLE_RATE / BAUD) + 400)
-    sim.mark("start")
-    sim.add("MUTE", 0)
-    sim.add("SRST")
-    sim.add("DPWAIT")
+    sim.start_stream()
     sim.w(top.CTRL, acq_top.CTRL_START)
     sim.w(acq_top.ACQ_CTRL, acq_top.acq_writes(fields)[0][1])
     sim.commit_wait()
@@ -444,15 +448,7 @@ def test_guard_trip_in_locked():
     assert not status & (STATUS_FALLBACK[0] | STATUS_FALLBACK[1]), f"DFE_STATUS 0x{status:08x} still in fallback"
 
     # Lock held through the surge, with no restart, and decisions correct after it
-    trace = [(cycle, int(row[2], 16)) for row in records.apb if int(row[1], 16) == acq_top.ACQ_STATUS
-             for cycle in [int(row[0])]]
-    locked_from = next((k for k, (_, value) in enumerate(trace) if value & 15 == LOCKED), None)
-    assert locked_from is not None, "the link did not lock before the surge"
-    after = trace[locked_from:]
-    left = [cycle for cycle, value in after if value & 15 != LOCKED]
-    if left:
-        raise LockLost(f"the sequencer left LOCKED, read at cycle {left[0]}")
-    assert len({value >> 8 & 15 for _, value in after}) == 1, "a restart was counted"
+    check_lock_held(records)
     surge_end = acq_top.switch_count(records, BAUD, start + length)
     check_decisions(records, result, beats, 1, surge_end + 3000)
 
@@ -606,13 +602,9 @@ def reset_value_run(name, echoes, nsym):
     sim.load_taps(taps)
     write_feedback_taps(sim, feedback)
     sim.commit_wait()
-    sim.add("WAIT", int(2 * (build.ntaps + 24) * SAMPLE_RATE / BAUD) + 400)
 
     # Start, then read the state every 4,000 symbols
-    sim.mark("start")
-    sim.add("MUTE", 0)
-    sim.add("SRST")
-    sim.add("DPWAIT")
+    sim.start_stream()
     sim.w(top.CTRL, acq_top.CTRL_START)
     for _ in range(nsym // 4000):
         sim.wait_symbols(4000)
@@ -744,15 +736,8 @@ def test_guard_trip_256qam_in_locked():
     assert irq & IRQ_GUARD, f"IRQ_STATUS 0x{irq:08x} without GUARD"
     assert not status[-1] & (STATUS_FALLBACK[0] | STATUS_FALLBACK[1]), "a guard is still in fallback"
 
-    # Lock held through the surge with no restart, decisions correct after it
-    trace = acq_trace(records)
-    locked_from = next((k for k, (_, value) in enumerate(trace) if value & 15 == LOCKED), None)
-    assert locked_from is not None, "the link did not lock"
-    after = trace[locked_from:]
-    left = [cycle for cycle, value in after if value & 15 != LOCKED]
-    if left:
-        raise LockLost(f"the sequencer left LOCKED, read at cycle {left[0]}")
-    assert len({value >> 8 & 15 for _, value in after}) == 1, "a restart was counted"
+    # Lock held through the surge, with no restart, and decisions correct after it
+    check_lock_held(records)
     check_decisions(records, result, beats, 3, surge_end + 3000)
 
 

@@ -241,6 +241,11 @@ class TopRun:
         self.program(cfg)
         self.load_taps(taps)
         self.commit_wait()
+        self.start_stream(zero_cycles)
+        self.r(0x000, ID_VALUE)
+
+    def start_stream(self, zero_cycles=None):
+        """Let the muted input fill every delay line with zeros, then unmute and reset."""
         if zero_cycles is None:
             zero_cycles = int(2 * (self.build.ntaps + 24) * SAMPLE_RATE / self.baud) + 400
         self.add("WAIT", zero_cycles)
@@ -248,7 +253,21 @@ class TopRun:
         self.add("MUTE", 0)
         self.add("SRST")
         self.add("DPWAIT")
-        self.r(0x000, ID_VALUE)
+
+    def commit_schedule(self, cfg, schedule, program=None):
+        """Commit each (symbol, change) of schedule at its symbol after the start; returns that symbol.
+
+        program writes the shadow registers of a whole set, the common writes by default.
+        """
+        current = cfg
+        elapsed = 0
+        for at, change in schedule:
+            self.wait_symbols(at - elapsed)
+            elapsed = at
+            current = chain._merge(current, change)
+            (program or self.program)(current)
+            self.commit_wait()
+        return elapsed
 
     def wait_symbols(self, count):
         self.add("WAIT", int(count * SAMPLE_RATE / self.baud) + 1)
@@ -612,18 +631,12 @@ def every_order_run(build, order, prefix="order", dense=False):
 
     # Close the carrier loop once the AGC and the timing loop have settled, as the sequencer's
     # settle state does, so the decision-directed detector starts near the true lock point
-    current = cfg
-    elapsed = 0
-    for at, change in schedule:
-        sim.wait_symbols(at - elapsed)
-        elapsed = at
-        current = chain._merge(current, change)
-        changed = [UNIT_REGISTER[unit] for unit in change]
+    def program_loops(current):
         for addr, value in register_writes(current):
-            if addr in changed:
+            if addr in (CAR_CTRL, FRONT_CTRL):
                 sim.w(addr, value)
-        sim.commit_wait()
-    sim.wait_symbols(nsym - elapsed)
+
+    sim.wait_symbols(nsym - sim.commit_schedule(cfg, schedule, program=program_loops))
     sim.finish()
     records = sim.run()
     spans = records.segments()
@@ -641,9 +654,6 @@ def every_order_run(build, order, prefix="order", dense=False):
     verdicts = judge_decisions(records, result, beats, tx_order, int(0.6 * nsym))
     return records, result, beats, verdicts
 
-
-# Register that holds the fields of a unit in a schedule step
-UNIT_REGISTER = {"carrier": CAR_CTRL, "front": FRONT_CTRL}
 
 CLOSE_CARRIER = [(1500, {"carrier": {"loop_en": 1}})]
 

@@ -189,11 +189,8 @@ def align(tx, rx_count, rx_i, rx_q, order):
     return offset, turns
 
 
-def decision_errors(tx, rx_count, rx_i, rx_q, order, offset, turns):
-    """Per beat, True where the decision differs from the transmitted symbol after the turn.
-
-    A symbol sent at another order than the decisions' counts as an error.
-    """
+def sent_indices(tx, rx_count, order, offset):
+    """Indices of the symbols sent at the beats' counts plus offset, -1 where none was sent at order."""
     lookup_i = np.full(int(tx["index"].max()) + 1, -1, np.int64)
     lookup_q = np.full_like(lookup_i, -1)
     lookup_i[tx["index"]] = np.where(tx["order"] == order, tx["i"], -1)
@@ -202,6 +199,15 @@ def decision_errors(tx, rx_count, rx_i, rx_q, order, offset, turns):
     inside = (where >= 0) & (where < lookup_i.size)
     sent_i = np.where(inside, lookup_i[np.clip(where, 0, lookup_i.size - 1)], -1)
     sent_q = np.where(inside, lookup_q[np.clip(where, 0, lookup_q.size - 1)], -1)
+    return sent_i, sent_q
+
+
+def decision_errors(tx, rx_count, rx_i, rx_q, order, offset, turns):
+    """Per beat, True where the decision differs from the transmitted symbol after the turn.
+
+    A symbol sent at another order than the decisions' counts as an error.
+    """
+    sent_i, sent_q = sent_indices(tx, rx_count, order, offset)
     turned_i, turned_q = rotate_indices(np.asarray(rx_i), np.asarray(rx_q), order, -turns % 4)
     return (turned_i != sent_i) | (turned_q != sent_q)
 
@@ -232,14 +238,7 @@ def sent_points(tx, rx_count, order, offset, turns):
     The points are in units of the half level spacing (odd integers on each axis), and a beat whose
     symbol was sent at another order or outside the record gives NaN.
     """
-    lookup_i = np.full(int(tx["index"].max()) + 1, -1, np.int64)
-    lookup_q = np.full_like(lookup_i, -1)
-    lookup_i[tx["index"]] = np.where(tx["order"] == order, tx["i"], -1)
-    lookup_q[tx["index"]] = np.where(tx["order"] == order, tx["q"], -1)
-    where = np.asarray(rx_count) + offset
-    inside = (where >= 0) & (where < lookup_i.size)
-    sent_i = np.where(inside, lookup_i[np.clip(where, 0, lookup_i.size - 1)], -1)
-    sent_q = np.where(inside, lookup_q[np.clip(where, 0, lookup_q.size - 1)], -1)
+    sent_i, sent_q = sent_indices(tx, rx_count, order, offset)
     known = (sent_i >= 0) & (sent_q >= 0)
     turned_i, turned_q = rotate_indices(sent_i, sent_q, order, turns)
     return np.where(known, _values(turned_i, turned_q, order), np.nan)
