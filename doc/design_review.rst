@@ -189,8 +189,8 @@ severity, the change it led to and the test or run that covers it. A case withou
      - The fed-back value is in the units of z in every mode, and the loop product uses a first-tap
        product formed outside the loop, so the loop closes in the four-cycle slot.
      - ``make synth UNIT=hd_dfe``: 220,307 cells and +110.8 ps of slack at 480 MHz on the slow
-       corner. ``test_dfe_top.py::test_order_switch_4096_qpsk_and_back`` and
-       ``test_order_switch_with_feedback`` are expected failures, because lock is lost at
+       corner. Both cases of ``test_dfe_top.py::test_order_switch_with_feedback`` are expected
+       failures, because lock is lost at
        4096-QAM with HARD feedback before the switch back. The feedback taps were not in place in
        these runs, so a switch with the taps in place is not shown.
    * - D5

@@ -90,25 +90,30 @@ Decision judge
 Where a top-level test judges decisions, it takes the hard decisions from the LLR signs of the beats,
 aligns them with the symbols that the transmitter model wrote by cross-correlation, which also
 resolves the quarter-turn ambiguity, and counts the symbols decided wrong. The slicer input of the
-same symbols comes from the model, which the beats match bit for bit. Its MER against the
-transmitted points gives the symbol error rate of Gaussian error at that MER, ``1 - (1 - p)^2`` with
-the per-axis rate ``p = 2 (1 - 1/L) Q(sqrt(3 MER / (M - 1)))`` for ``M`` points and ``L`` levels per
-axis. The count of errors must lie between the count that this rate divided by 1.25 falls below and
-the count that this rate times 1.25 exceeds, each with a probability of 10^-4 (binomial). A symbol
+same symbols comes from the model, which the beats match bit for bit. In each block of 256 symbols
+(the last block takes the remainder) the MER of the slicer input against the transmitted points gives
+the symbol error rate of Gaussian error, ``1 - (1 - p)^2`` with the per-axis rate
+``p = 2 (1 - 1/L) Q(sqrt(3 MER / (M - 1)))`` for ``M`` points and ``L`` levels per axis, and the
+judge averages these rates. The rate is taken per block because it is convex in the MER, so a stretch
+whose MER dips for a few hundred symbols has more errors than the rate at its mean MER gives. The
+count of errors must lie between the count that the averaged rate divided by 1.25 falls below and
+the count that the rate times 1.25 exceeds, each with a probability of 10^-4 (binomial). A symbol
 sent at another order than the decisions' cannot be judged and stops the test.
 
 The factor of 1.25 comes from the spread of correct runs. On the bit-true model of the 4096-QAM case
-of ``test_every_order_dense_decisions`` (``model_dense_run`` of ``test_top.py``, seeds 1 to 8, both
-polarizations, 3,600 symbols each), the count of errors was 0.88 to 1.13 times the Gaussian count.
-With the outermost level of each axis of the same decisions pulled in by one level, the count rises
-1.3 to 2.4 times, and 14 of the 16 runs fail. The two that pass lie at an MER of 36.7 and 36.9 dB,
-where the slip adds only 30 % to the errors of the noise. ``test_judge_fails_gain_slip`` runs seed
-1, in which both polarizations fail with the slip and pass without it.
+of ``test_every_order_dense_decisions`` (``model_dense_run`` of ``test_top.py`` with seeds 1 to 8,
+both polarizations, 3,594 judged symbols each), the errors were 0.87 to 1.09 times the Gaussian
+count. The 1024-QAM runs have 0 to 15 errors, where the binomial allowance decides. With the
+outermost level of each axis pulled in by one level in the same decisions, the errors rise 1.29 to
+2.29 times at 4096-QAM, and 12 of the 16 runs fail. The four that pass lie at an MER of 36.5 to
+36.8 dB, where the slip adds only 30 to 45 % to the errors of the noise. At 1024-QAM every slipped
+run fails. ``test_judge_fails_gain_slip`` runs seed 1, in which both polarizations fail with the slip
+(456 and 438 errors against upper bounds of 349 and 360) and pass without it.
 
-The judge checks that the decisions agree with the slicer input, not that the slicer input is
-good. A lock on the wrong polarization or a constellation slipped by the equalizer lowers the MER
-against the transmitted symbols as much as it raises the errors, so the tests that must catch
-those judge the lock windows against the rates of the acquisition section instead.
+The judge checks that the decisions agree with the slicer input, not that the slicer input is good.
+A lock on the wrong polarization or a constellation slipped by the equalizer lowers the MER against
+the transmitted symbols as much as it raises the errors, and such a run passes. The tests that must
+catch a misconverged lock judge its windows against the rates of the acquisition section instead.
 
 Tests
 -----

@@ -508,11 +508,10 @@ with 2,994 beats equal to the model.
 | The reset values do not acquire: `DFE_CTRL` resets to 0 (every state OFF) and `ACQ_CTRL.SEQ_EN` to 0 (`test_dfe_top.py::test_reset_values_256qam[echo_8]` and `[nonminimum_phase]`, expected failures) | The architecture asks that the reset values acquire the target's channels with no host write. No schedule that does has been found, so the reset values stay as they were |
 | `test_dfe_top.py::test_echo_8_symbols_256qam_locks[full]` and its CI run `[ci]` (expected failures) | With the target's settings written by the host, no lock within 30,000 symbols on a -1 dB echo 8 symbols late: the sequencer is in CMA after two restarts |
 | The guard trips in normal HARD tracking and after a short surge (`test_dfe_top.py::test_guard_trip_in_locked` and `test_guard_trip_256qam_in_locked`, expected failures) | After a 400-symbol surge of +4 dB at 16-QAM the guard trips again at every return to ARMED and lock is lost on the MSE. At 256-QAM it trips in normal tracking even at `WIN` 10 and `TRIP` 8, as the guard study of the decision-feedback page predicts, because the clamp count does not separate error propagation from normal operation. Reacquisition after a held guard took 29,747 symbols and three restarts, against 9,248 for the first lock |
-| Lock lost at 4096-QAM with HARD feedback (`test_dfe_top.py::test_order_switch_with_feedback` and `test_order_switch_4096_qpsk_and_back`, expected failures) | Both polarizations lose lock on the MSE 3,200 and 4,200 symbols after the transmitter switches to 4096-QAM behind a -14 dB echo at 42 dB, in the RTL and the model alike. The tests commit only the order and the thresholds and keep the QPSK front-end loop settings, with which the chain reaches only 27.5 to 33.6 dB at 4096-QAM. The bit-true model run on the recorded input samples with the front-end tracking values committed with the order holds lock to the end, with H 0.2 dB inside the threshold. The feedback taps were never in place in these runs (`|b[5]|` 0.006), because the linear equalizer takes the echo while the section is OFF, so an order switch with the feedback taps in place is not shown |
+| Lock lost at 4096-QAM with HARD feedback (`test_dfe_top.py::test_order_switch_with_feedback[up_and_down]` and `[round_trip]`, expected failures) | Both polarizations lose lock on the MSE 3,200 and 4,200 symbols after the transmitter switches to 4096-QAM behind a -14 dB echo at 42 dB, in the RTL and the model alike. The tests commit only the order and the thresholds and keep the QPSK front-end loop settings, with which the chain reaches only 27.5 to 33.6 dB at 4096-QAM. The bit-true model run on the recorded input samples with the front-end tracking values committed with the order holds lock to the end, with H 0.2 dB inside the threshold. The feedback taps were never in place in these runs (`|b[5]|` 0.006), because the linear equalizer takes the echo while the section is OFF, so an order switch with the feedback taps in place is not shown |
 | The nonminimum-phase hand-over of design review D1 is not built | The float chain has not shown a schedule that passes with it. The nonminimum-phase echo ends the float blind schedule at 9.0 dB |
-| Dense orders decided wrong at 40 dB with fixed taps (`test_top.py::test_every_order_dense_decisions[large]`, expected failure) | Against the transmitted symbols, 3.7 % and 54 % of the 1024-QAM decisions are wrong on H and V (MER against the decisions 33.46 and 29.64 dB) and 45 % and 82 % of the 4096-QAM decisions (35.70 and 34.79 dB). Every beat is bit-exact, and the floating-point chain gives the same MERs, so the cause is in the algorithm and not in the RTL. It was not looked into. The MER against the decisions does not show it, because the slicer hides the errors that cross a decision boundary. `test_every_order` judges QPSK to 256-QAM only, and the small build passes at 1024-QAM (5.6 %) |
 | `test_accuracy_top.py::test_small_1024_mer` (expected failure) | With every beat bit-exact, the MER against the transmitted symbols is 33.37 dB, 1.5 dB below the 34.87 dB Wiener bound of the 32-tap equalizer on the run, and the test plan allows 1 dB. The case runs with fixed matched taps rather than the Wiener taps, which is a likely part of the gap, not measured |
-| The judge rates of the dense orders rest on few runs | The rate of 0.15 at 1024-QAM is about three times the 5.6 % of the small build's run in `test_every_order_dense_decisions`. The rate of 0.5 at 4096-QAM is 2.5 times the 20 % of Gaussian noise at 35.5 dB, the lowest bit-true MER of a 4096-QAM test (`test_4096_accuracy`), and the highest rate measured in a passing run is 8.1 % (`test_bring_up_from_qpsk[4096qam]`, H). 256-QAM stays at 0.5. A locked stretch shorter than 256 beats is aligned together with the beats before it, locked or not, so a short correct lock right after a misconverged stretch can be judged false |
+| The decision judge sees only decisions that disagree with the slicer input | The top-level decision judge holds the errors within 1.25 times the Gaussian symbol error rate at the MER against the transmitted symbols (verification plan, section Decision judge). A fault that moves the slicer input itself, such as a lock on the wrong polarization, lowers that MER with the errors and passes, so the lock windows of the acquisition, idle and power tests keep the fixed rates per order (0.15 at 1024-QAM and 0.5 at 4096-QAM rest on few runs). At 4096-QAM a one-level slip of the outermost levels is caught in 3,600 symbols only above an MER of about 36.7 dB. A locked stretch shorter than 256 beats is aligned together with the beats before it, locked or not, so a short correct lock right after a misconverged stretch can be judged false |
 | The raw DD detector false-locks more often at 4096-QAM with the loop delay of 8 symbols | In the carrier unit's phase-noise case the model gives 40.3/25.1, 40.4/33.9 and 32.5/37.1 dB on three seeds without `DD_WEIGHT`. The case now runs with `DD_WEIGHT` set (40.10/40.05 dB in the RTL) |
 | The CMA error multiply of `hd_dfe_err` takes the whole sample and splits it inside the function | Passing the 8-bit halves as arguments gave a sign-extended low half in the small-build simulation (Verilator 5.052). Other places that pass a slice into a function and zero-extend it there have not been searched |
 | `hd_dfe` was synthesized on the sources before the CMA source moved | `make synth UNIT=hd_dfe` gives 222,211 cells and +58.9 ps with the leak shift fix and the CMA multiply of this release. The CMA source then added the section output to the ports of `hd_dfe`, and the unit was not synthesized again |
