@@ -585,8 +585,9 @@ decision judge (see `Decision judge`_).
        the nonminimum-phase echo 3 symbols late at +1 dB. Only ``ORDER`` and the data of both tap
        stores are written before the start. After ``CTRL.START`` the host only reads. 20,000
        symbols, and 60,000 in ``test_reset_values_256qam_full`` (slow)
-     - Beats bit-exact for the whole run. The locked decisions of every polarization that locks pass
-       the decision judge from its first locked beat on, and then both must have locked. Expected to fail while the reset values do not acquire at 256-QAM
+     - Beats bit-exact for the whole run. Every polarization that locks has no false lock window, its
+       locked decisions pass the decision judge from its first locked beat on, and then both must
+       have locked. Expected to fail while the reset values do not acquire at 256-QAM
    * - ``test_echo_8_symbols_256qam_locks``
      - The echo 8 symbols late with the settings of the acquisition target and the blind schedule
        of the section (SOFT in CMA, HARD in SAG, DD and tracking, guard at ``WIN`` 10 and ``TRIP``

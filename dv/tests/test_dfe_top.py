@@ -625,7 +625,10 @@ def reset_value_run(name, echoes, nsym):
     top.compare(result, beats, f"{name} beats from the reset values", require=nsym - 1000)
 
     # Judge every polarization that locked before asking for both, so a false lock is never hidden
-    # behind the expected miss
+    # behind the expected miss. The lock windows are judged at the acquisition rate too, because the
+    # decision judge passes a lock on the wrong polarization.
+    verdicts = acq_top.judge_locks(records, 3)
+    assert all(v["false_windows"] == 0 for v in verdicts), "lock declared on a misconverged equalizer"
     first_locks = [acq_top.lock_counts(pol_beats) for pol_beats in beats]
     locked = [pol for pol, count in enumerate(first_locks) if count is not None]
     for pol in locked:

@@ -132,7 +132,8 @@ TRACK_FIELDS = ("agc_step_track", "agc_win_track", "iq_step_track", "dc_shift_tr
 
 def front_track_word(front):
     """FRONT_TRACK from the tracking fields of cfg.front, the model's defaults for the missing ones."""
-    return sum((front.get(name, front_model.DEFAULT_CFG[name]) & 15) << (4 * k) for k, name in enumerate(TRACK_FIELDS))
+    values = [front.get(name, front_model.DEFAULT_CFG[name]) & 15 for name in TRACK_FIELDS]
+    return sum(value << (4 * k) for k, value in enumerate(values))
 
 
 def step_word(step):
