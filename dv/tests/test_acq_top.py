@@ -34,10 +34,9 @@ SCENARIO_ACQ = {"seq_en": 1, "auto_retry": 1, "max_restarts": 8, "metric_win": 1
                 "loss_windows": 3, "t_settle": 1000, "t_whiten": 1, "t_cma": 20000, "t_sag": 10000, "t_dd": 10000,
                 "t_holdoff": 1000}
 
-# Decision error rate above which a lock counts as false, per order, QPSK to 256-QAM at Es/N0 30 dB and
-# 1024- and 4096-QAM at 40 and 42 dB. The dense rates are 2.5 to 3 times the decision error rate of a
-# correct run of the bit-true model in the tests: 5.6 % at 1024-QAM (small build at 40 dB), and at
-# 4096-QAM 20 %, the rate of Gaussian noise at the lowest MER of 35.5 dB.
+# Decision error rate above which a lock window counts as false, per order, QPSK to 256-QAM at Es/N0
+# 30 dB and 1024- and 4096-QAM at 40 and 42 dB. The rates tell a misconverged lock from a noisy correct
+# one, which the decision judge of test_top cannot, and the dense ones rest on few runs.
 JUDGE_RATE = {0: 0.01, 1: 0.01, 2: 0.1, 3: 0.5, 4: 0.15, 5: 0.5}
 IID_LOCK_LIMIT = 200_000
 
