@@ -106,7 +106,7 @@ both polarizations, 3,594 judged symbols each), the errors were 0.87 to 1.09 tim
 count. The 1024-QAM runs have 0 to 15 errors, where the binomial allowance decides. With the
 outermost level of each axis pulled in by one level in the same decisions, the errors rise 1.29 to
 2.29 times at 4096-QAM, and 12 of the 16 runs fail. The four that pass lie at an MER of 36.5 to
-36.8 dB, where the slip adds only 30 to 45 % to the errors of the noise. At 1024-QAM every slipped
+36.8 dB, where the slip adds only 37 to 51 % to the errors of the noise. At 1024-QAM every slipped
 run fails. ``test_judge_fails_gain_slip`` runs seed 1, in which both polarizations fail with the slip
 (456 and 438 errors against upper bounds of 349 and 360) and pass without it.
 
@@ -362,9 +362,9 @@ two ways:
   3 errors. Symbols that the transmitter sent at another order are left out of the alignment and
   count as errors, so a run with an order switch is judged one order at a time.
 
-The lock windows of the acquisition, idle and power tests are judged at these rates, because most of
-their beats lie beyond the stretch that the model runs, and the decision judge alone passes a lock on
-the wrong polarization (see `Decision judge`_). The judge rate is 0.01 for QPSK and 16-QAM, 0.1 for
+The acquisition, decision-feedback, idle and power tests judge their locked beats for a false lock at
+these rates, because most of those beats lie beyond the stretch that the model runs, and the decision
+judge alone passes a lock on the wrong polarization (see `Decision judge`_). The judge rate is 0.01 for QPSK and 16-QAM, 0.1 for
 64-QAM and 0.5 for 256-QAM. The higher rates
 leave room for the decision errors of a correct lock at 30 dB Es/N0, where the bit-true chain
 reaches an MSE of about 0.5 % of the symbol energy (23 dB), which gives 256-QAM a symbol error rate
