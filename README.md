@@ -511,7 +511,7 @@ with 2,994 beats equal to the model.
 | Lock lost at 4096-QAM with HARD feedback (`test_dfe_top.py::test_order_switch_with_feedback[up_and_down]` and `[round_trip]`, expected failures) | Both polarizations lose lock on the MSE 3,200 and 4,200 symbols after the transmitter switches to 4096-QAM behind a -14 dB echo at 42 dB, in the RTL and the model alike. The tests commit only the order and the thresholds and keep the QPSK front-end loop settings, with which the chain reaches only 27.5 to 33.6 dB at 4096-QAM. The bit-true model run on the recorded input samples with the front-end tracking values committed with the order holds lock to the end, with H 0.2 dB inside the threshold. The feedback taps were never in place in these runs (`|b[5]|` 0.006), because the linear equalizer takes the echo while the section is OFF, so an order switch with the feedback taps in place is not shown |
 | The nonminimum-phase hand-over of design review D1 is not built | The float chain has not shown a schedule that passes with it. The nonminimum-phase echo ends the float blind schedule at 9.0 dB |
 | `test_accuracy_top.py::test_small_1024_mer` (expected failure) | With every beat bit-exact, the MER against the transmitted symbols is 33.37 dB, 1.5 dB below the 34.87 dB Wiener bound of the 32-tap equalizer on the run, and the test plan allows 1 dB. The case runs with fixed matched taps rather than the Wiener taps, which is a likely part of the gap, not measured |
-| The decision judge sees only decisions that disagree with the slicer input | The top-level decision judge holds the errors within 1.25 times the Gaussian symbol error rate at the MER against the transmitted symbols (verification plan, section Decision judge). A fault that moves the slicer input itself, such as a lock on the wrong polarization, lowers that MER with the errors and passes, so the lock windows of the acquisition, idle and power tests keep the fixed rates per order (0.15 at 1024-QAM and 0.5 at 4096-QAM rest on few runs). At 4096-QAM a one-level slip of the outermost levels is caught in 3,600 symbols only above an MER of about 36.7 dB. A locked stretch shorter than 256 beats is aligned together with the beats before it, locked or not, so a short correct lock right after a misconverged stretch can be judged false |
+| The decision judge sees only decisions that disagree with the slicer input | The top-level decision judge holds the errors within 1.25 times the Gaussian symbol error rate at the MER against the transmitted symbols (verification plan, section Decision judge). A fault that moves the slicer input itself, such as a lock on the wrong polarization, lowers that MER with the errors and passes, so the lock windows of the acquisition, idle and power tests keep the fixed rates per order (0.15 at 1024-QAM and 0.5 at 4096-QAM rest on few runs). At 4096-QAM a one-level slip of the outermost levels passed in 4 of 16 model runs of 3,594 symbols, all at an MER of 36.5 to 36.8 dB. A locked stretch shorter than 256 beats is aligned together with the beats before it, locked or not, so a short correct lock right after a misconverged stretch can be judged false |
 | The raw DD detector false-locks more often at 4096-QAM with the loop delay of 8 symbols | In the carrier unit's phase-noise case the model gives 40.3/25.1, 40.4/33.9 and 32.5/37.1 dB on three seeds without `DD_WEIGHT`. The case now runs with `DD_WEIGHT` set (40.10/40.05 dB in the RTL) |
 | The CMA error multiply of `hd_dfe_err` takes the whole sample and splits it inside the function | Passing the 8-bit halves as arguments gave a sign-extended low half in the small-build simulation (Verilator 5.052). Other places that pass a slice into a function and zero-extend it there have not been searched |
 | `hd_dfe` was synthesized on the sources before the CMA source moved | `make synth UNIT=hd_dfe` gives 222,211 cells and +58.9 ps with the leak shift fix and the CMA multiply of this release. The CMA source then added the section output to the ports of `hd_dfe`, and the unit was not synthesized again |
