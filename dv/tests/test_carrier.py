@@ -765,3 +765,211 @@ def test_carrier_dd_weight_commits():
         report(f"[carrier] dd weight commit at {at}: order {commits[at]['slicer']['order']}, "
                f"dd_weight {commits[at]['carrier']['dd_weight']}")
     assert compare("dd weight commits", seen, want, records, detector=True) == 0
+
+
+# ---------------------------------------------------------------------------
+# Fourth-power frequency estimator
+
+LADDER = [(3, 6), (6, 5), (9, 3)]
+FE_FIELDS = 7
+
+
+def slow_gaps(count, rng):
+    """Idle gaps in stretches of 150 symbols that alternate between the highest rate and slow rates."""
+    gaps = np.zeros(count, np.int64)
+    for first in range(0, count, 150):
+        stretch = gaps[first:first + 150]
+        if (first // 150) % 2 == 0:
+            stretch[:] = rng.choice([3, 3, 3, 4], size=stretch.size)
+        else:
+            stretch[:] = rng.choice([5, 9, 17, 40, 75], size=stretch.size)
+    return gaps
+
+
+def fe_make_records(y_re, y_im, reset_cfg, commits, gaps, ctls, restarts=(), keeps=None):
+    """Stimulus records with the estimator control of each slot and the keep flags of its restart.
+
+    A record carries the restart pulse of its slot, which restarts the next symbol, so the keep
+    flags of a restart at r go into record r - 1.
+    """
+    npol, count = y_re.shape
+    restarts = set(int(r) for r in restarts)
+    keeps = dict(keeps or {})
+    committed = cfg_fields(reset_cfg["carrier"], reset_cfg["slicer"])
+    records = [[0, 0] + committed + [0, 0] + [0] * (2 * npol) + [0] * (FE_FIELDS + npol)]
+    for n in range(count):
+        tag = 0
+        if n in commits:
+            committed = cfg_fields(commits[n]["carrier"], commits[n]["slicer"])
+            tag = 1
+        data = []
+        for p in range(npol):
+            data += [int(y_re[p, n]), int(y_im[p, n])]
+        restart = n + 1 in restarts
+        keep = [int(v) for v in keeps.get(n + 1, (0,) * npol)][:npol] if restart else [0] * npol
+        records.append([int(gaps[n]), tag] + committed + [0, int(restart)] + data
+                       + [int(v) for v in carrier_model._as_ctl(ctls[n])] + keep)
+    return records
+
+
+def fe_simulate(build, case, records):
+    """Run the testbench and add the estimator clamp and estimate of every symbol to the results."""
+    seen = simulate(build, case, records)
+    npol = get_build(build).npol
+    count = len(records) - 1
+    seen["sat_fe"] = np.full((npol, count), -1, np.int64)
+    seen["delta"] = np.full((npol, count), -1 << 40, np.int64)
+    dump = simrun.BUILD / f"carrier2_{build}" / "cases" / f"{case}.dump"
+    for line in dump.read_text().splitlines():
+        f = line.split()
+        if f[0] == "X":
+            seen["sat_fe"][int(f[2]), int(f[1])] = int(f[3])
+        elif f[0] == "D":
+            seen["delta"][int(f[2]), int(f[1])] = int(f[3])
+    return seen
+
+
+def fe_expected(build, records, reset_cfg, commits, ctls, restarts=(), keeps=None):
+    npol = get_build(build).npol
+    count = len(records) - 1
+    data = np.array([rec[DATA_AT:DATA_AT + 2 * npol] for rec in records[1:]], np.int64).reshape(count, npol, 2)
+    want = carrier_model.run(data[:, :, 0].T, data[:, :, 1].T, reset_cfg, commits=commits, build=build,
+                             restarts=list(restarts), restart_keep=keeps, fe_ctl=ctls)
+    _, _, want["sat_err"] = derotate(want["e_re"], want["e_im"], want["phi"])
+    return want
+
+
+def fe_compare(tag, seen, want, records):
+    failures = compare(tag, seen, want, records)
+    for key in ("sat_fe", "delta"):
+        expect = np.asarray(want[key]).astype(np.int64)
+        bad = np.argwhere(seen[key] != expect)
+        if bad.size:
+            failures += 1
+            idx = tuple(bad[0])
+            report(f"[carrier] {tag}: {key} differs in {len(bad)} places, first at {idx}: "
+                   f"input {records[idx[1] + 1]}, expected {expect[idx]}, seen {seen[key][idx]}")
+        else:
+            report(f"[carrier] {tag}: {key} matches ({expect.size} values)")
+    return failures
+
+
+def fe_streams(build, order, offsets, count, esn0, rng):
+    npol = get_build(build).npol
+    tx = np.stack([symbols(order, count, rng) for _ in range(npol)])
+    amplitude = np.sqrt(np.mean(np.abs(tx) ** 2) / 2) / 10 ** (esn0 / 20)
+    y_re, y_im = np.zeros((npol, count), np.int64), np.zeros((npol, count), np.int64)
+    for p in range(npol):
+        y_re[p], y_im[p] = impair(tx[p], 0.4 + 2 * np.pi * offsets[p] * np.arange(count), amplitude, rng)
+    return tx, y_re, y_im
+
+
+@pytest.mark.parametrize("order", [0, 3])
+def test_carrier_fe_ladder(order):
+    """Three estimator stages pull +1% and -1% of the symbol rate in, at fast and slow symbol rates.
+
+    The slots are quiet from the first symbol to the last load, as the sequencer sends them, and
+    the DD loop takes over after it. After the (9, 3) stage the residual must lie well inside the
+    quarter of its pull-in range, 2^(22 - 9) / 4 phase units per symbol.
+    """
+    build = "large"
+    rng = np.random.default_rng(61 + order)
+    offsets = (0.01, -0.01)
+    lead, tail = 24, 600
+    ctls, loads = carrier_model.fe_ladder(LADDER, lead, lead + 1)
+    count = loads[-1] + tail
+    ctls, loads = carrier_model.fe_ladder(LADDER, lead, count)
+    ctls = [carrier_model.FeCtl(quiet=1) if n < lead else ctl for n, ctl in enumerate(ctls)]
+    reset_cfg = {"carrier": TRACK, "slicer": {"order": order, "llr_scale": SCALES}}
+    tx, y_re, y_im = fe_streams(build, order, offsets, count, 30.0, rng)
+    records = fe_make_records(y_re, y_im, reset_cfg, {}, slow_gaps(count, rng), ctls)
+    seen = fe_simulate(build, f"fe_ladder_{order}", records)
+    want = fe_expected(build, records, reset_cfg, {}, ctls)
+    failures = fe_compare(f"fe ladder order {order}", seen, want, records)
+
+    for p, offset in enumerate(offsets):
+        target = -offset * PHASE_TURN
+        steps = [int(want["freq"][p, load]) for load in loads]
+        report(f"[carrier] fe ladder order {order} pol {p}: frequency after each load {steps}, "
+               f"target {target:.0f}, {int(want['sat_fe'][p].sum())} clamps")
+        assert abs(steps[-1] - target) < (1 << 13) / 4
+        tracked = seen["freq"][p, count - 200:]
+        report(f"[carrier] fe ladder order {order} pol {p}: DD integrator {tracked.mean():.0f} "
+               f"+- {tracked.std():.0f}")
+    assert failures == 0
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_carrier_fe_loads_and_restarts(build):
+    """Loads while DD runs, quiet toggled, loads under freeze and an open loop, restarts with keep."""
+    rng = np.random.default_rng(67)
+    npol = get_build(build).npol
+    count = 1900
+    order = 0
+    offsets = (6e-4, -4e-4)[:npol]
+    base_cfg = dict(TRACK, freq_init=500)
+    slicer_cfg = {"order": order, "llr_scale": SCALES}
+    reset_cfg = {"carrier": base_cfg, "slicer": slicer_cfg}
+    commits = {455: {"carrier": dict(base_cfg, freeze=1), "slicer": slicer_cfg},
+               470: {"carrier": base_cfg, "slicer": slicer_cfg},
+               495: {"carrier": dict(base_cfg, loop_en=0), "slicer": slicer_cfg},
+               505: {"carrier": base_cfg, "slicer": slicer_cfg}}
+
+    # Stages, quiet stretches and loads
+    ctls = [carrier_model.FE_IDLE] * count
+
+    def stage(first, b, n_exp, quiet=0):
+        run, _ = carrier_model.fe_ladder([(b, n_exp)], first, count)
+        for n in range(first, first + (1 << (b + n_exp))):
+            ctls[n] = run[n]._replace(quiet=quiet)
+
+    def mark(n, **fields):
+        ctls[n] = ctls[n]._replace(**fields)
+
+    stage(100, 4, 3)
+    mark(243, load=1)
+    stage(320, 5, 2)
+    for n in range(300, 420):
+        mark(n, quiet=1)
+    for n in (463, 500, 520):
+        mark(n, load=1)
+    stage(600, 3, 4, quiet=1)
+    for n in (743, 900, 1000, 1100):
+        mark(n, load=1)
+    stage(1200, 6, 2)
+    for n in range(1200, 1500):
+        mark(n, quiet=int((n // 37) % 2 == 0))
+    mark(1471, load=1)
+    stage(1520, 2, 3)
+    mark(1567, load=1)
+
+    # Restarts with every keep pattern, after the last load because the specification leaves open
+    # what a restart does to the estimator
+    keeps = {1600: (1, 0), 1650: (0, 1), 1700: (1, 1), 1750: (0, 0), 1800: (1, 0)}
+    keeps = {r: flags[:npol] for r, flags in keeps.items()}
+    restarts = sorted(keeps)
+
+    tx, y_re, y_im = fe_streams(build, order, offsets, count, 30.0, rng)
+    # Symbols far above the mean energy clamp the fourth power inside a stage
+    y_re[:, [130, 131, 140]] = 30000
+    y_im[:, [130, 131, 140]] = 200
+    records = fe_make_records(y_re, y_im, reset_cfg, commits, slow_gaps(count, rng), ctls, restarts, keeps)
+    seen = fe_simulate(build, f"fe_loads_{build}", records)
+    want = fe_expected(build, records, reset_cfg, commits, ctls, restarts, keeps)
+    failures = fe_compare(f"fe loads {build}", seen, want, records)
+
+    # Check the model's own view of the cases
+    freq = want["freq"]
+    delta = want["delta"]
+    for n in (243, 463, 500, 520, 743, 1471):
+        report(f"[carrier] fe loads {build}: load at {n}, delta {delta[:, n - 1].tolist()}, "
+               f"frequency {freq[:, n - 1].tolist()} -> {freq[:, n].tolist()}")
+    assert np.all(freq[:, 463] == freq[:, 462]) and np.all(freq[:, 500] == freq[:, 499])
+    assert np.all(delta[:, 463] == delta[:, 520]) and np.all(delta[:, 520] != 0)
+    for r, flags in keeps.items():
+        report(f"[carrier] fe loads {build}: restart at {r} keep {list(flags)}, frequency "
+               f"{freq[:, r - 1].tolist()} -> {freq[:, r].tolist()}")
+        for p, keep in enumerate(flags):
+            assert freq[p, r] == (freq[p, r - 1] if keep else 500)
+    assert np.all(want["sat_fe"][:, [130, 131, 140]]) and np.all(want["sat_fe"][:, 147])
+    assert failures == 0
