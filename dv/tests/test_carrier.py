@@ -882,7 +882,11 @@ def test_carrier_fe_ladder(order):
     ctls = [carrier_model.FeCtl(quiet=1) if n < lead else ctl for n, ctl in enumerate(ctls)]
     reset_cfg = {"carrier": TRACK, "slicer": {"order": order, "llr_scale": SCALES}}
     tx, y_re, y_im = fe_streams(build, order, offsets, count, 30.0, rng)
-    records = fe_make_records(y_re, y_im, reset_cfg, {}, slow_gaps(count, rng), ctls)
+    # Run every gap from a stage end to its load at the highest symbol rate
+    gaps = slow_gaps(count, rng)
+    for load in loads:
+        gaps[load - carrier_model.FE_GAP: load + 1] = 3
+    records = fe_make_records(y_re, y_im, reset_cfg, {}, gaps, ctls)
     seen = fe_simulate(build, f"fe_ladder_{order}", records)
     want = fe_expected(build, records, reset_cfg, {}, ctls)
     failures = fe_compare(f"fe ladder order {order}", seen, want, records)
