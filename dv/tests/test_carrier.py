@@ -977,3 +977,34 @@ def test_carrier_fe_loads_and_restarts(build):
             assert freq[p, r] == (freq[p, r - 1] if keep else 500)
     assert np.all(want["sat_fe"][:, [130, 131, 140]]) and np.all(want["sat_fe"][:, 147])
     assert failures == 0
+
+
+def test_carrier_fe_edge_stages():
+    """Stages of single-symbol blocks, of one block and of long blocks, and a residual that aliases.
+
+    The (6, 5) stage comes first, so 4 w 2^6 of the +40000 residual lies beyond half a turn and
+    the stage returns w - 2^16, which the (0, 4) stage after it takes out. A stage of one block
+    returns zero.
+    """
+    build = "large"
+    rng = np.random.default_rng(71)
+    offsets = (40000 / PHASE_TURN, -3000 / PHASE_TURN)
+    stages = [(6, 5), (0, 4), (5, 0), (11, 1)]
+    lead, tail = 20, 120
+    _, loads = carrier_model.fe_ladder(stages, lead, lead + 1)
+    count = loads[-1] + tail
+    ctls, loads = carrier_model.fe_ladder(stages, lead, count)
+    ctls = [carrier_model.FeCtl(quiet=1) if n < lead else ctl for n, ctl in enumerate(ctls)]
+    reset_cfg = {"carrier": TRACK, "slicer": {"order": 0, "llr_scale": SCALES}}
+    tx, y_re, y_im = fe_streams(build, 0, offsets, count, 40.0, rng)
+    records = fe_make_records(y_re, y_im, reset_cfg, {}, slow_gaps(count, rng), ctls)
+    seen = fe_simulate(build, "fe_edge_stages", records)
+    want = fe_expected(build, records, reset_cfg, {}, ctls)
+    failures = fe_compare("fe edge stages", seen, want, records)
+
+    deltas = want["delta"][:, loads].tolist()
+    report(f"[carrier] fe edge stages: loads at {loads}, deltas {deltas}, final frequency "
+           f"{want['freq'][:, -1].tolist()}")
+    assert abs(deltas[0][0] - (40000 - (1 << 16))) < 400 and abs(deltas[1][0] + 3000) < 400
+    assert deltas[0][2] == 0 and deltas[1][2] == 0
+    assert failures == 0
