@@ -298,16 +298,15 @@ class Estimator:
         self.product = (0, 0)
         self.previous = (0, 0)
         self.delta = 0
-        self.angle = 0
 
     def step(self, z_re, z_im, ctl):
         """Take the rotator output of a symbol under its control word, return the clamp flag."""
-        self.angle = None
         if not ctl.acc:
             self.open = False
             return False
 
-        # Add the fourth power to the block, which starts from zero
+        # Add the fourth power to the block. A block starts at a symbol with acc that follows a
+        # block_end or a symbol without acc, so a stage cut short leaves nothing behind.
         u_re, u_im, clamped = fe_fourth_power(z_re, z_im)
         start_re, start_im = self.block if self.open else (0, 0)
         self.block = (start_re + u_re, start_im + u_im)
@@ -328,8 +327,7 @@ class Estimator:
 
         # Find the estimate at the end of the stage
         if ctl.stage_end:
-            self.angle = fe_angle(*self.product)
-            self.delta = fe_delta(self.angle, int(ctl.b))
+            self.delta = fe_delta(fe_angle(*self.product), int(ctl.b))
         return clamped
 
 
@@ -496,8 +494,9 @@ def run(y_re, y_im, cfg, tags=None, commits=None, build="large", fd_mode=None, r
     (slicer error sat16(z - d)), 'pd', 'err_re', 'err_im', 'sat_err' (derotated error and its
     clamp), 'freq' (o_freq after the symbol), 'phase' (o_phase of the symbol), 'phi', 'sat_loop',
     'hit', 'pe', 'fd', 'sat_fd', 'u', 'f' (the queue entry left by the symbol), 'age' (pair distance seen
-    by the symbol, 31 for none), 'sat_fe' (o_sat_fe), 'delta' (estimate held after the symbol); per symbol 'order' and 'llr_scale' (nsym, 6) as used by the slicer, and the
-    slicer results under 'llr' (NPOL, nsym, 12) and 'sat_llr' (NPOL, nsym).
+    by the symbol, 31 for none), 'sat_fe' (o_sat_fe), 'delta' (estimate held after the symbol); per
+    symbol 'order' and 'llr_scale' (nsym, 6) as used by the slicer, and the slicer results under 'llr'
+    (NPOL, nsym, 12) and 'sat_llr' (NPOL, nsym).
     """
     y_re = np.atleast_2d(as_int(y_re))
     y_im = np.atleast_2d(as_int(y_im))
