@@ -16,7 +16,8 @@ RAD = TURN / (2 * math.pi)
 HALF_LSB = math.sqrt(2) / 2
 # Worst CORDIC gain, by which a rounding error of one step can grow in the steps after it
 CORDIC_GAIN = math.prod(math.sqrt(1 + 4.0 ** -i) for i in range(carrier.FE_ITER))
-OPEN = {"loop_en": 1, "freeze": 0, "kp": (0, 0), "ki": (0, 0), "freq_init": 0}
+# The loop is closed with zero gains, so only a load moves the frequency
+ZERO_GAINS = {"loop_en": 1, "freeze": 0, "kp": (0, 0), "ki": (0, 0), "freq_init": 0}
 LEAD = 8
 
 
@@ -41,7 +42,7 @@ def run_stage(order, b, n_exp, w, esn0, seed):
     count = LEAD + (1 << (b + n_exp)) + carrier.FE_GAP + 8
     y_re, y_im = stream(order, count, w, esn0, seed)
     ctls, loads = carrier.fe_ladder([(b, n_exp)], LEAD, count)
-    out = carrier.run(y_re, y_im, {"carrier": OPEN, "slicer": {"order": order}}, build="small", fe_ctl=ctls)
+    out = carrier.run(y_re, y_im, {"carrier": ZERO_GAINS, "slicer": {"order": order}}, build="small", fe_ctl=ctls)
     return out, ctls, loads[0]
 
 
@@ -114,6 +115,12 @@ STAGES = [(3, 6, 134218), (6, 5, 20000), (9, 3, 2500)]
 @pytest.mark.parametrize("esn0", [None, 30.0])
 @pytest.mark.parametrize("order, name", ORDERS)
 def test_fe_stage_estimate(order, name, esn0, b, n_exp, w):
+    """One stage returns the residual of the stream, with the sign that lowers the frequency.
+
+    delta must lie within the arithmetic bound of the same estimator in double precision on the
+    same rotator output, and within that bound plus six standard errors of the pair products of
+    the residual itself.
+    """
     noise = "noise-free" if esn0 is None else f"{esn0:.0f} dB"
     for sign in (1, -1):
         residual = sign * w
@@ -204,7 +211,7 @@ def test_fe_clamps_count():
     # A block of 8 at modulus 12000 clamps its mean but not s
     y_re[LEAD + 40: LEAD + 48], y_im[LEAD + 40: LEAD + 48] = 12000, 0
     ctls, _ = carrier.fe_ladder([(3, 3)], LEAD, count)
-    out = carrier.run(y_re[None], y_im[None], {"carrier": OPEN, "slicer": {"order": 0}}, build="small",
+    out = carrier.run(y_re[None], y_im[None], {"carrier": ZERO_GAINS, "slicer": {"order": 0}}, build="small",
                       fe_ctl=ctls)
     flagged = np.flatnonzero(out["sat_fe"][0]).tolist()
     report(f"[fe] clamp flags at {flagged}")
@@ -225,7 +232,7 @@ def test_fe_one_block_stage_and_delta_hold():
     count = 400
     y_re, y_im = stream(0, count, 3000, None, seed=5)
     ctls, loads = carrier.fe_ladder([(4, 3), (5, 0), (3, 2)], LEAD, count)
-    out = carrier.run(y_re, y_im, {"carrier": OPEN, "slicer": {"order": 0}}, build="small", fe_ctl=ctls)
+    out = carrier.run(y_re, y_im, {"carrier": ZERO_GAINS, "slicer": {"order": 0}}, build="small", fe_ctl=ctls)
     deltas = out["delta"][0]
     first = int(deltas[loads[0]])
     report(f"[fe] ladder loads at {loads}, deltas {first}, {int(deltas[loads[1]])}, {int(deltas[loads[2]])}")
@@ -243,7 +250,7 @@ def test_fe_load_needs_closed_loop():
     y_re, y_im = stream(0, count, 5000, None, seed=9)
     ctls, loads = carrier.fe_ladder([(3, 3)], LEAD, count)
     for loop_en, freeze, moved in ((1, 0, True), (0, 0, False), (1, 1, False)):
-        cfg = dict(OPEN, loop_en=loop_en, freeze=freeze, freq_init=-77)
+        cfg = dict(ZERO_GAINS, loop_en=loop_en, freeze=freeze, freq_init=-77)
         out = carrier.run(y_re, y_im, {"carrier": cfg, "slicer": {"order": 0}}, build="small", fe_ctl=ctls)
         delta = int(out["delta"][0, loads[0]])
         want = -77 - delta if moved else -77
@@ -277,3 +284,22 @@ def test_fe_quiet_and_restart_keep():
     assert kept["freq"][1, 200] == 33
     assert np.all(kept["phi"][:, 200] == kept["freq"][:, 200] & 0xFFFFFF), "phase did not start from zero"
     assert np.all(kept["freq"][:, 200: 200 + carrier.D_CAR] == kept["freq"][:, 200:201]), "entries not dropped"
+
+
+@pytest.mark.xfail(strict=True, reason="the default (3, 6) stage leaves 6 of 200 residuals of 256-QAM at "
+                   "30 dB beyond the half turn of the (6, 5) stage after it, largest 63,358")
+def test_fe_default_ladder_first_residual_256():
+    """After the first default stage, 256-QAM at +-1% leaves a residual that the second one takes.
+
+    The (6, 5) stage reads residuals up to 2^(21 - 6) = 32768 phase units per symbol without alias.
+    """
+    limit = 1 << (21 - 6)
+    errors = []
+    for seed in range(200):
+        residual = 167772 if seed % 2 else -167772
+        _, _, delta, _, _, _ = stage_case(3, 3, 6, residual, 30.0, seed=1000 + seed)
+        errors.append(residual - delta)
+    errors = np.abs(errors)
+    report(f"[fe] 256-QAM 30 dB after (3, 6): residual rms {np.sqrt(np.mean(errors ** 2)):.0f}, largest "
+           f"{errors.max()}, {int(np.sum(errors >= limit))} of {errors.size} at or beyond {limit}")
+    assert np.all(errors < limit)
