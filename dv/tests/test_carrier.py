@@ -1008,3 +1008,25 @@ def test_carrier_fe_edge_stages():
     assert abs(deltas[0][0] - (40000 - (1 << 16))) < 400 and abs(deltas[1][0] + 3000) < 400
     assert deltas[0][2] == 0 and deltas[1][2] == 0
     assert failures == 0
+
+
+def test_carrier_fe_load_at_reload():
+    """A load on a tagged symbol that reloads freq_init lowers the new start value by the estimate."""
+    build = "small"
+    rng = np.random.default_rng(73)
+    count = 500
+    slicer_cfg = {"order": 1, "llr_scale": SCALES}
+    reset_cfg = {"carrier": dict(TRACK, freq_init=-200), "slicer": slicer_cfg}
+    ctls, loads = carrier_model.fe_ladder([(5, 3)], 40, count)
+    ctls = [carrier_model.FeCtl(quiet=1) if n < 40 else ctl for n, ctl in enumerate(ctls)]
+    commits = {loads[0]: {"carrier": dict(TRACK, freq_init=1234), "slicer": slicer_cfg}}
+    tx, y_re, y_im = fe_streams(build, 1, (-2e-3,), count, 35.0, rng)
+    records = fe_make_records(y_re, y_im, reset_cfg, commits, slow_gaps(count, rng), ctls)
+    seen = fe_simulate(build, "fe_load_at_reload", records)
+    want = fe_expected(build, records, reset_cfg, commits, ctls)
+    failures = fe_compare("fe load at reload", seen, want, records)
+    delta = int(want["delta"][0, loads[0]])
+    report(f"[carrier] fe load at reload: delta {delta}, frequency {want['freq'][0, loads[0] - 1]} -> "
+           f"{want['freq'][0, loads[0]]}")
+    assert want["freq"][0, loads[0]] == 1234 - delta and delta != 0
+    assert failures == 0
