@@ -134,14 +134,16 @@ module hd_adapt_energy
 
   // Sum the four phases of the bank
   // Every row is non-negative and the bank sum is below 2^37, so no carry-save pair wraps.
-  hd_adapt_csa #(
+  hd_csa #(
       .N_ROW   (3),
       .W       (BANK_W),
       .ROW_MASK({{BANK_W{1'b1}}, {2{BANK_W'({PHASE_W{1'b1}})}}})
   ) u_acc (
-      .i_rows ({sq_first_r ? BANK_W'(0) : acc_r, BANK_W'(sq_sum_r), BANK_W'(sq_carry_r)}),
-      .o_sum  (acc_sum),
-      .o_carry(acc_carry)
+      .i_clk_mid(1'b0),
+      .i_clk_out(1'b0),
+      .i_rows   ({sq_first_r ? BANK_W'(0) : acc_r, BANK_W'(sq_sum_r), BANK_W'(sq_carry_r)}),
+      .o_sum    (acc_sum),
+      .o_carry  (acc_carry)
   );
 
   assign acc_total = acc_sum + acc_carry;

@@ -169,36 +169,42 @@ module hd_adapt_lane
   assign re_rows = pick(i_eps_digits.re_term, sample_t'(i_x.im));
   assign im_rows = pick(i_eps_digits.im_term, sample_t'(i_x.re));
 
-  hd_adapt_csa #(
+  hd_csa #(
       .N_ROW   (N_PICK_ROW),
       .W       (SUM_W),
       .ROW_MASK(PICK_MASK)
   ) u_csa_shared (
-      .i_rows (shared_rows),
-      .o_sum  (shared_sum),
-      .o_carry(shared_carry)
+      .i_clk_mid(1'b0),
+      .i_clk_out(1'b0),
+      .i_rows   (shared_rows),
+      .o_sum    (shared_sum),
+      .o_carry  (shared_carry)
   );
 
-  hd_adapt_csa #(
+  hd_csa #(
       .N_ROW   (N_TERM_ROW),
       .W       (SUM_W),
       .ROW_MASK({PICK_MASK, {2{{SUM_W{1'b1}}}}}),
       .CONSTANT(TERM_CONSTANT)
   ) u_csa_re (
-      .i_rows ({re_rows, shared_sum, shared_carry}),
-      .o_sum  (re_sum),
-      .o_carry(re_carry)
+      .i_clk_mid(1'b0),
+      .i_clk_out(1'b0),
+      .i_rows   ({re_rows, shared_sum, shared_carry}),
+      .o_sum    (re_sum),
+      .o_carry  (re_carry)
   );
 
-  hd_adapt_csa #(
+  hd_csa #(
       .N_ROW   (N_TERM_ROW),
       .W       (SUM_W),
       .ROW_MASK({PICK_MASK, {2{{SUM_W{1'b1}}}}}),
       .CONSTANT(TERM_CONSTANT)
   ) u_csa_im (
-      .i_rows ({im_rows, shared_sum, shared_carry}),
-      .o_sum  (im_sum),
-      .o_carry(im_carry)
+      .i_clk_mid(1'b0),
+      .i_clk_out(1'b0),
+      .i_rows   ({im_rows, shared_sum, shared_carry}),
+      .o_sum    (im_sum),
+      .o_carry  (im_carry)
   );
 
   always_ff @(posedge clk_part) begin

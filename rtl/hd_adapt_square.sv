@@ -49,14 +49,16 @@ module hd_adapt_square #(
     rows[N_ROW-1] = i_offset;
   end
 
-  hd_adapt_csa #(
+  hd_csa #(
       .N_ROW   (N_ROW),
       .W       (SUM_W),
       .ROW_MASK(row_mask())
   ) u_csa (
-      .i_rows (rows),
-      .o_sum  (o_sum),
-      .o_carry(o_carry)
+      .i_clk_mid(1'b0),
+      .i_clk_out(1'b0),
+      .i_rows   (rows),
+      .o_sum    (o_sum),
+      .o_carry  (o_carry)
   );
 
 `ifndef SYNTHESIS

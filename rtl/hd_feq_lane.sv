@@ -145,24 +145,28 @@ module hd_feq_lane
   assign im_rows = interleave(pick(re_digits, w_r.im), pick(im_digits, w_r.re));
 
   // Reduce each part to carry-save form
-  hd_adapt_csa #(
+  hd_csa #(
       .N_ROW   (N_ROW),
       .W       (LANE_W),
       .ROW_MASK(ROW_MASK)
   ) u_csa_re (
-      .i_rows (re_rows),
-      .o_sum  (o_re_sum),
-      .o_carry(o_re_carry)
+      .i_clk_mid(1'b0),
+      .i_clk_out(1'b0),
+      .i_rows   (re_rows),
+      .o_sum    (o_re_sum),
+      .o_carry  (o_re_carry)
   );
 
-  hd_adapt_csa #(
+  hd_csa #(
       .N_ROW   (N_ROW),
       .W       (LANE_W),
       .ROW_MASK(ROW_MASK)
   ) u_csa_im (
-      .i_rows (im_rows),
-      .o_sum  (o_im_sum),
-      .o_carry(o_im_carry)
+      .i_clk_mid(1'b0),
+      .i_clk_out(1'b0),
+      .i_rows   (im_rows),
+      .o_sum    (o_im_sum),
+      .o_carry  (o_im_carry)
   );
 
 `ifndef SYNTHESIS

@@ -4,6 +4,7 @@ rtl/hd_pkg.sv
 rtl/hd_clock_gate.sv
 rtl/hd_ram_sp.sv
 rtl/hd_pipe.sv
+rtl/hd_csa.sv
 rtl/hd_regs_shadow.sv
 rtl/hd_regs_dfe.sv
 rtl/hd_regs_sat.sv
@@ -24,7 +25,6 @@ rtl/hd_timing.sv
 rtl/hd_feq_lane.sv
 rtl/hd_feq_tree.sv
 rtl/hd_feq.sv
-rtl/hd_adapt_csa.sv
 rtl/hd_adapt_square.sv
 rtl/hd_adapt_booth.sv
 rtl/hd_adapt_energy.sv

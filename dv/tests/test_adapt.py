@@ -20,7 +20,7 @@ SOURCES = [
     "rtl/hd_pkg.sv",
     "dv/tb/hd_tb_pkg.sv",
     "rtl/hd_clock_gate.sv",
-    "rtl/hd_adapt_csa.sv",
+    "rtl/hd_csa.sv",
     "rtl/hd_adapt_square.sv",
     "rtl/hd_adapt_booth.sv",
     "rtl/hd_adapt_reflect.sv",

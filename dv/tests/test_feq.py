@@ -19,7 +19,7 @@ BUILDS = {
 SOURCES = [
     "rtl/hd_pkg.sv",
     "rtl/hd_clock_gate.sv",
-    "rtl/hd_adapt_csa.sv",
+    "rtl/hd_csa.sv",
     "rtl/hd_feq_lane.sv",
     "rtl/hd_feq_tree.sv",
     "rtl/hd_feq.sv",
