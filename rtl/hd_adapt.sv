@@ -214,18 +214,21 @@ module hd_adapt
     assign eps_re = ADAPT_FACTOR_W'(read_eps[p].re);
     assign eps_im = ADAPT_FACTOR_W'(read_eps[p].im);
 
-    hd_adapt_booth u_booth_shared (
+    hd_booth u_booth_shared (
         .i_factor(eps_re),
+        .i_valid (1'b1),
         .o_digits(eps_digits[p].shared)
     );
 
-    hd_adapt_booth u_booth_re (
+    hd_booth u_booth_re (
         .i_factor(eps_re + eps_im),
+        .i_valid (1'b1),
         .o_digits(eps_digits[p].re_term)
     );
 
-    hd_adapt_booth u_booth_im (
+    hd_booth u_booth_im (
         .i_factor(eps_im - eps_re),
+        .i_valid (1'b1),
         .o_digits(eps_digits[p].im_term)
     );
   end

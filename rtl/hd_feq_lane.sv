@@ -85,23 +85,21 @@ module hd_feq_lane
 
   // Recode the sample into radix-4 digits
   // A lane that is not valid gets zero digits, so its rows sum to the sign offsets alone.
-  function automatic digits_t recode(smp_t sample, logic valid);
-    digits_t digits;
-    logic [SMP_W:0] bits;
-    bits = {sample, 1'b0};
-    for (int j = 0; j < DIGITS; j++) begin
-      logic high;
-      logic middle;
-      logic low;
-      high = bits[2*j+2];
-      middle = bits[2*j+1];
-      low = bits[2*j];
-      digits[j].neg = high & valid;
-      digits[j].one = (middle ^ low) & valid;
-      digits[j].two = ((high & ~middle & ~low) | (~high & middle & low)) & valid;
-    end
-    return digits;
-  endfunction
+  hd_booth #(
+      .W(SMP_W)
+  ) u_booth_re (
+      .i_factor(x_r.re),
+      .i_valid (op_vld_r),
+      .o_digits(re_digits)
+  );
+
+  hd_booth #(
+      .W(SMP_W)
+  ) u_booth_im (
+      .i_factor(x_r.im),
+      .i_valid (op_vld_r),
+      .o_digits(im_digits)
+  );
 
   // Negate every digit
   function automatic digits_t negate(digits_t digits);
@@ -112,8 +110,6 @@ module hd_feq_lane
     return negated;
   endfunction
 
-  assign re_digits = recode(x_r.re, op_vld_r);
-  assign im_digits = recode(x_r.im, op_vld_r);
   assign im_digits_neg = negate(im_digits);
 
   // Pick the rows of one product

@@ -5,6 +5,7 @@ rtl/hd_clock_gate.sv
 rtl/hd_ram_sp.sv
 rtl/hd_pipe.sv
 rtl/hd_csa.sv
+rtl/hd_booth.sv
 rtl/hd_regs_shadow.sv
 rtl/hd_regs_dfe.sv
 rtl/hd_regs_sat.sv
@@ -26,7 +27,6 @@ rtl/hd_feq_lane.sv
 rtl/hd_feq_tree.sv
 rtl/hd_feq.sv
 rtl/hd_adapt_square.sv
-rtl/hd_adapt_booth.sv
 rtl/hd_adapt_energy.sv
 rtl/hd_adapt_reflect.sv
 rtl/hd_adapt_err.sv

@@ -20,6 +20,7 @@ SOURCES = [
     "rtl/hd_pkg.sv",
     "rtl/hd_clock_gate.sv",
     "rtl/hd_csa.sv",
+    "rtl/hd_booth.sv",
     "rtl/hd_feq_lane.sv",
     "rtl/hd_feq_tree.sv",
     "rtl/hd_feq.sv",
