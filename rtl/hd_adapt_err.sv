@@ -336,8 +336,8 @@ module hd_adapt_err
 
   always_ff @(posedge clk_cma_d) begin
     for (int p = 0; p < NPOL; p++) begin
-      cma_d_r[p][0] <= cma_multiply(c_r.y[p].re, q_c_r[p]);
-      cma_d_r[p][1] <= cma_multiply(c_r.y[p].im, q_c_r[p]);
+      cma_d_r[p][0] <= cma_multiply(c_r.y[p].re, signed'(q_c_r[p]));
+      cma_d_r[p][1] <= cma_multiply(c_r.y[p].im, signed'(q_c_r[p]));
     end
   end
 

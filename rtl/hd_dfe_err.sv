@@ -200,15 +200,12 @@ module hd_dfe_err
 
   assign q_c = Q_W'(power_b_r >>> ADAPT_CMA_Q_SHIFT);
 
-  // Split z inside the function, as the squares do. Passing the 8-bit halves as arguments made
-  // the simulator (Verilator 5.052) sign-extend the low half in the small build.
-  typedef cma_part_t [1:0] cma_pair_t;
-
-  function automatic cma_pair_t cma_multiply(input smp_t value, input logic signed [Q_W-1:0] q);
-    cma_pair_t part;
-    part[0] = CMA_PART_W'($signed(value[SMP_W-1:HALF_W])) * CMA_PART_W'(q);
-    part[1] = CMA_PART_W'($signed({1'b0, value[HALF_W-1:0]})) * CMA_PART_W'(q);
-    return part;
+  // Take each half of z extended to 9 bits at the call
+  // The simulator (Verilator 5.052) sign-extends $signed({1'b0, half}) of a whole 8-bit argument
+  // in an inlined function, so the zero extension of the low half stays out of the function body.
+  function automatic cma_part_t cma_half(input logic signed [HALF_W:0] half,
+                                         input logic signed [Q_W-1:0] q);
+    return CMA_PART_W'(half) * CMA_PART_W'(q);
   endfunction
 
   always_ff @(posedge clk_data[3]) begin
@@ -217,8 +214,10 @@ module hd_dfe_err
   end
 
   always_ff @(posedge clk_cma[3]) begin
-    cma_c_r[0] <= cma_multiply(z_b_r.re, q_c);
-    cma_c_r[1] <= cma_multiply(z_b_r.im, q_c);
+    cma_c_r[0][0] <= cma_half((HALF_W + 1)'(signed'(z_b_r.re[SMP_W-1:HALF_W])), q_c);
+    cma_c_r[0][1] <= cma_half(signed'({1'b0, z_b_r.re[HALF_W-1:0]}), q_c);
+    cma_c_r[1][0] <= cma_half((HALF_W + 1)'(signed'(z_b_r.im[SMP_W-1:HALF_W])), q_c);
+    cma_c_r[1][1] <= cma_half(signed'({1'b0, z_b_r.im[HALF_W-1:0]}), q_c);
   end
 
   // Select the error of the mode

@@ -361,7 +361,7 @@ module hd_slicer
   // LLR signs follow the decisions, magnitudes stay within range
   for (genvar p = 0; p < NPOL; p++) begin : g_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> symbol_ok(
-        o_llr[p], o_order, index_r[p]
+        unsigned'(o_llr[p]), o_order, index_r[p]
     ))
     else $error("hd_slicer: LLR sign or range wrong, pol %0d", p);
 
