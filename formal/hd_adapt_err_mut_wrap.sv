@@ -61,7 +61,7 @@ module hd_adapt_err_mut_wrap
   logic read_valid;
   logic read_update;
   logic read_whiten;
-  eps_t [NPOL-1:0] read_eps;
+  lane_eps_t [NPOL-1:0] read_eps;
   logic [NPOL-1:0] sat;
 
   // Keep the scan enable low, because it opens every stage gate whatever the valid chain says

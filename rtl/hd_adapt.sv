@@ -93,7 +93,7 @@ module hd_adapt
   logic read_valid;
   logic read_update;
   logic read_whiten;
-  eps_t [NPOL-1:0] read_eps;
+  lane_eps_t [NPOL-1:0] read_eps;
   logic update_now;
   logic update_r;
   logic whiten_r;
@@ -103,8 +103,8 @@ module hd_adapt
   slot_set_t set_r;
 
   // Update lane pipeline
-  cplx_t [NPOL-1:0][NBANK-1:0] x_r;
-  logic signed [NPOL-1:0][NBANK-1:0][SMP_W:0] x_diff_r;
+  lane_x_t [NPOL-1:0][NBANK-1:0] x_r;
+  logic signed [NPOL-1:0][NBANK-1:0][ADAPT_LANE_X_W:0] x_diff_r;
   logic s1_vld_r;
   logic [1:0] s1_phase_r;
   logic s2_vld_r;
@@ -265,13 +265,30 @@ module hd_adapt
       .o_clk    (clk_x)
   );
 
+  // Collect the regressor bits below the lane width
+  logic unused_x;
+
+  always_comb begin
+    unused_x = 1'b0;
+    for (int p = 0; p < NPOL; p++) begin
+      for (int bank = 0; bank < NBANK; bank++) begin
+        unused_x ^= ^{i_reg_x[p][bank].re[SMP_W-ADAPT_LANE_X_W-1:0],
+                      i_reg_x[p][bank].im[SMP_W-ADAPT_LANE_X_W-1:0]};
+      end
+    end
+  end
+
+  // Keep the top bits of each regressor part, which rounds it toward minus infinity
   always_ff @(posedge clk_x) begin
     for (int p = 0; p < NPOL; p++) begin
       for (int bank = 0; bank < NBANK; bank++) begin
-        x_diff_r[p][bank] <= (SMP_W + 1)'(i_reg_x[p][bank].re) - (SMP_W + 1)'(i_reg_x[p][bank].im);
+        lane_x_t x;
+        x.re = i_reg_x[p][bank].re[SMP_W-1-:ADAPT_LANE_X_W];
+        x.im = i_reg_x[p][bank].im[SMP_W-1-:ADAPT_LANE_X_W];
+        x_diff_r[p][bank] <= (ADAPT_LANE_X_W + 1)'(x.re) - (ADAPT_LANE_X_W + 1)'(x.im);
+        x_r[p][bank] <= x;
       end
     end
-    x_r <= i_reg_x;
   end
 
   // Lane pipeline control, one phase per cycle

@@ -3,33 +3,33 @@
 module hd_adapt_err
   import hd_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_test_en,
-    input  logic                           i_en,
-    input  step_t                          i_step_whiten,
-    input  step_t                          i_step_cma,
-    input  step_t                          i_step_sag,
-    input  step_t                          i_step_dd,
-    input  step_t                          i_step_track,
-    input  order_t                         i_order,
-    input  eq_mode_e                       i_mode,
-    input  logic                           i_track,
-    input  logic                           i_slot_valid,
-    input  logic     [                1:0] i_slot_phase,
-    input  logic     [ADAPT_CTRL_IDX_W-1:0] i_slot_index,
-    input  logic                           i_y_valid,
-    input  cplx_t    [           NPOL-1:0] i_y,
-    input  logic     [    ADAPT_TAG_W-1:0] i_y_count,
-    input  logic                           i_err_valid,
-    input  cplx_t    [           NPOL-1:0] i_err,
-    input  logic     [    ADAPT_TAG_W-1:0] i_err_count,
-    input  logic     [    ADAPT_TAG_W-1:0] i_read_count,
-    output logic                           o_read_valid,
-    output logic                           o_read_update,
-    output logic                           o_read_whiten,
-    output eps_t     [           NPOL-1:0] o_read_eps,
-    output logic     [           NPOL-1:0] o_sat
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_test_en,
+    input  logic                             i_en,
+    input  step_t                            i_step_whiten,
+    input  step_t                            i_step_cma,
+    input  step_t                            i_step_sag,
+    input  step_t                            i_step_dd,
+    input  step_t                            i_step_track,
+    input  order_t                           i_order,
+    input  eq_mode_e                         i_mode,
+    input  logic                             i_track,
+    input  logic                             i_slot_valid,
+    input  logic      [                 1:0] i_slot_phase,
+    input  logic      [ADAPT_CTRL_IDX_W-1:0] i_slot_index,
+    input  logic                             i_y_valid,
+    input  cplx_t     [            NPOL-1:0] i_y,
+    input  logic      [     ADAPT_TAG_W-1:0] i_y_count,
+    input  logic                             i_err_valid,
+    input  cplx_t     [            NPOL-1:0] i_err,
+    input  logic      [     ADAPT_TAG_W-1:0] i_err_count,
+    input  logic      [     ADAPT_TAG_W-1:0] i_read_count,
+    output logic                             o_read_valid,
+    output logic                             o_read_update,
+    output logic                             o_read_whiten,
+    output lane_eps_t [            NPOL-1:0] o_read_eps,
+    output logic      [            NPOL-1:0] o_sat
 );
 
   localparam int SYM_IDX_W = ADAPT_SYM_IDX_W;
@@ -41,12 +41,12 @@ module hd_adapt_err
   localparam int CMA_PART_W = Q_W + 9;
   localparam int CMA_W = SMP_W + Q_W + 1;
   localparam int T_W = ADAPT_ERR_W + 4;
-  localparam int U_W = ADAPT_EPS_W + 2;
+  localparam int U_W = ADAPT_LANE_EPS_W + 3;
   localparam int WIDE_W = T_W + ADAPT_EPS_GAIN + 1;
   localparam logic signed [U_W-1:0] U_MAX = U_W'(2 ** (U_W - 1) - 1);
   localparam logic signed [U_W-1:0] U_MIN = U_W'(-(2 ** (U_W - 1)));
-  localparam logic signed [U_W-1:0] EPS_MAX = U_W'(2 ** (ADAPT_EPS_W - 1) - 1);
-  localparam logic signed [U_W-1:0] EPS_MIN = U_W'(-(2 ** (ADAPT_EPS_W - 1)));
+  localparam logic signed [U_W-1:0] EPS_MAX = U_W'(2 ** (ADAPT_LANE_EPS_W - 1) - 1);
+  localparam logic signed [U_W-1:0] EPS_MIN = U_W'(-(2 ** (ADAPT_LANE_EPS_W - 1)));
 
   typedef logic signed [ADAPT_ERR_W-1:0] err_t;
   typedef logic signed [T_W-1:0] prod_t;
@@ -73,7 +73,7 @@ module hd_adapt_err
     logic [TAG_W-1:0] tag;
     logic whiten;
     logic update;
-    eps_t [NPOL-1:0] eps;
+    lane_eps_t [NPOL-1:0] eps;
   } entry_t;
 
   typedef struct packed {
@@ -162,7 +162,7 @@ module hd_adapt_err
   logic u_whiten_r;
   logic [ERR_IDX_W-1:0] u_idx_r;
   logic [TAG_W-1:0] u_tag_r;
-  eps_t [NPOL-1:0] eps_new;
+  lane_eps_t [NPOL-1:0] eps_new;
   logic [NPOL-1:0] eps_clip;
   logic [NPOL-1:0] sat_r;
 
@@ -466,7 +466,7 @@ module hd_adapt_err
     t_tag_r <= r_tag_r;
   end
 
-  // Shift t * 2^17 right, keeping one bit below eps for rounding, clamped to 20 bits
+  // Shift t * 2^17 right, keeping two bits below eps for rounding, clamped to 20 bits
   function automatic wide_eps_t shift_clamp(prod_t t, logic [4:0] shift, output logic clip);
     logic signed [WIDE_W-1:0] wide;
     wide = (WIDE_W'(t) <<< (ADAPT_EPS_GAIN + 1)) >>> shift;
@@ -492,17 +492,17 @@ module hd_adapt_err
     u_tag_r <= t_tag_r;
   end
 
-  // Round to eps and saturate
-  function automatic logic signed [ADAPT_EPS_W-1:0] round_eps(wide_eps_t u, output logic clip);
-    logic signed [U_W-1:0] half;
-    half = U_W'(((U_W + 1)'(u) + (U_W + 1)'(1)) >>> 1);
-    clip = (half > EPS_MAX) || (half < EPS_MIN);
-    if (half > EPS_MAX) begin
-      return ADAPT_EPS_W'(EPS_MAX);
-    end else if (half < EPS_MIN) begin
-      return ADAPT_EPS_W'(EPS_MIN);
+  // Round to eps at twice the step of t * 2^16 and saturate
+  function automatic logic signed [ADAPT_LANE_EPS_W-1:0] round_eps(wide_eps_t u, output logic clip);
+    logic signed [U_W-1:0] quarter;
+    quarter = U_W'(((U_W + 1)'(u) + (U_W + 1)'(2)) >>> 2);
+    clip = (quarter > EPS_MAX) || (quarter < EPS_MIN);
+    if (quarter > EPS_MAX) begin
+      return ADAPT_LANE_EPS_W'(EPS_MAX);
+    end else if (quarter < EPS_MIN) begin
+      return ADAPT_LANE_EPS_W'(EPS_MIN);
     end
-    return ADAPT_EPS_W'(half);
+    return ADAPT_LANE_EPS_W'(quarter);
   endfunction
 
   always_comb begin
@@ -556,7 +556,7 @@ module hd_adapt_err
   logic read_valid_r;
   logic read_update_r;
   logic read_whiten_r;
-  eps_t [NPOL-1:0] read_eps_r;
+  lane_eps_t [NPOL-1:0] read_eps_r;
 
   assign read_now   = i_en & i_slot_valid & (i_slot_phase == 2'd3);
   assign read_entry = file_r[i_read_count[ERR_IDX_W-1:0]];

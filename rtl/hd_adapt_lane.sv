@@ -3,38 +3,38 @@
 module hd_adapt_lane
   import hd_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_test_en,
-    input  logic                   i_en,
-    input  lane_op_e               i_op,
-    input  logic        [     1:0] i_phase,
-    input  cplx_t                  i_x,
-    input  logic signed [ SMP_W:0] i_x_diff,
-    input  eps_digits_t            i_eps_digits,
-    input  logic        [     3:0] i_leak_shift,
-    input  logic                   i_init_we,
-    input  ctap_t       [FOLD-1:0] i_init_taps,
-    input  logic                   i_host_we,
-    input  logic        [     1:0] i_host_idx,
-    input  ctap_t                  i_host_data,
-    output ctap_t       [FOLD-1:0] o_taps,
-    output logic                   o_written,
-    output logic                   o_sat
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_test_en,
+    input  logic                           i_en,
+    input  lane_op_e                       i_op,
+    input  logic        [             1:0] i_phase,
+    input  lane_x_t                        i_x,
+    input  logic signed [ADAPT_LANE_X_W:0] i_x_diff,
+    input  eps_digits_t                    i_eps_digits,
+    input  logic        [             3:0] i_leak_shift,
+    input  logic                           i_init_we,
+    input  ctap_t       [        FOLD-1:0] i_init_taps,
+    input  logic                           i_host_we,
+    input  logic        [             1:0] i_host_idx,
+    input  ctap_t                          i_host_data,
+    output ctap_t       [        FOLD-1:0] o_taps,
+    output logic                           o_written,
+    output logic                           o_sat
 );
 
-  localparam int EXTRA_W = TAP_ACC_W - TAP_W;
-  localparam int SAMPLE_W = SMP_W + 1;
+  localparam int EXTRA_W = ADAPT_LANE_ACC_W - TAP_W;
+  localparam int SAMPLE_W = ADAPT_LANE_X_W + 1;
   localparam int PICK_W = SAMPLE_W + 1;
-  localparam int SUM_W = ADAPT_EPS_W + SMP_W + 1;
-  localparam int DELTA_W = SUM_W - ADAPT_PROD_SHIFT;
-  localparam int NEXT_W = TAP_ACC_W + 1;
+  localparam int SUM_W = ADAPT_LANE_EPS_W + ADAPT_LANE_X_W + 1;
+  localparam int DELTA_W = SUM_W - ADAPT_LANE_SHIFT;
+  localparam int NEXT_W = ADAPT_LANE_ACC_W + 1;
   localparam int N_PICK_ROW = ADAPT_DIGITS + 1;
   localparam int N_TERM_ROW = N_PICK_ROW + 2;
-  localparam logic signed [NEXT_W-1:0] ACC_MAX = NEXT_W'(2 ** (TAP_ACC_W - 1) - 1);
-  localparam logic signed [NEXT_W-1:0] ACC_MIN = NEXT_W'(-(2 ** (TAP_ACC_W - 1)));
+  localparam logic signed [NEXT_W-1:0] ACC_MAX = NEXT_W'(2 ** (ADAPT_LANE_ACC_W - 1) - 1);
+  localparam logic signed [NEXT_W-1:0] ACC_MIN = NEXT_W'(-(2 ** (ADAPT_LANE_ACC_W - 1)));
 
-  typedef logic signed [TAP_ACC_W-1:0] acc_t;
+  typedef logic signed [ADAPT_LANE_ACC_W-1:0] acc_t;
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic [N_PICK_ROW-1:0][SUM_W-1:0] pick_rows_t;
@@ -63,7 +63,7 @@ module hd_adapt_lane
   localparam logic [N_PICK_ROW-1:0][SUM_W-1:0] PICK_MASK = pick_mask();
 
   // Offsets of both products of a part and the rounding of the product shift
-  localparam logic [SUM_W-1:0] TERM_CONSTANT = 2 * pick_offset() + SUM_W'(2 ** (ADAPT_PROD_SHIFT - 1));
+  localparam logic [SUM_W-1:0] TERM_CONSTANT = 2 * pick_offset() + SUM_W'(2 ** (ADAPT_LANE_SHIFT - 1));
 
   logic clk_ctl;
   logic clk_part;
@@ -220,8 +220,8 @@ module hd_adapt_lane
     logic signed [SUM_W-1:0] sum_im;
     sum_re = re_sum_r + re_carry_r;
     sum_im = im_sum_r + im_carry_r;
-    delta_re_r <= DELTA_W'(sum_re >>> ADAPT_PROD_SHIFT);
-    delta_im_r <= DELTA_W'(sum_im >>> ADAPT_PROD_SHIFT);
+    delta_re_r <= DELTA_W'(sum_re >>> ADAPT_LANE_SHIFT);
+    delta_im_r <= DELTA_W'(sum_im >>> ADAPT_LANE_SHIFT);
   end
 
   // Leak, subtract and saturate one part
@@ -233,9 +233,9 @@ module hd_adapt_lane
     next = NEXT_W'(value) - leak - NEXT_W'(delta);
     clip = next[NEXT_W-1] != next[NEXT_W-2];
     if (!clip) begin
-      return TAP_ACC_W'(next);
+      return ADAPT_LANE_ACC_W'(next);
     end
-    return next[NEXT_W-1] ? TAP_ACC_W'(ACC_MIN) : TAP_ACC_W'(ACC_MAX);
+    return next[NEXT_W-1] ? ADAPT_LANE_ACC_W'(ACC_MIN) : ADAPT_LANE_ACC_W'(ACC_MAX);
   endfunction
 
   always_comb begin
@@ -279,8 +279,8 @@ module hd_adapt_lane
   // Present the filter view
   always_comb begin
     for (int k = 0; k < FOLD; k++) begin
-      o_taps[k].re = re_r[k][TAP_ACC_W-1:EXTRA_W];
-      o_taps[k].im = im_r[k][TAP_ACC_W-1:EXTRA_W];
+      o_taps[k].re = re_r[k][ADAPT_LANE_ACC_W-1:EXTRA_W];
+      o_taps[k].im = im_r[k][ADAPT_LANE_ACC_W-1:EXTRA_W];
     end
   end
 

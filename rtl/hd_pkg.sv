@@ -385,8 +385,24 @@ package hd_pkg;
     logic signed [ADAPT_EPS_W-1:0] im;
   } eps_t;
 
+  // Update lanes of the equalizer: scaled error, regressor sample and tap accumulator
+  localparam int ADAPT_LANE_EPS_W = 17;
+  localparam int ADAPT_LANE_X_W = 12;
+  localparam int ADAPT_LANE_ACC_W = 26;
+  localparam int ADAPT_LANE_SHIFT = 7;
+
+  typedef struct packed {
+    logic signed [ADAPT_LANE_EPS_W-1:0] re;
+    logic signed [ADAPT_LANE_EPS_W-1:0] im;
+  } lane_eps_t;
+
+  typedef struct packed {
+    logic signed [ADAPT_LANE_X_W-1:0] re;
+    logic signed [ADAPT_LANE_X_W-1:0] im;
+  } lane_x_t;
+
   // Radix-4 digits of the eps factors that the update lanes multiply by
-  localparam int ADAPT_FACTOR_W = ADAPT_EPS_W + 1;
+  localparam int ADAPT_FACTOR_W = ADAPT_LANE_EPS_W + 1;
   localparam int ADAPT_DIGITS = (ADAPT_FACTOR_W + 1) / 2;
 
   typedef struct packed {

@@ -2,6 +2,7 @@
 """Error budget of the chain against the floating-point chain, and the loss budget of the floating-point chain"""
 
 import argparse
+import dataclasses
 import sys
 from multiprocessing import Pool
 from pathlib import Path
@@ -846,16 +847,16 @@ CONVERGE_MARGIN = 1.0
 
 
 def lane_rows():
-    """(label, LaneWidths) of the current widths, every single cut and the combinations."""
-    full = adapt.LaneWidths()
-    rows = [("Current widths", full)]
+    """(label, LaneWidths) of the full-resolution lane, every single cut and the combinations."""
+    full = adapt.LaneWidths(eps=18, data=16, product=27, fraction=adapt.EXTRA_BITS)
+    rows = [("Full-resolution lane", full)]
     for field, label in LANE_FIELDS:
         for cut in LANE_CUTS:
-            rows.append((f"{label} -{cut}", adapt.LaneWidths(**{field: getattr(full, field) - cut})))
+            rows.append((f"{label} -{cut}", dataclasses.replace(full, **{field: getattr(full, field) - cut})))
     for cuts in LANE_COMBINATIONS:
         fields = {field: getattr(full, field) - cut for (field, _), cut in zip(LANE_FIELDS, cuts)}
         names = ", ".join(f"{label.lower()} -{cut}" for (_, label), cut in zip(LANE_FIELDS, cuts) if cut)
-        rows.append((f"Together: {names}", adapt.LaneWidths(**fields)))
+        rows.append((f"Together: {names}", dataclasses.replace(full, **fields)))
     return rows
 
 
@@ -907,7 +908,7 @@ def settle_symbols(blocks, level):
 def lane_table(args):
     """Print the bit-true MER at 4096-QAM and the DD-LMS convergence at 256-QAM for narrower update lanes."""
     seeds = (args.seed, args.seed + 1)
-    rows = [row for row in lane_rows() if row[0] == "Current widths" or args.case in row[0]]
+    rows = [row for row in lane_rows() if row[0] == "Full-resolution lane" or args.case in row[0]]
     step = TRACKING_ADAPT["step_track"] if args.lane_step is None else (1, args.lane_step)
     jobs = [(kind, seed, label, widths, step) for label, widths in rows for kind in ("track", "converge")
             for seed in (seeds if kind == "track" else seeds[:1])]
@@ -916,8 +917,8 @@ def lane_table(args):
     with Pool(args.jobs) as pool:
         results = pool.map(lane_job, jobs, chunksize=1)
     found = {(job[0], job[1], job[2]): result for job, result in zip(jobs, results)}
-    base = [found["track", seed, "Current widths"] for seed in seeds]
-    level = found["converge", seeds[0], "Current widths"][2] - CONVERGE_MARGIN
+    base = [found["track", seed, "Full-resolution lane"] for seed in seeds]
+    level = found["converge", seeds[0], "Full-resolution lane"][2] - CONVERGE_MARGIN
     print(f"| Lane | {' | '.join(f'MER 4096-QAM, seed {seed}' for seed in seeds)} | Loss, mean | "
           f"MER 256-QAM, first {CONVERGE_WINDOW:,} | MER 256-QAM, last third | Symbols to {level:.2f} dB |")
     print(f"|---|{'---|' * len(seeds)}---|---|---|---|")

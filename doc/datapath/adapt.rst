@@ -8,11 +8,11 @@ in phase f of a slot, with one complex multiplier per lane. The large build has 
 the small build 8.
 
 The tap store holds ``NPATH`` paths of ``NTAPS`` taps. Every component (real and imaginary) of a
-tap is a 30-bit two's complement accumulator. The filter sees bits 29 to 12 as an 18-bit Q2.15 tap
-on ``o_taps`` (1.0 = 2^15). The twelve bits below are extra fraction bits, so that small steps do
+tap is a 26-bit two's complement accumulator. The filter sees bits 25 to 8 as an 18-bit Q2.15 tap
+on ``o_taps`` (1.0 = 2^15). The eight bits below are extra fraction bits, so that small steps do
 not stall. A host write or a restart clears the extra bits of every tap it writes. In the formulas
 below ``a`` is an accumulator component in units of its least significant bit (a unit tap is
-2^27).
+2^23).
 
 Interface
 ---------
@@ -173,9 +173,9 @@ of the mode (``step_whiten``, ``step_cma``, ``step_sag`` or ``step_dd``), as com
 n. With mantissa M (0 to 15) and shift s (0 to 31) the scaled error is, per part,
 
     t   = e * M
-    eps = sat18(floor((t * 2^16 + h) / 2^s)),  h = 2^(s-1) for s > 0, h = 0 for s = 0
+    eps = sat17(floor((t * 2^16 + 2^s) / 2^(s+1)))
 
-where sat18 clamps to -131072 and 131071. ``o_sat_err[p]`` is high for one cycle, 4 cycles after the
+where sat17 clamps to -65536 and 65535. ``o_sat_err[p]`` is high for one cycle, 4 cycles after the
 derotated error of the symbol arrives, when either part of eps was clamped. It is evaluated for every
 symbol whose mode is not ``EQ_HOLD``. A mantissa of 0 gives eps = 0, but the slot still counts as an
 update slot and leakage applies.
@@ -193,14 +193,15 @@ Tap update
 ----------
 
 Path q adds into output p = floor(q / 2) and reads input polarization q mod 2. With eps the scaled
-error of output p and x = x_{q mod 2}(n - k/2), each part of tap k of path q is updated as
+error of output p and x = x_{q mod 2}(n - k/2), the lane takes the regressor as
+x' = floor(x / 2^4), the top 12 bits of each part, and updates each part of tap k of path q as
 
-    D.re = floor((eps.re * x.re + eps.im * x.im + 2^7) / 2^8)
-    D.im = floor((eps.im * x.re - eps.re * x.im + 2^7) / 2^8)
+    D.re = floor((eps.re * x'.re + eps.im * x'.im + 2^6) / 2^7)
+    D.im = floor((eps.im * x'.re - eps.re * x'.im + 2^6) / 2^7)
     L    = floor(a / 2^LEAK_SHIFT) if LEAK_SHIFT > 0, otherwise 0
-    a'   = sat30(a - L - D)
+    a'   = sat26(a - L - D)
 
-where sat30 clamps to -2^29 and 2^29 - 1, the 18-bit tap range with all extra fraction bits kept.
+where sat26 clamps to -2^25 and 2^25 - 1, the 18-bit tap range with all extra fraction bits kept.
 This is the gradient step w = w - mu * e * conj(x). ``LEAK_SHIFT`` is ``EQ_CTRL.LEAK_SHIFT`` of slot
 m, and ``LEAK_SHIFT`` = 0 turns leakage off. Leakage is computed on the whole accumulator, real and
 imaginary part separately. ``o_sat[q]`` is high for one cycle, in cycle S + 8, when at least one
@@ -208,46 +209,46 @@ part of one tap of path q was clamped in the slot that started in cycle S.
 
 Each lane forms the two sums inside D from three products instead of four:
 
-    eps.re * x.re + eps.im * x.im = eps.re * (x.re - x.im) + (eps.re + eps.im) * x.im
-    eps.im * x.re - eps.re * x.im = eps.re * (x.re - x.im) + (eps.im - eps.re) * x.re
+    eps.re * x'.re + eps.im * x'.im = eps.re * (x'.re - x'.im) + (eps.re + eps.im) * x'.im
+    eps.im * x'.re - eps.re * x'.im = eps.re * (x'.re - x'.im) + (eps.im - eps.re) * x'.re
 
 The identities are exact, so D is the same for every input. The three factors eps.re,
 eps.re + eps.im and eps.im - eps.re are formed once per output and slot and recoded there into
-radix-4 digits, and x.re - x.im is formed once per polarization and bank. A lane therefore holds
+radix-4 digits, and x'.re - x'.im is formed once per polarization and bank. A lane therefore holds
 only the selection of the partial products, their carry-save tree and the tap arithmetic.
 
 Widths
 ~~~~~~
 
-With eps.re and eps.im between -2^17 and 2^17 - 1 and x.re and x.im between -2^15 and 2^15 - 1,
-each sum inside D lies within plus or minus 2^33 and fits in 35 bits with its rounding constant,
-so D lies between -2^25 and 2^25 and fits in 27 bits. The factors eps.re + eps.im and
-eps.im - eps.re need 19 bits and x.re - x.im needs 17. Leakage moves a toward zero and never past it, so a - L stays in the range of a, and a - L - D
-lies within plus or minus (2^29 + 2^25). It therefore fits in 31 bits before sat30, and a clamp is
-seen as a difference between its two top bits.
+With eps.re and eps.im between -2^16 and 2^16 - 1 and x'.re and x'.im between -2^11 and 2^11 - 1,
+each sum inside D lies within plus or minus 2^28 and fits in 30 bits with its rounding constant,
+so D lies between -2^21 and 2^21 and fits in 23 bits. The factors eps.re + eps.im and
+eps.im - eps.re need 18 bits (9 radix-4 digits) and x'.re - x'.im needs 13. Leakage moves a toward
+zero and never past it, so a - L stays in the range of a, and a - L - D lies within plus or minus
+(2^25 + 2^21). It therefore fits in 27 bits before sat26, and a clamp is seen as a difference
+between its two top bits. The only clamps of the lane are those of eps (counted by ``o_sat_err``)
+and of the taps (counted by ``o_sat``). The regressor is truncated and D is rounded without a
+clamp, because neither can leave its range.
 
-Proposed lane widths
-~~~~~~~~~~~~~~~~~~~~
+Lane widths
+~~~~~~~~~~~
 
-The widths below are proposed and are not yet in the RTL. The RTL, the model's default and every
-figure of the other sections use the widths given above.
-
-The update lanes hold most of the cells of hd_adapt (8,893 cells per lane and 719,465 for the unit in
-the integrated synthesis). Their widths are set by the accuracy at 4096-QAM, where the tracking
-step is smallest. With ``STEP_TRACK`` at mantissa 1 and shift 18 the scaled error is about a quarter
-of the DD error, a few LSB, so its resolution decides the cost of a cut. The regressor and the
-accumulator fraction have bits to spare there. Every cut drops low bits and keeps the range, so the
-clamps of eps and of the taps are unchanged.
+The update lanes hold most of the cells of hd_adapt, so their widths are cut to what the accuracy
+at 4096-QAM needs. There the tracking step is smallest. With ``STEP_TRACK`` at mantissa 1 and
+shift 18 the scaled error is about a quarter of the DD error, a few LSB, so its resolution decides
+the cost of a cut. The regressor and the accumulator fraction have bits to spare there. Every cut
+drops low bits of a full-resolution lane and keeps the range, so the clamps of eps and of the taps
+lie at the same values in tap units.
 
 .. list-table::
    :header-rows: 1
 
    * - Quantity
-     - Current
-     - Proposed
+     - Full-resolution lane
+     - Lane
    * - Scaled error eps
      - 18 bits
-     - 17 bits, LSB of 2 current LSB
+     - 17 bits, LSB of 2 full-resolution LSB
    * - Radix-4 digits per eps factor
      - 10
      - 9
@@ -259,29 +260,22 @@ clamps of eps and of the taps are unchanged.
      - 30 bits
    * - Gradient term D
      - 27 bits
-     - 23 bits
+     - 23 bits, rounded at the accumulator LSB
    * - Tap accumulator
      - 30 bits, 12 extra fraction bits
      - 26 bits, 8 extra fraction bits
 
-In units of the narrower accumulator (one LSB is 2^4 LSB of the current one), with x' the regressor
-taken as floor(x / 2^4), the proposed lane computes
-
-    eps = sat17(floor((t * 2^16 + 2^s) / 2^(s+1)))
-    D.re = floor((eps.re * x'.re + eps.im * x'.im + 2^6) / 2^7)
-    D.im = floor((eps.im * x'.re - eps.re * x'.im + 2^6) / 2^7)
-    a'   = sat26(a - L - D)
-
-where sat17 clamps to -2^16 and 2^16 - 1 and sat26 to -2^25 and 2^25 - 1, and L is the leakage of the
-narrower a. D is rounded at the accumulator LSB. A coarser D gains nothing, because with leakage off
-the bits of a below the LSB of D never change, so it costs the same MER as the same cut of the
-fraction and saves fewer cells.
+D is rounded at the accumulator LSB. A coarser D gains nothing, because with leakage off the bits
+of a below the LSB of D never change, so it costs the same MER as the same cut of the fraction and
+saves fewer cells. The model engine (``LaneWidths`` in ``hd_model.adapt``) takes the widths as
+parameters, with these as its defaults, and keeps the accumulator in units of the full-resolution
+lane with the low bits zero.
 
 The loss was measured with ``scripts/accuracy.py --lane-widths --jobs 2``. It runs the bit-true
 chain of the tracking case (4096-QAM, 42 dB Es/N0, every tracking value, DD-LMS from symbol 12,000,
 MER of H over the last third of 36,000 symbols) on seeds 3 and 4, with one width cut at a time and
-then together. ``--lane-step 20`` runs the same with ``STEP_TRACK`` at shift 20. The current widths
-give 41.31 dB and 41.09 dB at shift 18, and 41.13 dB and 40.82 dB at shift 20. The loss is the drop
+then together, against the full-resolution lane. ``--lane-step 20`` runs the same with ``STEP_TRACK`` at shift 20. The full-resolution lane
+gives 41.31 dB and 41.09 dB at shift 18, and 41.13 dB and 40.82 dB at shift 20. The loss is the drop
 of the mean MER of the two seeds:
 
 .. list-table::
@@ -319,7 +313,7 @@ of the mean MER of the two seeds:
    * - Cuts together (error, regressor, fraction)
      - Loss, shift 18
      - Loss, shift 20
-   * - 1, 4, 4 (proposed)
+   * - 1, 4, 4 (the lane)
      - 0.01 dB
      - 0.04 dB
    * - 2, 4, 4
@@ -334,39 +328,23 @@ of the mean MER of the two seeds:
 
 A cut of 3 error bits meets 0.1 dB at shift 18 and removes a second digit row, but it loses 0.57 dB
 when ``STEP_TRACK`` is set to shift 20, a step that the accuracy section lists as a tracking option.
-The proposal therefore cuts one error bit. If you limit ``STEP_TRACK`` to shift 18 or below, the
-cut of 3 bits is the narrower choice.
+The lane therefore cuts one error bit. If ``STEP_TRACK`` were limited to shift 18 or below, the
+cut of 3 bits would be the narrower choice.
 
 The same study runs DD-LMS at 256-QAM (36 dB Es/N0, the loops and schedule of the tracking case,
 step mantissa 1 and shift 15 from symbol 3,000) from the matched-filter taps with a post-cursor of
 -30 dB put into tap 38 of HH and VV. Convergence is measured as the symbols from the DD-LMS start
-until the MER of a block of 500 symbols first comes within 1 dB of the final MER of the current
-widths, and as the MER of the first 2,000 symbols. Every cut and combination above gave 1,500
-symbols, 30.61 dB and a final MER of 35.80 dB, the same as the current widths. Without DD-LMS the
+until the MER of a block of 500 symbols first comes within 1 dB of the final MER of the full-resolution
+lane, and as the MER of the first 2,000 symbols. Every cut and combination above gave 1,500
+symbols, 30.61 dB and a final MER of 35.80 dB, the same as the full-resolution lane. Without DD-LMS the
 MER stays near 28.8 dB. At this step the scaled error is about twice the DD error, so the check
 shows that the cuts do not slow convergence but is not sensitive to the error resolution.
 
-Cell estimate
-^^^^^^^^^^^^^
-
-The proposed widths have not been synthesized, so the saving is estimated from bit counts. Each of
-the three products of a lane is a radix-4 array of one row per eps digit and one regressor bit per
-column, so its selection cells and the full adders of its carry-save tree scale with digits times
-regressor bits. The proposal gives 9 rows of 14 bits instead of 10 rows of 18 bits, 378 partial
-product bits per lane instead of 540 (30 % fewer), and about 345 full adders instead of 500. The
-sum and carry registers lose 20 flops and the D registers 8. The tap store, leakage, subtraction,
-saturation and tap multiplexers scale with the accumulator width and lose 13 %, including 32 of the
-240 tap flops.
-
-If the product arrays with their registers and final adders make up about 60 % of a lane, the lane
-shrinks by about 23 %, about 2,000 cells, or about 130,000 cells over the 64 lanes of the large
-build. The cut of 3 error bits would give 8 rows (336 bits, 38 % fewer) and about 2,500 cells per
-lane. The recoding of the eps digits and the regressor bus in hd_adapt also narrow and are not
-counted. ``make synth UNIT=hd_adapt_lane`` on an RTL with these widths gives the real figure.
-
-Not yet run with these widths: the RTL and its tests, the phase-noise case, leakage
+The study was run on the bit-true model only. It did not cover the phase-noise case, leakage
 (``LEAK_SHIFT`` above 0 on the narrower accumulator), acquisition with whitening, CMA and
-stop-and-go, and the small build.
+stop-and-go, or the small build. The figures of the accuracy page were measured with the
+full-resolution lane.
+
 
 Update slots
 ------------

@@ -6,7 +6,7 @@ module hd_adapt_tb;
 
   localparam string TB = "hd_adapt_tb";
   localparam int WATCHDOG_CYCLES = 2_000_000;
-  localparam int EXTRA_W = TAP_ACC_W - TAP_W;
+  localparam int EXTRA_W = ADAPT_LANE_ACC_W - TAP_W;
   localparam int Y_LAT = BUILD_SMALL ? 12 : 14;
   localparam int ERR_LAT = Y_LAT + 18;
   localparam int ENERGY_LAT = 6;

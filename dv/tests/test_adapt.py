@@ -10,6 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import simrun  # noqa: E402
+from hd_model import adapt  # noqa: E402
 from hd_model.params import D_ADAPT  # noqa: E402
 
 BUILDS = {
@@ -34,6 +35,8 @@ MODES = {"center": 0, "keep_h": 1, "keep_v": 2, "auto": 3}
 HH, HV, VH, VV = 0, 1, 2, 3
 ONE = 1 << 15
 TAP_MIN, TAP_MAX = -(1 << 17), (1 << 17) - 1
+# Extra fraction bits of the lane accumulator
+LANE_FRACTION = adapt.LaneWidths().fraction
 
 
 class Build:
@@ -109,7 +112,7 @@ def parse_dump(path, build):
                 out["T"].append(snapshot)
             snapshot["re"][p, k], snapshot["im"][p, k] = tap_pair(f[3])
             extra = int(f[4], 16)
-            snapshot["extra"][p, k] = (extra >> 12, extra & 0xFFF)
+            snapshot["extra"][p, k] = (extra >> LANE_FRACTION, extra & ((1 << LANE_FRACTION) - 1))
         elif code in ("O", "F"):
             out[code].append((int(f[1]), [f[2][::-1][p] == "1" for p in range(len(f[2]))]))
         elif code == "D":
@@ -134,7 +137,6 @@ def write_lines(taps_re, taps_im, unwritten=()):
 
 
 def model_init(build, before, mode, center):
-    from hd_model import adapt  # noqa: PLC0415
 
     taps = before["re"].astype(np.float64) + 1j * before["im"].astype(np.float64)
     result = adapt.init_taps(taps, mode, center, build=build.name)
@@ -519,9 +521,10 @@ STEP_NAMES = ("step_whiten", "step_cma", "step_sag", "step_dd", "step_track")
 
 
 def tap_acc(snapshot):
-    """30-bit accumulators (re, im) from a tap dump."""
-    return ((snapshot["re"] << 12) | snapshot["extra"][..., 0],
-            (snapshot["im"] << 12) | snapshot["extra"][..., 1])
+    """Accumulators (re, im) from a tap dump, in the model's units of 12 extra fraction bits."""
+    scale = adapt.EXTRA_BITS - LANE_FRACTION
+    return (((snapshot["re"] << LANE_FRACTION) | snapshot["extra"][..., 0]) << scale,
+            ((snapshot["im"] << LANE_FRACTION) | snapshot["extra"][..., 1]) << scale)
 
 
 def slot_inputs(build, dump):
@@ -559,7 +562,6 @@ def slot_inputs(build, dump):
 
 def run_engine(build, dump):
     """Replay the run on the model; return the per-slot results and the tap comparisons."""
-    from hd_model import adapt  # noqa: PLC0415
 
     slots = slot_inputs(build, dump)
     engine = adapt.AdaptEngine(build.name)

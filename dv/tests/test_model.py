@@ -985,6 +985,11 @@ def test_scale_error_rounding_clamp_and_zero_mantissa():
                 assert not eps_re.any() and not eps_im.any()
 
 
+# The lane of an 18-bit error, a 16-bit regressor and 12 extra fraction bits, that the narrower
+# widths are counted against
+FULL_LANE = adapt.LaneWidths(18, 16, 27, adapt.EXTRA_BITS)
+
+
 def test_update_is_a_normalized_lms_step():
     # One update moves a tap by M * 2^(3-s) * e * conj(x) in units of the 2,048 LSB RMS and a unit tap
     spec = chain.get_build("large")
@@ -992,11 +997,12 @@ def test_update_is_a_normalized_lms_step():
     e = (np.array([2048, 0]), np.array([0, 0]))
     x = (np.full((2, 64), 2048), np.zeros((2, 64), np.int64))
     shift, mant = 12, 3
-    eps_re, eps_im, _ = adapt.scale_error(e, (shift, mant))
-    new, sat = adapt.update_taps(acc, (eps_re, eps_im), x, leak_shift=0, freeze=0, build=spec)
-    assert not sat.any()
-    assert np.all(new[0][:2] == -round(mant * 2.0 ** (3 - shift) * 2 ** 27))
-    assert not new[0][2:].any() and not new[1].any()
+    for widths in (FULL_LANE, adapt.LaneWidths()):
+        eps_re, eps_im, _ = adapt.scale_error(e, (shift, mant), widths.cuts()[0])
+        new, sat = adapt.update_taps(acc, (eps_re, eps_im), x, leak_shift=0, freeze=0, build=spec, widths=widths)
+        assert not sat.any()
+        assert np.all(new[0][:2] == -round(mant * 2.0 ** (3 - shift) * 2 ** 27))
+        assert not new[0][2:].any() and not new[1].any()
 
 
 def reference_update(acc, eps, reg, leak, spec):
@@ -1030,7 +1036,7 @@ def test_update_taps_against_direct_form(leak):
     acc[1][3, 8:12] = -(1 << 29)
     eps = (rng.integers(-(1 << 17), 1 << 17, 2), rng.integers(-(1 << 17), 1 << 17, 2))
     reg = (rng.integers(-32768, 32768, (2, 64)), rng.integers(-32768, 32768, (2, 64)))
-    new, sat = adapt.update_taps(acc, eps, reg, leak_shift=leak, freeze=0, build=spec)
+    new, sat = adapt.update_taps(acc, eps, reg, leak_shift=leak, freeze=0, build=spec, widths=FULL_LANE)
     want_re, want_im, clamped = reference_update(acc, eps, reg, leak, spec)
     assert np.array_equal(new[0], want_re) and np.array_equal(new[1], want_im)
     assert list(sat) == clamped
@@ -1066,11 +1072,12 @@ def narrow_update(acc, e, step, reg, leak, cuts, spec):
     return out_re, out_im
 
 
-@pytest.mark.parametrize("cuts", [(1, 0, 0, 0), (0, 3, 0, 0), (0, 0, 2, 0), (0, 0, 0, 4), (2, 3, 1, 4), (4, 4, 0, 0)])
+@pytest.mark.parametrize("cuts", [(1, 0, 0, 0), (0, 3, 0, 0), (0, 0, 2, 0), (0, 0, 0, 4), (2, 3, 1, 4), (4, 4, 0, 0),
+                                  (1, 4, 0, 4)])
 def test_narrow_lane_against_direct_form(cuts):
     spec = chain.get_build("large")
     rng = np.random.default_rng(sum(cuts) + 7)
-    full = adapt.LaneWidths()
+    full = FULL_LANE
     widths = adapt.LaneWidths(full.eps - cuts[0], full.data - cuts[1], full.product - cuts[2], full.fraction - cuts[3])
     assert widths.cuts() == cuts
     grain = 1 << cuts[3]
@@ -1232,7 +1239,7 @@ def test_engine_loop_timing_matches_update_taps():
         if m >= D_ADAPT:
             old_mode, old_y, old_err = errors[m - D_ADAPT]
             e = adapt.mode_error(old_mode, old_y, old_err, 3)
-            eps = adapt.scale_error(e, adapt.step_of(fields, old_mode, False))[:2]
+            eps = adapt.scale_error(e, adapt.step_of(fields, old_mode, False), adapt.LaneWidths().cuts()[0])[:2]
             acc, _ = adapt.update_taps(acc, eps, reg, leak_shift=9, freeze=0, whiten=old_mode == adapt.EQ_WHITEN,
                                        center=32)
             assert result["updated"]

@@ -166,15 +166,17 @@ PROD_SHIFT = 8
 @dataclass(frozen=True)
 class LaneWidths:
     """Widths of the update lane: scaled error, regressor sample, gradient term D and the extra fraction
-    bits of the accumulator.
+    bits of the accumulator. The defaults are the widths of the RTL lane.
 
-    A narrower width drops low bits and keeps the range. The error is rounded at the coarser step, the
-    regressor is truncated, and D is rounded to the accumulator LSB times 2^(27 - product)."""
+    Each width is counted against a full lane of an 18-bit error, a 16-bit regressor, D rounded at the
+    accumulator LSB and 12 extra fraction bits. A narrower width drops low bits and keeps the range. The
+    error is rounded at the coarser step, the regressor is truncated, and D is rounded to the
+    accumulator LSB times 2^(27 - product)."""
 
-    eps: int = 18
-    data: int = 16
+    eps: int = 17
+    data: int = 12
     product: int = 27
-    fraction: int = EXTRA_BITS
+    fraction: int = 8
 
     def cuts(self):
         """Bits dropped from the error, the regressor, D above the accumulator LSB and the fraction."""
