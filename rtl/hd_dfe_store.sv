@@ -25,10 +25,6 @@ module hd_dfe_store
 );
 
   localparam int LANES = DFE_TAPS / FOLD;
-  localparam int HI_W = DFE_FB_W - 7;
-  localparam int LO_W = 7;
-  localparam int PART_HI_W = ADAPT_EPS_W + HI_W;
-  localparam int PART_LO_W = ADAPT_EPS_W + LO_W + 1;
   localparam int SUM_W = ADAPT_EPS_W + DFE_FB_W + 2;
   localparam int D_W = SUM_W - ADAPT_PROD_SHIFT;
   localparam int EXTRA_W = TAP_ACC_W - TAP_W;
@@ -120,24 +116,11 @@ module hd_dfe_store
     end
   end
 
-  typedef struct packed {
-    logic signed [PART_HI_W-1:0] high;
-    logic signed [PART_LO_W-1:0] low;
-  } part_t;
-
-  function automatic part_t multiply(input logic signed [ADAPT_EPS_W-1:0] eps,
-                                     input logic signed [DFE_FB_W-1:0] value);
-    part_t part;
-    part.high = PART_HI_W'(eps) * PART_HI_W'($signed(value[DFE_FB_W-1:LO_W]));
-    part.low  = PART_LO_W'(eps) * PART_LO_W'($signed({1'b0, value[LO_W-1:0]}));
-    return part;
-  endfunction
-
   logic [1:0] vld_r;
   logic clk_lane_a;
   logic clk_lane_b;
   logic clk_lane_c;
-  part_t [LANES-1:0][3:0] part_a_r;
+  dfe_part_t [LANES-1:0][3:0] part_a_r;
   logic [LANES-1:0][DFE_IDX_W-1:0] tap_a_r;
   logic zero_a_r;
   logic apply_a_r;
@@ -166,10 +149,10 @@ module hd_dfe_store
       dfe_fb_t value;
       k = int'(tap_0[j]) + 1;
       value = (k <= int'(ctrl_0.len)) ? i_hist[DFE_HIST_W'(int'(ctrl_0.base)-k)] : '0;
-      part_a_r[j][0] <= multiply(ctrl_0.eps.re, value.re);
-      part_a_r[j][1] <= multiply(ctrl_0.eps.im, value.im);
-      part_a_r[j][2] <= multiply(ctrl_0.eps.im, value.re);
-      part_a_r[j][3] <= multiply(ctrl_0.eps.re, value.im);
+      part_a_r[j][0] <= dfe_multiply(tap_t'(ctrl_0.eps.re), value.re);
+      part_a_r[j][1] <= dfe_multiply(tap_t'(ctrl_0.eps.im), value.im);
+      part_a_r[j][2] <= dfe_multiply(tap_t'(ctrl_0.eps.im), value.re);
+      part_a_r[j][3] <= dfe_multiply(tap_t'(ctrl_0.eps.re), value.im);
       tap_a_r[j] <= tap_0[j];
     end
     zero_a_r  <= ctrl_0.zero;
@@ -180,10 +163,6 @@ module hd_dfe_store
   end
 
   // Stage 1: gradient step of every lane
-  function automatic logic signed [SUM_W-1:0] combine(input part_t part);
-    return (SUM_W'(part.high) <<< LO_W) + SUM_W'(part.low);
-  endfunction
-
   grad_t [LANES-1:0][1:0] step_b_r;
   logic [LANES-1:0][DFE_IDX_W-1:0] tap_b_r;
   logic zero_b_r;
@@ -203,9 +182,9 @@ module hd_dfe_store
     for (int j = 0; j < LANES; j++) begin
       logic signed [SUM_W-1:0] sum_re;
       logic signed [SUM_W-1:0] sum_im;
-      sum_re = combine(part_a_r[j][0]) + combine(part_a_r[j][1]) +
+      sum_re = SUM_W'(dfe_combine(part_a_r[j][0])) + SUM_W'(dfe_combine(part_a_r[j][1])) +
           SUM_W'(2 ** (ADAPT_PROD_SHIFT - 1));
-      sum_im = combine(part_a_r[j][2]) - combine(part_a_r[j][3]) +
+      sum_im = SUM_W'(dfe_combine(part_a_r[j][2])) - SUM_W'(dfe_combine(part_a_r[j][3])) +
           SUM_W'(2 ** (ADAPT_PROD_SHIFT - 1));
       step_b_r[j][0] <= D_W'(sum_re >>> ADAPT_PROD_SHIFT);
       step_b_r[j][1] <= D_W'(sum_im >>> ADAPT_PROD_SHIFT);
@@ -326,6 +305,11 @@ module hd_dfe_store
   for (genvar j = 0; j < LANES; j++) begin : g_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) vld_r[1] |-> int'(tap_b_r[j]) / FOLD == j)
     else $error("hd_dfe_store: lane %0d addressed a tap of another lane", j);
+  end
+
+  // The products take eps as a tap-wide factor
+  initial begin
+    assert (ADAPT_EPS_W == TAP_W);
   end
 `endif
 

@@ -17,11 +17,7 @@ module hd_dfe_sum
 );
 
   localparam int LANES = DFE_TAPS / FOLD;
-  localparam int LO_W = 7;
-  localparam int HI_W = DFE_FB_W - LO_W;
-  localparam int PART_HI_W = TAP_W + HI_W;
-  localparam int PART_LO_W = TAP_W + LO_W + 1;
-  localparam int PROD_W = TAP_W + DFE_FB_W + 1;
+  localparam int PROD_W = DFE_PROD_W;
   localparam int LANE_W = PROD_W + 2;
   localparam int STAGES = FOLD + 4;
 
@@ -62,28 +58,12 @@ module hd_dfe_sum
   assign phase = {vld_r[FOLD-1:1], i_start};
 
   // Stage 0: select taps and history, partial products
-  typedef struct packed {
-    logic signed [PART_HI_W-1:0] high;
-    logic signed [PART_LO_W-1:0] low;
-  } part_t;
-
-  function automatic part_t multiply(input tap_t tap, input logic signed [DFE_FB_W-1:0] value);
-    part_t part;
-    part.high = PART_HI_W'(tap) * PART_HI_W'($signed(value[DFE_FB_W-1:LO_W]));
-    part.low  = PART_LO_W'(tap) * PART_LO_W'($signed({1'b0, value[LO_W-1:0]}));
-    return part;
-  endfunction
-
-  function automatic logic signed [PROD_W-1:0] combine(input part_t part);
-    return (PROD_W'(part.high) <<< LO_W) + PROD_W'(part.low);
-  endfunction
-
   logic [DFE_LEN_W-1:0] len_0;
   logic [DFE_HIST_W-1:0] base_0;
   logic [1:0] phase_0;
   logic [LANES-1:0][DFE_IDX_W-1:0] tap_0;
   logic clk_a;
-  part_t [LANES-1:0][3:0] part_a_r;
+  dfe_part_t [LANES-1:0][3:0] part_a_r;
   logic [1:0] phase_a_r;
 
   assign len_0  = i_start ? i_len : len_r;
@@ -117,10 +97,10 @@ module hd_dfe_sum
       k = int'(tap_0[j]) + 1;
       value = (k >= 2 && k - 1 <= int'(len_0)) ? i_hist[DFE_HIST_W'(int'(base_0)+1-k)] : '0;
       tap = i_taps[tap_0[j]];
-      part_a_r[j][0] <= multiply(tap.re, value.re);
-      part_a_r[j][1] <= multiply(tap.im, value.im);
-      part_a_r[j][2] <= multiply(tap.re, value.im);
-      part_a_r[j][3] <= multiply(tap.im, value.re);
+      part_a_r[j][0] <= dfe_multiply(tap.re, value.re);
+      part_a_r[j][1] <= dfe_multiply(tap.im, value.im);
+      part_a_r[j][2] <= dfe_multiply(tap.re, value.im);
+      part_a_r[j][3] <= dfe_multiply(tap.im, value.re);
     end
     phase_a_r <= phase_0;
   end
@@ -139,8 +119,8 @@ module hd_dfe_sum
 
   always_ff @(posedge clk_b) begin
     for (int j = 0; j < LANES; j++) begin
-      prod_b_r[j][0] <= combine(part_a_r[j][0]) - combine(part_a_r[j][1]);
-      prod_b_r[j][1] <= combine(part_a_r[j][2]) + combine(part_a_r[j][3]);
+      prod_b_r[j][0] <= dfe_combine(part_a_r[j][0]) - dfe_combine(part_a_r[j][1]);
+      prod_b_r[j][1] <= dfe_combine(part_a_r[j][2]) + dfe_combine(part_a_r[j][3]);
     end
     phase_b_r <= phase_a_r;
   end

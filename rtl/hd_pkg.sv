@@ -436,6 +436,30 @@ package hd_pkg;
   localparam int DFE_SOFT_SHIFT = 4;
 
   localparam int DFE_FB_W = 13;
+
+  // Product of an 18-bit factor and a feedback value, in two parts split at bit 7 of the value
+  localparam int DFE_MUL_LO_W = 7;
+  localparam int DFE_PART_HI_W = TAP_W + DFE_FB_W - DFE_MUL_LO_W;
+  localparam int DFE_PART_LO_W = TAP_W + DFE_MUL_LO_W + 1;
+  localparam int DFE_PROD_W = TAP_W + DFE_FB_W + 1;
+
+  typedef struct packed {
+    logic signed [DFE_PART_HI_W-1:0] high;
+    logic signed [DFE_PART_LO_W-1:0] low;
+  } dfe_part_t;
+
+  function automatic dfe_part_t dfe_multiply(input tap_t factor,
+                                             input logic signed [DFE_FB_W-1:0] value);
+    dfe_part_t part;
+    part.high = DFE_PART_HI_W'(factor) * DFE_PART_HI_W'($signed(value[DFE_FB_W-1:DFE_MUL_LO_W]));
+    part.low  = DFE_PART_LO_W'(factor) * DFE_PART_LO_W'($signed({1'b0, value[DFE_MUL_LO_W-1:0]}));
+    return part;
+  endfunction
+
+  function automatic logic signed [DFE_PROD_W-1:0] dfe_combine(input dfe_part_t part);
+    return (DFE_PROD_W'(part.high) <<< DFE_MUL_LO_W) + DFE_PROD_W'(part.low);
+  endfunction
+
   localparam int DFE_HIST = 32;
   localparam int DFE_HIST_W = $clog2(DFE_HIST);
   localparam int DFE_LEN_W = $clog2(DFE_TAPS) + 1;
