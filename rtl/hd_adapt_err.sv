@@ -35,11 +35,6 @@ module hd_adapt_err
   localparam int SYM_IDX_W = ADAPT_SYM_IDX_W;
   localparam int ERR_IDX_W = $clog2(ADAPT_ERR_DEPTH);
   localparam int TAG_W = ADAPT_TAG_W;
-  localparam int K_W = 25;
-  localparam int P_W = 34;
-  localparam int Q_W = 23;
-  localparam int CMA_PART_W = Q_W + 9;
-  localparam int CMA_W = SMP_W + Q_W + 1;
   localparam int T_W = ADAPT_ERR_W + 4;
   localparam int U_W = ADAPT_LANE_EPS_W + 3;
   localparam int WIDE_W = T_W + ADAPT_EPS_GAIN + 1;
@@ -59,12 +54,7 @@ module hd_adapt_err
   } ctrl_t;
 
   typedef struct packed {
-    err_t re;
-    err_t im;
-  } cerr_t;
-
-  typedef struct packed {
-    cerr_t [NPOL-1:0] e;
+    adapt_err_t [NPOL-1:0] e;
     eq_mode_e mode;
     step_t step;
   } sym_t;
@@ -76,19 +66,7 @@ module hd_adapt_err
     lane_eps_t [NPOL-1:0] eps;
   } entry_t;
 
-  typedef struct packed {
-    logic signed [CMA_PART_W-1:0] hi;
-    logic signed [CMA_PART_W-1:0] lo;
-  } cma_part_t;
-
   logic clk_ctrl;
-  logic clk_a;
-  logic clk_cma_b;
-  logic clk_cma_c;
-  logic clk_cma_d;
-  logic clk_b;
-  logic clk_c;
-  logic clk_d;
   logic clk_sym;
   logic clk_r;
   logic clk_t;
@@ -104,15 +82,14 @@ module hd_adapt_err
   ctrl_t y_ctrl;
   step_t mode_step;
 
-  // Output-side valid chain
-  logic a_vld_r;
-  logic b_vld_r;
-  logic c_vld_r;
+  // Output side, at its last stage
   logic d_vld_r;
-  logic a_cma_r;
-  logic b_cma_r;
-  logic c_cma_r;
   logic d_cma_r;
+  cplx_t [NPOL-1:0] d_y;
+  eq_mode_e d_mode;
+  step_t d_step;
+  logic [SYM_IDX_W-1:0] d_idx;
+  adapt_err_t [NPOL-1:0] cma_err;
 
   // Error-side valid chain
   logic r_vld_r;
@@ -122,32 +99,10 @@ module hd_adapt_err
   logic t_upd_r;
   logic u_upd_r;
 
-  logic y_cma;
-  logic y_pass;
-
-  // Pass data of the output side
-  typedef struct packed {
-    cplx_t [NPOL-1:0] y;
-    eq_mode_e mode;
-    step_t step;
-    logic [SYM_IDX_W-1:0] idx;
-  } pass_t;
-
-  pass_t a_r;
-  pass_t b_r;
-  pass_t c_r;
-  pass_t d_r;
-  logic signed [K_W-1:0] k_a_r;
-  logic [NPOL-1:0][P_W-1:0] power_sum_r;
-  logic [NPOL-1:0][P_W-1:0] power_carry_r;
-  logic signed [NPOL-1:0][Q_W-1:0] q_c_r;
-  cma_part_t [NPOL-1:0][1:0] cma_d_r;
-  cerr_t [NPOL-1:0] cma_err;
-
   // Error side data
   sym_t sym_rd;
-  cerr_t [NPOL-1:0] e_sel;
-  cerr_t [NPOL-1:0] e_r;
+  adapt_err_t [NPOL-1:0] e_sel;
+  adapt_err_t [NPOL-1:0] e_r;
   step_t r_step_r;
   logic r_whiten_r;
   logic [ERR_IDX_W-1:0] r_idx_r;
@@ -197,163 +152,27 @@ module hd_adapt_err
   // The source of symbol n arrives 35 cycles after its slot starts (33 in the small build), after
   // phase 1 of slot n + 8, so the controls are kept for 16 slots
   assign y_ctrl = ctrl_r[i_y_count[ADAPT_CTRL_IDX_W-1:0]];
-  assign y_pass = i_y_valid & (y_ctrl.mode != EQ_HOLD);
-  assign y_cma  = i_y_valid & ((y_ctrl.mode == EQ_CMA) | (y_ctrl.mode == EQ_SAG));
 
-  // Output-side valid chain, every symbol writes its queue entry
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      a_vld_r <= 1'b0;
-      b_vld_r <= 1'b0;
-      c_vld_r <= 1'b0;
-      d_vld_r <= 1'b0;
-      a_cma_r <= 1'b0;
-      b_cma_r <= 1'b0;
-      c_cma_r <= 1'b0;
-      d_cma_r <= 1'b0;
-    end else if (i_en) begin
-      a_vld_r <= i_y_valid;
-      b_vld_r <= a_vld_r;
-      c_vld_r <= b_vld_r;
-      d_vld_r <= c_vld_r;
-      a_cma_r <= y_cma;
-      b_cma_r <= a_cma_r;
-      c_cma_r <= b_cma_r;
-      d_cma_r <= c_cma_r;
-    end
-  end
-
-  // Stage clock gates of the output side
-  hd_clock_gate u_gate_a (
+  // Square the output, form its CMA error and pass it on with its controls
+  hd_adapt_cma u_cma (
       .i_clk    (i_clk),
-      .i_en     ((i_en & i_y_valid) | ~i_rst_n),
+      .i_rst_n  (i_rst_n),
       .i_test_en(i_test_en),
-      .o_clk    (clk_a)
+      .i_en     (i_en),
+      .i_y_valid(i_y_valid),
+      .i_y      (i_y),
+      .i_y_idx  (i_y_count[SYM_IDX_W-1:0]),
+      .i_mode   (y_ctrl.mode),
+      .i_order  (y_ctrl.order),
+      .i_step   (y_ctrl.step),
+      .o_valid  (d_vld_r),
+      .o_cma    (d_cma_r),
+      .o_y      (d_y),
+      .o_mode   (d_mode),
+      .o_step   (d_step),
+      .o_idx    (d_idx),
+      .o_cma_err(cma_err)
   );
-
-  hd_clock_gate u_gate_b (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & a_vld_r) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_b)
-  );
-
-  hd_clock_gate u_gate_c (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & b_vld_r) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_c)
-  );
-
-  hd_clock_gate u_gate_d (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & c_vld_r) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_d)
-  );
-
-  hd_clock_gate u_gate_cma_b (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & a_cma_r) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_cma_b)
-  );
-
-  hd_clock_gate u_gate_cma_c (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & b_cma_r) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_cma_c)
-  );
-
-  hd_clock_gate u_gate_cma_d (
-      .i_clk    (i_clk),
-      .i_en     ((i_en & c_cma_r) | ~i_rst_n),
-      .i_test_en(i_test_en),
-      .o_clk    (clk_cma_d)
-  );
-
-  // Register the output and the radius offset, zero y for a held symbol
-  always_ff @(posedge clk_a) begin
-    a_r.y    <= y_pass ? i_y : '0;
-    a_r.mode <= y_ctrl.mode;
-    a_r.step <= y_ctrl.step;
-    a_r.idx  <= i_y_count[SYM_IDX_W-1:0];
-    k_a_r    <= K_W'(2 ** (ADAPT_CMA_Q_SHIFT - 1)) - K_W'(CMA_R2[int'(y_ctrl.order)]);
-  end
-
-  always_ff @(posedge clk_b) begin
-    b_r <= a_r;
-  end
-
-  // Square both parts and add the radius offset in carry-save form
-  for (genvar p = 0; p < NPOL; p++) begin : g_power
-    logic [P_W-1:0] sum;
-    logic [P_W-1:0] carry;
-
-    hd_adapt_square #(
-        .W      (SMP_W),
-        .N_VALUE(2),
-        .SUM_W  (P_W),
-        .OFFSET (1'b1)
-    ) u_square (
-        .i_values({a_r.y[p].re, a_r.y[p].im}),
-        .i_offset(P_W'(k_a_r)),
-        .o_sum   (sum),
-        .o_carry (carry)
-    );
-
-    always_ff @(posedge clk_cma_b) begin
-      power_sum_r[p]   <= sum;
-      power_carry_r[p] <= carry;
-    end
-  end
-
-  // Resolve the power and round off ten bits
-  always_ff @(posedge clk_c) begin
-    c_r <= b_r;
-  end
-
-  always_ff @(posedge clk_cma_c) begin
-    for (int p = 0; p < NPOL; p++) begin
-      logic signed [P_W-1:0] power;
-      power = power_sum_r[p] + power_carry_r[p];
-      q_c_r[p] <= Q_W'(power >>> ADAPT_CMA_Q_SHIFT);
-    end
-  end
-
-  // Multiply y by Q from 8-bit halves of y
-  function automatic cma_part_t cma_multiply(smp_t value, logic signed [Q_W-1:0] q);
-    cma_part_t part;
-    part.hi = CMA_PART_W'($signed(value[SMP_W-1:8])) * CMA_PART_W'(q);
-    part.lo = CMA_PART_W'($signed({1'b0, value[7:0]})) * CMA_PART_W'(q);
-    return part;
-  endfunction
-
-  always_ff @(posedge clk_d) begin
-    d_r <= c_r;
-  end
-
-  always_ff @(posedge clk_cma_d) begin
-    for (int p = 0; p < NPOL; p++) begin
-      cma_d_r[p][0] <= cma_multiply(c_r.y[p].re, signed'(q_c_r[p]));
-      cma_d_r[p][1] <= cma_multiply(c_r.y[p].im, signed'(q_c_r[p]));
-    end
-  end
-
-  // Combine and round the CMA error
-  function automatic err_t cma_round(cma_part_t part);
-    logic signed [CMA_W-1:0] full;
-    full = (CMA_W'(part.hi) <<< 8) + CMA_W'(part.lo) + CMA_W'(2 ** (ADAPT_CMA_SHIFT - 1));
-    return ADAPT_ERR_W'(full >>> ADAPT_CMA_SHIFT);
-  endfunction
-
-  always_comb begin
-    for (int p = 0; p < NPOL; p++) begin
-      cma_err[p].re = cma_round(cma_d_r[p][0]);
-      cma_err[p].im = cma_round(cma_d_r[p][1]);
-    end
-  end
 
   // Queue the output-side error of each symbol until its derotated error arrives
   hd_clock_gate u_gate_sym (
@@ -366,17 +185,17 @@ module hd_adapt_err
   always_ff @(posedge clk_sym) begin
     if (d_vld_r) begin
       for (int p = 0; p < NPOL; p++) begin
-        if (d_r.mode == EQ_WHITEN) begin
-          sym_r[d_r.idx].e[p].re <= ADAPT_ERR_W'(d_r.y[p].re);
-          sym_r[d_r.idx].e[p].im <= ADAPT_ERR_W'(d_r.y[p].im);
+        if (d_mode == EQ_WHITEN) begin
+          sym_r[d_idx].e[p].re <= ADAPT_ERR_W'(d_y[p].re);
+          sym_r[d_idx].e[p].im <= ADAPT_ERR_W'(d_y[p].im);
         end else if (d_cma_r) begin
-          sym_r[d_r.idx].e[p] <= cma_err[p];
+          sym_r[d_idx].e[p] <= cma_err[p];
         end else begin
-          sym_r[d_r.idx].e[p] <= '0;
+          sym_r[d_idx].e[p] <= '0;
         end
       end
-      sym_r[d_r.idx].mode <= d_r.mode;
-      sym_r[d_r.idx].step <= d_r.step;
+      sym_r[d_idx].mode <= d_mode;
+      sym_r[d_idx].step <= d_step;
     end
   end
 
@@ -590,9 +409,6 @@ module hd_adapt_err
 
 `ifndef SYNTHESIS
   // Assertions
-  a_symbol_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_y_valid |-> !a_vld_r);
-
   a_error_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_valid |-> !r_vld_r && !t_vld_r);
 
@@ -610,7 +426,7 @@ module hd_adapt_err
       c_tag_r <= b_tag_r;
       d_tag_r <= c_tag_r;
       if (d_vld_r) begin
-        sym_tag_r[d_r.idx] <= d_tag_r;
+        sym_tag_r[d_idx] <= d_tag_r;
       end
     end
   end

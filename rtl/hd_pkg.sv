@@ -381,6 +381,11 @@ package hd_pkg;
   localparam int ENERGY_WALK_W = $clog2(NLANE);
 
   typedef struct packed {
+    logic signed [ADAPT_ERR_W-1:0] re;
+    logic signed [ADAPT_ERR_W-1:0] im;
+  } adapt_err_t;
+
+  typedef struct packed {
     logic signed [ADAPT_EPS_W-1:0] re;
     logic signed [ADAPT_EPS_W-1:0] im;
   } eps_t;

@@ -26,6 +26,7 @@ SOURCES = [
     "rtl/hd_adapt_square.sv",
     "rtl/hd_adapt_reflect.sv",
     "rtl/hd_adapt_energy.sv",
+    "rtl/hd_adapt_cma.sv",
     "rtl/hd_adapt_err.sv",
     "rtl/hd_adapt_lane.sv",
     "rtl/hd_adapt.sv",
