@@ -150,12 +150,12 @@ depth of the worst path is counted in cells, buffers included.
      - ``i_im`` (the lane outputs, charged 833 ps of input delay) through the first six 3:2
        levels into ``im_mid_r``
    * - ``hd_adapt_lane`` (one of 64)
-     - 8,893
-     - 1,111
-     - 443
-     - 85
-     - ``i_eps_digits`` (a register of ``hd_adapt`` in the block) into ``im_sum_r``, charged 833 ps
-       of input delay in the unit run
+     - 7,049
+     - 878
+     - 383
+     - 155
+     - ``i_leak_shift`` (a register of ``hd_adapt`` in the block) through the leakage shift and the
+       tap subtraction into a tap register, 25 cells, charged 833 ps of input delay in the unit run
    * - ``hd_adapt_energy``
      - 7,355
      - 1,281
@@ -206,6 +206,13 @@ lanes formed their products in carry-save form, the same targets gave 8,556 cell
 482 flops and 814 ps of slack for the lane, which then registered its outputs. The lane and the
 first tree levels share one cycle, so each unit run charges 833 ps of port delay to its half of a
 path that has the whole period in the block.
+
+The ``hd_adapt_lane`` row was measured with ``make synth UNIT=hd_adapt_lane`` at the lane widths of
+the adaptation page (17-bit scaled error, 12-bit regressor, 26-bit accumulator). With the
+full-resolution lane (18-bit scaled error, 16-bit regressor, 30-bit accumulator) the same target
+gave 8,893 cells, 1,111 um2, 443 flops and 85 ps of slack, on the path from ``i_eps_digits`` into
+``im_sum_r``. The narrower lane is 1,844 cells (21 percent) smaller, or about 118,000 cells over the
+64 lanes of the large build.
 
 The ``hd_feq`` row was measured with ``make synth UNIT=hd_feq`` on the carry-save version, and the
 paths between registers were then reported with OpenSTA ``report_checks`` on the same netlist. The

@@ -269,7 +269,8 @@ D is rounded at the accumulator LSB. A coarser D gains nothing, because with lea
 of a below the LSB of D never change, so it costs the same MER as the same cut of the fraction and
 saves fewer cells. The model engine (``LaneWidths`` in ``hd_model.adapt``) takes the widths as
 parameters, with these as its defaults, and keeps the accumulator in units of the full-resolution
-lane with the low bits zero.
+lane with the low bits zero. The cells of the lane and of the full-resolution lane are given in the
+results of the synthesis page.
 
 The loss was measured with ``scripts/accuracy.py --lane-widths --jobs 2``. It runs the bit-true
 chain of the tracking case (4096-QAM, 42 dB Es/N0, every tracking value, DD-LMS from symbol 12,000,
