@@ -31,6 +31,7 @@ rtl/hd_adapt_energy.sv
 rtl/hd_adapt_reflect.sv
 rtl/hd_adapt_cma.sv
 rtl/hd_adapt_err.sv
+rtl/hd_adapt_init.sv
 rtl/hd_adapt_lane.sv
 rtl/hd_adapt.sv
 rtl/hd_sincos_rom.sv

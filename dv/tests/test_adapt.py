@@ -28,6 +28,7 @@ SOURCES = [
     "rtl/hd_adapt_energy.sv",
     "rtl/hd_adapt_cma.sv",
     "rtl/hd_adapt_err.sv",
+    "rtl/hd_adapt_init.sv",
     "rtl/hd_adapt_lane.sv",
     "rtl/hd_adapt.sv",
     "dv/tb/hd_adapt_tb.sv",
