@@ -4,6 +4,8 @@ rtl/hd_pkg.sv
 rtl/hd_clock_gate.sv
 rtl/hd_ram_sp.sv
 rtl/hd_pipe.sv
+rtl/hd_csa.sv
+rtl/hd_booth.sv
 rtl/hd_regs_shadow.sv
 rtl/hd_regs_config.sv
 rtl/hd_regs_dfe.sv
@@ -26,12 +28,12 @@ rtl/hd_timing.sv
 rtl/hd_feq_lane.sv
 rtl/hd_feq_tree.sv
 rtl/hd_feq.sv
-rtl/hd_adapt_csa.sv
 rtl/hd_adapt_square.sv
-rtl/hd_adapt_booth.sv
 rtl/hd_adapt_energy.sv
 rtl/hd_adapt_reflect.sv
+rtl/hd_adapt_cma.sv
 rtl/hd_adapt_err.sv
+rtl/hd_adapt_init.sv
 rtl/hd_adapt_lane.sv
 rtl/hd_adapt.sv
 rtl/hd_sincos_rom.sv
