@@ -729,3 +729,266 @@ def test_schedule_bit_exact(build, tmp_path):
     assert sets == [acq.CAR_SET_HOST, acq.CAR_SET_PULL, acq.CAR_SET_LOW, acq.CAR_SET_TRACK]
     assert want["state"][3600] == acq.LOCKED, "not locked when the schedule is turned off"
     assert all(value == acq.CAR_SET_HOST for value in want["car_set"][3600:]), "set kept after CAR_SCHED = 0"
+
+
+# Frequency estimator run of the model sequencer
+
+FE_STAGES = [{"b": 2, "n": 2}, {"b": 1, "n": 3}, {"b": 0, "n": 2}, {"b": 4, "n": 1}]
+
+
+def fe_cfg(build="large", fe_en=1, start=40, last=2, **acq_fields):
+    cfg = fast_cfg(build, line_frac=0x6000, **acq_fields)
+    cfg["carrier"].update({"fe_en": fe_en, "fe_start": start, "fe_last": last, "fe_stage": list(FE_STAGES)})
+    return cfg
+
+
+def ladder(stages, last):
+    """Control words of a whole run from its first slot, as the run description gives them, and the
+    offset of the load slot of every stage."""
+    words, loads = [], []
+    for index, stage in enumerate(stages[: last + 1]):
+        b, n = stage["b"], stage["n"]
+        for c in range(1 << (b + n)):
+            words.append(acq.FeCtl(quiet=1, acc=1, block_end=int(c % (1 << b) == (1 << b) - 1),
+                                   first_block=int(c >> b == 0), stage_end=int(c == (1 << (b + n)) - 1), b=b,
+                                   load=int(c == 0 and index > 0)))
+        words += [acq.FeCtl(quiet=1)] * (acq.FE_GAP - 1)
+        loads.append(len(words))
+    words.append(acq.FeCtl(quiet=1, load=1))
+    return words, loads
+
+
+def slot_timers(want):
+    """State timer T of every slot, counted from the first slot of its state or after a restart."""
+    timers = []
+    for n, state in enumerate(want["state"]):
+        fresh = n == 0 or state != want["state"][n - 1] or bool(want["restart"][n])
+        timers.append(1 if fresh else timers[-1] + 1)
+    return timers
+
+
+def run_starts(want, start):
+    """Slots in which a run must start: CMA with T at START, done clear and no run going."""
+    timers = slot_timers(want)
+    return [n for n in range(len(timers)) if want["state"][n] == acq.CMA and timers[n] == max(start, 1)]
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_fe_run_control_words(build):
+    """Clean 256-QAM: one run of three stages from the CMA slot with T = START, quiet until the last
+    load, CMA held until done, and the ring frequency detector never selected."""
+    rng = np.random.default_rng(40)
+    spec = get_build(build)
+    cfg = fe_cfg(build, t_cma=3000, disp_open=0x8000)
+    cfg["slicer"]["order"] = 3
+    y = np.array([points(3, 2500, rng, noise=60.0) for _ in range(spec.npol)])
+    case = Case(build, cfg, y, slicer_error(y, 3))
+    want = case.model()
+    words = list(want["fe_ctl"])
+    starts = run_starts(want, 40)
+    expected, loads = ladder(FE_STAGES, 2)
+    report(f"[acq] {build}: run starts at slots {starts}, {len(expected)} slots to done, states {states_seen(want)}")
+    assert len(starts) == 1 and not want["restart"][starts[0]:].any(), "the run was not left alone"
+    first = starts[0]
+    assert words[first:first + len(expected)] == expected, "control words differ from the run description"
+
+    # Quiet from the first sequencer step until done, idle words after it
+    active = int(np.flatnonzero(want["state"] != acq.IDLE)[0])
+    assert all(word == acq.FeCtl(quiet=1) for word in words[active:first])
+    assert all(word == acq.FeCtl() for word in words[first + len(expected):])
+    assert all(word == acq.FeCtl() for word in words[:active])
+
+    # CMA ends only after the load of the last stage, and FD_EN never reaches the carrier
+    sag = int(np.flatnonzero(want["state"] == acq.SAG)[0])
+    assert sag > first + len(expected) - 1
+    assert not want["fd_mode"][active:].any()
+    assert acq.LOCKED in want["state"]
+
+    # The same stream without the estimator hands off at its first window and keeps FD_EN in CMA
+    plain = Case(build, fe_cfg(build, fe_en=0, t_cma=3000, disp_open=0x8000), y, slicer_error(y, 3))
+    plain.cfg["slicer"]["order"] = 3
+    alone = plain.model()
+    assert all(word == acq.FeCtl() for word in alone["fe_ctl"])
+    assert not any(any(keep) for keep in alone["restart_keep"])
+    assert int(np.flatnonzero(alone["state"] == acq.SAG)[0]) < first + len(expected) - 1
+    assert alone["fd_mode"][alone["state"] == acq.CMA].all()
+
+
+def restart_kinds(want):
+    """(slot, kind) of every restart pulse, the kind read from the state that follows it."""
+    kinds = []
+    for n in np.flatnonzero(want["restart"]):
+        if n in want.get("host", ()):
+            kind = "host"
+        elif want["restart_init"][n] == INIT_AUTO:
+            kind = "butterfly"
+        elif want["restarts"][n] == 0:
+            kind = "attempt"
+        else:
+            kind = "moving"
+        kinds.append((int(n), kind))
+    return kinds
+
+
+def keep_flags(want, n, npol=2):
+    return tuple(int(flag) for flag in want["restart_keep"][n][:npol])
+
+
+KEEP_CASES = {
+    "timeout": ("gaussian", {"t_cma": 300}, (1, 1)),
+    "ring": ("ring", {}, (1, 1)),
+    "line": ("tone", {}, (0, 0)),
+}
+
+
+@pytest.mark.parametrize("kind", list(KEEP_CASES))
+@pytest.mark.parametrize("fe_en", [1, 0])
+def test_fe_moving_restart_keep(kind, fe_en):
+    """A moving restart keeps the frequency for a timeout or a ring, never for a line, and never
+    without CAR_FE.EN, while the attempt restart keeps nothing."""
+    rng = np.random.default_rng(41)
+    source, fields, keep = KEEP_CASES[kind]
+    count = 1500
+    make = {"gaussian": gaussian, "ring": ring, "tone": tone}[source]
+    y = np.array([make(rng, count) for _ in range(2)])
+    if kind == "timeout":
+        fields = dict(fields, kurt_frac=0)
+    e = np.array([error(rng, count, 40) for _ in range(2)])
+    cfg = fe_cfg("large", fe_en=fe_en, **fields)
+    want = Case("large", cfg, y, e).model()
+    kinds = restart_kinds(want)
+    report(f"[acq] {kind}, CAR_FE.EN {fe_en}: restarts {[(n, k, keep_flags(want, n)) for n, k in kinds]}")
+    moving = [n for n, k in kinds if k == "moving"]
+    assert moving and [k for _, k in kinds][0] == "attempt"
+    assert keep_flags(want, kinds[0][0]) == (0, 0)
+    for n in moving:
+        window = [w for w in want["windows"] if w["m"] == n - 1 - acq.ACQ_DELAY]
+        if kind == "timeout":
+            assert not window or not any(window[0]["ring"] + window[0]["line"])
+        else:
+            assert window and any(window[0][kind])
+        assert keep_flags(want, n) == (keep if fe_en else (0, 0))
+
+
+@pytest.mark.parametrize("fe_en", [1, 0])
+def test_fe_butterfly_and_host_restart_keep(fe_en):
+    """A butterfly restart keeps the frequency of H only, a host restart keeps none, even in the slot
+    of a restart of the sequencer."""
+    rng = np.random.default_rng(16)
+    count = 1500
+    y = np.array([qam(rng, 1, count, noise=8) for _ in range(2)])
+    e = np.array([error(rng, count, 40) for _ in range(2)])
+    taps = unit_taps("large", singular=True)
+    taps[PATH_HV, 20] = 3000 - 1200j
+    case = Case("large", fe_cfg("large", fe_en=fe_en), y, e, taps=taps)
+    case.taps.append((900, unit_taps("large")))
+    alone = case.model()
+    butterfly = [n for n, k in restart_kinds(alone) if k == "butterfly"]
+    report(f"[acq] CAR_FE.EN {fe_en}: butterfly restarts at {butterfly}")
+    assert butterfly
+    assert all(keep_flags(alone, n) == (fe_en, 0) for n in butterfly)
+
+    # A host restart in the slot of the first butterfly restart and one on its own keep nothing
+    case.restarts = {butterfly[0], 600}
+    want = case.model()
+    assert want["restart"][butterfly[0]] and want["restart"][600]
+    assert keep_flags(want, butterfly[0]) == keep_flags(want, 600) == (0, 0)
+
+
+def first_acc(words, after):
+    return next(n for n in range(after, len(words)) if words[n].acc)
+
+
+def test_fe_restart_drops_the_run():
+    """A restart in mid-stage or in the gap drops the run, the next CMA starts it again from stage 0,
+    and a restart after done clears done, so the run is repeated."""
+    rng = np.random.default_rng(42)
+    count = 2200
+    y = np.array([points(3, count, rng, noise=60.0) for _ in range(2)])
+    cfg = fe_cfg("large", t_cma=3000, disp_open=0x8000, gear_en=0)
+    cfg["slicer"]["order"] = 3
+    case = Case("large", cfg, y, slicer_error(y, 3))
+    alone = case.model()
+    first = run_starts(alone, 40)[0]
+    expected, loads = ladder(FE_STAGES, 2)
+
+    # Host restarts in stage 0 and in the gap after stage 1 leave the CMA timer past START, so the
+    # run starts again from stage 0 in the next slot
+    words_alone = list(alone["fe_ctl"])
+    for hit in (first + 5, first + loads[1] - 3):
+        case.restarts = {hit}
+        want = case.model()
+        words = list(want["fe_ctl"])
+        report(f"[acq] host restart at {hit}: next word {words[hit + 1]}")
+        assert words[: hit + 1] == words_alone[: hit + 1], "words changed before the restart"
+        assert want["state"][hit + 1] == acq.CMA
+        assert words[hit + 1: hit + 1 + len(expected)] == expected, "the run did not start again from stage 0"
+
+    # A host restart in SAG clears done, so the loop is quiet again and no run starts outside CMA
+    sag = int(np.flatnonzero(alone["state"] == acq.SAG)[0])
+    case.restarts = {sag + 10}
+    want = case.model()
+    words = list(want["fe_ctl"])
+    assert words[: sag + 11] == words_alone[: sag + 11]
+    assert all(word == acq.FeCtl(quiet=1) for word, state in zip(words[sag + 11:], want["state"][sag + 11:])
+               if state != acq.CMA)
+
+    # A restart of the sequencer in mid-stage: a CMA timeout inside stage 1
+    timed = Case("large", fe_cfg("large", t_cma=first - alone["state"].tolist().index(acq.CMA) + loads[0] + 8,
+                                 disp_open=0x8000), y, slicer_error(y, 3))
+    timed.cfg["slicer"]["order"] = 3
+    want = timed.model()
+    kinds = restart_kinds(want)
+    moving = [n for n, k in kinds if k == "moving"]
+    words = list(want["fe_ctl"])
+    report(f"[acq] CMA timeout restarts at {moving}")
+    assert moving and words[moving[0]] == acq.FeCtl(quiet=1)
+    assert words[moving[0] - 1].acc and not words[moving[0] - 1].first_block
+    again = first_acc(words, moving[0])
+    length = min(len(expected), moving[1] - again)
+    assert want["state"][again] == acq.CMA and length > loads[0]
+    assert words[again: again + length] == expected[:length], "the run did not start again from stage 0"
+    assert keep_flags(want, moving[0]) == (1, 1)
+
+
+def test_fe_idle_and_idle_state():
+    """Idle mode in mid-stage drops the run, which starts again from stage 0, and idle mode after done
+    keeps done. RUNNING low sends the sequencer to IDLE, which clears done."""
+    rng = np.random.default_rng(43)
+    count = 3000
+    y = np.array([points(3, count, rng, noise=60.0) for _ in range(2)])
+    cfg = fe_cfg("large", t_cma=3000, disp_open=0x8000)
+    cfg["slicer"]["order"] = 3
+    case = Case("large", cfg, y, slicer_error(y, 3))
+    alone = case.model()
+    first = run_starts(alone, 40)[0]
+    expected, loads = ladder(FE_STAGES, 2)
+    done = first + len(expected)
+
+    # Idle in stage 1: the CMA timer is past START, so the run starts again in the next slot
+    case.idle[first + loads[0] + 4] = True
+    want = case.model()
+    words = list(want["fe_ctl"])
+    hit = first + loads[0] + 4
+    assert words[: hit + 1] == list(alone["fe_ctl"])[: hit + 1]
+    report(f"[acq] idle at {hit}: next word {words[hit + 1]}")
+    assert want["state"][hit + 1] == acq.CMA
+    assert words[hit + 1: hit + 1 + len(expected)] == expected, "the run did not start again from stage 0"
+
+    # Idle after done, in LOCKED: back to DD with done kept, so no run and no quiet slot follows
+    locked = int(np.flatnonzero(alone["state"] == acq.LOCKED)[0])
+    case.idle[:] = False
+    case.idle[locked + 20] = True
+    want = case.model()
+    assert want["state"][locked + 21] == acq.DD
+    assert all(word == acq.FeCtl() for word in want["fe_ctl"][done:])
+
+    # RUNNING low after done: IDLE, a new attempt, and a new run
+    case.idle[:] = False
+    case.run[locked + 20] = False
+    want = case.model()
+    words = list(want["fe_ctl"])
+    assert want["state"][locked + 21] == acq.IDLE
+    assert words[locked + 21] == acq.FeCtl(quiet=1)
+    again = first_acc(words, locked + 21)
+    assert words[again: again + len(expected)] == expected

@@ -859,7 +859,8 @@ def test_register_reset_fields():
     cfg = registers.reset_cfg()
     assert cfg["front"] == {"dc_en": 1, "dc_shift": 12, "iq_en": 1, "iq_ovr": 0, "iq_step": 10, "agc_en": 1,
                             "agc_freeze": 0, "agc_win": 6, "agc_step": 10, "agc_target": 0x400000,
-                            "iq_gain_ovr": 0, "iq_phase_ovr": 0, "agc_step_track": 12}
+                            "iq_gain_ovr": 0, "iq_phase_ovr": 0, "agc_step_track": 12, "agc_win_track": 10,
+                            "iq_step_track": 14, "dc_shift_track": 15}
     assert cfg["timing"] == {"loop_en": 1, "freeze": 0, "kp": (1, 2), "ki": (1, 10), "inc": 0x75555555,
                              "narrow_steps": 3, "narrow_period": 3000}
     assert cfg["adapt"]["center"] == 32 and cfg["adapt"]["init_mode"] == 0
@@ -867,9 +868,18 @@ def test_register_reset_fields():
     assert cfg["carrier"]["kp"] == (1, 0) and cfg["carrier"]["ki"] == (1, 7) and cfg["carrier"]["loop_en"] == 1
     assert cfg["carrier"]["fd_span"] == 64 and cfg["carrier"]["fd_ring_tol"] == 8 and cfg["carrier"]["kf"] == (1, 10)
     assert cfg["slicer"]["llr_scale"] == [4096] * 6
+    assert (cfg["carrier"]["fe_en"], cfg["carrier"]["fe_last"], cfg["carrier"]["fe_start"]) == (0, 2, 1024)
+    assert [(stage["b"], stage["n"]) for stage in cfg["carrier"]["fe_stage"]] == [(3, 6), (6, 5), (9, 3), (9, 3)]
     assert registers.reset_cfg("small")["adapt"]["center"] == 16
     changed = registers.cfg_from_registers({0x18C: 0xFFFF00, 0x1C0: 4})
     assert changed["carrier"]["freq_init"] == 0xFFFF00 and changed["slicer"]["order"] == 4
+    estimator = registers.cfg_from_registers({0x1A8: 0xFFFF000D, 0x1AC: 0x7F00F001})["carrier"]
+    assert (estimator["fe_en"], estimator["fe_last"], estimator["fe_start"]) == (1, 3, 0xFFFF)
+    assert [(stage["b"], stage["n"]) for stage in estimator["fe_stage"]] == [(1, 0), (0, 7), (0, 0), (15, 7)]
+    front_track = registers.cfg_from_registers({0x070: 0x1234})["front"]
+    assert [front_track[name] for name in ("agc_step_track", "agc_win_track", "iq_step_track", "dc_shift_track")] \
+        == [4, 3, 2, 1]
+    assert registers.SAT_INDEX["SAT_CAR_FE_H"] == 44 and registers.SAT_INDEX["SAT_CAR_FE_V"] == 45
 
 
 def test_slicer_error_never_clamps():

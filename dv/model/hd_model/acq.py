@@ -3,10 +3,12 @@
 from collections import deque
 from dataclasses import dataclass
 from fractions import Fraction
+from typing import NamedTuple
 
 import numpy as np
 
 from .params import LEVEL_A, PATH_HH, PATH_HV, PATH_VH, PATH_VV, get_build
+from .registers import reset_cfg
 
 ACQ_DELAY = 32
 TIMER_MAX = (1 << 24) - 1
@@ -45,6 +47,26 @@ CARRIER_SETS = {"kp_track": (4, 2), "ki_track": (13, 11), "kf_low": (1, 8)}
 CAR_SET_HOST, CAR_SET_PULL, CAR_SET_LOW, CAR_SET_TRACK = range(4)
 GEARS = 4
 DEFAULT_CENTERS = {"large": (32, 28, 36, 24, 40, 20, 44, 16), "small": (16, 14, 18, 12, 20, 10, 22, 8)}
+
+# Frequency estimator run: load gap and the register fields with their reset values
+FE_GAP = 16
+FE_FIELDS = ("fe_en", "fe_last", "fe_start", "fe_stage")
+DEFAULT_FE = {name: reset_cfg()["carrier"][name] for name in FE_FIELDS}
+
+
+class FeCtl(NamedTuple):
+    """Estimator control word of one slot, the fields of car_fe_ctl_t in their order."""
+
+    quiet: int = 0
+    acc: int = 0
+    block_end: int = 0
+    first_block: int = 0
+    stage_end: int = 0
+    b: int = 0
+    load: int = 0
+
+
+FE_IDLE = FeCtl()
 
 
 def _excess_kurtosis(order):
@@ -113,6 +135,8 @@ class Controls:
     step_cma: tuple = None
     carrier: dict = None
     car_set: int = CAR_SET_HOST
+    fe_ctl: FeCtl = FE_IDLE
+    restart_keep: tuple = (False, False)
 
 
 CONTROL_FIELDS = tuple(Controls.__dataclass_fields__)
@@ -247,7 +271,7 @@ class Sequencer:
         self.spec = get_build(build)
         base = {"acq": dict(DEFAULT_ACQ), "adapt": {"mode": EQ_HOLD, "center": self.spec.ntaps // 2,
                                                    "init_mode": INIT_CENTER},
-                "carrier": {"fd_en": 0}, "slicer": {"order": 0}}
+                "carrier": dict(DEFAULT_FE, fd_en=0), "slicer": {"order": 0}}
         base["acq"]["center_list"] = list(DEFAULT_CENTERS[self.spec.name])
         self.active = _merge(base, cfg)
         self.commits = {}
@@ -264,6 +288,11 @@ class Sequencer:
         self.bad = [0] * self.spec.npol
         self.gain = [1] * self.spec.npol
         self.gear = 0
+
+        # Estimator run of the current slot: phase None, "stage", "gap" or "last" (load slot of the last stage)
+        self.fe = {"phase": None, "stage": 0, "count": 0, "gap": 0, "load": False, "done": False}
+        self.fe_ctl = FE_IDLE
+        self.keep = (False,) * self.spec.npol
 
         # Pass the host setting through until a step sees SEQ_EN = 1
         self.pass_through = True
@@ -392,7 +421,13 @@ class Sequencer:
         self.guard.append(flags[: self.spec.npol])
         guard = self.guard.popleft()
 
+        state = self.state
         fail, restart = self._transition(cfg, bool(run), bool(idle), evaluated, guard)
+
+        # Drop a running stage on a restart, a change to IDLE or idle mode, and clear done but for idle mode
+        host = n in self.host
+        cleared = restart is not None or host or (self.state == IDLE and state != IDLE)
+        self._fe_advance(cfg, dropped=cleared or bool(idle), cleared=cleared)
 
         # Move to the slot of n + 1
         self.next_symbol = n + 1
@@ -415,6 +450,8 @@ class Sequencer:
         target = state
         renew = False
         self.pass_through = not acq["seq_en"]
+        estimating = bool(acq["seq_en"]) and bool(cfg["carrier"]["fe_en"])
+        self.keep = (False,) * self.spec.npol
 
         # Measure the centre gain in the first whitening of an attempt, whatever rule applies
         if state == WHITEN and self.restarts == 0 and result is not None:
@@ -428,9 +465,14 @@ class Sequencer:
                     self.index = (self.index + 1) % LIST_LEN
                     restart = (centers[self.index], INIT_CENTER, tuple(self.gain))
                     target = WHITEN
+
+                    # Keep the frequency unless the window may have caught a tone
+                    line = result is not None and any(result["line"])
+                    self.keep = (estimating and not line,) * self.spec.npol
                 else:
                     restart = (centers[self.index], INIT_AUTO, (1,) * self.spec.npol)
                     target = CMA
+                    self.keep = (estimating,) + (False,) * (self.spec.npol - 1)
                 renew = True
             else:
                 fail = True
@@ -453,7 +495,7 @@ class Sequencer:
         elif acquiring and result is not None and any(r or l for r, l in zip(result["ring"], result["line"])):
             counted("moving")
         elif state == CMA and result is not None and all(result["open"]) and (
-                not acq["gear_en"] or self.gear == GEARS - 1):
+                not acq["gear_en"] or self.gear == GEARS - 1) and (not estimating or self.fe["done"]):
             target = SAG
         elif state == SAG and result is not None and not any(result["high"]):
             target = DD
@@ -512,6 +554,56 @@ class Sequencer:
         self.state = target
         return fail, restart
 
+    def _fe_advance(self, cfg, dropped, cleared):
+        """Move the estimator run to the slot after the step and form that slot's control word."""
+        fe = self.fe
+        car = cfg["carrier"]
+        stages = list(car["fe_stage"])
+        last = int(car["fe_last"])
+        fe["load"] = False
+        if dropped:
+            fe["phase"] = None
+            if cleared:
+                fe["done"] = False
+        elif fe["phase"] == "stage":
+            stage = stages[fe["stage"]]
+            if fe["count"] == (1 << (int(stage["b"]) + int(stage["n"]))) - 1:
+                fe["phase"], fe["gap"] = "gap", 1
+            else:
+                fe["count"] += 1
+        elif fe["phase"] == "gap":
+            fe["gap"] += 1
+            if fe["gap"] == FE_GAP:
+                fe["load"] = True
+                if fe["stage"] >= last:
+                    fe["phase"], fe["done"] = "last", True
+                else:
+                    fe["phase"], fe["stage"], fe["count"] = "stage", fe["stage"] + 1, 0
+        elif fe["phase"] == "last":
+            fe["phase"] = None
+
+        # Start a run in CMA once the state timer reaches START
+        enabled = bool(cfg["acq"]["seq_en"]) and bool(car["fe_en"])
+        if enabled and fe["phase"] is None and not fe["done"] and self.state == CMA \
+                and self.timer >= int(car["fe_start"]):
+            fe["phase"], fe["stage"], fe["count"] = "stage", 0, 0
+
+        # Form the control word of the slot
+        if not enabled:
+            self.fe_ctl = FE_IDLE
+            return
+        quiet = int(not fe["done"] or fe["phase"] == "last")
+        if fe["phase"] != "stage":
+            self.fe_ctl = FeCtl(quiet=quiet, load=int(fe["load"]))
+            return
+
+        # Give B with every symbol of the stage, because the carrier reduces each block with it
+        stage = stages[fe["stage"]]
+        b, count = int(stage["b"]), fe["count"]
+        self.fe_ctl = FeCtl(quiet=quiet, acc=1, block_end=int((count & ((1 << b) - 1)) == (1 << b) - 1),
+                            first_block=int((count >> b) == 0),
+                            stage_end=int(count == (1 << (b + int(stage["n"]))) - 1), b=b, load=int(fe["load"]))
+
     def _outputs(self, symbol, cfg, fail, restart, mse_valid, sat):
         npol = self.spec.npol
         if self.pass_through:
@@ -519,13 +611,16 @@ class Sequencer:
         else:
             eq_mode, track, fd_mode = STATE_OUTPUTS[self.state]
             if fd_mode is None:
-                fd_mode = bool(cfg["carrier"]["fd_en"])
+                fd_mode = bool(cfg["carrier"]["fd_en"]) and not cfg["carrier"]["fe_en"]
         pulse, center, init, gain = False, 0, INIT_CENTER, (1,) * npol
+        keep = (False,) * npol
         if restart is not None:
             pulse, (center, init, gain) = True, restart
+            keep = self.keep
         if symbol in self.host:
             pulse, center, init = True, int(cfg["adapt"]["center"]), int(cfg["adapt"]["init_mode"])
             gain = (1,) * npol
+            keep = (False,) * npol
         pad = (False,) * (2 - npol)
         zero = (0,) * (2 - npol)
         one = (1,) * (2 - npol)
@@ -550,7 +645,7 @@ class Sequencer:
                         eq_mode=eq_mode, track=track, fd_mode=fd_mode, restart=pulse, restart_center=center,
                         restart_init=init, restart_gain=tuple(gain) + one, lock=tuple(self.lock) + pad, state=self.state, restarts=self.restarts,
                         mse=tuple(self.mse) + zero, disp=tuple(self.disp) + zero, mse_valid=mse_valid,
-                        acq_fail=fail, sat=tuple(sat) + pad)
+                        acq_fail=fail, sat=tuple(sat) + pad, fe_ctl=self.fe_ctl, restart_keep=tuple(keep) + pad)
 
 
 def run(y, d, e, taps, cfg, actions=None, build="large", run=None, idle=None, guard_loss=None):
@@ -593,10 +688,10 @@ def run(y, d, e, taps, cfg, actions=None, build="large", run=None, idle=None, gu
         entries.append(sequencer.step(n, y[:, n], d[:, n], e[:, n], segments[segment][1], run=run[n],
                                       idle=idle[n], guard_loss=guard_loss[:, n]))
     out = {name: np.array([getattr(entry, name) for entry in entries]) for name in CONTROL_FIELDS
-           if name not in ("step_cma", "carrier")}
+           if name not in ("step_cma", "carrier", "fe_ctl")}
 
     # Keep the optional step and gains as objects, None where the committed values apply
-    for name in ("step_cma", "carrier"):
+    for name in ("step_cma", "carrier", "fe_ctl"):
         out[name] = np.empty(len(entries), object)
         for index, entry in enumerate(entries):
             out[name][index] = getattr(entry, name)

@@ -7,6 +7,8 @@ of its steps reads that copy at its own pipeline position, as the front-end desc
 the front-end output stays bit-exact through a commit.
 """
 
+import inspect
+
 import numpy as np
 
 from . import acq, adapt, carrier, dfe, feq, front, out, pwr, registers, slicer, timing
@@ -24,7 +26,7 @@ def default_cfg():
         "front": dict(front.DEFAULT_CFG),
         "timing": dict(timing.DEFAULT_CFG),
         "adapt": {"init_mode": adapt.INIT_CENTER, "center": 0},
-        "carrier": dict(carrier.DEFAULT_CFG),
+        "carrier": dict(carrier.DEFAULT_CFG, **acq.DEFAULT_FE),
         "slicer": dict(carrier.DEFAULT_SLICER),
         "dfe": {},
     }
@@ -367,7 +369,8 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     per-slot results of the engine: 'updated' (nsym,), 'sat_tap' (nsym, NPATH), 'sat_err'
     (NPOL, nsym), 'taps' {slot: complex taps}, 'final' (complex taps after the last slot),
     'restarts' (list of (first symbol, mode, sat)) and 'engine'; with the sequencer also 'locks'
-    (NPOL, nsym), 'states' and 'track' (nsym,) and 'seq'. The section's results are under 'dfe': arrays
+    (NPOL, nsym), 'states' and 'track' (nsym,), 'seq', and 'fe_ctl', the estimator's control word of
+    every slot when a committed set has CAR_FE.EN. The section's results are under 'dfe': arrays
     (NPOL, nsym) with the names of dfe.run_section except the taps, under 'dfe_taps' the taps
     B_m {slot: complex (NPOL, DFE_TAPS)} used for the symbols of the kept slots, and under
     'dfe_final' the taps after the last symbol. until ends the run early, as in run().
@@ -404,6 +407,13 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     records_dfe_taps = {}
     names = ("r_re", "r_im", "z_re", "z_im", "d_re", "d_im", "e_re", "e_im", "pd", "err_re", "err_im", "freq", "phase", "phi",
              "sat_rot", "sat_loop", "sat_err")
+
+    # Pass the estimator's control words and restart keep flags only to a run that enables it
+    estimating = seq is not None and any(int(full["carrier"].get("fe_en", 0)) for _, full in cfg_sets)
+    if estimating:
+        if "fe_ctl" not in inspect.signature(loop.step).parameters:
+            raise RuntimeError("the carrier model has no frequency estimator input")
+        names += tuple(name for name in ("sat_fe", "delta") if name in carrier.LOOP_FIELDS)
     trace = {name: np.zeros((spec.npol, nsym), np.int64) for name in names}
     orders = np.zeros(nsym, np.int64)
     scales = np.zeros((nsym, 6), np.int64)
@@ -413,7 +423,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     records = {"updated": np.zeros(nsym, bool), "sat_tap": np.zeros((nsym, spec.npath), bool),
                "sat_err": np.zeros((spec.npol, nsym), bool), "taps": {}, "restarts": [],
                "locks": np.zeros((spec.npol, nsym), np.int64), "states": np.zeros(nsym, np.int64),
-               "track": np.zeros(nsym, bool)}
+               "track": np.zeros(nsym, bool), "fe_ctl": []}
     sets = dict(cfg_sets[1:])
     fields = engine_cfg(base["adapt"], spec)
     dfe_fields = dfe_cfg(base.get("dfe"), spec)
@@ -485,8 +495,13 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
             dfe_step[pol] = result
             return result["z_re"], result["z_im"]
 
+        estimator = {}
+        if estimating:
+            estimator = {"fe_ctl": tuple(ctl.fe_ctl), "restart_keep": tuple(int(flag) for flag in ctl.restart_keep)}
+            records["fe_ctl"].append(ctl.fe_ctl)
         step = loop.step(n, y_re[:, n], y_im[:, n], sets.get(n) if n in sets else None, fd_mode=fd_mode,
-                         restart=carrier_restart, gains=None if seq is None else ctl.carrier, section=feedback)
+                         restart=carrier_restart, gains=None if seq is None else ctl.carrier, section=feedback,
+                         **estimator)
         for pol, result in enumerate(dfe_step):
             for name in dfe.RESULT_FIELDS:
                 dfe_records[name][pol, n] = result[name]
@@ -562,8 +577,9 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         "count": np.arange(nsym, dtype=np.int64) & 0xFFFFFFFF,
         "tag": np.isin(np.arange(nsym), list(commits)),
     }
-    for name in ("sat_rot", "sat_loop", "sat_err"):
-        trace[name] = trace[name].astype(bool)
+    for name in ("sat_rot", "sat_loop", "sat_err", "sat_fe"):
+        if name in trace:
+            trace[name] = trace[name].astype(bool)
     trace["sat_dfe"] = records["dfe"]["sat"]
     trace["order"] = orders
     trace["llr_scale"] = scales
