@@ -900,8 +900,8 @@ def first_acc(words, after):
 
 
 def test_fe_restart_drops_the_run():
-    """A restart in mid-stage or in the gap drops the run, the next CMA starts it again from stage 0,
-    and a restart after done clears done, so the run is repeated."""
+    """A restart in mid-stage or in the gap drops the run, which starts again from stage 0 when the
+    start rule next holds, and a restart after done clears done."""
     rng = np.random.default_rng(42)
     count = 2200
     y = np.array([points(3, count, rng, noise=60.0) for _ in range(2)])
@@ -912,25 +912,25 @@ def test_fe_restart_drops_the_run():
     first = run_starts(alone, 40)[0]
     expected, loads = ladder(FE_STAGES, 2)
 
-    # Host restarts in stage 0 and in the gap after stage 1 leave the CMA timer past START, so the
-    # run starts again from stage 0 in the next slot
+    # A host restart drops the run from the slot of its pulse. In stage 0 and in the gap after stage 1
+    # the CMA timer is past START, so the run starts again from stage 0 in that same slot.
     words_alone = list(alone["fe_ctl"])
     for hit in (first + 5, first + loads[1] - 3):
         case.restarts = {hit}
         want = case.model()
         words = list(want["fe_ctl"])
-        report(f"[acq] host restart at {hit}: next word {words[hit + 1]}")
-        assert words[: hit + 1] == words_alone[: hit + 1], "words changed before the restart"
-        assert want["state"][hit + 1] == acq.CMA
-        assert words[hit + 1: hit + 1 + len(expected)] == expected, "the run did not start again from stage 0"
+        report(f"[acq] host restart at {hit}: word of its slot {words[hit]}")
+        assert words[:hit] == words_alone[:hit], "words changed before the restart"
+        assert want["state"][hit] == acq.CMA
+        assert words[hit: hit + len(expected)] == expected, "the run did not start again from stage 0"
 
     # A host restart in SAG clears done, so the loop is quiet again and no run starts outside CMA
     sag = int(np.flatnonzero(alone["state"] == acq.SAG)[0])
     case.restarts = {sag + 10}
     want = case.model()
     words = list(want["fe_ctl"])
-    assert words[: sag + 11] == words_alone[: sag + 11]
-    assert all(word == acq.FeCtl(quiet=1) for word, state in zip(words[sag + 11:], want["state"][sag + 11:])
+    assert words[: sag + 10] == words_alone[: sag + 10]
+    assert all(word == acq.FeCtl(quiet=1) for word, state in zip(words[sag + 10:], want["state"][sag + 10:])
                if state != acq.CMA)
 
     # A restart of the sequencer in mid-stage: a CMA timeout inside stage 1
@@ -992,3 +992,40 @@ def test_fe_idle_and_idle_state():
     assert words[locked + 21] == acq.FeCtl(quiet=1)
     again = first_acc(words, locked + 21)
     assert words[again: again + len(expected)] == expected
+
+
+def test_fe_enable_clear_and_holdoff():
+    """A step with CAR_FE.EN clear drops the run and clears done, and a run that a failure interrupts
+    goes on in HOLDOFF."""
+    rng = np.random.default_rng(44)
+    count = 2000
+    y = np.array([points(3, count, rng, noise=60.0) for _ in range(2)])
+    cfg = fe_cfg("large", t_cma=3000, disp_open=0x8000)
+    cfg["slicer"]["order"] = 3
+    case = Case("large", cfg, y, slicer_error(y, 3))
+    alone = case.model()
+    first = run_starts(alone, 40)[0]
+    expected, loads = ladder(FE_STAGES, 2)
+
+    # Clear CAR_FE.EN for one slot in stage 1: idle words there, then a new run from stage 0
+    hit = first + loads[0] + 3
+    case.commit(hit, {"carrier": {"fe_en": 0}})
+    case.commit(hit + 1, {"carrier": {"fe_en": 1}})
+    want = case.model()
+    words = list(want["fe_ctl"])
+    report(f"[acq] CAR_FE.EN clear at {hit}: words {words[hit - 1:hit + 3]}")
+    assert words[:hit] == list(alone["fe_ctl"])[:hit]
+    assert words[hit] == acq.FeCtl()
+    assert words[hit + 1: hit + 1 + len(expected)] == expected
+
+    # A failure in stage 1 leaves the run going in HOLDOFF up to its last load
+    failing = Case("large", fe_cfg("large", t_cma=first - 31 + loads[0] + 8, max_restarts=0, t_holdoff=400,
+                                   disp_open=0x8000), y, slicer_error(y, 3))
+    failing.cfg["slicer"]["order"] = 3
+    want = failing.model()
+    held = int(np.flatnonzero(want["state"] == acq.HOLDOFF)[0])
+    words = list(want["fe_ctl"])
+    report(f"[acq] HOLDOFF from {held}, run from {first}")
+    assert want["acq_fail"][held] and not want["restart"][held]
+    assert words[first: first + len(expected)] == expected and held < first + len(expected)
+    assert all(state == acq.HOLDOFF for state in want["state"][held: first + len(expected)])

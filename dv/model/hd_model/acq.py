@@ -290,7 +290,7 @@ class Sequencer:
         self.gear = 0
 
         # Estimator run of the current slot: phase None, "stage", "gap" or "last" (load slot of the last stage)
-        self.fe = {"phase": None, "stage": 0, "count": 0, "gap": 0, "load": False, "done": False}
+        self.fe = {"phase": None, "stage": 0, "count": 0, "gap": 0, "load": False, "done": False, "last": 0}
         self.fe_ctl = FE_IDLE
         self.keep = (False,) * self.spec.npol
 
@@ -424,15 +424,16 @@ class Sequencer:
         state = self.state
         fail, restart = self._transition(cfg, bool(run), bool(idle), evaluated, guard)
 
-        # Drop a running stage on a restart, a change to IDLE or idle mode, and clear done but for idle mode
-        host = n in self.host
-        cleared = restart is not None or host or (self.state == IDLE and state != IDLE)
-        self._fe_advance(cfg, dropped=cleared or bool(idle), cleared=cleared)
+        # Drop a running stage on a restart, a change to IDLE, idle mode or CAR_FE.EN clear, and clear
+        # done but for idle mode
+        cleared = restart is not None or (self.state == IDLE and state != IDLE) or not cfg["carrier"]["fe_en"]
+        self._fe_advance(dropped=cleared or bool(idle), cleared=cleared)
 
         # Move to the slot of n + 1
         self.next_symbol = n + 1
         if self.next_symbol in self.commits:
             self.active = _merge(self.active, self.commits.pop(self.next_symbol))
+        self._fe_word(self.next_symbol, self.active)
         self.current = self._outputs(self.next_symbol, self.active, fail, restart, window_end, tuple(sat))
         return self.current
 
@@ -554,20 +555,17 @@ class Sequencer:
         self.state = target
         return fail, restart
 
-    def _fe_advance(self, cfg, dropped, cleared):
-        """Move the estimator run to the slot after the step and form that slot's control word."""
+    def _fe_advance(self, dropped, cleared):
+        """Advance the estimator run past the slot of the step, whose word it follows."""
         fe = self.fe
-        car = cfg["carrier"]
-        stages = list(car["fe_stage"])
-        last = int(car["fe_last"])
+        word = self.fe_ctl
         fe["load"] = False
         if dropped:
             fe["phase"] = None
             if cleared:
                 fe["done"] = False
         elif fe["phase"] == "stage":
-            stage = stages[fe["stage"]]
-            if fe["count"] == (1 << (int(stage["b"]) + int(stage["n"]))) - 1:
+            if word.stage_end:
                 fe["phase"], fe["gap"] = "gap", 1
             else:
                 fe["count"] += 1
@@ -575,20 +573,29 @@ class Sequencer:
             fe["gap"] += 1
             if fe["gap"] == FE_GAP:
                 fe["load"] = True
-                if fe["stage"] >= last:
+                if fe["stage"] >= fe["last"]:
                     fe["phase"], fe["done"] = "last", True
                 else:
                     fe["phase"], fe["stage"], fe["count"] = "stage", fe["stage"] + 1, 0
         elif fe["phase"] == "last":
             fe["phase"] = None
 
+    def _fe_word(self, symbol, cfg):
+        """Form the estimator word of a slot from the run state and the registers committed for it.
+
+        A host restart drops the run from the slot of its pulse, so a new run can start in that slot.
+        """
+        fe = self.fe
+        car = cfg["carrier"]
+        if symbol in self.host:
+            fe["phase"], fe["done"], fe["load"] = None, False, False
+
         # Start a run in CMA once the state timer reaches START
-        enabled = bool(cfg["acq"]["seq_en"]) and bool(car["fe_en"])
+        enabled = not self.pass_through and bool(car["fe_en"])
         if enabled and fe["phase"] is None and not fe["done"] and self.state == CMA \
                 and self.timer >= int(car["fe_start"]):
             fe["phase"], fe["stage"], fe["count"] = "stage", 0, 0
-
-        # Form the control word of the slot
+        fe["last"] = int(car["fe_last"])
         if not enabled:
             self.fe_ctl = FE_IDLE
             return
@@ -598,7 +605,7 @@ class Sequencer:
             return
 
         # Give B with every symbol of the stage, because the carrier reduces each block with it
-        stage = stages[fe["stage"]]
+        stage = list(car["fe_stage"])[fe["stage"]]
         b, count = int(stage["b"]), fe["count"]
         self.fe_ctl = FeCtl(quiet=quiet, acc=1, block_end=int((count & ((1 << b) - 1)) == (1 << b) - 1),
                             first_block=int((count >> b) == 0),
