@@ -170,7 +170,7 @@ def sample_units(re, im, valid, cfg_sets, spec, power, track_edges):
 
 
 def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(), keep=(), sequencer=False,
-        power=None, until=None, track=(), lane_widths=None):
+        power=None, until=None, track=(), lane_widths=None, running=None):
     """Whole chain, input samples to output beats per polarization.
 
     re, im, valid: arrays (NPOL, nsamples) of the input samples in every cycle after the datapath
@@ -199,6 +199,8 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     whose count ends in ten ones; the run ends after n when it returns True, and every per-symbol
     result then stops at n.
     lane_widths: adapt.LaneWidths of a narrower update lane, for width studies (None for the RTL widths).
+    running: function of the symbol n giving STATUS.RUNNING as the sequencer's step of n sees it (None
+    for always 1).
     Returns a dict: 'tdata', 'tuser' (lists per polarization of integers), the unit results
     'front', 'timing', 'feq', 'carrier', 'restarts', 'slot_start', 'switch_cycle', and 'adapt'
     (the adaptation records of closed_loop, None without adaptation).
@@ -234,7 +236,8 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
                                              tap_writes, taps, spec, holds, keep, sequencer,
                                              idle=None if power is None else power.step_idle(slot_start),
                                              until=stop if sequencer else until,
-                                             dfe_writes=dfe_tap_writes(actions), lane_widths=lane_widths)
+                                             dfe_writes=dfe_tap_writes(actions), lane_widths=lane_widths,
+                                             running=running)
         seen = track_cycles(engine["track"], slot_start) if sequencer else track_edges
         if seen == track_edges:
             break
@@ -350,7 +353,7 @@ def regressor_pair(streams, n, spec):
 
 
 def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, taps, spec, holds=(), keep=(),
-                sequencer=False, idle=None, until=None, dfe_writes=None, lane_widths=None):
+                sequencer=False, idle=None, until=None, dfe_writes=None, lane_widths=None, running=None):
     """Filter, carrier, decision feedback, slicer and tap updates stepped one symbol at a time.
 
     The error of symbol n updates the taps in the slot of symbol n + D_ADAPT with the regressor of
@@ -369,11 +372,13 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     per-slot results of the engine: 'updated' (nsym,), 'sat_tap' (nsym, NPATH), 'sat_err'
     (NPOL, nsym), 'taps' {slot: complex taps}, 'final' (complex taps after the last slot),
     'restarts' (list of (first symbol, mode, sat)) and 'engine'; with the sequencer also 'locks'
-    (NPOL, nsym), 'states' and 'track' (nsym,), 'seq', and 'fe_ctl', the estimator's control word of
-    every slot when a committed set has CAR_FE.EN. The section's results are under 'dfe': arrays
+    (NPOL, nsym), 'states' and 'track' (nsym,), 'seq', and, when a committed set has CAR_FE.EN,
+    'fe_ctl' (the estimator's control word of every slot) and 'keep' ({restart slot: keep flags}).
+    The section's results are under 'dfe': arrays
     (NPOL, nsym) with the names of dfe.run_section except the taps, under 'dfe_taps' the taps
     B_m {slot: complex (NPOL, DFE_TAPS)} used for the symbols of the kept slots, and under
-    'dfe_final' the taps after the last symbol. until ends the run early, as in run().
+    'dfe_final' the taps after the last symbol. until ends the run early and running gives
+    STATUS.RUNNING, as in run().
     """
     hs_re = np.atleast_2d(as_int(hs_re))
     hs_im = np.atleast_2d(as_int(hs_im))
@@ -423,7 +428,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     records = {"updated": np.zeros(nsym, bool), "sat_tap": np.zeros((nsym, spec.npath), bool),
                "sat_err": np.zeros((spec.npol, nsym), bool), "taps": {}, "restarts": [],
                "locks": np.zeros((spec.npol, nsym), np.int64), "states": np.zeros(nsym, np.int64),
-               "track": np.zeros(nsym, bool), "fe_ctl": []}
+               "track": np.zeros(nsym, bool), "fe_ctl": [], "keep": {}}
     sets = dict(cfg_sets[1:])
     fields = engine_cfg(base["adapt"], spec)
     dfe_fields = dfe_cfg(base.get("dfe"), spec)
@@ -499,6 +504,8 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         if estimating:
             estimator = {"fe_ctl": tuple(ctl.fe_ctl), "restart_keep": tuple(int(flag) for flag in ctl.restart_keep)}
             records["fe_ctl"].append(ctl.fe_ctl)
+            if ctl.restart:
+                records["keep"][n] = tuple(ctl.restart_keep[: spec.npol])
         step = loop.step(n, y_re[:, n], y_im[:, n], sets.get(n) if n in sets else None, fd_mode=fd_mode,
                          restart=carrier_restart, gains=None if seq is None else ctl.carrier, section=feedback,
                          **estimator)
@@ -538,7 +545,8 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         if seq is not None:
             seq.step(n, cma_y[0] + 1j * cma_y[1], np.array(step["d_re"]) + 1j * np.array(step["d_im"]),
                      np.array(step["e_re"]) + 1j * np.array(step["e_im"]), w,
-                     idle=idle is not None and bool(idle[n]), guard_loss=[result["loss"] for result in dfe_step])
+                     idle=idle is not None and bool(idle[n]), guard_loss=[result["loss"] for result in dfe_step],
+                     run=True if running is None else bool(running(n)))
             if seq.windows and seq.windows[-1]["m"] == n:
                 feed.add(n, seq.windows[-1]["E"])
 
