@@ -736,7 +736,7 @@ def test_schedule_bit_exact(build, tmp_path):
 FE_STAGES = [{"b": 2, "n": 2}, {"b": 1, "n": 3}, {"b": 0, "n": 2}, {"b": 4, "n": 1}]
 
 
-def fe_cfg(build="large", fe_en=1, start=40, last=2, **acq_fields):
+def fe_model_cfg(build="large", fe_en=1, start=40, last=2, **acq_fields):
     cfg = fast_cfg(build, line_frac=0x6000, **acq_fields)
     cfg["carrier"].update({"fe_en": fe_en, "fe_start": start, "fe_last": last, "fe_stage": list(FE_STAGES)})
     return cfg
@@ -779,7 +779,7 @@ def test_fe_run_control_words(build):
     load, CMA held until done, and the ring frequency detector never selected."""
     rng = np.random.default_rng(40)
     spec = get_build(build)
-    cfg = fe_cfg(build, t_cma=3000, disp_open=0x8000)
+    cfg = fe_model_cfg(build, t_cma=3000, disp_open=0x8000)
     cfg["slicer"]["order"] = 3
     y = np.array([points(3, 2500, rng, noise=60.0) for _ in range(spec.npol)])
     case = Case(build, cfg, y, slicer_error(y, 3))
@@ -805,7 +805,7 @@ def test_fe_run_control_words(build):
     assert acq.LOCKED in want["state"]
 
     # The same stream without the estimator hands off at its first window and keeps FD_EN in CMA
-    plain = Case(build, fe_cfg(build, fe_en=0, t_cma=3000, disp_open=0x8000), y, slicer_error(y, 3))
+    plain = Case(build, fe_model_cfg(build, fe_en=0, t_cma=3000, disp_open=0x8000), y, slicer_error(y, 3))
     plain.cfg["slicer"]["order"] = 3
     alone = plain.model()
     assert all(word == acq.FeCtl() for word in alone["fe_ctl"])
@@ -854,7 +854,7 @@ def test_fe_moving_restart_keep(kind, fe_en):
     if kind == "timeout":
         fields = dict(fields, kurt_frac=0)
     e = np.array([error(rng, count, 40) for _ in range(2)])
-    cfg = fe_cfg("large", fe_en=fe_en, **fields)
+    cfg = fe_model_cfg("large", fe_en=fe_en, **fields)
     want = Case("large", cfg, y, e).model()
     kinds = restart_kinds(want)
     report(f"[acq] {kind}, CAR_FE.EN {fe_en}: restarts {[(n, k, keep_flags(want, n)) for n, k in kinds]}")
@@ -880,7 +880,7 @@ def test_fe_butterfly_and_host_restart_keep(fe_en):
     e = np.array([error(rng, count, 40) for _ in range(2)])
     taps = unit_taps("large", singular=True)
     taps[PATH_HV, 20] = 3000 - 1200j
-    case = Case("large", fe_cfg("large", fe_en=fe_en), y, e, taps=taps)
+    case = Case("large", fe_model_cfg("large", fe_en=fe_en), y, e, taps=taps)
     case.taps.append((900, unit_taps("large")))
     alone = case.model()
     butterfly = [n for n, k in restart_kinds(alone) if k == "butterfly"]
@@ -905,7 +905,7 @@ def test_fe_restart_drops_the_run():
     rng = np.random.default_rng(42)
     count = 2200
     y = np.array([points(3, count, rng, noise=60.0) for _ in range(2)])
-    cfg = fe_cfg("large", t_cma=3000, disp_open=0x8000, gear_en=0)
+    cfg = fe_model_cfg("large", t_cma=3000, disp_open=0x8000, gear_en=0)
     cfg["slicer"]["order"] = 3
     case = Case("large", cfg, y, slicer_error(y, 3))
     alone = case.model()
@@ -934,7 +934,7 @@ def test_fe_restart_drops_the_run():
                if state != acq.CMA)
 
     # A restart of the sequencer in mid-stage: a CMA timeout inside stage 1
-    timed = Case("large", fe_cfg("large", t_cma=first - alone["state"].tolist().index(acq.CMA) + loads[0] + 8,
+    timed = Case("large", fe_model_cfg("large", t_cma=first - alone["state"].tolist().index(acq.CMA) + loads[0] + 8,
                                  disp_open=0x8000), y, slicer_error(y, 3))
     timed.cfg["slicer"]["order"] = 3
     want = timed.model()
@@ -957,7 +957,7 @@ def test_fe_idle_and_idle_state():
     rng = np.random.default_rng(43)
     count = 3000
     y = np.array([points(3, count, rng, noise=60.0) for _ in range(2)])
-    cfg = fe_cfg("large", t_cma=3000, disp_open=0x8000)
+    cfg = fe_model_cfg("large", t_cma=3000, disp_open=0x8000)
     cfg["slicer"]["order"] = 3
     case = Case("large", cfg, y, slicer_error(y, 3))
     alone = case.model()
@@ -1000,7 +1000,7 @@ def test_fe_enable_clear_and_holdoff():
     rng = np.random.default_rng(44)
     count = 2000
     y = np.array([points(3, count, rng, noise=60.0) for _ in range(2)])
-    cfg = fe_cfg("large", t_cma=3000, disp_open=0x8000)
+    cfg = fe_model_cfg("large", t_cma=3000, disp_open=0x8000)
     cfg["slicer"]["order"] = 3
     case = Case("large", cfg, y, slicer_error(y, 3))
     alone = case.model()
@@ -1019,7 +1019,7 @@ def test_fe_enable_clear_and_holdoff():
     assert words[hit + 1: hit + 1 + len(expected)] == expected
 
     # A failure in stage 1 leaves the run going in HOLDOFF up to its last load
-    failing = Case("large", fe_cfg("large", t_cma=first - 31 + loads[0] + 8, max_restarts=0, t_holdoff=400,
+    failing = Case("large", fe_model_cfg("large", t_cma=first - 31 + loads[0] + 8, max_restarts=0, t_holdoff=400,
                                    disp_open=0x8000), y, slicer_error(y, 3))
     failing.cfg["slicer"]["order"] = 3
     want = failing.model()
