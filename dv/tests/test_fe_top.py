@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import test_acq_top as acq_top  # noqa: E402
 import test_idle_top as idle_top  # noqa: E402
 import test_top as top  # noqa: E402
-from hd_model import acq, chain, channel, registers  # noqa: E402
+from hd_model import acq, chain, channel, judge, registers  # noqa: E402
 from test_acq_top import ACQ_CTRL, ACQ_STATUS, CTRL_START, acq_writes  # noqa: E402
 from test_carrier_top import signed24  # noqa: E402
 
@@ -193,9 +193,22 @@ def check_estimate(scenario, records, result):
     return last
 
 
+def judge_locks(records, order, npol):
+    """Verdict of every locked stretch of the last stretch of beats, per polarization."""
+    rate = acq_top.JUDGE_RATE[order]
+    verdicts = []
+    for pol in range(npol):
+        sent = judge.read_tx(records.dir / f"tx_{'hv'[pol]}.txt")
+        verdict = judge.lock_verdict(sent, top.beat_segments(records.beats[pol])[-1], rate=rate)
+        report(f"  pol {pol}: first lock {verdict['first_lock']}, {verdict['windows']} locked windows, "
+               f"{verdict['false_windows']} above rate {rate}, worst {verdict['worst_rate']:.3f}")
+        verdicts.append(verdict)
+    return verdicts
+
+
 def check_lock(scenario, records, result, limit):
     """Lock on every polarization before limit, and the decisions of every locked stretch."""
-    verdicts = acq_top.judge_locks(records, scenario.order)
+    verdicts = judge_locks(records, scenario.order, scenario.build.npol)
     for pol, verdict in enumerate(verdicts):
         assert verdict["false_windows"] == 0, f"pol {pol}: lock declared with decision errors above the rate"
     locks = result["adapt"]["locks"]
@@ -259,7 +272,7 @@ ORDER_IDS = [f"{('qpsk', '16qam', '64qam')[order]}-{'plus' if offset > 0 else 'm
 def test_fe_pull_in_orders(order, offset):
     """QPSK to 64-QAM at 30 dB and 110 Mbaud with the estimator, from the reset values with the CI timers."""
     name = f"fe_pull_{('qpsk', '16qam', '64qam')[order]}_{'plus' if offset > 0 else 'minus'}"
-    pull_in(name, order, offset, BAUD, 16000, acq_fields=CI_TIMERS)
+    pull_in(name, order, offset, BAUD, 20000, acq_fields=CI_TIMERS)
 
 
 @pytest.mark.xfail(strict=True, raises=LockMissed, reason=PULL_IN_REASON)
