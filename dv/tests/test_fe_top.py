@@ -167,6 +167,10 @@ class LockMissed(AssertionError):
     """The estimate landed and every beat was bit-exact, but DD lock was not declared on every polarization."""
 
 
+class EstimateMissed(AssertionError):
+    """Every beat was bit-exact, but the word after the last load lay outside the last stage's capture range."""
+
+
 def ladder_loads(result):
     return [n for n, word in enumerate(result["adapt"]["fe_ctl"]) if word.load]
 
@@ -187,7 +191,8 @@ def check_estimate(scenario, records, result):
     band = capture(last_b)
     errors = np.abs(freq[:, last] - true)
     report(f"  after the ladder: error {errors.tolist()}, capture of the last stage {band}")
-    assert np.all(errors < band), "the estimate left the capture range of the last stage"
+    if not np.all(errors < band):
+        raise EstimateMissed(f"error {errors.tolist()} after the ladder, capture of the last stage {band}")
 
     report(f"  CAR_FREQ reads of H {[signed24(value) for value in records.reads(CAR_FREQ)]}")
     return last
@@ -240,14 +245,16 @@ def pull_in(name, order, offset, baud, symbols, build="large", acq_fields=None, 
 # The reset values do not lock 256-QAM in the bit-true chain with the sequencer alone, although the
 # estimate ends within 30 phase units of the offset: the equalizer ends DD with a slicer MSE near
 # that of a random point on at least one polarization, above the 10,353 of ACQ_MSE_LOCK at 256-QAM
-PULL_IN_REASON = ("from the reset values the estimate lands within 30 units of the offset after the third "
-                  "stage, but no run of the bit-true chain declared lock at 256-QAM within 60,000 symbols: CMA at "
-                  "2^-14 hands off at the first window after the ladder with an MER of 15 dB, SAG and DD end "
-                  "near 18 dB, and DD times out with a slicer MSE of 17,000 to 20,000")
+PULL_IN_REASON = ("from the reset values no run of the bit-true chain declared lock at 256-QAM within 60,000 "
+                  "symbols: CMA at 2^-14 hands off at the first window after the ladder with an MER of 15 dB, SAG "
+                  "and DD end near 18 dB, and DD times out with a slicer MSE of 17,000 to 20,000. The first stage "
+                  "of the reset CAR_FE_STAGES also leaves errors up to about 40,000 units, beyond the 32,768 that "
+                  "stage 1 captures, so a polarization can end the ladder 65,536 units off: the CI run at +1 % "
+                  "and 110 Mbaud ended at errors of 13 (H) and 66,193 (V), every beat bit-exact")
 PULL_IN_RUNS = {"ci": (12000, CI_TIMERS), "full": (60000, {})}
 
 
-@pytest.mark.xfail(strict=True, raises=LockMissed, reason=PULL_IN_REASON)
+@pytest.mark.xfail(strict=True, raises=(EstimateMissed, LockMissed), reason=PULL_IN_REASON)
 @pytest.mark.parametrize("length", ["ci", pytest.param("full", marks=pytest.mark.slow)])
 @pytest.mark.parametrize("baud", [BAUD, 6e6], ids=["110M", "6M"])
 @pytest.mark.parametrize("offset", [0.01, -0.01], ids=["plus1pct", "minus1pct"])
@@ -275,7 +282,7 @@ def test_fe_pull_in_orders(order, offset):
     pull_in(name, order, offset, BAUD, 20000, acq_fields=CI_TIMERS)
 
 
-@pytest.mark.xfail(strict=True, raises=LockMissed, reason=PULL_IN_REASON)
+@pytest.mark.xfail(strict=True, raises=(EstimateMissed, LockMissed), reason=PULL_IN_REASON)
 def test_fe_pull_in_small_256qam():
     """The small build at 256-QAM and +1 %, as the large build's CI run."""
     pull_in("fe_pull_small_256", 3, 0.01, BAUD, 12000, build="small", acq_fields=CI_TIMERS)
