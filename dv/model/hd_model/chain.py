@@ -7,6 +7,8 @@ of its steps reads that copy at its own pipeline position, as the front-end desc
 the front-end output stays bit-exact through a commit.
 """
 
+import inspect
+
 import numpy as np
 
 from . import acq, adapt, carrier, dfe, feq, front, out, pwr, registers, slicer, timing
@@ -24,7 +26,7 @@ def default_cfg():
         "front": dict(front.DEFAULT_CFG),
         "timing": dict(timing.DEFAULT_CFG),
         "adapt": {"init_mode": adapt.INIT_CENTER, "center": 0},
-        "carrier": dict(carrier.DEFAULT_CFG),
+        "carrier": dict(carrier.DEFAULT_CFG, **acq.DEFAULT_FE),
         "slicer": dict(carrier.DEFAULT_SLICER),
         "dfe": {},
     }
@@ -168,7 +170,7 @@ def sample_units(re, im, valid, cfg_sets, spec, power, track_edges):
 
 
 def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(), keep=(), sequencer=False,
-        power=None, until=None, track=(), lane_widths=None):
+        power=None, until=None, track=(), lane_widths=None, running=None):
     """Whole chain, input samples to output beats per polarization.
 
     re, im, valid: arrays (NPOL, nsamples) of the input samples in every cycle after the datapath
@@ -197,6 +199,8 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
     whose count ends in ten ones; the run ends after n when it returns True, and every per-symbol
     result then stops at n.
     lane_widths: adapt.LaneWidths of a narrower update lane, for width studies (None for the RTL widths).
+    running: function of the symbol n giving STATUS.RUNNING as the sequencer's step of n sees it (None
+    for always 1).
     Returns a dict: 'tdata', 'tuser' (lists per polarization of integers), the unit results
     'front', 'timing', 'feq', 'carrier', 'restarts', 'slot_start', 'switch_cycle', and 'adapt'
     (the adaptation records of closed_loop, None without adaptation).
@@ -232,7 +236,8 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", lock=0, holds=(),
                                              tap_writes, taps, spec, holds, keep, sequencer,
                                              idle=None if power is None else power.step_idle(slot_start),
                                              until=stop if sequencer else until,
-                                             dfe_writes=dfe_tap_writes(actions), lane_widths=lane_widths)
+                                             dfe_writes=dfe_tap_writes(actions), lane_widths=lane_widths,
+                                             running=running)
         seen = track_cycles(engine["track"], slot_start) if sequencer else track_edges
         if seen == track_edges:
             break
@@ -348,7 +353,7 @@ def regressor_pair(streams, n, spec):
 
 
 def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, taps, spec, holds=(), keep=(),
-                sequencer=False, idle=None, until=None, dfe_writes=None, lane_widths=None):
+                sequencer=False, idle=None, until=None, dfe_writes=None, lane_widths=None, running=None):
     """Filter, carrier, decision feedback, slicer and tap updates stepped one symbol at a time.
 
     The error of symbol n updates the taps in the slot of symbol n + D_ADAPT with the regressor of
@@ -367,10 +372,13 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     per-slot results of the engine: 'updated' (nsym,), 'sat_tap' (nsym, NPATH), 'sat_err'
     (NPOL, nsym), 'taps' {slot: complex taps}, 'final' (complex taps after the last slot),
     'restarts' (list of (first symbol, mode, sat)) and 'engine'; with the sequencer also 'locks'
-    (NPOL, nsym), 'states' and 'track' (nsym,) and 'seq'. The section's results are under 'dfe': arrays
+    (NPOL, nsym), 'states' and 'track' (nsym,), 'seq', and, when a committed set has CAR_FE.EN,
+    'fe_ctl' (the estimator's control word of every slot) and 'keep' ({restart slot: keep flags}).
+    The section's results are under 'dfe': arrays
     (NPOL, nsym) with the names of dfe.run_section except the taps, under 'dfe_taps' the taps
     B_m {slot: complex (NPOL, DFE_TAPS)} used for the symbols of the kept slots, and under
-    'dfe_final' the taps after the last symbol. until ends the run early, as in run().
+    'dfe_final' the taps after the last symbol. until ends the run early and running gives
+    STATUS.RUNNING, as in run().
     """
     hs_re = np.atleast_2d(as_int(hs_re))
     hs_im = np.atleast_2d(as_int(hs_im))
@@ -404,6 +412,13 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     records_dfe_taps = {}
     names = ("r_re", "r_im", "z_re", "z_im", "d_re", "d_im", "e_re", "e_im", "pd", "err_re", "err_im", "freq", "phase", "phi",
              "sat_rot", "sat_loop", "sat_err")
+
+    # Pass the estimator's control words and restart keep flags only to a run that enables it
+    estimating = seq is not None and any(int(full["carrier"].get("fe_en", 0)) for _, full in cfg_sets)
+    if estimating:
+        if "fe_ctl" not in inspect.signature(loop.step).parameters:
+            raise RuntimeError("the carrier model has no frequency estimator input")
+        names += tuple(name for name in ("sat_fe", "delta") if name in carrier.LOOP_FIELDS)
     trace = {name: np.zeros((spec.npol, nsym), np.int64) for name in names}
     orders = np.zeros(nsym, np.int64)
     scales = np.zeros((nsym, 6), np.int64)
@@ -413,7 +428,7 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
     records = {"updated": np.zeros(nsym, bool), "sat_tap": np.zeros((nsym, spec.npath), bool),
                "sat_err": np.zeros((spec.npol, nsym), bool), "taps": {}, "restarts": [],
                "locks": np.zeros((spec.npol, nsym), np.int64), "states": np.zeros(nsym, np.int64),
-               "track": np.zeros(nsym, bool)}
+               "track": np.zeros(nsym, bool), "fe_ctl": [], "keep": {}}
     sets = dict(cfg_sets[1:])
     fields = engine_cfg(base["adapt"], spec)
     dfe_fields = dfe_cfg(base.get("dfe"), spec)
@@ -485,8 +500,15 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
             dfe_step[pol] = result
             return result["z_re"], result["z_im"]
 
+        estimator = {}
+        if estimating:
+            estimator = {"fe_ctl": tuple(ctl.fe_ctl), "restart_keep": tuple(int(flag) for flag in ctl.restart_keep)}
+            records["fe_ctl"].append(ctl.fe_ctl)
+            if ctl.restart:
+                records["keep"][n] = tuple(ctl.restart_keep[: spec.npol])
         step = loop.step(n, y_re[:, n], y_im[:, n], sets.get(n) if n in sets else None, fd_mode=fd_mode,
-                         restart=carrier_restart, gains=None if seq is None else ctl.carrier, section=feedback)
+                         restart=carrier_restart, gains=None if seq is None else ctl.carrier, section=feedback,
+                         **estimator)
         for pol, result in enumerate(dfe_step):
             for name in dfe.RESULT_FIELDS:
                 dfe_records[name][pol, n] = result[name]
@@ -523,7 +545,8 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         if seq is not None:
             seq.step(n, cma_y[0] + 1j * cma_y[1], np.array(step["d_re"]) + 1j * np.array(step["d_im"]),
                      np.array(step["e_re"]) + 1j * np.array(step["e_im"]), w,
-                     idle=idle is not None and bool(idle[n]), guard_loss=[result["loss"] for result in dfe_step])
+                     idle=idle is not None and bool(idle[n]), guard_loss=[result["loss"] for result in dfe_step],
+                     run=True if running is None else bool(running(n)))
             if seq.windows and seq.windows[-1]["m"] == n:
                 feed.add(n, seq.windows[-1]["E"])
 
@@ -562,8 +585,9 @@ def closed_loop(hs_re, hs_im, last, cfg_sets, commits, restarts, tap_writes, tap
         "count": np.arange(nsym, dtype=np.int64) & 0xFFFFFFFF,
         "tag": np.isin(np.arange(nsym), list(commits)),
     }
-    for name in ("sat_rot", "sat_loop", "sat_err"):
-        trace[name] = trace[name].astype(bool)
+    for name in ("sat_rot", "sat_loop", "sat_err", "sat_fe"):
+        if name in trace:
+            trace[name] = trace[name].astype(bool)
     trace["sat_dfe"] = records["dfe"]["sat"]
     trace["order"] = orders
     trace["llr_scale"] = scales
