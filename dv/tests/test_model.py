@@ -2123,3 +2123,35 @@ def test_dd_weight_follows_the_committed_bit():
         expected = raw if n < 50 else (raw * DD_WEIGHT_LISTED[3][(level - 1) // 2] + 128) >> 8
         assert step["pd"][0] == expected, f"symbol {n}"
     report("DD detector raw before the commit of dd_weight at symbol 50, weighted from it")
+
+
+# Float frequency estimator
+
+@pytest.mark.parametrize("offset", [0.01, -0.01, 0.003])
+def test_float_ladder_removes_offset(offset):
+    stages = [(3, 6), (6, 5), (9, 3)]
+    rng = np.random.default_rng(4242)
+    length = sum((1 << (b + n)) + floatchain.FE_GAP - 1 for b, n in stages) + 1
+    count = length + 200
+    levels = qam.num_levels(3)
+    a = LEVEL_A[3]
+    symbols = ((2 * rng.integers(0, levels, (2, count)) - levels + 1)
+               + 1j * (2 * rng.integers(0, levels, (2, count)) - levels + 1)) * a
+    y = symbols * np.exp(2j * np.pi * offset * np.arange(count))
+    cfg = {"carrier": {"loop_en": 1, "kp": (0, 0), "ki": (0, 0)}, "slicer": {"order": 3}}
+    loop = floatchain.CarrierStep(cfg, 2, stages=stages)
+    done_at = None
+    for n in range(count):
+        loop.step(n, y[:, n], fe_start=n == 0)
+        if done_at is None and loop.ladders[0].done:
+            done_at = n
+    word = -offset * (1 << 24)
+    residual = [integ / 256 - word for integ in loop.integ]
+    estimates = [[round(v) for v in ladder.estimates] for ladder in loop.ladders]
+    report(f"offset {offset * 100:+.1f} %: estimates {estimates}, residual {residual[0]:.1f}/{residual[1]:.1f} "
+           f"words, done after {done_at + 1} symbols")
+
+    # Each load slot is also the first symbol of the next stage, and the self-noise of noiseless
+    # 256-QAM leaves a few tens of words after a final stage of 4,096 symbols
+    assert done_at + 1 == length
+    assert all(abs(value) < 100 for value in residual)

@@ -246,6 +246,97 @@ def _rotation(phi, quantize):
     return (c + 1j * s) / 2 ** 16
 
 
+# Symbols from the end of an estimator stage to the load of its estimate
+FE_GAP = 16
+
+
+class FrequencyLadder:
+    """Fourth-power frequency estimator of one polarization with real arithmetic, as in the carrier unit.
+
+    stages: list of (B, N), a stage of 2^N blocks of 2^B symbols each. Call start() at the first symbol
+    of a run, then load() and take() for every symbol. No sums are rounded or clamped, and the angle is
+    exact.
+    """
+
+    def __init__(self, stages, gap=FE_GAP):
+        self.stages = [(int(b), int(n)) for b, n in stages]
+        self.gap = int(gap)
+        self.estimates = []
+        self.reset()
+
+    def reset(self):
+        """Drop a running stage or gap and clear done, as a restart does."""
+        self.running = False
+        self.done = False
+        self.stage = 0
+        self.count = 0
+        self.wait = 0
+        self.block = 0j
+        self.product = 0j
+        self.previous = 0j
+        self.delta = 0.0
+        self.phase = 0.0
+
+    @property
+    def quiet(self):
+        return not self.done
+
+    def start(self):
+        if not self.running and not self.done:
+            self.running = True
+            self.stage = 0
+            self.count = 0
+            self.wait = 0
+
+    def load(self):
+        """Load of the coming symbol in phase units (2^24 a turn) per symbol, 0.0 where there is none.
+
+        Call it before the symbol is rotated, because the load symbol is the first one rotated at the new
+        frequency, then call take() with its rotator output."""
+        if not self.running or not self.wait:
+            return 0.0
+
+        # Count the gap down to the load, which starts the next stage
+        self.wait -= 1
+        if self.wait:
+            return 0.0
+        self.stage += 1
+        self.count = 0
+        if self.stage == len(self.stages):
+            self.running = False
+            self.done = True
+        return self.delta
+
+    def take(self, z):
+        """Rotator output z of the symbol."""
+        if not self.running or self.wait:
+            return
+
+        # Sum the fourth power over the block, then multiply with the block before
+        b, n = self.stages[self.stage]
+        self.block += z ** 4
+        if (self.count + 1) % (1 << b) == 0:
+            mean = self.block / (1 << b)
+            self.block = 0j
+            if self.count >> b == 0:
+                self.product = 0j
+            else:
+                self.product += mean * np.conj(self.previous)
+            self.previous = mean
+
+        # Turn the angle of the product sum into a frequency word at the stage end
+        if self.count == (1 << (b + n)) - 1:
+            turn = np.angle(self.product) / (2 * np.pi) * 2 ** 24 if self.product != 0 else 0.0
+            self.delta = turn / 2 ** (b + 2)
+            self.estimates.append(self.delta)
+
+            # Carry the phase of the last block from its middle to the load symbol
+            middle = np.angle(-mean) / (2 * np.pi) * 2 ** 22
+            self.phase = middle + self.delta * (2 ** (b - 1) - 0.5 + self.gap)
+            self.wait = self.gap
+        self.count += 1
+
+
 def run_carrier(y, cfg, commits=None, build="large", phase=None, quantize=()):
     """Float carrier loop and decisions, same structure as carrier.run.
 
@@ -464,13 +555,14 @@ class FloatSection:
 class CarrierStep:
     """Float carrier loops and decisions, one symbol of every polarization per call, as run_carrier."""
 
-    def __init__(self, cfg, npol, build="large"):
+    def __init__(self, cfg, npol, build="large", stages=None):
         self.spec = get_build(build)
         self.npol = npol
         self._load(cfg)
         self.integ = [self.freq_init * 256.0] * npol
         self.phi = [0.0] * npol
         self.queue = [[0.0] * D_CAR for _ in range(npol)]
+        self.ladders = [FrequencyLadder(stages) for _ in range(npol)] if stages else None
 
     def _load(self, full):
         car = dict(chain.carrier.DEFAULT_CFG)
@@ -485,8 +577,11 @@ class CarrierStep:
         self.order = min(int(sl["order"]), self.spec.max_order)
         self.scale = [float(v) for v in sl["llr_scale"]]
 
-    def step(self, n, y, commit=None, section=None):
-        """Symbol n of every polarization; section gives the feedback output z of (pol, r, order)."""
+    def step(self, n, y, commit=None, section=None, fe_start=False):
+        """Symbol n of every polarization; section gives the feedback output z of (pol, r, order).
+
+        With stages, fe_start starts the estimator run at n, and the loop entries stay zero until its last
+        stage has loaded."""
         reload = False
         if commit is not None:
             previous = self.freq_init
@@ -496,28 +591,39 @@ class CarrierStep:
         d = np.zeros(self.npol, complex)
         err = np.zeros(self.npol, complex)
         for pol in range(self.npol):
+            ladder = self.ladders[pol] if self.ladders else None
+            quiet = ladder is not None and ladder.quiet
+            load = 0.0
+            if ladder is not None:
+                if fe_start:
+                    ladder.start()
+                load = ladder.load() if self.closed else 0.0
             g = self.queue[pol].pop(0) if self.closed else 0.0
             prop = g * self.kp[0] / 2 ** self.kp[1]
             inc = g * self.ki[0] * 256 / 2 ** self.ki[1]
             base = self.freq_init * 256.0 if (n == 0 or reload) else self.integ[pol]
-            self.integ[pol] = base + inc
+            self.integ[pol] = base + inc - load * 256
             self.phi[pol] = (self.phi[pol] + self.integ[pol] / 256 + prop) % 2 ** 24
             rotation = np.exp(2j * np.pi * self.phi[pol] / 2 ** 24)
             z[pol] = y[pol] * rotation
+            if ladder is not None:
+                ladder.take(z[pol])
             if section is not None:
                 z[pol] = section(pol, z[pol], self.order)
             d[pol] = decide(z[pol].real, self.order) + 1j * decide(z[pol].imag, self.order)
             e = z[pol] - d[pol]
-            self.queue[pol].append((e.real * d[pol].imag - e.imag * d[pol].real) / 64
-                                   * dd_weight(d[pol], self.order, self.weight))
+            entry = (e.real * d[pol].imag - e.imag * d[pol].real) / 64 * dd_weight(d[pol], self.order, self.weight)
+            self.queue[pol].append(0.0 if quiet else entry)
             err[pol] = e / rotation
         return {"z": z, "d": d, "err": err, "order": self.order, "scale": self.scale[self.order]}
 
 
-def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", holds=(), keep=(), track_from=None):
+def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", holds=(), keep=(), track_from=None,
+                stages=None, fe_start=None):
     """Float filter, carrier, decision feedback, slicer and tap updates with the slots and delays of
     chain.closed_loop. track_from is the first symbol with the tracking flag set, as the sequencer
-    sets it in LOCKED, or None for never."""
+    sets it in LOCKED, or None for never. stages, a list of (B, N), runs the frequency estimator from
+    the symbol fe_start on."""
     spec = get_build(build)
     z = np.atleast_2d(z)
     nsym = len(last) // 2
@@ -542,7 +648,7 @@ def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", ho
     base = cfg_sets[0][1]
     start_re, start_im = split_complex(taps)
     engine = adapt.FloatEngine(spec, (start_re * 2.0 ** adapt.EXTRA_BITS, start_im * 2.0 ** adapt.EXTRA_BITS))
-    loop = CarrierStep({"carrier": base["carrier"], "slicer": base["slicer"]}, spec.npol, spec)
+    loop = CarrierStep({"carrier": base["carrier"], "slicer": base["slicer"]}, spec.npol, spec, stages)
     sets = dict(cfg_sets[1:])
     fields = chain.engine_cfg(base["adapt"], spec)
     dfe_fields = chain.dfe_cfg(base.get("dfe"), spec)
@@ -579,7 +685,7 @@ def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", ho
             return sections[pol].step(r, dfe_fields, order, fields["leak_shift"], fields["decim_m1"], fields["mode"],
                                       track)
 
-        step = loop.step(n, y[:, n], sets.get(n) if n in sets else None, section=feedback)
+        step = loop.step(n, y[:, n], sets.get(n) if n in sets else None, section=feedback, fe_start=n == fe_start)
         zs[:, n], ds[:, n], orders[n], scales[n] = step["z"], step["d"], step["order"], step["scale"]
 
         # Queue this symbol's error and apply the update due in this slot
@@ -588,4 +694,6 @@ def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", ho
                     reg=regressor(n - D_ADAPT), restart=n + 1 in restart_set, snap_hold=bool(held[n]))
     final_re, final_im = engine.taps()
     return {"y": y, "z": zs, "d": ds, "order": orders, "scale": scales, "engine": engine, "taps": kept,
-            "final": final_re + 1j * final_im, "dfe_final": np.array([section.taps for section in sections])}
+            "final": final_re + 1j * final_im, "dfe_final": np.array([section.taps for section in sections]),
+            "freq": np.array(loop.integ) / 256,
+            "estimates": [ladder.estimates for ladder in loop.ladders] if loop.ladders else None}
