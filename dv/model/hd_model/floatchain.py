@@ -275,7 +275,6 @@ class FrequencyLadder:
         self.product = 0j
         self.previous = 0j
         self.delta = 0.0
-        self.phase = 0.0
 
     @property
     def quiet(self):
@@ -329,10 +328,6 @@ class FrequencyLadder:
             turn = np.angle(self.product) / (2 * np.pi) * 2 ** 24 if self.product != 0 else 0.0
             self.delta = turn / 2 ** (b + 2)
             self.estimates.append(self.delta)
-
-            # Carry the phase of the last block from its middle to the load symbol
-            middle = np.angle(-mean) / (2 * np.pi) * 2 ** 22
-            self.phase = middle + self.delta * (2 ** (b - 1) - 0.5 + self.gap)
             self.wait = self.gap
         self.count += 1
 
@@ -555,7 +550,7 @@ class FloatSection:
 class CarrierStep:
     """Float carrier loops and decisions, one symbol of every polarization per call, as run_carrier."""
 
-    def __init__(self, cfg, npol, build="large", stages=None):
+    def __init__(self, cfg, npol, build="large", stages=None, source="rotator"):
         self.spec = get_build(build)
         self.npol = npol
         self._load(cfg)
@@ -563,6 +558,7 @@ class CarrierStep:
         self.phi = [0.0] * npol
         self.queue = [[0.0] * D_CAR for _ in range(npol)]
         self.ladders = [FrequencyLadder(stages) for _ in range(npol)] if stages else None
+        self.source = source
 
     def _load(self, full):
         car = dict(chain.carrier.DEFAULT_CFG)
@@ -577,11 +573,12 @@ class CarrierStep:
         self.order = min(int(sl["order"]), self.spec.max_order)
         self.scale = [float(v) for v in sl["llr_scale"]]
 
-    def step(self, n, y, commit=None, section=None, fe_start=False):
+    def step(self, n, y, commit=None, section=None, fe_start=False, on_load=None):
         """Symbol n of every polarization; section gives the feedback output z of (pol, r, order).
 
         With stages, fe_start starts the estimator run at n, and the loop entries stay zero until its last
-        stage has loaded."""
+        stage has loaded. The estimator takes the rotator output, or the section output with source
+        'section'. on_load(pol, delta) is called at a load, before the section takes the symbol."""
         reload = False
         if commit is not None:
             previous = self.freq_init
@@ -598,6 +595,8 @@ class CarrierStep:
                 if fe_start:
                     ladder.start()
                 load = ladder.load() if self.closed else 0.0
+                if load and on_load is not None:
+                    on_load(pol, load)
             g = self.queue[pol].pop(0) if self.closed else 0.0
             prop = g * self.kp[0] / 2 ** self.kp[1]
             inc = g * self.ki[0] * 256 / 2 ** self.ki[1]
@@ -606,10 +605,12 @@ class CarrierStep:
             self.phi[pol] = (self.phi[pol] + self.integ[pol] / 256 + prop) % 2 ** 24
             rotation = np.exp(2j * np.pi * self.phi[pol] / 2 ** 24)
             z[pol] = y[pol] * rotation
-            if ladder is not None:
+            if ladder is not None and self.source == "rotator":
                 ladder.take(z[pol])
             if section is not None:
                 z[pol] = section(pol, z[pol], self.order)
+            if ladder is not None and self.source == "section":
+                ladder.take(z[pol])
             d[pol] = decide(z[pol].real, self.order) + 1j * decide(z[pol].imag, self.order)
             e = z[pol] - d[pol]
             entry = (e.real * d[pol].imag - e.imag * d[pol].real) / 64 * dd_weight(d[pol], self.order, self.weight)
@@ -619,11 +620,12 @@ class CarrierStep:
 
 
 def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", holds=(), keep=(), track_from=None,
-                stages=None, fe_start=None):
+                stages=None, fe_start=None, fe_source="rotator", turn_taps=False):
     """Float filter, carrier, decision feedback, slicer and tap updates with the slots and delays of
     chain.closed_loop. track_from is the first symbol with the tracking flag set, as the sequencer
     sets it in LOCKED, or None for never. stages, a list of (B, N), runs the frequency estimator from
-    the symbol fe_start on."""
+    the symbol fe_start on, with fe_source as in CarrierStep. turn_taps turns the feedback taps by
+    the frequency of every load, so that a section in SOFT or HARD keeps cancelling its echo."""
     spec = get_build(build)
     z = np.atleast_2d(z)
     nsym = len(last) // 2
@@ -648,7 +650,7 @@ def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", ho
     base = cfg_sets[0][1]
     start_re, start_im = split_complex(taps)
     engine = adapt.FloatEngine(spec, (start_re * 2.0 ** adapt.EXTRA_BITS, start_im * 2.0 ** adapt.EXTRA_BITS))
-    loop = CarrierStep({"carrier": base["carrier"], "slicer": base["slicer"]}, spec.npol, spec, stages)
+    loop = CarrierStep({"carrier": base["carrier"], "slicer": base["slicer"]}, spec.npol, spec, stages, fe_source)
     sets = dict(cfg_sets[1:])
     fields = chain.engine_cfg(base["adapt"], spec)
     dfe_fields = chain.dfe_cfg(base.get("dfe"), spec)
@@ -685,7 +687,14 @@ def closed_loop(z, last, cfg_sets, restarts, tap_writes, taps, build="large", ho
             return sections[pol].step(r, dfe_fields, order, fields["leak_shift"], fields["decim_m1"], fields["mode"],
                                       track)
 
-        step = loop.step(n, y[:, n], sets.get(n) if n in sets else None, section=feedback, fe_start=n == fe_start)
+        # Turn tap k by k times the load, the change of the rotation between a symbol and the one fed back
+        def turn(pol, delta):
+            if turn_taps:
+                lags = np.arange(1, dfe.DFE_TAPS + 1)
+                sections[pol].taps = sections[pol].taps * np.exp(-2j * np.pi * delta * lags / 2 ** 24)
+
+        step = loop.step(n, y[:, n], sets.get(n) if n in sets else None, section=feedback, fe_start=n == fe_start,
+                         on_load=turn)
         zs[:, n], ds[:, n], orders[n], scales[n] = step["z"], step["d"], step["order"], step["scale"]
 
         # Queue this symbol's error and apply the update due in this slot
