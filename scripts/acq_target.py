@@ -82,6 +82,13 @@ DFE_SCHEDULE = (("cma", (1, 14), 12000, "soft", (1, 13)), ("cma", (1, 14), 12000
                 ("sag", (1, 14), 9000, "hard", (1, 14)), ("sag", (1, 14), 9000, "hard", (1, 14)),
                 ("dd", (1, 15), 8000, "hard", (1, 14)), ("dd", (1, 15), 8000, "hard", (1, 14)))
 
+# Reachable figure of every seed: both sections from the joint MMSE taps, tracking with DD at the
+# reset tracking steps, once with HARD and once with SOFT feedback, read as the slicer MSE of the last
+# symbols
+REACH_STEP = (1, 18)
+REACH_SYMBOLS = 20_000
+REACH_MEASURE = 8192
+
 # Echo bins of the acquisition table
 DELAY_BINS = (1.0, 4.0, 7.0, 10.0)
 LEVEL_BINS = (-6.0, -4.0, -2.5, -1.0)
@@ -204,7 +211,8 @@ def acq_budget(setup, schedule_only=False, bounds_only=False):
     best = budget.bound()
     joint = budget.dfe_bound()
     if bounds_only:
-        return {"bound": min(row["mer_db"] for row in best), "dfe": min(row["mer_db"] for row in joint)}
+        return {"bound": min(row["mer_db"] for row in best), "dfe": min(row["mer_db"] for row in joint),
+                "reach": reachable_mse(budget, joint)}
     stages = budget.adapt(list(BUDGET_STAGES))
 
     # Feedback figures at the reference symbol that the float CMA settles on
@@ -218,6 +226,20 @@ def acq_budget(setup, schedule_only=False, bounds_only=False):
             "reference": reference, "blind": min(row["hard_db"] for row in blind),
             "soft": None if None in soft else min(soft),
             "schedule": [min(mers) for _, _, mers, _ in schedule]}
+
+
+def reachable_mse(budget, joint):
+    """Slicer MSE of the worse polarization, in squared LSBs as the block reads it, after DD tracking from the
+    joint MMSE taps, the better of HARD and SOFT feedback."""
+    start = (np.array([row["w"] for row in joint]) / budget.scale, -np.array([row["g"] for row in joint]))
+    delays = [row["delay"] for row in joint]
+    figures = []
+    for feedback in ("hard", "soft"):
+        budget.adapt([("dd", REACH_STEP, REACH_SYMBOLS, feedback, REACH_STEP)], start=start, record=True,
+                     delays=delays)
+        error = budget.trace["z"][:, -REACH_MEASURE:] - budget.trace["d"][:, -REACH_MEASURE:]
+        figures.append(float(np.max(np.mean(np.abs(error) ** 2, axis=1))) * (1 << 22))
+    return min(figures)
 
 
 def judge_model(result, index, order, rate, from_count=0, worst=None):
@@ -344,6 +366,8 @@ def acq_row(row):
     if budget is None:
         return line + result
     line += f" {budget['bound']:8.2f} {budget['dfe']:6.2f}"
+    if "reach" in budget:
+        line += f" {budget['reach']:6.0f}"
     if "locked" not in row:
         return (line + f" {budget['blind']:6.2f} {_db(budget['soft'])}"
                 + "".join(f" {value:9.2f}" for value in budget["stages"]) + " |"
@@ -359,6 +383,8 @@ def acq_header(budget_only, model_only=False):
     if model_only:
         return line + result
     line += f" {'bound dB':>8} {'DFE':>6}"
+    if not budget_only:
+        line += f" {'reach':>6}"
     if budget_only:
         return (line + f" {'blind':>6} {'SOFT':>6}" + "".join(f" {name:>9}" for name in stage_names()) + " |"
                 + "".join(f" {name:>6}" for name in schedule_names()))
@@ -401,6 +427,10 @@ def target_acq(seeds, jobs, minutes=None, budget_only=False, model_only=False):
     if not model_only and budget_only != "schedule":
         print(f"[target-acq] bound dB: linear butterfly, DFE: with the feedback section fed the transmitted symbols "
               f"at the best delay", flush=True)
+    if not budget_only and not model_only:
+        print(f"[target-acq] reach: slicer MSE of the float chain tracking with DD at {REACH_STEP[0]}/2^{REACH_STEP[1]} "
+              f"from the joint MMSE taps, the better of HARD and SOFT feedback, over its last {REACH_MEASURE} symbols",
+              flush=True)
     if budget_only is True:
         print(f"[target-acq] blind: the DFE bound at the reference symbol of the float CMA, SOFT: the recursion of "
               f"that solution (unst where unstable)", flush=True)
@@ -457,6 +487,10 @@ def budget_summary(seeded, handoff, budget_only):
     print(f"[target-acq] {len(reachable)} of {len(seeded)} seeds have a bound at or above {handoff:.2f} dB: "
           f"{reachable}", flush=True)
     print(f"[target-acq] seeds below the hand-off threshold (seed, bound dB): {below}", flush=True)
+    if all("reach" in r["budget"] for r in seeded):
+        below = [r["seed"] for r in seeded if r["budget"]["reach"] < MSE_THRESHOLDS[3][0]]
+        print(f"[target-acq] {len(below)} of {len(seeded)} seeds have a reachable MSE below the lock threshold "
+              f"{MSE_THRESHOLDS[3][0]}: {below}", flush=True)
     figures = (("DFE bound", "dfe"),)
     if budget_only:
         figures += (("blind DFE bound", "blind"), ("SOFT figure", "soft"))
