@@ -784,6 +784,91 @@ estimate made after the eye has opened, before any gain schedule can help.
 Every channel ended in CMA or SAG, after one to three restarts on all seeds but 29 and 34, which used
 all eight. ``make target-acq`` with the section OFF locked 0 of 40 seeds in the previous release.
 
+Frequency estimator settings at 256-QAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The settings of the fourth-power estimator and of the blind schedule around it were chosen in the
+floating-point chain on the 41 channels of ``make target-acq``, with the target's own stimulus and
+carrier offsets. The chain runs the float front end, timing loop, butterfly, section, carrier loop and
+estimator (``FrequencyLadder`` of the float model), and the sequencer is reduced to CMA, SAG and DD with
+the window metrics, one attempt without restarts, and no ring, line or butterfly detector. A lock
+counts when it comes within 60,000 symbols and no window around it has more than half of its
+decisions wrong. These runs were made with a study script that is not kept in the repository, so the
+table gives their settings in place of a command. Except where stated, CMA runs at 2^-14 with SOFT
+feedback at 2^-13 and SAG at 2^-14 with HARD feedback at 2^-14, and the carrier schedule's gains are
+used with the weighted DD detector.
+
+The estimator leaves every seed within a few tens of words of its offset when its first stage is long
+enough, when it measures the section output and when it runs at the end of CMA. The first stage sets
+the range of the next one: with 64 blocks of 8 symbols its error often exceeds the 32,768 words that a
+stage of ``B`` = 6 can resolve, and the later stages then settle a multiple of 65,536 words away. The
+rotator output still carries the post-cursor echo that the section removes, which doubles that error.
+The DD loop that follows can pull in only about 250 words, and the integral path of the reset
+``CAR_GAIN`` (``KI`` 2^-7) turns the detector noise of a 13 to 20 dB eye into a frequency walk of
+thousands of words even from the exact frequency, so the pull-in gains must leave the integral path off.
+Stopping the section for the run interrupts SOFT CMA and costs most of the locks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Settings of the run
+   * - DD pull-in with ``KP`` 1 and ``KI`` 2^-7
+     - none, 0 of 6 seeds lock from the exact frequency, the words walk 190 to 9,600 away
+     - seeds 0, 2, 3, 6, 25 and 33, CMA for 24,000 symbols with the carrier open at the true word plus
+       the residual, loop closed at the entry to SAG, SAG for 18,000 symbols, DD at 2^-15 with HARD at
+       2^-14
+   * - DD pull-in with ``KP`` 4 x 2^-1 and ``KI`` 0
+     - 250 words: 3 of 6 seeds lock at 100 words, 1 at 250, none at 500 to 4,000
+     - as above
+   * - Residual of the ladder (3,6), (6,5), (9,3) from CMA symbol 1,024, section OFF, rotator output
+     - median 39,068 words, 247 of 410 above 500 words
+     - recorded CMA output of the 41 channels turned by +1, -1, +0.5, -0.5 and +0.2 %, both
+       polarizations
+   * - Residual of the ladder (3,7), (5,6), (7,4), (9,3) from CMA symbol 12,000, section SOFT, section
+       output
+     - medians 7,400 to 8,800, 740 to 780, 102 and 19 words after the four stages, 95th percentile
+       of the last stage 53 to 58 words, 9 of 410 above 500 words
+     - as above
+   * - The same ladder on the rotator output
+     - 50 of 410 above 500 words
+     - as above
+   * - The same ladder in the closed chain
+     - within 250 words on all 40 seeds (median of the worse polarization 32 words), nonminimum-phase
+       echo 28,228 words on H
+     - seeds' own offsets, ``KP`` 4 x 2^-1, ``KI`` 0, CMA and SAG for 24,000 and 18,000 symbols, DD at
+       2^-15 with HARD at 2^-14
+   * - Locks with the section SOFT through the run and its taps turned at each load
+     - 10 of 40
+     - as above
+   * - Locks with the section OFF during the run
+     - 2 of 40
+     - as above
+   * - Locks with the ladder (3,6), (6,5), (9,3) from CMA symbol 1,024 and the section OFF
+     - 2 of 40, residual above 250 words on 31 seeds
+     - as above, on the rotator output
+   * - Locks with DD at 2^-14 and HARD at 2^-13
+     - 18 of 40
+     - as above, SAG ending on its timer
+   * - Locks with the sequencer's hand-offs, ``ACQ_MSE_DD`` 17,500
+     - 14 of 40
+     - CMA until the first open window after the last load (``ACQ_DISP_OPEN`` 0x10000), DD at 2^-14
+       with HARD at 2^-13
+   * - Lowest slicer MSE of a wrong state
+     - 14,733 for a captured tone at the mean symbol energy, 15,190 for DD windows with more than half
+       of their decisions wrong, 19,532 for such CMA windows
+     - tone alone at gains 0.8 to 1.2, and the windows of the runs above
+   * - Reachable slicer MSE
+     - 6,138 to 11,630 on the 40 seeds, 84,092 for the nonminimum-phase echo
+     - ``make target-acq``, column reach
+
+The reach column of ``make target-acq`` is the slicer MSE of the worse polarization that the float
+model reaches when both sections start from the joint MMSE taps and track with DD at 2^-18, over its
+last 8,192 symbols, the better of HARD and SOFT feedback. It shows which channels can pass the lock
+threshold at all. A lock threshold of 13,000 at 256-QAM lies 12 % below the lowest wrong state and 12 %
+above the worst reachable figure, where 12,000 is only 3 % above it.
+
 Verdict bound
 -------------
 
