@@ -806,7 +806,8 @@ rotator output still carries the post-cursor echo that the section removes, whic
 The DD loop that follows can pull in only about 250 words, and the integral path of the reset
 ``CAR_GAIN`` (``KI`` 2^-7) turns the detector noise of a 13 to 20 dB eye into a frequency walk of
 thousands of words even from the exact frequency, so the pull-in gains must leave the integral path off.
-Stopping the section for the run interrupts SOFT CMA and costs most of the locks.
+Stopping the section for the run interrupts SOFT CMA and costs most of the locks, while the section in
+SOFT needs no correction of its taps at the loads.
 
 .. list-table::
    :header-rows: 1
@@ -815,7 +816,8 @@ Stopping the section for the run interrupts SOFT CMA and costs most of the locks
      - Value
      - Settings of the run
    * - DD pull-in with ``KP`` 1 and ``KI`` 2^-7
-     - none, 0 of 6 seeds lock from the exact frequency, the words walk 190 to 9,600 away
+     - none, 0 of 6 seeds lock from the exact frequency, and the word of the worse polarization ends
+       1,357 to 9,520 away
      - seeds 0, 2, 3, 6, 25 and 33, CMA for 24,000 symbols with the carrier open at the true word plus
        the residual, loop closed at the entry to SAG, SAG for 18,000 symbols, DD at 2^-15 with HARD at
        2^-14
@@ -851,10 +853,19 @@ Stopping the section for the run interrupts SOFT CMA and costs most of the locks
    * - Locks with DD at 2^-14 and HARD at 2^-13
      - 18 of 40
      - as above, SAG ending on its timer
+   * - Locks with DD at 2^-14 and HARD at 2^-13, taps not turned at the loads
+     - 18 of 40, the same seeds
+     - as above
    * - Locks with the sequencer's hand-offs, ``ACQ_MSE_DD`` 17,500
-     - 14 of 40
-     - CMA until the first open window after the last load (``ACQ_DISP_OPEN`` 0x10000), DD at 2^-14
-       with HARD at 2^-13
+     - 14 of 40, and 14 with a lock threshold of 13,000
+     - CMA until the first open window after the last load (``ACQ_DISP_OPEN`` 0x10000), SAG until a
+       window at or below ``ACQ_MSE_DD`` or 24,000 symbols, DD at 2^-14 with HARD at 2^-13
+   * - Locks with the sequencer's hand-offs, ``ACQ_MSE_DD`` 16,500, 17,000 and 18,000
+     - 15, 16 and 3 of 40
+     - as above
+   * - Locks with ``ACQ_MSE_DD`` 17,000, taps not turned, lock threshold 13,000
+     - 15 of 40, locks at symbols 46,112 to 58,400, nonminimum-phase echo missed
+     - as above
    * - Lowest slicer MSE of a wrong state
      - 14,733 for a captured tone at the mean symbol energy, 15,190 for DD windows with more than half
        of their decisions wrong, 19,532 for such CMA windows
