@@ -795,11 +795,12 @@ the window metrics, one attempt without restarts, and no ring, line or butterfly
 counts when it comes within 60,000 symbols and no window around it has more than half of its
 decisions wrong. These runs were made with a study script that is not kept in the repository, so the
 table gives their settings in place of a command. Except where stated, CMA runs at 2^-14 with SOFT
-feedback at 2^-13 and SAG at 2^-14 with HARD feedback at 2^-14, and the carrier schedule's gains are
-used with the weighted DD detector.
+feedback at 2^-13 and SAG at 2^-14 with HARD feedback at 2^-14, and after the last load the carrier
+loop runs the weighted DD detector with ``KP`` 4 x 2^-1 and ``KI`` 0.
 
 The estimator leaves every seed within a few tens of words of its offset when its first stage is long
-enough, when it measures the section output and when it runs at the end of CMA. The first stage sets
+enough, when it takes the section output in place of the rotator output and when it runs at the end of
+CMA. The first stage sets
 the range of the next one: with 64 blocks of 8 symbols its error often exceeds the 32,768 words that a
 stage of ``B`` = 6 can resolve, and the later stages then settle a multiple of 65,536 words away. The
 rotator output still carries the post-cursor echo that the section removes, which doubles that error.
@@ -846,7 +847,8 @@ SOFT needs no correction of its taps at the loads.
      - as above
    * - Locks with the section OFF during the run
      - 2 of 40
-     - as above
+     - as above, and the NCO phase also set from the last block of the run, a trial that changed
+       nothing with the section SOFT
    * - Locks with the ladder (3,6), (6,5), (9,3) from CMA symbol 1,024 and the section OFF
      - 2 of 40, residual above 250 words on 31 seeds
      - as above, on the rotator output
@@ -872,7 +874,8 @@ SOFT needs no correction of its taps at the loads.
      - tone alone at gains 0.8 to 1.2, and the windows of the runs above
    * - Reachable slicer MSE
      - 6,138 to 11,630 on the 40 seeds, 84,092 for the nonminimum-phase echo
-     - ``make target-acq``, column reach
+     - the reach figure of ``make target-acq``, computed alone for the 41 channels without the bit-true
+       runs
 
 The reach column of ``make target-acq`` is the slicer MSE of the worse polarization that the float
 model reaches when both sections start from the joint MMSE taps and track with DD at 2^-18, over its
