@@ -741,8 +741,8 @@ Offset  Register            Access  Update     Reset       Content
 0x198   CAR_PHASE[p]        RO      --         --          Carrier phase
 0x1A0   CAR_TRACK           RW      shadowed   0x00BD0024  Carrier tracking gains
 0x1A4   CAR_KF_LOW          RW      shadowed   0x00000081  Frequency gain before the hand-off
-0x1A8   CAR_FE              RW      shadowed   0x04000008  Frequency estimator control
-0x1AC   CAR_FE_STAGES       RW      shadowed   0x39395663  Frequency estimator stages
+0x1A8   CAR_FE              RW      shadowed   0x0400000C  Frequency estimator control
+0x1AC   CAR_FE_STAGES       RW      shadowed   0x39476573  Frequency estimator stages
 0x1C0   ORDER               RW      shadowed   0x00000000  Constellation order code
 0x1C4   LLR_SCALE[0]        RW      shadowed   0x00001000  LLR scale, QPSK
 0x1C8   LLR_SCALE[1]        RW      shadowed   0x00001000  LLR scale, 16-QAM
@@ -1312,7 +1312,7 @@ Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
 0      EN          RW      0           Run the fourth-power estimator in CMA in place
                                        of the ring detector
-3:2    LAST        RW      2           Index of the last stage of a run
+3:2    LAST        RW      3           Index of the last stage of a run
 31:16  START       RW      1024        CMA symbols before a run starts
 =====  ==========  ======  ==========  ================================================
 
@@ -1325,11 +1325,11 @@ Byte ``s`` describes stage ``s`` of a run, whose ``2^N`` blocks have ``2^B`` sym
 Bits     Field       Access  Reset       Description
 =======  ==========  ======  ==========  ================================================
 3:0      B0          RW      3           Block length exponent of stage 0
-6:4      N0          RW      6           Block count exponent of stage 0
-11:8     B1          RW      6           Stage 1
-14:12    N1          RW      5
-19:16    B2          RW      9           Stage 2
-22:20    N2          RW      3
+6:4      N0          RW      7           Block count exponent of stage 0
+11:8     B1          RW      5           Stage 1
+14:12    N1          RW      6
+19:16    B2          RW      7           Stage 2
+22:20    N2          RW      4
 27:24    B3          RW      9           Stage 3
 30:28    N3          RW      3
 =======  ==========  ======  ==========  ================================================

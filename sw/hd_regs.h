@@ -413,7 +413,7 @@
 #define HD_CAR_FE_LAST_MASK                   0x0000000Cu
 #define HD_CAR_FE_START_LSB                   16u
 #define HD_CAR_FE_START_MASK                  0xFFFF0000u
-#define HD_CAR_FE_RESET                       0x04000008u
+#define HD_CAR_FE_RESET                       0x0400000Cu
 #define HD_CAR_FE_STAGES_B0_LSB               0u
 #define HD_CAR_FE_STAGES_B0_MASK              0x0000000Fu
 #define HD_CAR_FE_STAGES_N0_LSB               4u
@@ -431,7 +431,7 @@
 #define HD_CAR_FE_STAGES_N3_LSB               28u
 #define HD_CAR_FE_STAGES_N3_MASK              0x70000000u
 #define HD_CAR_FE_STAGES_STRIDE               8u
-#define HD_CAR_FE_STAGES_RESET                0x39395663u
+#define HD_CAR_FE_STAGES_RESET                0x39476573u
 
 /* Slicer */
 #define HD_ORDER_ORDER_LSB                    0u

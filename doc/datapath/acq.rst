@@ -888,6 +888,12 @@ SOFT needs no correction of its taps at the loads.
      - the reach figure of ``make target-acq``, computed alone for the 41 channels without the bit-true
        runs
 
+The block resets ``CAR_FE_STAGES`` and ``CAR_FE.LAST`` to the ladder (3,7), (5,6), (7,4), (9,3)
+of this table. The other settings of the table are not reset values yet: ``CAR_FE.START`` stays at
+1,024, the estimator takes the rotator output, and ``CAR_GAIN``, the steps, timers and thresholds keep
+their earlier reset values, because the schedule they belong to locks 16 of 40 seeds at best and has
+not been run on the bit-true model.
+
 The reach column of ``make target-acq`` is the slicer MSE of the worse polarization that the float
 model reaches when both sections start from the joint MMSE taps and track with DD at 2^-18, over its
 last 8,192 symbols, the better of HARD and SOFT feedback. It shows which channels can pass the lock

@@ -105,8 +105,8 @@ def register_map(build):
     regs += [
         (0x1A0, "RW", 0x00BD0024, 0x01FF01FF),
         (0x1A4, "RW", 0x81, 0x1FF),
-        (CAR_FE, "RW", 0x04000008, 0xFFFF000D),
-        (CAR_FE_STAGES, "RW", 0x39395663, 0x7F7F7F7F),
+        (CAR_FE, "RW", 0x0400000C, 0xFFFF000D),
+        (CAR_FE_STAGES, "RW", 0x39476573, 0x7F7F7F7F),
         (0x258, "RW", 0x147AE, 0xFFFFFF),
         (0x25C, "RW", 0, 0x3),
         (0x260, "RW", 0x00F100E1, 0x01FF01FF),
@@ -1173,7 +1173,7 @@ def fe_stage_bits(word):
 def case_estimator_and_tracking(s):
     s.mark("frequency estimator and front-end tracking registers commit with the other shadows")
     s.expect("car_fe", 1024 << 3 | 2 << 1)
-    s.expect("car_fe_stages", fe_stage_bits(0x39395663))
+    s.expect("car_fe_stages", fe_stage_bits(0x39476573))
     s.expect("front_track", 0xFEAC)
     s.w(CAR_FE, 0xBEEF_FFF7)
     s.w(CAR_FE_STAGES, 0xF1A2B3C4)
@@ -1193,13 +1193,13 @@ def case_estimator_and_tracking(s):
     # Byte strobes reach single stages
     s.w(CAR_FE_STAGES, 0x00550000, strb=0x4)
     s.r(CAR_FE_STAGES, 0x71553344)
-    for offset, reset in ((CAR_FE, 0x04000008), (CAR_FE_STAGES, 0x39395663), (FRONT_TRACK, 0xFEAC)):
+    for offset, reset in ((CAR_FE, 0x0400000C), (CAR_FE_STAGES, 0x39476573), (FRONT_TRACK, 0xFEAC)):
         s.w(offset, reset)
     s.w(COMMIT, COMMIT_GO)
     s.step("SLOT", 2201)
     s.step("TAGDONE")
     s.expect("car_fe", 1024 << 3 | 2 << 1)
-    s.expect("car_fe_stages", fe_stage_bits(0x39395663))
+    s.expect("car_fe_stages", fe_stage_bits(0x39476573))
     s.expect("front_track", 0xFEAC)
 
 
