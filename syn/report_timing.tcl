@@ -12,3 +12,13 @@ set_false_path -from [get_ports i_rst_n]
 puts "worst setup slack of the data paths (ps): [sta::worst_slack -max]"
 puts "total negative slack of the data paths (ps): [sta::total_negative_slack -max]"
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {slew cap} -digits 1
+
+# Time the paths the software reset does not start, because its net is unbuffered before placement too
+set srst_flops [get_cells -hierarchical -quiet *o_srst*]
+if {[llength $srst_flops] == 0} {
+  error "no software reset flop found"
+}
+set_false_path -from $srst_flops
+puts "worst setup slack without the software reset (ps): [sta::worst_slack -max]"
+puts "total negative slack without the software reset (ps): [sta::total_negative_slack -max]"
+report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {slew cap} -digits 1
