@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it. They worked
 concrete cases through it and reported only faults that they could show. A second reading of the
 architecture and the requirements added the cases marked S, and a review of the decision-feedback
-change by a reader who had no part in it added the cases marked D. Every case is kept here with its
+change by a reader who had no part in it added the cases marked D, and a review of the frequency
+estimator change added the cases marked F. Every case is kept here with its
 severity, the change it led to and the test or run that covers it. A case without a test says so.
 
 .. list-table::
@@ -203,3 +204,49 @@ severity, the change it led to and the test or run that covers it. A case withou
        errors against the transmitted symbols, so they judge the output of both sections.
      - ``test_dfe_top.py::test_snapshot_with_feedback`` and ``test_snapshot_in_locked``, every
        snapshot word bit-exact with the model, the second in LOCKED with HARD feedback.
+   * - F1
+     - high
+     - Nonminimum-phase echo at a 1 % offset: the estimator loads the integrator, the hand-over
+       restarts and the carrier loop is reset with the taps, so SAG starts 167,772 units off against
+       a pull-in of a few hundred. The seed of the feedback tap also carries the loop's turn.
+     - With the estimator selected, a restart keeps the frequency integrator and clears the phase and
+       the proportional path. A restart on a line capture clears it, a butterfly restart clears the V
+       loop's, and a restart, an idle entry or a software reset drops a running stage, so the run
+       starts again from stage 0. The hand-over with the turned-back seed is not built (see D1).
+     - ``test_fe_top.py::test_fe_restart_keeps_word[during]`` and ``[after]``,
+       ``test_fe_line_restart_clears_word``, ``test_fe_software_reset_in_stage`` and
+       ``test_fe_idle_in_stage``, every beat bit-exact with the model. ``test_acq.py::test_fe_run`` and
+       ``test_fe_restart_keep`` check the control words and keep flags of the sequencer unit, and the
+       estimator cases of ``test_carrier.py`` the kept and cleared words of the carrier unit.
+   * - F2
+     - high
+     - The threshold rule and the reachable-figure rule contradicted each other on a -1 dB echo 10
+       symbols late, and compared the true MER with a threshold on the block's own MSE, which reads
+       2 to 6 dB higher.
+     - The threshold is set from the misconverged side with a stated margin, and every compared figure
+       is stated in the slicer MSE that the block measures.
+     - The float study of the sequencer page gives the lowest wrong state (14,733) and the reachable
+       figures (6,138 to 11,630) and proposes 13,000 at 256-QAM. ``make target-acq`` prints the reach
+       column. ``ACQ_MSE_LOCK`` keeps its reset value, and ``make target-acq`` was not run with the
+       column.
+   * - F3
+     - high
+     - A perfect estimator is at best a pinned carrier, the first stage must use blocks of at most 8
+       symbols at 1 %, and the ladder takes thousands of symbols that the blind schedule must give up.
+     - The ladder's bounds and length are in the plan, and the float chain chose the ladder and the
+       schedule with the ladder's symbols taken from the 60,000.
+     - Float study on all 41 channels in the sequencer page: the reset ladder (3,7), (5,6), (7,4), (9,3)
+       leaves 9 of 410 runs above 500 words on the section output and 50 on the rotator output, and the
+       best schedule the sequencer can run locks 16 of 40 seeds. ``test_fe_top.py::test_fd_pull_in_256qam``
+       (bit-exact, expected failure) shows the ladder within tens of words on a flat channel without a
+       lock. ``make target-acq`` with the estimator was not run.
+   * - F4
+     - medium
+     - A tone 10 dB above the data: the Wiener bound over a 32-symbol span is near 15 dB, so a 1 %
+       judge calls correct notches false at 16-QAM, while a rule that compares errors with the lock's
+       own MER would excuse any lock.
+     - A tone-case lock is correct only within 1 dB of the Wiener bound with the tone and with an error
+       rate no higher than that bound gives. The case runs at 16-QAM, and the tone at 64- and 256-QAM
+       is a listed limit.
+     - Not covered yet: ``make target-robust`` still judges the tone case at a fixed error rate, and
+       it was not run with the estimator.

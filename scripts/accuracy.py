@@ -540,7 +540,7 @@ TRACK_VARIANTS = [
 
 def flag_table(args):
     """Print the bit-true MER of the 4096-QAM case with the tracking flag raised after acquisition, as the
-    sequencer raises it in LOCKED, with the reset values of AGC_TRACK and the narrowing registers."""
+    sequencer raises it in LOCKED, with the reset values of FRONT_TRACK and the narrowing registers."""
     build = Build("large")
     baud = 110e6
     cfg = chain._merge(run_cfg(build, baud, order=5), ACQUIRE_4096)

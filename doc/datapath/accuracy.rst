@@ -524,7 +524,7 @@ Tracking flag in the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The block now applies both changes by itself while the sequencer is in LOCKED. The front end takes
-the AGC step of ``AGC_TRACK`` (reset 12), and the timing loop is narrowed in ``TIM_NARROW_STEPS``
+the AGC step of ``FRONT_TRACK`` (reset 12), and the timing loop is narrowed in ``TIM_NARROW_STEPS``
 steps (reset 3) of ``TIM_NARROW_PERIOD`` symbols (reset 3,000), as the front end and timing
 sections describe. ``scripts/accuracy.py --flag`` runs the bit-true chain on the 4096-QAM case
 with the schedule above for 24,000 symbols and raises the tracking flag at symbol 3,000, as a lock
@@ -562,7 +562,7 @@ that procedure the monitor measured 38.3 and 39.8 dB at 4096-QAM (38.3 and 39.6 
 trip) and 38.2 and 39.7 dB at 1024-QAM, both at 42 dB Es/N0 with the sequencer's DD-LMS tracking and
 the timing loop narrowed in LOCKED. Before the narrowing the same tests gave 38.3 and 39.4 dB at
 4096-QAM and 37.7 and 38.4 dB at 1024-QAM. The host commits ``agc_step`` 12 in this procedure, the
-same step as the reset value of ``AGC_TRACK``, so only the narrowing is new in these runs.
+same step as the reset value of ``FRONT_TRACK.AGC_STEP``, so only the narrowing is new in these runs.
 
 Timing loop bandwidth
 ---------------------

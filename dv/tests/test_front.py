@@ -331,7 +331,7 @@ def test_agc_steps(binary):
 
 
 def test_agc_tracking_step(binary):
-    """The AGC takes AGC_TRACK's step while i_track is high and its own step again after it falls."""
+    """The AGC takes FRONT_TRACK's AGC step while i_track is high and its own step again after it falls."""
     rng = np.random.default_rng(17)
     seg = 8000
     levels = [600.0, 2400.0, 600.0, 2400.0]

@@ -868,8 +868,8 @@ def test_register_reset_fields():
     assert cfg["carrier"]["kp"] == (1, 0) and cfg["carrier"]["ki"] == (1, 7) and cfg["carrier"]["loop_en"] == 1
     assert cfg["carrier"]["fd_span"] == 64 and cfg["carrier"]["fd_ring_tol"] == 8 and cfg["carrier"]["kf"] == (1, 10)
     assert cfg["slicer"]["llr_scale"] == [4096] * 6
-    assert (cfg["carrier"]["fe_en"], cfg["carrier"]["fe_last"], cfg["carrier"]["fe_start"]) == (0, 2, 1024)
-    assert [(stage["b"], stage["n"]) for stage in cfg["carrier"]["fe_stage"]] == [(3, 6), (6, 5), (9, 3), (9, 3)]
+    assert (cfg["carrier"]["fe_en"], cfg["carrier"]["fe_last"], cfg["carrier"]["fe_start"]) == (0, 3, 1024)
+    assert [(stage["b"], stage["n"]) for stage in cfg["carrier"]["fe_stage"]] == [(3, 7), (5, 6), (7, 4), (9, 3)]
     assert registers.reset_cfg("small")["adapt"]["center"] == 16
     changed = registers.cfg_from_registers({0x18C: 0xFFFF00, 0x1C0: 4})
     assert changed["carrier"]["freq_init"] == 0xFFFF00 and changed["slicer"]["order"] == 4

@@ -1172,7 +1172,7 @@ def fe_stage_bits(word):
 
 def case_estimator_and_tracking(s):
     s.mark("frequency estimator and front-end tracking registers commit with the other shadows")
-    s.expect("car_fe", 1024 << 3 | 2 << 1)
+    s.expect("car_fe", 1024 << 3 | 3 << 1)
     s.expect("car_fe_stages", fe_stage_bits(0x39476573))
     s.expect("front_track", 0xFEAC)
     s.w(CAR_FE, 0xBEEF_FFF7)
@@ -1181,7 +1181,7 @@ def case_estimator_and_tracking(s):
     s.r(CAR_FE, 0xBEEF0005)
     s.r(CAR_FE_STAGES, 0x71223344)
     s.r(FRONT_TRACK, 0x1357)
-    s.expect("car_fe", 1024 << 3 | 2 << 1)
+    s.expect("car_fe", 1024 << 3 | 3 << 1)
     s.w(COMMIT, COMMIT_GO)
     s.step("SLOT", 2200)
     s.expect("car_fe", 0xBEEF << 3 | 1 << 1 | 1)
@@ -1198,7 +1198,7 @@ def case_estimator_and_tracking(s):
     s.w(COMMIT, COMMIT_GO)
     s.step("SLOT", 2201)
     s.step("TAGDONE")
-    s.expect("car_fe", 1024 << 3 | 2 << 1)
+    s.expect("car_fe", 1024 << 3 | 3 << 1)
     s.expect("car_fe_stages", fe_stage_bits(0x39476573))
     s.expect("front_track", 0xFEAC)
 
