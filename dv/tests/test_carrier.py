@@ -1012,6 +1012,37 @@ def test_carrier_fe_edge_stages():
     assert failures == 0
 
 
+def test_carrier_fe_block_mean_at_limit():
+    """A block mean exactly at the largest 18-bit value is kept and not counted as clamped.
+
+    The loop stays quiet at phase 0, so every symbol of y = 9744 - 123j leaves z = 9744 - 116j and
+    u.re = 131071, and each single-symbol block of the (0, 1) stages has that mean.
+    """
+    build = "large"
+    npol = get_build(build).npol
+    y_value = (9744, -123)
+    z_re, z_im, _ = carrier_model.rotate(*y_value, *carrier_model.cos_sin(0))
+    u_re, u_im, _ = carrier_model.fe_fourth_power(z_re, z_im)
+    a_re, _, clamped = carrier_model.fe_block_mean(u_re, u_im, 0)
+    assert a_re == (1 << 17) - 1 and not clamped
+
+    lead, count = 8, 120
+    ctls, loads = carrier_model.fe_ladder([(0, 1), (0, 1)], lead, count)
+    ctls = [carrier_model.FeCtl(*ctl)._replace(quiet=1) for ctl in ctls]
+    y_re = np.full((npol, count), y_value[0], np.int64)
+    y_im = np.full((npol, count), y_value[1], np.int64)
+    reset_cfg = {"carrier": TRACK, "slicer": {"order": 0, "llr_scale": SCALES}}
+    records = fe_make_records(y_re, y_im, reset_cfg, {}, np.full(count, 3, np.int64), ctls)
+    seen = fe_simulate(build, "fe_block_mean_at_limit", records)
+    want = fe_expected(build, records, reset_cfg, {}, ctls)
+    failures = fe_compare("fe block mean at limit", seen, want, records)
+
+    accumulated = [n for n, ctl in enumerate(ctls) if ctl.acc]
+    report(f"[carrier] fe block mean at limit: {len(accumulated)} blocks, loads at {loads}")
+    assert len(accumulated) == 4 and not np.asarray(want["sat_fe"])[:, accumulated].any()
+    assert failures == 0
+
+
 def test_carrier_fe_load_at_reload():
     """A load on a tagged symbol that reloads freq_init lowers the new start value by the estimate."""
     build = "small"
