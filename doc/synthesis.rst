@@ -277,53 +277,51 @@ combinational loop. The clock gates are the only latch-based cells.
 Whole block
 -----------
 
-``make synth UNIT=hd_top`` was run on the integrated large build with the decision-feedback section,
-before the latest changes to the timing loop, the front end, the sequencer and the carrier gain sets.
-It took 124 minutes with a peak of 7.2 GB, on a machine shared with other jobs. The figures are before
-placement, so no net is buffered for its fanout.
+``make synth UNIT=hd_top`` was run on the integrated large build at the start of this release, before
+the narrower update lanes, the frequency estimator and the register changes. It took about 100 minutes
+on a machine shared with other jobs. The figures are before placement, so no net is buffered for its
+fanout.
 
-=================================  ==========================================================
-Item                               Result
-=================================  ==========================================================
-Cells                              1,816,158
-Flops                              95,050
-Clock gates                        770
-RAM macros                         8 (``fakeram7_2048x39``)
-Area                               249,692 square micrometres, of which 34,646 sequential
-Worst setup slack, data paths      -180.9 ps, total negative slack -232,684 ps
-Worst setup slack, all paths       -659.1 ps, from ``i_rst_n`` into ``hd_acq_avg``
-Worst register-to-register slack   +125.4 ps
-=================================  ==========================================================
+=========================================  ==========================================================
+Item                                       Result
+=========================================  ==========================================================
+Cells                                      1,860,555
+Flops                                      98,512
+Clock gates                                774
+RAM macros                                 8 (``fakeram7_2048x39``)
+Area                                       255,473 square micrometres
+Worst setup slack, all paths               -1,568.8 ps, from ``i_rst_n`` into ``hd_acq_avg``
+Worst setup slack, data paths              -671.6 ps, from the software reset flop into ``hd_acq_avg``
+Worst setup slack, without software reset  +82.0 ps, from ``i_psel`` into ``o_prdata``
+=========================================  ==========================================================
 
 The cells by unit, in the same run:
 
 =====================  ==========
 Unit                   Cells
 =====================  ==========
-``hd_adapt``           719,465
-``hd_feq``             454,377
-``hd_dfe``             219,986
-``hd_acq``             100,254
-``hd_carrier``         89,812
-``hd_timing``          62,303
-``hd_front`` (both)    50,062
-``hd_mon``             43,561
-``hd_slicer``          41,303
-``hd_regs``            25,601
-``hd_pwr``             5,452
+``hd_adapt``           719,390
+``hd_feq``             450,003
+``hd_dfe``             216,238
+``hd_acq``             113,097
+``hd_carrier``         112,396
+``hd_timing``          62,567
+``hd_front`` (both)    50,987
+``hd_mon``             43,563
+``hd_slicer``          41,015
+``hd_regs``            28,454
+``hd_pwr``             18,863
 ``hd_out`` (both)      3,994
 =====================  ==========
 
-Every register-to-register path meets 480 MHz. The failing data paths start at the APB inputs
-(833 ps of input delay) and run through the tap write enable of ``hd_regs_tap``, which is decoded
-from ``i_pstrb`` and the offset in the setup phase of the access, into the tap registers of all 64
-update lanes. One decode gate drives 134 fF there and takes 866 ps, because nothing is buffered
-before placement. The path was real in the RTL as well. The write enable and the written data are
-now registered in ``hd_regs_tap`` and the write is issued in the access phase, so the net to the
-lanes starts at a flop, and the tap address flops already hold the written tap in that cycle. The
-integrated synthesis has not been run again on that change. The tap read path that failed in the
-run before the section is registered now and no longer appears. The reset paths are reported apart because the
-reset input is not buffered before placement.
+Every path that neither reset starts meets 480 MHz, and the APB path into the tap registers of the 64
+update lanes, which failed by 180.9 ps in the run before, passes now that the tap write is issued from
+flops in the access phase. The software reset flop of ``hd_regs`` gates ``i_rst_n`` into the datapath
+reset, and before placement that AND gate drives nearly every flop of the block through one net
+(400 fF, 1.3 ns), which gives -671.6 ps. ``i_rst_n`` is left out of the data paths for the same
+reason, and ``syn/report_timing.tcl`` reports the paths without the software reset flop as a third
+figure. The buffer tree of placement is expected to close this net, but that is not shown, because
+the whole block is not laid out.
 
 Layout
 ------

@@ -286,6 +286,10 @@ Acquisition
 The acquisition tests (``dv/tests/test_acq_top.py``) run the sequencer at the top level on the
 channels where blind equalization is known to fail, and the carrier tests
 (``dv/tests/test_carrier_top.py``) check the frequency detector and the hand-off to the DD detector.
+The frequency estimator tests (``dv/tests/test_fe_top.py``) set ``CAR_FE.EN`` and keep every other
+register at its reset value unless they say otherwise. They check the frequency word after each load
+against the true offset, the DD lock, and the restarts, software reset and idle entry of design
+review F1, with every beat compared with the model.
 A software reset clears ``STATUS.RUNNING``, and the slot in which a later ``CTRL.START`` takes effect
 is known only to a cycle. Each scenario therefore starts the stream with ``ACQ_CTRL.SEQ_EN`` = 0,
 writes ``CTRL.START`` after the software reset, and then commits ``SEQ_EN`` = 1. The model turns the
@@ -1099,6 +1103,12 @@ Review cases
    * - R9
      - Flop toggles per symbol in tracking against CMA on a flat and a two-ray channel, per unit
      - ``make power-toggle`` (see `Power targets`_)
+   * - F1
+     - A restart during and after the estimator's ladder keeps the frequency word, a restart on a
+       line capture clears it, and a software reset or an idle entry in mid-stage starts the ladder
+       again
+     - ``test_fe_top.py::test_fe_restart_keeps_word``, ``test_fe_line_restart_clears_word``,
+       ``test_fe_software_reset_in_stage``, ``test_fe_idle_in_stage``
    * - S1
      - Singular butterfly with both outputs on V restarted with ``INIT_AUTO``
      - ``test_singular_restart_auto``

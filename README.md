@@ -23,19 +23,19 @@ SystemVerilog for the ASAP7 flow.
 | Area | What is built |
 |---|---|
 | Input | Two AXI4-Stream inputs, 14-bit I and Q, one sample per clock |
-| Front end | DC removal and AGC with time constants up to 2^21 and 2^18 samples, blind IQ gain and phase correction with override, AGC to an RMS of 2,048 LSB, a slower AGC step of its own while the sequencer tracks |
+| Front end | DC removal and AGC with time constants up to 2^21 and 2^18 samples, blind IQ gain and phase correction with override, AGC to an RMS of 2,048 LSB, AGC step and window, IQ step and DC shift of their own while the sequencer tracks |
 | Timing | 32-bit NCO with its increment held between half the programmed value and 2^31, cubic Farrow interpolator per polarization, Gardner detector over both polarizations, PI loop narrowed in programmed steps while the sequencer tracks, sequential reciprocal, 12 to 220 Msps half-symbol output |
 | Equalizer | 2x2 butterfly, 64 taps per path (18-bit Q2.15), 64 complex MAC lanes folded four to one, exact sum with one final rounding |
-| Adaptation | Whitening with the even-distance rule, CMA 2-2, stop-and-go DD and DD-LMS, step as shift and 4-bit mantissa per mode and for tracking, leakage, tap saturation with counted events, decimation 1 to 64, per-path freeze, one complex update multiplier per bank lane folded four to one |
+| Adaptation | Whitening with the even-distance rule, CMA 2-2, stop-and-go DD and DD-LMS, step as shift and 4-bit mantissa per mode and for tracking, leakage, tap saturation with counted events, decimation 1 to 64, per-path freeze, one complex update multiplier per bank lane folded four to one, update lanes with a 17-bit scaled error, a 12-bit regressor and a 26-bit accumulator |
 | Taps | Host access through an indirect window, restart initialization with the reflection of the kept row and automatic row choice from the bank energies of both outputs, bank energies walked one bank per slot by one squarer |
-| Carrier | Rotator after the equalizer, ring-based frequency detector, decision-directed PLL with a loop delay of 8 symbols counted to the feedback section's output and a detector weighted by the decision level for pull-in at 256-QAM and above, hand-off between the two, 4,096-step sine table |
+| Carrier | Rotator after the equalizer, ring-based frequency detector, fourth-power frequency estimator per polarization (block sums, block products, a serial 16-step CORDIC) run by the sequencer in CMA over a programmed ladder of up to four stages whose estimates load the loop frequency, decision-directed PLL with a loop delay of 8 symbols counted to the feedback section's output and a detector weighted by the decision level for pull-in at 256-QAM and above, hand-off between the two, 4,096-step sine table |
 | Decision feedback | 16 symbol-spaced complex feedback taps per output polarization between the rotator and the slicer, modes OFF, SOFT (clipped output fed back, CMA update) and HARD (decisions fed back, DD-LMS update) chosen per sequencer state, the equalizer's CMA term, SAG gate and the sequencer's terms taken from the section output turned back into the equalizer frame wherever the section runs, the one-symbol loop closed in the four-cycle slot, step as shift and mantissa per mode, leakage, saturation counts, decimation, freeze, and an error-propagation guard with fallback, dwell and loss of lock |
 | Slicer | Gray-mapped square QAM from 4 to 4,096 points, exact max-log LLRs by index arithmetic on six time-shared lanes, 6-bit LLRs with sign equal to the decision |
 | Acquisition | Sequencer IDLE, SETTLE, WHITEN, CMA, SAG, DD, LOCKED, HOLDOFF with symbol timers, MSE and ring dispersion, single-ring, spectral-line and butterfly-determinant detectors, restarts through a centre list with a centre gain measured in the first whitening, lock, loss and hand-off thresholds scaled to the committed order, CMA step gears and pull-in, pre-hand-off and tracking carrier gain sets chosen per state, loss of lock, bounded restarts with ACQ_FAIL, hold-off and retry |
 | Monitor | MER per polarization in 1/256 dB, 4,096-symbol constellation capture at four points, coherent tap snapshot of the equalizer and feedback taps that holds updates for 72 slots (12 in the small build) |
 | Power | Unit and bank clock enables, idle mode that drains the pipelines and then stops every datapath clock including the front end and timing unit, gates that open during reset, trimming of outer banks from both ends after a hold count, a trial of every cut that takes it back when the MSE rises after it, regrowth at an edge whose energy rises, restore on an MSE rise over the level of the first trim, on restart and on probe, trimming stepped bit-exact in the model |
 | Output | 2,048-symbol elastic buffer per polarization, prefetch FIFO, one beat per clock, full 32-bit symbol count, order, lock and gap flags in TUSER |
-| Control | APB4 register map with shadow copies committed at a symbol count, interrupts, 44 saturating counters, capture window |
+| Control | APB4 register map with shadow copies committed at a symbol count, interrupts, 46 saturating counters, capture window |
 | Builds | Large (two polarizations, 64 taps, 4096-QAM) and small (one polarization, 32 taps, 1024-QAM) from one package |
 
 The register map, ports and reset behaviour are in `doc/interface.rst`. The arithmetic of every
@@ -387,31 +387,30 @@ polarization against its own MSE at the cut, at 1.125 times at the reset `TRIM_P
 Mbaud with every output beat bit-exact with the model, every unit enable checked against the idle
 state table in every cycle, and a hard and a software reset in idle mode.
 
-Synthesis on ASAP7 at the slow corner and 2,083 ps (`make synth`). The integrated large build with
-the decision-feedback section (`make synth UNIT=hd_top`, 2 h 4 min and 7.2 GB on a shared machine,
-run on the sources before this release's changes to the timing loop, the front end, the sequencer and
-the carrier gain sets) is 1,816,158 cells, 95,050 flops, 770 clock gates and eight RAM macros, 249,692 square micrometres,
-before placement. Every register-to-register path meets 480 MHz, with a worst slack of +125.4 ps
-(a software reset into the sequencer's averages). The paths from the APB inputs into the tap
-registers of the 64 update lanes fail, with -180.9 ps of slack and -232,684 ps in total, because the
-tap write enable is decoded from `i_pstrb` in the access's setup phase and drives every lane through
-one unbuffered net before placement. The write is now issued from flops in the access phase, and the
-integrated synthesis has not been run again on that change (see known issues). The cells per unit in
-that run:
+Synthesis on ASAP7 at the slow corner and 2,083 ps (`make synth`). The integrated large build
+(`make synth UNIT=hd_top`, about 1 h 40 min beside other work, run on the sources at the start of this
+release, so before the narrower update lanes, the estimator and the register changes) is 1,860,555
+cells, 98,512 flops, 774 clock gates and eight RAM macros, 255,473 square micrometres, before
+placement. Every data path that the software reset does not start meets 480 MHz, with a worst slack of
++82.0 ps (from `i_psel` into `o_prdata`), so the APB path into the tap registers of the 64 update lanes,
+which failed by 180.9 ps in the run before, now passes with the tap write issued from flops. The paths
+from the software reset flop fail by up to 671.6 ps (-8,382,157 ps in total), because the datapath
+reset that it gates drives every datapath flop through one unbuffered AND gate before placement, like
+`i_rst_n`, whose paths are left out as well (see known issues). The cells per unit in that run:
 
 | Unit | Cells |
 |---|---|
-| hd_adapt | 719,465 |
-| hd_feq | 454,377 |
-| hd_dfe | 219,986 |
-| hd_acq | 100,254 |
-| hd_carrier | 89,812 |
-| hd_timing | 62,303 |
-| hd_front (both) | 50,062 |
-| hd_mon | 43,561 |
-| hd_slicer | 41,303 |
-| hd_regs | 25,601 |
-| hd_pwr | 5,452 |
+| hd_adapt | 719,390 |
+| hd_feq | 450,003 |
+| hd_dfe | 216,238 |
+| hd_acq | 113,097 |
+| hd_carrier | 112,396 |
+| hd_timing | 62,567 |
+| hd_front (both) | 50,987 |
+| hd_mon | 43,563 |
+| hd_slicer | 41,015 |
+| hd_regs | 28,454 |
+| hd_pwr | 18,863 |
 | hd_out (both) | 3,994 and 8 RAM macros |
 
 The small build of `hd_top` (`make synth UNIT=hd_top BUILD_DEFINE=HD_SMALL`, 23 minutes, run on the
@@ -419,25 +418,24 @@ sources before this release's changes to `hd_regs`, the CMA source and the trimm
 cells, 38,789 flops, 319 clock gates and five RAM macros, 82,579 square micrometres, and meets
 480 MHz on every path before placement, with a worst setup slack of +135.8 ps.
 
-`doc/synthesis.rst` gives the cells of every unit. The units synthesized alone (`hd_regs`, `hd_feq`,
-`hd_front`, `hd_timing`, `hd_acq`, `hd_dfe`, `hd_carrier` and `hd_adapt_energy` in this release, the
-others earlier; `hd_dfe` on its sources before this release's change to the CMA source). `hd_feq` now also
-presents the tap of each bank for the phase to the energy walk, and it was not synthesized again after
-that change:
+`doc/synthesis.rst` gives the cells of every unit. The units below were synthesized alone
+(`make synth UNIT=...`). `hd_carrier`, `hd_regs`, `hd_feq` and `hd_adapt_lane` were run on the sources
+of this release, the others on earlier sources (`hd_dfe` before the change to the CMA source, and
+`hd_acq` and `hd_front` before the estimator run and the tracking settings):
 
 | Unit | Cells | Worst setup slack (ps) |
 |---|---|---|
-| hd_regs | 27,847 | 111.2 (the counter read path, 134.0 on the sources before the tap write and the counter clear were registered) |
+| hd_regs | 29,746 | 115.3 (the counter read path), with the two estimator counters, the estimator and tracking registers and the write decoded into flops in the setup phase (28,532 cells and +98.0 ps on the sources before them in the same flow) |
 | hd_front | 25,266 | 363.6 |
 | hd_timing | 62,038 | 69.6 |
 | hd_acq | 113,274 | 61.2 |
-| hd_carrier | 113,307 | -267.0 (from `i_meta` through the gain-set lookup), +436.7 register to register; 90,576 cells and -127.6 ps before the turn-back of the section output |
+| hd_carrier | 142,057 | 163.3 (register to register, in the estimator's fourth power), with the estimator and the gain-set lookup registered; 113,307 cells and -267.0 ps from `i_meta` before |
 | hd_slicer | 42,795 | 197 |
 | hd_mon | 41,010 | 636 |
 | hd_pwr | 5,445 | 671 |
-| hd_feq (carry-save products) | 446,556 | 758 |
+| hd_feq (carry-save products) | 465,518 | 302.8 (the port-to-port path from `i_taps` to `o_phase_taps`, which the energy walk added), 446,556 cells and +758 ps before that port |
 | hd_dfe (both polarizations) | 222,211 | 58.9 |
-| hd_adapt_lane (one of 64) | 8,893 | 85 (from an input port) |
+| hd_adapt_lane (one of 64) | 7,049 | 155, with the 17-bit error, 12-bit regressor and 26-bit accumulator (8,893 cells and +85 ps at the earlier widths) |
 | hd_adapt_err | 33,432 | 625 |
 | hd_adapt_energy | 7,355 | 839 |
 | hd_out | 1,996 and 3 RAM macros | 342 |
@@ -480,11 +478,10 @@ with 2,994 beats equal to the model.
 | The hand-off threshold `ACQ_MSE_DD` is not yet shown to bring 256-QAM to DD in the bit-true chain | SAG stays at an MSE of 17,500 to 20,000 even with the carrier pinned, above the loss threshold of 16,000. Rule 8 now compares with `ACQ_MSE_DD` (reset 20,706 at 256-QAM, 24,576 in `make target-acq`), and the run of `make target-acq` of this release with it locked no seed (see the results above). With the CMA term formed from the section output in the model, the dispersion of z opens after 5,000 to 7,000 symbols of CMA and SAG then stays above an MSE of 17,200, so the sequencer also needs a longer CMA before SAG |
 | The CMA term from the section output (`EQ_CTRL.CMA_Y` at its reset value 0) is shown bit-exact in the RTL but not yet shown to acquire the target's channels | On seed 0, with the schedule forced by the host and the carrier loop open, the model with the term ahead of the section ends CMA, SAG and DD at 13.1, 16.6 and 16.8 dB against 16.5, 22.5 and 26.6 dB in the float budget, and with the term from the section output it reaches 26.5 dB (`python3 scripts/acq_target.py compare`, run before the RTL change). The RTL now forms the term, the gate of SAG and the sequencer's terms from the section output turned back by `hd_carrier_derot`, bit-exact with the model in `test_carrier.py::test_carrier_cma_source`, `test_dfe_top.py` and `test_acq_target_top.py` (seeds 0 and 3 reach DD within 20,000 symbols and do not lock). `make target-acq` and `make target-robust` were not run on this change. `make formal` (with `hd_adapt_err_mut.sby` on the 16 control entries) and `make mutants` ran on it in the CI run above |
 | The turn-back of the section output has multipliers of its own | `hd_carrier_derot` adds four 16 by 17 bit multipliers per polarization, 9,923 cells for each polarization (`make synth UNIT=hd_carrier`). Sharing the multipliers of the error path was not tried |
-| The carrier loop does not acquire at 256-QAM behind the target's echoes, and no schedule of its gains was found that does | The ring frequency detector has no usable output below about 30 dB MER at 256-QAM. On random symbols its mean pair output at a 0.82 % offset is -2,308 against a spread of 24,767 per pair at 30 dB and cannot be told from zero offset at 20 and 16 dB (`python3 scripts/acq_target.py fd`), while blind CMA ends seeds 0 and 2 at 13 to 16.5 dB. With the CMA term from the section output, single runs of seed 2 (-0.82 %) with the model's gears and carrier schedule, the detector fed z, `KF` 2^-4 and 2^-6, the detector off with `DD_WEIGHT` and larger `KI`, and the offset cut to -0.2 % did not settle near the 136,930 needed. The detector has to change before a gain schedule can help |
+| The fourth-power frequency estimator does not yet bring 256-QAM to lock from the reset values (`test_fe_top.py::test_fd_pull_in_256qam`, eight cases, and `test_fe_pull_in_small_256qam`, strict expected failures) | The estimator itself lands within tens of words of the offset (2^24 per cycle per symbol): on the flat channel at 30 dB and +-1 % the ladder (3,6), (6,5), (9,3) left 13 to 66 words on both polarizations, except one run whose first stage left 40,542 words and put V 65,536 words off, beyond the range of the second stage. The reset ladder is now (3,7), (5,6), (7,4), (9,3), which the float study chose for that reason, and whose top-level runs are those of `make test` above. What stops the lock is the blind schedule: CMA hands off at the first window after the ladder, because the reset `ACQ_DISP_OPEN` counts every window as open, and DD stays at a slicer MSE of 16,700 to 18,800 against a lock threshold of 10,353. In the bit-true model the flat channel locked at symbols 53,280 and 51,232 with `GEAR_EN`, `ACQ_T_DD` 0x20000, `STEP_DD` 2^-15 x 1, the ladder (3,7), (5,5), (9,3) and a start of 16,000. The float study of the sequencer page finds 16 of 40 target seeds at best with a schedule the sequencer can run, and recommends the section output as the estimator's input (9 of 410 runs above 500 words against 50 on the rotator output), a start of 12,000 and pull-in gains without an integral path. None of these is built or a reset value yet, and `CAR_FE.EN` resets to 0 |
 | `make target-acq` was not timed on free cores | The run of this branch took 59.2 minutes on three processes with the machine at a load of about 20. Its channels took 10,538 s in all, which suggests about 22 minutes on eight free cores. The count of processes follows the cores and the available memory (1.5 GB each, against a measured peak of 0.8 GB) |
 | The loop schedule of the sequencer (`ACQ_SCHED.GEAR_EN` and `CAR_SCHED`) is off at reset and is checked only in the unit test of `hd_acq` | `test_acq.py::test_schedule_bit_exact` compares the gear step and gain set of every slot with the model. No top-level test runs the schedule through `hd_adapt` and `hd_carrier`, and no schedule values have been found that acquire the target's channels, so the reset values keep the earlier behaviour |
 | `RELEASE_MSE` of the trimming is an absolute MSE while the sequencer thresholds are scaled to the order | Its reset value of 32,768 lies above the reset loss threshold from 256-QAM up (15,530 at 256-QAM, 958 at 4096-QAM), so there a restore of trimmed banks cannot come before the loss of lock unless the host commits a lower value with the order |
-| The carrier unit misses 480 MHz from `i_meta` through the lookup of the gain set (`make synth UNIT=hd_carrier`, -267.0 ps, -4,135.9 ps in total) | The unit looks up the gain set of a symbol by its count in the cycle that the loop multiplies the gains, which adds an 8-to-1 select and a 2-to-1 select in front of the gain multipliers of `hd_carrier_loop`. The failing paths start at the count of `i_meta`, which has the input delay of a unit run, and end in `integ_gain_r1`. Every register-to-register path meets 480 MHz (+436.7 ps). Looking the set up one cycle earlier, when the symbol arrives, would remove the path |
 | Frequency detector pull-in at 256-QAM (`test_acq_schedule_top.py::test_fd_pull_in_256qam[flat-full]` and `[two_ray-full]`, and their CI runs `[flat-ci]` and `[two_ray-ci]`, expected failures) | With the detector running in CMA at 256-QAM and 30 dB, the frequency words after 12,000 symbols are -76,163 and -20,273 on the flat channel and +9,426 and +36,051 on the two-ray channel (direct path and echo), against -167,772 for the 1 % offset, in the RTL and the model alike (`test_fd_bit_exact_256qam[flat]` and `[two_ray]` pass). The ring detector has no usable output at the MER that CMA reaches at 256-QAM (see the carrier row above) |
 | `test_carrier_top.py::test_fd_pull_in_cma_then_dd[plus1pct-6M]` (expected failure, different data on H and V) | The frequency word read at the hand-off was 1.117 of the offset on H against the 5 % the test asks, before the section was merged. At `kf` = 1/8 the word swings between 0.63 and 1.29 of the offset, and 600 symbols at 1/128 move it by less than a tenth of that. `[minus1pct-110M]`, an expected failure before, passes with the section in place (words 165,152 and 162,236 against 167,772, DD MER 22.8/22.2 dB). Shortened to 3,000 pull-in symbols, `[plus1pct-6M]` reads words within 5 % but a DD MER of 10.5 dB on H, so the 5 % rule alone does not show a good hand-off. That CI run (`test_fd_pull_in_cma_then_dd_6m[plus1pct-6M]`) is an expected failure with this reason, and the full-length case runs under `make test-slow` (`test_fd_pull_in_cma_then_dd_6m_full[plus1pct-6M]`) |
 | Tone case of `make target-robust` with the section on: seed 0 does not lock within 200,000 symbols | Found in a run stopped after 8 minutes that reached only this seed of the case. The cause has not been looked into, and the other 39 seeds were not run with the section on |
@@ -499,13 +496,15 @@ with 2,994 beats equal to the model.
 | After a cut is taken back, no bank is trimmed until the next restore | In the rain-fade case every bank stays on from count 19,488 to the end, because the test sets `PROBE_INTERVAL` to its largest value. At the reset `PROBE_INTERVAL` of 65,536 symbols trimming starts again after the next probe, and a cut that costs MER again is taken back again after two windows. The toggle cost of a taken-back cut was not measured, and the trial may also take back a cut on a window whose MSE rises for another reason |
 | `hd_adapt_energy` is 7,355 cells, not a few thousand | The walk now takes the filter's per-phase tap of each bank and chooses one bank of 64 (12,868 cells before). What is left is mostly the 64 bank registers of 24 bits (1,536 flops) and the squarer (1,633 cells) |
 | `hd_pwr` was not synthesized or laid out again with the trimming rule of this release | The figures above (5,445 cells alone, 5,452 in `hd_top`, 6,809 after layout) are of the earlier rule. The new rule adds 348 flop bits (eight 24-bit edge bases, eight 4-bit hold counts, the 24-bit base, the 64-bit last cut, the 24-bit MSE at the cut and the trial state) and the comparators of the edge energies |
-| `hd_feq` was not synthesized again after it started to present `o_phase_taps` | The selection it presents is the one its lanes already used |
 | Mutant M83 moved to the new bank selection loop of `hd_adapt_energy` (`i <= NWALK`) and was not run | Its kill by `test_energy_walk[large]` is not shown on the new line |
 | Trimming decisions in the model are exact only when the MSE windows end on counts with n mod 64 = 63 | The model hands a window to the trimming state at the end of slot e + 32, as `doc/datapath/pwr.rst` states |
 | The chain model runs the closed loop again for every edge of the sequencer's tracking flag | The front end and the timing unit take the flag, so `chain.run` with the sequencer reruns the sample-rate units and the closed loop until the cycles of the edges settle. A pass stops within 1,024 symbols of a new edge, so a run with one lock costs about one extra pass up to the lock, and a run that locks and loses lock several times costs more |
 | Top-level runs that are compared bit for bit through a long stretch of narrowing are few | `test_acq_iid_lock` compares 12,000 symbols and locks at 8,224, so it covers the first narrowing step only. `test_acq_fail_holdoff_and_retry` ends about 15 symbols after its lock. `test_pwr_top.py::test_idle_stops_every_clock_and_relocks` compares 9,214 symbols per polarization through a lock, an idle period that leaves LOCKED and a new lock at 13,344, so it covers both edges of the flag with idle mode. The unit test `test_timing.py::test_narrowing` checks every step and the return to the acquisition gains. The other tests that run the sequencer into LOCKED (`test_acq_top.py`, `test_carrier_top.py`, `test_dfe_top.py`, `test_idle_top.py` and others) were not run on this change |
 | The floating-point chain and the error budget of `make accuracy` have no tracking flag | `floatchain.run` models neither the tracking AGC step nor the narrowing, and `make accuracy` gave the same rows before and after this change |
-| The reset values do not acquire: `DFE_CTRL` resets to 0 (every state OFF) and `ACQ_CTRL.SEQ_EN` to 0 (`test_dfe_top.py::test_reset_values_256qam[echo_8]` and `[nonminimum_phase]`, expected failures) | The architecture asks that the reset values acquire the target's channels with no host write. No schedule that does has been found, so the reset values stay as they were |
+| The reset values do not acquire: `DFE_CTRL` resets to 0 (every state OFF), `ACQ_SCHED` and `CAR_FE.EN` to 0 and `ACQ_CTRL.SEQ_EN` to 0 (`test_dfe_top.py::test_reset_values_256qam[echo_8]` and `[nonminimum_phase]`, and `test_fe_top.py::test_fd_pull_in_256qam`, expected failures) | The architecture asks that the reset values acquire the target's channels with no host write. No schedule that does has been found (see the estimator row above), so these reset values stay as they were |
+| The estimator at 16- and 64-QAM (`test_fe_top.py::test_fe_pull_in_orders`, 16- and 64-QAM at +-1 %, strict expected failures) | QPSK at +-1 % locks at symbol 15,392 with the estimate within 2 words. At 16-QAM the ladder lands within 13 words, but H stays in SAG at an MSE of 267,000 to 311,000 for 10,000 symbols, so SAG never hands off. At 64-QAM the line detector of H fires in CMA about every 4,000 symbols, and each of those restarts clears the word and drops the run, so the last stage is never reached. The ring detector stays the reset choice for these orders |
+| `hd_acq` and `hd_front` were not synthesized after the estimator run and the tracking settings | A generic gate-depth count of `hd_acq` gave 38 levels against 36 before, from the committed registers through the control word into the carrier. The OpenROAD flow was not run on either unit |
+| Two tests are named `test_fd_pull_in_256qam` | The ring detector's case in `test_acq_schedule_top.py` (the CI run of the long-case table above) and the estimator's in `test_fe_top.py`. Both are expected failures |
 | `test_dfe_top.py::test_echo_8_symbols_256qam_locks[full]` and its CI run `[ci]` (expected failures) | With the target's settings written by the host, no lock within 30,000 symbols on a -1 dB echo 8 symbols late: the sequencer is in CMA after two restarts |
 | The guard trips in normal HARD tracking and after a short surge (`test_dfe_top.py::test_guard_trip_in_locked` and `test_guard_trip_256qam_in_locked`, expected failures) | After a 400-symbol surge of +4 dB at 16-QAM the guard trips again at every return to ARMED and lock is lost on the MSE. At 256-QAM it trips in normal tracking even at `WIN` 10 and `TRIP` 8, as the guard study of the decision-feedback page predicts, because the clamp count does not separate error propagation from normal operation. Reacquisition after a held guard took 29,747 symbols and three restarts, against 9,248 for the first lock |
 | Lock lost at 4096-QAM with HARD feedback (`test_dfe_top.py::test_order_switch_with_feedback[up_and_down]` and `[round_trip]`, expected failures) | Both polarizations lose lock on the MSE 3,200 and 4,200 symbols after the transmitter switches to 4096-QAM behind a -14 dB echo at 42 dB, in the RTL and the model alike. The tests commit only the order and the thresholds and keep the QPSK front-end loop settings, with which the chain reaches only 27.5 to 33.6 dB at 4096-QAM. The bit-true model run on the recorded input samples with the front-end tracking values committed with the order holds lock to the end, with H 0.2 dB inside the threshold. The feedback taps were never in place in these runs (`|b[5]|` 0.006), because the linear equalizer takes the echo while the section is OFF, so an order switch with the feedback taps in place is not shown |
@@ -513,15 +512,15 @@ with 2,994 beats equal to the model.
 | `test_accuracy_top.py::test_small_1024_mer` (expected failure) | With every beat bit-exact, the MER against the transmitted symbols is 33.37 dB, 1.5 dB below the 34.87 dB Wiener bound of the 32-tap equalizer on the run, and the test plan allows 1 dB. The case runs with fixed matched taps rather than the Wiener taps, which is a likely part of the gap, not measured |
 | The decision judge sees only decisions that disagree with the slicer input | The top-level decision judge holds the errors within 1.25 times the Gaussian symbol error rate at the MER against the transmitted symbols (verification plan, section Decision judge). A fault that moves the slicer input itself, such as a lock on the wrong polarization, lowers that MER with the errors and passes, so the lock windows of the acquisition, idle and power tests keep the fixed rates per order (0.15 at 1024-QAM and 0.5 at 4096-QAM rest on few runs). At 4096-QAM a one-level slip of the outermost levels passed in 4 of 16 model runs of 3,594 symbols, all at an MER of 36.5 to 36.8 dB. A locked stretch shorter than 256 beats is aligned together with the beats before it, locked or not, so a short correct lock right after a misconverged stretch can be judged false |
 | The raw DD detector false-locks more often at 4096-QAM with the loop delay of 8 symbols | In the carrier unit's phase-noise case the model gives 40.3/25.1, 40.4/33.9 and 32.5/37.1 dB on three seeds without `DD_WEIGHT`. The case now runs with `DD_WEIGHT` set (40.10/40.05 dB in the RTL) |
-| The CMA error multiply of `hd_dfe_err` takes the whole sample and splits it inside the function | Passing the 8-bit halves as arguments gave a sign-extended low half in the small-build simulation (Verilator 5.052). Other places that pass a slice into a function and zero-extend it there have not been searched |
+| Verilator 5.052 sign-extends a zero-extended function argument | In `function automatic logic signed [31:0] f(input logic [7:0] low); return 32'($signed({1'b0, low})); endfunction`, a call `f(x[7:0])` with `x[7:0] = 8'h80` returns `ffffff80` in a Verilator build and `00000080` with `-fno-inline` and in Icarus Verilog 13. The same expression on a part-select of a wider argument, or outside a function, is right. The RTL therefore extends every narrower or sign-changing argument at the call (`hd_dfe_err` passes `signed'({1'b0, z[7:0]})` into a 9-bit signed argument), and a search of every call with slang's width warnings found no other call that passes a narrower value. Two calls that pass an unsigned value of equal width through a cast (`hd_carrier_fd`, the ring index, and the step of the feedback registers) are left as they are |
 | `hd_dfe` was synthesized on the sources before the CMA source moved | `make synth UNIT=hd_dfe` gives 222,211 cells and +58.9 ps with the leak shift fix and the CMA multiply of this release. The CMA source then added the section output to the ports of `hd_dfe`, and the unit was not synthesized again |
 | `TAG_FLIGHT` in `dv/tb/hd_cover_regs.sv` is set by hand (46) | `test_srst_in_commit_flight` now reads it and fails when the measured flight of a commit tag is longer, so bins cannot go missing silently, but the number must be raised by hand when the flight grows |
 | The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24. With the CMA gears in the sequencer it passed in 447 s (`python3 formal/run.py hd_acq_bound --jobs 2`, its cover task beside it, load 22 to 25) |
-| The fix of the APB path into the equalizer's tap registers is not confirmed in the integrated block | `make synth UNIT=hd_top` gave -180.9 ps (-232,684 ps in total, before placement) on the sources before the fix, where the tap write enable was decoded from `i_pstrb` in the setup phase and reached the tap flops of all 64 lanes through one unbuffered net. `hd_regs_tap` now registers the write enable and the staged data and issues the write in the access phase. The address flops move only at the end of the access phase, so they hold the written tap in that cycle and need no copy. The tap read after a write and the auto-increment are unchanged and no wait state was added (`test_regs.py::test_regs`). The integrated synthesis has not been run on the change, so the slack of those paths is not measured |
-| Area | The integrated block is 1.82 million cells with the section (`make synth UNIT=hd_top`), of which `hd_adapt` has 719,465 (64 update lanes), `hd_feq` 454,377 and `hd_dfe` 219,986. That is well above the budget of several hundred thousand. The update lane widths have not been narrowed in the RTL. The adaptation page proposes a 17-bit scaled error, a 12-bit regressor and a 26-bit accumulator, which cost 0.01 dB at 4096-QAM at the reset tracking step (41.30/41.09 dB against 41.31/41.09 dB on seeds 3 and 4) and 0.04 dB at 2^-20 in the bit-true model (`python3 scripts/accuracy.py --lane-widths`), and save an estimated 23 % of a lane, from the bit counts and not from a synthesis |
-| `hd_regs` misses WC setup in layout after two attempts (best -6.8 ps, `make pnr UNIT=hd_regs`), and only `hd_out`, `hd_pwr` and `hd_front` pass | The first layout missed by 6.8 ps (-103.7 ps in total) from `i_paddr` into the clear of the saturation counters. With the clear decoded into a flop, the second misses by 27.0 ps (-198.9 ps in total) from `i_paddr` into `o_prdata` and into the shadow write enables, and routes with no DRC and meets hold at both corners. The APB inputs carry 833 ps of input delay, so the address decode has about 1.25 ns, and decoding the address into flops in the setup phase for every register, not only the counters, is the next step. The units above 40,000 cells are not laid out, and the whole block, at 1.82 million cells, cannot be laid out on this flow in one piece |
+| The software reset misses 480 MHz in the integrated synthesis before placement (-671.6 ps, `make synth UNIT=hd_top`) | The datapath reset is `i_rst_n` gated by the software reset flop of `hd_regs`, and before placement one AND gate drives it into nearly every flop of the block (400 fF, 1.3 ns). The flow's timing leaves `i_rst_n` out for this reason, and `syn/report_timing.tcl` now also reports the paths without the software reset flop. Whether the buffer tree of placement closes the path in one cycle is not shown, because the block is not laid out as a whole. A registered copy of the datapath reset per unit would cut the path and is not built |
+| Area | The integrated block is 1.86 million cells (`make synth UNIT=hd_top` on the sources at the start of this release, before the narrower lanes and the estimator), of which `hd_adapt` has 719,390 (64 update lanes), `hd_feq` 450,003 and `hd_dfe` 216,238. That is well above the budget of about 1.5 million. The update lanes now use a 17-bit scaled error, a 12-bit regressor and a 26-bit accumulator, which take a lane from 8,893 to 7,049 cells (`make synth UNIT=hd_adapt_lane`), about 118,000 cells over the 64 lanes, and cost 0.01 dB at 4096-QAM in the bit-true model. The frequency estimator adds about 14,000 cells per polarization (`hd_carrier` 142,057 cells against 113,307), against the few thousand of the budget: its two squarers, the block product multiplier and the 40- and 44-bit sums are the largest parts |
+| `hd_regs` misses WC setup in layout after two attempts (best -6.8 ps, `make pnr UNIT=hd_regs`), and only `hd_out`, `hd_pwr` and `hd_front` pass | The first layout missed by 6.8 ps (-103.7 ps in total) from `i_paddr` into the clear of the saturation counters. With the clear decoded into a flop, the second misses by 27.0 ps (-198.9 ps in total) from `i_paddr` into `o_prdata` and into the shadow write enables, and routes with no DRC and meets hold at both corners. The APB inputs carry 833 ps of input delay, so the address decode has about 1.25 ns. Every register write is now decoded into flops in the setup phase (`make synth UNIT=hd_regs` +115.3 ps), while a read still decodes `i_paddr` in the setup phase, because PRDATA is registered there without a wait state. No third layout was run. The units above 40,000 cells are not laid out, and the whole block, at 1.86 million cells, cannot be laid out on this flow in one piece |
 | No gate-level top-level test of `hd_top` (`make gate-top`) | The Verilator build of the small build's netlist (512,958 cells) did not complete. Verilator ran for 15 minutes at 4.8 GB without writing any C++, with the sequential cells of `dv/gate/asap7_seq_cells.v`, and profiler samples after 10 and 14 minutes were almost all in one loop that walks a linked list. An earlier run with the PDK's own sequential cells was in the same loop after 13 minutes. Both runs were stopped. On single units Verilator's module inlining grows about with the square of the cell count (6.8 s on `hd_slicer`, 32,871 cells, and 75.8 s on `hd_dfe`, 112,327 cells), and whether the whole netlist builds, and in what time, is not known |
-| The netlist of the large build of `hd_top` (1.82 million cells) has not been simulated | Neither the reset check nor a top-level test was run on it. The reset check passes on the small build's netlist |
+| The netlist of the large build of `hd_top` (1.86 million cells) has not been simulated | Neither the reset check nor a top-level test was run on it. The reset check passes on the small build's netlist |
 | The gate build of `hd_tb` leaves out every probe of internal nets | The stage record, the script steps `SLOT`, `TAG`, `FLIGHT`, `TAGSRST` and `SLOTSRST` (which fail in that build) and the power record are not available, and the assertions inside the RTL, the cover points of `hd_cover*.sv` and the power wrapper `hd_power_tb` do not run on a netlist. The datapath reset is rebuilt from the host bus, and only the RTL run checks the rebuild against the register block |
 | The flop and the clock gate of the gate-level test are plain models (`dv/gate/asap7_seq_cells.v`) | Verilator turns the UDP tables of the PDK's sequential models into processes triggered by every input of every instance, which doubled the C++ of the slicer's part of the netlist (52 MB against 27 MB). The reset check in Icarus keeps the PDK's models |
 | No passing run of `.ci/run` on two cores | The run pinned to two cores (see CI above) ran every stage in 78.1 minutes and failed only in the mutant stage, on M07 and M82, whose rows then still named the whole of `test_adapt.py` after its large-build cases moved to `make test-slow`. Both rows now name the large case that kills them, and the mutant stage now also runs each row's test on an unchanged copy first, which adds 37 test runs whose cost on two cores was not measured. The landed commit has not been run on two cores |
