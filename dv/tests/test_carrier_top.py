@@ -122,21 +122,8 @@ def fd_pull_ids(keep):
     return [name for name in FD_PULL_IDS if keep(name)]
 
 
-# Shortened, the expected failure at 6 Mbaud meets the frequency word at the hand-off and fails on
-# the DD MER of H instead, so its CI run carries a reason of its own
-SHORT_HANDOFF_MER_MISSED = pytest.mark.xfail(
-    strict=True, reason="with 3,000 pull-in symbols the frequency word is within 5 % at the hand-off, and the DD "
-    "MER of H is 10.5 dB 1,500 symbols after it, below the 20 dB of the check")
-
-
 def is_short_6m(name):
     return "-6M" in name
-
-
-def short_6m_params():
-    cases = fd_pull_params(is_short_6m)
-    return [pytest.param(*case.values, marks=SHORT_HANDOFF_MER_MISSED) if name == "plus1pct-6M" else case
-            for case, name in zip(cases, fd_pull_ids(is_short_6m))]
 
 
 @pytest.mark.parametrize("baud,offset,data", fd_pull_params(lambda name: not is_short_6m(name)),
@@ -146,7 +133,7 @@ def test_fd_pull_in_cma_then_dd(baud, offset, data):
 
 
 # At 6 Mbaud a symbol is 80 samples, so the CI runs halve the pull-in and the DD run
-@pytest.mark.parametrize("baud,offset,data", short_6m_params(), ids=fd_pull_ids(is_short_6m))
+@pytest.mark.parametrize("baud,offset,data", fd_pull_params(is_short_6m), ids=fd_pull_ids(is_short_6m))
 def test_fd_pull_in_cma_then_dd_6m(baud, offset, data):
     fd_pull_run(baud, offset, data, *FD_PULL_CI_6M, suffix="_ci")
 

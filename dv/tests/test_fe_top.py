@@ -247,14 +247,15 @@ def pull_in(name, order, offset, baud, symbols, build="large", acq_fields=None, 
 # Pull-in at 256-QAM from the reset values
 
 # The reset values do not lock 256-QAM in the bit-true chain with the sequencer alone, although the
-# estimate ends within 30 phase units of the offset: the equalizer ends DD with a slicer MSE near
+# estimate ends within tens of phase units of the offset: the equalizer ends DD with a slicer MSE near
 # that of a random point on at least one polarization, above the 10,353 of ACQ_MSE_LOCK at 256-QAM
 PULL_IN_REASON = ("from the reset values no run of the bit-true chain declared lock at 256-QAM within 60,000 "
                   "symbols: CMA at 2^-14 hands off at the first window after the ladder with an MER of 15 dB, SAG "
-                  "and DD end near 18 dB, and DD times out with a slicer MSE of 17,000 to 20,000. The first stage "
-                  "of the reset CAR_FE_STAGES also leaves errors up to about 40,000 units, beyond the 32,768 that "
-                  "stage 1 captures, so a polarization can end the ladder 65,536 units off: the CI run at +1 % "
-                  "and 110 Mbaud ended at errors of 13 (H) and 66,193 (V), every beat bit-exact")
+                  "and DD end near 18 dB, and DD times out with a slicer MSE of 17,000 to 20,000. With the earlier "
+                  "ladder (3,6), (6,5), (9,3) the first stage left errors up to about 40,000 units, beyond the "
+                  "32,768 that stage 1 captures, and the CI run at +1 % and 110 Mbaud ended at errors of 13 (H) "
+                  "and 66,193 (V), every beat bit-exact. The reset ladder (3,7), (5,6), (7,4), (9,3) ends about "
+                  "9,300 symbols after its start, so the shorter CI run at 6 Mbaud ends inside it")
 PULL_IN_RUNS = {"ci": (12000, CI_TIMERS), "full": (60000, {})}
 
 
@@ -266,26 +267,30 @@ def test_fd_pull_in_256qam(offset, baud, length):
     """256-QAM on a flat channel at 30 dB with the estimator and the sequencer, from the register reset
     values, which are not final for 256-QAM: only ORDER, CAR_FE.EN and SEQ_EN are written (and the rate
     settings of the front end and timing loop at 6 Mbaud). The CI run shortens SETTLE and leaves out
-    the whitening, and runs 12,000 symbols instead of 60,000."""
+    the whitening, and runs 12,000 symbols (6,000 at 6 Mbaud) instead of 60,000."""
     symbols, timers = PULL_IN_RUNS[length]
+    if length == "ci" and baud < BAUD:
+        # Halve the CI run at 6 Mbaud, where a symbol takes 80 samples
+        symbols //= 2
     name = f"fe_pull_256_{int(baud / 1e6)}M_{'plus' if offset > 0 else 'minus'}_{length}"
     pull_in(name, 3, offset, baud, symbols, acq_fields=timers)
 
 
 # Every order below 256-QAM, and the small build
 
-# From the reset values only QPSK locks. Every beat of these runs was bit-exact with the model.
+# From the reset values QPSK and 16-QAM at +1 % lock. Every beat of these runs was bit-exact with the model.
 NO_LOCK_16QAM = pytest.mark.xfail(
     strict=True, raises=(EstimateMissed, LockMissed),
-    reason="16-QAM from the reset values: the ladder ends within 13 units of the offset on both polarizations, "
-           "but SAG never hands off within 20,000 symbols, because H stays at a slicer MSE of 267,000 to "
-           "311,000 (V reaches 6,400 at +1 %)")
+    reason="16-QAM at -1 % from the reset values: no lock within 20,000 symbols. With the earlier ladder "
+           "(3,6), (6,5), (9,3) the ladder ended within 13 units of the offset, but SAG never handed off, "
+           "because H stayed at a slicer MSE of 267,000 to 311,000")
 NO_LADDER_64QAM = pytest.mark.xfail(
     strict=True, raises=(EstimateMissed, LockMissed),
     reason="64-QAM from the reset values: the line detector of H fires in CMA about every 4,000 symbols "
            "with a slicer MSE near 100,000, and each moving restart clears the word and drops the run, so "
            "no ladder reaches its third stage within 20,000 symbols")
-ORDER_CASES = [pytest.param(order, offset, marks={0: [], 1: NO_LOCK_16QAM, 2: NO_LADDER_64QAM}[order])
+ORDER_MARKS = {(1, -0.01): NO_LOCK_16QAM, (2, 0.01): NO_LADDER_64QAM, (2, -0.01): NO_LADDER_64QAM}
+ORDER_CASES = [pytest.param(order, offset, marks=ORDER_MARKS.get((order, offset), []))
                for order in (0, 1, 2) for offset in (0.01, -0.01)]
 ORDER_IDS = [f"{('qpsk', '16qam', '64qam')[order]}-{'plus' if offset > 0 else 'minus'}1pct"
              for order in (0, 1, 2) for offset in (0.01, -0.01)]
@@ -399,8 +404,8 @@ def test_fe_software_reset_in_stage():
     sim = scenario.sim
     scenario.start()
 
-    # Stage 1 starts about 500 + 1,024 + 528 symbols after the start
-    scenario.symbols(2600, every=1300)
+    # Stage 1 starts about 500 + 1,024 + 1,040 symbols after the start
+    scenario.symbols(3000, every=1500)
     sim.mark("software reset in stage 1")
     sim.add("SRST")
     sim.add("DPWAIT")
@@ -413,7 +418,7 @@ def test_fe_software_reset_in_stage():
     sim.w(ACQ_CTRL, acq_writes(dict(scenario.cfg["acq"], seq_en=0))[0][1])
     sim.commit_wait()
     scenario.enable()
-    scenario.symbols(10000)
+    scenario.symbols(12000)
     records = scenario.run()
     spans = records.segments()
     assert len(spans) == 3, f"expected the muted start and two stretches, found {len(spans)}"
