@@ -132,8 +132,15 @@ def test_fd_pull_in_cma_then_dd(baud, offset, data):
     fd_pull_run(baud, offset, data, *FD_PULL_FULL["110M" if baud > 50e6 else "6M"])
 
 
+def short_6m_params():
+    """The 6 Mbaud cases for the CI runs, where the shortened +1 % case with different data locks."""
+    cases = fd_pull_params(is_short_6m)
+    return [pytest.param(*case.values) if name == "plus1pct-6M" else case
+            for case, name in zip(cases, fd_pull_ids(is_short_6m))]
+
+
 # At 6 Mbaud a symbol is 80 samples, so the CI runs halve the pull-in and the DD run
-@pytest.mark.parametrize("baud,offset,data", fd_pull_params(is_short_6m), ids=fd_pull_ids(is_short_6m))
+@pytest.mark.parametrize("baud,offset,data", short_6m_params(), ids=fd_pull_ids(is_short_6m))
 def test_fd_pull_in_cma_then_dd_6m(baud, offset, data):
     fd_pull_run(baud, offset, data, *FD_PULL_CI_6M, suffix="_ci")
 
