@@ -44,17 +44,6 @@ module hd_front
 
   typedef logic signed [SMP_W-1:0] word_t;
 
-  // Clamp to a 16-bit sample
-  function automatic word_t clamp_word(input logic signed [24:0] value);
-    if (value > 25'sd32767) return 16'sh7fff;
-    if (value < -25'sd32768) return 16'sh8000;
-    return $signed(value[SMP_W-1:0]);
-  endfunction
-
-  function automatic logic over_word(input logic signed [24:0] value);
-    return (value > 25'sd32767) || (value < -25'sd32768);
-  endfunction
-
   // Gate the unit clock
   // Open the gate while reset is asserted, so that a reset in idle mode reaches every flop.
   logic clk_unit;
@@ -186,9 +175,9 @@ module hd_front
   always_comb begin
     d_re_raw   = 25'($signed({x2_re_r, 2'b00})) - 25'(dcr_re_r);
     d_im_raw   = 25'($signed({x2_im_r, 2'b00})) - 25'(dcr_im_r);
-    d_re_nxt   = clamp_word(d_re_raw);
-    d_im_nxt   = clamp_word(d_im_raw);
-    sat_dc_nxt = over_word(d_re_raw) | over_word(d_im_raw);
+    d_re_nxt   = front_clamp(d_re_raw);
+    d_im_nxt   = front_clamp(d_im_raw);
+    sat_dc_nxt = front_clamps(d_re_raw) | front_clamps(d_im_raw);
   end
 
   always_ff @(posedge clk_unit) begin
@@ -273,8 +262,8 @@ module hd_front
   always_comb begin
     u_im_raw   = 25'(d6_im_r) + 25'(corr_r >>> 15);
     u_re_nxt   = d6_re_r;
-    u_im_nxt   = clamp_word(u_im_raw);
-    sat_uq_nxt = over_word(u_im_raw);
+    u_im_nxt   = front_clamp(u_im_raw);
+    sat_uq_nxt = front_clamps(u_im_raw);
   end
 
   always_ff @(posedge clk_unit) begin

@@ -57,17 +57,6 @@ module hd_front_agc
     return msb;
   endfunction
 
-  // Clamp to a 16-bit sample
-  function automatic word_t clamp_word(input logic signed [24:0] value);
-    if (value > 25'sd32767) return 16'sh7fff;
-    if (value < -25'sd32768) return 16'sh8000;
-    return $signed(value[SMP_W-1:0]);
-  endfunction
-
-  function automatic logic over_word(input logic signed [24:0] value);
-    return (value > 25'sd32767) || (value < -25'sd32768);
-  endfunction
-
   // Gate the unit clock like the rest of the front end
   logic clk_unit;
 
@@ -142,9 +131,9 @@ module hd_front_agc
   always_comb begin
     y_re_raw  = (half_re_r + 25'sd1) >>> 1;
     y_im_raw  = (half_im_r + 25'sd1) >>> 1;
-    y_re_nxt  = clamp_word(y_re_raw);
-    y_im_nxt  = clamp_word(y_im_raw);
-    sat_y_nxt = over_word(y_re_raw) | over_word(y_im_raw);
+    y_re_nxt  = front_clamp(y_re_raw);
+    y_im_nxt  = front_clamp(y_im_raw);
+    sat_y_nxt = front_clamps(y_re_raw) | front_clamps(y_im_raw);
   end
 
   always_ff @(posedge clk_unit) begin

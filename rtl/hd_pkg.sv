@@ -107,6 +107,17 @@ package hd_pkg;
   // Sample and symbol types
   typedef logic signed [IN_W-1:0] in_t;
   typedef logic signed [SMP_W-1:0] smp_t;
+
+  // Clamp a front-end sum to a sample
+  function automatic smp_t front_clamp(input logic signed [24:0] value);
+    if (value > 25'sd32767) return 16'sh7fff;
+    if (value < -25'sd32768) return 16'sh8000;
+    return $signed(value[SMP_W-1:0]);
+  endfunction
+
+  function automatic logic front_clamps(input logic signed [24:0] value);
+    return (value > 25'sd32767) || (value < -25'sd32768);
+  endfunction
   typedef struct packed {
     smp_t re;
     smp_t im;
