@@ -286,10 +286,11 @@ def test_fe_quiet_and_restart_keep():
     assert np.all(kept["freq"][:, 200: 200 + carrier.D_CAR] == kept["freq"][:, 200:201]), "entries not dropped"
 
 
-@pytest.mark.xfail(strict=True, reason="the default (3, 6) stage leaves 6 of 200 residuals of 256-QAM at "
+@pytest.mark.xfail(strict=True, reason="the (3, 6) stage leaves 6 of 200 residuals of 256-QAM at "
                    "30 dB beyond the half turn of the (6, 5) stage after it, largest 63,358")
 def test_fe_default_ladder_first_residual_256():
-    """After the first default stage, 256-QAM at +-1% leaves a residual that the second one takes.
+    """After the first stage of the earlier reset ladder, 256-QAM at +-1% leaves a residual that the
+    second one takes.
 
     The (6, 5) stage reads residuals up to 2^(21 - 6) = 32768 phase units per symbol without alias.
     """
@@ -301,5 +302,20 @@ def test_fe_default_ladder_first_residual_256():
         errors.append(residual - delta)
     errors = np.abs(errors)
     report(f"[fe] 256-QAM 30 dB after (3, 6): residual rms {np.sqrt(np.mean(errors ** 2)):.0f}, largest "
+           f"{errors.max()}, {int(np.sum(errors >= limit))} of {errors.size} at or beyond {limit}")
+    assert np.all(errors < limit)
+
+
+def test_fe_reset_ladder_first_residual_256():
+    """After the first stage of the reset ladder, (3, 7), 256-QAM at +-1% leaves a residual that the
+    (5, 6) stage after it reads without alias, up to 2^(21 - 5) = 65536 phase units per symbol."""
+    limit = 1 << (21 - 5)
+    errors = []
+    for seed in range(200):
+        residual = 167772 if seed % 2 else -167772
+        _, _, delta, _, _, _ = stage_case(3, 3, 7, residual, 30.0, seed=1000 + seed)
+        errors.append(residual - delta)
+    errors = np.abs(errors)
+    report(f"[fe] 256-QAM 30 dB after (3, 7): residual rms {np.sqrt(np.mean(errors ** 2)):.0f}, largest "
            f"{errors.max()}, {int(np.sum(errors >= limit))} of {errors.size} at or beyond {limit}")
     assert np.all(errors < limit)
