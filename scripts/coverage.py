@@ -11,6 +11,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+# Exclusion text of a file that holds only instances, in which Verilator places no point
+NO_POINTS = "no points"
 COVER_FILES = ["dv/tb/hd_cover.sv", "dv/tb/hd_cover_regs.sv", "dv/tb/hd_cover_adapt.sv"]
 BUILD_LISTS = ["rtl/hd_large.f", "rtl/hd_small.f"]
 
@@ -145,6 +147,7 @@ def apply_exclusions(rows, lines, branches, bins):
     """Drop the excluded points; return the problems of rows that no longer match."""
     problems = []
     excluded_bins = set()
+    pointless = set()
     for number, target, text, _ in rows:
         where = f"exclusion line {number}"
         if target == "bin":
@@ -158,6 +161,12 @@ def apply_exclusions(rows, lines, branches, bins):
         source = ROOT / target
         if not source.exists():
             problems.append(f"{where}: no file {target}")
+            continue
+        if text == NO_POINTS:
+            if target in lines or target in branches:
+                problems.append(f"{where}: {target} carries coverage points, remove the exclusion")
+            else:
+                pointless.add(target)
             continue
         source_lines = source.read_text().splitlines()
         found = [n for n, line in enumerate(source_lines, start=1) if text in line]
@@ -179,7 +188,7 @@ def apply_exclusions(rows, lines, branches, bins):
             del lines[target][number]
         for key in missed:
             del branches[target][key]
-    return problems, excluded_bins
+    return problems, excluded_bins, pointless
 
 
 def block_span(source_lines, first):
@@ -228,7 +237,7 @@ def main():
         lines, branches = read_info(info)
         bins = read_bins(merged)
         rows = read_exclusions(ROOT / args.exclusions)
-        problems, excluded_bins = apply_exclusions(rows, lines, branches, bins)
+        problems, excluded_bins, pointless = apply_exclusions(rows, lines, branches, bins)
         report(f"{len(rows)} exclusions in {args.exclusions}")
     except CoverageError as error:
         report(f"FAIL: {error}")
@@ -239,6 +248,9 @@ def main():
     total = [0, 0, 0, 0]
     for name in build_files():
         if name not in lines and name not in branches:
+            if name in pointless:
+                print(f"{name:34} {'no points':>13}")
+                continue
             print(f"{name:34} {'no data':>13}")
             problems.append(f"{name} has no coverage data, so no run simulated it")
             continue
