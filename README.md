@@ -109,7 +109,8 @@ length under `make test-slow`:
 | `test_bring_up_from_qpsk` | 4,000 symbols at the dense order | 8,000 |
 | `test_round_trip_4096` | 3,000 symbols at each order | 6,000 |
 | `test_echo_8_symbols_256qam_locks` (expected failure) | Lock awaited for 15,000 symbols | 30,000 |
-| `test_fd_pull_in_256qam` (expected failures) | 8,000 pull-in symbols | 16,000 |
+| `test_acq_schedule_top.py::test_fd_pull_in_256qam` (ring detector, expected failures) | 8,000 pull-in symbols | 16,000 |
+| `test_fe_top.py::test_fd_pull_in_256qam` (estimator, expected failures) | 12,000 symbols at 110 Mbaud and 6,000 at 6 Mbaud, short SETTLE, no whitening | 60,000 symbols at the reset timers |
 | `test_acq_order_switch_in_tracking[4096qam]` (expected failure) | Lock polled for 30,000 symbols | 60,000 |
 
 The expected failures keep their strict marks in the CI run. The large-build variants of the unit
@@ -433,7 +434,7 @@ of this release, the others on earlier sources (`hd_dfe` before the change to th
 | hd_slicer | 42,795 | 197 |
 | hd_mon | 41,010 | 636 |
 | hd_pwr | 5,445 | 671 |
-| hd_feq (carry-save products) | 465,518 | 302.8 (the port-to-port path from `i_taps` to `o_phase_taps`, which the energy walk added), 446,556 cells and +758 ps before that port |
+| hd_feq (carry-save products) | 465,518 | 302.8 (the port-to-port path from `i_taps` to `o_phase_taps`); 447,110 cells and the same slack on the sources before the shared carry-save and recoding modules, in the same flow |
 | hd_dfe (both polarizations) | 222,211 | 58.9 |
 | hd_adapt_lane (one of 64) | 7,049 | 155, with the 17-bit error, 12-bit regressor and 26-bit accumulator (8,893 cells and +85 ps at the earlier widths) |
 | hd_adapt_err | 33,432 | 625 |
@@ -503,6 +504,7 @@ with 2,994 beats equal to the model.
 | The floating-point chain and the error budget of `make accuracy` have no tracking flag | `floatchain.run` models neither the tracking AGC step nor the narrowing, and `make accuracy` gave the same rows before and after this change |
 | The reset values do not acquire: `DFE_CTRL` resets to 0 (every state OFF), `ACQ_SCHED` and `CAR_FE.EN` to 0 and `ACQ_CTRL.SEQ_EN` to 0 (`test_dfe_top.py::test_reset_values_256qam[echo_8]` and `[nonminimum_phase]`, and `test_fe_top.py::test_fd_pull_in_256qam`, expected failures) | The architecture asks that the reset values acquire the target's channels with no host write. No schedule that does has been found (see the estimator row above), so these reset values stay as they were |
 | The estimator at 16- and 64-QAM (`test_fe_top.py::test_fe_pull_in_orders`, 16- and 64-QAM at +-1 %, strict expected failures) | QPSK at +-1 % locks at symbol 15,392 with the estimate within 2 words. At 16-QAM the ladder lands within 13 words, but H stays in SAG at an MSE of 267,000 to 311,000 for 10,000 symbols, so SAG never hands off. At 64-QAM the line detector of H fires in CMA about every 4,000 symbols, and each of those restarts clears the word and drops the run, so the last stage is never reached. The ring detector stays the reset choice for these orders |
+| The shared carry-save module costs `hd_feq` 18,408 cells (`make synth UNIT=hd_feq`: 465,518 against 447,110 cells on the sources before it, slack +302.8 ps in both) | `hd_feq_tree` now reduces its rows through `hd_csa`, the module that the update lanes use, in place of its own reduction, and each tree's two `hd_csa` instances come to 7,827 cells. The netlist of `hd_feq_lane` with the shared recoder is the same as before in a plain Yosys run. Where the cells come from inside the tree was not found |
 | `hd_acq` and `hd_front` were not synthesized after the estimator run and the tracking settings | A generic gate-depth count of `hd_acq` gave 38 levels against 36 before, from the committed registers through the control word into the carrier. The OpenROAD flow was not run on either unit |
 | Two tests are named `test_fd_pull_in_256qam` | The ring detector's case in `test_acq_schedule_top.py` (the CI run of the long-case table above) and the estimator's in `test_fe_top.py`. Both are expected failures |
 | `test_dfe_top.py::test_echo_8_symbols_256qam_locks[full]` and its CI run `[ci]` (expected failures) | With the target's settings written by the host, no lock within 30,000 symbols on a -1 dB echo 8 symbols late: the sequencer is in CMA after two restarts |
