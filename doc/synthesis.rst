@@ -107,8 +107,8 @@ depth of the worst path is counted in cells, buffers included.
      - 9,299
      - 163.3
      - ``s_re_r13`` of the frequency estimator through the sum ``s.re + s.im`` into the partial
-       products of the square of ``s`` (``u_mul_u``), register to register. The estimator has
-       6,290 cells per polarization. The gains of the symbol's set are registered in stage 0, so
+       products of the square of ``s`` (``u_mul_u``), register to register. The estimator has about 13,600 cells per polarization, of which
+       6,290 lie outside its three multipliers. The gains of the symbol's set are registered in stage 0, so
        the lookup from ``i_meta`` (-267.0 ps before) no longer limits the unit
    * - ``hd_slicer``
      - 42,795
@@ -130,12 +130,13 @@ depth of the worst path is counted in cells, buffers included.
      - 0.2
      - Not recorded
    * - ``hd_feq``
-     - 446,556
-     - 54,121
-     - 12,190
-     - 758
-     - ``o_slot_phase`` through the regressor multiplexer to the ``o_reg_x`` port, 9 cells,
-       charged 833 ps of output delay
+     - 465,518
+     - 61,100
+     - not recorded
+     - 302.8
+     - ``i_taps`` to the ``o_phase_taps`` port. On the sources before the shared carry-save and
+       recoding modules the same flow gives 447,110 cells and the same path and slack, and an
+       earlier run before ``o_phase_taps`` gave 446,556 cells and +758 ps
    * - ``hd_feq_lane`` (one of 64)
      - 6,012
      - 697
@@ -430,7 +431,7 @@ Unit               Cells (synthesis)   Planned layout
 ``hd_timing``      62,545              Small build
 ``hd_carrier``     142,057             Small build
 ``hd_acq``         not counted         Small build
-``hd_feq``         446,556             Sub-units (``hd_feq_lane``, ``hd_feq_tree``)
+``hd_feq``         465,518             Sub-units (``hd_feq_lane``, ``hd_feq_tree``)
 ``hd_adapt``       about 773,000       Sub-units (``hd_adapt_lane``, ``hd_adapt_err``, and
                                        ``hd_adapt_energy`` in the small build)
 =================  ==================  ==========================================================
