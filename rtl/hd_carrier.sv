@@ -597,6 +597,10 @@ module hd_carrier
     end
   end
 
+  // Symbols arrive at least one slot apart, which the loop filter relies on
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> gap_r == 2'(SLOT_CYCLES - 1))
+  else $error("hd_carrier: symbols closer than %0d cycles", SLOT_CYCLES);
+
   // A decision is weighted with the order of its own symbol
   logic [7:0] order_count_r[SLOT_DEPTH];
 
