@@ -83,18 +83,25 @@ Longer runs have their own targets:
 
 Every figure below names the target or test that measured it.
 
-CI. `.ci/run` was run on clean clones with an empty HOME. The release commit ran on six cores of the
-shared 8-core, 24 GB machine (`taskset -c 2-7`, with `HD_BUILD_SLOTS=2` and `MUTANT_JOBS=3` to leave
-memory for a layout beside it): lint, `make test` (14 minutes 52 seconds), elab, `make coverage`,
-`make formal` (2.3 minutes) and `make mutants` (21.9 minutes) passed, in 40.5 minutes in all. Pinned to two cores (`taskset -c 0,1 .ci/run`),
-a commit of this release from before the CMA source, the trimming and the mutant baseline were merged
-ran every stage in 78.1 minutes: `make test` 42.2 minutes (520 passed, 17 expected failures),
-`make coverage` 96.0 % of lines and 96.1 % of branches, `make formal` 2.6 minutes and `make mutants`
-31.8 minutes on two jobs. That run failed in the mutant stage, because M07 and M82 survived (see known
-issues), so no passing two-core run exists yet.
+CI. `.ci/run` was run on clean clones with an empty HOME. A commit of this release before the last
+fixes (the shared front-end clamp, the coverage exclusion of files that hold only instances, a model
+test of the reset ladder and the documents) ran on six cores of the shared 8-core, 24 GB machine
+(`taskset -c 2-7`, with `HD_BUILD_SLOTS=2` and `MUTANT_JOBS=3`, beside a two-core run and a unit
+synthesis): lint, `make test` (27.9 minutes), elab and `make coverage` ran, and the coverage stage
+failed on the two carrier files that hold only instances, for which Verilator writes no point. With the
+exclusion of this release, `make coverage` passes on the data of that run, and `make formal` and
+`make mutants` were then run in the same clone (see below). No run of `.ci/run` on one commit passed
+every stage in this release.
+`make formal` passed its twelve tasks in 4.2 minutes, and `make mutants` ran its 80 rows in 20.1
+minutes, with one survivor, M18, whose assertion the split of `hd_carrier` had left out. The assertion
+is restored, and M18 is killed by its row's test again (`python3 scripts/mutants.py run --table
+dv/mutants.tsv M18`). The commits after that run were checked by the unit tests of the carrier and the
+front end, `test_top.py::test_qpsk_rates`, lint, elab, the moved mutant rows and `make coverage` on the
+data of the run. The two-core run of the same commit (`taskset -c 0,1`) was not complete when this
+release was written.
 
-Tests. `make test` runs 550 tests (unit and top level, both builds, random initial state,
-assertions on): 533 pass and 17 are expected failures, each with its reason in the test and in the
+Tests. `make test` runs 631 tests (unit and top level, both builds, random initial state,
+assertions on): 607 pass and 24 are expected failures, each with its reason in the test and in the
 known issues below. The top-level runs compare every beat bit for bit with the closed-loop model
 (equalizer, carrier, decision-feedback section, slicer, adaptation, sequencer and idle mode stepped
 one symbol at a time), and judge the decisions against the transmitted symbols after lock.
@@ -123,20 +130,22 @@ them added, `make coverage` lists the same uncovered points and counts 33 more b
 only the large unit builds instrument and which they all hit. The mutant rows that name one of these
 cases still run it (see `make mutants`). Simulation is 95 % of a top-level case (a third of it in the 64 update lanes), and the
 large top-level testbench with coverage takes 9.3 CPU-minutes to build (6.0 minutes on four threads).
-`make test` took 14.9 minutes on six cores of the shared machine, against the ten minutes on eight
-cores aimed at, which was not measured on a free machine. The full-length hold-off and retry case passed on the timing loop change alone and was not run
+`make test` took 27.9 minutes on six cores of the shared machine (14.9 minutes in the release
+before), against the ten minutes on eight cores aimed at, and about 150 CPU-minutes in all, of which the
+estimator's top-level cases take 31.5 (`test_fe_top.py`, the two 256-QAM cases at 6 Mbaud 17 of them,
+measured before their CI runs were halved). It was not measured on a free machine. The full-length hold-off and retry case passed on the timing loop change alone and was not run
 again after the merge with the sequencer's. H and V carry different data in every top-level test
 unless the test says why they share it.
 
-Coverage (`make coverage`, from the `make test` of the release commit above): 96.0 % of the RTL's lines
-(5,781 of 6,020) and 96.0 % of its branches (6,292 of 6,553) over both builds. The large unit variants
-that moved to `make test-slow` reach no line or branch that the rest of `make test` leaves uncovered (measured before
-this release's CMA source and trimming changes: 96.1 % of branches with them, 96.0 % without, the same
-uncovered list). Three lines are excluded with their
-reasons. Every one of the 81 cover bins of the test plan is reached, and none is excluded.
+Coverage (`make coverage`, on the data of the `make test` above, with the exclusions of this release):
+96.5 % of the RTL's lines (5,738 of 5,945) and 96.4 % of its branches (6,278 of 6,515) over both
+builds. Three lines are excluded with their reasons, and two files that hold only instances
+(`hd_carrier_gate.sv` and `hd_carrier_fe.sv`) are marked as files without points, an exclusion that
+fails once Verilator places a point in them. Every one of the 81 cover bins of the test plan is
+reached, and none is excluded.
 
-Formal (`make formal`, in the same clone): twelve SymbiYosys tasks pass, in 2.3 minutes on six cores,
-the sequencer bound taking 138 s. The tasks prove, in every
+Formal (`make formal`, in the same clone): twelve SymbiYosys tasks pass, in 4.2 minutes on six cores,
+the sequencer bound, whose wrapper now lets the estimator fields of `CAR_FE` vary, taking 255 s. The tasks prove, in every
 reachable state, that the sequencer reaches a verdict within its bound at 4-bit timers and every
 restart limit (`hd_acq_bound.sby`), that the elastic buffer keeps order, drops only when full, flags
 every gap and makes progress at buffer depths of 4, 8 and 16 (`hd_out_order.sby`, k-induction on
@@ -144,18 +153,19 @@ queue invariants), that every saturating counter equals a full-width count that 
 (`hd_regs_sat.sby`), and that mutants M31, M39 and M42 are equivalent to their units
 (`hd_carrier_rot_mut.sby`, `hd_adapt_err_mut.sby`).
 
-Mutants (`make mutants`, in the same clone): the 76 rows of `dv/mutants.tsv` are deliberate test bugs,
+Mutants (`make mutants`, in the same clone): the 80 rows of `dv/mutants.tsv` are deliberate test bugs,
 each applied to a copy of the repository and run against the test it names. Before the mutants, the
 stage runs each distinct test of the table once on an unchanged copy, and the rows of a test that
 fails, errors or times out there get the verdict "baseline failed", which fails the stage and never
-counts as a kill (`--no-baseline` skips this check). The stage took 21.9 minutes on six cores, three at
-a time, of which the 37 clean runs took 18.4 CPU-minutes. 68 mutants were killed by their row's test,
-seven were proved equivalent (M03, M13, M30, M31 and M87 by a structural Yosys proof or eqy, M39 and
-M42 in SymbiYosys) and M80 is waived with its reason in the table (a valid flag set during reset that
-reaches only an accumulation which the next slot replaces, reasoned and not proved). Rows name the
-narrowest case that kills them, a small-build unit case where one does (19 to 60 CPU-seconds per
-mutant against 208 for M01 on its large case). M07, M43, M82 and M84 need a large-build unit case, and
-M66 and M79 still build the large top-level testbench.
+counts as a kill (`--no-baseline` skips this check). The stage took 20.1 minutes on six cores, three at
+a time. 71 mutants were killed by their row's test, seven were proved equivalent (M03, M13, M30, M31 and
+M87 by a structural Yosys proof or eqy, M39 and M42 in SymbiYosys), M80 is waived with its reason in the
+table (a valid flag set during reset that reaches only an accumulation which the next slot replaces,
+reasoned and not proved), and M18 survived because an assertion was lost in a split, which is now
+restored (see CI above). M90 to M93 are new rows drawn in the frequency estimator and its run in the
+sequencer, and M91 is killed by a case written for it, a block mean exactly at the 18-bit limit. Rows
+name the narrowest case that kills them, a small-build unit case where one does. M07, M43, M82 and M84
+need a large-build unit case, and M66 and M79 still build the large top-level testbench.
 
 Accuracy (`make accuracy`, the error budget in the accuracy section of `doc/datapath.rst`). The
 fixed-point stages add less than -62 dB of error against the floating-point chain on the same samples
