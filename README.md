@@ -535,8 +535,8 @@ with 2,994 beats equal to the model.
 | The netlist of the large build of `hd_top` (1.86 million cells) has not been simulated | Neither the reset check nor a top-level test was run on it. The reset check passes on the small build's netlist |
 | The gate build of `hd_tb` leaves out every probe of internal nets | The stage record, the script steps `SLOT`, `TAG`, `FLIGHT`, `TAGSRST` and `SLOTSRST` (which fail in that build) and the power record are not available, and the assertions inside the RTL, the cover points of `hd_cover*.sv` and the power wrapper `hd_power_tb` do not run on a netlist. The datapath reset is rebuilt from the host bus, and only the RTL run checks the rebuild against the register block |
 | The flop and the clock gate of the gate-level test are plain models (`dv/gate/asap7_seq_cells.v`) | Verilator turns the UDP tables of the PDK's sequential models into processes triggered by every input of every instance, which doubled the C++ of the slicer's part of the netlist (52 MB against 27 MB). The reset check in Icarus keeps the PDK's models |
-| No passing run of `.ci/run` on two cores | The run pinned to two cores (see CI above) ran every stage in 78.1 minutes and failed only in the mutant stage, on M07 and M82, whose rows then still named the whole of `test_adapt.py` after its large-build cases moved to `make test-slow`. Both rows now name the large case that kills them, and the mutant stage now also runs each row's test on an unchanged copy first, which adds 37 test runs whose cost on two cores was not measured. The landed commit has not been run on two cores |
-| `make test` was not measured on a free 8-core machine | It uses about 83 CPU-minutes: 42.2 minutes pinned to two cores, and 14.9 minutes on six cores of the shared machine (see CI above). The top-level cases take most of it (`test_acq_top.py` 17.0, `test_dfe_top.py` 11.2 and `test_carrier_top.py` 10.1 CPU-minutes, from `build/cpu`). The longest single case is `test_idle_periods_and_resets[28M]` (218 CPU-seconds), which has no CI size, and neither have the guard-trip and order-switch expected failures of `test_dfe_top.py` (95 to 111 CPU-seconds each) |
+| No passing run of `.ci/run` on two cores, and none of every stage on one commit in this release | The release before ran every stage pinned to two cores in 78.1 minutes and failed only on two mutant rows since fixed. In this release `make test` grew to about 150 CPU-minutes (the estimator's top-level cases take 31.5), so a two-core run may come near the 120-minute limit. The rehearsal of this release failed at `make coverage` on files without points (fixed), and formal and mutants then ran in the same clone; the two-core run of that commit was not complete when this release was written |
+| `make test` is far above ten minutes and was not measured on a free 8-core machine | 27.9 minutes on six cores of the shared machine and about 150 CPU-minutes in all. The longest cases are the 6 Mbaud pull-ins of `test_fe_top.py` (8.5 CPU-minutes each before their CI runs were halved) and of `test_carrier_top.py` (3.6 to 3.9 each), and the acquisition scenarios of `test_acq_top.py` (32.5 CPU-minutes together) |
 | Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
 | One mutant waived (M80) | See the mutant results above. It is not proved equivalent |
 | `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
