@@ -975,7 +975,8 @@ Bits   Field       Access  Reset       Description
 9      IQ_OVR      RW      0           Use the IQ override values
 15:12  IQ_STEP     RW      10          IQ estimator step, ``2^-IQ_STEP``
 16     AGC_EN      RW      1           AGC enable
-17     AGC_FREEZE  RW      0           Hold the AGC gain
+17     AGC_FREEZE  RW      0           Hold the AGC gain (see also
+                                       ``PWR_CTRL.AGC_FREEZE_LOCKED``)
 23:20  AGC_WIN     RW      6           Power window, ``2^AGC_WIN`` samples
 27:24  AGC_STEP    RW      10          AGC loop step, ``2^-AGC_STEP``
 =====  ==========  ======  ==========  ================================================
@@ -1579,9 +1580,17 @@ PWR_CTRL (0x2C0)
 Bits   Field              Access  Reset       Description
 =====  =================  ======  ==========  ================================================
 0      TRIM_EN            RW      0           Bank trimming enable
-1      AGC_FREEZE_LOCKED  RW      0           Hold the AGC gain while locked
+1      AGC_FREEZE_LOCKED  RW      0           Hold the AGC gain while the sequencer is in
+                                              LOCKED
 11:8   RETRIM_WINDOWS     RW      4           Windows between trimming passes
 =====  =================  ======  ==========  ================================================
+
+``AGC_FREEZE_LOCKED`` acts in the front end and drives ``cfg.front.agc_freeze_locked``, not a
+member of ``cfg.pwr``. While it is set and the sequencer is in LOCKED, the AGC of both polarizations
+holds its gain as with ``FRONT_CTRL.AGC_FREEZE``, and ``AGC_GAIN`` keeps the held value. The hold
+follows the sequencer state, not ``STATUS.LOCK_H`` and ``STATUS.LOCK_V``, and it starts and ends
+with the tracking settings of ``FRONT_TRACK``. The sample at which it takes effect is given in the
+datapath description, section "Front end", under "Gain update".
 
 TRIM_THRESH, RELEASE_MSE, PROBE_INTERVAL (0x2C4 to 0x2CC)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -57,16 +57,18 @@ module hd_front
 
   // Register the configuration, because the loops below cannot absorb an input delay
   // Take the tracking settings in place of the normal ones while the sequencer tracks, so that the
-  // switch reaches every step like a commit in the same cycle.
+  // switch reaches every step like a commit in the same cycle. The hold while locked is merged into
+  // the registered freeze for the same reason.
   cfg_front_t cfg_r;
 
   always_ff @(posedge clk_unit) begin
     cfg_r <= i_cfg;
     if (i_track) begin
-      cfg_r.agc_step <= i_cfg.agc_step_track;
-      cfg_r.agc_win  <= i_cfg.agc_win_track;
-      cfg_r.iq_step  <= i_cfg.iq_step_track;
-      cfg_r.dc_shift <= i_cfg.dc_shift_track;
+      cfg_r.agc_step   <= i_cfg.agc_step_track;
+      cfg_r.agc_win    <= i_cfg.agc_win_track;
+      cfg_r.iq_step    <= i_cfg.iq_step_track;
+      cfg_r.dc_shift   <= i_cfg.dc_shift_track;
+      cfg_r.agc_freeze <= i_cfg.agc_freeze | i_cfg.agc_freeze_locked;
     end
   end
 
@@ -423,6 +425,11 @@ module hd_front
   a_flags_valid :
   assert property (@(posedge clk_unit) disable iff (!i_rst_n)
       (o_sat_dc | o_sat_iq | o_sat_agc | o_in_gap) |-> o_valid);
+
+  // Freeze the AGC while locked when asked to
+  a_hold_locked :
+  assert property (@(posedge clk_unit) disable iff (!i_rst_n)
+      i_track && i_cfg.agc_freeze_locked |=> cfg_r.agc_freeze);
 
   // Keep the DC estimate in the input range
   a_dc_range :

@@ -294,6 +294,17 @@ module hd_front_agc
   a_shift_range :
   assert property (@(posedge clk_unit) disable iff (!i_rst_n) shift_r >= 5'd5 && shift_r <= 5'd16);
 
+  // Updates while frozen
+  let frozen_update = i_agc_upd && i_agc_en && i_agc_freeze;
+
+  // Hold the log gain while frozen
+  a_freeze_holds :
+  assert property (@(posedge clk_unit) disable iff (!i_rst_n) frozen_update |=> $stable(lg_r));
+
+  // Raise no clamp flag while frozen
+  a_freeze_no_flag :
+  assert property (@(posedge clk_unit) disable iff (!i_rst_n) frozen_update |=> !sat_lg_r);
+
   // Hold every register while the enable is low
   // verilog_format: off
   let unit_state = {

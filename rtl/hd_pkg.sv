@@ -594,6 +594,7 @@ package hd_pkg;
     logic signed [15:0] iq_phase_ovr;
     logic agc_en;
     logic agc_freeze;
+    logic agc_freeze_locked;
     logic [3:0] agc_win;
     logic [3:0] agc_step;
     logic [25:0] agc_target;
@@ -688,7 +689,6 @@ package hd_pkg;
 
   typedef struct packed {
     logic trim_en;
-    logic agc_freeze_locked;
     logic [23:0] trim_thresh;
     logic [23:0] release_mse;
     logic [23:0] probe_interval;

@@ -289,6 +289,9 @@ module hd_regs_config
     cfg.front.iq_step_track = words[SH_FRONT_TRACK][FRONT_TRACK_IQ_STEP_LSB+:4];
     cfg.front.dc_shift_track = words[SH_FRONT_TRACK][FRONT_TRACK_DC_SHIFT_LSB+:4];
 
+    // The hold while locked sits in PWR_CTRL but acts only in the front end
+    cfg.front.agc_freeze_locked = words[SH_PWR_CTRL][PWR_CTRL_AGC_FREEZE_LOCKED_LSB];
+
     cfg.timing.loop_en = words[SH_TIM_CTRL][TIM_CTRL_LOOP_EN_LSB];
     cfg.timing.freeze = words[SH_TIM_CTRL][TIM_CTRL_FREEZE_LSB];
     cfg.timing.kp.mant = words[SH_TIM_CTRL][TIM_CTRL_KP_MANT_LSB+:STEP_MANT_W];
@@ -392,7 +395,6 @@ module hd_regs_config
     cfg.mon.cap_point = words[SH_MON_CTRL][MON_CTRL_CAP_POINT_LSB+:2];
 
     cfg.pwr.trim_en = words[SH_PWR_CTRL][PWR_CTRL_TRIM_EN_LSB];
-    cfg.pwr.agc_freeze_locked = words[SH_PWR_CTRL][PWR_CTRL_AGC_FREEZE_LOCKED_LSB];
     cfg.pwr.retrim_windows = words[SH_PWR_CTRL][PWR_CTRL_RETRIM_WINDOWS_LSB+:4];
     cfg.pwr.trim_thresh = words[SH_TRIM_THRESH][23:0];
     cfg.pwr.release_mse = words[SH_RELEASE_MSE][23:0];

@@ -36,8 +36,10 @@ Ports
      - Input I and Q, two's complement.
    * - ``i_track``
      - 1
-     - Tracking flag of the sequencer (``o_track`` of ``hd_acq``), high in LOCKED. It selects the
-       tracking settings.
+     - Tracking flag of the sequencer (``o_track`` of ``hd_acq``), high while the sequencer is in
+       LOCKED. It follows the sequencer state, not the lock flags ``STATUS.LOCK_H`` and
+       ``STATUS.LOCK_V``. It selects the tracking settings and gates the hold of
+       ``agc_freeze_locked``.
    * - ``o_valid``
      - 1
      - Low during reset and the pipeline fill, then high in every cycle with ``i_en`` high.
@@ -97,6 +99,10 @@ The front end registers the committed configuration ``cfg.front`` once before us
    * - ``agc_freeze``
      - 1
      - Holds the gain code. The power detector keeps running.
+   * - ``agc_freeze_locked``
+     - 1
+     - Holds the gain code while ``i_track`` is high, in the same way as ``agc_freeze``. It is
+       driven by ``PWR_CTRL.AGC_FREEZE_LOCKED``.
    * - ``agc_win``
      - 4
      - Power detector window, ``2^agc_win`` samples.
@@ -154,7 +160,7 @@ rules of the host interface give. The set is then used from the sample given bel
      - ``agc_step``
      - *c* - 16
    * - Log gain update
-     - ``agc_en``, ``agc_freeze``
+     - ``agc_en``, ``agc_freeze``, ``agc_freeze_locked``
      - *c* - 17
 
 ``i_track`` is registered together with the configuration. A change of ``i_track`` first seen in
@@ -163,6 +169,8 @@ that cycle, with the tracking or the normal values, and each step takes the new 
 in the table above. The AGC step switches from sample *c* - 16, the IQ error scaling from *c* - 8, the
 power input term from *c* - 12 and its decay term from *c* - 13, and the DC input term from *c* + 1
 and its decay term from *c*. With tracking values equal to the normal ones the output does not change.
+With ``agc_freeze_locked`` set, the same change also starts or ends the hold of the gain, like a
+commit of ``agc_freeze`` in cycle *c*.
 
 Note that the DC update of sample *c* combines the old ``dc_shift`` in its input term with the new
 one in its decay term, and that the power mean update of sample *c* - 13 does the same with
@@ -342,10 +350,14 @@ With ``k = agc_step``::
    lg[0]    = 0
    lg[n+1]  = clamp(lg[n] + (err[n] << (15 - k)), -4 * 2^31, 8 * 2^31 - 1)
 
-While ``agc_en`` is low ``lg[n+1] = 0``, and while ``agc_freeze`` is high (and ``agc_en`` high)
-``lg[n+1] = lg[n]``. Note that ``err[n]`` uses ``pm[n+1]``, the mean that already contains sample *n*.
-Sample *n* is scaled with ``lg[n-12]``, which contains the updates of samples 0 to *n* - 13, so the AGC
-loop delay is 12 samples beyond the immediate update.
+While ``agc_en`` is low ``lg[n+1] = 0``. While ``agc_freeze`` is high, or
+``PWR_CTRL.AGC_FREEZE_LOCKED`` is 1 and the tracking flag ``i_track`` is high (and ``agc_en`` high),
+``lg[n+1] = lg[n]``. When a change of ``i_track`` is first seen in cycle *c*, the update of sample
+*c* - 17 is the first to follow it, the same sample as for a commit of ``agc_freeze``.
+
+Note that ``err[n]`` uses ``pm[n+1]``, the mean that already contains sample *n*. Sample *n* is
+scaled with ``lg[n-12]``, which contains the updates of samples 0 to *n* - 13, so the AGC loop delay
+is 12 samples beyond the immediate update.
 
 Near the target the log gain moves by ``err * 2^-(agc_step + 16)`` (in log2 units) per sample, and
 the output power twice as fast, so the loop time constant is about ``2^(agc_step + 3)`` samples.
@@ -451,7 +463,9 @@ Each flag is high for an output sample in which one or more of its events occurr
        ``pm[n-4]`` limited at 2^26 - 1
 
 An accumulator counts as clamped only when its update computed a value outside the range. With the
-AGC disabled or frozen, or the IQ estimator disabled or overridden, the accumulators do not clamp.
+AGC disabled or its gain held (by ``agc_freeze``, or by ``agc_freeze_locked`` while ``i_track`` is
+high), the log gain neither clamps nor flags a limited loop error. With the IQ estimator disabled or
+overridden, its accumulators do not clamp.
 A long run of ``o_sat_agc`` with the gain code at -8192 or 16383 means that the input is outside the
 AGC range. Because the limit of the loop error is also flagged, ``o_sat_agc`` is high while an AGC
 that is still acquiring sees more than two to three times the target power.
