@@ -970,7 +970,7 @@ FRONT_CTRL (0x040)
 Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
 0      DC_EN       RW      1           DC removal enable
-7:4    DC_SHIFT    RW      12          DC time constant, ``2^DC_SHIFT`` samples
+7:4    DC_SHIFT    RW      12          DC time constant, ``2^(DC_SHIFT + 6)`` samples
 8      IQ_EN       RW      1           IQ imbalance correction enable
 9      IQ_OVR      RW      0           Use the IQ override values
 15:12  IQ_STEP     RW      10          IQ estimator step, ``2^-IQ_STEP``
@@ -978,7 +978,7 @@ Bits   Field       Access  Reset       Description
 17     AGC_FREEZE  RW      0           Hold the AGC gain (see also
                                        ``PWR_CTRL.AGC_FREEZE_LOCKED``)
 23:20  AGC_WIN     RW      6           Power window, ``2^AGC_WIN`` samples
-27:24  AGC_STEP    RW      10          AGC loop step, ``2^-AGC_STEP``
+27:24  AGC_STEP    RW      10          AGC loop step, ``2^-(AGC_STEP + 4)``
 =====  ==========  ======  ==========  ================================================
 
 AGC_TARGET (0x044)
