@@ -237,6 +237,13 @@ Tests
        TREADY high, low and random while a beat is offered.
      - large
      - CI
+   * - ``test_mon_status_top.py``
+     - ``BANK_ENERGY`` of every bank read five times over 600 cycles after random taps are written in
+       hold mode, against the energies of the written taps. One-symbol MER windows committed after
+       2,000 QPSK symbols in one window, so the mean signal power clamps at 2^32 - 1, with the MER
+       registers, ``SAT_MER`` and every beat against the model.
+     - both
+     - CI
    * - ``test_pwr.py``
      - Power control alone: idle drain and restart at several strobe gaps, trimming and restore, and
        ``test_idle_top``, ten idle exits at the top level with beats in order and a software reset

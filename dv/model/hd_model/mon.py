@@ -9,6 +9,7 @@ from .params import get_build
 LOG_TABLE = np.array([round(4096 * math.log2(1 + i / 128)) for i in range(128)], np.int64)
 MER_SCALE = 12330
 ACC_MAX = (1 << 40) - 1
+MEAN_MAX = (1 << 32) - 1
 CAP_DEPTH = 4096
 SNAP_SLOTS = {"large": 72, "small": 12}
 
@@ -57,6 +58,12 @@ def mer_windows(dec, dec_err, win, count0=0):
         n = (count0 + index) & 0xFFFFFFFF
         if n % (1 << width) == (1 << width) - 1:
             err_mean, sig_mean = acc_e >> width, acc_s >> width
+
+            # Clamp the means to 32 bits, counted like an accumulator clamp of the same symbol
+            if err_mean > MEAN_MAX or sig_mean > MEAN_MAX:
+                sat[index] = True
+                err_mean = min(err_mean, MEAN_MAX)
+                sig_mean = min(sig_mean, MEAN_MAX)
             closes.append(index)
             errs.append(err_mean)
             sigs.append(sig_mean)
