@@ -641,6 +641,9 @@ module hd_top
     status.cap_busy = cap_busy;
     for (int path = 0; path < NPATH; path++) begin
       status.trim[path] = 16'(trim[path]);
+      for (int bank = 0; bank < NBANK; bank++) begin
+        status.bank_energy[path][bank] = bank_energy[path][bank];
+      end
     end
     status.tim_integ = tim_integ;
     status.car_freq = car_freq;
