@@ -1205,7 +1205,8 @@ The register shows the energy of the bank of four taps that holds the tap addres
 ``TAP_ADDR``, which is bank ``TAP_ADDR.INDEX / 4`` of path ``TAP_ADDR.PATH``. The energy is
 the sum of the squared real and imaginary parts of the four taps, shifted right by 14 and
 saturated to 24 bits, so a single unit tap gives 65536. The adaptation measures one bank per
-symbol slot in turn, so each bank is refreshed once every 64 slots (8 in the small build).
+symbol slot in turn, so each bank is refreshed once every 64 slots (8 in the small build). The
+register reads 0 while ``TAP_ADDR.PATH`` selects the feedback taps (4 or 5).
 
 =====  ==========  ======  ==========  ================================================
 Bits   Field       Access  Reset       Description
