@@ -454,8 +454,8 @@ Index  Name                Event
 25     SAT_LLR_V           LLR clipped at +-31, V
 26     SAT_ACQ_METRIC_H    Acquisition metric saturated, H
 27     SAT_ACQ_METRIC_V    Acquisition metric saturated, V
-28     SAT_MER_H           MER accumulator saturated, H
-29     SAT_MER_V           MER accumulator saturated, V
+28     SAT_MER_H           MER accumulator or mean clamped, H
+29     SAT_MER_V           MER accumulator or mean clamped, V
 30     OVF_OUT_H           Symbol dropped at the output buffer, H
 31     OVF_OUT_V           Symbol dropped at the output buffer, V
 32     SAT_DEC_ERR_H       Decision error clamped, slicer, H

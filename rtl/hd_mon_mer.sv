@@ -31,6 +31,7 @@ module hd_mon_mer
   localparam int LO_W = DIFF_W + 6;
   localparam int SUM_W = DIFF_W + MER_LOG_FRAC + 3;
   localparam logic [MER_ACC_W-1:0] ACC_MAX = '1;
+  localparam logic [MER_MEAN_W-1:0] MEAN_MAX = '1;
 
   // Component order: error re, error im, decision re, decision im
   localparam int ERR_RE = 0;
@@ -87,6 +88,8 @@ module hd_mon_mer
 
   logic [MER_ACC_W-1:0] shift_err;
   logic [MER_ACC_W-1:0] shift_sig;
+  logic over_err;
+  logic over_sig;
   logic [MER_MEAN_W-1:0] mean_err_r;
   logic [MER_MEAN_W-1:0] mean_sig_r;
 
@@ -130,8 +133,11 @@ module hd_mon_mer
       log_vld_r <= mean_vld_r;
       diff_vld_r <= log_vld_r;
       prod_vld_r <= diff_vld_r;
-      sat_r        <= power_vld_r & ((clamp_err != sum_err[MER_ACC_W-1:0]) |
-                                     (clamp_sig != sum_sig[MER_ACC_W-1:0]));
+      // A clamped mean pulses one cycle after the accumulation, and only when the closing
+      // symbol's accumulation did not pulse, so that a symbol is counted once.
+      sat_r <= (power_vld_r & ((clamp_err != sum_err[MER_ACC_W-1:0]) |
+                               (clamp_sig != sum_sig[MER_ACC_W-1:0]))) |
+               (total_vld_r & (over_err | over_sig) & ~sat_r);
     end
   end
 
@@ -269,9 +275,14 @@ module hd_mon_mer
   assign shift_err = total_err_r >> total_win_r;
   assign shift_sig = total_sig_r >> total_win_r;
 
+  // Clamp the means to 32 bits
+  // Only the first window after a shorter W is committed can hold enough symbols to reach the clamp.
+  assign over_err  = |shift_err[MER_ACC_W-1:MER_MEAN_W];
+  assign over_sig  = |shift_sig[MER_ACC_W-1:MER_MEAN_W];
+
   always_ff @(posedge clk_mean) begin
-    mean_err_r <= shift_err[MER_MEAN_W-1:0];
-    mean_sig_r <= shift_sig[MER_MEAN_W-1:0];
+    mean_err_r <= over_err ? MEAN_MAX : shift_err[MER_MEAN_W-1:0];
+    mean_sig_r <= over_sig ? MEAN_MAX : shift_sig[MER_MEAN_W-1:0];
   end
 
   // Take log2 through the leading one and the table
@@ -346,9 +357,24 @@ module hd_mon_mer
   a_close_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mean_vld_r |-> !total_vld_r);
 
-  a_mean_fits :
+`ifndef SYNTHESIS
+  // Expected means, by comparison with the limit
+  logic [MER_MEAN_W-1:0] limit_err;
+  logic [MER_MEAN_W-1:0] limit_sig;
+
+  assign limit_err = (shift_err > MER_ACC_W'(MEAN_MAX)) ? MEAN_MAX : MER_MEAN_W'(shift_err);
+  assign limit_sig = (shift_sig > MER_ACC_W'(MEAN_MAX)) ? MEAN_MAX : MER_MEAN_W'(shift_sig);
+
+  a_mean_clamped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      total_vld_r |-> (shift_err[MER_ACC_W-1:MER_MEAN_W] == '0) &&
-                      (shift_sig[MER_ACC_W-1:MER_MEAN_W] == '0));
+      total_vld_r && i_en |=> mean_err_r == $past(
+      limit_err
+  ) && mean_sig_r == $past(
+      limit_sig
+  ));
+
+  a_sat_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sat |=> !o_sat);
+`endif
 
 endmodule

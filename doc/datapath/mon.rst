@@ -39,7 +39,7 @@ Port                Dir    Description
 ``o_mer_sig``
 ``o_capture_done``, out    One-cycle pulses at the end of a capture or snapshot
 ``o_snapshot_done``
-``o_sat``           out    MER accumulator saturated, per polarization
+``o_sat``           out    MER accumulator or mean clamped, per polarization
 =================== ====== ====================================================
 
 MER
@@ -53,19 +53,29 @@ counts. For a symbol with decision ``d`` and slicer error ``e = z - d`` (both
 ``E = e.re^2 + e.im^2`` and ``S = d.re^2 + d.im^2``
 
 exactly, and adds them to two 40-bit unsigned accumulators. Each addition
-saturates at ``2^40 - 1``, and ``o_sat[p]`` is high for one cycle in every
-symbol in which either accumulator of the polarization clamped. The counter
-is ``SAT_MER_H`` or ``SAT_MER_V``.
+saturates at ``2^40 - 1``. When either accumulator of the polarization
+clamps, ``o_sat[p]`` is high for one cycle, 5 cycles after ``dec_valid`` of
+the symbol. The counter is ``SAT_MER_H`` or ``SAT_MER_V``.
 
 A window closes with the symbol whose count ``n`` satisfies
 ``n mod 2^W = 2^W - 1``. That symbol is still added. The monitor then loads
 
-``MER_ERR = ACC_E >> W`` and ``MER_SIG = ACC_S >> W``
+``MER_ERR = min(ACC_E >> W, 2^32 - 1)`` and ``MER_SIG = min(ACC_S >> W, 2^32 - 1)``
 
 (the mean powers in LSB squared, truncated) and clears both accumulators, so
 the next symbol starts a new window. The symbol count restarts at 0 after
-either reset, so the first window is complete. Both means always fit in
-32 bits.
+either reset, so the first window is complete.
+
+A mean can only clamp in the first window after a shorter ``W`` is
+committed, because that window holds every symbol since the last one closed
+(see Window length changes). A clamped mean is counted like an accumulator
+clamp, with ``o_sat[p]`` high for the closing symbol and the counter
+``SAT_MER_H`` or ``SAT_MER_V``. A symbol raises ``o_sat[p]`` for one cycle at
+most, whether its accumulation, a mean or both clamped. When only a mean
+clamped, the pulse comes 6 cycles after ``dec_valid`` of the closing symbol,
+one cycle later than an accumulator clamp, and when the accumulation clamped
+as well, only the pulse at 5 cycles is given. The MER is computed from the
+clamped means, so it reads low when ``MER_SIG`` is clamped.
 
 MER in dB
 ~~~~~~~~~
