@@ -454,8 +454,8 @@ Index  Name                Event
 25     SAT_LLR_V           LLR clipped at +-31, V
 26     SAT_ACQ_METRIC_H    Acquisition metric saturated, H
 27     SAT_ACQ_METRIC_V    Acquisition metric saturated, V
-28     SAT_MER_H           MER accumulator saturated, H
-29     SAT_MER_V           MER accumulator saturated, V
+28     SAT_MER_H           MER accumulator or mean clamped, H
+29     SAT_MER_V           MER accumulator or mean clamped, V
 30     OVF_OUT_H           Symbol dropped at the output buffer, H
 31     OVF_OUT_V           Symbol dropped at the output buffer, V
 32     SAT_DEC_ERR_H       Decision error clamped, slicer, H
@@ -1205,7 +1205,8 @@ The register shows the energy of the bank of four taps that holds the tap addres
 ``TAP_ADDR``, which is bank ``TAP_ADDR.INDEX / 4`` of path ``TAP_ADDR.PATH``. The energy is
 the sum of the squared real and imaginary parts of the four taps, shifted right by 14 and
 saturated to 24 bits, so a single unit tap gives 65536. The adaptation measures one bank per
-symbol slot in turn, so each bank is refreshed once every 64 slots (8 in the small build).
+symbol slot in turn, so each bank is refreshed once every 64 slots (8 in the small build). The
+register reads 0 while ``TAP_ADDR.PATH`` selects the feedback taps (4 or 5).
 
 =====  ==========  ======  ==========  ================================================
 Bits   Field       Access  Reset       Description
