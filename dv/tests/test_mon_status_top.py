@@ -57,26 +57,28 @@ def test_bank_energy_reads(build_name):
     cfg = run_cfg(build, baud, order=0)
     taps = energy_taps(build, np.random.default_rng(61))
     want = expected_energy(taps, build)
-    assert np.array_equal(want, adapt.bank_energy((taps.real, taps.imag), build_name)), "model and test disagree on the energies"
+    model = adapt.bank_energy((taps.real, taps.imag), build_name)
+    assert np.array_equal(want, model), "the model and the test disagree on the energies"
     assert want.max() == 1 << 23
 
     # Write the taps in hold mode and let the walk pass every bank
     sim.preamble(cfg, taps)
     sim.add("WAIT", 2000)
 
-    # Address each bank, then read at once, after 300 cycles and three times 100 cycles apart
-    addresses = []
-    for path in range(build.npath):
-        for bank in range(nbank):
-            index = 4 * bank + bank % 4
-            addresses.append((path, bank))
-            sim.w(TAP_ADDR, path << 8 | index)
+    # List every bank, then two addresses on each feedback path, which read 0
+    addresses = [(path, 4 * bank + bank % 4, int(want[path, bank]))
+                 for path in range(build.npath) for bank in range(nbank)]
+    addresses += [(4 + pol, index, 0) for pol in range(build.npol) for index in (0, 13)]
+
+    # Address each one, then read at once, after 300 cycles and three times 100 cycles apart
+    for path, index, _ in addresses:
+        sim.w(TAP_ADDR, path << 8 | index)
+        sim.d(BANK_ENERGY)
+        sim.add("WAIT", 300)
+        sim.d(BANK_ENERGY)
+        for _ in range(3):
+            sim.add("WAIT", 100)
             sim.d(BANK_ENERGY)
-            sim.add("WAIT", 300)
-            sim.d(BANK_ENERGY)
-            for _ in range(3):
-                sim.add("WAIT", 100)
-                sim.d(BANK_ENERGY)
     sim.finish()
     records = sim.run()
 
@@ -88,17 +90,17 @@ def test_bank_energy_reads(build_name):
 
     # Check every read against the energy of its bank
     reads = records.reads(BANK_ENERGY)
-    assert len(reads) == 5 * len(addresses), f"{len(reads)} BANK_ENERGY reads for {len(addresses)} banks"
+    assert len(reads) == 5 * len(addresses), f"{len(reads)} BANK_ENERGY reads for {len(addresses)} addresses"
     wrong = []
-    for number, (path, bank) in enumerate(addresses):
+    for number, (path, index, expected) in enumerate(addresses):
         got = reads[5 * number: 5 * number + 5]
-        if any(value != want[path, bank] for value in got):
-            wrong.append(f"path {path} bank {bank}: read {got}, expected {int(want[path, bank])}")
+        if any(value != expected for value in got):
+            wrong.append(f"path {path} index {index}: read {got}, expected {expected}")
     for text in wrong[:8]:
         print(f"[top]   {text}", flush=True)
-    print(f"[top]   {len(addresses) - len(wrong)} of {len(addresses)} banks read their energy "
+    print(f"[top]   {len(addresses) - len(wrong)} of {len(addresses)} addresses read their energy "
           f"(bank 0 of HH {int(want[0, 0])}, largest {int(want.max())})", flush=True)
-    assert not wrong, f"{len(wrong)} banks read a wrong energy"
+    assert not wrong, f"{len(wrong)} addresses read a wrong energy"
     check_invariants(records)
 
 
