@@ -332,6 +332,7 @@ module hd_regs
       .i_error       (error),
       .i_error_r     (error_r),
       .i_running     (running),
+      .i_srst        (srst),
       .i_freeze      (committed.adapt.freeze),
       .i_dfe_freeze  (committed.dfe.freeze),
       .i_fetch       (tap_fetch),
@@ -484,6 +485,17 @@ module hd_regs
   a_cap_rd_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cap_rd |-> i_psel && i_penable && !i_pwrite && offset == REG_CAP_DATA_LO && cap_wait);
+
+  // Nothing awaited from or written into the datapath while the software reset holds it
+  a_srst_window_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    srst |-> !cap_fetch && !tap_fetch && !cap_wait && !tap_wait && !o_tap_we && !o_dfe_tap_we);
+
+  a_srst_window_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide && srst && (i_pwrite ? offset == REG_TAP_DATA_Q
+                                : offset inside {REG_CAP_DATA_LO, REG_CAP_DATA_HI, REG_TAP_DATA_I})
+    |-> error);
 `endif
 
 endmodule

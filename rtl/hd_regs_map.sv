@@ -242,9 +242,15 @@ module hd_regs_map
     endcase
   end
 
+  // Refuse reads that fetch from the datapath while the software reset holds it. The tap write
+  // of TAP_DATA_Q is refused through i_tap_refused.
+  logic srst_refused;
+
+  assign srst_refused = i_srst & ~i_pwrite & (cap_data | (i_offset == REG_TAP_DATA_I));
+
   // Error response, decided in the setup phase
   always_comb begin
-    o_error = ~mapped | (cap_data & i_status.cap_busy);
+    o_error = ~mapped | (cap_data & i_status.cap_busy) | srst_refused;
     if (i_pwrite) begin
       if (!writable) begin
         o_error = 1'b1;

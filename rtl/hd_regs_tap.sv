@@ -16,6 +16,7 @@ module hd_regs_tap
     input  logic                   i_error,
     input  logic                   i_error_r,
     input  logic                   i_running,
+    input  logic                   i_srst,
     input  logic  [           3:0] i_freeze,
     input  logic  [           1:0] i_dfe_freeze,
     input  logic                   i_fetch,
@@ -73,11 +74,12 @@ module hd_regs_tap
   logic frozen;
   logic feedback;
 
-  // Refuse writes to a path that adapts while the sequencer runs
+  // Refuse writes to a path that adapts while the sequencer runs, and every write while the
+  // software reset holds the tap store, which drops host writes in reset
   assign wbits = i_wdata & i_wmask;
   assign feedback = path_r[FEEDBACK_BIT];
   assign frozen = feedback ? i_dfe_freeze[path_r[0]] : i_freeze[path_r[PATH_IDX_W-1:0]];
-  assign refused = i_running & ~frozen;
+  assign refused = i_srst | (i_running & ~frozen);
 
   // TAP_ADDR word
   always_comb begin
@@ -218,8 +220,8 @@ module hd_regs_tap
   logic dfe_allowed_r;
 
   always_ff @(posedge i_clk) begin
-    allowed_r <= !i_running || i_freeze[o_tap_path[PATH_IDX_W-1:0]];
-    dfe_allowed_r <= !i_running || i_dfe_freeze[o_tap_path[0]];
+    allowed_r <= !i_srst && (!i_running || i_freeze[o_tap_path[PATH_IDX_W-1:0]]);
+    dfe_allowed_r <= !i_srst && (!i_running || i_dfe_freeze[o_tap_path[0]]);
   end
 
   a_tap_write_allowed :
