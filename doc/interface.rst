@@ -98,14 +98,16 @@ are accepted.
   always high.
 * Read data and the error response are decided in the setup phase and are registered, so PRDATA
   shows the value that the register held in the setup phase. A read never changes a register, with
-  the exceptions of ``TAP_DATA_I`` and ``TAP_DATA_Q`` described under `Tap access`_.
+  the exceptions of the tap and capture data registers described under `Tap access`_ and
+  `Capture access`_.
 * A write takes effect at the end of the access phase, so the new value is visible to a read whose
   setup phase is in the next cycle. This includes the tap write started by ``TAP_DATA_Q``.
 * PSTRB enables the write of each byte. Bytes whose strobe is low keep their value. Action bits and
   W1C bits act only when their byte is strobed. A write with every strobe low changes nothing.
 * PPROT is accepted and ignored. Every access is allowed.
 * PSLVERR is asserted in the access phase, together with PREADY, for the cases in the table below.
-  A write that answers PSLVERR changes nothing, and a read that answers PSLVERR returns zero.
+  A transfer that answers PSLVERR has no wait states and changes nothing, and a read that answers
+  PSLVERR returns zero.
 
 =======================================================  =====================================
 Access                                                   Response
@@ -113,12 +115,19 @@ Access                                                   Response
 Read or write of an offset not in the register map       PSLVERR
 Write to a register marked RO                            PSLVERR
 Read of ``CAP_DATA_LO`` or ``CAP_DATA_HI`` while         PSLVERR
-``CAP_STATUS.BUSY`` = 1
+``CAP_STATUS.BUSY`` = 1 or ``STATUS.SRST_BUSY`` = 1
+Read of ``TAP_DATA_I`` or write to ``TAP_DATA_Q``        PSLVERR
+while ``STATUS.SRST_BUSY`` = 1
 Write to ``COMMIT`` or ``COMMIT_COUNT`` while a commit   PSLVERR
 is pending
 Write to ``TAP_DATA_Q`` that the tap store refuses       PSLVERR
 Any other access                                         OKAY
 =======================================================  =====================================
+
+These registers reach the tap store and the capture RAM, which are held in reset while
+``STATUS.SRST_BUSY`` is 1, so such accesses are refused then. A ``TAP_DATA_I`` write and a
+``TAP_DATA_Q`` read stay inside the register block and answer OKAY during a software reset. An access
+whose setup phase comes after the last cycle of the software reset is served as usual.
 
 Every register is a 32-bit word at a word-aligned offset. ``i_paddr[1:0]`` is ignored, so every
 address of a word selects that word. Bits that are not listed in a field table read as zero and
@@ -220,9 +229,11 @@ written data are used in both registers.
 The tap store refuses the write, and ``TAP_DATA_Q`` answers PSLVERR, while the sequencer is running
 (``STATUS.RUNNING`` = 1) and the addressed path is not frozen. An equalizer path is frozen by its
 bit of the committed ``EQ_FREEZE``, and a feedback path by the bit of its polarization in the
-committed ``DFE_CTRL.FREEZE``. The check uses the state in the setup phase. A refused write changes
-neither the tap nor the staging registers nor the address. An accepted write of a feedback tap also
-clears the extra fraction bits of its accumulator.
+committed ``DFE_CTRL.FREEZE``. During a software reset the tap store refuses every write, and a
+``TAP_DATA_I`` read is refused as well (see `Register bus`_). The check uses the state in the setup
+phase. A refused write changes neither the tap nor the staging registers nor the address, and a
+refused read leaves the stored imaginary part and the address unchanged. An accepted write of a
+feedback tap also clears the extra fraction bits of its accumulator.
 
 When ``TAP_ADDR.AUTO_INC`` is 1, the address advances after every ``TAP_DATA_Q`` read and after every
 accepted ``TAP_DATA_Q`` write that has at least one strobe set. On an equalizer path the index
@@ -233,12 +244,13 @@ followed by ``NTAPS`` (or 16) pairs of ``TAP_DATA_I`` and ``TAP_DATA_Q`` reads.
 
 The tap address is held in registers that drive the tap store directly. The address is updated at
 the end of the access phase, and the tap store registers the addressed tap one cycle later. A
-``TAP_DATA_I`` read therefore has exactly one wait state. PREADY is low in the first cycle of the
-access phase, while the tap store registers the tap at the address of the setup phase, and rises in
-the next cycle with the real part in PRDATA and the imaginary part stored. A ``TAP_DATA_Q`` read and
-every tap write answer without wait states. The tap write is decided in the setup phase of the
-``TAP_DATA_Q`` write and reaches the tap at the end of its access phase, together with the address
-update, so a read of the same tap that follows immediately returns the written value.
+``TAP_DATA_I`` read that answers OKAY therefore has exactly one wait state. PREADY is low in the
+first cycle of the access phase, while the tap store registers the tap at the address of the setup
+phase, and rises in the next cycle with the real part in PRDATA and the imaginary part stored. A
+``TAP_DATA_Q`` read and every tap write answer without wait states. The tap write is decided in the
+setup phase of the ``TAP_DATA_Q`` write and reaches the tap at the end of its access phase, together
+with the address update, so a read of the same tap that follows immediately returns the written
+value.
 
 Acquisition
 -----------
@@ -335,12 +347,14 @@ every ``CAP_DATA_HI`` read that answers OKAY, and it wraps from 4095 to 0.
 
 The fetch adds wait states to the ``CAP_DATA_LO`` read. The request leaves the register block in the
 first cycle of the access phase, and PREADY stays low until the data have arrived and been
-registered. The RAM answers 1 to 4 cycles after the request, so the read has 2 to 5 wait states.
-Every other register except ``TAP_DATA_I``, ``CAP_DATA_HI`` included, answers without wait states.
+registered. The RAM answers 1 to 4 cycles after the request, so a read that answers OKAY has 2 to 5
+wait states. Every other register except ``TAP_DATA_I``, ``CAP_DATA_HI`` included, answers without
+wait states.
 
-While a capture or a snapshot runs (``CAP_STATUS.BUSY`` = 1), reads of ``CAP_DATA_LO`` and
-``CAP_DATA_HI`` answer PSLVERR, return zero and leave the address unchanged. The check uses the state
-in the setup phase.
+While a capture or a snapshot runs (``CAP_STATUS.BUSY`` = 1) and during a software reset
+(``STATUS.SRST_BUSY`` = 1), reads of ``CAP_DATA_LO`` and ``CAP_DATA_HI`` are refused (see
+`Register bus`_). A refused read fetches nothing, returns zero and leaves the address and the stored
+bits unchanged. The check uses the state in the setup phase.
 
 Idle mode
 ---------
@@ -509,6 +523,10 @@ PREADY               Low, and low for one more cycle after the  High, transfers 
                      release                                    states
 PRDATA, PSLVERR      Zero from the cycle after the reset is     Normal
                      applied
+Capture and tap      Reset to their reset values                Capture data reads, ``TAP_DATA_I`` reads
+windows                                                         and ``TAP_DATA_Q`` writes are refused
+                                                                with PSLVERR and change nothing (see
+                                                                `Register bus`_)
 Input TDATA, TVALID  Samples discarded                          Samples discarded, not counted as gaps
 Output TVALID        Low from the first reset cycle, and an     An offered beat stays unchanged until it
                      offered beat is lost                       is accepted. New symbols follow it when
