@@ -195,7 +195,7 @@ A symbol whose equalizer mode is ``EQ_HOLD`` updates nothing either. The step of
 fed-back value and the accumulator follow the adaptation section with ``x`` replaced by ``f(n - k)``,
 except for the sign, because the section subtracts its sum:
 
-    eps  = sat18(((e * M) * 2^16 + h) >> s)               per part, h as in the adaptation section
+    eps  = sat18(((e * M) * 2^16 + h) >> s)               per part, h = 2^(s-1), and 0 for s = 0
     D.re = (eps.re * f.re + eps.im * f.im + 2^7) >> 8
     D.im = (eps.im * f.re - eps.re * f.im + 2^7) >> 8
     a'   = sat30(a - L + D),  L = a >> LEAK_SHIFT if LEAK_SHIFT > 0, otherwise 0
