@@ -204,7 +204,9 @@ the first decision with the window flag set after two pulses, the cut is taken b
 
     undo level = C[p] + (C[p] >> (r + 3))
 
-and is otherwise kept, which ends the trial. Each polarization is judged against its own level,
+and is otherwise kept. A decision that keeps a cut evaluates with the cut still on trial, and the
+trial ends after it. That decision therefore cuts no bank and clears the hold count of every low
+edge. Each polarization is judged against its own level,
 because a cut of cross banks can raise the MSE of the cleaner polarization by a larger share while
 the largest MSE hardly moves. The first window after a cut still holds 32 symbols
 from before it, so only the second one judges it. Taking a cut back restores its banks with zero
