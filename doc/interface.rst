@@ -280,8 +280,11 @@ symbol count that you choose:
 3. Let the far end start the new order at that symbol or later.
 
 The beat with the committed count is the first one with the new order in TUSER and the LLR width of
-that order. Every QPSK point lies within 5 LSB of a point of each denser order, so QPSK symbols that
-arrive after the switch are still decided correctly, while dense symbols decided at QPSK are not.
+that order. The QPSK level 1448 lies 34 LSB from the nearest 1024-QAM level (1482) and 5 LSB from
+the nearest 4096-QAM level (1443). QPSK symbols that arrive after the switch therefore still fall in
+the decision cell of that point, while dense symbols decided at QPSK do not. Each such QPSK symbol
+adds 2,312 (2 x 34^2) to the slicer MSE at 1024-QAM, more than half of the reset loss threshold of
+that order (3,833), and 50 at 4096-QAM.
 To go back down, switch the far end to QPSK first, at or before the committed symbol. The tests
 use a margin of 3,000 symbols at 110 Mbaud and switch the transmitter 1,000 symbols after the commit
 on the way up and 1,000 symbols before it on the way down. With the reset value of ``AGC_TARGET``
