@@ -447,8 +447,8 @@ Each flag is high for an output sample in which one or more of its events occurr
    * - ``o_sat_iq``
      - ``u_q[n]`` clamped, or ``acc_g[n+1]`` or ``acc_p[n+1]`` clamped
    * - ``o_sat_agc``
-     - ``y_i[n]`` or ``y_q[n]`` clamped, ``lg[n-7]`` clamped or its error ``err[n-8]`` limited, or
-       ``pm[n-4]`` limited at 2^26 - 1
+     - ``y_i[n]`` or ``y_q[n]`` clamped, ``lg[n-7]`` clamped or, while the AGC is enabled and not
+       held (see `Gain update`_), its error ``err[n-8]`` limited, or ``pm[n-4]`` limited at 2^26 - 1
 
 An accumulator counts as clamped only when its update computed a value outside the range. With the
 AGC disabled or frozen, or the IQ estimator disabled or overridden, the accumulators do not clamp.
