@@ -221,13 +221,40 @@ Case                                        Outcome
                                             ``NPATH * NTAPS - 1`` hold taps, the rest keep
                                             the captured symbols
 ``CAPTURE`` and ``SNAPSHOT`` in one slot    The snapshot runs and the capture is ignored
-Restart or host tap write during a snapshot The words copied after the write show the new
-                                            taps, so the snapshot is not coherent
+Host tap write during a snapshot            The words copied after the write show the new
+                                            tap, so the snapshot is not coherent
+Restart during a snapshot                   Each word copied after its tap is rewritten
+                                            shows the restarted tap, so the snapshot is not
+                                            coherent. See below for the cycles
 Commit with a new ``MER_WIN``               Takes effect at the tagged symbol, see above
 =========================================== =================================================
 
 Whether a ``SNAPSHOT`` is ignored depends only on the slots of the two
 actions, so the held slots are fixed by the symbol counts alone.
+
+A restart in the slot of symbol ``s`` rewrites the equalizer taps at the
+clock edge that ends phase 3 of that slot. The feedback taps are cleared
+later, when symbol ``s`` passes the decision-feedback section, so the
+feedback words copied in the next few slots can still show the old taps.
+The table gives the cycle from which the tap bus shows each cleared feedback
+tap, with cycle 0 being phase 0 of slot ``s``. The cycle is ``LAT + 13`` to
+``LAT + 16``, where ``LAT`` is the equalizer latency (14 cycles in the large
+build, 12 in the small build), and it does not depend on the symbol rate.
+
+======================================== =========== ===========
+Feedback taps of both polarizations      Large build Small build
+======================================== =========== ===========
+``b[1]``, ``b[5]``, ``b[9]``, ``b[13]``  27          25
+``b[4]``, ``b[8]``, ``b[12]``, ``b[16]`` 28          26
+``b[3]``, ``b[7]``, ``b[11]``, ``b[15]`` 29          27
+``b[2]``, ``b[6]``, ``b[10]``, ``b[14]`` 30          28
+======================================== =========== ===========
+
+A snapshot word takes the tap bus in the cycle of its phase, and a
+``TAP_DATA_I`` read takes it in the first cycle of its access phase, so
+either shows the cleared tap only from the cycle in the table on. At
+110 Mbaud in the small build, for example, the feedback words copied in
+slots ``s + 1`` to ``s + 5`` still show the old taps.
 
 Reset and clock gating
 ----------------------
