@@ -250,6 +250,14 @@ Tests
        lock confirmed again, in the power wrapper (see `Power`_)
      - large
      - CI
+   * - ``test_agc_lock_top.py``
+     - QPSK at 60 Mbaud with ``AGC_WIN`` 5, ``AGC_STEP`` 6 and ``PWR_CTRL.AGC_FREEZE_LOCKED`` set, the
+       sequencer locking from the short windows of ``test_idle_top``, and the input raised by 0.7 dB
+       for 400 cycles while locked. ``AGC_GAIN`` is read 64 times in lock and must equal the model's
+       held gain, and every beat is bit-exact. The model's gain must stay fixed in LOCKED and move
+       when the bit is clear. Expected to fail, see its reason.
+     - both
+     - CI
    * - ``test_regs``
      - Register block alone (``hd_regs_tb``): reset values and access types of every register, NI and
        unmapped offsets, PSTRB, every PSLVERR case, W1C against a simultaneous event, counter clear

@@ -135,6 +135,11 @@ def seen_limit(n, slot_start):
     return int(slot_start[n - 1]) + TRACK_DELAY
 
 
+def front_fields(full):
+    """cfg.front of a committed set with PWR_CTRL.AGC_FREEZE_LOCKED, which the front end registers with it."""
+    return dict(full["front"], agc_freeze_locked=pwr.cfg_of(full.get("pwr"))["agc_freeze_locked"])
+
+
 def sample_units(re, im, valid, cfg_sets, spec, power, track_edges):
     """Front end and timing unit until the commit cycles settle, with the tracking edges given in cycles.
 
@@ -149,12 +154,12 @@ def sample_units(re, im, valid, cfg_sets, spec, power, track_edges):
     timing_track = [(sample(cycle), high) for cycle, high in track_edges]
     switch = {}
     for _ in range(MAX_PASSES):
-        front_cfg = [(0, base["front"])]
+        front_cfg = [(0, front_fields(base))]
         timing_cfg = [(0, base["timing"])]
         for symbol, full in cfg_sets[1:]:
             if symbol in switch:
                 at = sample(switch[symbol])
-                front_cfg.append((at + FRONT_REGISTER, full["front"]))
+                front_cfg.append((at + FRONT_REGISTER, front_fields(full)))
                 timing_cfg.append((at, full["timing"]))
         fronts = [front.run(re[pol], im[pol], valid[pol], front_cfg, track=front_track) for pol in range(spec.npol)]
         x_re, x_im = zip(*(timing.align_front(f["y_re"], f["y_im"]) for f in fronts))

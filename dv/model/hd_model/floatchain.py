@@ -30,10 +30,12 @@ def agc_error(target, power):
     return max((target - power) * 2.0 ** (front.ERR_FRAC - octave), float(front.ERR_MIN))
 
 
-def run_front(re, im, valid, cfg, gain=None):
+def run_front(re, im, valid, cfg, gain=None, hold_from=None):
     """Float front end of one polarization, same indexing and units as front.run.
 
     gain: None for the AGC loop, or a fixed linear gain that replaces the loop's gain.
+    hold_from: first sample with the tracking flag high, from which agc_freeze_locked holds the gain,
+    or None for never. The tracking settings themselves are not modelled here.
     """
     count = len(re)
     changes = [(start, _front_fields(value)) for start, value in Schedule(cfg).changes()]
@@ -87,9 +89,10 @@ def run_front(re, im, valid, cfg, gain=None):
         win = fields["agc_win"]
         pacc += ((y_re * y_re + y_im * y_im) * 2 ** 8 - pacc) / 2 ** win
         lg = lg_hist[n]
+        held = fields["agc_freeze_locked"] and hold_from is not None and n >= hold_from
         if not fields["agc_en"]:
             lg = 0.0
-        elif not fields["agc_freeze"]:
+        elif not (fields["agc_freeze"] or held):
             err = agc_error(fields["agc_target"], pacc / 2 ** 8)
             lg += err * 2.0 ** (15 - fields["agc_step"])
         lg_hist[n + 1] = lg
@@ -421,7 +424,8 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", switch_cycle=None
     switch_cycle: optional {commit symbol: first sample-rate cycle with the new set}, for example
     the 'switch_cycle' of a bit-true run, else computed from this chain's own slots.
     track_from: first symbol with the tracking flag set, which selects the tracking steps of the
-    equalizer and the feedback section and MODE_TRACK, or None for never.
+    equalizer and the feedback section and MODE_TRACK, and holds the AGC gain with
+    PWR_CTRL.AGC_FREEZE_LOCKED, or None for never.
     Returns a dict: 'front' (NPOL, nsamples), 'timing', 'y' (equalizer output), 'z', 'd', 'llr'
     (NPOL, nsym, 12) and 'mer_db' per polarization over every symbol.
     """
@@ -434,21 +438,30 @@ def run(re, im, valid, cfg, taps, actions=None, build="large", switch_cycle=None
     base = cfg_sets[0][1]
 
     switch = dict(switch_cycle or {})
+    hold_from = None
+    holding = track_from is not None and any(chain.front_fields(full)["agc_freeze_locked"] for _, full in cfg_sets)
     for _ in range(chain.MAX_PASSES):
-        front_cfg = [(0, base["front"])] + [(switch[s] + chain.FRONT_REGISTER, full["front"])
-                                             for s, full in cfg_sets[1:] if s in switch]
+        front_cfg = [(0, chain.front_fields(base))] + [(switch[s] + chain.FRONT_REGISTER, chain.front_fields(full))
+                                                       for s, full in cfg_sets[1:] if s in switch]
         timing_cfg = [(0, base["timing"])] + [(switch[s], full["timing"]) for s, full in cfg_sets[1:]
                                               if s in switch]
-        fronts = np.array([run_front(re[pol], im[pol], valid[pol], front_cfg) for pol in range(spec.npol)])
+        fronts = np.array([run_front(re[pol], im[pol], valid[pol], front_cfg, hold_from=hold_from)
+                           for pol in range(spec.npol)])
         x = np.concatenate([np.zeros((spec.npol, timing.FRONT_TO_TIMING), complex), fronts], axis=1)
         tim = run_timing(x, timing_cfg, spec)
         slot_start = tim["strobe_cycle"][1::2] + chain.feq.SLOT_DELAY
-        if switch_cycle is not None:
+
+        # Place the tracking edge as the bit-true chain does, from the slot before track_from
+        new_hold = None
+        if holding and track_from <= 0:
+            new_hold = 0
+        elif holding and track_from <= slot_start.size:
+            new_hold = int(slot_start[track_from - 1]) + chain.TRACK_DELAY + chain.FRONT_REGISTER
+        new_switch = switch if switch_cycle is not None else \
+            {s: int(slot_start[s]) + 1 for s, _ in cfg_sets[1:] if s < slot_start.size}
+        if new_switch == switch and new_hold == hold_from:
             break
-        new_switch = {s: int(slot_start[s]) + 1 for s, _ in cfg_sets[1:] if s < slot_start.size}
-        if new_switch == switch:
-            break
-        switch = new_switch
+        switch, hold_from = new_switch, new_hold
 
     nsym = slot_start.size
     engine = None

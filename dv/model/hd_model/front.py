@@ -26,6 +26,7 @@ DEFAULT_CFG = {
     "iq_gain_ovr": 0, "iq_phase_ovr": 0, "agc_en": 0, "agc_freeze": 0,
     "agc_win": 0, "agc_step": 0, "agc_target": 1 << 22,
     "agc_step_track": 12, "agc_win_track": 10, "iq_step_track": 14, "dc_shift_track": 15,
+    "agc_freeze_locked": 0,
 }
 
 # Fields that FRONT_TRACK replaces while the registered i_track is high
@@ -83,7 +84,8 @@ def tracked(cfg, track):
 
     track: list of (first_cycle, high) of the registered copy of i_track, low before the first. A change
     of the flag acts like a new set of the four fields in that cycle, so each step takes it at its own
-    pipeline position.
+    pipeline position. With agc_freeze_locked (PWR_CTRL.AGC_FREEZE_LOCKED) the flag also sets agc_freeze,
+    so the gain update holds from the same sample as a committed freeze would.
     """
     schedule = Schedule(cfg)
     edges = sorted((int(cycle), bool(high)) for cycle, high in track)
@@ -97,6 +99,8 @@ def tracked(cfg, track):
                 high = value
         if high:
             fields = dict(fields, **{name: fields[f"{name}_track"] for name in TRACKED_FIELDS})
+            if fields["agc_freeze_locked"]:
+                fields["agc_freeze"] = 1
         merged.append((start, fields))
     return merged
 
@@ -109,7 +113,8 @@ def run(re, im, valid, cfg, track=()):
     where first_cycle is the first cycle in which the unit's registered copy holds the set (one
     cycle after it is presented at i_cfg). Each step reads the copy at its own pipeline position.
     track: (first_cycle, high) pairs of the registered tracking flag, which selects the FRONT_TRACK
-    settings (agc_step_track, agc_win_track, iq_step_track, dc_shift_track).
+    settings (agc_step_track, agc_win_track, iq_step_track, dc_shift_track) and, with agc_freeze_locked,
+    holds the gain.
     Returns a dict of per-sample arrays, index n = sample n, which leaves the unit in cycle n + 11:
     'y_re', 'y_im' (16-bit output), 'sat_dc', 'sat_iq', 'sat_agc', 'in_gap' (flags),
     'iq_gain', 'iq_phase', 'agc_gain', 'power' (status outputs in that cycle),
