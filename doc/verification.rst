@@ -255,7 +255,7 @@ Tests
        sequencer locking from the short windows of ``test_idle_top``, and the input raised by 0.7 dB
        for 400 cycles while locked. ``AGC_GAIN`` is read 64 times in lock and must equal the model's
        held gain, and every beat is bit-exact. The model's gain must stay fixed in LOCKED and move
-       when the bit is clear. Expected to fail, see its reason.
+       when the bit is clear.
      - both
      - CI
    * - ``test_regs``

@@ -1,7 +1,6 @@
 """Top-level AGC hold while locked"""
 
 import sys
-import time
 from pathlib import Path
 
 import numpy as np
@@ -113,8 +112,6 @@ def front_alone(records, span, cfg, track, freeze_locked):
             for pol in range(len(records.beats))]
 
 
-@pytest.mark.xfail(strict=True, reason="the RTL keeps updating the AGC gain in LOCKED with "
-                   "PWR_CTRL.AGC_FREEZE_LOCKED set")
 @pytest.mark.parametrize("build_name", ["large", "small"])
 def test_agc_hold_while_locked(build_name):
     run = AgcLockRun(build_name)
@@ -189,6 +186,4 @@ def test_agc_hold_while_locked(build_name):
 
     # Compare every beat
     beats = [top.beat_segments(b)[-1] for b in records.beats]
-    t0 = time.time()
     top.compare(result, beats, "beats with the AGC held in lock", require=READ_COUNTS[-1])
-    report(f"beats compared in {time.time() - t0:.1f} s")

@@ -136,7 +136,10 @@ def seen_limit(n, slot_start):
 
 
 def front_fields(full):
-    """cfg.front of a committed set with PWR_CTRL.AGC_FREEZE_LOCKED, which the front end registers with it."""
+    """cfg.front of a committed set with PWR_CTRL.AGC_FREEZE_LOCKED added as agc_freeze_locked.
+
+    The register model decodes the bit into cfg.pwr, and the front end registers it with cfg.front.
+    """
     return dict(full["front"], agc_freeze_locked=pwr.cfg_of(full.get("pwr"))["agc_freeze_locked"])
 
 
