@@ -589,7 +589,11 @@ Capture data read whose setup phase is in the cycle of a      The read returns t
 ``SNAPSHOT`` written while a capture runs                     The capture stops without ``CAPTURE_DONE`` and
                                                               the snapshot runs
 ``CAPTURE`` and ``SNAPSHOT`` in one write                     The snapshot runs and the capture is ignored
-``RESTART`` or a tap write while a snapshot runs              Words copied after the write show the new taps
+Tap write while a snapshot runs                               Words copied after the write show the new tap
+``RESTART`` while a snapshot runs                             Words copied after each tap is rewritten show the
+                                                              restarted tap. The feedback taps are cleared
+                                                              some cycles into a later slot (monitor section,
+                                                              Concurrent actions)
 Commit of a new ``MON_CTRL`` while a capture runs             The running capture keeps its point and
                                                               polarization
 ``IDLE`` set while a capture or snapshot runs                 The capture or snapshot continues after the exit
@@ -672,7 +676,8 @@ named differently.
                                                            ``agc_step_track``, ``agc_win_track``,
                                                            ``iq_step_track``, ``dc_shift_track``
                                                            (AGC_STEP, AGC_WIN, IQ_STEP, DC_SHIFT of
-                                                           FRONT_TRACK)
+                                                           FRONT_TRACK), ``agc_freeze_locked``
+                                                           (AGC_FREEZE_LOCKED of PWR_CTRL)
 ``timing``     TIM_CTRL, TIM_INC, TIM_NARROW_STEPS,        ``kp``, ``ki`` (KP_*, KI_*),
                TIM_NARROW_PERIOD                           ``narrow_steps`` (STEPS),
                                                            ``narrow_period`` (PERIOD)
@@ -693,9 +698,9 @@ named differently.
                                                            ``g``), ``disp_gear[g]`` (VALUE of
                                                            ACQ_DISP_GEARg)
 ``mon``        MON_CTRL                                    None
-``pwr``        PWR_CTRL, TRIM_THRESH, RELEASE_MSE,         ``trim_thresh``, ``release_mse``,
-               PROBE_INTERVAL, RESTORE_THRESH, TRIM_PACE   ``probe_interval``, ``restore_thresh``
-                                                           (VALUE), ``trim_hold``, ``trim_step``,
+``pwr``        PWR_CTRL (except AGC_FREEZE_LOCKED),        ``trim_thresh``, ``release_mse``,
+               TRIM_THRESH, RELEASE_MSE, PROBE_INTERVAL,   ``probe_interval``, ``restore_thresh``
+               RESTORE_THRESH, TRIM_PACE                   (VALUE), ``trim_hold``, ``trim_step``,
                                                            ``trim_rise`` (HOLD, STEP, RISE)
 ``dfe``        DFE_CTRL, DFE_STEP_SOFT, DFE_STEP_HARD,     ``step_soft`` to ``step_track`` (MANT and
                DFE_STEP_TRACK, DFE_GUARD, DFE_DWELL        SHIFT of the step registers), ``guard_en``,
@@ -1607,10 +1612,9 @@ Bits   Field              Access  Reset       Description
 11:8   RETRIM_WINDOWS     RW      4           Windows between trimming passes
 =====  =================  ======  ==========  ================================================
 
-``AGC_FREEZE_LOCKED`` acts in the front end and drives ``cfg.front.agc_freeze_locked``, not a
-member of ``cfg.pwr``. While it is set and the sequencer is in LOCKED, the AGC of both polarizations
-holds its gain as with ``FRONT_CTRL.AGC_FREEZE``, and ``AGC_GAIN`` keeps the held value. The hold
-follows the sequencer state, not ``STATUS.LOCK_H`` and ``STATUS.LOCK_V``, and it starts and ends
+``AGC_FREEZE_LOCKED`` acts in the front end (``cfg.front.agc_freeze_locked``). While it is set and
+the sequencer is in LOCKED, the AGC of both polarizations holds its gain as with
+``FRONT_CTRL.AGC_FREEZE``, and ``AGC_GAIN`` keeps the held value. The hold follows the sequencer state, not ``STATUS.LOCK_H`` and ``STATUS.LOCK_V``, and it starts and ends
 with the tracking settings of ``FRONT_TRACK``. The sample at which it takes effect is given in the
 datapath description, section "Front end", under "Gain update".
 
