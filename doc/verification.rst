@@ -183,6 +183,18 @@ Tests
        completes unchanged, the next beat has count 0 without gap, the new stretch is bit-exact.
      - large
      - CI
+   * - ``test_srst_top.py``
+     - QPSK at 110 Mbaud with the taps held, the sequencer stopped and the capture RAM filled by a
+       snapshot. After a software reset written in cycle t, a ``CAP_DATA_LO`` and ``CAP_DATA_HI``
+       read, a ``TAP_DATA_I`` and ``TAP_DATA_Q`` read pair on path 4 and a ``TAP_DATA_I`` and
+       ``TAP_DATA_Q`` write pair on path HH index 5 and on path 4 index 2 start in each of t+1 to
+       t+9, all with auto increment, and the write pair also with its ``TAP_DATA_Q`` write in t+1
+       and t+2. Every transfer must complete, and its PSLVERR, read data and wait states, the window
+       addresses and the taps and capture words read back after the reset must equal
+       ``registers.HostWindows`` replayed over the bus trace of the run (``+apb_trace``).
+       ``STATUS.SRST_BUSY`` read in t+1 to t+10 must match the placement.
+     - both
+     - CI
    * - ``test_singular_restart_auto``
      - Taps with both outputs on V loaded over APB, ``INIT_AUTO`` committed, ``CTRL.RESTART``. The taps
        read back over APB must equal ``adapt.init_taps`` (``INIT_KEEP_V``, including a saturated

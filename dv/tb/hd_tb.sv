@@ -168,6 +168,58 @@ module hd_tb;
   end
 `endif
 
+  // Optional record of every APB transfer with the cycle of its setup phase and of its last access
+  // cycle. A cycle is numbered by the edge that samples it, so a transfer that follows another back
+  // to back has its setup phase one cycle after the other's last access cycle. A transfer that the
+  // master gave up without PREADY is recorded as incomplete in the cycle after its last access cycle.
+  int trace_fd = 0;
+  longint trace_setup = 0;
+  bit trace_busy = 1'b0;
+  bit trace_open = 1'b0;
+  logic trace_write;
+  logic [APB_ADDR_W-1:0] trace_addr;
+  logic [31:0] trace_wdata;
+  logic [3:0] trace_strb;
+
+  initial begin
+    string trace_dir;
+    trace_dir = ".";
+    void'($value$plusargs("outdir=%s", trace_dir));
+    if ($test$plusargs("apb_trace")) begin
+      trace_fd = $fopen({trace_dir, "/apb_trace.txt"}, "w");
+      if (trace_fd == 0) $fatal(1, "cannot open the APB trace in %s", trace_dir);
+    end
+  end
+
+  // Flush every line, so that a run stopped by an assertion keeps the transfers before it
+  always @(posedge clk) begin
+    if (trace_fd != 0 && rst_n) begin
+      if (trace_open && !(psel && penable)) begin
+        $fwrite(trace_fd, "%0d %0d %0d %03h %08h %h %08h %0d %0d 0\n", trace_setup, cycle - 1,
+                trace_write, trace_addr, trace_wdata, trace_strb, 32'h0, 1'b0, trace_busy);
+        $fflush(trace_fd);
+        trace_open <= 1'b0;
+      end
+
+      if (psel && !penable) begin
+        trace_setup <= cycle;
+        trace_busy  <= srst_left != 0;
+        trace_open  <= 1'b1;
+        trace_write <= pwrite;
+        trace_addr  <= paddr;
+        trace_wdata <= pwdata;
+        trace_strb  <= pstrb;
+      end
+
+      if (psel && penable && pready) begin
+        $fwrite(trace_fd, "%0d %0d %0d %03h %08h %h %08h %0d %0d 1\n", trace_setup, cycle, pwrite, paddr,
+                pwdata, pstrb, prdata, pslverr, trace_busy);
+        $fflush(trace_fd);
+        trace_open <= 1'b0;
+      end
+    end
+  end
+
   // Record every input sample with the reset state it met
   always @(posedge clk) begin
     if (input_fd != 0 && run) begin
@@ -398,6 +450,7 @@ module hd_tb;
     longint d;
     longint e;
     logic [31:0] data;
+    logic write_err;
     int flight;
     fd = $fopen(name, "r");
     if (fd == 0) begin
@@ -422,6 +475,7 @@ module hd_tb;
       if (op == "W") u_apb.write(a[APB_ADDR_W-1:0], b[31:0], c[3:0], d[0]);
       else if (op == "WE") u_apb.write(a[APB_ADDR_W-1:0], b[31:0], 4'hf, 1'b1);
       else if (op == "R") u_apb.read_check(a[APB_ADDR_W-1:0], b[31:0], c[31:0]);
+      else if (op == "DW") u_apb.transfer(1'b1, a[APB_ADDR_W-1:0], b[31:0], c[3:0], data, write_err);
       else if (op == "D") begin
         u_apb.read(a[APB_ADDR_W-1:0], data);
         if (apb_fd != 0)

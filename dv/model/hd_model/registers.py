@@ -124,3 +124,182 @@ def cfg_from_registers(values, build="large"):
 
 def reset_cfg(build="large"):
     return cfg_from_registers({}, build)
+
+
+# Host windows of the register bus
+CTRL, STATUS = 0x008, 0x00C
+TAP_ADDR, TAP_DATA_I, TAP_DATA_Q = 0x120, 0x124, 0x128
+CAP_ADDR, CAP_DATA_LO, CAP_DATA_HI = 0x2A0, 0x2A4, 0x2A8
+CTRL_START, CTRL_STOP, CTRL_SRST = 1 << 0, 1 << 1, 1 << 2
+STATUS_RUNNING, STATUS_SRST_BUSY = 1 << 0, 1 << 2
+SRST_CYCLES = 8
+DFE_TAPS = 16
+CAP_WORDS = 4096
+TAP_READ_WAITS = (1, 1)
+CAP_READ_WAITS = (2, 5)
+
+# Accesses that need datapath logic held by the software reset, as (write, offset)
+SRST_REFUSED = {(False, CAP_DATA_LO), (False, CAP_DATA_HI), (False, TAP_DATA_I), (True, TAP_DATA_Q)}
+
+
+def _merge(old, data, strb):
+    mask = sum(0xFF << (8 * byte) for byte in range(4) if strb >> byte & 1)
+    return (old & ~mask | data & mask) & 0xFFFFFFFF
+
+
+def _sext18(value):
+    value &= 0x3FFFF
+    return (value | 0xFFFC0000) if value >> 17 else value
+
+
+class Response:
+    """Expected answer of one transfer. Bits outside mask are not modelled, and waits is a range."""
+
+    def __init__(self, err, data=0, mask=0xFFFFFFFF, waits=(0, 0)):
+        self.err = int(err)
+        self.data = int(data) & 0xFFFFFFFF
+        self.mask = mask
+        self.waits = waits
+
+    def matches(self, err, data, waits):
+        return (err == self.err and (data & self.mask) == (self.data & self.mask)
+                and self.waits[0] <= waits <= self.waits[1])
+
+    def __repr__(self):
+        return f"err {self.err} data {self.data:08x} mask {self.mask:08x} waits {self.waits[0]}..{self.waits[1]}"
+
+
+class HostWindows:
+    """Tap and capture windows, the running flag and the software reset, one transfer at a time.
+
+    taps is {(path, index): (re, im)} over the equalizer and feedback paths, capture {address: word}.
+    A transfer is given by the cycle of its setup phase. Offsets other than the ones modelled here
+    answer OKAY with no data bit modelled.
+    """
+
+    def __init__(self, build="large", taps=None, capture=None):
+        self.build = get_build(build)
+        self.taps = dict(taps or {})
+        self.capture = dict(capture or {})
+        self.tap_addr = 0
+        self.cap_addr = 0
+        self.staged_re = 0
+        self.staged_im = 0
+        self.held_im = 0
+        self.cap_high = 0
+        self.running = False
+        self.eq_freeze = 0
+        self.dfe_freeze = 0
+        self.srst_last = None
+
+    # Software reset
+    def srst_busy(self, cycle):
+        return self.srst_last is not None and self.srst_last - SRST_CYCLES < cycle <= self.srst_last
+
+    # Tap address
+    def tap_path(self):
+        return self.tap_addr >> 8 & 7
+
+    def tap_index(self):
+        return self.tap_addr & 0x3F
+
+    def _store_tap_addr(self, word):
+        path, index, auto = word >> 8 & 7, word & 0x3F, word >> 16 & 1
+        if path >= 4:
+            path = 4 + (path & 1) if self.build.npol > 1 else 4
+            index &= DFE_TAPS - 1
+        else:
+            path = path if self.build.npol > 1 else 0
+            index &= self.build.ntaps - 1
+        self.tap_addr = auto << 16 | path << 8 | index
+
+    def _advance_tap(self):
+        if not self.tap_addr >> 16 & 1:
+            return
+        path, index = self.tap_path(), self.tap_index()
+        if path >= 4:
+            index = (index + 1) % DFE_TAPS
+            if index == 0 and self.build.npol > 1:
+                path ^= 1
+        else:
+            index = (index + 1) % self.build.ntaps
+            if index == 0:
+                path = (path + 1) % self.build.npath
+        self.tap_addr = 1 << 16 | path << 8 | index
+
+    def _tap_frozen(self, path):
+        if path >= 4:
+            return bool(self.dfe_freeze >> (path - 4) & 1)
+        return bool(self.eq_freeze >> path & 1)
+
+    # One transfer
+    def access(self, setup, write, offset, data=0, strb=0xF):
+        """Expected response of a transfer with its setup phase in cycle setup; applies its effects."""
+        offset &= 0xFFC
+        if (bool(write), offset) in SRST_REFUSED and self.srst_busy(setup):
+            return Response(1, 0)
+        if write:
+            return self._write(setup, offset, data, strb)
+        return self._read(setup, offset)
+
+    def _write(self, setup, offset, data, strb):
+        if offset == CTRL:
+            action = data if strb & 1 else 0
+            if action & CTRL_START:
+                self.running = True
+            if action & CTRL_STOP:
+                self.running = False
+            if action & CTRL_SRST:
+                self.running = False
+                self.srst_last = setup + 1 + SRST_CYCLES
+            return Response(0, mask=0)
+        if offset == TAP_ADDR:
+            self._store_tap_addr(_merge(self.tap_addr, data, strb))
+            return Response(0, mask=0)
+        if offset == CAP_ADDR:
+            self.cap_addr = _merge(self.cap_addr, data, strb) & (1 << 16 | CAP_WORDS - 1)
+            return Response(0, mask=0)
+        if offset == TAP_DATA_I:
+            self.staged_re = _merge(self.staged_re, data, strb) & 0x3FFFF
+            return Response(0, mask=0)
+        if offset == TAP_DATA_Q:
+            path = self.tap_path()
+            if self.running and not self._tap_frozen(path):
+                return Response(1, mask=0)
+            if strb:
+                self.staged_im = _merge(self.staged_im, data, strb) & 0x3FFFF
+                self.taps[(path, self.tap_index())] = (self.staged_re, self.staged_im)
+                self._advance_tap()
+            return Response(0, mask=0)
+        return Response(0, mask=0)
+
+    def _read(self, setup, offset):
+        if offset == STATUS:
+            value = (STATUS_RUNNING if self.running else 0) | (STATUS_SRST_BUSY if self.srst_busy(setup) else 0)
+            return Response(0, value, STATUS_RUNNING | STATUS_SRST_BUSY)
+        if offset == TAP_ADDR:
+            return Response(0, self.tap_addr)
+        if offset == CAP_ADDR:
+            return Response(0, self.cap_addr)
+        if offset == TAP_DATA_I:
+            re, im = self.taps.get((self.tap_path(), self.tap_index()), (None, None))
+            if re is None:
+                self.held_im = None
+                return Response(0, mask=0, waits=TAP_READ_WAITS)
+            self.held_im = im
+            return Response(0, _sext18(re), waits=TAP_READ_WAITS)
+        if offset == TAP_DATA_Q:
+            held = self.held_im
+            self._advance_tap()
+            return Response(0, mask=0) if held is None else Response(0, _sext18(held))
+        if offset == CAP_DATA_LO:
+            word = self.capture.get(self.cap_addr & CAP_WORDS - 1)
+            self.cap_high = None if word is None else word >> 32 & 0xF
+            return Response(0, 0 if word is None else word, 0 if word is None else 0xFFFFFFFF,
+                            waits=CAP_READ_WAITS)
+        if offset == CAP_DATA_HI:
+            high = self.cap_high
+            if self.cap_addr >> 16 & 1:
+                self.cap_addr = self.cap_addr & ~(CAP_WORDS - 1) | (self.cap_addr + 1) & (CAP_WORDS - 1)
+            return Response(0, mask=0) if high is None else Response(0, high)
+        return Response(0, mask=0)
