@@ -372,3 +372,29 @@ def test_srst_tap_read(build_name):
 
     records = sim.run()
     check_run(sim, records)
+
+
+# The model's rule alone
+
+def test_window_model_refusal():
+    # Written from the register bus rules, apart from the model's own table
+    refused = {(0, CAP_DATA_LO), (0, CAP_DATA_HI), (0, TAP_DATA_I), (1, TAP_DATA_Q)}
+    kinds = sorted(refused | {(1, TAP_DATA_I), (0, TAP_DATA_Q), (0, CAP_ADDR), (0, TAP_ADDR), (1, CAP_ADDR)})
+    taps = {(4, 3): (0x12345, 0x2ABCD), (4, 4): (0x00111, 0x00222)}
+    for offset in range(0, SRST_CYCLES + 3):
+        for write, register in kinds:
+            model = HostWindows("small", taps=taps, capture={7: 0x9_1234_5678})
+            model.access(0, 1, TAP_ADDR, tap_addr(4, 3, auto=True))
+            model.access(2, 1, CAP_ADDR, AUTO_INC | 7)
+            model.access(4, 1, CTRL, CTRL_SRST)
+            state = (dict(model.taps), model.tap_addr, model.cap_addr, model.staged_re, model.staged_im,
+                     model.held_im, model.cap_high)
+            setup = 5 + offset
+            answer = model.access(setup, write, register, 0x3FFFF)
+            expect = (write, register) in refused and 1 <= offset <= SRST_CYCLES
+            assert answer.err == int(expect), f"{write} 0x{register:03x} from t+{offset}: {answer}"
+            if expect:
+                assert answer.waits == (0, 0) and (write or (answer.data, answer.mask) == (0, 0xFFFFFFFF))
+                assert state == (model.taps, model.tap_addr, model.cap_addr, model.staged_re, model.staged_im,
+                                 model.held_im, model.cap_high), "refused access changed the windows"
+    report("the model refuses exactly the four window accesses in t+1 to t+8")

@@ -237,7 +237,7 @@ class HostWindows:
         """Expected response of a transfer with its setup phase in cycle setup; applies its effects."""
         offset &= 0xFFC
         if (bool(write), offset) in SRST_REFUSED and self.srst_busy(setup):
-            return Response(1, 0)
+            return Response(1, 0, 0 if write else 0xFFFFFFFF)
         if write:
             return self._write(setup, offset, data, strb)
         return self._read(setup, offset)
