@@ -450,7 +450,7 @@ module hd_tb;
     longint d;
     longint e;
     logic [31:0] data;
-    logic write_err;
+    logic bus_err;
     int flight;
     fd = $fopen(name, "r");
     if (fd == 0) begin
@@ -475,7 +475,8 @@ module hd_tb;
       if (op == "W") u_apb.write(a[APB_ADDR_W-1:0], b[31:0], c[3:0], d[0]);
       else if (op == "WE") u_apb.write(a[APB_ADDR_W-1:0], b[31:0], 4'hf, 1'b1);
       else if (op == "R") u_apb.read_check(a[APB_ADDR_W-1:0], b[31:0], c[31:0]);
-      else if (op == "DW") u_apb.transfer(1'b1, a[APB_ADDR_W-1:0], b[31:0], c[3:0], data, write_err);
+      else if (op == "DW") u_apb.transfer(1'b1, a[APB_ADDR_W-1:0], b[31:0], c[3:0], data, bus_err);
+      else if (op == "DR") u_apb.transfer(1'b0, a[APB_ADDR_W-1:0], 32'h0, 4'h0, data, bus_err);
       else if (op == "D") begin
         u_apb.read(a[APB_ADDR_W-1:0], data);
         if (apb_fd != 0)

@@ -69,7 +69,7 @@ class WindowRun(TopRun):
         self.transfer("DW", f"{addr:03x}", f"{data & 0xFFFFFFFF:08x}", f"{strb:x}")
 
     def read(self, addr):
-        self.transfer("D", f"{addr:03x}")
+        self.transfer("DR", f"{addr:03x}")
 
     def write(self, addr, data):
         self.transfer("W", f"{addr:03x}", f"{data & 0xFFFFFFFF:08x}", "f", 0)
