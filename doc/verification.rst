@@ -45,7 +45,9 @@ in one place and the testbench stays the same for every test.
 The testbench records every input sample with the reset state (``input.txt``), every beat
 (``beats_h.txt``, ``beats_v.txt``), every host read marked for the record (``apb.txt``) and the
 script events (``events.txt``) in the run folder. With ``+dump_stages`` it also records the stage
-outputs on the top-level nets, which places a mismatch in a unit.
+outputs on the top-level nets, which places a mismatch in a unit. With ``+apb_trace`` it records
+every host transfer with the cycles of its setup phase and its last access cycle (``apb_trace.txt``),
+including a transfer that the APB model gave up after 64 cycles without PREADY.
 
 Invariants checked in every run:
 

@@ -386,6 +386,8 @@ def test_window_model_refusal():
             model = HostWindows("small", taps=taps, capture={7: 0x9_1234_5678})
             model.access(0, 1, TAP_ADDR, tap_addr(4, 3, auto=True))
             model.access(2, 1, CAP_ADDR, AUTO_INC | 7)
+
+            # Start the reset with its access phase in cycle 5
             model.access(4, 1, CTRL, CTRL_SRST)
             state = (dict(model.taps), model.tap_addr, model.cap_addr, model.staged_re, model.staged_im,
                      model.held_im, model.cap_high)
