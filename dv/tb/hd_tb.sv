@@ -212,8 +212,8 @@ module hd_tb;
       end
 
       if (psel && penable && pready) begin
-        $fwrite(trace_fd, "%0d %0d %0d %03h %08h %h %08h %0d %0d 1\n", trace_setup, cycle, pwrite, paddr,
-                pwdata, pstrb, prdata, pslverr, trace_busy);
+        $fwrite(trace_fd, "%0d %0d %0d %03h %08h %h %08h %0d %0d 1\n", trace_setup, cycle, pwrite,
+                paddr, pwdata, pstrb, prdata, pslverr, trace_busy);
         $fflush(trace_fd);
         trace_open <= 1'b0;
       end
