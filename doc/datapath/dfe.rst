@@ -203,13 +203,12 @@ except for the sign, because the section subtracts its sum:
 Every tap part is a 30-bit accumulator whose bits 29 to 12 are the 18-bit tap. ``LEAK_SHIFT`` is
 ``EQ_CTRL.LEAK_SHIFT`` of symbol ``m``, like the freeze and the decimation, while the mode, the
 step and the order belong to the error symbol ``n``. ``o_sat_tap[p]`` is set for an update in which
-a part of a tap of section ``p`` was clamped, and ``o_sat_err[p]`` for one in which ``eps`` was
-clamped. Both flags are raised only for an update that is applied, and both are counted with the
-tap saturation of the section.
+a part of a tap of section ``p`` or ``eps`` was clamped. The flag is raised only for an update that
+is applied, and it is counted with the tap saturation of the section.
 
 The update between symbols ``m`` and ``m + 1`` is applied only when all of these hold:
 
-* ``m`` is not blanked (see `Restart`_),
+* ``m`` is not blanked (see `Restart and reset`_),
 * the section's decimation counter is 0 at ``m``,
 * symbol ``n = m - D_DFE`` is in SOFT or HARD and its equalizer mode is not ``EQ_HOLD``,
 * the section is not frozen (``DFE_CTRL.FREEZE`` bit of the polarization, as committed for ``m``),

@@ -11,21 +11,21 @@ input ``y`` (``z.re`` or ``z.im``, 16-bit two's complement).
 Ports
 -----
 
-============== ====== ===================================================
-Port           Dir    Meaning
-============== ====== ===================================================
-``i_valid``    in     one symbol on ``i_z``, ``i_meta`` (at most every 4 cycles)
-``o_dec_valid`` out   decision of one symbol, 5 cycles after ``i_valid``
-``o_dec``      out    decided point ``d`` per polarization
-``o_dec_err``  out    ``z - d`` per polarization, saturated to 16 bits
-``o_dec_meta`` out    ``i_meta`` of the symbol
-``o_valid``    out    LLRs of one symbol, 13 cycles after ``i_valid`` (11 in the small build)
-``o_llr``      out    12 LLRs per polarization, 6-bit, +-31
-``o_order``    out    order code used for the symbol
-``o_meta``     out    ``i_meta`` of the symbol
-``o_sat``      out    one or more LLRs of the polarization saturated
-``o_sat_err``  out    slicer error of the polarization clamped
-============== ====== ===================================================
+=============== ====== ===================================================
+Port            Dir    Meaning
+=============== ====== ===================================================
+``i_valid``     in     one symbol on ``i_z``, ``i_meta`` (at most every 4 cycles)
+``o_dec_valid`` out    decision of one symbol, 5 cycles after ``i_valid``
+``o_dec``       out    decided point ``d`` per polarization
+``o_dec_err``   out    ``z - d`` per polarization, saturated to 16 bits
+``o_dec_meta``  out    ``i_meta`` of the symbol
+``o_valid``     out    LLRs of one symbol, 13 cycles after ``i_valid`` (11 in the small build)
+``o_llr``       out    12 LLRs per polarization, 6-bit, +-31
+``o_order``     out    order code used for the symbol
+``o_meta``      out    ``i_meta`` of the symbol
+``o_sat``       out    one or more LLRs of the polarization saturated
+``o_sat_err``   out    slicer error of the polarization clamped
+=============== ====== ===================================================
 
 ``o_sat[p]`` is high together with ``o_valid`` and ``o_sat_err[p]`` together
 with ``o_dec_valid``. Each is counted once per symbol.
