@@ -13,12 +13,17 @@ puts "worst setup slack of the data paths (ps): [sta::worst_slack -max]"
 puts "total negative slack of the data paths (ps): [sta::total_negative_slack -max]"
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {slew cap} -digits 1
 
-# Time the paths the software reset does not start, because its net is unbuffered before placement too
+# Time the paths the software reset does not start, because its net is unbuffered before placement too.
+# Only the register block and the top hold that flop.
 set srst_flops [get_cells -hierarchical -quiet *o_srst*]
-if {[llength $srst_flops] == 0} {
-  error "no software reset flop found"
+if {$::env(DESIGN_NAME) in {hd_regs hd_top}} {
+  if {[llength $srst_flops] == 0} {
+    error "no software reset flop found"
+  }
+  set_false_path -from $srst_flops
+  puts "worst setup slack without the software reset (ps): [sta::worst_slack -max]"
+  puts "total negative slack without the software reset (ps): [sta::total_negative_slack -max]"
+  report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {slew cap} -digits 1
+} elseif {[llength $srst_flops] != 0} {
+  error "software reset flop found in $::env(DESIGN_NAME)"
 }
-set_false_path -from $srst_flops
-puts "worst setup slack without the software reset (ps): [sta::worst_slack -max]"
-puts "total negative slack without the software reset (ps): [sta::total_negative_slack -max]"
-report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {slew cap} -digits 1
