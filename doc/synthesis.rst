@@ -81,19 +81,18 @@ depth of the worst path is counted in cells, buffers included.
      - Slack (ps)
      - Worst path
    * - ``hd_regs``
-     - 27,847
-     - 3,636
-     - 3,942
-     - 111
-     - ``i_psel`` through the shared counter read multiplexer of ``hd_regs_sat`` and the read
-       data multiplexer into ``o_prdata``, 29 cells
+     - 29,949
+     - 3,856
+     - 4,276
+     - 102
+     - ``i_psel`` through the read data multiplexer into ``o_prdata``, 28 cells
    * - ``hd_front``
-     - 25,210
-     - 3,183
-     - 1,696
-     - 884
-     - ``i_valid`` to ``xs_im_r`` through the zeroing of a gap sample and the DC input shift,
-       9 cells. Measured before the DC estimate and the AGC log gain were widened.
+     - 25,647
+     - 3,254
+     - 1,721
+     - 364
+     - ``i_en`` to the enable of the IQ accumulator ``acc_g_r``, 2 cells and the port's input
+       delay
    * - ``hd_timing``
      - 62,545
      - 8,200
@@ -188,11 +187,11 @@ depth of the worst path is counted in cells, buffers included.
      - 671
      - ``i_cfg`` (trim setting) to ``o_trim``
    * - ``hd_mon``
-     - 41,010
-     - 11,111
-     - 1,890
-     - 636
-     - ``i_rot_count`` to the enable of the capture write clock gate
+     - 43,805
+     - 11,340
+     - 1,891
+     - 594
+     - ``i_slot_count`` to the capture start ``cap_start_r``, 14 cells
 
 The ``hd_timing`` figure before the reciprocal became sequential was 69,628 cells and 6,732 flops
 with 70 ps of slack, the sequential divider alone went from 7,515 cells to 905, and the shared mu
@@ -235,12 +234,15 @@ The scaled error reaches the eps fields of the error file from ``u_r`` with 1,19
 in the slot before, the path from ``i_read_count`` to ``o_read_eps`` ran port to port and had
 -39 ps of slack in the same target.
 
-The ``hd_pwr`` and ``hd_mon`` rows were measured with ``make synth`` on the RTL of this release,
-where ``hd_regs`` gave 22,967 cells with 124 ps of slack and ``hd_out``, with its output word
-cleared in reset, 1,996 cells with 342 ps.
+The ``hd_regs``, ``hd_front`` and ``hd_mon`` rows were measured with ``make synth`` on the sources
+of this release, with the refusal of the capture and tap windows during a software reset, the AGC
+hold while locked and the MER mean clamp. The ``hd_pwr`` row and ``hd_out``, with its output word
+cleared in reset, 1,996 cells with 342 ps, were measured on earlier sources, where ``hd_regs`` gave
+22,967 cells with 124 ps of slack.
 
-The ``hd_regs`` row was measured with ``make synth UNIT=hd_regs`` after the tap write and the
-counter clear were registered. The tap write enable, the staged imaginary part and the feedback
+Before the refusal, the estimator registers and the write decode in the setup phase,
+``make synth UNIT=hd_regs`` gave 27,847 cells, 3,636 um2, 3,942 flops and 111 ps, after the tap write
+and the counter clear were registered. The tap write enable, the staged imaginary part and the feedback
 write enable are flops of ``hd_regs_tap`` now, and the clear of the saturation counters is decoded
 into a flop and a registered counter index in the setup phase. The same target on the sources just
 before that change gave 27,676 cells, 3,618 um2, 3,934 flops and 134.0 ps, also on the counter read
@@ -426,7 +428,7 @@ their cell counts in the small build have not been measured.
 =================  ==================  ==========================================================
 Unit               Cells (synthesis)   Planned layout
 =================  ==================  ==========================================================
-``hd_mon``         41,010              Small build
+``hd_mon``         43,805              Small build
 ``hd_slicer``      42,795              Small build
 ``hd_timing``      62,545              Small build
 ``hd_carrier``     142,057             Small build
@@ -456,8 +458,9 @@ taken, and ``GATE_NETLIST`` another netlist file:
    make gate UNIT=hd_regs
    make gate GATE_UNIT=hd_top BUILD_DEFINE=HD_SMALL
 
-Each netlist was written by ``make synth UNIT=<module>`` from the RTL of this release, and the cell
-count is that of the same run.
+Each netlist was written by ``make synth UNIT=<module>``, and the cell count is that of the same run.
+The netlists of ``hd_regs`` and ``hd_mon`` are of the sources of this release, the others of earlier
+sources.
 
 =========================  =========  ============================================================
 Module                     Cells      Result
@@ -465,9 +468,9 @@ Module                     Cells      Result
 ``hd_out``                 1,996      Pass. The first netlist left ``o_tuser`` unknown after reset,
                                       because the output word loads X from the RAM macros while the
                                       clock gate runs in reset. The word is now cleared in reset.
-``hd_regs``                22,967     Pass
+``hd_regs``                29,949     Pass
 ``hd_pwr``                 5,445      Pass
-``hd_mon``                 41,010     Pass
+``hd_mon``                 43,805     Pass
 ``hd_top``, small build    512,958    Pass, in 1 minute 45 seconds with a peak of 5.2 GB
 =========================  =========  ============================================================
 

@@ -281,7 +281,8 @@ Tests
      - CI
    * - ``test_regs``
      - Register block alone (``hd_regs_tb``): reset values and access types of every register, NI and
-       unmapped offsets, PSTRB, every PSLVERR case, W1C against a simultaneous event, counter clear
+       unmapped offsets, PSTRB, every PSLVERR case except the windows refused during a software reset
+       (``test_srst_top.py``), W1C against a simultaneous event, counter clear
        against a simultaneous event, long counter runs, commit at the next symbol, at a count, late,
        across the count wrap, refused while pending, shadow writes around the commit slot, software
        reset before and after the tag, ``RESTART`` and its ``ACTION_COUNT``, software reset length and

@@ -399,8 +399,9 @@ Mbaud with every output beat bit-exact with the model, every unit enable checked
 state table in every cycle, and a hard and a software reset in idle mode.
 
 Synthesis on ASAP7 at the slow corner and 2,083 ps (`make synth`). The integrated large build
-(`make synth UNIT=hd_top`, about 1 h 40 min beside other work, run on the sources at the start of this
-release, so before the narrower update lanes, the estimator and the register changes) is 1,860,555
+(`make synth UNIT=hd_top`, about 1 h 40 min beside other work, run on earlier sources, before the
+narrower update lanes, the estimator, the register changes, the refusal of the capture and tap
+windows during a software reset, the AGC hold while locked and the MER mean clamp) is 1,860,555
 cells, 98,512 flops, 774 clock gates and eight RAM macros, 255,473 square micrometres, before
 placement. Every data path that the software reset does not start meets 480 MHz, with a worst slack of
 +82.0 ps (from `i_psel` into `o_prdata`), so the APB path into the tap registers of the 64 update lanes,
@@ -430,19 +431,21 @@ cells, 38,789 flops, 319 clock gates and five RAM macros, 82,579 square micromet
 480 MHz on every path before placement, with a worst setup slack of +135.8 ps.
 
 `doc/synthesis.rst` gives the cells of every unit. The units below were synthesized alone
-(`make synth UNIT=...`). `hd_carrier`, `hd_regs`, `hd_feq` and `hd_adapt_lane` were run on the sources
-of this release, the others on earlier sources (`hd_dfe` before the change to the CMA source, and
-`hd_acq` and `hd_front` before the estimator run and the tracking settings):
+(`make synth UNIT=...`). `hd_regs`, `hd_front` and `hd_mon` were run on the sources of this release.
+`hd_carrier`, `hd_feq` and `hd_adapt_lane` were run on the sources before the refusal of the capture
+and tap windows, the AGC hold and the MER mean clamp, which change none of them. The others were run
+on earlier sources (`hd_dfe` before the change to the CMA source, and `hd_acq` before the estimator
+run and the tracking settings):
 
 | Unit | Cells | Worst setup slack (ps) |
 |---|---|---|
-| hd_regs | 29,746 | 115.3 (the counter read path), with the two estimator counters, the estimator and tracking registers and the write decoded into flops in the setup phase (28,532 cells and +98.0 ps on the sources before them in the same flow) |
-| hd_front | 25,266 | 363.6 |
+| hd_regs | 29,949 | 102.1 (from `i_psel` into `o_prdata`), with the refusal of the capture and tap windows during a software reset (29,746 cells and +115.3 ps on the sources before it, and 28,532 cells and +98.0 ps before the estimator registers and the write decode in the setup phase, in the same flow) |
+| hd_front | 25,647 | 363.6, with the tracking settings and the AGC hold while locked (25,266 cells and +363.6 ps on the sources before them) |
 | hd_timing | 62,038 | 69.6 |
 | hd_acq | 113,274 | 61.2 |
 | hd_carrier | 142,057 | 163.3 (register to register, in the estimator's fourth power), with the estimator and the gain-set lookup registered; 113,307 cells and -267.0 ps from `i_meta` before |
 | hd_slicer | 42,795 | 197 |
-| hd_mon | 41,010 | 636 |
+| hd_mon | 43,805 | 594.3, with the MER mean clamp (41,010 cells and +636 ps on earlier sources) |
 | hd_pwr | 5,445 | 671 |
 | hd_feq (carry-save products) | 465,518 | 302.8 (the port-to-port path from `i_taps` to `o_phase_taps`); 447,110 cells and the same slack on the sources before the shared carry-save and recoding modules, in the same flow |
 | hd_dfe (both polarizations) | 222,211 | 58.9 |
@@ -452,7 +455,9 @@ of this release, the others on earlier sources (`hd_dfe` before the change to th
 | hd_out | 1,996 and 3 RAM macros | 342 |
 
 Layout (`make pnr UNIT=...`) with the port delays referenced to the clock tree, every net routed and
-no router DRC violation:
+no router DRC violation. Every layout below ran on earlier sources: both runs of `hd_regs` before the
+write decode in the setup phase, the estimator registers and the refusal of the capture and tap
+windows, and `hd_front` before the tracking settings and the AGC hold while locked:
 
 | Unit | Cells after layout | WC setup / hold (ps) | BC setup / hold (ps) |
 |---|---|---|---|
@@ -473,7 +478,8 @@ through the read multiplexer into `o_prdata` and through the shadow write enable
 has been laid out to the end, and the units above 40,000 cells are not laid out (see known issues).
 
 Gate level (`make gate`): the synthesized netlists of `hd_out`, `hd_regs`, `hd_pwr` and `hd_mon`
-and the routed netlist of `hd_out` leave reset from X with every control output known. The first
+and the routed netlist of `hd_out` leave reset from X with every control output known, those of
+`hd_regs` and `hd_mon` on the sources of this release. The first
 `hd_out` netlist did not, and the output word is now cleared in reset. The netlist of the small
 build of `hd_top` (`make synth UNIT=hd_top BUILD_DEFINE=HD_SMALL`, 512,958 cells, 38,789 flops, 319
 clock gates and 5 RAM macros) passes the same check (`make gate GATE_UNIT=hd_top
@@ -515,7 +521,7 @@ with 2,994 beats equal to the model.
 | The reset values do not acquire: `DFE_CTRL` resets to 0 (every state OFF), `ACQ_SCHED` and `CAR_FE.EN` to 0 and `ACQ_CTRL.SEQ_EN` to 0 (`test_dfe_top.py::test_reset_values_256qam[echo_8]` and `[nonminimum_phase]`, and `test_fe_top.py::test_fd_pull_in_256qam`, expected failures) | The architecture asks that the reset values acquire the target's channels with no host write. No schedule that does has been found (see the estimator row above), so these reset values stay as they were |
 | The estimator at 16- and 64-QAM (`test_fe_top.py::test_fe_pull_in_orders`, 16- and 64-QAM at +-1 %, strict expected failures) | QPSK at +-1 % locks at symbol 15,392 with the estimate within 2 words. At 16-QAM the ladder lands within 13 words, but H stays in SAG at an MSE of 267,000 to 311,000 for 10,000 symbols, so SAG never hands off. At 64-QAM the line detector of H fires in CMA about every 4,000 symbols, and each of those restarts clears the word and drops the run, so the last stage is never reached. The ring detector stays the reset choice for these orders |
 | The shared carry-save module costs `hd_feq` 18,408 cells (`make synth UNIT=hd_feq`: 465,518 against 447,110 cells on the sources before it, slack +302.8 ps in both) | `hd_feq_tree` now reduces its rows through `hd_csa`, the module that the update lanes use, in place of its own reduction, and each tree's two `hd_csa` instances come to 7,827 cells. The netlist of `hd_feq_lane` with the shared recoder is the same as before in a plain Yosys run. Where the cells come from inside the tree was not found |
-| `hd_acq` and `hd_front` were not synthesized after the estimator run and the tracking settings | A generic gate-depth count of `hd_acq` gave 38 levels against 36 before, from the committed registers through the control word into the carrier. The OpenROAD flow was not run on either unit |
+| `hd_acq` was not synthesized after the estimator run and the tracking settings | A generic gate-depth count gave 38 levels against 36 before, from the committed registers through the control word into the carrier. The OpenROAD flow was not run on it |
 | Two tests are named `test_fd_pull_in_256qam` | The ring detector's case in `test_acq_schedule_top.py` (the CI run of the long-case table above) and the estimator's in `test_fe_top.py`. Both are expected failures |
 | `test_dfe_top.py::test_echo_8_symbols_256qam_locks[full]` and its CI run `[ci]` (expected failures) | With the target's settings written by the host, no lock within 30,000 symbols on a -1 dB echo 8 symbols late: the sequencer is in CMA after two restarts |
 | The guard trips in normal HARD tracking and after a short surge (`test_dfe_top.py::test_guard_trip_in_locked` and `test_guard_trip_256qam_in_locked`, expected failures) | After a 400-symbol surge of +4 dB at 16-QAM the guard trips again at every return to ARMED and lock is lost on the MSE. At 256-QAM it trips in normal tracking even at `WIN` 10 and `TRIP` 8, as the guard study of the decision-feedback page predicts, because the clamp count does not separate error propagation from normal operation. Reacquisition after a held guard took 29,747 symbols and three restarts, against 9,248 for the first lock |
@@ -530,13 +536,16 @@ with 2,994 beats equal to the model.
 | The sequencer bound proof is close to its time limit on a loaded machine | `hd_acq_bound_prove` took 856 s against its 900 s limit with three proofs at once on a machine at load 17 to 24. With the CMA gears in the sequencer it passed in 447 s (`python3 formal/run.py hd_acq_bound --jobs 2`, its cover task beside it, load 22 to 25) |
 | The software reset misses 480 MHz in the integrated synthesis before placement (-671.6 ps, `make synth UNIT=hd_top`) | The datapath reset is `i_rst_n` gated by the software reset flop of `hd_regs`, and before placement one AND gate drives it into nearly every flop of the block (400 fF, 1.3 ns). The flow's timing leaves `i_rst_n` out for this reason, and `syn/report_timing.tcl` now also reports the paths without the software reset flop. Whether the buffer tree of placement closes the path in one cycle is not shown, because the block is not laid out as a whole. A registered copy of the datapath reset per unit would cut the path and is not built |
 | Area | The integrated block is 1.86 million cells (`make synth UNIT=hd_top` on the sources at the start of this release, before the narrower lanes and the estimator), of which `hd_adapt` has 719,390 (64 update lanes), `hd_feq` 450,003 and `hd_dfe` 216,238. That is well above the budget of about 1.5 million. The update lanes now use a 17-bit scaled error, a 12-bit regressor and a 26-bit accumulator, which take a lane from 8,893 to 7,049 cells (`make synth UNIT=hd_adapt_lane`), about 118,000 cells over the 64 lanes, and cost 0.01 dB at 4096-QAM in the bit-true model. The frequency estimator adds about 14,000 cells per polarization (`hd_carrier` 142,057 cells against 113,307), against the few thousand of the budget: its two squarers, the block product multiplier and the 40- and 44-bit sums are the largest parts |
-| `hd_regs` misses WC setup in layout after two attempts (best -6.8 ps, `make pnr UNIT=hd_regs`), and only `hd_out`, `hd_pwr` and `hd_front` pass | The first layout missed by 6.8 ps (-103.7 ps in total) from `i_paddr` into the clear of the saturation counters. With the clear decoded into a flop, the second misses by 27.0 ps (-198.9 ps in total) from `i_paddr` into `o_prdata` and into the shadow write enables, and routes with no DRC and meets hold at both corners. The APB inputs carry 833 ps of input delay, so the address decode has about 1.25 ns. Every register write is now decoded into flops in the setup phase (`make synth UNIT=hd_regs` +115.3 ps), while a read still decodes `i_paddr` in the setup phase, because PRDATA is registered there without a wait state. No third layout was run. The units above 40,000 cells are not laid out, and the whole block, at 1.86 million cells, cannot be laid out on this flow in one piece |
+| `hd_regs` misses WC setup in layout after two attempts (best -6.8 ps, `make pnr UNIT=hd_regs`, both on earlier sources), and only `hd_out`, `hd_pwr` and `hd_front` pass | The first layout missed by 6.8 ps (-103.7 ps in total) from `i_paddr` into the clear of the saturation counters. With the clear decoded into a flop, the second misses by 27.0 ps (-198.9 ps in total) from `i_paddr` into `o_prdata` and into the shadow write enables, and routes with no DRC and meets hold at both corners. The APB inputs carry 833 ps of input delay, so the address decode has about 1.25 ns. Every register write is now decoded into flops in the setup phase (`make synth UNIT=hd_regs` +115.3 ps), while a read still decodes `i_paddr` in the setup phase, because PRDATA is registered there without a wait state. No third layout was run. The units above 40,000 cells are not laid out, and the whole block, at 1.86 million cells, cannot be laid out on this flow in one piece |
 | No gate-level top-level test of `hd_top` (`make gate-top`) | The Verilator build of the small build's netlist (512,958 cells) did not complete. Verilator ran for 15 minutes at 4.8 GB without writing any C++, with the sequential cells of `dv/gate/asap7_seq_cells.v`, and profiler samples after 10 and 14 minutes were almost all in one loop that walks a linked list. An earlier run with the PDK's own sequential cells was in the same loop after 13 minutes. Both runs were stopped. On single units Verilator's module inlining grows about with the square of the cell count (6.8 s on `hd_slicer`, 32,871 cells, and 75.8 s on `hd_dfe`, 112,327 cells), and whether the whole netlist builds, and in what time, is not known |
 | The netlist of the large build of `hd_top` (1.86 million cells) has not been simulated | Neither the reset check nor a top-level test was run on it. The reset check passes on the small build's netlist |
 | The gate build of `hd_tb` leaves out every probe of internal nets | The stage record, the script steps `SLOT`, `TAG`, `FLIGHT`, `TAGSRST` and `SLOTSRST` (which fail in that build) and the power record are not available, and the assertions inside the RTL, the cover points of `hd_cover*.sv` and the power wrapper `hd_power_tb` do not run on a netlist. The datapath reset is rebuilt from the host bus, and only the RTL run checks the rebuild against the register block |
 | The flop and the clock gate of the gate-level test are plain models (`dv/gate/asap7_seq_cells.v`) | Verilator turns the UDP tables of the PDK's sequential models into processes triggered by every input of every instance, which doubled the C++ of the slicer's part of the netlist (52 MB against 27 MB). The reset check in Icarus keeps the PDK's models |
 | No passing run of `.ci/run` on two cores, and none of every stage on one commit in this release | The release before ran every stage pinned to two cores in 78.1 minutes and failed only on two mutant rows since fixed. In this release `make test` grew to about 150 CPU-minutes (the estimator's top-level cases take 31.5), so a two-core run may come near the 120-minute limit. The rehearsal of this release failed at `make coverage` on files without points (fixed), and formal and mutants then ran in the same clone; the two-core run of that commit was not complete when this release was written |
 | `make test` is far above ten minutes and was not measured on a free 8-core machine | 27.9 minutes on six cores of the shared machine and about 150 CPU-minutes in all. The longest cases are the 6 Mbaud pull-ins of `test_fe_top.py` (8.5 CPU-minutes each before their CI runs were halved) and of `test_carrier_top.py` (3.6 to 3.9 each), and the acquisition scenarios of `test_acq_top.py` (32.5 CPU-minutes together) |
+| `test_agc_lock_top.py` raises the input level once while locked, not in turns every 400 cycles | The channel model of the testbench has one fade window, so the case raises the level by 0.7 dB for 400 cycles and lowers it again. The hold is checked on 64 `AGC_GAIN` reads in lock and on every beat |
+| A symbol whose MER accumulation and window mean both clamp is not reached in a committed test | The monitor section gives one `o_sat` pulse for such a symbol, 5 cycles after `dec_valid`, and one 6 cycles after it for a mean clamp alone. `test_mon_status_top.py` reaches the mean clamp alone and checks the count of `SAT_MER`. The monitor unit testbench expects every pulse 5 cycles after `dec_valid`, and no unit case clamps a mean |
+| The carry pipeline of `hd_acq_terms` takes the power `u` on to stage 13, two stages after its last use | The 32 bits of `carry13_r` that carry it drive nothing and are waived in `lint/waivers.vlt`. Synthesis removes them |
 | Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
 | One mutant waived (M80) | See the mutant results above. It is not proved equivalent |
 | `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
