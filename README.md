@@ -545,7 +545,7 @@ with 2,994 beats equal to the model.
 | `make test` is far above ten minutes and was not measured on a free 8-core machine | 27.9 minutes on six cores of the shared machine and about 150 CPU-minutes in all. The longest cases are the 6 Mbaud pull-ins of `test_fe_top.py` (8.5 CPU-minutes each before their CI runs were halved) and of `test_carrier_top.py` (3.6 to 3.9 each), and the acquisition scenarios of `test_acq_top.py` (32.5 CPU-minutes together) |
 | `test_agc_lock_top.py` raises the input level once while locked, not in turns every 400 cycles | The channel model of the testbench has one fade window, so the case raises the level by 0.7 dB for 400 cycles and lowers it again. The hold is checked on 64 `AGC_GAIN` reads in lock and on every beat |
 | A symbol whose MER accumulation and window mean both clamp is not reached in a committed test | The monitor section gives one `o_sat` pulse for such a symbol, 5 cycles after `dec_valid`, and one 6 cycles after it for a mean clamp alone. `test_mon_status_top.py` reaches the mean clamp alone and checks the count of `SAT_MER`. The monitor unit testbench expects every pulse 5 cycles after `dec_valid`, and no unit case clamps a mean |
-| The carry pipeline of `hd_acq_terms` takes the power `u` on to stage 13, two stages after its last use | The 32 bits of `carry13_r` that carry it drive nothing and are waived in `lint/waivers.vlt`. Synthesis removes them |
+| The carry pipeline of `hd_acq_terms` takes the power `u` on to stage 13, two stages after its last use | The 32 bits of `carry13_r` that carry it drive nothing and are waived in `lint/waivers.vlt` |
 | Buffer order proved at depths 4, 8 and 16, not at the shipped 2,048 | The k-induction invariants grow with the depth |
 | One mutant waived (M80) | See the mutant results above. It is not proved equivalent |
 | `test_regs.py::test_counter_saturation` and `test_top.py::test_long_stall_full` (slow) not completed | Both are slow. `formal/hd_regs_sat.sby` proves saturation of every counter, and the slow test would add only the path through `hd_regs` |
