@@ -592,8 +592,9 @@ Capture data read whose setup phase is in the cycle of a      The read returns t
 Tap write while a snapshot runs                               Words copied after the write show the new tap
 ``RESTART`` while a snapshot runs                             Words copied after each tap is rewritten show the
                                                               restarted tap. The feedback taps are cleared
-                                                              some cycles into a later slot (monitor section,
-                                                              Concurrent actions)
+                                                              25 to 30 cycles after the start of the
+                                                              restart's slot (monitor section, Concurrent
+                                                              actions)
 Commit of a new ``MON_CTRL`` while a capture runs             The running capture keeps its point and
                                                               polarization
 ``IDLE`` set while a capture or snapshot runs                 The capture or snapshot continues after the exit
