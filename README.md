@@ -83,25 +83,15 @@ Longer runs have their own targets:
 
 Every figure below names the target or test that measured it.
 
-CI. `.ci/run` was run on clean clones with an empty HOME. A commit of this release before the last
-fixes (the shared front-end clamp, the coverage exclusion of files that hold only instances, a model
-test of the reset ladder and the documents) ran on six cores of the shared 8-core, 24 GB machine
-(`taskset -c 2-7`, with `HD_BUILD_SLOTS=2` and `MUTANT_JOBS=3`, beside a two-core run and a unit
-synthesis): lint, `make test` (27.9 minutes), elab and `make coverage` ran, and the coverage stage
-failed on the two carrier files that hold only instances, for which Verilator writes no point. With the
-exclusion of this release, `make coverage` passes on the data of that run, and `make formal` and
-`make mutants` were then run in the same clone (see below). No run of `.ci/run` on one commit passed
-every stage in this release.
-`make formal` passed its twelve tasks in 4.2 minutes, and `make mutants` ran its 80 rows in 20.1
-minutes, with one survivor, M18, whose assertion the split of `hd_carrier` had left out. The assertion
-is restored, and M18 is killed by its row's test again (`python3 scripts/mutants.py run --table
-dv/mutants.tsv M18`). The commits after that run were checked by the unit tests of the carrier and the
-front end, `test_top.py::test_qpsk_rates`, lint, elab, the moved mutant rows and `make coverage` on the
-data of the run. The two-core run of the same commit (`taskset -c 0,1`) was not complete when this
-release was written.
+CI. `.ci/run` was run on a clean clone with an empty HOME on the 8-core, 24 GB machine, beside two
+unit syntheses and their gate checks in its first minutes. Every stage passed on one commit, in 50.2
+minutes and 254 CPU-minutes: lint, `make test` (20.9 minutes), elab, `make coverage`, `make formal`
+(3.8 minutes) and `make mutants` (23.9 minutes). The commits after that run change documents, the
+README and the timing script of `make synth` only (the script was then run by `make synth
+UNIT=hd_front`). No run pinned to two cores was made in this release.
 
-Tests. `make test` runs 631 tests (unit and top level, both builds, random initial state,
-assertions on): 607 pass and 24 are expected failures, each with its reason in the test and in the
+Tests. `make test` runs 645 tests (unit and top level, both builds, random initial state,
+assertions on): 621 pass and 24 are expected failures, each with its reason in the test and in the
 known issues below. The top-level runs compare every beat bit for bit with the closed-loop model
 (equalizer, carrier, decision-feedback section, slicer, adaptation, sequencer and idle mode stepped
 one symbol at a time), and judge the decisions against the transmitted symbols after lock.
@@ -130,22 +120,22 @@ them added, `make coverage` lists the same uncovered points and counts 33 more b
 only the large unit builds instrument and which they all hit. The mutant rows that name one of these
 cases still run it (see `make mutants`). Simulation is 95 % of a top-level case (a third of it in the 64 update lanes), and the
 large top-level testbench with coverage takes 9.3 CPU-minutes to build (6.0 minutes on four threads).
-`make test` took 27.9 minutes on six cores of the shared machine (14.9 minutes in the release
-before), against the ten minutes on eight cores aimed at, and about 150 CPU-minutes in all, of which the
-estimator's top-level cases take 31.5 (`test_fe_top.py`, the two 256-QAM cases at 6 Mbaud 17 of them,
-measured before their CI runs were halved). It was not measured on a free machine. The full-length hold-off and retry case passed on the timing loop change alone and was not run
+`make test` took 20.9 minutes on eight cores in the CI run above, against the ten minutes aimed at,
+and its cases 140 CPU-minutes in all. The longest are `test_idle_periods_and_resets[28M]` (5.1
+CPU-minutes), the two 256-QAM estimator cases at 6 Mbaud of `test_fe_top.py` (4.4 and 4.3) and the
+four 6 Mbaud pull-ins of `test_carrier_top.py` (3.5 to 4.1 each). The full-length hold-off and retry case passed on the timing loop change alone and was not run
 again after the merge with the sequencer's. H and V carry different data in every top-level test
 unless the test says why they share it.
 
 Coverage (`make coverage`, on the data of the `make test` above, with the exclusions of this release):
-96.5 % of the RTL's lines (5,738 of 5,945) and 96.4 % of its branches (6,278 of 6,515) over both
+96.5 % of the RTL's lines (5,738 of 5,945) and 96.4 % of its branches (6,279 of 6,514) over both
 builds. Three lines are excluded with their reasons, and two files that hold only instances
 (`hd_carrier_gate.sv` and `hd_carrier_fe.sv`) are marked as files without points, an exclusion that
 fails once Verilator places a point in them. Every one of the 81 cover bins of the test plan is
 reached, and none is excluded.
 
-Formal (`make formal`, in the same clone): twelve SymbiYosys tasks pass, in 4.2 minutes on six cores,
-the sequencer bound, whose wrapper now lets the estimator fields of `CAR_FE` vary, taking 255 s. The tasks prove, in every
+Formal (`make formal`, in the same run): twelve SymbiYosys tasks pass, in 3.8 minutes on eight cores,
+the sequencer bound, whose wrapper lets the estimator fields of `CAR_FE` vary, taking 226 s. The tasks prove, in every
 reachable state, that the sequencer reaches a verdict within its bound at 4-bit timers and every
 restart limit (`hd_acq_bound.sby`), that the elastic buffer keeps order, drops only when full, flags
 every gap and makes progress at buffer depths of 4, 8 and 16 (`hd_out_order.sby`, k-induction on
@@ -153,19 +143,20 @@ queue invariants), that every saturating counter equals a full-width count that 
 (`hd_regs_sat.sby`), and that mutants M31, M39 and M42 are equivalent to their units
 (`hd_carrier_rot_mut.sby`, `hd_adapt_err_mut.sby`).
 
-Mutants (`make mutants`, in the same clone): the 80 rows of `dv/mutants.tsv` are deliberate test bugs,
+Mutants (`make mutants`, in the same run): the 80 rows of `dv/mutants.tsv` are deliberate test bugs,
 each applied to a copy of the repository and run against the test it names. Before the mutants, the
 stage runs each distinct test of the table once on an unchanged copy, and the rows of a test that
 fails, errors or times out there get the verdict "baseline failed", which fails the stage and never
-counts as a kill (`--no-baseline` skips this check). The stage took 20.1 minutes on six cores, three at
-a time. 71 mutants were killed by their row's test, seven were proved equivalent (M03, M13, M30, M31 and
-M87 by a structural Yosys proof or eqy, M39 and M42 in SymbiYosys), M80 is waived with its reason in the
-table (a valid flag set during reset that reaches only an accumulation which the next slot replaces,
-reasoned and not proved), and M18 survived because an assertion was lost in a split, which is now
-restored (see CI above). M90 to M93 are new rows drawn in the frequency estimator and its run in the
-sequencer, and M91 is killed by a case written for it, a block mean exactly at the 18-bit limit. Rows
-name the narrowest case that kills them, a small-build unit case where one does. M07, M43, M82 and M84
-need a large-build unit case, and M66 and M79 still build the large top-level testbench.
+counts as a kill (`--no-baseline` skips this check). The stage took 23.9 minutes on eight cores, four
+at a time, of which the baseline of 40 tests took 20.5 CPU-minutes. 72 mutants were killed by their
+row's test, seven were proved equivalent (M03, M13, M30, M31 and M87 by a structural Yosys proof or
+eqy, M39 and M42 in SymbiYosys), and M80 is waived with its reason in the table (a valid flag set
+during reset that reaches only an accumulation which the next slot replaces, reasoned and not
+proved). M12, M34 and M51 moved to the lines their text now sits on. M90 to M93 are drawn in the
+frequency estimator and its run in the sequencer, and M91 is killed by a case written for it, a block
+mean exactly at the 18-bit limit. Rows name the narrowest case that kills them, a small-build unit
+case where one does. M07, M43, M82 and M84 need a large-build unit case, and M66 and M79 still build
+the large top-level testbench.
 
 Accuracy (`make accuracy`, the error budget in the accuracy section of `doc/datapath.rst`). The
 fixed-point stages add less than -62 dB of error against the floating-point chain on the same samples
@@ -541,8 +532,8 @@ with 2,994 beats equal to the model.
 | The netlist of the large build of `hd_top` (1.86 million cells) has not been simulated | Neither the reset check nor a top-level test was run on it. The reset check passes on the small build's netlist |
 | The gate build of `hd_tb` leaves out every probe of internal nets | The stage record, the script steps `SLOT`, `TAG`, `FLIGHT`, `TAGSRST` and `SLOTSRST` (which fail in that build) and the power record are not available, and the assertions inside the RTL, the cover points of `hd_cover*.sv` and the power wrapper `hd_power_tb` do not run on a netlist. The datapath reset is rebuilt from the host bus, and only the RTL run checks the rebuild against the register block |
 | The flop and the clock gate of the gate-level test are plain models (`dv/gate/asap7_seq_cells.v`) | Verilator turns the UDP tables of the PDK's sequential models into processes triggered by every input of every instance, which doubled the C++ of the slicer's part of the netlist (52 MB against 27 MB). The reset check in Icarus keeps the PDK's models |
-| No passing run of `.ci/run` on two cores, and none of every stage on one commit in this release | The release before ran every stage pinned to two cores in 78.1 minutes and failed only on two mutant rows since fixed. In this release `make test` grew to about 150 CPU-minutes (the estimator's top-level cases take 31.5), so a two-core run may come near the 120-minute limit. The rehearsal of this release failed at `make coverage` on files without points (fixed), and formal and mutants then ran in the same clone; the two-core run of that commit was not complete when this release was written |
-| `make test` is far above ten minutes and was not measured on a free 8-core machine | 27.9 minutes on six cores of the shared machine and about 150 CPU-minutes in all. The longest cases are the 6 Mbaud pull-ins of `test_fe_top.py` (8.5 CPU-minutes each before their CI runs were halved) and of `test_carrier_top.py` (3.6 to 3.9 each), and the acquisition scenarios of `test_acq_top.py` (32.5 CPU-minutes together) |
+| `.ci/run` cannot finish within 120 minutes on two cores | The run of this release took 254 CPU-minutes (50.2 minutes on eight cores), so two cores need at least 127 minutes. `make test` takes 140 CPU-minutes of it and `make mutants` most of the rest. A run pinned to two cores two releases ago took 78.1 minutes, so it used at most 156 CPU-minutes |
+| `make test` is twice the ten minutes aimed at | 20.9 minutes on eight cores and 140 CPU-minutes in all (see the test results above). The acquisition scenarios of `test_acq_top.py` and the 6 Mbaud pull-ins of `test_fe_top.py` and `test_carrier_top.py` take most of it |
 | `test_agc_lock_top.py` raises the input level once while locked, not in turns every 400 cycles | The channel model of the testbench has one fade window, so the case raises the level by 0.7 dB for 400 cycles and lowers it again. The hold is checked on 64 `AGC_GAIN` reads in lock and on every beat |
 | A symbol whose MER accumulation and window mean both clamp is not reached in a committed test | The monitor section gives one `o_sat` pulse for such a symbol, 5 cycles after `dec_valid`, and one 6 cycles after it for a mean clamp alone. `test_mon_status_top.py` reaches the mean clamp alone and checks the count of `SAT_MER`. The monitor unit testbench expects every pulse 5 cycles after `dec_valid`, and no unit case clamps a mean |
 | The carry pipeline of `hd_acq_terms` takes the power `u` on to stage 13, two stages after its last use | The 32 bits of `carry13_r` that carry it drive nothing and are waived in `lint/waivers.vlt` |
