@@ -659,7 +659,7 @@ Signal               Direction  Behaviour
                                 strobes into the staged one. ``o_tap_path`` and ``o_tap_idx`` give the
                                 addressed tap, which is the address of the setup phase.
 ``o_cap_rd``,        out        Registered. One-cycle read request of capture word ``o_cap_addr`` in the
-``o_cap_addr``                  first access cycle of a ``CAP_DATA_LO`` read.
+``o_cap_addr``                  first access cycle of a ``CAP_DATA_LO`` read that is not refused.
 ``i_cap_rdata``,     in         The requested word, with a one-cycle ``i_cap_rvalid`` pulse 1 to 4
 ``i_cap_rvalid``                cycles after ``o_cap_rd``. PREADY rises in the cycle after the pulse.
 ===================  =========  ==========================================================================
@@ -1208,8 +1208,8 @@ TAP_DATA_I (0x124)
 Bits   Field       Access  Reset       Description
 =====  ==========  ======  ==========  ================================================
 17:0   DATA        RW      0           Write: staged real part. Read: real part of the
-                                       addressed tap, bits 31:18 copy bit 17. The
-                                       read adds one wait state.
+                                       addressed tap, bits 31:18 copy bit 17. A
+                                       read that is not refused adds one wait state.
 =====  ==========  ======  ==========  ================================================
 
 TAP_DATA_Q (0x128)
