@@ -91,6 +91,14 @@ class WindowRun(TopRun):
         self.wait(offset - 1)
         self.case["placed"].append((self.count, offset))
 
+    def read_back_tap(self, path, index):
+        """Read the address and the tap once the reset is over."""
+        self.wait(SETTLE)
+        self.read(TAP_ADDR)
+        self.write(TAP_ADDR, tap_addr(path, index))
+        self.read(TAP_DATA_I)
+        self.read(TAP_DATA_Q)
+
     def end_case(self):
         self.case["last"] = self.count
         self.cases.append(self.case)
@@ -321,12 +329,7 @@ def test_srst_tap_write(build_name):
                 sim.dw(TAP_DATA_I, re)
             sim.dw(TAP_DATA_Q, im)
 
-            # Read the address and the tap once the reset is over
-            sim.wait(SETTLE)
-            sim.read(TAP_ADDR)
-            sim.write(TAP_ADDR, tap_addr(path, index))
-            sim.read(TAP_DATA_I)
-            sim.read(TAP_DATA_Q)
+            sim.read_back_tap(path, index)
 
             # Write byte 0 of the imaginary part alone, so the tap shows both staging registers
             sim.dw(TAP_DATA_Q, 0x5A + serial, strb=0x1)
@@ -361,12 +364,7 @@ def test_srst_tap_read(build_name):
         sim.read(TAP_DATA_I)
         sim.read(TAP_DATA_Q)
 
-        # Read the address and the tap once the reset is over
-        sim.wait(SETTLE)
-        sim.read(TAP_ADDR)
-        sim.write(TAP_ADDR, tap_addr(4, offset))
-        sim.read(TAP_DATA_I)
-        sim.read(TAP_DATA_Q)
+        sim.read_back_tap(4, offset)
         sim.end_case()
     sim.finish()
 
