@@ -80,7 +80,7 @@ formal:
 	$(PYTHON) formal/run.py
 
 synth:
-	$(MAKE) -C syn synth UNIT=$(UNIT)
+	$(MAKE) -C syn synth UNIT=$(or $(UNIT),$(TOP))
 
 # Layout sign-off, one unit or the list in order. Units above 40,000 cells are left out.
 PNR_UNITS ?= hd_out hd_regs hd_pwr hd_front
