@@ -82,19 +82,41 @@ formal:
 synth:
 	$(MAKE) -C syn synth UNIT=$(or $(UNIT),$(TOP))
 
-# Layout sign-off, one unit or the list in order. Units above 40,000 cells are left out.
-PNR_UNITS ?= hd_out hd_regs hd_pwr hd_front
+# Layout sign-off, one unit or the whole list. An entry is a module of the large build, or
+# module@HD_SMALL for its small build. The units above 40,000 cells are laid out in the small build,
+# or by their sub-units where the small build is still above that size.
+PNR_UNITS ?= hd_out hd_regs hd_pwr hd_front hd_mon@HD_SMALL hd_slicer@HD_SMALL hd_timing@HD_SMALL
+# A layout takes up to 12 GB, and the layouts that run at once share the cores
+PNR_JOBS ?= $(shell n=$$(( $(MEMORY_GB) / 12 )); [ $$n -lt 1 ] && n=1; [ $$n -gt $(CORES) ] && n=$(CORES); echo $$n)
+PNR_CORES ?= $(shell n=$$(( $(CORES) / $(PNR_JOBS) )); [ $$n -lt 1 ] && n=1; echo $$n)
+pnr_module = $(firstword $(subst @, ,$(1)))
+pnr_build = $(or $(word 2,$(subst @, ,$(1))),HD_LARGE)
+
+pnr_result = $(BUILD_DIR)/pnr/$(call pnr_module,$(1))_$(call pnr_build,$(1))/result
+
 pnr:
 ifdef UNIT
-	$(MAKE) -C syn pnr UNIT=$(UNIT)
+	$(MAKE) -C syn pnr UNIT=$(UNIT) BUILD_DEFINE=$(BUILD_DEFINE)
 else
+	@mkdir -p $(BUILD_DIR)/pnr
+	@echo "[pnr] $(words $(PNR_UNITS)) layouts, $(PNR_JOBS) at once on $(PNR_CORES) cores each"
+	-@$(MAKE) -k -j $(PNR_JOBS) --no-print-directory $(addprefix pnr-entry/,$(PNR_UNITS))
 	@failed=""; \
-	for unit in $(PNR_UNITS); do \
-	  echo "[pnr] unit $$unit"; \
-	  $(MAKE) -C syn pnr UNIT=$$unit || failed="$$failed $$unit"; \
+	for pair in $(foreach e,$(PNR_UNITS),$(e)=$(call pnr_result,$(e))); do \
+	  entry=$${pair%%=*}; result=$${pair#*=}; \
+	  echo "[pnr] $$entry: $$(cat $$result 2>/dev/null || echo 'FAIL, no result')"; \
+	  grep -qx PASS $$result 2>/dev/null || failed="$$failed $$entry"; \
 	done; \
 	test -z "$$failed" || { echo "[pnr] failed:$$failed"; exit 1; }
 endif
+
+# One layout of the list, its flow output kept in a log of its own
+pnr-entry/%:
+	@mkdir -p $(BUILD_DIR)/pnr
+	@echo "[pnr] $*: started, log in $(BUILD_DIR)/pnr/$*.log"
+	@$(MAKE) -C syn pnr UNIT=$(call pnr_module,$*) BUILD_DEFINE=$(call pnr_build,$*) \
+	  NUM_CORES=$(PNR_CORES) > $(BUILD_DIR)/pnr/$*.log 2>&1 || { tail -30 $(BUILD_DIR)/pnr/$*.log; exit 1; }
+	@sed -n '/^\[pnr\] $(call pnr_module,$*)_/,$$p' $(BUILD_DIR)/pnr/$*.log
 
 # Gate-level reset check of a synthesized netlist, from make synth unless GATE_NETLIST is given
 GATE_UNIT := $(or $(UNIT),$(TOP))

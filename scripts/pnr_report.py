@@ -10,16 +10,20 @@ CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 
 
+class Missing(Exception):
+    pass
+
+
 def read(path):
     if not path.is_file():
-        raise SystemExit(f"[pnr] FAIL: {path} is missing")
+        raise Missing(f"{path} is missing")
     return path.read_text(errors="replace")
 
 
 def last_match(pattern, text, what):
     found = re.findall(pattern, text, re.MULTILINE)
     if not found:
-        raise SystemExit(f"[pnr] FAIL: no {what} in the logs")
+        raise Missing(f"no {what} in the logs")
     return found[-1]
 
 
@@ -27,8 +31,23 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("work", type=Path, help="flow work folder of the unit")
     parser.add_argument("design", help="design nickname, such as hd_out_HD_LARGE")
+    parser.add_argument("--result", type=Path, help="file that receives PASS or FAIL")
     args = parser.parse_args()
+    verdict = check(args)
+    if args.result:
+        args.result.write_text("PASS\n" if verdict == 0 else "FAIL\n")
+    return verdict
 
+
+def check(args):
+    try:
+        return decide(args)
+    except Missing as error:
+        print(f"[pnr] {args.design} FAIL: {error}")
+        return 1
+
+
+def decide(args):
     logs = args.work / "logs" / "asap7" / args.design / "base"
     signoff = read(logs / "signoff.log")
     route = read(logs / "5_2_route.log")

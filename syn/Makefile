@@ -20,14 +20,16 @@ synth: flow-home
 	@mkdir -p $(WORK)
 	TMPDIR=/tmp $(FLOW) synth
 	TMPDIR=/tmp $(FLOW) run RUN_SCRIPT=$(abspath report_timing.tcl) RUN_LOG_NAME_STEM=timing
-	@grep -E "Chip area|Number of cells" $(WORK)/reports/asap7/$(UNIT)_$(BUILD_DEFINE)/base/synth_stat.txt | head -4
-	@grep -E "worst setup slack|total negative slack" $(WORK)/logs/asap7/$(UNIT)_$(BUILD_DEFINE)/base/timing.log
+	@grep -E "^ +[0-9]+ +[^ ]+ +cells$$" $(WORK)/reports/asap7/$(UNIT)_$(BUILD_DEFINE)/base/synth_stat.txt | tail -1
+	@grep -E "Chip area for top module" $(WORK)/reports/asap7/$(UNIT)_$(BUILD_DEFINE)/base/synth_stat.txt
+	@grep -E "worst setup slack|total negative slack|timing check" $(WORK)/logs/asap7/$(UNIT)_$(BUILD_DEFINE)/base/timing.log
 
 # Run the flow to the final database, then time the extracted layout at both corners
 pnr: flow-home
 	@mkdir -p $(PNR_WORK)
+	@rm -f $(PNR_WORK)/result
 	@echo "[pnr] $(UNIT): flow from synthesis to the final database"
 	TMPDIR=/tmp $(PNR_FLOW) finish
 	@echo "[pnr] $(UNIT): sign-off timing on the extracted parasitics"
 	TMPDIR=/tmp $(PNR_FLOW) run RUN_SCRIPT=$(abspath report_layout.tcl) RUN_LOG_NAME_STEM=signoff
-	$(PYTHON) ../scripts/pnr_report.py $(PNR_WORK) $(UNIT)_$(BUILD_DEFINE)
+	$(PYTHON) ../scripts/pnr_report.py $(PNR_WORK) $(UNIT)_$(BUILD_DEFINE) --result $(PNR_WORK)/result

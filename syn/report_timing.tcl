@@ -27,3 +27,12 @@ if {$::env(DESIGN_NAME) in {hd_regs hd_top}} {
 } elseif {[llength $srst_flops] != 0} {
   error "software reset flop found in $::env(DESIGN_NAME)"
 }
+
+# Decide on the paths timed last. Only the two reset nets are left out, because they are not
+# buffered before placement, and the layout times them.
+set worst [sta::worst_slack -max]
+if {$worst < 0} {
+  puts "timing check: FAIL, worst setup slack $worst ps"
+  error "negative setup slack before placement"
+}
+puts "timing check: PASS"
