@@ -21,7 +21,7 @@ synth: flow-home
 	TMPDIR=/tmp $(FLOW) synth
 	TMPDIR=/tmp $(FLOW) run RUN_SCRIPT=$(abspath report_timing.tcl) RUN_LOG_NAME_STEM=timing
 	@grep -E "^ +[0-9]+ +[^ ]+ +cells$$" $(WORK)/reports/asap7/$(UNIT)_$(BUILD_DEFINE)/base/synth_stat.txt | tail -1
-	@grep -E "Chip area for top module" $(WORK)/reports/asap7/$(UNIT)_$(BUILD_DEFINE)/base/synth_stat.txt
+	@grep -E "Chip area for (top )?module" $(WORK)/reports/asap7/$(UNIT)_$(BUILD_DEFINE)/base/synth_stat.txt | tail -1
 	@grep -E "worst setup slack|total negative slack|timing check" $(WORK)/logs/asap7/$(UNIT)_$(BUILD_DEFINE)/base/timing.log
 
 # Run the flow to the final database, then time the extracted layout at both corners
