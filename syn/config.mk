@@ -42,6 +42,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifeq ($(UNIT),hd_out)
   export DIE_AREA = 0 0 130 200
   export CORE_AREA = 5 5 125 195
+else ifeq ($(UNIT),hd_mon)
+  # Sized for the two capture RAM macros, each 166.6 um tall, side by side
+  export DIE_AREA = 0 0 90 200
+  export CORE_AREA = 5 5 85 195
 else ifeq ($(UNIT),hd_pwr)
   # Sized by its 1,828 pins, which need a perimeter of 176 um
   export DIE_AREA = 0 0 56 56
